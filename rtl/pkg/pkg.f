@@ -1,0 +1,14 @@
+rtl/pkg/akm_pkg.sv
+rtl/pkg/akm_line_req_if.sv
+rtl/pkg/akm_dev_rsp_if.sv
+rtl/pkg/akm_host_bank_if.sv
+rtl/pkg/akm_lane_if.sv
+rtl/pkg/akm_remap_if.sv
+rtl/pkg/akm_mig_lookup_if.sv
+rtl/pkg/akm_hot_report_if.sv
+rtl/pkg/akm_accessed_if.sv
+rtl/pkg/akm_mem_if.sv
+rtl/pkg/akm_cfg_if.sv
+rtl/pkg/akm_fault_if.sv
+rtl/pkg/akm_bank_stat_if.sv
+rtl/pkg/akm_shootdown_if.sv
