@@ -1,0 +1,2 @@
+-f rtl/pkg/pkg.f
+-f rtl/lib/lib.f

@@ -1,0 +1,1 @@
+-f rtl/lib/lib_chk.f

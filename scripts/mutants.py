@@ -1,0 +1,415 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants/mutants.tsv and run them on copies.
+
+Lines are drawn with shuf from the RTL of the named units. A line counts as
+control when it assigns a state, next-state, handshake or counter signal (by
+the CONTROL_NAME pattern below), or is an if/case condition inside an
+always_ff or always_comb block. Every other eligible line is data. Blank and
+comment-only lines, declarations, port connections and files of the package,
+library and checkers are never drawn.
+"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+MUTANT_DIR = REPO / "dv" / "mutants"
+TABLE = MUTANT_DIR / "mutants.tsv"
+ENABLED = MUTANT_DIR / "enabled_units.txt"
+WAIVED = MUTANT_DIR / "waived.txt"
+COLUMNS = ["id", "file", "line", "old", "new", "class", "unit", "test"]
+NOT_UNITS = {"pkg", "lib", "lint"}
+MAX_WAIVED = 2
+
+TABLE_HEADER = """\
+# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py
+# applies to a copy of rtl/ and dv/ under build/mutants/, never to the
+# repository itself. The test column names the suite (or suite/test) below
+# dv/ that must fail on the copy. Rows are only added by later draws, and a
+# row leaves only when its line is gone or it does not build.
+"""
+
+CONTROL_NAME = re.compile(
+    r"(state|next|valid|ready|fire|grant|advance|pointer|ptr|count|credit|busy|"
+    r"pending|full|empty|stall|hold|replay|req|ack|done|start|enable|_en|_q|_d)",
+    re.IGNORECASE)
+
+DECLARATION = re.compile(
+    r"^\s*(input|output|inout|logic|wire|reg|bit|byte|int|integer|longint|shortint|"
+    r"parameter|localparam|typedef|module|endmodule|interface|endinterface|modport|"
+    r"package|endpackage|import|export|genvar|function|endfunction|task|endtask|"
+    r"struct|union|enum|automatic|`|\.|\)|\(|[a-z_][a-z0-9_]*\s*::)",
+    re.IGNORECASE)
+SKIP_ONLY = re.compile(r"^\s*(begin|end|endcase|endgenerate|generate|else|default\s*:)?"
+                       r"\s*(begin)?\s*(:\s*\w+)?\s*;?\s*$")
+BLOCK_START = re.compile(r"\balways_(ff|comb|latch)\b|\balways\b")
+ASSIGNMENT = re.compile(r"^\s*(assign\s+)?([A-Za-z_][\w.\[\]:+\-']*)\s*(<=|=)(?!=)")
+CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?(if|case|unique\s+case|priority\s+case)\b")
+
+
+def negate_if(code):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    start = match.end() - 1
+    depth = 0
+    for position in range(start, len(code)):
+        if code[position] == "(":
+            depth += 1
+        elif code[position] == ")":
+            depth -= 1
+            if depth == 0:
+                inner = code[start + 1:position]
+                return code[:start + 1] + "!(" + inner + ")" + code[position:]
+    return None
+
+
+def substitute(pattern, replacement):
+    compiled = re.compile(pattern)
+
+    def apply(code):
+        new, count = compiled.subn(replacement, code, count=1)
+        return new if count else None
+    return apply
+
+
+# Fixed operator list, each a name and a function from code to mutated code
+OPERATORS = [
+    ("eq_to_ne", substitute(r"==", "!=")),
+    ("ne_to_eq", substitute(r"!=", "==")),
+    ("and_to_or", substitute(r"&&", "||")),
+    ("or_to_and", substitute(r"\|\|", "&&")),
+    ("plus1_to_plus2", substitute(r"\+ 1\b(?!')", "+ 2")),
+    ("inc_to_dec", substitute(r"\+ 1'b1\b", "- 1'b1")),
+    ("dec_to_inc", substitute(r"- 1'b1\b", "+ 1'b1")),
+    ("lt_to_le", substitute(r"(?<![<\-=])<(?![<=])", "<=")),
+    ("gt_to_ge", substitute(r"(?<![>\-=])>(?![>=])", ">=")),
+    ("ge_to_gt", substitute(r">=", ">")),
+    ("one_to_zero", substitute(r"1'b1\b", "1'b0")),
+    ("zero_to_one", substitute(r"1'b0\b", "1'b1")),
+    ("fill0_to_fill1", substitute(r"'0\b", "'1")),
+    ("drop_not", substitute(r"!(?=[\w(])", "")),
+    ("drop_invert", substitute(r"~(?=[\w(])", "")),
+    ("bitand_to_bitor", substitute(r"(?<![&])&(?![&=])", "|")),
+    ("negate_if", negate_if),
+]
+
+
+def split_comment(text):
+    index = text.find("//")
+    return (text, "") if index < 0 else (text[:index], text[index:])
+
+
+def read_table():
+    rows = []
+    if not TABLE.is_file():
+        return rows
+    for number, line in enumerate(TABLE.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if fields == COLUMNS:
+            continue
+        if len(fields) != len(COLUMNS):
+            raise SystemExit(f"ERROR {TABLE.relative_to(REPO)} line {number}: "
+                             f"expected {len(COLUMNS)} columns, found {len(fields)}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_rows(new_rows):
+    if not TABLE.is_file():
+        TABLE.write_text(TABLE_HEADER + "\t".join(COLUMNS) + "\n")
+    with open(TABLE, "a") as handle:
+        for row in new_rows:
+            handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+
+
+def read_list(path):
+    if not path.is_file():
+        raise SystemExit(f"ERROR {path.relative_to(REPO)} is missing")
+    entries = []
+    for line in path.read_text().splitlines():
+        text = line.split("#", 1)[0].strip()
+        if text:
+            entries.append(text)
+    return entries
+
+
+def unit_files(unit):
+    folder = REPO / "rtl" / unit
+    if unit in NOT_UNITS or not folder.is_dir():
+        raise SystemExit(f"ERROR {unit} is not a unit folder under rtl/")
+    files = []
+    for path in sorted(folder.glob("*.sv")):
+        if path.name.endswith("_chk.sv") or re.search(r"^\s*bind\b", path.read_text(), re.M):
+            continue
+        files.append(path)
+    return files
+
+
+def candidates(path):
+    """Yields (line number, text, class) for every line that has a fault to apply."""
+    in_block = False
+    depth = 0
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        code, _ = split_comment(text)
+        if BLOCK_START.search(code):
+            in_block = True
+            depth = 0
+        if in_block:
+            depth += len(re.findall(r"\bbegin\b|\bcase\b|\bcasez\b", code))
+            depth -= len(re.findall(r"\bend\b|\bendcase\b", code))
+        block_line = in_block
+        if in_block and depth <= 0 and not BLOCK_START.search(code):
+            in_block = False
+
+        if "\t" in text or not code.strip() or DECLARATION.match(code) or SKIP_ONLY.match(code):
+            continue
+        if re.match(r"^\s*(always|assert|assume|cover|property|sequence|for)\b", code):
+            continue
+        if not any(op(code) not in (None, code) for _, op in OPERATORS):
+            continue
+
+        assignment = ASSIGNMENT.match(code)
+        control = bool(assignment and CONTROL_NAME.search(assignment.group(2)))
+        if block_line and CONDITION.match(code):
+            control = True
+        yield number, text, "control" if control else "data"
+
+
+def random_source(seed, path):
+    """Writes a deterministic byte stream for shuf --random-source."""
+    path.parent.mkdir(parents=True, exist_ok=True)
+    chunks = []
+    for counter in range(1 << 15):
+        chunks.append(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
+    path.write_bytes(b"".join(chunks))
+
+
+def shuf_pick(items, count, source):
+    if count <= 0 or not items:
+        return []
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    units = [u for u in re.split(r"[,\s]+", args.units) if u]
+    if not units:
+        raise SystemExit("ERROR draw needs --units")
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    next_id = 1 + max((int(r["id"].lstrip("M")) for r in rows), default=0)
+
+    pools = {"control": [], "data": []}
+    lines = {}
+    for unit in units:
+        for path in unit_files(unit):
+            rel = path.relative_to(REPO).as_posix()
+            for number, text, kind in candidates(path):
+                if (rel, str(number)) in taken:
+                    continue
+                key = f"{rel}:{number}"
+                pools[kind].append(key)
+                lines[key] = (unit, text)
+
+    seed = f"{args.seed}:{len(rows)}"
+    source = REPO / "build" / "mutants" / "random_source.bin"
+    random_source(seed, source)
+
+    want_control = round(args.count * args.control_share)
+    chosen = shuf_pick(pools["control"], want_control, source)
+    want_data = args.count - len(chosen)
+    chosen += shuf_pick(pools["data"], want_data, source)
+    if len(chosen) < args.count:
+        spare = [k for k in pools["control"] if k not in chosen]
+        chosen += shuf_pick(spare, args.count - len(chosen), source)
+    if len(chosen) < args.count:
+        print(f"only {len(chosen)} eligible lines for {args.count} mutants")
+
+    new_rows = []
+    for key in chosen:
+        rel, number = key.rsplit(":", 1)
+        unit, text = lines[key]
+        code, comment = split_comment(text)
+        picker = random.Random(f"{seed}:{key}")
+        operators = [op for op in OPERATORS if op[1](code) not in (None, code)]
+        name, operator = operators[picker.randrange(len(operators))]
+        new_text = operator(code) + comment
+        kind = "control" if key in pools["control"] else "data"
+        new_rows.append({"id": f"M{next_id:03d}", "file": rel, "line": number, "old": text,
+                         "new": new_text, "class": kind, "unit": unit,
+                         "test": f"unit/{unit}"})
+        print(f"M{next_id:03d} {kind:7} {rel}:{number} {name}")
+        next_id += 1
+    write_rows(new_rows)
+    print(f"drew {len(new_rows)} mutants into {TABLE.relative_to(REPO)}")
+    return 0
+
+
+def parse_runner(output):
+    """Returns (passed, failed, build_failed, timeouts) from run_tests.py output."""
+    passed = failed = -1
+    build_failed = "BUILD FAIL" in output
+    failing = [line for line in output.splitlines() if line.startswith(("FAIL ", "ERROR "))]
+    timeouts = bool(failing) and all("timed out" in line for line in failing)
+    match = re.search(r"^test: (\d+) passed, (\d+) failed$", output, re.M)
+    if match:
+        passed, failed = int(match.group(1)), int(match.group(2))
+    return passed, failed, build_failed, timeouts
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for folder in ("rtl", "dv", "scripts"):
+        shutil.copytree(REPO / folder, target / folder)
+
+
+def run_target(copy, test):
+    if (copy / "dv" / test / "tests.txt").is_file():
+        suite, name = test, ""
+    else:
+        suite, _, name = test.rpartition("/")
+    command = [sys.executable, "scripts/run_tests.py", "--jobs", "1",
+               "--build-dir", "build/test", "--suite", f"dv/{suite}"]
+    if name:
+        command += ["--tests", name]
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+                            stdin=subprocess.DEVNULL)
+    output = result.stdout + result.stderr
+    (copy / "run.log").write_text(output)
+    return parse_runner(output)
+
+
+def run_baseline(test, root):
+    copy = root / "baseline" / test.replace("/", "_")
+    copy_tree(copy)
+    passed, failed, build_failed, _ = run_target(copy, test)
+    if build_failed or failed != 0 or passed <= 0:
+        return f"baseline of {test} does not pass (log {os.path.relpath(copy / 'run.log', REPO)})"
+    return None
+
+
+def run_mutant(row, root):
+    copy = root / row["id"]
+    copy_tree(copy)
+    path = copy / row["file"]
+    if not path.is_file():
+        return "line gone"
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index] != row["old"]:
+        return "line gone"
+    lines[index] = row["new"]
+    path.write_text("\n".join(lines))
+    passed, failed, build_failed, timeouts = run_target(copy, row["test"])
+    if build_failed:
+        return "build error"
+    if passed < 0:
+        return "runner gave no result"
+    if failed > 0:
+        return "timeout (not a kill)" if timeouts else "killed"
+    if passed == 0:
+        return "no test ran"
+    return "survived"
+
+
+def run(args):
+    rows = read_table()
+    if not TABLE.is_file():
+        raise SystemExit(f"ERROR {TABLE.relative_to(REPO)} is missing")
+    enabled = set(read_list(ENABLED))
+    waived = {}
+    for entry in read_list(WAIVED):
+        fields = entry.split(None, 1)
+        if len(fields) < 2:
+            raise SystemExit(f"ERROR waived mutant {fields[0]} has no reason")
+        waived[fields[0]] = fields[1]
+
+    ids = {i for i in re.split(r"[,\s]+", args.ids) if i}
+    units = {u for u in re.split(r"[,\s]+", args.units) if u}
+    selected = [r for r in rows if r["unit"] in enabled
+                and (not ids or r["id"] in ids) and (not units or r["unit"] in units)]
+    disabled = sum(1 for r in rows if r["unit"] not in enabled)
+
+    root = REPO / "build" / "mutants"
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        targets = sorted({r["test"] for r in selected})
+        baselines = dict(zip(targets, pool.map(lambda t: run_baseline(t, root), targets)))
+        futures = {}
+        for row in selected:
+            if baselines[row["test"]]:
+                results[row["id"]] = "not run, " + baselines[row["test"]]
+            else:
+                futures[row["id"]] = pool.submit(run_mutant, row, root)
+        for key, future in futures.items():
+            results[key] = future.result()
+
+    killed = survived = not_run = 0
+    bad = []
+    print(f"{'id':6} {'unit':8} {'class':7} {'where':36} result")
+    for row in selected:
+        result = results[row["id"]]
+        where = f"{row['file']}:{row['line']}"
+        note = ""
+        if result == "killed":
+            killed += 1
+        elif result == "survived":
+            survived += 1
+            if row["id"] in waived:
+                note = f" (waived: {waived[row['id']]})"
+            else:
+                bad.append(f"{row['id']} survived {row['test']}")
+        else:
+            not_run += 1
+            bad.append(f"{row['id']} not run: {result}")
+        print(f"{row['id']:6} {row['unit']:8} {row['class']:7} {where:36} {result}{note}")
+
+    if len(waived) > MAX_WAIVED:
+        bad.append(f"{len(waived)} mutants waived, at most {MAX_WAIVED} allowed")
+    if not enabled:
+        print(f"no unit enabled in {ENABLED.relative_to(REPO)}")
+    if disabled:
+        print(f"{disabled} rows belong to units not yet enabled")
+    for line in bad:
+        print(f"ERROR {line}")
+    print(f"mutants: {killed} killed, {survived} survived, {not_run} not run")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    draw_parser = commands.add_parser("draw", help="add rows to the mutant table")
+    draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("--units", required=True)
+    draw_parser.add_argument("--control-share", type=float, default=0.5)
+    draw_parser.add_argument("--seed", default="akimiski")
+
+    run_parser = commands.add_parser("run", help="apply each enabled mutant to a copy and test it")
+    run_parser.add_argument("--ids", default="")
+    run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--jobs", type=int, default=2)
+
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

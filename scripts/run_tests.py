@@ -1,0 +1,246 @@
+#!/usr/bin/env python3
+"""Build every Verilator test suite under dv/ and run its tests."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+DV = REPO / "dv"
+KNOWN_ISSUES = DV / "known_issues.txt"
+
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "-Wno-fatal",
+    "-j", "2",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+]
+
+PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
+ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR)")
+
+
+def suite_id(path):
+    return path.relative_to(DV).as_posix()
+
+
+def find_suites():
+    suites = []
+    for tb_list in sorted(DV.rglob("tb.f")):
+        folder = tb_list.parent
+        if (folder / "tests.txt").is_file():
+            suites.append(folder)
+    return suites
+
+
+def select_suites(suites, wanted):
+    if not wanted:
+        return suites, []
+    chosen = []
+    unmatched = []
+    for item in wanted:
+        target = (REPO / item).resolve()
+        hits = [s for s in suites if s == target or target in s.parents]
+        if not hits:
+            unmatched.append(item)
+        chosen.extend(h for h in hits if h not in chosen)
+    return chosen, unmatched
+
+
+def read_tests(folder):
+    """Returns (tests, problems) where tests are (name, seed, plusargs)."""
+    tests = []
+    problems = []
+    lines = (folder / "tests.txt").read_text().splitlines()
+    for number, line in enumerate(lines, 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split()
+        if len(fields) < 2 or not fields[1].isdigit():
+            problems.append(f"tests.txt line {number} is not '<test> <seed> [plusargs]': {line}")
+            continue
+        tests.append((fields[0], fields[1], fields[2:]))
+    return tests, problems
+
+
+def read_known_issues():
+    known = {}
+    problems = []
+    if not KNOWN_ISSUES.is_file():
+        problems.append(f"{KNOWN_ISSUES.relative_to(REPO)} is missing")
+        return known, problems
+    for number, line in enumerate(KNOWN_ISSUES.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split(None, 1)
+        if len(fields) < 2:
+            problems.append(f"known_issues.txt line {number} has no reason: {line}")
+            continue
+        key = fields[0]
+        if key.startswith("dv/"):
+            key = key[3:]
+        known[key] = fields[1]
+    return known, problems
+
+
+def build_suite(folder, build_root, timeout):
+    name = folder.name
+    out = build_root / suite_id(folder)
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "build.log"
+    binary = out / "obj" / f"tb_{name}"
+    command = ["verilator", *VERILATOR_FLAGS,
+               "rtl/lint/verilator.vlt",
+               "-f", str((folder / "tb.f").relative_to(REPO)),
+               "--top-module", f"tb_{name}",
+               "-Mdir", str(out / "obj"),
+               "-o", f"tb_{name}"]
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        try:
+            result = subprocess.run(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, timeout=timeout)
+            status = result.returncode
+        except FileNotFoundError:
+            handle.write("verilator not found on PATH\n")
+            status = -1
+        except subprocess.TimeoutExpired:
+            handle.write(f"build timed out after {timeout} s\n")
+            status = -2
+    elapsed = time.monotonic() - start
+    if status == 0 and not binary.is_file():
+        status = -3
+    return folder, status, binary, log, elapsed
+
+
+def run_test(folder, binary, test, build_root, timeout):
+    name, seed, plusargs = test
+    out = build_root / suite_id(folder)
+    log = out / f"{name}_{seed}.log"
+    command = [str(binary), f"+TEST={name}", f"+verilator+seed+{seed}",
+               "+verilator+rand+reset+2", *plusargs]
+    start = time.monotonic()
+    reason = None
+    with open(log, "w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        try:
+            result = subprocess.run(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, timeout=timeout)
+            if result.returncode != 0:
+                reason = f"exit status {result.returncode}"
+        except FileNotFoundError:
+            reason = "binary missing"
+        except subprocess.TimeoutExpired:
+            reason = f"timed out after {timeout} s"
+    elapsed = time.monotonic() - start
+    passed_line = False
+    error_line = None
+    for line in log.read_text(errors="replace").splitlines()[1:]:
+        if PASS_LINE.match(line):
+            passed_line = True
+        if error_line is None and ERROR_LINE.match(line):
+            error_line = line.strip()
+    if reason is None and error_line:
+        reason = error_line[:160]
+    if reason is None and not passed_line:
+        reason = "no TEST PASSED line"
+    return reason, log, elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--suite", default="", help="suite folders, comma or space separated")
+    parser.add_argument("--tests", default="", help="test names or patterns, comma separated")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--build-dir", default="build/test")
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--test-timeout", type=int, default=1200)
+    args = parser.parse_args()
+
+    build_root = (REPO / args.build_dir).resolve()
+    wanted_suites = [s for s in re.split(r"[,\s]+", args.suite) if s]
+    wanted_tests = [t for t in re.split(r"[,\s]+", args.tests) if t]
+
+    problems = []
+    suites, unmatched = select_suites(find_suites(), wanted_suites)
+    problems += [f"no suite under {item}" for item in unmatched]
+    known, known_problems = read_known_issues()
+    problems += known_problems
+
+    # Tests per suite, after the name filter
+    plan = {}
+    for folder in suites:
+        tests, suite_problems = read_tests(folder)
+        problems += [f"{suite_id(folder)}: {p}" for p in suite_problems]
+        if wanted_tests:
+            tests = [t for t in tests if any(fnmatch.fnmatchcase(t[0], w) for w in wanted_tests)]
+        if tests:
+            plan[folder] = tests
+
+    if not plan:
+        problems.append("no test selected")
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        builds = [pool.submit(build_suite, f, build_root, args.build_timeout) for f in plan]
+        runs = []
+        for future in concurrent.futures.as_completed(builds):
+            folder, status, binary, log, elapsed = future.result()
+            rel_log = os.path.relpath(log, REPO)
+            if status != 0:
+                print(f"BUILD FAIL  {suite_id(folder)} (status {status}, log {rel_log})", flush=True)
+                for test in plan[folder]:
+                    results.append((folder, test, f"build failed, see {rel_log}", None, 0.0))
+                continue
+            print(f"BUILD OK    {suite_id(folder)} ({elapsed:.0f} s)", flush=True)
+            for test in plan[folder]:
+                runs.append((folder, test, pool.submit(run_test, folder, binary, test,
+                                                      build_root, args.test_timeout)))
+        for folder, test, future in runs:
+            reason, log, elapsed = future.result()
+            results.append((folder, test, reason, log, elapsed))
+
+    passed = failed = known_failed = known_passing = 0
+    for folder, test, reason, log, elapsed in sorted(results, key=lambda r: (suite_id(r[0]), r[1])):
+        key = f"{suite_id(folder)}/{test[0]}"
+        label = f"{key} seed {test[1]}"
+        where = f", log {os.path.relpath(log, REPO)}" if log else ""
+        if key in known:
+            if reason is None:
+                known_passing += 1
+                print(f"PASS  {label} ({elapsed:.1f} s), known issue now passes")
+            else:
+                known_failed += 1
+                print(f"KNOWN {label}: {reason}{where} (listed: {known[key]})")
+        elif reason is None:
+            passed += 1
+            print(f"PASS  {label} ({elapsed:.1f} s)")
+        else:
+            failed += 1
+            print(f"FAIL  {label}: {reason}{where}")
+
+    for problem in problems:
+        print(f"ERROR {problem}")
+    failed += len(problems)
+
+    print(f"known issues: {known_failed} failed as listed, {known_passing} now pass")
+    print(f"test: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
