@@ -12,7 +12,7 @@ CHK_F ?= rtl/akm_chk.f
 
 export TOP BUILD RTL_F CHK_F
 
-.PHONY: lint test elab model mutants ci
+.PHONY: lint test elab model mutants ci pnr
 
 lint:
 	scripts/lint.sh
@@ -26,6 +26,15 @@ elab:
 
 model:
 	scripts/run_model.sh
+
+# Layout of each unit at the reduced size, outside CI
+PNR_UNITS ?= akm_rr_arb
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  scripts/pnr.sh $$unit || failed="$$failed $$unit"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "pnr: FAIL ($${failed# })"; exit 1; fi
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
