@@ -1,0 +1,176 @@
+// Types and sizes private to the cache bank
+
+package akm_bank_pkg;
+  import akm_pkg::*;
+
+  // Trackers: tenant MSHRs first, then the snoop-filter eviction trackers
+  localparam int unsigned SF_EVICT_TRACKERS = 4;
+  localparam int unsigned TRACKERS = MSHRS + SF_EVICT_TRACKERS;
+  localparam int unsigned TRACKER_W = 8;
+
+  // Replay queue
+  localparam int unsigned REPLAY_ENTRIES = 36;
+  localparam int unsigned REPLAY_W = 6;
+  localparam int unsigned REPLAY_PROBE_RESERVE = 4;
+  localparam int unsigned REPLAY_COUNT_W = 6;
+
+  // Outstanding snoops per bank, also the depth of the snoop result queue
+  localparam int unsigned SNOOPS_MAX = 4;
+  localparam int unsigned SNOOP_COUNT_W = 3;
+
+  localparam int unsigned GRANT_DEPTH = 4;
+  localparam int unsigned LANE_OUT_DEPTH = 4;
+  localparam int unsigned PLRU_W = BANK_WAYS - 1;
+  localparam int unsigned DATA_DEPTH = BANK_SETS * 4;
+
+  typedef enum logic [1:0] {
+    MESI_I = 2'd0,
+    MESI_S = 2'd1,
+    MESI_E = 2'd2,
+    MESI_M = 2'd3
+  } akm_mesi_e;
+
+  typedef enum logic [1:0] {
+    HOST_NONE = 2'd0,
+    HOST_S = 2'd1,
+    HOST_E = 2'd2
+  } akm_host_state_e;
+
+  typedef struct packed {
+    logic [BANK_TAG_W-1:0] tag;
+    akm_mesi_e state;
+    logic dirty;
+    logic [TENANT_W-1:0] tenant;
+  } akm_tag_entry_t;
+
+  typedef struct packed {
+    logic [PLRU_W-1:0] plru;
+    akm_tag_entry_t [BANK_WAYS-1:0] way;
+  } akm_tag_set_t;
+
+  // A locked entry belongs to a line with a tracker in flight
+  typedef struct packed {
+    logic [SF_TAG_W-1:0] tag;
+    akm_host_state_e state;
+    logic lock;
+  } akm_sf_entry_t;
+
+  typedef struct packed {
+    logic [PLRU_W-1:0] plru;
+    akm_sf_entry_t [SF_WAYS-1:0] way;
+  } akm_sf_set_t;
+
+  typedef enum logic [1:0] {
+    PIPE_REQUEST = 2'd0,
+    PIPE_GOACK = 2'd1,
+    PIPE_SNOOP_DONE = 2'd2
+  } akm_pipe_kind_e;
+
+  typedef enum logic [1:0] {
+    TRK_FILL = 2'd0,
+    TRK_GO_HOLD = 2'd1,
+    TRK_SNOOP = 2'd2,
+    TRK_SF_EVICT = 2'd3
+  } akm_trk_kind_e;
+
+  typedef enum logic [1:0] {
+    WAIT_TRACKER  = 2'd0,
+    WAIT_RESOURCE = 2'd1,
+    WAIT_PREVIOUS = 2'd2
+  } akm_wait_e;
+
+  typedef enum logic [1:0] {
+    RQ_IDLE   = 2'd0,
+    RQ_WAIT   = 2'd1,
+    RQ_READY  = 2'd2,
+    RQ_ISSUED = 2'd3
+  } akm_rq_state_e;
+
+  // Request fields without the payload
+  typedef struct packed {
+    akm_op_e op;
+    logic [SRC_W-1:0] src;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [TENANT_W-1:0] tenant;
+    logic [REQ_TAG_W-1:0] tag;
+  } akm_req_ctl_t;
+
+  typedef struct packed {
+    logic [STRB_W-1:0] be;
+    logic [DATA_W-1:0] data;
+  } akm_payload_t;
+
+  typedef struct packed {
+    akm_trk_kind_e kind;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [TENANT_W-1:0] tenant;
+    logic [REPLAY_W-1:0] owner;
+    logic from_wbb;
+    logic wbb_valid;
+    logic [WBB_W-1:0] wbb_idx;
+    akm_dsnp_e snoop_op;
+    logic need_fill;
+    logic need_snoop;
+    logic data_arrived;
+    logic fill_err;
+  } akm_trk_entry_t;
+
+  // Lane tags: fills carry the tracker, write-backs the buffer entry
+  function automatic logic [LANE_TAG_W-1:0] fill_lane_tag(input logic [MSHR_W-1:0] index);
+    return {1'b0, index};
+  endfunction
+
+  function automatic logic [LANE_TAG_W-1:0] wb_lane_tag(input logic [WBB_W-1:0] index);
+    return {1'b1, (LANE_TAG_W - 1 - WBB_W)'(0), index};
+  endfunction
+
+  function automatic logic is_host_src(input logic [SRC_W-1:0] src);
+    return src == SRC_HOST;
+  endfunction
+
+  // Ops that may write the data array two stages after their read
+  function automatic logic is_writer_op(input akm_op_e op);
+    return op == OP_DEV_WR || op == OP_H_WRLINE;
+  endfunction
+
+  function automatic logic is_probe_op(input akm_op_e op);
+    return op == OP_PRB_FLUSH_LINE || op == OP_PRB_INV_LINE ||
+        op == OP_PRB_FLUSH_WAY || op == OP_PRB_INV_WAY;
+  endfunction
+
+  function automatic logic is_way_probe_op(input akm_op_e op);
+    return op == OP_PRB_FLUSH_WAY || op == OP_PRB_INV_WAY;
+  endfunction
+
+  // Set index of an op: way probes carry {way, set} in the low line bits
+  function automatic logic [BANK_SET_W-1:0] op_set_of(input akm_op_e op,
+                                                      input logic [LINE_ADDR_W-1:0] line);
+    if (is_way_probe_op(op)) begin
+      return line[BANK_SET_W-1:0];
+    end
+    return bank_set_of(line);
+  endfunction
+
+  function automatic logic [DATA_W-1:0] merge_bytes(
+      input logic [DATA_W-1:0] base, input logic [DATA_W-1:0] update, input logic [STRB_W-1:0] be);
+    logic [DATA_W-1:0] result;
+    for (int i = 0; i < STRB_W; i++) begin
+      result[8*i+:8] = be[i] ? update[8*i+:8] : base[8*i+:8];
+    end
+    return result;
+  endfunction
+
+  // Tree pseudo-LRU: node bits point toward the next victim, so an access
+  // sets every node on its path to point away from it
+  function automatic logic [PLRU_W-1:0] plru_touch(input logic [PLRU_W-1:0] bits,
+                                                   input logic [BANK_WAY_W-1:0] way);
+    logic [PLRU_W-1:0] result;
+    result = bits;
+    result[0] = !way[3];
+    result[1+way[3]] = !way[2];
+    result[3+way[3:2]] = !way[1];
+    result[7+way[3:1]] = !way[0];
+    return result;
+  endfunction
+
+endpackage

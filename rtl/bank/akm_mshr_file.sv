@@ -1,0 +1,280 @@
+// Line trackers of one bank: 128 tenant MSHRs and a few snoop-filter eviction
+// trackers. Every transaction in flight on a line (fill, grant waiting for
+// GoAck, snoop) holds exactly one tracker, and the pipeline finds it with a
+// line compare over the flops. Fill data lands in a buffer indexed by tracker.
+module akm_mshr_file
+  import akm_pkg::*;
+  import akm_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_min,
+    input logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_max,
+
+    input  logic [LINE_ADDR_W-1:0] lookup_line,
+    output logic [   TRACKERS-1:0] lookup_match,
+
+    output logic           [TRACKERS-1:0] valid,
+    output akm_trk_entry_t                entry[TRACKERS],
+
+    output logic                 tenant_free_any,
+    output logic [TRACKER_W-1:0] tenant_free_idx,
+    output logic                 special_free_any,
+    output logic [TRACKER_W-1:0] special_free_idx,
+    input  logic [ TENANT_W-1:0] quota_tenant,
+    output logic                 quota_ok,
+    output logic                 snoop_room,
+
+    input logic                           alloc_valid,
+    input logic           [TRACKER_W-1:0] alloc_idx,
+    input akm_trk_entry_t                 alloc_entry,
+    input logic                           free_valid,
+    input logic           [TRACKER_W-1:0] free_idx,
+    input logic                           hold_valid,
+    input logic           [TRACKER_W-1:0] hold_idx,
+
+    output logic                 fill_req_valid,
+    output logic [TRACKER_W-1:0] fill_req_idx,
+    input  logic                 fill_req_take,
+
+    input logic                 fill_rsp_valid,
+    input logic [TRACKER_W-1:0] fill_rsp_idx,
+    input logic                 fill_rsp_err,
+    input logic [   DATA_W-1:0] fill_rsp_data,
+
+    input  logic              data_re,
+    input  logic [MSHR_W-1:0] data_raddr,
+    output logic [DATA_W-1:0] data_rdata,
+
+    output logic                 snoop_req_valid,
+    output logic [TRACKER_W-1:0] snoop_req_idx,
+    input  logic                 snoop_req_take,
+
+    output logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] tenant_count,
+    output logic [MSHR_COUNT_W-1:0] free_count
+);
+
+  logic [MSHR_COUNT_W-1:0] reserved_count;
+
+  logic [SNOOP_COUNT_W-1:0] snoops_out;
+  logic [TRACKER_W-1:0] fill_pointer;
+  logic [TRACKER_W-1:0] snoop_pointer;
+  logic [TRACKERS-1:0] fill_pending;
+  logic [TRACKERS-1:0] snoop_pending;
+  logic alloc_tenant_pool;
+  logic free_tenant_pool;
+  logic alloc_snoop_kind;
+  logic free_snoop_kind;
+  logic [TENANT_W-1:0] free_tenant;
+
+  // Line compare
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      lookup_match[i] = valid[i] && entry[i].line == lookup_line;
+    end
+  end
+
+  // Free entries, lowest first
+  always_comb begin
+    tenant_free_any  = 1'b0;
+    tenant_free_idx  = '0;
+    special_free_any = 1'b0;
+    special_free_idx = '0;
+    for (int i = MSHRS - 1; i >= 0; i--) begin
+      if (!valid[i]) begin
+        tenant_free_any = 1'b1;
+        tenant_free_idx = TRACKER_W'(i);
+      end
+    end
+    for (int i = TRACKERS - 1; i >= MSHRS; i--) begin
+      if (!valid[i]) begin
+        special_free_any = 1'b1;
+        special_free_idx = TRACKER_W'(i);
+      end
+    end
+  end
+
+  // Tenant reservation rule. The reserved total is a cycle old and at most
+  // one tracker changes hands per cycle, so the shared pool keeps one spare
+  // to stay exact.
+  always_comb begin
+    logic [MSHR_COUNT_W-1:0] held;
+    logic [MSHR_COUNT_W-1:0] limit;
+    logic [MSHR_COUNT_W-1:0] minimum;
+    held = tenant_count[quota_tenant];
+    limit = mshr_max[quota_tenant];
+    minimum = mshr_min[quota_tenant];
+    quota_ok = held < limit && (held < minimum || free_count > reserved_count + 1'b1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_count <= '0;
+    end else begin
+      logic [MSHR_COUNT_W+TENANT_W-1:0] total;
+      total = '0;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (mshr_min[t] > tenant_count[t]) begin
+          total = total + (MSHR_COUNT_W + TENANT_W)'(mshr_min[t] - tenant_count[t]);
+        end
+      end
+      reserved_count <= (total > (MSHR_COUNT_W + TENANT_W)'(MSHRS)) ? MSHR_COUNT_W'(MSHRS) : MSHR_COUNT_W'(total);
+    end
+  end
+
+  assign snoop_room = snoops_out < SNOOP_COUNT_W'(SNOOPS_MAX);
+
+  // Counters
+  assign alloc_tenant_pool = alloc_valid && alloc_idx < TRACKER_W'(MSHRS);
+  assign free_tenant_pool = free_valid && free_idx < TRACKER_W'(MSHRS);
+  assign alloc_snoop_kind = alloc_valid && (alloc_entry.kind == TRK_SNOOP ||
+                                            alloc_entry.kind == TRK_SF_EVICT);
+  assign free_snoop_kind = free_valid && (entry[free_idx].kind == TRK_SNOOP ||
+                                          entry[free_idx].kind == TRK_SF_EVICT);
+  assign free_tenant = entry[free_idx].tenant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tenant_count <= '0;
+      free_count   <= MSHR_COUNT_W'(MSHRS);
+      snoops_out   <= '0;
+    end else begin
+      if (alloc_tenant_pool) begin
+        tenant_count[alloc_entry.tenant] <= tenant_count[alloc_entry.tenant] + 1'b1;
+      end
+      if (free_tenant_pool) begin
+        tenant_count[free_tenant] <= tenant_count[free_tenant] - 1'b1;
+      end
+      if (alloc_tenant_pool && !free_tenant_pool) begin
+        free_count <= free_count - 1'b1;
+      end else if (free_tenant_pool && !alloc_tenant_pool) begin
+        free_count <= free_count + 1'b1;
+      end
+      if (alloc_snoop_kind && !free_snoop_kind) begin
+        snoops_out <= snoops_out + 1'b1;
+      end else if (free_snoop_kind && !alloc_snoop_kind) begin
+        snoops_out <= snoops_out - 1'b1;
+      end
+    end
+  end
+
+  // Entries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+    end else begin
+      if (free_valid) begin
+        valid[free_idx] <= 1'b0;
+      end
+      if (alloc_valid) begin
+        valid[alloc_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry <= '{default: akm_trk_entry_t'(0)};
+    end else begin
+      if (fill_req_valid && fill_req_take) begin
+        entry[fill_req_idx].need_fill <= 1'b0;
+      end
+      if (snoop_req_valid && snoop_req_take) begin
+        entry[snoop_req_idx].need_snoop <= 1'b0;
+      end
+      if (fill_rsp_valid) begin
+        entry[fill_rsp_idx].data_arrived <= 1'b1;
+        entry[fill_rsp_idx].fill_err <= fill_rsp_err;
+      end
+      if (hold_valid) begin
+        entry[hold_idx].kind <= TRK_GO_HOLD;
+      end
+      if (alloc_valid) begin
+        entry[alloc_idx] <= alloc_entry;
+      end
+    end
+  end
+
+  // Lane reads and snoops waiting to go, round-robin by index
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      fill_pending[i]  = valid[i] && entry[i].need_fill;
+      snoop_pending[i] = valid[i] && entry[i].need_snoop;
+    end
+  end
+
+  always_comb begin
+    logic upper_found;
+    logic lower_found;
+    logic [TRACKER_W-1:0] upper_idx;
+    logic [TRACKER_W-1:0] lower_idx;
+    upper_found = 1'b0;
+    lower_found = 1'b0;
+    upper_idx   = '0;
+    lower_idx   = '0;
+    for (int i = TRACKERS - 1; i >= 0; i--) begin
+      if (fill_pending[i]) begin
+        lower_found = 1'b1;
+        lower_idx   = TRACKER_W'(i);
+        if (TRACKER_W'(i) >= fill_pointer) begin
+          upper_found = 1'b1;
+          upper_idx   = TRACKER_W'(i);
+        end
+      end
+    end
+    fill_req_valid = lower_found;
+    fill_req_idx   = upper_found ? upper_idx : lower_idx;
+  end
+
+  always_comb begin
+    logic upper_found;
+    logic lower_found;
+    logic [TRACKER_W-1:0] upper_idx;
+    logic [TRACKER_W-1:0] lower_idx;
+    upper_found = 1'b0;
+    lower_found = 1'b0;
+    upper_idx   = '0;
+    lower_idx   = '0;
+    for (int i = TRACKERS - 1; i >= 0; i--) begin
+      if (snoop_pending[i]) begin
+        lower_found = 1'b1;
+        lower_idx   = TRACKER_W'(i);
+        if (TRACKER_W'(i) >= snoop_pointer) begin
+          upper_found = 1'b1;
+          upper_idx   = TRACKER_W'(i);
+        end
+      end
+    end
+    snoop_req_valid = lower_found;
+    snoop_req_idx   = upper_found ? upper_idx : lower_idx;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_pointer  <= '0;
+      snoop_pointer <= '0;
+    end else begin
+      if (fill_req_valid && fill_req_take) begin
+        fill_pointer <= fill_req_idx + 1'b1;
+      end
+      if (snoop_req_valid && snoop_req_take) begin
+        snoop_pointer <= snoop_req_idx + 1'b1;
+      end
+    end
+  end
+
+  // Fill data buffer
+  akm_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(MSHRS)
+  ) u_fill_data (
+      .clk(clk),
+      .we(fill_rsp_valid),
+      .waddr(fill_rsp_idx[MSHR_W-1:0]),
+      .wdata(fill_rsp_data),
+      .re(data_re),
+      .raddr(data_raddr),
+      .rdata(data_rdata)
+  );
+
+endmodule

@@ -1,0 +1,226 @@
+// Write-back buffer: 32 full-line writes on their way to memory, at most one
+// per line, each kept until the lane returns its B. An entry is claimed in
+// the decision stage (hold set) and filled two stages later, or it waits for
+// snoop data. Read misses of a buffered line are filled from here (pin).
+module akm_wb_buffer
+  import akm_pkg::*;
+  import akm_bank_pkg::*;
+#(
+    parameter int unsigned LOOKUPS = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [LINE_ADDR_W-1:0] lookup_line[LOOKUPS],
+    output logic                   lookup_hit [LOOKUPS],
+    output logic [      WBB_W-1:0] lookup_idx [LOOKUPS],
+    output logic                   lookup_ok  [LOOKUPS],
+    output logic                   free_any,
+    output logic [      WBB_W-1:0] free_idx,
+
+    output logic [WBB_ENTRIES-1:0] has_data,
+    output logic [WBB_ENTRIES-1:0] hold,
+
+    input logic                   claim_valid,
+    input logic                   claim_new,
+    input logic [      WBB_W-1:0] claim_idx,
+    input logic [LINE_ADDR_W-1:0] claim_line,
+    input logic                   claim_probe,
+
+    input logic             pin_valid,
+    input logic [WBB_W-1:0] pin_idx,
+    input logic             unpin_valid,
+    input logic [WBB_W-1:0] unpin_idx,
+    input logic             release_valid,
+    input logic [WBB_W-1:0] release_idx,
+
+    input logic              write_valid,
+    input logic [ WBB_W-1:0] write_idx,
+    input logic [DATA_W-1:0] write_data,
+
+    input  logic              pipe_read_valid,
+    input  logic [ WBB_W-1:0] pipe_read_idx,
+    output logic [DATA_W-1:0] read_data,
+
+    output logic                   issue_valid,
+    output logic [      WBB_W-1:0] issue_idx,
+    output logic [LINE_ADDR_W-1:0] issue_line,
+    input  logic                   issue_take,
+
+    input  logic                   ack_valid,
+    input  logic [      WBB_W-1:0] ack_idx,
+    output logic [LINE_ADDR_W-1:0] ack_line,
+    output logic                   probe_ack,
+    output logic                   free_event
+);
+
+  logic [LINE_ADDR_W-1:0] line[WBB_ENTRIES];
+  logic [WBB_ENTRIES-1:0] valid;
+  logic [WBB_ENTRIES-1:0] issued;
+  logic [WBB_ENTRIES-1:0] probe_wait;
+  logic [WBB_ENTRIES-1:0] pinned;
+  logic [WBB_ENTRIES-1:0] acked;
+  logic [WBB_ENTRIES-1:0] issuable;
+  logic [WBB_W-1:0] issue_pointer;
+  logic ack_frees;
+  logic unpin_frees;
+  logic release_frees;
+
+  // Line compares
+  always_comb begin
+    for (int l = 0; l < LOOKUPS; l++) begin
+      lookup_hit[l] = 1'b0;
+      lookup_idx[l] = '0;
+      for (int i = 0; i < WBB_ENTRIES; i++) begin
+        if (valid[i] && line[i] == lookup_line[l]) begin
+          lookup_hit[l] = 1'b1;
+          lookup_idx[l] = WBB_W'(i);
+        end
+      end
+      // A fresh write can go in when the line's entry has not left yet
+      if (lookup_hit[l]) begin
+        lookup_ok[l] = !issued[lookup_idx[l]] && !hold[lookup_idx[l]] &&
+            !pinned[lookup_idx[l]] && !probe_wait[lookup_idx[l]];
+      end else begin
+        lookup_ok[l] = free_any;
+      end
+    end
+  end
+
+  always_comb begin
+    free_any = 1'b0;
+    free_idx = '0;
+    for (int i = WBB_ENTRIES - 1; i >= 0; i--) begin
+      if (!valid[i]) begin
+        free_any = 1'b1;
+        free_idx = WBB_W'(i);
+      end
+    end
+  end
+
+  assign ack_frees = ack_valid && !pinned[ack_idx];
+  assign unpin_frees = unpin_valid && (acked[unpin_idx] || (ack_valid && ack_idx == unpin_idx));
+  assign release_frees = release_valid && !has_data[release_idx];
+  assign free_event = ack_frees || unpin_frees || release_frees || write_valid;
+  assign probe_ack = ack_valid && probe_wait[ack_idx];
+  assign ack_line = line[ack_idx];
+
+  // Entry state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+      has_data <= '0;
+      hold <= '0;
+      issued <= '0;
+      pinned <= '0;
+      acked <= '0;
+      probe_wait <= '0;
+    end else begin
+      if (issue_valid && issue_take) begin
+        issued[issue_idx] <= 1'b1;
+      end
+      if (ack_valid) begin
+        acked[ack_idx] <= 1'b1;
+        probe_wait[ack_idx] <= 1'b0;
+        if (!pinned[ack_idx]) begin
+          valid[ack_idx] <= 1'b0;
+        end
+      end
+      if (unpin_valid) begin
+        pinned[unpin_idx] <= 1'b0;
+        if (unpin_frees) begin
+          valid[unpin_idx] <= 1'b0;
+        end
+      end
+      if (pin_valid) begin
+        pinned[pin_idx] <= 1'b1;
+      end
+      if (release_valid) begin
+        hold[release_idx] <= 1'b0;
+        if (!has_data[release_idx]) begin
+          valid[release_idx] <= 1'b0;
+        end
+      end
+      if (write_valid) begin
+        has_data[write_idx] <= 1'b1;
+        hold[write_idx] <= 1'b0;
+      end
+      if (claim_valid) begin
+        hold[claim_idx] <= 1'b1;
+        if (claim_probe) begin
+          probe_wait[claim_idx] <= 1'b1;
+        end
+        if (claim_new) begin
+          valid[claim_idx] <= 1'b1;
+          has_data[claim_idx] <= 1'b0;
+          issued[claim_idx] <= 1'b0;
+          pinned[claim_idx] <= 1'b0;
+          acked[claim_idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (claim_valid && claim_new) begin
+      line[claim_idx] <= claim_line;
+    end
+  end
+
+  // Issue to the lane. An entry claimed in this very cycle stays back, since
+  // its data is about to be replaced.
+  always_comb begin
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      issuable[i] = valid[i] && has_data[i] && !hold[i] && !issued[i] &&
+          !(claim_valid && claim_idx == WBB_W'(i));
+    end
+  end
+
+  always_comb begin
+    logic upper_found;
+    logic lower_found;
+    logic [WBB_W-1:0] upper_idx;
+    logic [WBB_W-1:0] lower_idx;
+    upper_found = 1'b0;
+    lower_found = 1'b0;
+    upper_idx   = '0;
+    lower_idx   = '0;
+    for (int i = WBB_ENTRIES - 1; i >= 0; i--) begin
+      if (issuable[i]) begin
+        lower_found = 1'b1;
+        lower_idx   = WBB_W'(i);
+        if (WBB_W'(i) >= issue_pointer) begin
+          upper_found = 1'b1;
+          upper_idx   = WBB_W'(i);
+        end
+      end
+    end
+    issue_valid = lower_found && !pipe_read_valid;
+    issue_idx   = upper_found ? upper_idx : lower_idx;
+  end
+
+  assign issue_line = line[issue_idx];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_pointer <= '0;
+    end else if (issue_valid && issue_take) begin
+      issue_pointer <= issue_idx + 1'b1;
+    end
+  end
+
+  // Data, read by the pipeline or for an issue
+  akm_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(WBB_ENTRIES)
+  ) u_data (
+      .clk(clk),
+      .we(write_valid),
+      .waddr(write_idx),
+      .wdata(write_data),
+      .re(pipe_read_valid || (issue_valid && issue_take)),
+      .raddr(pipe_read_valid ? pipe_read_idx : issue_idx),
+      .rdata(read_data)
+  );
+
+endmodule

@@ -1,0 +1,8 @@
+rtl/bank/akm_bank_pkg.sv
+rtl/bank/akm_plru.sv
+rtl/bank/akm_bank_tags.sv
+rtl/bank/akm_mshr_file.sv
+rtl/bank/akm_wb_buffer.sv
+rtl/bank/akm_replay_queue.sv
+rtl/bank/akm_bank_pipe.sv
+rtl/bank/akm_bank.sv

@@ -1,0 +1,2 @@
+rtl/bank/akm_bank_pipe_chk.sv
+rtl/bank/akm_bank_chk.sv
