@@ -1,0 +1,6 @@
+rtl/host/akm_host_agent_chk.sv
+rtl/host/akm_host_req_in_chk.sv
+rtl/host/akm_host_grant_out_chk.sv
+rtl/host/akm_host_snoop_chk.sv
+rtl/host/akm_host_grant_queue_chk.sv
+rtl/host/akm_host_fault_queue_chk.sv
