@@ -1,0 +1,147 @@
+// Cache bank testbench top: one bank, its channels and the class environment
+module tb_bank;
+  timeunit 1ns; timeprecision 1ps;
+  import akm_pkg::*;
+  import tb_bank_pkg::*;
+
+  localparam int unsigned BANK_ID = 2;
+
+  logic clk;
+
+  tb_bank_bus_if bus (.clk(clk));
+  akm_cfg_if cfg_if ();
+  akm_line_req_if req_if ();
+  akm_dev_rsp_if dev_rsp_if ();
+  akm_host_bank_if host_if ();
+  akm_lane_if lane_if ();
+  akm_bank_stat_if stat_if ();
+  akm_fault_if fault_if ();
+
+  // Testbench drives
+  assign cfg_if.cfg = bus.cfg;
+  assign req_if.valid = bus.req_valid;
+  assign req_if.req = bus.req;
+  assign host_if.grant_ready = bus.grant_ready;
+  assign host_if.snoop_ready = bus.snoop_ready;
+  assign host_if.snoop_done_valid = bus.snoop_done_valid;
+  assign host_if.snoop_done = bus.snoop_done;
+  assign host_if.goack_valid = bus.goack_valid;
+  assign host_if.goack_line = bus.goack_line;
+  assign lane_if.req_ready = bus.lane_req_ready;
+  assign lane_if.rsp_valid = bus.lane_rsp_valid;
+  assign lane_if.rsp = bus.lane_rsp;
+  assign bus.lane_req_valid_now = lane_if.req_valid;
+  assign bus.lane_req_write_now = lane_if.req.write;
+
+  akm_bank #(
+      .BANK_ID(BANK_ID)
+  ) u_bank (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .cfg(cfg_if),
+      .req(req_if),
+      .dev_rsp(dev_rsp_if),
+      .host(host_if),
+      .lane(lane_if),
+      .stat(stat_if),
+      .fault(fault_if)
+  );
+
+  // Channel monitor
+  always_ff @(posedge clk) begin
+    bus.m_req_fire <= req_if.valid && req_if.ready;
+    bus.m_req <= req_if.req;
+    bus.m_rd_valid <= dev_rsp_if.rd_valid;
+    bus.m_wr_valid <= dev_rsp_if.wr_valid;
+    for (int p = 0; p < NUM_DEV_PORTS; p++) begin
+      bus.m_rd[p] <= dev_rsp_if.rd[p];
+      bus.m_wr[p] <= dev_rsp_if.wr[p];
+    end
+    bus.m_grant_fire <= host_if.grant_valid && host_if.grant_ready;
+    bus.m_grant <= host_if.grant;
+    bus.m_snoop_fire <= host_if.snoop_valid && host_if.snoop_ready;
+    bus.m_snoop <= host_if.snoop;
+    bus.m_lane_fire <= lane_if.req_valid && lane_if.req_ready;
+    bus.m_lane_req <= lane_if.req;
+    bus.m_hit <= stat_if.hit;
+    bus.m_miss <= stat_if.miss;
+    bus.m_stat_tenant <= stat_if.tenant;
+    bus.m_probe_done <= stat_if.probe_done;
+    bus.m_init_done <= stat_if.init_done;
+    bus.m_fault_valid <= fault_if.valid;
+    bus.m_fault <= fault_if.fault;
+  end
+
+  // Handshake rules on the bank's own outputs
+  akm_handshake_chk #(
+      .WIDTH($bits(akm_host_grant_t))
+  ) u_grant_chk (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .valid(host_if.grant_valid),
+      .ready(host_if.grant_ready),
+      .payload(host_if.grant)
+  );
+
+  akm_handshake_chk #(
+      .WIDTH($bits(akm_d2h_snp_t))
+  ) u_snoop_chk (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .valid(host_if.snoop_valid),
+      .ready(host_if.snoop_ready),
+      .payload(host_if.snoop)
+  );
+
+  akm_handshake_chk #(
+      .WIDTH($bits(akm_lane_req_t))
+  ) u_lane_chk (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .valid(lane_if.req_valid),
+      .ready(lane_if.req_ready),
+      .payload(lane_if.req)
+  );
+
+  // Outputs that have no handshake must still be known out of reset
+  known_outputs :
+  assert property (@(posedge clk) disable iff (!bus.rst_n) !$isunknown(
+      {
+        dev_rsp_if.rd_valid,
+        dev_rsp_if.wr_valid,
+        host_if.grant_valid,
+        host_if.snoop_valid,
+        lane_if.req_valid,
+        stat_if.hit,
+        stat_if.miss,
+        stat_if.probe_done,
+        stat_if.init_done,
+        fault_if.valid,
+        req_if.ready
+      }
+  ))
+  else $error("bank output is X out of reset");
+
+  // One lookup per cycle gives at most one hit or miss
+  one_stat_pulse :
+  assert property (@(posedge clk) disable iff (!bus.rst_n) !(stat_if.hit && stat_if.miss))
+  else $error("hit and miss in one cycle");
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  tb_tests env;
+
+  initial begin
+    env = new(bus, BANK_ID);
+    env.run();
+    $finish;
+  end
+
+  always @(negedge clk) begin
+    if (env != null) env.step();
+  end
+
+endmodule

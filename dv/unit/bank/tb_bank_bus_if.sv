@@ -1,0 +1,46 @@
+// Testbench side of one bank: what the classes drive, and what crossed each channel at the last edge
+interface tb_bank_bus_if (
+    input logic clk
+);
+  import akm_pkg::*;
+
+  // Driven by the testbench at the falling edge
+  logic rst_n;
+  akm_cfg_t cfg;
+  logic req_valid;
+  akm_line_req_t req;
+  logic grant_ready;
+  logic snoop_ready;
+  logic snoop_done_valid;
+  akm_snoop_done_t snoop_done;
+  logic goack_valid;
+  logic [LINE_ADDR_W-1:0] goack_line;
+  logic lane_req_ready;
+  logic lane_rsp_valid;
+  akm_lane_rsp_t lane_rsp;
+
+  // The bank's lane request as it stands now, for write-only backpressure
+  logic lane_req_valid_now;
+  logic lane_req_write_now;
+
+  // Registered at the rising edge
+  logic m_req_fire;
+  akm_line_req_t m_req;
+  logic [NUM_DEV_PORTS-1:0] m_rd_valid;
+  akm_rd_rsp_t [NUM_DEV_PORTS-1:0] m_rd;
+  logic [NUM_DEV_PORTS-1:0] m_wr_valid;
+  akm_wr_rsp_t [NUM_DEV_PORTS-1:0] m_wr;
+  logic m_grant_fire;
+  akm_host_grant_t m_grant;
+  logic m_snoop_fire;
+  akm_d2h_snp_t m_snoop;
+  logic m_lane_fire;
+  akm_lane_req_t m_lane_req;
+  logic m_hit;
+  logic m_miss;
+  logic [TENANT_W-1:0] m_stat_tenant;
+  logic m_probe_done;
+  logic m_init_done;
+  logic m_fault_valid;
+  akm_fault_t m_fault;
+endinterface

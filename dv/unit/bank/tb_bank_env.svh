@@ -1,0 +1,713 @@
+// Environment: the crossbar, device ports, host agent and lane around one bank, with the checks
+
+class tb_env;
+  virtual tb_bank_bus_if bus;
+  int unsigned bank_id;
+  ref_model model;
+  lane_model lane;
+  host_model host;
+
+  string test_name;
+  longint unsigned cycle;
+  longint unsigned cycle_limit;
+  bit init_seen;
+  akm_cfg_t cfg;
+
+  // Request channel
+  bank_op issue_q[$];
+  bank_op presented;
+  bank_op rd_slot[NUM_DEV_PORTS][DEV_TAGS];
+  bank_op wr_slot[NUM_DEV_PORTS][DEV_TAGS];
+  int unsigned dev_out;
+  int unsigned probes_accepted;
+  int unsigned probe_done_seen;
+  int unsigned requests[NUM_TENANTS];
+  int unsigned hits[NUM_TENANTS];
+  int unsigned misses[NUM_TENANTS];
+  int unsigned host_unexpected_faults;
+  int unsigned expected_host_unexpected;
+  int unsigned bank_faults;
+
+  // Random traffic
+  bit dev_active;
+  int unsigned dev_pct;
+  line_t dev_lines[$];
+  line_t ro_lines[$];
+  int unsigned write_pct;
+  int unsigned full_pct;
+  int unsigned ro_pct;
+  tenant_t dev_tenant_lo;
+  tenant_t dev_tenant_hi;
+  int unsigned dev_ops_target;
+  int unsigned dev_ops_issued;
+  bit host_active;
+  int unsigned probe_pct;
+  int unsigned grant_ready_pct;
+  int unsigned snoop_ready_pct;
+
+  function new(virtual tb_bank_bus_if bus, int unsigned bank_id);
+    this.bus = bus;
+    this.bank_id = bank_id;
+    model = new();
+    lane = new(bank_id);
+    host = new(model, bank_id);
+    cycle_limit = 400000;
+    dev_pct = 70;
+    write_pct = 50;
+    full_pct = 30;
+    ro_pct = 5;
+    dev_tenant_lo = 0;
+    dev_tenant_hi = 3;
+    grant_ready_pct = 100;
+    snoop_ready_pct = 100;
+    cfg = '0;
+    cfg.remap_base = RESET_REMAP_BASE;
+    cfg.frame_table_base = RESET_FRAME_TABLE_BASE;
+    cfg.bitmap_base = RESET_BITMAP_BASE;
+    cfg.frame_first = RESET_FRAME_FIRST;
+    cfg.frame_count = RESET_FRAME_COUNT;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      cfg.way_mask[t] = '1;
+      cfg.mshr_min[t] = '0;
+      cfg.mshr_max[t] = MSHR_COUNT_W'(MSHRS);
+    end
+    cfg.flush_lo = '0;
+    cfg.flush_hi = '1;
+  endfunction
+
+  function line_t bank_line(int unsigned set, int unsigned tag);
+    return line_of(bank_id[BANK_W-1:0], set[BANK_SET_W-1:0], tag[BANK_TAG_W-1:0]);
+  endfunction
+
+  function line_t way_probe_line(int unsigned set, int unsigned way);
+    line_t line;
+    line = '0;
+    line[BANK_SET_W-1:0] = set[BANK_SET_W-1:0];
+    line[BANK_SET_W+:BANK_WAY_W] = way[BANK_WAY_W-1:0];
+    return line;
+  endfunction
+
+  // Cycle-by-cycle work at the falling edge
+  function void step();
+    cycle++;
+    tb_log::cycle = cycle;
+    host.cycle = cycle;
+    if (cycle > cycle_limit) begin
+      tb_log::error($sformatf(
+                    "watchdog: test %s still running after %0d cycles", test_name, cycle_limit));
+      dump_state();
+      $display("TEST FAILED");
+      $finish;
+    end
+    if (bus.rst_n !== 1'b1) begin
+      drive_idle();
+      return;
+    end
+
+    if (bus.m_init_done === 1'b1 && !init_seen) begin
+      init_seen = 1'b1;
+      cfg.traffic_enable = 1'b1;
+      tb_log::info("bank init_done");
+    end
+    observe_request();
+    observe_device();
+    if (bus.m_grant_fire) host.on_grant(bus.m_grant);
+    if (bus.m_snoop_fire) host.on_snoop(bus.m_snoop);
+    if (bus.m_lane_fire) observe_lane(bus.m_lane_req);
+    observe_stat();
+    observe_fault();
+    check_limits();
+
+    if (init_seen) make_traffic();
+    while (host.outbox.size() != 0) issue_q.push_back(host.outbox.pop_front());
+    drive();
+  endfunction
+
+  function void drive_idle();
+    bus.cfg = cfg;
+    bus.req_valid = 1'b0;
+    bus.req = '0;
+    bus.grant_ready = 1'b0;
+    bus.snoop_ready = 1'b0;
+    bus.snoop_done_valid = 1'b0;
+    bus.snoop_done = '0;
+    bus.goack_valid = 1'b0;
+    bus.goack_line = '0;
+    bus.lane_req_ready = 1'b0;
+    bus.lane_rsp_valid = 1'b0;
+    bus.lane_rsp = '0;
+  endfunction
+
+  function void observe_request();
+    bank_op op;
+    if (!bus.m_req_fire) return;
+    if (presented == null) begin
+      tb_log::error("request accepted while none was presented");
+      return;
+    end
+    op = presented;
+    presented = null;
+    if (!init_seen)
+      tb_log::error($sformatf("request accepted before init_done: %s", op.describe()));
+    if (bus.m_req != op.pack())
+      tb_log::error("testbench: accepted request differs from the one presented");
+    model.accept(op, cycle);
+    tb_log::trace(op.line, $sformatf("bank accepts %s", op.describe()));
+    if (op.is_probe()) probes_accepted++;
+    else requests[op.tenant]++;
+    if (op.is_host()) host.on_accept(op);
+    tb_log::count({"request ", op.op.name()});
+  endfunction
+
+  function void observe_device();
+    bank_op op;
+    for (int p = 0; p < NUM_DEV_PORTS; p++) begin
+      if (bus.m_rd_valid[p]) begin
+        op = bus.m_rd[p].tag < DEV_TAGS ? rd_slot[p][bus.m_rd[p].tag] : null;
+        if (op == null || !op.accepted) begin
+          tb_log::error(
+              $sformatf(
+              "read answer on port %0d tag %0d with no read outstanding", p, bus.m_rd[p].tag));
+        end else begin
+          rd_slot[p][bus.m_rd[p].tag] = null;
+          dev_out--;
+          check_read(op, bus.m_rd[p].err, bus.m_rd[p].data);
+        end
+      end
+      if (bus.m_wr_valid[p]) begin
+        op = bus.m_wr[p].tag < DEV_TAGS ? wr_slot[p][bus.m_wr[p].tag] : null;
+        if (op == null || !op.accepted) begin
+          tb_log::error(
+              $sformatf(
+              "write ack on port %0d tag %0d with no write outstanding", p, bus.m_wr[p].tag));
+        end else begin
+          wr_slot[p][bus.m_wr[p].tag] = null;
+          dev_out--;
+          check_write(op, bus.m_wr[p].err);
+        end
+      end
+    end
+  endfunction
+
+  function void check_read(bank_op op, bit err, data_t data);
+    bit failed_fill;
+    op.answered = 1'b1;
+    op.answer_cycle = cycle;
+    op.got_err = err;
+    op.got_data = data;
+    tb_log::trace(op.line, $sformatf(
+                  "read answer err %0b data %0128h for seq %0d", err, data, op.seq));
+    if (!op.resolved) begin
+      tb_log::error($sformatf(
+                    "read answered while the host held the line exclusive and had not given it up: %s",
+                    op.describe()
+                    ));
+      return;
+    end
+    failed_fill = lane.last_err_fill.exists(op.line) &&
+        lane.last_err_fill[op.line] + 4 >= op.accept_cycle;
+    if (err) begin
+      tb_log::count("device read SLVERR");
+      if (!op.expect_err && !failed_fill) begin
+        tb_log::error($sformatf("read got SLVERR with no failed fill: %s", op.describe()));
+      end
+    end else if (op.expect_err) begin
+      tb_log::error($sformatf("read expected SLVERR, got OKAY: %s", op.describe()));
+    end else if (model.find_version(op.line, data, op.lowest) < 0) begin
+      if (model.find_version(op.line, data, 0) >= 0) begin
+        tb_log::error($sformatf(
+                      "read returned version %0d, older than completed version %0d, for %s:%s",
+                      model.find_version(
+                          op.line, data, 0
+                      ),
+                      op.lowest,
+                      op.describe(),
+                      data_diff(
+                          data, op.expected
+                      )
+                      ));
+      end else begin
+        tb_log::error($sformatf(
+                      "read data matches no version of the line for %s%s:%s",
+                      op.describe(),
+                      model.whose(
+                          data
+                      ),
+                      data_diff(
+                          data, op.expected
+                      )
+                      ));
+      end
+    end else if (data != op.expected) begin
+      tb_log::count("read saw a newer overlapping write");
+    end
+  endfunction
+
+  function void check_write(bank_op op, bit err);
+    op.answered = 1'b1;
+    op.answer_cycle = cycle;
+    op.got_err = err;
+    tb_log::trace(op.line, $sformatf("write ack err %0b for seq %0d", err, op.seq));
+    if (!op.resolved) begin
+      tb_log::error($sformatf(
+                    "write acked while the host held the line exclusive and had not given it up: %s",
+                    op.describe()
+                    ));
+      return;
+    end
+    if (host.flag(host.copy_live, op.line) && host.copy_version[op.line] < op.version) begin
+      tb_log::error($sformatf(
+                    "write acked while the host still holds a %s copy without it (never back-invalidated): %s",
+                    host.state_of(
+                        op.line
+                    ).name(),
+                    op.describe()
+                    ));
+    end
+    if (err != op.expect_err) begin
+      tb_log::error($sformatf(
+                    "write answered %s, expected %s: %s",
+                    err ? "SLVERR" : "OKAY",
+                    op.expect_err ? "SLVERR" : "OKAY",
+                    op.describe()
+                    ));
+    end
+    if (err) tb_log::count("device write SLVERR");
+    else if (!op.expect_err) model.completed(op.line, op.version);
+  endfunction
+
+  function void observe_lane(akm_lane_req_t req);
+    if (!model.known(req.line)) begin
+      tb_log::error(
+          $sformatf(
+          "lane %s of line %08h, which was never requested", req.write ? "write" : "read", req.line
+          ));
+    end
+    lane.accept(req, cycle);
+  endfunction
+
+  function void observe_stat();
+    if (bus.m_hit || bus.m_miss) begin
+      if (bus.m_hit) hits[bus.m_stat_tenant]++;
+      if (bus.m_miss) misses[bus.m_stat_tenant]++;
+      if (hits[bus.m_stat_tenant] + misses[bus.m_stat_tenant] > requests[bus.m_stat_tenant]) begin
+        tb_log::error($sformatf(
+                      "tenant %0d has more hit and miss pulses than requests", bus.m_stat_tenant));
+      end
+    end
+    if (bus.m_probe_done) begin
+      probe_done_seen++;
+      if (probe_done_seen > probes_accepted) tb_log::error("probe_done with no probe outstanding");
+    end
+  endfunction
+
+  function void observe_fault();
+    akm_fault_t fault;
+    bit found;
+    if (!bus.m_fault_valid) return;
+    fault = bus.m_fault;
+    bank_faults++;
+    tb_log::count({"fault ", fault.kind.name()});
+    if (fault.source != FSRC_BANK0 + FAULT_SRC_W'(bank_id)) begin
+      tb_log::error($sformatf(
+                    "fault %s with source %0d, expected %0d",
+                    fault.kind.name(),
+                    fault.source,
+                    FSRC_BANK0 + bank_id
+                    ));
+    end
+    case (fault.kind)
+      FLT_FILL_ERR, FLT_WB_ERR: begin
+        found = 1'b0;
+        foreach (lane.failures[i]) begin
+          if (lane.failures[i].line == fault.line &&
+              lane.failures[i].write == (fault.kind == FLT_WB_ERR)) begin
+            if (fault.kind == FLT_FILL_ERR && lane.failures[i].tenant != fault.tenant) begin
+              tb_log::error($sformatf(
+                            "FILL_ERR fault for line %08h names tenant %0d, the fill was tenant %0d",
+                            fault.line,
+                            fault.tenant,
+                            lane.failures[i].tenant
+                            ));
+            end
+            lane.failures.delete(i);
+            found = 1'b1;
+            break;
+          end
+        end
+        if (!found) begin
+          tb_log::error($sformatf(
+                        "fault %s for line %08h with no failed lane access to match",
+                        fault.kind.name(),
+                        fault.line
+                        ));
+        end
+      end
+      FLT_HOST_UNEXPECTED: host_unexpected_faults++;
+      default:
+      tb_log::error($sformatf("bank raised fault %s (line %08h)", fault.kind.name(), fault.line));
+    endcase
+  endfunction
+
+  // MSHR limits seen through the fills in flight at the lane (each needs its own MSHR)
+  function void check_limits();
+    int unsigned reserved;
+    int unsigned above_min;
+    int unsigned total;
+    reserved = 0;
+    above_min = 0;
+    total = 0;
+    for (int t = 0; t < NUM_TENANTS; t++) reserved += cfg.mshr_min[t];
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (lane.fills_out[t] > cfg.mshr_max[t]) begin
+        tb_log::error($sformatf(
+                      "tenant %0d has %0d fills in flight, over its MSHR_MAX of %0d",
+                      t,
+                      lane.fills_out[t],
+                      cfg.mshr_max[t]
+                      ));
+      end
+      if (lane.fills_out[t] > cfg.mshr_min[t]) above_min += lane.fills_out[t] - cfg.mshr_min[t];
+      total += lane.fills_out[t];
+    end
+    if (reserved <= MSHRS && above_min > MSHRS - reserved) begin
+      tb_log::error($sformatf(
+                    "tenants above their minimum hold %0d fills, the shared pool is %0d",
+                    above_min,
+                    MSHRS - reserved
+                    ));
+    end
+    if (total > MSHRS)
+      tb_log::error($sformatf("%0d fills in flight, more than %0d MSHRs", total, MSHRS));
+    if (lane.writes_out > WBB_ENTRIES) begin
+      tb_log::error(
+          $sformatf(
+          "%0d write-backs in flight, more than %0d buffer entries", lane.writes_out, WBB_ENTRIES));
+    end
+  endfunction
+
+  function void drive();
+    akm_lane_rsp_t rsp;
+    akm_snoop_done_t done;
+    line_t line;
+
+    bus.cfg = cfg;
+    if (presented == null && issue_q.size() != 0) presented = issue_q.pop_front();
+    bus.req_valid = presented != null;
+    bus.req = presented != null ? presented.pack() : '0;
+
+    bus.grant_ready = chance(grant_ready_pct);
+    bus.snoop_ready = chance(snoop_ready_pct);
+    bus.goack_valid = host.next_goack(line);
+    bus.goack_line = line;
+    bus.snoop_done_valid = host.next_answer(done);
+    bus.snoop_done = done;
+
+    bus.lane_req_ready = lane.ready(bus.lane_req_valid_now, bus.lane_req_write_now);
+    bus.lane_rsp_valid = lane.respond(cycle, rsp);
+    bus.lane_rsp = rsp;
+  endfunction
+
+  // Device requests
+  function int find_tag(int unsigned port, bit write);
+    int unsigned start;
+    int unsigned tag;
+    start = $urandom_range(DEV_TAGS - 1);
+    for (int i = 0; i < DEV_TAGS; i++) begin
+      tag = (start + i) % DEV_TAGS;
+      if (write ? wr_slot[port][tag] == null : rd_slot[port][tag] == null) return tag;
+    end
+    return -1;
+  endfunction
+
+  function bank_op try_device(bit write, int unsigned port, line_t line, tenant_t tenant,
+                              be_t be = FULL_BE, data_t data = '0);
+    bank_op op;
+    int tag;
+    tag = find_tag(port, write);
+    if (tag < 0) return null;
+    op = new(write ? OP_DEV_WR : OP_DEV_RD, port, line, tenant, tag, write ? be : '0,
+             write ? data : '0);
+    if (write) wr_slot[port][tag] = op;
+    else rd_slot[port][tag] = op;
+    dev_out++;
+    push(op);
+    return op;
+  endfunction
+
+  function void push(bank_op op);
+    op.issue_cycle = cycle;
+    issue_q.push_back(op);
+  endfunction
+
+  function bank_op try_probe(akm_op_e kind, line_t line);
+    bank_op op;
+    op = new(kind, SRC_PROBE, line, '0);
+    push(op);
+    return op;
+  endfunction
+
+  function void make_traffic();
+    line_t line;
+    bank_op op;
+    bit write;
+    int unsigned port;
+    tenant_t tenant;
+    if (dev_active && dev_ops_issued < dev_ops_target && issue_q.size() < 4 && chance(
+            dev_pct
+        )) begin
+      port   = pick(NUM_DEV_PORTS);
+      tenant = tenant_t'($urandom_range(dev_tenant_hi, dev_tenant_lo));
+      if (ro_lines.size() != 0 && chance(ro_pct)) begin
+        op = try_device(1'b0, port, ro_lines[pick(ro_lines.size())], tenant);
+      end else begin
+        line = dev_lines[pick(dev_lines.size())];
+        write = chance(write_pct);
+        op = try_device(write, port, line, tenant, chance(full_pct) ? FULL_BE : random_be(),
+                        random_data());
+      end
+      if (op != null) dev_ops_issued++;
+    end
+    if (host_active) host.make_traffic();
+    if (dev_active && probe_pct != 0 && chance(probe_pct) && dev_lines.size() != 0) begin
+      line = dev_lines[pick(dev_lines.size())];
+      if (chance(50)) void'(try_probe(OP_PRB_FLUSH_LINE, line));
+      else void'(try_probe(OP_PRB_FLUSH_WAY, way_probe_line(bank_set_of(line), pick(BANK_WAYS))));
+    end
+  endfunction
+
+  function bit idle();
+    return issue_q.size() == 0 && presented == null && dev_out == 0 && host.idle() &&
+        lane.outstanding.size() == 0 && probe_done_seen == probes_accepted &&
+        model.pending_count() == 0;
+  endfunction
+
+  function void dump_state();
+    $display(
+        "state: issue queue %0d, presented %s, device outstanding %0d, host outstanding %0d, goacks %0d, snoops %0d, lane %0d, probes %0d/%0d, model pending %0d",
+        issue_q.size(), presented == null ? "none" : presented.describe(), dev_out,
+        host.outstanding, host.goacks.size(), host.snoops_waiting(), lane.outstanding.size(),
+        probe_done_seen, probes_accepted, model.pending_count());
+    for (int p = 0; p < NUM_DEV_PORTS; p++) begin
+      for (int t = 0; t < DEV_TAGS; t++) begin
+        if (rd_slot[p][t] != null && rd_slot[p][t].accepted)
+          $display("  waiting: %s", rd_slot[p][t].describe());
+        if (wr_slot[p][t] != null && wr_slot[p][t].accepted)
+          $display("  waiting: %s", wr_slot[p][t].describe());
+      end
+    end
+    foreach (host.inflight[line]) $display("  host waiting: %s", host.inflight[line].describe());
+    foreach (lane.outstanding[i]) begin
+      $display("  lane %s line %08h since %0d", lane.outstanding[i].write ? "write" : "read",
+               lane.outstanding[i].line, lane.outstanding[i].accept_cycle);
+    end
+  endfunction
+
+  // Waiting, from the test sequences (at the rising edge)
+  task automatic tick(int unsigned count = 1);
+    repeat (count) @(posedge bus.clk);
+  endtask
+
+  task automatic dev_read(output bank_op op, input int unsigned port, input line_t line,
+                          input tenant_t tenant = 0);
+    op = try_device(1'b0, port, line, tenant);
+    while (op == null) begin
+      tick();
+      op = try_device(1'b0, port, line, tenant);
+    end
+  endtask
+
+  task automatic dev_write(output bank_op op, input int unsigned port, input line_t line,
+                           input be_t be, input data_t data, input tenant_t tenant = 0);
+    op = try_device(1'b1, port, line, tenant, be, data);
+    while (op == null) begin
+      tick();
+      op = try_device(1'b1, port, line, tenant, be, data);
+    end
+  endtask
+
+  task automatic wait_op(bank_op op, int unsigned limit = 20000);
+    longint unsigned start;
+    start = cycle;
+    while (!op.answered) begin
+      if (cycle - start > limit) begin
+        tb_log::error($sformatf("no answer within %0d cycles: %s", limit, op.describe()));
+        dump_state();
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  task automatic wait_host(line_t line, int unsigned limit = 20000);
+    longint unsigned start;
+    start = cycle;
+    while (host.busy(
+        line
+    ) || host.outbox.size() != 0) begin
+      if (cycle - start > limit) begin
+        tb_log::error($sformatf(
+                      "host request to line %08h not complete within %0d cycles", line, limit));
+        dump_state();
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  task automatic wait_idle(string what, int unsigned limit = 100000);
+    longint unsigned start;
+    start = cycle;
+    tick(2);
+    while (!idle()) begin
+      if (cycle - start > limit) begin
+        tb_log::error($sformatf("%s: not idle after %0d cycles", what, limit));
+        dump_state();
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  task automatic wait_probes(int unsigned limit = 20000);
+    longint unsigned start;
+    start = cycle;
+    while (probe_done_seen != probes_accepted || presented != null || issue_q.size() != 0) begin
+      if (cycle - start > limit) begin
+        tb_log::error(
+            $sformatf(
+            "probe_done %0d of %0d after %0d cycles", probe_done_seen, probes_accepted, limit));
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // Wait until a lane count stops moving
+  task automatic settle(int unsigned quiet = 300, int unsigned limit = 5000);
+    int unsigned fills;
+    int unsigned writes;
+    int unsigned still;
+    longint unsigned start;
+    start = cycle;
+    still = 0;
+    while (still < quiet && cycle - start < limit) begin
+      fills  = lane.total_fills;
+      writes = lane.total_writes;
+      tick();
+      if (fills == lane.total_fills && writes == lane.total_writes && issue_q.size() == 0 &&
+          presented == null) begin
+        still++;
+      end else begin
+        still = 0;
+      end
+    end
+  endtask
+
+  task automatic do_reset();
+    bus.rst_n = 1'b0;
+    drive_idle();
+    tick(10);
+    @(negedge bus.clk);
+    bus.rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    longint unsigned start;
+    start = cycle;
+    while (!init_seen) begin
+      if (cycle - start > 4 * BANK_SETS + 2000) begin
+        tb_log::error("init_done never rose");
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // Every line the test touched is read back and compared with the model
+  task automatic readback();
+    line_t lines[$];
+    bank_op op;
+    int unsigned port;
+    lane.flaky_pct = 0;
+    foreach (model.versions[line]) lines.push_back(line);
+    port = 0;
+    foreach (lines[i]) begin
+      dev_read(op, port, lines[i], tenant_t'(port));
+      port = (port + 1) % NUM_DEV_PORTS;
+    end
+    tb_log::count("read-back lines", lines.size());
+  endtask
+
+  function void final_checks();
+    int unsigned asked;
+    int unsigned counted;
+    asked   = 0;
+    counted = 0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (hits[t] + misses[t] != requests[t]) begin
+        tb_log::error($sformatf(
+                      "tenant %0d: %0d requests but %0d hit and %0d miss pulses",
+                      t,
+                      requests[t],
+                      hits[t],
+                      misses[t]
+                      ));
+      end
+      asked += requests[t];
+      counted += hits[t] + misses[t];
+    end
+    if (probe_done_seen != probes_accepted) begin
+      tb_log::error($sformatf(
+                    "%0d probes accepted, %0d probe_done pulses", probes_accepted, probe_done_seen
+                    ));
+    end
+    foreach (lane.failures[i]) begin
+      tb_log::error($sformatf(
+                    "failed lane %s of line %08h was never reported as a fault",
+                    lane.failures[i].write ? "write" : "fill",
+                    lane.failures[i].line
+                    ));
+    end
+    if (host_unexpected_faults != expected_host_unexpected) begin
+      tb_log::error($sformatf(
+                    "%0d HOST_UNEXPECTED faults, expected %0d",
+                    host_unexpected_faults,
+                    expected_host_unexpected
+                    ));
+    end
+    tb_log::info($sformatf(
+                 "requests %0d, hit and miss pulses %0d, probes %0d, lane fills %0d, lane writes %0d, peak write-backs %0d",
+                 asked,
+                 counted,
+                 probes_accepted,
+                 lane.total_fills,
+                 lane.total_writes,
+                 lane.writes_peak
+                 ));
+  endfunction
+
+  virtual task automatic run_test();
+    tb_log::error($sformatf("unknown test %s", test_name));
+  endtask
+
+  task automatic run();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "rand_dev";
+    void'($value$plusargs("CYCLES=%d", cycle_limit));
+    tb_log::tracing = $value$plusargs("TRACE=%h", tb_log::trace_line);
+    tb_log::info($sformatf("test %s, bank %0d", test_name, bank_id));
+    do_reset();
+    run_test();
+    wait_idle("end of test");
+    host_active = 1'b0;
+    dev_active = 1'b0;
+    host.mod_pct = 0;
+    host.drop_pct = 0;
+    readback();
+    wait_idle("read-back");
+    final_checks();
+    tb_log::report();
+    if (tb_log::errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", tb_log::errors);
+  endtask
+endclass
