@@ -1,0 +1,283 @@
+Lanes and remap cache
+=====================
+
+Every bank has its own lane (``akm_lane``), and the four lanes share one remap
+unit (``akm_remap``). A lane takes fills and write-backs from its bank, finds
+the page's remap entry, picks the tier, port and address, and hands the access
+to the memory ports. The remap unit holds the 4,096-entry remap cache, walks
+the remap table in HBM on a miss, and carries the migration engine's table
+writes and shootdowns.
+
+Lane pipeline
+-------------
+
+A request from the bank enters the translate stage, where the 16-entry
+translation buffer is searched for its page. On a hit the request moves to the
+route stage in the next cycle. On a miss it leaves the translate stage for a
+pending slot in the miss unit (``akm_lane_miss``), so younger requests to
+translated pages keep flowing behind it.
+
+The miss unit keeps one lookup per page. A second request to a page that is
+already being looked up shares that lookup instead of sending another. Lookups
+go to the remap unit with their table index as the tag, and answers may return
+in any order. An answer fills the translation buffer (unless it carries an
+error) and makes every request waiting on it ready. Ready requests are replayed
+into the route stage one per cycle, ahead of requests from the translate stage,
+and each takes its entry from the lookup in the cycle it moves. Write data of a
+pending request waits in a small 1R1W RAM.
+
+In the cycle a request moves to the route stage we present its page, line and
+direction to the migration engine, whose answer arrives with the request. The
+route stage then decides:
+
+* A walk error or an in-HBM frame outside ``frame_first`` ..
+  ``frame_first + frame_count - 1`` fails the access. A bad frame also logs
+  ``FLT_BAD_FRAME`` with the request's line and tenant.
+* An in-HBM entry goes to HBM byte address ``{frame, line_in_page, 6'b0}`` on
+  port ``hbm_port_of({frame, line_in_page})``.
+* Any other entry goes to the page's DDR5 home, byte address ``line << 6`` on
+  port ``NUM_HBM_PORTS + ddr_port_of(line)``.
+
+Requests are single full lines (``strb`` all ones). The memory tag is
+``{bias_dev, bank tag}``, so the answer brings the page's bias back without a
+table. Every access that goes to memory is reported on ``hot`` with its page
+and tenant, and every HBM access reports its frame on ``accessed``. Failed
+accesses are not reported.
+
+The route stage never stalls. The memory queue and the error queue both keep
+room for whatever is in the route stage, so a request only enters it when both
+queues can take it. Memory answers go straight to the bank one cycle after
+they arrive. Failed accesses answer from the error queue in cycles without a
+memory answer, because memory answers can never wait.
+
+Nothing in the lane keeps requests in order. The bank has at most one access
+per line in flight, so order between different lines is free.
+
+.. list-table:: Lane sizes
+   :header-rows: 1
+
+   * - Structure
+     - Entries
+     - Notes
+   * - Translation buffer
+     - 16
+     - flops, fully associative, first free entry or round robin
+   * - Lookups in flight
+     - 8
+     - one per page, tags 0 to 7
+   * - Pending requests
+     - 8
+     - write data in an 8 x 512 RAM
+   * - Memory queue
+     - 3
+     - full memory requests
+   * - Error queue
+     - 3
+     - write flag, bank tag and bias
+
+Remap cache
+-----------
+
+Lookups from each lane wait in a two-entry queue. Each sub-bank picks one head
+per cycle among the lanes whose head page maps to it (``remap_sub_of``), round
+robin, so the four sub-banks take four lookups per cycle when the pages spread.
+
+A sub-bank has ``REMAP_SETS_PER_SUB`` sets of 8 ways. The set is
+``page[REMAP_SET_W+1:2]`` and the stored tag is the page bits above it, which
+together with the sub-bank number give back the whole page. Each way is a 1R1W
+RAM holding tag and entry (the reserved bits of the entry are not stored),
+while the valid bits are flops. The pipeline has three stages: the RAM read,
+the tag compare against the valid flops, and the result. A hit goes to the
+lane's lookup slot. A miss goes to the sub-bank's four-entry miss queue, and a
+lookup is only admitted while that queue has room for every lookup in the
+pipeline.
+
+Installs use the RAM write port, so they never block a lookup. The victim is
+the first invalid way of the set, else a round-robin pointer per sub-bank. A
+write in the same cycle as a read of the same set would leave that way's read
+data undefined, so the compare stage takes the written value instead.
+
+The lookup slots (``akm_remap_slots``) are indexed by the lane's tag, 16 per
+lane. A slot opens when the lane hands over a lookup, waits on a walk after a
+miss, and holds its entry once answered. Ready slots answer the lane one per
+cycle, round robin.
+
+.. list-table:: Remap unit sizes
+   :header-rows: 1
+
+   * - Structure
+     - Size
+   * - Cache
+     - 4 sub-banks x 128 sets x 8 ways (8 sets in the reduced build)
+   * - Way RAM
+     - 128 x 45 bits (17-bit tag, 28-bit entry), 32 in all
+   * - Lane queues
+     - 2 per lane
+   * - Miss queues
+     - 4 per sub-bank
+   * - Walks in flight
+     - 8
+   * - Lookup slots
+     - 16 per lane
+
+Walker
+------
+
+The walker takes one miss per cycle from the four miss queues, round robin.
+If a walk of the miss's table line (``page >> 4``) is open, the miss joins it.
+Otherwise it opens a free walk, and when none is free it waits at the head of
+its queue. A walk reads the 64-byte table line at HBM byte address
+``(remap_base << 12) + (page >> 4) * 64`` on the port given by ``hbm_port_of``.
+The address add is split so that no adder is wider than the 22-bit frame.
+
+When the line returns, every slot waiting on the walk takes its own entry from
+it in the same cycle. A miss that arrives in that cycle opens a new walk
+instead of joining, to avoid waiting on a walk that has just closed. The
+requested entries are then installed from a one-line buffer, one per sub-bank
+per cycle. The 16 entries of a line fall four to a sub-bank, one per set, so a
+line takes at most four cycles. A newer line replaces what is left in the
+buffer. That only costs a later miss, because every waiting lookup has already
+been answered.
+
+A read that returns SLVERR or DECERR answers every waiting lookup with ``err``,
+installs nothing, and logs one ``FLT_WALK_ERR``. The fault line is the first
+line of the page that opened the walk, and the tenant is zero because lookups
+carry none. Errors are not cached, so the next lookup walks again.
+
+Shootdowns and table writes
+---------------------------
+
+A shootdown is accepted in every cycle once out of reset. In the cycle it is
+accepted it passes to all four lanes, clears every valid bit of the page's set
+in its sub-bank, drops the page's line from the install buffer, and marks
+stale every walk of that line with a read in flight. A stale walk does not
+answer when its line returns. It reads the line again and answers from the
+second read. A line returning in the very cycle of the shootdown counts as
+stale too.
+
+Clearing the whole set is cheaper than a tag search and costs at most seven
+unrelated entries per shootdown, which is rare next to lookups.
+
+In the lane, a shootdown invalidates the translation buffer entry of its page
+in the cycle it is seen. A lookup of that page that is in flight gets marked,
+and its answer is dropped and the lookup sent again. A finished lookup still
+held for replay is sent again as well. Together these give the order rule
+below.
+
+.. list-table:: Order at a shootdown in cycle *c*
+   :header-rows: 1
+
+   * - Event
+     - Entry seen
+   * - Lane lookup accepted in cycle *c* or earlier
+     - old or new (the lane drops the answer and asks again)
+   * - Lane lookup accepted after cycle *c*
+     - new
+   * - Bank request that moves to the route stage in cycle *c* or earlier
+     - old, with the migration answer of the same cycle
+   * - Bank request that moves to the route stage after cycle *c*
+     - new
+
+The migration engine must see the table write's ``write_done`` before it shoots
+the page down, so that the memory already holds the new entry when the walk
+refetches.
+
+A table write is accepted when no other is in flight and is held until no walk
+of its table line has a read out. It goes out as one 64-byte write with the
+entry in every 4-byte slot and the strobe on the page's slot only. Walks of
+that line do not issue until its B returns, so a table line never has two
+accesses in flight. ``write_done`` pulses with the B, and ``write_err`` is set
+when the B is not OKAY. No fault is logged for it, because the migration
+engine decides what a failed commit means.
+
+Migration answers
+-----------------
+
+There is no migration engine yet, and the top ties ``hit`` low. The lane
+already sends a read of a copied line (``hit`` and ``read_dest``) to the
+destination entry the answer carries. Writes always go to the translated
+entry. The checker fails on a ``write_both`` or ``write_wait`` answer, because
+neither is handled. When the engine arrives, the lane needs:
+
+* a second memory request for ``write_both``, with a tag that tells the two
+  answers apart and one answer back to the bank after both Bs;
+* a place to hold a write that gets ``write_wait`` and a wake-up from the
+  engine, without blocking other requests;
+* agreement with the engine on the requests that are between the route stage
+  and the memory port, because the answer is taken when the request enters the
+  route stage and the request may wait in the memory queue afterwards.
+
+Tests
+-----
+
+Both testbenches run against a sparse memory model with random latency,
+out-of-order answers, random backpressure and SLVERR injection. The model also
+checks the port hash of every request and that no source has two accesses to
+one line in flight. Expected entries come from a reference page table in the
+testbench, and expected routes, ports and data from the address map.
+
+.. list-table:: Remap unit tests (``dv/unit/remap``)
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``hit_rate``
+     - 2,048 distinct random pages, then the same pages again one lookup per
+       lane at a time. An answer within 20 cycles (below the 30-cycle minimum
+       memory latency) counts as a hit, and at least 90% must hit. The second
+       pass hit 98.05% and 98.63% with seeds 1 and 2.
+   * - ``walk_merge``
+     - 64 lookups over the 16 pages of one table line, from all lanes, cause
+       exactly one memory read, and a second round reads nothing.
+   * - ``shootdown_race``
+     - The entry changes (in memory, or through the table-write port) while a
+       walk of the page is in flight, then the page is shot down. Every answer
+       is the entry current at the lookup or newer.
+   * - ``walk_error``
+     - Failing table lines answer ``err``, with one fault per failed read.
+       Once the table reads fine, the same pages answer correctly.
+   * - ``table_write``
+     - Table writes under lookup traffic change exactly the entry's four bytes,
+       and a failed write reports ``write_err`` and changes nothing.
+   * - ``random``
+     - Lookups, shootdowns, table writes and failing lines at random.
+   * - ``reset``
+     - Reset under traffic four times, with lookups offered in the first cycle
+       after reset.
+
+.. list-table:: Lane tests (``dv/unit/lane``)
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``routing``
+     - Reads and writes over 12 pages in DDR5 and HBM. Ports, addresses, data,
+       bias and reports are checked, and each page takes exactly one lookup.
+   * - ``tlb_thrash``
+     - The same over 48 pages, so translation buffer entries are replaced.
+   * - ``errors``
+     - Bad frames, failing table lines and memory errors answer ``err``, and
+       bad frames log one fault each.
+   * - ``shootdown``
+     - Pages move between tiers under traffic, and every later access goes to
+       the new place.
+   * - ``bias_race``
+     - The bias of busy pages flips 400 times with walks in flight. A request
+       accepted after the shootdown must see the new bias.
+   * - ``reset``
+     - Reset under traffic four times, with requests offered in the first cycle
+       after reset.
+   * - ``random``
+     - All of the above at random, with more backpressure.
+
+Known limits
+------------
+
+* The migration hit paths for writes (``write_both``, ``write_wait``) are not
+  built, as described above.
+* Only one table write is in flight at a time.
+* The testbenches drive the migration lookup answer to ``hit`` = 0, so the
+  ``read_dest`` route is not exercised.
+* An install can be dropped when walks return faster than the install buffer
+  drains, and a page can sit in two ways of a set after such a race. Both only
+  cost capacity.
