@@ -1,0 +1,136 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M.
+
+Tests marked "not built yet" are planned and carry the name they will have.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 32 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The bank holds a line modified by the device. A host RdOwn gets a clean GO-E and later drops the line without a message, so the next device read fills stale memory. A partial WrLine over the same dirty line loses the bytes outside its mask.
+     - Data corruption
+     - RdOwn moves the dirty bank copy into the write-back buffer before GO-E is sent. WrLine back-invalidates any host copy the snoop filter lists, then merges under its byte mask into the bank copy, or allocates with a fill when the bank misses.
+     - ``tb_top: host_rdown_dirty``, ``tb_top: host_wrline_partial``, message model (``make model``)
+   * - 2
+     - Line X is held for a GoAck and write W1 to X replays. The GoAck frees X, and a younger write W2 with the same AXI ID reaches decide first, so X ends with W1's data.
+     - Data corruption
+     - A request that meets a line with a replay pending replays as well, and replays of one line keep their order.
+     - ``tb_bank: replay_order_goack``, pipeline model (``make model``)
+   * - 3
+     - A snoop filter eviction sends BISnpInv for X with no hold on X. A crossing DirtyEvict is dropped and a read of X fills from memory before the snoop data lands. A victim whose GO-E waits for GoAck lets the snoop overtake the grant.
+     - Data corruption, ownership
+     - The victim is never a line with anything in flight, a grant waiting for GoAck included. The eviction holds a tracker on the line, and every request to it replays until the snoop data is in the write-back buffer.
+     - ``tb_top: sf_evict_cross``, message model (``make model``)
+   * - 4
+     - A write-back of X waits behind a busy DDR5 port when a promotion of its page starts. The copy read overtakes the write and HBM receives old data.
+     - Data corruption
+     - The write-back buffer keeps every write until its B returns, and a copy read waits while the bank of its line holds a write to that line.
+     - Not built yet (``mig_wb_stall``)
+   * - 5
+     - A host RdShared to a device-biased page holds its line while it waits for the bias flip it started. The flip's drain probe for that line replays behind it forever. Device misses that wait for the flip block probes the same way.
+     - Deadlock
+     - Requests that wait for a page operation give up their line hold and MSHR and park until the commit. Probes never wait on parked requests, and replays wait for a wake-up event instead of spinning.
+     - Not built yet (``flip_dirty_bank``)
+   * - 6
+     - During a flip to device bias the drain passes X while the host does not hold it. A host RdOwn to X then hits the bank, the flip commits, and a device write skips the snoop filter while the host holds X exclusive.
+     - Ownership
+     - From the cycle a flip enters the in-flight table, every host request, device miss and upgrade to the page parks. Each probe waits until the unparked transactions on its line have retired.
+     - Not built yet (``flip_host_rdown``)
+   * - 7
+     - One tenant with a tiny migration budget, or at its frame quota, fills all eight page-operation slots. Demotions and flips cannot start and the other tenants move nothing.
+     - Deadlock, isolation
+     - Each tenant has a slot cap, one slot is kept for demotions and one for flips, and at most four candidates per tenant are queued. Operations start round-robin among eligible tenants, and a promotion starts only with its frame and a whole page of tokens reserved.
+     - Not built yet (``mig_bandwidth``)
+   * - 8
+     - A tenant at its frame quota has a candidate waiting, so the CLOCK hand demotes cold frames of other tenants, even below their minimums, and the waiting tenant gains nothing.
+     - Isolation
+     - A sweep started by a quota demotes only that tenant's frames and drops the candidate after one revolution without a victim. Every sweep skips tenants at or below their minimum.
+     - Not built yet (``quota_exhaust``)
+   * - 9
+     - All-hit reads return from four banks to random ports. A reorder buffer with one write port takes one line per cycle, so colliding returns stall and throughput tops out near 2.7 lines per cycle.
+     - Target missed
+     - The reorder buffer of each port is built from four 1R1W arrays, one per bank.
+     - ``tb_top: throughput``
+   * - 10
+     - The bank hash spreads every page over all four banks, so a remap slice per lane would hold the same pages four times and cover only 1,024 distinct pages.
+     - Target missed
+     - One shared remap cache of 4,096 entries in four sub-banks, with a 16-entry translation buffer per lane for streams.
+     - ``tb_remap: hit_rate``
+   * - 11
+     - A stream sends four reports of one page per cycle into a hotness sub-table that can do one read-modify-write per cycle, and the halving sweep never gets a slot.
+     - Cannot be built
+     - Each lane merges reports into (page, count) pairs, a combiner merges equal pages across lanes, the sub-tables are 1R1W with a same-set bypass, and the sweep owns one slot in every eight cycles.
+     - Not built yet (``hot_stream``)
+   * - 12
+     - With 16 copy buffers per operation each held until the write's B, copying one page takes about 880 cycles and a promotion about 1,135 cycles, well above the figure the plan gave.
+     - Budget wrong
+     - A copy buffer is freed once its write data has been sent. Four waves of 16 copies then take about 440 cycles and a promotion about 800 cycles.
+     - Not built yet (``mig_latency``)
+   * - 13
+     - The error table could be read as freeing the source frame when a demotion's copy fails.
+     - Frame leak, data loss
+     - Only a promotion's destination frame is freed on an abort.
+     - Not built yet (copy error during a demotion)
+   * - 14
+     - A reset between the remap table write and the frame table write of a commit leaves a page pointing at a frame that does not record it.
+     - Data corruption after reset
+     - The frame table entry is written before the copy and cleared after the commit, and the frame allocator rebuilds its lists from the frame table after reset.
+     - Not built yet (reset during a commit)
+   * - 15
+     - A tenant at its hotness quota misses in a set that holds none of its own entries.
+     - Undefined behaviour
+     - The page is not tracked and the miss is counted.
+     - Not built yet (hotness quota test)
+   * - 16
+     - A steady stream of writes to a page under promotion keeps uncopied lines dirty, so the commit never happens.
+     - Livelock
+     - Once every line is copied, new writes to the page wait for the commit.
+     - Not built yet (write stream during a promotion)
+   * - a
+     - A reset clears the snoop filter while the host still holds a line modified. A device write then takes the line without a snoop, and the host's later DirtyEvict is dropped.
+     - Data corruption, ownership
+     - After reset the block keeps ingress and host requests closed until the host reports on its link-ready input that it holds no line of the range. Before a planned reset, software writes back the host's dirty lines and flushes the banks.
+     - ``tb_top: reset_host_handshake``
+   * - b
+     - An aborted promotion frees its frame while reads and writes routed to it are outstanding, so a late write can land in a frame already granted to another tenant.
+     - Data corruption, isolation
+     - On abort, routing to the destination stops at once, and the frame is freed only after every access already routed to it has completed.
+     - Not built yet (``mig_abort_drain``)
+   * - c
+     - A bias flip hangs because a miss to the page finds no room in the replay queue to park.
+     - Deadlock
+     - Every miss, upgrade and host request reserves a replay or park entry before it takes an MSHR or a line hold.
+     - Not built yet (``flip_park_full``)
+   * - d
+     - A page whose candidate was dropped stays hot, so its counter never falls below the threshold and it is never queued again.
+     - Lost promotion
+     - When a candidate is dropped and its page stays in DDR5, the page's counter is set to half the threshold.
+     - Not built yet (``hot_requeue``)
+   * - e
+     - Demotions take no migration tokens, so a tenant can move twice its budget.
+     - Target missed
+     - A demotion reserves a page of tokens from its tenant's bucket before it starts, and the CLOCK hand skips tenants that lack them.
+     - Not built yet (``mig_bandwidth``)
+   * - M1
+     - Two host RdOwn misses to lines of one snoop filter set decide before either fill returns. Both see a free way because the entry was only written at grant, so the set overflows and one host line is untracked.
+     - Ownership
+     - A host request takes its snoop filter entry at decide, when it takes its MSHR.
+     - Pipeline model (``make model``), not built yet (``sf_alloc_decide``)
+   * - M2
+     - A host RdOwn moves the dirty bank copy of X into the write-back buffer. A device read of X then snoops the host, gets a clean RspI, and fills from memory before the write-back has drained.
+     - Data corruption
+     - After a clean snoop response the miss looks up the write-back buffer again and fills from it when it holds the line.
+     - Pipeline model (``make model``), not built yet (``snoop_clean_wb_fill``)
+   * - M3
+     - Write W1 to X replays because the only way of the set waits for a fill. The fill wakes W1, which leaves the replay queue when it is re-issued, while W2 with the same ID is already in the pipeline one stage ahead and performs first.
+     - Data corruption
+     - A replay entry keeps its place, and still counts as pending for its line, from its re-issue until it decides again.
+     - Pipeline model (``make model``), not built yet (``replay_order_fill``)
