@@ -1,0 +1,121 @@
+Device ingress port
+===================
+
+Each of the four device ports is an AXI4 slave with 512-bit data. The port
+turns every beat of a burst into one line request toward the crossbar and
+returns the banks' answers on R and B in AXI order. An address and a burst
+arrive on AR or AW, wait in a two-entry queue, and then enter a burst
+sequencer that produces one beat address per cycle. Reads and writes share
+one request register toward the crossbar and take turns when both have a
+beat ready, so the port sends at most one line request per cycle.
+
+Address sequencing
+------------------
+
+The sequencer keeps the page number fixed and steps only the 12-bit page
+offset, because a burst never crosses 4 KiB. FIXED bursts repeat the start
+address, INCR bursts step from the size-aligned address, and WRAP bursts wrap
+inside a container of ``(AxLEN + 1) << AxSIZE`` bytes. The byte lanes of a
+beat run from its address up to the end of its size-aligned window, so an
+unaligned first beat (for example 4-byte size at offset 5) covers bytes 5 to
+7. A write request carries ``WSTRB`` ANDed with these lanes in ``be``. A read
+request carries zero ``be`` and ``data``, because the bank returns the whole
+line.
+
+Narrow bursts make one request per beat even when several beats fall in one
+line. A 16-beat INCR burst of 4 bytes therefore sends 16 requests to the same
+line, and the bank applies them in order because they travel through one
+crossbar queue.
+
+Read reorder buffer
+-------------------
+
+A read beat reserves a slot before its request is sent. The slot is taken in
+the reorder array of the bank that owns the line, and the request ``tag`` is
+the slot number inside that array. Each bank writes its returns for this port
+straight into its own 1R1W array, so all four banks can return to one port in
+the same cycle and no return is ever refused.
+
+Slots of one AXI ID form a linked list in request order. The port keeps a
+busy bit and a tail pointer per ID, and every slot keeps its ID, a next
+pointer and head, tail, arrived and error flags. Only list heads can leave,
+and a round-robin pick over the heads whose data has arrived chooses the next
+beat. Since each ID has at most one head, the pick is fair over IDs, and
+different IDs pass each other freely. The picked beat goes through three
+stages: the pick register, the array read, and a three-entry output queue
+that drives R. The pick stalls only when the output queue and the two stages
+in front of it would overflow, so R carries one beat per cycle while RREADY
+stays high, including back-to-back beats from different arrays. RLAST is
+stored per slot when the beat is reserved.
+
+A beat returned by its bank in cycle t can appear on R in cycle t + 4 at the
+earliest (flag update, pick, array read, output queue). A read beat whose
+bank array is full waits in the sequencer, and the beats behind it on this
+port wait too.
+
+Write tracking
+--------------
+
+A write burst takes one write slot when it leaves the AW queue, and all its
+beats carry that slot as ``tag``. The slot counts the beats its banks have
+not yet acknowledged (up to four acknowledgements per cycle) and keeps the
+worst response. W beats are accepted only for the burst in the write
+sequencer, so W never runs ahead of its AW. The beat count comes from AWLEN,
+and WLAST is only checked by the bound checker. Write slots of one ID are
+linked in AW order like read slots, and a finished list head is picked
+round-robin into a two-entry B queue.
+
+Errors and special cases
+------------------------
+
+An address at or above 2^38 gives a decode error. Such a burst still takes
+its reorder or write slots, so it stays in order with the other bursts of its
+ID, but it sends no line request. Its read beats are marked as arrived at
+once and leave with RRESP DECERR and zero data. Its W beats are accepted one
+per cycle and dropped, and its B carries DECERR. One FLT_DECERR fault per
+burst is raised with the tenant and ``addr[37:6]``. When the read and write
+sequencers both have a fault waiting, they take turns on the fault port, and
+a second decode error burst on the same side waits until the first fault has
+left.
+
+A bank return with ``err`` set gives SLVERR on that read beat, or SLVERR on
+the B of the write burst. Exclusive accesses are served as normal ones and
+answered OKAY. AxCACHE, AxPROT and AxQOS are ignored. An AxSIZE above 64
+bytes is treated as 64 bytes, and the bound checker flags illegal bursts.
+
+Reset and enable
+----------------
+
+Every control flop is reset synchronously. AWREADY, ARREADY and WREADY are
+low while ``rst_n`` is low and while ``traffic_enable`` is low, and RVALID and
+BVALID are gated with ``rst_n`` so that they are low from the first cycle of
+reset. An address presented before ``traffic_enable`` rises is taken in the
+first cycle it is high.
+
+The per-tenant token-bucket regulator will enter at the head of the AR and AW
+queues, where ``ar_tenant_may_issue`` and ``aw_tenant_may_issue`` gate the
+start of a burst. Both are tied high because no regulator is fitted.
+
+Sizes
+-----
+
+=============================  ==========================================
+Structure                      Size
+=============================  ==========================================
+AR and AW queues               2 entries each
+Reorder arrays                 4 arrays of ROB_SLOTS (32) x 512 bits
+Read slot state                128 slots, 64 per-ID list ends
+Write slots                    WR_SLOTS (32), 9-bit beat counts
+R output queue                 3 entries
+B output queue                 2 entries
+=============================  ==========================================
+
+Checks
+------
+
+The bound checkers assert handshake stability on AW, W, AR, R, B and the
+request channel, quiet outputs in reset and before ``traffic_enable``, legal
+bursts from the master, W only after its AW, that no reorder or write slot is
+reserved twice, that bank returns land only in waiting slots, that an array
+is never read and written at one slot in the same cycle, and that R beats and
+B responses leave in request order per ID.

@@ -1,0 +1,3 @@
+rtl/ingress/akm_ingress_rob_chk.sv
+rtl/ingress/akm_ingress_wtrack_chk.sv
+rtl/ingress/akm_ingress_chk.sv

@@ -1,0 +1,105 @@
+// Checker bound to every akm_req_xbar.
+module akm_req_xbar_chk
+  import akm_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic          [NUM_DEV_PORTS-1:0] port_valid,
+    input logic          [NUM_DEV_PORTS-1:0] port_ready,
+    input akm_line_req_t                     port_data  [NUM_DEV_PORTS],
+    input logic          [    NUM_BANKS-1:0] host_valid,
+    input logic          [    NUM_BANKS-1:0] host_ready,
+    input akm_line_req_t                     host_data  [    NUM_BANKS],
+    input logic          [    NUM_BANKS-1:0] probe_valid,
+    input logic          [    NUM_BANKS-1:0] probe_ready,
+    input akm_line_req_t                     probe_data [    NUM_BANKS],
+    input logic          [    NUM_BANKS-1:0] bank_valid,
+    input logic          [    NUM_BANKS-1:0] bank_ready,
+    input akm_line_req_t                     bank_data  [    NUM_BANKS]
+);
+
+  localparam int unsigned REQ_W = $bits(akm_line_req_t);
+
+  for (genvar p = 0; p < NUM_DEV_PORTS; p++) begin : g_port
+    akm_handshake_chk #(
+        .WIDTH(REQ_W)
+    ) u_port_chk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .valid(port_valid[p]),
+        .ready(port_ready[p]),
+        .payload(port_data[p])
+    );
+
+    port_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[p] |-> port_data[p].src == SRC_W'(p))
+    else $error("%m: port %0d sent source %0d", p, port_data[p].src);
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    akm_handshake_chk #(
+        .WIDTH(REQ_W)
+    ) u_host_chk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .valid(host_valid[b]),
+        .ready(host_ready[b]),
+        .payload(host_data[b])
+    );
+
+    akm_handshake_chk #(
+        .WIDTH(REQ_W)
+    ) u_probe_chk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .valid(probe_valid[b]),
+        .ready(probe_ready[b]),
+        .payload(probe_data[b])
+    );
+
+    akm_handshake_chk #(
+        .WIDTH(REQ_W)
+    ) u_bank_chk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .valid(bank_valid[b]),
+        .ready(bank_ready[b]),
+        .payload(bank_data[b])
+    );
+
+    host_on_its_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) host_valid[b] |-> bank_of(
+        host_data[b].line
+    ) == BANK_W'(b))
+    else $error("%m: host request for line %h on bank %0d", host_data[b].line, b);
+
+    // Way probes name a set and way rather than a line, so only line
+    // requests are held to the bank hash here
+    routed_by_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_valid[b] && !(bank_data[b].op inside {OP_PRB_FLUSH_WAY, OP_PRB_INV_WAY})
+        |-> bank_of(
+        bank_data[b].line
+    ) == BANK_W'(b))
+    else $error("%m: line %h delivered to bank %0d", bank_data[b].line, b);
+  end
+
+endmodule
+
+bind akm_req_xbar akm_req_xbar_chk u_akm_req_xbar_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .port_valid(port_valid),
+    .port_ready(port_ready),
+    .port_data(port_data),
+    .host_valid(host_valid),
+    .host_ready(host_ready),
+    .host_data(host_data),
+    .probe_valid(probe_valid),
+    .probe_ready(probe_ready),
+    .probe_data(probe_data),
+    .bank_valid(out_valid),
+    .bank_ready(bank_ready),
+    .bank_data(out_data)
+);

@@ -1,0 +1,1 @@
+rtl/xbar/akm_req_xbar.sv
