@@ -1,0 +1,1001 @@
+Akimiski-TMC interface specification
+####################################
+
+Akimiski-TMC is the home agent and device cache for a 256 GiB flat range of
+coherent device memory. Four accelerator ports and a two-port host link reach
+four cache banks, and below the banks every 4 KiB page lives either at its DDR5
+home or in an HBM frame. This document says what is seen at the block's ports
+and registers, fully enough to write a testbench from it. Wherever two requests
+can meet on one address or resource, it gives the outcome, or says that the
+order is free.
+
+The whole block is specified here, including the tiering units. The README's
+known-issues list says which parts are not built yet.
+
+Clock and reset
+===============
+
+The block has one clock, ``clk``, at 480 MHz, and one synchronous active-low
+reset, ``rst_n``. There is one clock domain, so a reset of that domain is a
+reset of the whole block.
+
+Reset clears all on-chip state: cache tags and data, snoop filter, MSHRs,
+write-back buffers, remap cache, credits, the fault queue, registers and
+counters. It leaves memory contents alone, so the remap table and frame table
+in HBM stay valid. Dirty lines held in the banks are lost, which is why
+software flushes the range before a planned reset.
+
+While ``rst_n`` is low, no AXI ``READY`` or ``VALID`` is high on any port, no
+host-link message is sent and no credit is given. After ``rst_n`` rises, each
+bank clears its tag and snoop-filter arrays, one set per cycle. This takes
+about 1,030 cycles in the full build. When every bank is done, ``hl_link_up``
+rises on both host ports.
+
+The host answers by resetting its own credit counters for the link, making sure
+it holds no line of the range, and raising ``hl_host_ready``. A host that still
+holds lines drops them; their data is lost to the block, because the snoop
+filter that tracked them was cleared. A planned reset is therefore preceded by
+the host writing back its dirty lines and software flushing the banks.
+
+Traffic is enabled once every bank has finished and ``hl_host_ready`` has been
+seen high on both ports since reset (``STATUS.TRAFFIC_ENABLE``). Until then
+every ``AWREADY``, ``ARREADY`` and ``WREADY`` stays low and the host receives
+no credit. An access presented in the first cycle of traffic enable is
+accepted in that cycle.
+
+Ports
+=====
+
+All port groups are flat packed arrays whose first dimension is the port
+index.
+
+.. list-table:: Clock, reset, APB and interrupt
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 480 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB3 control
+   * - ``apb_paddr``
+     - in
+     - 16
+     - byte address
+   * - ``apb_pwdata`` / ``apb_prdata``
+     - in / out
+     - 32
+     - write and read data
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1
+     - always ready; error for an unmapped address
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of enabled interrupt status bits
+
+.. list-table:: Device AXI4 slave ports (``s_axi_*``, four ports)
+   :header-rows: 1
+
+   * - Signals
+     - Width
+     - Notes
+   * - ``awid``, ``arid``, ``bid``, ``rid``
+     - 6
+     -
+   * - ``awaddr``, ``araddr``
+     - 40
+     - byte address; 2^38 and above is outside the range
+   * - ``awlen``, ``arlen``
+     - 8
+     - up to 256 beats
+   * - ``awsize``, ``arsize``
+     - 3
+     - 1 to 64 bytes per beat
+   * - ``awburst``, ``arburst``
+     - 2
+     - FIXED, INCR or WRAP
+   * - ``awlock``, ``arlock``
+     - 1
+     - exclusive access, served as a normal access
+   * - ``awcache``, ``arcache``, ``awprot``, ``arprot``, ``awqos``, ``arqos``
+     - 4, 3, 4
+     - ignored
+   * - ``awuser``, ``aruser``
+     - 4
+     - tenant
+   * - ``wdata``, ``rdata``
+     - 512
+     -
+   * - ``wstrb``
+     - 64
+     -
+   * - ``wlast``, ``rlast``
+     - 1
+     -
+   * - ``bresp``, ``rresp``
+     - 2
+     - OKAY, SLVERR or DECERR
+   * - ``*valid``, ``*ready``
+     - 1
+     - one per channel
+
+.. list-table:: Host link ports (``hl_*``, two ports)
+   :header-rows: 1
+
+   * - Signals
+     - Dir
+     - Meaning
+   * - ``hl_link_up``
+     - out
+     - the block has finished its post-reset clear
+   * - ``hl_host_ready``
+     - in
+     - the host has reset its credits and holds no line of the range
+   * - ``hl_rx_req_valid``, ``_opcode`` (3), ``_line`` (32), ``_tenant`` (4)
+     - in
+     - host request channel
+   * - ``hl_rx_req_credit``
+     - out
+     - one request credit per pulse
+   * - ``hl_rx_rsp_valid``, ``_opcode`` (2), ``_dirty``, ``_line`` (32)
+     - in
+     - host response channel
+   * - ``hl_rx_dat_valid``, ``_kind``, ``_line`` (32), ``_be`` (64), ``_data`` (512)
+     - in
+     - host data channel
+   * - ``hl_rx_dat_credit``
+     - out
+     - one write-data credit per pulse
+   * - ``hl_tx_rsp_valid``, ``_opcode`` (2), ``_line`` (32)
+     - out
+     - response channel to the host
+   * - ``hl_tx_dat_valid``, ``_line`` (32), ``_data`` (512)
+     - out
+     - data channel to the host
+   * - ``hl_tx_snp_valid``, ``_opcode`` (1), ``_line`` (32)
+     - out
+     - snoop channel to the host
+   * - ``hl_tx_rsp_credit``, ``hl_tx_dat_credit``, ``hl_tx_snp_credit``
+     - in
+     - one credit per pulse for each channel to the host
+
+.. list-table:: Memory AXI4 master ports (``hbm_axi_*`` four ports, ``ddr_axi_*`` two ports)
+   :header-rows: 1
+
+   * - Signals
+     - Width
+     - Notes
+   * - ``awid``, ``arid``, ``bid``, ``rid``
+     - 8
+     - unique among the port's outstanding accesses
+   * - ``awaddr``, ``araddr``
+     - 38
+     - byte address in that memory, line aligned
+   * - ``awlen``, ``arlen``, ``awsize``, ``arsize``, ``awburst``, ``arburst``
+     - 8, 3, 2
+     - always 0, 6 and INCR
+   * - ``wdata``, ``rdata``, ``wstrb``
+     - 512, 64
+     - ``wstrb`` is all ones except for remap table entry writes
+   * - ``wlast``, ``rlast``
+     - 1
+     - ``wlast`` is always 1
+   * - ``bresp``, ``rresp``
+     - 2
+     - anything but OKAY is an error
+   * - ``*valid``, ``*ready``
+     - 1
+     - ``rready`` and ``bready`` are high whenever the block is out of reset
+
+Address map
+===========
+
+Addresses are flat device-physical byte addresses of 38 bits. A line is 64
+bytes and its line address is ``addr[37:6]``. A page is 4 KiB (64 lines) and
+its page number is ``addr[37:12]``.
+
+The block spreads lines over four banks with ``bank = line[1:0] ^ line[7:6] ^
+line[13:12]``, so every bank holds 16 lines of every page. Inside a bank the
+set is ``line[11:2]`` and the tag ``line[31:12]`` (the reduced layout build has
+64 sets, set ``line[7:2]``). The snoop filter slice beside each bank uses the
+same split. Sixteen lines with the same bank and set and different tags
+therefore fill one cache set and one snoop-filter set.
+
+Each line belongs to one host port, ``line[0] ^ line[2] ^ line[6]``. Every
+message about the line travels on that port in both directions.
+
+Memory layout
+-------------
+
+A page lives either at its DDR5 home or in one HBM frame. The DDR5 home of a
+page is its own flat address, and DDR5 port ``line[0] ^ line[6] ^ line[12]``
+serves it. HBM has 4M frames of 4 KiB. Line ``i`` of frame ``f`` is at HBM
+byte address ``{f, i, 6'b0}`` on HBM port ``h[1:0] ^ h[7:6]``, where ``h =
+{f, i}`` is the HBM line address.
+
+Three regions in HBM belong to the block. Their bases are frame numbers held
+in registers, so a region starts at byte address ``base << 12``.
+
+.. list-table:: HBM regions
+   :header-rows: 1
+
+   * - Region
+     - Size
+     - Entry
+   * - remap table
+     - 256 MiB
+     - 32 bits per page at ``4 * page``
+   * - frame table
+     - 16 MiB
+     - 32 bits per frame at ``4 * frame``
+   * - accessed bitmap
+     - 512 KiB
+     - one bit per frame
+
+Entries are little-endian, so entry ``j`` of a 64-byte table line occupies
+bytes ``4j`` to ``4j+3``.
+
+.. list-table:: Remap table entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 21:0
+     - frame
+     - HBM frame that holds the page when ``in_hbm`` is set
+   * - 22
+     - in_hbm
+     - the page lives in HBM
+   * - 23
+     - bias
+     - 0 host bias, 1 device bias
+   * - 27:24
+     - tenant
+     - tenant charged for the frame
+   * - 31:28
+     - reserved
+     - zero
+
+An all-zero entry means the DDR5 home with host bias, so a zeroed table is the
+identity map. Software zeroes the remap table and the frame table before
+traffic starts. An entry with ``in_hbm`` set whose frame lies outside the
+usable frames is a fault, and an access that meets it fails as a fill error.
+
+.. list-table:: Frame table entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 25:0
+     - page
+     - the page held in the frame
+   * - 29:26
+     - tenant
+     - owner of the frame
+   * - 31
+     - valid
+     - the frame holds a page; when clear, bits 21:0 link the free list
+
+The usable frames are ``FRAME_FIRST`` to ``FRAME_FIRST + FRAME_COUNT - 1``.
+The reset values place the remap table at frame 0, the frame table at frame
+65,536, the bitmap at frame 69,632 and the usable frames from 69,760 to the
+top of HBM. Tests may shrink ``FRAME_COUNT`` to a few hundred frames.
+
+Device ports
+============
+
+Each device port is an AXI4 slave with 512-bit data. It accepts one ``AR`` and
+one ``AW`` per cycle and moves one ``W`` and one ``R`` beat per cycle. The
+tenant is taken from ``AWUSER`` or ``ARUSER``.
+
+Every beat of a burst is one line access. Beat addresses follow AXI4 for
+FIXED, INCR and WRAP bursts and every size from 1 to 64 bytes. The bytes
+written by a beat are its ``WSTRB`` bits that fall within the beat's own byte
+lanes. A read beat returns the whole 64-byte line on ``RDATA``, and the master
+takes the lanes of its beat. ``W`` beats are accepted only after their ``AW``.
+
+Order and completion
+--------------------
+
+``R`` beats of one ID come back in request order. Beats of different IDs may
+interleave. ``B`` responses of one ID come back in request order, and
+different IDs are independent.
+
+A write burst gets its ``B`` once every beat has been applied at its bank. A
+read that is issued after the ``B`` of a write has been received returns that
+write's data or newer, whichever port or host issued the read. A read and a
+write to the same bytes that overlap in time may meet in either order, and the
+read returns the whole old or the whole new data of its line.
+
+Beats of one burst to one line are applied in burst order. Requests from
+different ports to one line are ordered by their arrival at the bank, which is
+free.
+
+Errors
+------
+
+.. list-table:: Device port responses
+   :header-rows: 1
+
+   * - Case
+     - Response
+     - Side effect
+   * - address at or above 2^38
+     - DECERR on every beat, ``RDATA`` zero
+     - no bank access, one ``DECERR`` fault per burst
+   * - exclusive access (``AxLOCK`` set)
+     - OKAY
+     - served as a normal access
+   * - memory error on the fill of a read beat
+     - SLVERR on that beat
+     - ``FILL_ERR`` fault, line not installed
+   * - memory error on the fill of a partial write
+     - SLVERR in ``BRESP``
+     - ``FILL_ERR`` fault, the beat is not applied
+   * - remap walk error or bad frame on a fill
+     - as a fill error
+     - ``WALK_ERR`` or ``BAD_FRAME`` fault as well
+
+A burst cannot cross 4 KiB, so it lies wholly inside or outside the range. A
+write burst's ``BRESP`` is the worst response of its beats.
+
+Host link
+=========
+
+The host link has two ports. Each carries three channels from the host
+(request, response, data) and three to the host (response, data, snoop). Every
+channel moves at most one message per cycle and keeps its order.
+
+Messages
+--------
+
+.. list-table:: Host to block
+   :header-rows: 1
+
+   * - Channel
+     - Message
+     - Code
+     - Fields and meaning
+   * - request
+     - RdShared
+     - 0
+     - read a shared copy
+   * - request
+     - RdOwn
+     - 1
+     - read an exclusive copy, also as an upgrade from S
+   * - request
+     - WrLine
+     - 2
+     - write bytes the host does not cache; data and byte enables follow
+   * - request
+     - DirtyEvict
+     - 3
+     - give back a modified line; a full data line follows
+   * - request
+     - CleanEvict
+     - 4
+     - give back a clean line
+   * - response
+     - RspI
+     - 0
+     - snoop answer, line now invalid at the host; ``dirty`` set when data follows
+   * - response
+     - RspS
+     - 1
+     - snoop answer, line kept shared; ``dirty`` set when data follows
+   * - response
+     - GoAck
+     - 2
+     - the host has installed a granted line
+   * - data
+     - WRITE
+     - ``kind`` 0
+     - data of a WrLine or DirtyEvict, in request order
+   * - data
+     - SNOOP
+     - ``kind`` 1
+     - dirty data of a snoop answer; it may arrive before or after the answer
+       itself, because the two travel on different channels
+
+.. list-table:: Block to host
+   :header-rows: 1
+
+   * - Channel
+     - Message
+     - Code
+     - Meaning
+   * - response
+     - GO_S
+     - 0
+     - shared copy granted; the data beat goes out in the same cycle
+   * - response
+     - GO_E
+     - 1
+     - exclusive clean copy granted; the data beat goes out in the same cycle
+   * - response
+     - Cmp
+     - 2
+     - WrLine, DirtyEvict or CleanEvict complete
+   * - response
+     - GO_ERR
+     - 3
+     - the read failed with a memory error; nothing is granted, no GoAck
+   * - data
+     - (read data)
+     -
+     - the line of a GO_S or GO_E
+   * - snoop
+     - BISnpInv
+     - 0
+     - back-invalidate: give up the line, with data if modified
+   * - snoop
+     - BISnpData
+     - 1
+     - downgrade to shared, with data if modified
+
+Credits
+-------
+
+The block gives the host one request credit per ``hl_rx_req_credit`` pulse and
+one write-data credit per ``hl_rx_dat_credit`` pulse. When traffic is enabled
+it returns 16 of each per port, one pulse per cycle, and afterwards one pulse
+per freed buffer entry. Snoop answers and their data need no credit, because
+the block reserves room for them when it sends the snoop. GoAck needs no
+credit either, because room for it is reserved with the GO. A message that
+needs a credit and arrives without one is dropped and logged. A credit may be
+used from the cycle after its pulse, in both directions.
+
+The host gives the block ``hl_tx_rsp_credit``, ``hl_tx_dat_credit`` and
+``hl_tx_snp_credit`` pulses. The block starts from zero after reset, and the
+host sends its initial credits once it sees ``hl_link_up``. A GO_S or GO_E
+takes one response and one data credit in the same cycle. Cmp and GO_ERR take
+one response credit. Snoops travel on their own channel with their own
+credits, so a snoop never waits behind responses, and a host request can
+never take the room reserved for a snoop answer.
+
+Host obligations
+----------------
+
+The host keeps at most one request in flight per line, from the request until
+its Cmp or GO_ERR, or until the GoAck it sends after a GO. It sends the WRITE
+data of a WrLine or DirtyEvict after the request, in request order. It answers
+every snoop at once and never waits on its own requests to do so. If it holds
+the line modified, it answers with ``dirty`` set and sends the data, and this
+includes a line whose DirtyEvict is still waiting for its Cmp. It may drop
+clean lines silently.
+
+Outcomes
+--------
+
+The snoop filter lists what the host holds, shared or exclusive. It is
+conservative, because the host drops clean lines without telling the block. A
+line is never E or M in a bank while the host holds it, and never exclusive at
+the host while it is valid in a bank.
+
+.. list-table:: Host requests
+   :header-rows: 1
+
+   * - Request
+     - Outcome
+   * - RdShared
+     - A valid bank copy is downgraded to S and stays dirty in the bank. The
+       host gets GO_S with the bank's data. On a bank miss the data comes from
+       the write-back buffer or memory and the bank does not allocate. The
+       snoop filter lists the host as shared.
+   * - RdOwn
+     - A dirty bank copy first moves to the write-back buffer. The bank copy
+       is then invalidated and the host gets GO_E with the data. The snoop
+       filter lists the host as exclusive.
+   * - WrLine
+     - A host copy listed in the snoop filter is back-invalidated first, and
+       dirty snoop data is kept under the bytes the WrLine does not write. The
+       bytes then merge into the bank copy, which becomes M, or the line is
+       allocated like a device write, so a partial mask fills the rest of the
+       line from memory. The host gets Cmp.
+   * - DirtyEvict
+     - The data is written to memory through the write-back buffer only if the
+       snoop filter still lists the host as exclusive owner. The entry is
+       removed and the host gets Cmp. Otherwise a snoop has already taken the
+       data, and the DirtyEvict is completed with Cmp and dropped.
+   * - CleanEvict
+     - The entry is removed if present and the host gets Cmp.
+
+The bank holds a line from its GO until the GoAck arrives. Other requests to
+the line wait, so no snoop can overtake a grant. A GO_ERR grants nothing, takes
+no GoAck and frees the line at once. A host that sent RdOwn from S and gets
+GO_ERR drops its S copy, and the snoop-filter entry stays as it was, which is
+safe because the filter is conservative.
+
+The bank serves one transaction per line at a time. When a host request and a
+device request to one line meet, either may go first.
+
+.. list-table:: Device requests that involve the host
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - read miss, host holds the line exclusive
+     - BISnpData. Dirty snoop data fills the bank as an S line and is
+       written back to memory, and memory is not read. The host keeps S.
+   * - read miss, host holds the line shared
+     - filled from memory, bank S
+   * - read miss, host does not hold the line
+     - filled from memory, bank E
+   * - write, host holds a copy
+     - BISnpInv first, then the write; the bank line becomes M and the
+       snoop-filter entry is removed
+
+Crossings
+---------
+
+.. list-table:: Requests that meet on one line
+   :header-rows: 1
+
+   * - Crossing
+     - Outcome
+   * - BISnpInv or BISnpData against a DirtyEvict of the same line
+     - The host answers the snoop with the dirty data. The DirtyEvict waits at
+       the bank until the snoop completes, finds the host no longer listed as
+       owner, and is completed with Cmp and dropped.
+   * - BISnpData against a DirtyEvict of the same line
+     - The host answers RspI with the dirty data, because the line is on its
+       way out, and the DirtyEvict is then dropped with Cmp as above.
+   * - snoop against a CleanEvict
+     - The host answers RspI with no data. The CleanEvict waits for the snoop
+       and then gets Cmp.
+   * - snoop against a RdOwn from S
+     - The host answers the snoop, dropping its S copy. The RdOwn waits and
+       then gets GO_E with the full line, so the host ends with valid data.
+   * - snoop-filter eviction against a host write-back
+     - A full snoop-filter set evicts a victim that has nothing in flight with
+       BISnpInv. Every request to the victim waits until the snoop answer and
+       its data are in the write-back buffer. A DirtyEvict of the victim that
+       crossed the snoop is then dropped with Cmp, because the snoop took the
+       data.
+   * - host request against a device miss in flight on the line
+     - The host request waits until the device miss has filled, then is
+       served against the new bank state.
+   * - WrLine with a partial mask over a dirty bank line
+     - The bytes merge into the bank copy and the bytes outside the mask keep
+       the bank's data.
+   * - RdOwn over a dirty bank line
+     - The dirty copy is written back before GO_E, so the data survives even
+       if the host later drops the clean line.
+   * - device requests to one line from several ports
+     - ordered by their arrival at the bank, which is free
+
+Unexpected messages
+-------------------
+
+A DirtyEvict while the snoop filter lists the host only as shared, a GoAck
+with no GO waiting, a snoop answer with no snoop outstanding, a SNOOP data
+beat for a line with no snoop outstanding, a second SNOOP data beat for one
+snoop, a SNOOP data beat for a snoop that was answered clean, a WRITE data
+beat with no request waiting for it, and any message that needs a credit and has none are dropped.
+Each is logged in the fault queue as ``HOST_UNEXPECTED``. A request that is
+dropped this way after it reached its bank is still completed, so the host
+never waits for an answer: the unexpected DirtyEvict gets Cmp, its data is
+discarded and the snoop-filter entry is removed.
+
+Page bias
+---------
+
+Every page is host-biased or device-biased, as its remap entry says.
+Device-biased pages never have snoop-filter entries and never see a snoop. A
+host request to a device-biased page starts a bias flip to host bias, and the
+request waits for it. Software can flip a page either way through control. A
+flip drains the lines that the losing side holds and then writes the new bias
+into the remap table.
+
+Memory ports
+============
+
+The block has four HBM and two DDR5 AXI4 master ports with 512-bit data. Every
+access is a single beat of 64 bytes (``AxLEN`` 0, ``AxSIZE`` 6, INCR). Each
+port issues at most one ``AR``, one ``AW`` and one ``W`` per cycle, and ``W``
+beats follow their ``AW`` in order. IDs are unique among a port's outstanding
+accesses, so the memory may return reads in any order. ``RREADY`` and
+``BREADY`` are high whenever the block is out of reset.
+
+The block never leaves the order of two accesses to one memory line to the
+memory. At most one access per memory line is in flight from the banks, and
+the remap unit keeps at most one per table line.
+
+An error response (SLVERR or DECERR) is returned to the unit that made the
+access. On a fill, the line is not installed and the requester gets SLVERR or
+GO_ERR. On a write-back, the data is lost and a ``WB_ERR`` fault is logged. On
+a table walk, the access fails as a fill error and ``WALK_ERR`` is logged.
+
+Registers
+=========
+
+The register file is an APB3 slave with 16-bit byte addresses and 32-bit
+registers. ``apb_pready`` is always high, and an access to an unmapped address
+completes with ``apb_pslverr``. Reserved bits read zero and ignore writes.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x414B4D01
+     -
+   * - 0x004
+     - STATUS
+     - RO
+     - 0
+     - [0] INIT_DONE, [2:1] HOST_READY seen per host port, [3]
+       TRAFFIC_ENABLE, [4] FLUSH_BUSY
+   * - 0x010
+     - REMAP_BASE
+     - RW
+     - 0
+     - [21:0] frame number
+   * - 0x014
+     - FRAME_TABLE_BASE
+     - RW
+     - 65,536
+     - [21:0] frame number
+   * - 0x018
+     - BITMAP_BASE
+     - RW
+     - 69,632
+     - [21:0] frame number
+   * - 0x01C
+     - FRAME_FIRST
+     - RW
+     - 69,760
+     - [21:0] first usable frame
+   * - 0x020
+     - FRAME_COUNT
+     - RW
+     - 4,124,544
+     - [22:0] number of usable frames
+   * - 0x030
+     - INT_STATUS
+     - see fields
+     - 0
+     - [0] FAULT (RO, set while the fault queue is not empty), [1] FLUSH_DONE
+       (W1C), [2] FAULT_OVERFLOW (W1C)
+   * - 0x034
+     - INT_ENABLE
+     - RW
+     - 0
+     - same bit positions as INT_STATUS
+   * - 0x040
+     - FAULT_COUNT
+     - RO
+     - 0
+     - [4:0] entries in the fault queue
+   * - 0x044
+     - FAULT_INFO
+     - RO
+     - 0
+     - head entry: [3:0] type, [11:8] source, [19:16] tenant, [31] valid
+   * - 0x048
+     - FAULT_LINE
+     - RO
+     - 0
+     - head entry line address
+   * - 0x04C
+     - FAULT_POP
+     - WO
+     -
+     - any write removes the head entry
+   * - 0x060
+     - FLUSH_LO
+     - RW
+     - 0
+     - first line address of the range
+   * - 0x064
+     - FLUSH_HI
+     - RW
+     - 0
+     - last line address of the range, inclusive
+   * - 0x068
+     - FLUSH_CMD
+     - WO
+     -
+     - [0] START, [1] INVALIDATE; ignored while FLUSH_BUSY
+
+``irq`` is high while ``INT_STATUS & INT_ENABLE`` is not zero.
+
+Per-tenant registers sit at ``0x1000 + 0x40 * t`` for tenant ``t`` from 0 to
+15.
+
+.. list-table:: Per-tenant registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - WAY_MASK
+     - RW
+     - 0xFFFF
+     - [15:0] ways the tenant may allocate in every bank; 0 acts as 0xFFFF
+   * - +0x04
+     - MSHR_MIN
+     - RW
+     - 0
+     - [7:0] MSHRs reserved for the tenant in every bank
+   * - +0x08
+     - MSHR_MAX
+     - RW
+     - 128
+     - [7:0] MSHR limit of the tenant in every bank
+   * - +0x10
+     - HITS
+     - RW
+     - 0
+     - device and host hits in all banks; a write sets the value
+   * - +0x14
+     - MISSES
+     - RW
+     - 0
+     - misses in all banks; a write sets the value
+   * - +0x18
+     - PROMOTIONS
+     - RW
+     - 0
+     - pages promoted for the tenant; a write sets the value
+   * - +0x1C
+     - DEMOTIONS
+     - RW
+     - 0
+     - pages demoted from the tenant's frames; a write sets the value
+   * - +0x20
+     - HOT_THRESHOLD
+     - RW
+     - 64
+     - [7:0] counter value at which a DDR5 page becomes a candidate
+   * - +0x24
+     - HOT_QUOTA
+     - RW
+     - 1,024
+     - [14:0] hotness table entries the tenant may hold
+   * - +0x28
+     - FRAME_QUOTA
+     - RW
+     - 0
+     - [22:0] HBM frames the tenant may hold
+   * - +0x2C
+     - FRAME_MIN
+     - RW
+     - 0
+     - [22:0] frames reserved for the tenant
+   * - +0x30
+     - INGRESS_RATE
+     - RW
+     - 0
+     - [15:0] device line tokens per 256 cycles; 0 means unregulated
+   * - +0x34
+     - INGRESS_DEPTH
+     - RW
+     - 0
+     - [15:0] bucket depth in lines
+   * - +0x38
+     - MIG_RATE
+     - RW
+     - 0
+     - [15:0] migration line tokens per 256 cycles
+   * - +0x3C
+     - MIG_DEPTH
+     - RW
+     - 0
+     - [15:0] migration bucket depth in lines
+
+Counters wrap at 2^32. Every bank counts a request once, at its first lookup.
+
+Fault queue
+-----------
+
+The fault queue holds 16 entries in arrival order. A fault that arrives while
+the queue is full is dropped and sets FAULT_OVERFLOW. Faults from different
+sources in one cycle enter in a fixed round-robin order.
+
+.. list-table:: Fault types and sources
+   :header-rows: 1
+
+   * - Type
+     - Code
+     - Raised by
+   * - DECERR
+     - 1
+     - device port (source 0 to 3), address past 256 GiB
+   * - FILL_ERR
+     - 2
+     - bank (source 4 to 7), memory error on a fill
+   * - WB_ERR
+     - 3
+     - bank, memory error on a write-back
+   * - WALK_ERR
+     - 4
+     - remap unit (source 13), memory error on a table walk
+   * - BAD_FRAME
+     - 5
+     - lane (source 9 to 12), entry names a frame outside the usable frames
+   * - HOST_UNEXPECTED
+     - 6
+     - host link agent (source 8)
+   * - COPY_ERR
+     - 7
+     - migration engine
+   * - HOST_BIAS
+     - 8
+     - reserved for host requests to device-biased pages
+
+MSHR reservation
+----------------
+
+In every bank, tenant ``t`` may take an MSHR while it holds fewer than
+``MSHR_MAX[t]`` and either holds fewer than ``MSHR_MIN[t]`` or a free MSHR
+remains beyond the unused reservations of all tenants. Software keeps the sum
+of the minimums at or below 128. A tenant is never denied its minimum and
+never exceeds its limit. Probes and snoop-filter evictions use trackers of
+their own that no tenant can take.
+
+Range flush and invalidate
+--------------------------
+
+Writing FLUSH_CMD with START set begins a flush of the lines from FLUSH_LO to
+FLUSH_HI, or an invalidate when INVALIDATE is set. A flush writes back a dirty
+bank copy and invalidates it. An invalidate drops it. Host copies are not
+touched.
+
+The engine walks the range line by line when it has no more lines than the
+cache has ways (4 × 1,024 × 16). Otherwise it visits every way of every set in
+all four banks and acts only on lines inside the range. FLUSH_BUSY stays set
+until every probe has retired and every write-back it caused has its ``B``.
+FLUSH_DONE is then set.
+
+Flushes run under traffic. A line that is written or read after its probe
+passed may be cached again when the flush completes. A flush and a device
+write to the same line meet in the bank in arrival order, and either order is
+allowed.
+
+Tiering
+=======
+
+This section covers the hotness tracker, the migration engine, the frame
+allocator and bias flips. They are not built yet (see the README), and the
+registers below read zero until they are.
+
+.. list-table:: Tiering registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x080
+     - FLIP_PAGE
+     - RW
+     - 0
+     - [25:0] page for a bias flip
+   * - 0x084
+     - FLIP_CMD
+     - WO
+     -
+     - [0] START, [1] TO_DEVICE (1 device bias, 0 host bias)
+   * - 0x088
+     - FLIP_STATUS
+     - RO
+     - 0
+     - [0] BUSY, [1] DONE (cleared by the next START)
+   * - 0x0A0
+     - TIER_CTRL
+     - RW
+     - 0
+     - [0] PROMOTE_ENABLE, [1] DEMOTE_ENABLE
+   * - 0x0A4
+     - EPOCH_CYCLES
+     - RW
+     - 65,536
+     - [23:0] cycles between halving sweeps
+   * - 0x0A8
+     - FREE_WATERMARK
+     - RW
+     - 16
+     - [22:0] free frames below which the CLOCK hand demotes
+   * - 0x0AC
+     - ALLOC_STATUS
+     - RO
+     - 0
+     - [22:0] free frames, [31] REBUILD_DONE
+   * - 0x0B0
+     - DROPPED_CANDIDATES
+     - RW
+     - 0
+     - candidates dropped for a full tenant share, an exhausted quota or a
+       revolution without a victim
+   * - 0x0B4
+     - UNTRACKED
+     - RW
+     - 0
+     - hotness updates dropped for a tenant at quota or an overflow
+
+Hotness and candidates
+----------------------
+
+Every access below the cache, from the host or the device, counts for its page
+in an 8-bit saturating counter. A page whose counter reaches its tenant's
+HOT_THRESHOLD while it lives in DDR5 becomes a promotion candidate. The
+candidate queue holds 64 candidates and at most four per tenant. A candidate
+that finds its tenant's share full is dropped and counted. When a candidate is
+dropped and its page stays in DDR5, the page's counter is set to half the
+threshold, so that further accesses make it cross again. Once per epoch every
+counter is halved.
+
+Migration
+---------
+
+A promotion copies a page from its DDR5 home into a free HBM frame, and a
+demotion copies it back. Up to eight page operations are in flight, with one
+slot kept for demotions and one for bias flips. Every operation reserves a
+whole page of its tenant's migration tokens before it starts, demotions
+included, and operations start round-robin across tenants.
+
+Device and host accesses carry on during a copy and see exact data. Reads of
+lines already copied go to the destination, and reads of other lines go to the
+source. A write to a line whose copy is in flight waits until the copy is
+acknowledged. A write to an uncopied line goes to the source and is copied
+later, and a write to a copied line goes to both. Once every line is copied,
+new writes to the page wait for the commit.
+
+The commit writes the remap entry, waits for its ``B``, and then invalidates
+every cached translation of the page. A promotion writes the frame table
+entry before the copy starts, and a demotion clears it after the commit, so a
+reset in between leaves at most an orphan frame that the allocator reclaims.
+
+A copy error aborts the operation and the page stays at its source. The
+destination stops receiving accesses at once, and a promotion's frame is freed
+only after every access already routed to it has completed. A demoted frame is
+freed the same way.
+
+Frames
+------
+
+A tenant may hold frames up to its FRAME_QUOTA, and frames reserved for
+tenants below their FRAME_MIN are never handed to others. When free frames fall
+below FREE_WATERMARK, the CLOCK hand sweeps the accessed bitmap, skipping
+frames in flight, frames of tenants at or below their minimum, and frames of
+tenants that lack a page of migration tokens, and demotes the first cold frame.
+When a tenant at quota has a candidate waiting, the hand looks only at that
+tenant's frames and drops the candidate after one revolution without a victim.
+After reset the allocator rebuilds its free list and per-tenant counts from
+the frame table, freeing orphan frames, before it grants a frame.
+
+Bias flips
+----------
+
+A flip is a page operation. From the cycle it starts, every host request,
+device miss and device upgrade to the page waits, parked in room reserved for
+it before it took an MSHR or a line hold, until the commit wakes it. Requests
+that passed their lookup before the flip retire first. The flip then drains
+the side that loses the page, line by line, writes the new bias into the remap
+table and invalidates cached translations.
