@@ -1,0 +1,310 @@
+// The whole environment around akm_top and its common steps
+
+localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h000;
+localparam logic [APB_ADDR_W-1:0] REG_STATUS = 16'h004;
+localparam logic [APB_ADDR_W-1:0] REG_REMAP_BASE = 16'h010;
+localparam logic [APB_ADDR_W-1:0] REG_FRAME_TABLE_BASE = 16'h014;
+localparam logic [APB_ADDR_W-1:0] REG_BITMAP_BASE = 16'h018;
+localparam logic [APB_ADDR_W-1:0] REG_FRAME_FIRST = 16'h01C;
+localparam logic [APB_ADDR_W-1:0] REG_FRAME_COUNT = 16'h020;
+localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 16'h030;
+localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 16'h034;
+localparam logic [APB_ADDR_W-1:0] REG_FAULT_COUNT = 16'h040;
+localparam logic [APB_ADDR_W-1:0] REG_FAULT_INFO = 16'h044;
+localparam logic [APB_ADDR_W-1:0] REG_FAULT_LINE = 16'h048;
+localparam logic [APB_ADDR_W-1:0] REG_FAULT_POP = 16'h04C;
+localparam logic [APB_ADDR_W-1:0] REG_FLUSH_LO = 16'h060;
+localparam logic [APB_ADDR_W-1:0] REG_FLUSH_HI = 16'h064;
+localparam logic [APB_ADDR_W-1:0] REG_FLUSH_CMD = 16'h068;
+localparam logic [APB_ADDR_W-1:0] REG_TENANT_BASE = 16'h1000;
+localparam int unsigned TENANT_STRIDE = 'h40;
+
+localparam int unsigned STATUS_INIT_DONE = 0;
+localparam int unsigned STATUS_TRAFFIC_ENABLE = 3;
+localparam int unsigned STATUS_FLUSH_BUSY = 4;
+localparam int unsigned INT_FAULT = 0;
+localparam int unsigned INT_FLUSH_DONE = 1;
+localparam int unsigned INT_FAULT_OVERFLOW = 2;
+
+typedef struct {
+  akm_fault_e kind;
+  int unsigned source;
+  int unsigned tenant;
+  line_t line;
+} tb_fault_t;
+
+class tb_env;
+  tb_ctx ctx;
+  tb_axi_master dev[NUM_DEV_PORTS];
+  tb_mem_slave hbm[NUM_HBM_PORTS];
+  tb_mem_slave ddr[NUM_DDR_PORTS];
+  tb_host_agent host;
+  tb_apb_driver apb;
+  virtual tb_apb_if sys;
+  tb_addr_set dev_set;
+  tb_addr_set host_set;
+  cycle_t now;
+  bit rst_seen;
+
+  function new(virtual tb_axi_if dev_if[NUM_DEV_PORTS], virtual tb_axi_if hbm_if[NUM_HBM_PORTS],
+               virtual tb_axi_if ddr_if[NUM_DDR_PORTS], virtual tb_host_if host0_if,
+               virtual tb_host_if host1_if, virtual tb_apb_if apb_if);
+    ctx = new();
+    dev_set = new();
+    host_set = new();
+    sys = apb_if;
+    apb = new(apb_if);
+    foreach (dev[p]) begin
+      dev[p] = new(dev_if[p], ctx, p);
+      dev[p].addr_set = dev_set;
+    end
+    foreach (hbm[p]) hbm[p] = new(hbm_if[p], ctx.hbm, $sformatf("hbm%0d", p), p, 1);
+    foreach (ddr[p]) ddr[p] = new(ddr_if[p], ctx.ddr, $sformatf("ddr%0d", p), p, 0);
+    host = new(host0_if, host1_if, ctx);
+    host.addr_set = host_set;
+    ctx.host = host;
+  endfunction
+
+  // Called at every rising clock edge, before any agent drives
+  function void tick();
+    bit rst_n = sys.rst_n;
+    now++;
+    ctx.now = now;
+    tb_log::now = now;
+    if (!rst_n) rst_seen = 1;
+    foreach (hbm[p]) hbm[p].tick(now, rst_n);
+    foreach (ddr[p]) ddr[p].tick(now, rst_n);
+    foreach (dev[p]) dev[p].tick(now, rst_n);
+    host.tick(now, rst_n);
+  endfunction
+
+  task automatic cycles(int unsigned count);
+    repeat (count) @(posedge sys.clk);
+  endtask
+
+  task automatic apply_reset(int unsigned length);
+    sys.rst_n <= 1'b0;
+    cycles(length);
+    sys.rst_n <= 1'b1;
+    @(posedge sys.clk);
+  endtask
+
+  // Reset, then wait until the block has opened the link and taken both host ports
+  task automatic start(int unsigned limit = 5000);
+    apply_reset(8);
+    wait_traffic(limit);
+  endtask
+
+  task automatic wait_traffic(int unsigned limit);
+    int unsigned waited = 0;
+    while (!ctx.traffic_allowed(
+        now
+    ) && waited < limit) begin
+      @(posedge sys.clk);
+      waited++;
+    end
+    tb_log::check(ctx.traffic_allowed(now), $sformatf(
+                  "host link not up %0d cycles after reset", waited));
+    // First request credits come one per cycle after traffic enable
+    waited = 0;
+    while (waited < 200 && (host.ports[0].req_credits == 0 || host.ports[1].req_credits == 0)) begin
+      @(posedge sys.clk);
+      waited++;
+    end
+    tb_log::check(host.ports[0].req_credits > 0 && host.ports[1].req_credits > 0,
+                  "no host request credit after traffic enable");
+  endtask
+
+  function void random_traffic(bit on);
+    foreach (dev[p]) dev[p].enabled = on;
+    host.enabled = on;
+  endfunction
+
+  function bit idle();
+    foreach (dev[p]) if (!dev[p].idle()) return 0;
+    return host.idle();
+  endfunction
+
+  // Stops new random work and waits for everything in flight
+  task automatic drain(int unsigned limit = 20000);
+    int unsigned waited = 0;
+    random_traffic(0);
+    while (!idle() && waited < limit) begin
+      @(posedge sys.clk);
+      waited++;
+    end
+    if (!idle()) begin
+      string text = "";
+      foreach (dev[p]) begin
+        text = {
+          text,
+          $sformatf(
+              " port%0d reads %0d writes %0d queued %0d/%0d;",
+              p,
+              dev[p].reads_open,
+              dev[p].writes_open,
+              dev[p].ar_queue.size(),
+              dev[p].aw_queue.size()
+          )
+        };
+      end
+      foreach (host.ports[p]) begin
+        text = {
+          text,
+          $sformatf(
+              " host port%0d credits req %0d data %0d, given %0d/%0d/%0d, used %0d/%0d/%0d, data queued %0d;",
+              p,
+              host.ports[p].req_credits,
+              host.ports[p].wdat_credits,
+              host.ports[p].given[0],
+              host.ports[p].given[1],
+              host.ports[p].given[2],
+              host.ports[p].used[0],
+              host.ports[p].used[1],
+              host.ports[p].used[2],
+              host.ports[p].data_queue.size()
+          )
+        };
+      end
+      foreach (host.cache[line]) begin
+        if (host.cache[line].req != null) begin
+          text = {
+            text,
+            $sformatf(
+                " host %s line %h sent %0d go %0d;",
+                host.cache[line].req.op.name(),
+                line,
+                host.cache[line].req.is_sent,
+                host.cache[line].req.got_go
+            )
+          };
+          break;
+        end
+      end
+      tb_log::error($sformatf("traffic did not drain in %0d cycles:%s", limit, text));
+    end
+  endtask
+
+  task automatic wait_txn(tb_axi_txn txn, int unsigned limit = 20000);
+    int unsigned waited = 0;
+    while (!txn.done && waited < limit) begin
+      @(posedge sys.clk);
+      waited++;
+    end
+    if (!txn.done) begin
+      string text;
+      txn.describe(text);
+      tb_log::error($sformatf("%s did not complete in %0d cycles", text, limit));
+    end
+  endtask
+
+  task automatic wait_req(tb_host_req req, int unsigned limit = 20000);
+    int unsigned waited = 0;
+    while (!req.complete && waited < limit) begin
+      @(posedge sys.clk);
+      waited++;
+    end
+    if (!req.complete) begin
+      tb_log::error($sformatf(
+                    "host %s line %h did not complete in %0d cycles", req.op.name(), req.line, limit
+                    ));
+    end
+  endtask
+
+  // Reads every line once from the device side and checks it
+  task automatic sweep(line_t lines[$], int unsigned tenant = 0);
+    tb_axi_txn txns[$];
+    bit done[line_t];
+    foreach (lines[i]) begin
+      if (done.exists(lines[i])) continue;
+      done[lines[i]] = 1;
+      txns.push_back(dev[i%NUM_DEV_PORTS].read_line(lines[i], AXI_ID_W'(i % 8), AXI_USER_W'(tenant)
+                     ));
+      if (txns.size() >= 32) begin
+        wait_txn(txns[0]);
+        void'(txns.pop_front());
+      end
+    end
+    foreach (txns[i]) wait_txn(txns[i]);
+  endtask
+
+  task automatic read_faults(ref tb_fault_t faults[$], input int unsigned limit = FAULT_DEPTH + 1);
+    logic [APB_DATA_W-1:0] count;
+    logic [APB_DATA_W-1:0] info;
+    logic [APB_DATA_W-1:0] line;
+    faults.delete();
+    apb.read(REG_FAULT_COUNT, count);
+    for (int unsigned i = 0; i < count[4:0] && i < limit; i++) begin
+      tb_fault_t fault;
+      apb.read(REG_FAULT_INFO, info);
+      apb.read(REG_FAULT_LINE, line);
+      tb_log::check(info[31], $sformatf("fault %0d of %0d has valid clear", i, count[4:0]));
+      fault.kind   = akm_fault_e'(info[3:0]);
+      fault.source = info[11:8];
+      fault.tenant = info[19:16];
+      fault.line   = line;
+      faults.push_back(fault);
+      $display("fault %0d: %s source %0d tenant %0d line %h", i, fault.kind.name(), fault.source,
+               fault.tenant, fault.line);
+      apb.write(REG_FAULT_POP, 32'h1);
+    end
+    apb.read(REG_FAULT_COUNT, count);
+    tb_log::check(count[4:0] == 0, $sformatf("fault queue holds %0d after popping", count[4:0]));
+  endtask
+
+  task automatic flush(line_t low, line_t high, bit invalidate, int unsigned limit = 200000);
+    logic [APB_DATA_W-1:0] status;
+    int unsigned waited = 0;
+    apb.write(REG_FLUSH_LO, low);
+    apb.write(REG_FLUSH_HI, high);
+    apb.write(REG_FLUSH_CMD, invalidate ? 32'h3 : 32'h1);
+    do begin
+      cycles(20);
+      waited += 20;
+      apb.read(REG_STATUS, status);
+    end while (status[STATUS_FLUSH_BUSY] && waited < limit);
+    tb_log::check(!status[STATUS_FLUSH_BUSY], $sformatf(
+                  "flush of %h..%h still busy after %0d cycles", low, high, waited));
+    apb.read(REG_INT_STATUS, status);
+    tb_log::check(status[INT_FLUSH_DONE], "FLUSH_DONE not set after a flush");
+    apb.write(REG_INT_STATUS, 32'h1 << INT_FLUSH_DONE);
+  endtask
+
+  // Where a line lives below the cache, from the test's own remap entries
+  function void home_of(line_t line, output tb_sparse_mem mem, output longint unsigned mem_line);
+    logic [31:0] entry = ctx.hbm.peek_word(
+        (longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * longint'(page_of(line))
+    );
+    if (entry[22]) begin
+      mem = ctx.hbm;
+      mem_line = {entry[FRAME_W-1:0], line[LINE_IN_PAGE_W-1:0]};
+    end else begin
+      mem = ctx.ddr;
+      mem_line = line;
+    end
+  endfunction
+
+  function void preload(line_t line, line_data_t data);
+    tb_sparse_mem mem;
+    longint unsigned mem_line;
+    home_of(line, mem, mem_line);
+    mem.poke(mem_line, data);
+    ctx.model.preload(line, data);
+  endfunction
+
+  function void set_memory_latency(int unsigned low, int unsigned high, int unsigned ready,
+                                   bit fixed);
+    foreach (hbm[p]) begin
+      hbm[p].latency_min   = low;
+      hbm[p].latency_max   = high;
+      hbm[p].ready_percent = ready;
+      hbm[p].fixed_latency = fixed;
+    end
+    foreach (ddr[p]) begin
+      ddr[p].latency_min   = low;
+      ddr[p].latency_max   = high;
+      ddr[p].ready_percent = ready;
+      ddr[p].fixed_latency = fixed;
+    end
+  endfunction
+endclass

@@ -1,0 +1,14 @@
+// Classes of the top-level testbench
+package tb_top_pkg;
+  import akm_pkg::*;
+
+  `include "tb_base.svh"
+  `include "tb_ref_model.svh"
+  `include "tb_mem_slave.svh"
+  `include "tb_ctx.svh"
+  `include "tb_axi_master.svh"
+  `include "tb_host_agent.svh"
+  `include "tb_apb_driver.svh"
+  `include "tb_env.svh"
+  `include "tb_tests.svh"
+endpackage
