@@ -1,0 +1,135 @@
+Control
+=======
+
+Control holds the APB register file and drives the configuration bus to
+every unit. It also gates traffic at start-up, collects faults into the
+fault queue, counts hits and misses per tenant and runs the range flush and
+invalidate engine. The register map is in the interface specification.
+
+APB port
+--------
+
+PREADY is high whenever the block is out of reset, so every transfer takes
+two cycles. Read data and PSLVERR are captured at the end of the setup phase
+and presented in the access phase, and a write takes effect at the end of
+the access phase. A read therefore shows the state of the setup cycle.
+PSLVERR is returned for an address that is not in the map, including any
+address whose low two bits are not zero. Writes to read-only registers and
+to reserved per-tenant fields are ignored without an error, and reads of
+write-only registers return 0. The whole 64-byte block of each tenant is
+mapped, so offset 0x0C reads 0 like the fields from 0x18 up.
+
+Start-up
+--------
+
+``hl_link_up`` rises one cycle after every bank shows ``init_done``. Each
+``hl_host_ready`` pulse is remembered until reset, even one that comes
+before the link is up. ``cfg.traffic_enable`` rises one cycle after init
+done and both remembered host ready bits are set, and STATUS shows all
+four bits.
+
+Configuration
+-------------
+
+The region registers and the per-tenant tables drive ``cfg`` directly. A way
+mask of zero is sent to the banks as 0xFFFF, while the register reads back
+the value written. ``cfg.flush_lo`` and ``cfg.flush_hi`` carry the range
+latched by the last START, not the FLUSH_LO and FLUSH_HI registers, so that
+software can write the next range while a flush runs without changing the
+lines that way probes act on.
+
+Fault queue
+-----------
+
+Each of the 14 fault sources has a one-entry holding register, and one held
+fault per cycle moves into the 16-entry queue, chosen round-robin. A fault
+is dropped, and FAULT_OVERFLOW set, when its source's holding register is
+still full (the register being drained in the same cycle counts as free),
+or when it leaves the holding register while the queue holds 16 entries.
+A write to FAULT_POP removes the head in the same cycle as a push without
+making room for it. FAULT_INFO and FAULT_LINE read 0 when the queue is
+empty, and a pop of an empty queue does nothing. When a drop and a write of
+1 to FAULT_OVERFLOW meet in one cycle, the flag stays set, and the same rule
+holds for FLUSH_DONE. ``irq`` is registered, so it follows INT_STATUS and
+INT_ENABLE one cycle later.
+
+Counters
+--------
+
+Each bank reports at most one hit and one miss per cycle with its tenant.
+The first stage adds up the events of every tenant (0 to 4). The second adds
+that count to the low 16 bits of the counter and keeps the carry, which
+reaches the high half a cycle later. A read adds a pending carry back in,
+so it is always exact. An event in cycle t is seen by a read whose setup
+phase is in cycle t+2 or later. A write sets the counter, and events from
+the write's access cycle and the cycle before it are added on top of the
+written value.
+
+Range flush and invalidate
+--------------------------
+
+START latches FLUSH_LO, FLUSH_HI and INVALIDATE and is ignored while
+FLUSH_BUSY is high. The engine then takes two cycles to subtract the range
+bounds in two 16-bit halves. An empty range (FLUSH_HI below FLUSH_LO) sends
+no probe and sets FLUSH_DONE right after the measurement. A range of at most
+NUM_BANKS x BANK_SETS x BANK_WAYS lines (65,536, or 4,096 in the reduced
+build) is walked line by line, and a larger one by way probes.
+
+Every bank has its own walker and probe register, so a bank that stalls
+never holds up the others. In a line walk, the walker of bank b visits each
+aligned group of four lines in the range once and probes the one line of
+the group that hashes to bank b, skipping it at the two ends of the range
+when it falls outside. In a way walk, each walker sends one way probe for
+every (way, set), with ``{way, set}`` in the low bits of ``line``, 16,384
+probes per bank (1,024 in the reduced build). Probes carry ``src`` =
+SRC_PROBE and tenant 0, and the op follows INVALIDATE.
+
+The walkers count the probes that each bank took and the ``probe_done``
+pulses it returned. FLUSH_BUSY falls and FLUSH_DONE is set when every walker
+has finished and every bank has returned as many ``probe_done`` pulses as it
+took probes. We rely on the bank raising ``probe_done`` only after any
+write-back that the probe caused has its B.
+
+=================================  ========================================
+Structure                          Size
+=================================  ========================================
+Fault holding registers            14, one entry each
+Fault queue                        16 entries of 44 bits
+Hit and miss counters              16 tenants x 2 x 32 bits
+Outstanding probe counters         16 bits per bank
+=================================  ========================================
+
+Checks and tests
+----------------
+
+Bound checkers (``akm_ctrl_chk``, ``akm_ctrl_faults_chk``,
+``akm_ctrl_flush_chk``) check PREADY and the probe valid in reset, probe
+handshake stability, the start-up order, that every way mask sent is
+non-zero, that the holding registers drain every cycle, that every drop is
+reported, that line probes stay inside the latched range and go to their
+own bank, and that FLUSH_DONE comes only with no probe outstanding.
+
+The testbench ``tb_ctrl`` holds a register model, a cycle-level model of the
+fault capture rules above and a counter model, and bank models that stall
+probes at random and return ``probe_done`` after random delays.
+
+=================  ============================================================
+Test               What it checks
+=================  ============================================================
+regs_reset         reset value of every register and of ``cfg``
+regs_rw            random RW, RO, reserved and unmapped accesses against the
+                   model, ``cfg`` after every access
+startup            link up, host ready memory and traffic enable, cycle by cycle
+faults             order, all sources in one cycle, random bursts with pops
+fault_overflow     full queue, holding register drops, clear racing a drop,
+                   interrupt
+counters           random events, four events per cycle, writes, wrap
+counter_timing     read and write timing around an event, carry into bit 16
+flush_line         single line, unaligned ends, empty range, 2^17 line
+                   boundary, top of the range, exactly 65,536 lines, random
+                   ranges, START while busy
+flush_way          one line more than the cache, whole range invalidate
+flush_stall        one bank stalled during a line walk and a way walk
+reset              reset in mid-flush with faults and counters running, a read
+                   in the first cycle after reset
+=================  ============================================================

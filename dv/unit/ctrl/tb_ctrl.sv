@@ -1,0 +1,1150 @@
+// Testbench for control: APB register model, fault queue model, counter
+// model and bank models that take probes with random stalls.
+module tb_ctrl;
+  import akm_pkg::*;
+
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_STATUS = 16'h0004;
+  localparam logic [15:0] ADDR_REMAP_BASE = 16'h0010;
+  localparam logic [15:0] ADDR_FRAME_TABLE_BASE = 16'h0014;
+  localparam logic [15:0] ADDR_BITMAP_BASE = 16'h0018;
+  localparam logic [15:0] ADDR_FRAME_FIRST = 16'h001C;
+  localparam logic [15:0] ADDR_FRAME_COUNT = 16'h0020;
+  localparam logic [15:0] ADDR_INT_STATUS = 16'h0030;
+  localparam logic [15:0] ADDR_INT_ENABLE = 16'h0034;
+  localparam logic [15:0] ADDR_FAULT_COUNT = 16'h0040;
+  localparam logic [15:0] ADDR_FAULT_INFO = 16'h0044;
+  localparam logic [15:0] ADDR_FAULT_LINE = 16'h0048;
+  localparam logic [15:0] ADDR_FAULT_POP = 16'h004C;
+  localparam logic [15:0] ADDR_FLUSH_LO = 16'h0060;
+  localparam logic [15:0] ADDR_FLUSH_HI = 16'h0064;
+  localparam logic [15:0] ADDR_FLUSH_CMD = 16'h0068;
+  localparam logic [15:0] TENANT_BASE = 16'h1000;
+  localparam int unsigned TENANT_STRIDE = 'h40;
+  localparam int unsigned LINE_LIMIT = NUM_BANKS * BANK_SETS * BANK_WAYS;
+  localparam int unsigned WAY_STEPS = BANK_SETS * BANK_WAYS;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  longint unsigned cycle_limit;
+  string test_name;
+  int unsigned errors;
+
+  // Block and its neighbours
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq;
+  logic [NUM_HOST_PORTS-1:0] hl_link_up;
+  logic [NUM_HOST_PORTS-1:0] hl_host_ready;
+
+  akm_cfg_if cfg_if ();
+  akm_bank_stat_if stat_if[NUM_BANKS] ();
+  akm_line_req_if probe_if[NUM_BANKS] ();
+  akm_fault_if fault_if[NUM_FAULT_SOURCES] ();
+
+  akm_ctrl u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .irq(irq),
+      .hl_link_up(hl_link_up),
+      .hl_host_ready(hl_host_ready),
+      .cfg(cfg_if),
+      .stat(stat_if),
+      .probe(probe_if),
+      .fault(fault_if)
+  );
+
+  // Drives of the bank and fault interfaces
+  logic [NUM_BANKS-1:0] hit_drive;
+  logic [NUM_BANKS-1:0] miss_drive;
+  logic [NUM_BANKS-1:0][TENANT_W-1:0] tenant_drive;
+  logic [NUM_BANKS-1:0] init_done_drive;
+  logic [NUM_BANKS-1:0] probe_ready_drive;
+  logic [NUM_BANKS-1:0] probe_done_drive;
+  logic [NUM_BANKS-1:0] probe_valid_seen;
+  akm_line_req_t probe_req_seen[NUM_BANKS];
+  logic [NUM_FAULT_SOURCES-1:0] fault_valid_drive;
+  akm_fault_t fault_drive[NUM_FAULT_SOURCES];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_wires
+    assign stat_if[b].hit = hit_drive[b];
+    assign stat_if[b].miss = miss_drive[b];
+    assign stat_if[b].tenant = tenant_drive[b];
+    assign stat_if[b].init_done = init_done_drive[b];
+    assign stat_if[b].probe_done = probe_done_drive[b];
+    assign probe_if[b].ready = probe_ready_drive[b];
+    assign probe_valid_seen[b] = probe_if[b].valid;
+    assign probe_req_seen[b] = probe_if[b].req;
+  end
+
+  for (genvar i = 0; i < NUM_FAULT_SOURCES; i++) begin : g_fault_wires
+    assign fault_if[i].valid = fault_valid_drive[i];
+    assign fault_if[i].fault = fault_drive[i];
+  end
+
+  // Clock, cycle count and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > cycle_limit) begin
+      $display("ERROR watchdog: test %s still running after %0d cycles", test_name, cycle_limit);
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 30) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  task automatic require(input bit condition, input string message);
+    if (!condition) begin
+      fail(message);
+    end
+  endtask
+
+  task automatic run(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Bank models: random probe stalls, probe_done after a random delay
+  int unsigned probe_ready_percent[NUM_BANKS];
+  int unsigned done_min_delay;
+  int unsigned done_max_delay;
+  akm_line_req_t probe_log[NUM_BANKS][$];
+  longint unsigned done_due[NUM_BANKS][$];
+
+  function automatic int unsigned pending_dones();
+    int unsigned total = 0;
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      total += done_due[b].size();
+    end
+    return total;
+  endfunction
+
+  function automatic void clear_probe_logs();
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      probe_log[b].delete();
+    end
+  endfunction
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_model
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        done_due[b].delete();
+        probe_ready_drive[b] <= 1'b0;
+        probe_done_drive[b]  <= 1'b0;
+      end else begin
+        int due_index;
+        if (probe_valid_seen[b] && probe_ready_drive[b]) begin
+          probe_log[b].push_back(probe_req_seen[b]);
+          done_due[b].push_back(cycle + 64'($urandom_range(done_max_delay, done_min_delay)));
+        end
+        due_index = -1;
+        for (int i = 0; i < done_due[b].size(); i++) begin
+          if (done_due[b][i] <= cycle && due_index < 0) begin
+            due_index = i;
+          end
+        end
+        probe_done_drive[b] <= (due_index >= 0);
+        if (due_index >= 0) begin
+          done_due[b].delete(due_index);
+        end
+        probe_ready_drive[b] <= ($urandom_range(99) < probe_ready_percent[b]);
+      end
+    end
+  end
+
+  // APB master
+  // Drives change one time unit after the clock edge, so the block samples
+  // them at the next edge whichever process runs first
+  task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit slverr);
+    int unsigned waited;
+    #1;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = wdata;
+    @(posedge clk);
+    #1;
+    apb_penable = 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!apb_pready && waited < 16);
+    if (!apb_pready) begin
+      fail($sformatf("APB access to %h never completed", addr));
+    end
+    rdata  = apb_prdata;
+    slverr = apb_pslverr;
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit slverr;
+    apb_access(1'b1, addr, wdata, rdata, slverr);
+    require(!slverr, $sformatf("write to %h answered PSLVERR", addr));
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] rdata);
+    bit slverr;
+    apb_access(1'b0, addr, '0, rdata, slverr);
+    require(!slverr, $sformatf("read of %h answered PSLVERR", addr));
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] rdata;
+    apb_read(addr, rdata);
+    require(rdata === expected, $sformatf(
+            "%s (%h) read %h, expected %h", what, addr, rdata, expected));
+  endtask
+
+  function automatic logic [15:0] tenant_addr(int unsigned tenant, int unsigned offset);
+    return TENANT_BASE + 16'(tenant * TENANT_STRIDE + offset);
+  endfunction
+
+  task automatic apply_reset(input int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic set_defaults();
+    hit_drive <= '0;
+    miss_drive <= '0;
+    tenant_drive <= '0;
+    init_done_drive <= '0;
+    hl_host_ready <= '0;
+    fault_valid_drive <= '0;
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      probe_ready_percent[b] = 100;
+    end
+    done_min_delay = 1;
+    done_max_delay = 1;
+  endtask
+
+  // Register model
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] mask;
+    logic [31:0] reset_value;
+  } reg_info_t;
+
+  reg_info_t rw_regs[$];
+  logic [31:0] model_value[logic [15:0]];
+
+  function automatic void build_register_model();
+    rw_regs.delete();
+    rw_regs.push_back('{ADDR_REMAP_BASE, 32'h003F_FFFF, 32'(RESET_REMAP_BASE)});
+    rw_regs.push_back('{ADDR_FRAME_TABLE_BASE, 32'h003F_FFFF, 32'(RESET_FRAME_TABLE_BASE)});
+    rw_regs.push_back('{ADDR_BITMAP_BASE, 32'h003F_FFFF, 32'(RESET_BITMAP_BASE)});
+    rw_regs.push_back('{ADDR_FRAME_FIRST, 32'h003F_FFFF, 32'(RESET_FRAME_FIRST)});
+    rw_regs.push_back('{ADDR_FRAME_COUNT, 32'h007F_FFFF, 32'(RESET_FRAME_COUNT)});
+    rw_regs.push_back('{ADDR_INT_ENABLE, 32'h0000_0007, 32'h0});
+    rw_regs.push_back('{ADDR_FLUSH_LO, 32'hFFFF_FFFF, 32'h0});
+    rw_regs.push_back('{ADDR_FLUSH_HI, 32'hFFFF_FFFF, 32'h0});
+    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+      rw_regs.push_back('{tenant_addr(t, 'h00), 32'h0000_FFFF, 32'h0000_FFFF});
+      rw_regs.push_back('{tenant_addr(t, 'h04), 32'h0000_00FF, 32'h0});
+      rw_regs.push_back('{tenant_addr(t, 'h08), 32'h0000_00FF, 32'd128});
+      rw_regs.push_back('{tenant_addr(t, 'h10), 32'hFFFF_FFFF, 32'h0});
+      rw_regs.push_back('{tenant_addr(t, 'h14), 32'hFFFF_FFFF, 32'h0});
+    end
+    model_value.delete();
+    foreach (rw_regs[i]) begin
+      model_value[rw_regs[i].addr] = rw_regs[i].reset_value;
+    end
+  endfunction
+
+  function automatic bit is_mapped(logic [15:0] addr);
+    if (addr[1:0] != 2'b00) begin
+      return 1'b0;
+    end
+    if (addr[15:10] == 6'b000100) begin
+      return 1'b1;
+    end
+    case (addr)
+      ADDR_ID, ADDR_STATUS, ADDR_REMAP_BASE, ADDR_FRAME_TABLE_BASE, ADDR_BITMAP_BASE,
+      ADDR_FRAME_FIRST, ADDR_FRAME_COUNT, ADDR_INT_STATUS, ADDR_INT_ENABLE, ADDR_FAULT_COUNT,
+      ADDR_FAULT_INFO, ADDR_FAULT_LINE, ADDR_FAULT_POP, ADDR_FLUSH_LO, ADDR_FLUSH_HI,
+      ADDR_FLUSH_CMD:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Read every RW register and compare with the model
+  task automatic check_all_rw(input string when);
+    foreach (rw_regs[i]) begin
+      expect_read(rw_regs[i].addr, model_value[rw_regs[i].addr], when);
+    end
+  endtask
+
+  // Configuration outputs follow the registers
+  task automatic check_cfg(input string when);
+    akm_cfg_t cfg;
+    cfg = cfg_if.cfg;
+    require(32'(cfg.remap_base) == model_value[ADDR_REMAP_BASE], {when, ": cfg remap_base"});
+    require(32'(cfg.frame_table_base) == model_value[ADDR_FRAME_TABLE_BASE], {
+            when, ": cfg frame_table_base"});
+    require(32'(cfg.bitmap_base) == model_value[ADDR_BITMAP_BASE], {when, ": cfg bitmap_base"});
+    require(32'(cfg.frame_first) == model_value[ADDR_FRAME_FIRST], {when, ": cfg frame_first"});
+    require(32'(cfg.frame_count) == model_value[ADDR_FRAME_COUNT], {when, ": cfg frame_count"});
+    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+      logic [15:0] mask;
+      mask = model_value[tenant_addr(t, 'h00)][15:0];
+      require(cfg.way_mask[t] == ((mask == 0) ? 16'hFFFF : mask), $sformatf(
+              "%s: cfg way_mask of tenant %0d", when, t));
+      require(32'(cfg.mshr_min[t]) == model_value[tenant_addr(t, 'h04)], $sformatf(
+              "%s: cfg mshr_min of tenant %0d", when, t));
+      require(32'(cfg.mshr_max[t]) == model_value[tenant_addr(t, 'h08)], $sformatf(
+              "%s: cfg mshr_max of tenant %0d", when, t));
+    end
+  endtask
+
+  task automatic check_reset_values(input string when);
+    expect_read(ADDR_ID, 32'h414B_4D01, {when, ": ID"});
+    expect_read(ADDR_INT_STATUS, 32'h0, {when, ": INT_STATUS"});
+    expect_read(ADDR_FAULT_COUNT, 32'h0, {when, ": FAULT_COUNT"});
+    expect_read(ADDR_FAULT_INFO, 32'h0, {when, ": FAULT_INFO"});
+    expect_read(ADDR_FAULT_LINE, 32'h0, {when, ": FAULT_LINE"});
+    expect_read(ADDR_FAULT_POP, 32'h0, {when, ": FAULT_POP"});
+    expect_read(ADDR_FLUSH_CMD, 32'h0, {when, ": FLUSH_CMD"});
+    build_register_model();
+    check_all_rw(when);
+    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+      expect_read(tenant_addr(t, 'h0C), 32'h0, {when, ": reserved tenant field"});
+      for (int offset = 'h18; offset < 'h40; offset += 4) begin
+        expect_read(tenant_addr(t, offset), 32'h0, {when, ": reserved tenant field"});
+      end
+    end
+    check_cfg(when);
+    require(irq == 1'b0, {when, ": irq"});
+  endtask
+
+  task automatic test_regs_reset();
+    expect_read(ADDR_STATUS, 32'h0, "STATUS after reset");
+    require(hl_link_up == '0, "link up without init done");
+    require(cfg_if.cfg.traffic_enable == 1'b0, "traffic enabled after reset");
+    check_reset_values("after reset");
+  endtask
+
+  task automatic test_regs_rw();
+    logic [31:0] rdata;
+    bit slverr;
+    build_register_model();
+    for (int step = 0; step < 600; step++) begin
+      int unsigned choice = $urandom_range(99);
+      if (choice < 45) begin
+        int index = $urandom_range(rw_regs.size() - 1);
+        logic [31:0] value = $urandom;
+        if ($urandom_range(9) == 0) begin
+          value = 0;
+        end
+        apb_write(rw_regs[index].addr, value);
+        model_value[rw_regs[index].addr] = value & rw_regs[index].mask;
+      end else if (choice < 75) begin
+        int index = $urandom_range(rw_regs.size() - 1);
+        expect_read(rw_regs[index].addr, model_value[rw_regs[index].addr], "RW register");
+      end else if (choice < 85) begin
+        // Read-only and reserved fields ignore writes
+        logic [15:0] addr;
+        case ($urandom_range(
+            5
+        ))
+          0: addr = ADDR_ID;
+          1: addr = ADDR_STATUS;
+          2: addr = ADDR_FAULT_COUNT;
+          3: addr = ADDR_FAULT_INFO;
+          4: addr = ADDR_FAULT_LINE;
+          default: addr = tenant_addr($urandom_range(15), 'h18 + 4 * $urandom_range(9));
+        endcase
+        apb_write(addr, $urandom);
+      end else begin
+        // Unmapped and misaligned addresses
+        logic [15:0] addr;
+        do begin
+          addr = 16'($urandom);
+          if ($urandom_range(1) == 0) begin
+            addr = 16'($urandom_range('h70)) | 16'($urandom_range(3));
+          end
+        end while (is_mapped(
+            addr
+        ));
+        apb_access($urandom_range(1) == 1, addr, $urandom, rdata, slverr);
+        require(slverr, $sformatf("unmapped address %h answered without PSLVERR", addr));
+      end
+      check_cfg("after random access");
+    end
+    check_all_rw("after random accesses");
+    expect_read(ADDR_ID, 32'h414B_4D01, "ID after writes");
+    expect_read(ADDR_STATUS, 32'h0, "STATUS after writes");
+    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+      expect_read(tenant_addr(t, 'h18 + 4 * $urandom_range(9)), 32'h0, "reserved tenant field");
+    end
+  endtask
+
+  // Start-up gating
+  task automatic test_startup();
+    int unsigned order[NUM_BANKS];
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      order[b] = b;
+    end
+    order.shuffle();
+    for (int i = 0; i < int'(NUM_BANKS); i++) begin
+      run($urandom_range(40, 5));
+      require(hl_link_up == '0, "link up before every bank finished");
+      init_done_drive[order[i]] <= 1'b1;
+      hl_host_ready[0] <= (i == 1);
+      @(posedge clk);
+      hl_host_ready[0] <= 1'b0;
+    end
+    run(2);
+    require(hl_link_up == '1, "link not up two cycles after the last bank");
+    expect_read(ADDR_STATUS, 32'h0000_0003, "STATUS with port 0 ready seen");
+    require(cfg_if.cfg.traffic_enable == 1'b0, "traffic enabled with one host port ready");
+    run(20);
+    hl_host_ready[1] <= 1'b1;
+    @(posedge clk);
+    hl_host_ready[1] <= 1'b0;
+    run(1);
+    require(cfg_if.cfg.traffic_enable == 1'b0, "traffic enabled too early");
+    run(1);
+    require(cfg_if.cfg.traffic_enable == 1'b1, "traffic not enabled after both ports");
+    expect_read(ADDR_STATUS, 32'h0000_000F, "STATUS when traffic is enabled");
+    run(50);
+    require(cfg_if.cfg.traffic_enable == 1'b1, "traffic enable not sticky");
+
+    // Ready before link up is remembered too
+    apply_reset(2);
+    init_done_drive <= '0;
+    hl_host_ready   <= '1;
+    run(10);
+    hl_host_ready <= '0;
+    require(cfg_if.cfg.traffic_enable == 1'b0, "traffic enabled before init done");
+    init_done_drive <= '1;
+    run(2);
+    require(cfg_if.cfg.traffic_enable == 1'b0, "traffic enabled one cycle early");
+    run(1);
+    require(cfg_if.cfg.traffic_enable == 1'b1, "traffic not enabled after init done");
+  endtask
+
+  // Fault capture model: a holding register per source, one drained per cycle
+  // round-robin, 16-entry queue, drops set the overflow flag
+  bit fault_traffic;
+  int unsigned fault_burst;
+  bit overflow_clear_collision;
+  int unsigned fault_percent;
+  logic [NUM_FAULT_SOURCES-1:0] fault_source_mask;
+  bit model_held_valid[NUM_FAULT_SOURCES];
+  akm_fault_t model_held[NUM_FAULT_SOURCES];
+  int unsigned model_pointer;
+  akm_fault_t model_queue[$];
+  bit model_overflow;
+  int unsigned faults_sent;
+  int unsigned faults_dropped;
+
+  function automatic akm_fault_t random_fault(int unsigned source);
+    akm_fault_t f;
+    f.kind   = akm_fault_e'($urandom_range(8, 1));
+    f.source = FAULT_SRC_W'(source);
+    f.tenant = TENANT_W'($urandom_range(15));
+    f.line   = $urandom;
+    return f;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
+        model_held_valid[i] = 1'b0;
+      end
+      model_pointer = 0;
+      model_queue.delete();
+      model_overflow = 1'b0;
+      fault_valid_drive <= '0;
+    end else begin
+      int granted;
+      int unsigned size_before;
+      bit dropped;
+      bit apb_write_done;
+      bit held_before[NUM_FAULT_SOURCES];
+
+      apb_write_done = apb_psel && apb_penable && apb_pready && apb_pwrite;
+      held_before = model_held_valid;
+      dropped = 1'b0;
+      granted = -1;
+      for (int k = 0; k < int'(NUM_FAULT_SOURCES); k++) begin
+        int index;
+        index = (int'(model_pointer) + k) % int'(NUM_FAULT_SOURCES);
+        if (held_before[index] && granted < 0) begin
+          granted = index;
+        end
+      end
+
+      size_before = model_queue.size();
+      if (apb_write_done && apb_paddr == ADDR_FAULT_POP && size_before > 0) begin
+        void'(model_queue.pop_front());
+      end
+      if (granted >= 0) begin
+        if (size_before < FAULT_DEPTH) begin
+          model_queue.push_back(model_held[granted]);
+        end else begin
+          dropped = 1'b1;
+        end
+        model_held_valid[granted] = 1'b0;
+        model_pointer = (granted + 1) % NUM_FAULT_SOURCES;
+      end
+
+      for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
+        if (fault_valid_drive[i]) begin
+          if (held_before[i] && i != granted) begin
+            dropped = 1'b1;
+            faults_dropped++;
+          end else begin
+            model_held[i] = fault_drive[i];
+            model_held_valid[i] = 1'b1;
+          end
+        end
+      end
+
+      if (dropped && apb_write_done && apb_paddr == ADDR_INT_STATUS && apb_pwdata[2]) begin
+        overflow_clear_collision = 1'b1;
+      end
+      if (dropped) begin
+        model_overflow = 1'b1;
+      end else if (apb_write_done && apb_paddr == ADDR_INT_STATUS && apb_pwdata[2]) begin
+        model_overflow = 1'b0;
+      end
+
+      // Next cycle's faults; a burst lasts an exact number of cycles
+      for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
+        bit send;
+        send = (fault_traffic || fault_burst != 0) && fault_source_mask[i] &&
+            ($urandom_range(99) < fault_percent);
+        fault_valid_drive[i] <= send;
+        if (send) begin
+          fault_drive[i] <= random_fault(i);
+          faults_sent++;
+        end
+      end
+      if (fault_burst != 0) begin
+        fault_burst--;
+      end
+    end
+  end
+
+  function automatic logic [31:0] info_of(akm_fault_t f);
+    logic [31:0] info;
+    info = '0;
+    info[31] = 1'b1;
+    info[19:16] = f.tenant;
+    info[11:8] = f.source;
+    info[3:0] = f.kind;
+    return info;
+  endfunction
+
+  // Stop the faults, let the holding registers drain, compare everything
+  task automatic settle_faults();
+    fault_traffic = 1'b0;
+    run(NUM_FAULT_SOURCES + 4);
+  endtask
+
+  task automatic check_and_empty_queue(input string when);
+    logic [31:0] rdata;
+    expect_read(ADDR_FAULT_COUNT, 32'(model_queue.size()), {when, ": FAULT_COUNT"});
+    expect_read(ADDR_INT_STATUS, {29'b0, model_overflow, 1'b0, model_queue.size() != 0}, {
+                when, ": INT_STATUS"});
+    while (model_queue.size() != 0) begin
+      expect_read(ADDR_FAULT_INFO, info_of(model_queue[0]), {when, ": FAULT_INFO"});
+      expect_read(ADDR_FAULT_LINE, model_queue[0].line, {when, ": FAULT_LINE"});
+      apb_write(ADDR_FAULT_POP, $urandom);
+    end
+    expect_read(ADDR_FAULT_COUNT, 32'h0, {when, ": FAULT_COUNT when empty"});
+    expect_read(ADDR_FAULT_INFO, 32'h0, {when, ": FAULT_INFO when empty"});
+    apb_write(ADDR_FAULT_POP, 0);
+    apb_read(ADDR_FAULT_COUNT, rdata);
+    require(rdata == 0, {when, ": pop of an empty queue changed the count"});
+  endtask
+
+  task automatic test_faults();
+    // One source, in order
+    fault_source_mask = 14'b00_0000_0000_1000;
+    fault_percent = 30;
+    fault_traffic = 1'b1;
+    while (faults_sent < 10) begin
+      run(1);
+    end
+    settle_faults();
+    require(model_queue.size() == 10, "ten faults from one source not all queued");
+    apb_write(ADDR_INT_ENABLE, 32'h1);
+    run(2);
+    require(irq == 1'b1, "no interrupt with faults queued");
+    check_and_empty_queue("single source");
+    run(2);
+    require(irq == 1'b0, "interrupt stays after the queue emptied");
+
+    // Every source in the same cycle
+    fault_source_mask = '1;
+    fault_percent = 100;
+    fault_burst = 1;
+    settle_faults();
+    require(model_queue.size() == NUM_FAULT_SOURCES, "simultaneous faults not all queued");
+    check_and_empty_queue("all sources at once");
+
+    // Random bursts with pops during traffic
+    for (int round = 0; round < 30; round++) begin
+      fault_percent = $urandom_range(15, 1);
+      fault_source_mask = NUM_FAULT_SOURCES'($urandom);
+      fault_traffic = 1'b1;
+      for (int i = 0; i < 6; i++) begin
+        run($urandom_range(8));
+        apb_write(ADDR_FAULT_POP, 0);
+      end
+      settle_faults();
+      check_and_empty_queue($sformatf("round %0d", round));
+      apb_write(ADDR_INT_STATUS, 32'h4);
+      model_overflow = 1'b0;
+    end
+    $display("faults: %0d sent, %0d refused by a full holding register", faults_sent,
+             faults_dropped);
+  endtask
+
+  task automatic test_fault_overflow();
+    logic [31:0] rdata;
+    apb_write(ADDR_INT_ENABLE, 32'h4);
+
+    // Every source faulting for twenty cycles fills the queue
+    fault_source_mask = '1;
+    fault_percent = 100;
+    fault_burst = 20;
+    run(21);
+    settle_faults();
+    require(model_queue.size() == FAULT_DEPTH, "queue not full");
+    require(model_overflow, "model saw no overflow");
+    run(2);
+    require(irq == 1'b1, "no overflow interrupt");
+    expect_read(ADDR_FAULT_COUNT, 32'd16, "FAULT_COUNT when full");
+    expect_read(ADDR_INT_STATUS, 32'h5, "INT_STATUS when full");
+
+    // A clear while faults keep overflowing leaves the flag set
+    fault_traffic = 1'b1;
+    apb_write(ADDR_INT_STATUS, 32'h4);
+    settle_faults();
+    require(model_overflow, "overflow lost to a clear in the same cycle");
+    expect_read(ADDR_INT_STATUS, {29'b0, model_overflow, 2'b01}, "INT_STATUS after clear");
+    apb_write(ADDR_INT_STATUS, 32'h4);
+    model_overflow = 1'b0;
+    run(2);
+    require(irq == 1'b0, "overflow interrupt after clear");
+    expect_read(ADDR_INT_STATUS, 32'h1, "INT_STATUS after a quiet clear");
+    check_and_empty_queue("after overflow");
+
+    // A source faulting every cycle loses faults in its holding register
+    fault_source_mask = '1;
+    fault_percent = 100;
+    fault_traffic = 1'b1;
+    run(3);
+    for (int i = 0; i < 16; i++) begin
+      apb_write(ADDR_FAULT_POP, 0);
+    end
+    settle_faults();
+    require(faults_dropped > 0, "no fault was refused by its holding register");
+    check_and_empty_queue("after holding drops");
+    apb_read(ADDR_INT_STATUS, rdata);
+    require(rdata[2] == 1'b1, "holding register drops did not set overflow");
+
+    // One drop landing in the very cycle of a clear keeps the flag set
+    for (int delay = 0; delay < 5; delay++) begin
+      fault_source_mask = '1;
+      fault_percent = 100;
+      fault_burst = 1;
+      settle_faults();
+      fault_source_mask = 14'b11;
+      fault_burst = 1;
+      settle_faults();
+      apb_write(ADDR_INT_STATUS, 32'h4);
+      run(2);
+      require(model_queue.size() == FAULT_DEPTH && !model_overflow, "queue not full and quiet");
+      fault_source_mask = 14'b1;
+      fork
+        apb_write(ADDR_INT_STATUS, 32'h4);
+        begin
+          repeat (delay) @(posedge clk);
+          fault_burst = 1;
+        end
+      join
+      settle_faults();
+      expect_read(ADDR_INT_STATUS, {29'b0, model_overflow, 2'b01}, $sformatf(
+                  "INT_STATUS after a drop %0d cycles into a clear", delay));
+      check_and_empty_queue("after a drop during a clear");
+      apb_write(ADDR_INT_STATUS, 32'h4);
+    end
+    require(overflow_clear_collision, "no drop landed in the cycle of a clear");
+  endtask
+
+  // Counter model: every event driven is counted once
+  bit counter_traffic;
+  int unsigned hit_percent;
+  int unsigned miss_percent;
+  int unsigned focus_tenant;
+  int unsigned focus_percent;
+  logic [31:0] model_hits[NUM_TENANTS];
+  logic [31:0] model_misses[NUM_TENANTS];
+  bit counter_traffic_was_on;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+        model_hits[t]   = '0;
+        model_misses[t] = '0;
+      end
+    end else if (counter_traffic) begin
+      counter_traffic_was_on = 1'b1;
+      for (int b = 0; b < int'(NUM_BANKS); b++) begin
+        bit hit;
+        bit miss;
+        int unsigned tenant;
+        hit = ($urandom_range(99) < hit_percent);
+        miss = ($urandom_range(99) < miss_percent);
+        tenant = ($urandom_range(99) < focus_percent) ? focus_tenant : $urandom_range(15);
+        hit_drive[b] <= hit;
+        miss_drive[b] <= miss;
+        tenant_drive[b] <= TENANT_W'(tenant);
+        model_hits[tenant] += 32'(hit);
+        model_misses[tenant] += 32'(miss);
+      end
+    end else if (counter_traffic_was_on) begin
+      counter_traffic_was_on = 1'b0;
+      hit_drive  <= '0;
+      miss_drive <= '0;
+    end
+  end
+
+  task automatic check_counters(input string when);
+    counter_traffic = 1'b0;
+    run(4);
+    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+      expect_read(tenant_addr(t, 'h10), model_hits[t], $sformatf("%s: hits of %0d", when, t));
+      expect_read(tenant_addr(t, 'h14), model_misses[t], $sformatf("%s: misses of %0d", when, t));
+    end
+  endtask
+
+  task automatic test_counters();
+    // Random events over all tenants
+    hit_percent = 60;
+    miss_percent = 30;
+    focus_tenant = 3;
+    focus_percent = 40;
+    counter_traffic = 1'b1;
+    run(5000);
+    check_counters("random events");
+
+    // Four banks hitting one tenant in every cycle
+    hit_percent = 100;
+    miss_percent = 100;
+    focus_tenant = 9;
+    focus_percent = 100;
+    counter_traffic = 1'b1;
+    run(1000);
+    check_counters("four events per cycle");
+    require(model_hits[9] >= 4000, "focus tenant missed events in the model");
+
+    // Written values, wrap and carry into the upper half
+    apb_write(tenant_addr(7, 'h10), 32'hFFFF_FFF0);
+    model_hits[7] = 32'hFFFF_FFF0;
+    apb_write(tenant_addr(7, 'h14), 32'h0000_FFF0);
+    model_misses[7] = 32'h0000_FFF0;
+    apb_write(tenant_addr(2, 'h10), 32'h1234_5678);
+    model_hits[2] = 32'h1234_5678;
+    check_counters("after writes");
+    focus_tenant = 7;
+    focus_percent = 100;
+    counter_traffic = 1'b1;
+    run(10);
+    check_counters("across the wrap");
+    hit_percent = 50;
+    miss_percent = 50;
+    focus_percent = 30;
+    counter_traffic = 1'b1;
+    run(3000);
+    check_counters("random after writes");
+  endtask
+
+  // Exact timing: an event counts two cycles after the bank reports it, a
+  // read shows the state of its setup cycle, and a write keeps the events of
+  // its own and the previous cycle on top of the written value
+  task automatic test_counter_timing();
+    logic [31:0] rdata;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        logic [15:0] addr = tenant_addr(5, kind == 0 ? 'h10 : 'h14);
+        logic [31:0] expected;
+        apb_write(addr, 32'h0000_FFFE);
+        run(3);
+        tenant_drive <= {NUM_BANKS{TENANT_W'(5)}};
+        if (kind == 0) begin
+          hit_drive <= '1;
+        end else begin
+          miss_drive <= '1;
+        end
+        if (delay > 0) begin
+          @(posedge clk);
+          hit_drive  <= '0;
+          miss_drive <= '0;
+          repeat (delay - 1) @(posedge clk);
+        end
+        fork
+          apb_read(addr, rdata);
+          begin
+            if (delay == 0) begin
+              @(posedge clk);
+              hit_drive  <= '0;
+              miss_drive <= '0;
+            end
+          end
+        join
+        expected = (delay >= 2) ? 32'h0001_0002 : 32'h0000_FFFE;
+        require(rdata == expected, $sformatf(
+                "kind %0d read %0d cycles after the event: %h, expected %h",
+                kind,
+                delay,
+                rdata,
+                expected
+                ));
+        run(4);
+        expect_read(addr, 32'h0001_0002, "counter after the event settled");
+      end
+
+      // Writes close to an event
+      for (int delay = 0; delay < 3; delay++) begin
+        logic [15:0] addr = tenant_addr(11, kind == 0 ? 'h10 : 'h14);
+        logic [31:0] expected;
+        apb_write(addr, 32'h0000_0100);
+        run(3);
+        tenant_drive <= {NUM_BANKS{TENANT_W'(11)}};
+        if (kind == 0) begin
+          hit_drive <= '1;
+        end else begin
+          miss_drive <= '1;
+        end
+        repeat (delay) @(posedge clk);
+        fork
+          apb_write(addr, 32'h0000_0200);
+          begin
+            if (delay == 0) begin
+              @(posedge clk);
+            end
+            hit_drive  <= '0;
+            miss_drive <= '0;
+          end
+        join
+        run(4);
+        expected = (delay == 0) ? 32'h0000_0204 : 32'h0000_0200;
+        apb_read(addr, rdata);
+        require(rdata == expected, $sformatf(
+                "kind %0d write %0d cycles after the event: %h, expected %h",
+                kind,
+                delay,
+                rdata,
+                expected
+                ));
+      end
+    end
+  endtask
+
+  // Expected probes of one flush, checked against the bank logs
+  function automatic bit line_walk_expected(logic [31:0] lo, logic [31:0] hi);
+    return hi >= lo && (longint'(hi) - longint'(lo) + 1) <= longint'(LINE_LIMIT);
+  endfunction
+
+  task automatic check_probes(input logic [31:0] lo, input logic [31:0] hi, input bit invalidate,
+                              input string when);
+    if (hi < lo) begin
+      for (int b = 0; b < int'(NUM_BANKS); b++) begin
+        require(probe_log[b].size() == 0, {when, ": probe for an empty range"});
+      end
+    end else if (line_walk_expected(lo, hi)) begin
+      bit seen[logic [31:0]];
+      longint total = 0;
+      for (int b = 0; b < int'(NUM_BANKS); b++) begin
+        foreach (probe_log[b][i]) begin
+          akm_line_req_t probe = probe_log[b][i];
+          require(probe.op == (invalidate ? OP_PRB_INV_LINE : OP_PRB_FLUSH_LINE), $sformatf(
+                  "%s: line probe with op %0d", when, probe.op));
+          require(probe.src == SRC_PROBE && probe.tenant == 0, {when, ": probe source or tenant"});
+          require(probe.line >= lo && probe.line <= hi, $sformatf(
+                  "%s: line %h outside the range", when, probe.line));
+          require(bank_of(probe.line) == BANK_W'(b), $sformatf(
+                  "%s: line %h sent to bank %0d", when, probe.line, b));
+          require(!seen.exists(probe.line), $sformatf("%s: line %h probed twice", when, probe.line
+                  ));
+          seen[probe.line] = 1'b1;
+          total++;
+        end
+      end
+      require(total == longint'(hi) - longint'(lo) + 1, $sformatf(
+              "%s: %0d line probes for %0d lines", when, total, longint'(hi) - longint'(lo) + 1));
+    end else begin
+      for (int b = 0; b < int'(NUM_BANKS); b++) begin
+        bit seen[int unsigned];
+        foreach (probe_log[b][i]) begin
+          akm_line_req_t probe = probe_log[b][i];
+          require(probe.op == (invalidate ? OP_PRB_INV_WAY : OP_PRB_FLUSH_WAY), $sformatf(
+                  "%s: way probe with op %0d", when, probe.op));
+          require(probe.src == SRC_PROBE && probe.tenant == 0, {when, ": probe source or tenant"});
+          require(probe.line < WAY_STEPS, $sformatf(
+                  "%s: way probe %h out of range", when, probe.line));
+          require(!seen.exists(probe.line), $sformatf("%s: way probe %h twice", when, probe.line));
+          seen[probe.line] = 1'b1;
+        end
+        require(probe_log[b].size() == WAY_STEPS, $sformatf(
+                "%s: bank %0d got %0d way probes", when, b, probe_log[b].size()));
+      end
+    end
+  endtask
+
+  // Poll until the flush finishes; done must not show while a probe is open
+  task automatic wait_flush(input string when);
+    logic [31:0] status;
+    logic [31:0] interrupts;
+    int unsigned polls = 0;
+    do begin
+      apb_read(ADDR_INT_STATUS, interrupts);
+      if (interrupts[1] && pending_dones() != 0) begin
+        fail($sformatf("%s: FLUSH_DONE with %0d probes open", when, pending_dones()));
+      end
+      apb_read(ADDR_STATUS, status);
+      polls++;
+    end while (status[4] && polls < 100000);
+    require(!status[4], {when, ": flush never finished"});
+    require(pending_dones() == 0, {when, ": FLUSH_BUSY low with probes open"});
+    run(1);
+    expect_read(ADDR_INT_STATUS, 32'h2, {when, ": FLUSH_DONE"});
+    apb_write(ADDR_INT_STATUS, 32'h2);
+    expect_read(ADDR_INT_STATUS, 32'h0, {when, ": FLUSH_DONE cleared"});
+  endtask
+
+  task automatic run_flush(input logic [31:0] lo, input logic [31:0] hi, input bit invalidate,
+                           input string when);
+    clear_probe_logs();
+    apb_write(ADDR_FLUSH_LO, lo);
+    apb_write(ADDR_FLUSH_HI, hi);
+    apb_write(ADDR_FLUSH_CMD, {30'b0, invalidate, 1'b1});
+    wait_flush(when);
+    check_probes(lo, hi, invalidate, when);
+  endtask
+
+  task automatic randomize_banks();
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      probe_ready_percent[b] = $urandom_range(100, 20);
+    end
+    done_min_delay = $urandom_range(5, 1);
+    done_max_delay = $urandom_range(60, 5);
+  endtask
+
+  task automatic test_flush_line();
+    logic [31:0] lo;
+    randomize_banks();
+    run_flush(5, 5, 1'b0, "single line");
+    run_flush(6, 17, 1'b1, "unaligned ends");
+    run_flush(100, 99, 1'b0, "empty range");
+    run_flush(32'h0001_FFF0, 32'h0002_0030, 1'b0, "across a 2^17 line boundary");
+    run_flush(32'hFFFF_FFF0, 32'hFFFF_FFFF, 1'b1, "top of the range");
+    run_flush(32'h0000_1234, 32'h0000_1234 + LINE_LIMIT - 1, 1'b0, "exactly one cache of lines");
+    for (int i = 0; i < 6; i++) begin
+      randomize_banks();
+      lo = $urandom;
+      run_flush(lo, lo + $urandom_range(3000), 1'($urandom_range(1)), $sformatf(
+                "random range %0d", i));
+    end
+
+    // START while busy is ignored, and the banks see the latched range
+    randomize_banks();
+    clear_probe_logs();
+    apb_write(ADDR_FLUSH_LO, 32'h100);
+    apb_write(ADDR_FLUSH_HI, 32'h900);
+    apb_write(ADDR_FLUSH_CMD, 32'h1);
+    run(20);
+    apb_write(ADDR_FLUSH_LO, 32'h5000);
+    apb_write(ADDR_FLUSH_HI, 32'h5008);
+    require(cfg_if.cfg.flush_lo == 32'h100 && cfg_if.cfg.flush_hi == 32'h900,
+            "configuration range changed during a flush");
+    apb_write(ADDR_FLUSH_CMD, 32'h3);
+    apb_write(ADDR_INT_ENABLE, 32'h2);
+    wait_flush("second START while busy");
+    check_probes(32'h100, 32'h900, 1'b0, "second START while busy");
+    expect_read(ADDR_FLUSH_LO, 32'h5000, "FLUSH_LO written during a flush");
+  endtask
+
+  task automatic test_flush_way();
+    logic [31:0] interrupts;
+    randomize_banks();
+    apb_write(ADDR_INT_ENABLE, 32'h2);
+    clear_probe_logs();
+    apb_write(ADDR_FLUSH_LO, 0);
+    apb_write(ADDR_FLUSH_HI, LINE_LIMIT);
+    apb_write(ADDR_FLUSH_CMD, 32'h1);
+    while (!irq) begin
+      run(1);
+    end
+    require(pending_dones() == 0, "interrupt before every probe was done");
+    apb_read(ADDR_INT_STATUS, interrupts);
+    require(interrupts == 32'h2, "FLUSH_DONE not set with the interrupt");
+    apb_write(ADDR_INT_STATUS, 32'h2);
+    check_probes(0, LINE_LIMIT, 1'b0, "one line more than the cache");
+    randomize_banks();
+    run_flush(32'h10, 32'hFFFF_FFFF, 1'b1, "whole range invalidate");
+  endtask
+
+  // A stalled bank holds up nobody else
+  task automatic test_flush_stall();
+    int unsigned expected[NUM_BANKS];
+    int unsigned waited;
+    bit others_done;
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      expected[b] = 0;
+    end
+    for (int unsigned line = 0; line < 4096; line++) begin
+      expected[bank_of(32'(line))]++;
+    end
+    randomize_banks();
+    probe_ready_percent[2] = 0;
+    clear_probe_logs();
+    apb_write(ADDR_FLUSH_LO, 0);
+    apb_write(ADDR_FLUSH_HI, 4095);
+    apb_write(ADDR_FLUSH_CMD, 32'h1);
+    waited = 0;
+    do begin
+      run(10);
+      waited += 10;
+      others_done = 1'b1;
+      for (int b = 0; b < int'(NUM_BANKS); b++) begin
+        if (b != 2 && probe_log[b].size() != expected[b]) begin
+          others_done = 1'b0;
+        end
+      end
+    end while (!others_done && waited < 20000);
+    require(others_done, "other banks did not finish while bank 2 stalled");
+    require(probe_log[2].size() == 0, "stalled bank took a probe");
+    expect_read(ADDR_STATUS, 32'h10, "STATUS busy while a bank stalls");
+    probe_ready_percent[2] = 100;
+    wait_flush("line walk with a stalled bank");
+    check_probes(0, 4095, 1'b0, "line walk with a stalled bank");
+
+    randomize_banks();
+    probe_ready_percent[0] = 0;
+    clear_probe_logs();
+    apb_write(ADDR_FLUSH_LO, 0);
+    apb_write(ADDR_FLUSH_HI, 32'hFFFF_FFFF);
+    apb_write(ADDR_FLUSH_CMD, 32'h3);
+    waited = 0;
+    do begin
+      run(100);
+      waited += 100;
+    end while (probe_log[1].size() + probe_log[2].size() + probe_log[3].size() < 3 * WAY_STEPS &&
+               waited < 200000);
+    require(probe_log[0].size() == 0, "stalled bank took a way probe");
+    probe_ready_percent[0] = 100;
+    wait_flush("way walk with a stalled bank");
+    check_probes(0, 32'hFFFF_FFFF, 1'b1, "way walk with a stalled bank");
+  endtask
+
+  // Reset in mid-flush with faults and counters running, then an access in
+  // the first cycle after reset
+  task automatic test_reset();
+    logic [31:0] rdata;
+    randomize_banks();
+    apb_write(ADDR_INT_ENABLE, 32'h7);
+    apb_write(tenant_addr(4, 'h00), 32'h00F0);
+    apb_write(ADDR_REMAP_BASE, 32'h55);
+    hit_percent = 50;
+    miss_percent = 50;
+    focus_percent = 0;
+    counter_traffic = 1'b1;
+    fault_source_mask = '1;
+    fault_percent = 5;
+    fault_traffic = 1'b1;
+    apb_write(ADDR_FLUSH_LO, 0);
+    apb_write(ADDR_FLUSH_HI, 32'hFFFF_FFFF);
+    apb_write(ADDR_FLUSH_CMD, 32'h1);
+    run(2000);
+    require(irq == 1'b1, "no interrupt before the reset");
+    counter_traffic = 1'b0;
+    fault_traffic   = 1'b0;
+    apply_reset(3);
+    apb_read(ADDR_ID, rdata);
+    require(rdata == 32'h414B_4D01, "ID read in the first cycle after reset");
+    expect_read(ADDR_STATUS, 32'h0, "STATUS after reset in mid-flush");
+    check_reset_values("after reset in mid-flush");
+    check_counters("after reset");
+    run_flush(6, 17, 1'b0, "flush after reset");
+  endtask
+
+
+  initial begin
+    rst_n = 1'b0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    cycle_limit = 300000;
+    set_defaults();
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "regs_reset";
+    end
+    apply_reset(4);
+
+    case (test_name)
+      "regs_reset": test_regs_reset();
+      "regs_rw": test_regs_rw();
+      "startup": test_startup();
+      "faults": test_faults();
+      "fault_overflow": test_fault_overflow();
+      "counters": test_counters();
+      "counter_timing": test_counter_timing();
+      "flush_line": test_flush_line();
+      "flush_way": test_flush_way();
+      "flush_stall": test_flush_stall();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

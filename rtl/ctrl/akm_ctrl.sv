@@ -1,0 +1,383 @@
+// Control: APB register file, per-tenant configuration, start-up gating,
+// fault queue with interrupt, per-tenant counters and the range flush engine.
+// Registers are read in the APB setup phase and presented in the access
+// phase, and writes take effect at the end of the access phase.
+module akm_ctrl
+  import akm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+    output logic                  irq,
+
+    output logic [NUM_HOST_PORTS-1:0] hl_link_up,
+    input  logic [NUM_HOST_PORTS-1:0] hl_host_ready,
+
+    akm_cfg_if.ctrl cfg,
+    akm_bank_stat_if.ctrl stat[NUM_BANKS],
+    akm_line_req_if.src probe[NUM_BANKS],
+    akm_fault_if.ctrl fault[NUM_FAULT_SOURCES]
+);
+
+  // Register map
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_REMAP_BASE = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FRAME_TABLE_BASE = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BITMAP_BASE = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FRAME_FIRST = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FRAME_COUNT = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INT_STATUS = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INT_ENABLE = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_COUNT = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_INFO = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_LINE = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_POP = 16'h004C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_LO = 16'h0060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_HI = 16'h0064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_CMD = 16'h0068;
+  localparam logic [3:0] TENANT_PAGE = 4'h1;
+  localparam logic [5:0] TENANT_WAY_MASK = 6'h00;
+  localparam logic [5:0] TENANT_MSHR_MIN = 6'h04;
+  localparam logic [5:0] TENANT_MSHR_MAX = 6'h08;
+  localparam logic [5:0] TENANT_HITS = 6'h10;
+  localparam logic [5:0] TENANT_MISSES = 6'h14;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h414B_4D01;
+  localparam logic [MSHR_COUNT_W-1:0] RESET_MSHR_MAX = MSHR_COUNT_W'(MSHRS);
+  localparam int unsigned INT_BITS = 3;
+  localparam int unsigned INT_FAULT = 0;
+  localparam int unsigned INT_FLUSH_DONE = 1;
+  localparam int unsigned INT_OVERFLOW = 2;
+  localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1);
+
+  // Flattened unit interfaces
+  logic [NUM_BANKS-1:0] bank_hit;
+  logic [NUM_BANKS-1:0] bank_miss;
+  logic [NUM_BANKS-1:0][TENANT_W-1:0] bank_tenant;
+  logic [NUM_BANKS-1:0] bank_probe_done;
+  logic [NUM_BANKS-1:0] bank_init_done;
+  logic [NUM_BANKS-1:0] probe_valid;
+  logic [NUM_BANKS-1:0] probe_ready;
+  akm_line_req_t probe_req[NUM_BANKS];
+  logic [NUM_FAULT_SOURCES-1:0] fault_valid;
+  akm_fault_t fault_in[NUM_FAULT_SOURCES];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    assign bank_hit[b] = stat[b].hit;
+    assign bank_miss[b] = stat[b].miss;
+    assign bank_tenant[b] = stat[b].tenant;
+    assign bank_probe_done[b] = stat[b].probe_done;
+    assign bank_init_done[b] = stat[b].init_done;
+    assign probe[b].valid = probe_valid[b] && rst_n;
+    assign probe[b].req = probe_req[b];
+    assign probe_ready[b] = probe[b].ready;
+  end
+
+  for (genvar i = 0; i < NUM_FAULT_SOURCES; i++) begin : g_fault
+    assign fault_valid[i] = fault[i].valid;
+    assign fault_in[i] = fault[i].fault;
+  end
+
+  // APB phases
+  logic apb_enable_q;
+  logic transfer_done;
+  logic write_strobe;
+  logic capture;
+  logic [APB_DATA_W-1:0] read_data;
+  logic address_mapped;
+  logic slverr_q;
+
+  assign apb_pready = apb_enable_q && rst_n;
+  assign transfer_done = apb_psel && apb_penable && apb_pready;
+  assign write_strobe = transfer_done && apb_pwrite && address_mapped;
+  assign capture = apb_psel && !transfer_done;
+  assign apb_pslverr = transfer_done && slverr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apb_enable_q <= 1'b0;
+      slverr_q <= 1'b0;
+      apb_prdata <= '0;
+    end else begin
+      apb_enable_q <= 1'b1;
+      if (capture) begin
+        slverr_q   <= !address_mapped;
+        apb_prdata <= (address_mapped && !apb_pwrite) ? read_data : '0;
+      end
+    end
+  end
+
+  // Address decode
+  logic tenant_space;
+  logic [TENANT_W-1:0] tenant_index;
+  logic [5:0] tenant_offset;
+
+  assign tenant_space  = (apb_paddr[15:12] == TENANT_PAGE) && (apb_paddr[11:10] == 2'b00);
+  assign tenant_index  = apb_paddr[9:6];
+  assign tenant_offset = apb_paddr[5:0];
+
+  always_comb begin
+    address_mapped = 1'b0;
+    if (apb_paddr[1:0] == 2'b00) begin
+      if (tenant_space) begin
+        address_mapped = 1'b1;
+      end else begin
+        case (apb_paddr)
+          ADDR_ID, ADDR_STATUS, ADDR_REMAP_BASE, ADDR_FRAME_TABLE_BASE, ADDR_BITMAP_BASE,
+          ADDR_FRAME_FIRST, ADDR_FRAME_COUNT, ADDR_INT_STATUS, ADDR_INT_ENABLE,
+          ADDR_FAULT_COUNT, ADDR_FAULT_INFO, ADDR_FAULT_LINE, ADDR_FAULT_POP, ADDR_FLUSH_LO,
+          ADDR_FLUSH_HI, ADDR_FLUSH_CMD:
+          address_mapped = 1'b1;
+          default: address_mapped = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  // Start-up
+  logic init_done_q;
+  logic [NUM_HOST_PORTS-1:0] host_ready_seen;
+  logic traffic_enable_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      host_ready_seen <= '0;
+      traffic_enable_q <= 1'b0;
+    end else begin
+      init_done_q <= &bank_init_done;
+      host_ready_seen <= host_ready_seen | hl_host_ready;
+      traffic_enable_q <= init_done_q && (&host_ready_seen);
+    end
+  end
+
+  assign hl_link_up = {NUM_HOST_PORTS{init_done_q}};
+
+  // Region and flush range registers
+  logic [FRAME_W-1:0] remap_base;
+  logic [FRAME_W-1:0] frame_table_base;
+  logic [FRAME_W-1:0] bitmap_base;
+  logic [FRAME_W-1:0] frame_first;
+  logic [FRAME_W:0] frame_count;
+  logic [LINE_ADDR_W-1:0] flush_lo;
+  logic [LINE_ADDR_W-1:0] flush_hi;
+  logic [INT_BITS-1:0] int_enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remap_base <= RESET_REMAP_BASE;
+      frame_table_base <= RESET_FRAME_TABLE_BASE;
+      bitmap_base <= RESET_BITMAP_BASE;
+      frame_first <= RESET_FRAME_FIRST;
+      frame_count <= RESET_FRAME_COUNT;
+      flush_lo <= '0;
+      flush_hi <= '0;
+      int_enable <= '0;
+    end else if (write_strobe) begin
+      case (apb_paddr)
+        ADDR_REMAP_BASE: remap_base <= apb_pwdata[FRAME_W-1:0];
+        ADDR_FRAME_TABLE_BASE: frame_table_base <= apb_pwdata[FRAME_W-1:0];
+        ADDR_BITMAP_BASE: bitmap_base <= apb_pwdata[FRAME_W-1:0];
+        ADDR_FRAME_FIRST: frame_first <= apb_pwdata[FRAME_W-1:0];
+        ADDR_FRAME_COUNT: frame_count <= apb_pwdata[FRAME_W:0];
+        ADDR_FLUSH_LO: flush_lo <= apb_pwdata;
+        ADDR_FLUSH_HI: flush_hi <= apb_pwdata;
+        ADDR_INT_ENABLE: int_enable <= apb_pwdata[INT_BITS-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Per-tenant tables
+  logic [NUM_TENANTS-1:0][BANK_WAYS-1:0] way_mask;
+  logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_min;
+  logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_max;
+  logic tenant_write;
+
+  assign tenant_write = write_strobe && tenant_space;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      way_mask <= '1;
+      mshr_min <= '0;
+      mshr_max <= {NUM_TENANTS{RESET_MSHR_MAX}};
+    end else if (tenant_write) begin
+      case (tenant_offset)
+        TENANT_WAY_MASK: way_mask[tenant_index] <= apb_pwdata[BANK_WAYS-1:0];
+        TENANT_MSHR_MIN: mshr_min[tenant_index] <= apb_pwdata[MSHR_COUNT_W-1:0];
+        TENANT_MSHR_MAX: mshr_max[tenant_index] <= apb_pwdata[MSHR_COUNT_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Counters
+  logic [APB_DATA_W-1:0] counter_value;
+
+  akm_ctrl_counters u_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hit(bank_hit),
+      .miss(bank_miss),
+      .tenant(bank_tenant),
+      .write_valid(tenant_write
+                   && (tenant_offset == TENANT_HITS || tenant_offset == TENANT_MISSES)),
+      .write_miss(tenant_offset == TENANT_MISSES),
+      .write_tenant(tenant_index),
+      .write_value(apb_pwdata),
+      .read_miss(tenant_offset == TENANT_MISSES),
+      .read_tenant(tenant_index),
+      .read_value(counter_value)
+  );
+
+  // Fault queue
+  logic fault_pop;
+  logic fault_head_valid;
+  akm_fault_t fault_head;
+  logic [FAULT_COUNT_W-1:0] fault_count;
+  logic fault_overflow;
+
+  assign fault_pop = write_strobe && (apb_paddr == ADDR_FAULT_POP) && fault_head_valid;
+
+  akm_ctrl_faults u_faults (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fault_valid(fault_valid),
+      .fault_in(fault_in),
+      .pop(fault_pop),
+      .head_valid(fault_head_valid),
+      .head(fault_head),
+      .count(fault_count),
+      .overflow(fault_overflow)
+  );
+
+  // Flush engine
+  logic flush_start;
+  logic flush_busy;
+  logic flush_done;
+  logic [LINE_ADDR_W-1:0] flush_range_lo;
+  logic [LINE_ADDR_W-1:0] flush_range_hi;
+
+  assign flush_start = write_strobe && (apb_paddr == ADDR_FLUSH_CMD) && apb_pwdata[0];
+
+  akm_ctrl_flush u_flush (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(flush_start),
+      .invalidate(apb_pwdata[1]),
+      .first_line(flush_lo),
+      .last_line(flush_hi),
+      .busy(flush_busy),
+      .done(flush_done),
+      .range_lo(flush_range_lo),
+      .range_hi(flush_range_hi),
+      .probe_valid(probe_valid),
+      .probe_ready(probe_ready),
+      .probe_req(probe_req),
+      .probe_done(bank_probe_done)
+  );
+
+  // Interrupt status, where a new event wins over a clear in the same cycle
+  logic flush_done_q;
+  logic overflow_q;
+  logic [INT_BITS-1:0] int_status;
+  logic status_clear;
+
+  assign status_clear = write_strobe && (apb_paddr == ADDR_INT_STATUS);
+  always_comb begin
+    int_status[INT_FAULT] = fault_head_valid;
+    int_status[INT_FLUSH_DONE] = flush_done_q;
+    int_status[INT_OVERFLOW] = overflow_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_done_q <= 1'b0;
+      overflow_q <= 1'b0;
+      irq <= 1'b0;
+    end else begin
+      if (flush_done) begin
+        flush_done_q <= 1'b1;
+      end else if (status_clear && apb_pwdata[INT_FLUSH_DONE]) begin
+        flush_done_q <= 1'b0;
+      end
+      if (fault_overflow) begin
+        overflow_q <= 1'b1;
+      end else if (status_clear && apb_pwdata[INT_OVERFLOW]) begin
+        overflow_q <= 1'b0;
+      end
+      irq <= (int_status & int_enable) != '0;
+    end
+  end
+
+  // Read data
+  always_comb begin
+    read_data = '0;
+    if (tenant_space) begin
+      case (tenant_offset)
+        TENANT_WAY_MASK: read_data = APB_DATA_W'(way_mask[tenant_index]);
+        TENANT_MSHR_MIN: read_data = APB_DATA_W'(mshr_min[tenant_index]);
+        TENANT_MSHR_MAX: read_data = APB_DATA_W'(mshr_max[tenant_index]);
+        TENANT_HITS, TENANT_MISSES: read_data = counter_value;
+        default: read_data = '0;
+      endcase
+    end else begin
+      case (apb_paddr)
+        ADDR_ID: read_data = ID_VALUE;
+        ADDR_STATUS: begin
+          read_data[0] = init_done_q;
+          read_data[NUM_HOST_PORTS:1] = host_ready_seen;
+          read_data[3] = traffic_enable_q;
+          read_data[4] = flush_busy;
+        end
+        ADDR_REMAP_BASE: read_data = APB_DATA_W'(remap_base);
+        ADDR_FRAME_TABLE_BASE: read_data = APB_DATA_W'(frame_table_base);
+        ADDR_BITMAP_BASE: read_data = APB_DATA_W'(bitmap_base);
+        ADDR_FRAME_FIRST: read_data = APB_DATA_W'(frame_first);
+        ADDR_FRAME_COUNT: read_data = APB_DATA_W'(frame_count);
+        ADDR_INT_STATUS: read_data = APB_DATA_W'(int_status);
+        ADDR_INT_ENABLE: read_data = APB_DATA_W'(int_enable);
+        ADDR_FAULT_COUNT: read_data = APB_DATA_W'(fault_count);
+        ADDR_FAULT_INFO: begin
+          if (fault_head_valid) begin
+            read_data[31] = 1'b1;
+            read_data[19:16] = fault_head.tenant;
+            read_data[11:8] = fault_head.source;
+            read_data[3:0] = fault_head.kind;
+          end
+        end
+        ADDR_FAULT_LINE: read_data = fault_head_valid ? fault_head.line : '0;
+        ADDR_FLUSH_LO: read_data = flush_lo;
+        ADDR_FLUSH_HI: read_data = flush_hi;
+        default: read_data = '0;
+      endcase
+    end
+  end
+
+  // Configuration out; a way mask of zero means every way
+  always_comb begin
+    cfg.cfg.traffic_enable = traffic_enable_q;
+    cfg.cfg.remap_base = remap_base;
+    cfg.cfg.frame_table_base = frame_table_base;
+    cfg.cfg.bitmap_base = bitmap_base;
+    cfg.cfg.frame_first = frame_first;
+    cfg.cfg.frame_count = frame_count;
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      cfg.cfg.way_mask[t] = (way_mask[t] == '0) ? '1 : way_mask[t];
+    end
+    cfg.cfg.mshr_min = mshr_min;
+    cfg.cfg.mshr_max = mshr_max;
+    cfg.cfg.flush_lo = flush_range_lo;
+    cfg.cfg.flush_hi = flush_range_hi;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/top/akm_top.sv

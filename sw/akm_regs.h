@@ -1,0 +1,89 @@
+/* Akimiski-TMC control registers, as seen on the APB port (byte offsets) */
+#ifndef AKM_REGS_H
+#define AKM_REGS_H
+
+#include <stdint.h>
+
+/* Block registers */
+#define AKM_ID                       0x0000u
+#define AKM_STATUS                   0x0004u
+#define AKM_REMAP_BASE               0x0010u
+#define AKM_FRAME_TABLE_BASE         0x0014u
+#define AKM_BITMAP_BASE              0x0018u
+#define AKM_FRAME_FIRST              0x001Cu
+#define AKM_FRAME_COUNT              0x0020u
+#define AKM_INT_STATUS               0x0030u
+#define AKM_INT_ENABLE               0x0034u
+#define AKM_FAULT_COUNT              0x0040u
+#define AKM_FAULT_INFO               0x0044u
+#define AKM_FAULT_LINE               0x0048u
+#define AKM_FAULT_POP                0x004Cu
+#define AKM_FLUSH_LO                 0x0060u
+#define AKM_FLUSH_HI                 0x0064u
+#define AKM_FLUSH_CMD                0x0068u
+
+#define AKM_ID_VALUE                 0x414B4D01u
+
+/* STATUS */
+#define AKM_STATUS_INIT_DONE         (1u << 0)
+#define AKM_STATUS_HOST_READY_SHIFT  1
+#define AKM_STATUS_HOST_READY_MASK   (3u << 1)
+#define AKM_STATUS_TRAFFIC_ENABLE    (1u << 3)
+#define AKM_STATUS_FLUSH_BUSY        (1u << 4)
+
+/* Region registers */
+#define AKM_FRAME_MASK               0x003FFFFFu
+#define AKM_FRAME_COUNT_MASK         0x007FFFFFu
+
+/* INT_STATUS and INT_ENABLE */
+#define AKM_INT_FAULT                (1u << 0)
+#define AKM_INT_FLUSH_DONE           (1u << 1)
+#define AKM_INT_FAULT_OVERFLOW       (1u << 2)
+
+/* Fault queue */
+#define AKM_FAULT_DEPTH              16u
+#define AKM_FAULT_COUNT_MASK         0x1Fu
+#define AKM_FAULT_INFO_TYPE(v)       ((v) & 0xFu)
+#define AKM_FAULT_INFO_SOURCE(v)     (((v) >> 8) & 0xFu)
+#define AKM_FAULT_INFO_TENANT(v)     (((v) >> 16) & 0xFu)
+#define AKM_FAULT_INFO_VALID         (1u << 31)
+
+enum akm_fault_type {
+  AKM_FLT_NONE = 0,
+  AKM_FLT_DECERR = 1,
+  AKM_FLT_FILL_ERR = 2,
+  AKM_FLT_WB_ERR = 3,
+  AKM_FLT_WALK_ERR = 4,
+  AKM_FLT_BAD_FRAME = 5,
+  AKM_FLT_HOST_UNEXPECTED = 6,
+  AKM_FLT_COPY_ERR = 7,
+  AKM_FLT_HOST_BIAS = 8
+};
+
+/* Fault sources: ingress port p, bank b, host agent, lane b, remap unit */
+#define AKM_FSRC_INGRESS(p)          (0u + (p))
+#define AKM_FSRC_BANK(b)             (4u + (b))
+#define AKM_FSRC_HOST                8u
+#define AKM_FSRC_LANE(b)             (9u + (b))
+#define AKM_FSRC_REMAP               13u
+
+/* FLUSH_CMD */
+#define AKM_FLUSH_CMD_START          (1u << 0)
+#define AKM_FLUSH_CMD_INVALIDATE     (1u << 1)
+
+/* Per-tenant registers */
+#define AKM_NUM_TENANTS              16u
+#define AKM_TENANT_BASE              0x1000u
+#define AKM_TENANT_STRIDE            0x40u
+#define AKM_TENANT(t, reg)           (AKM_TENANT_BASE + (t) * AKM_TENANT_STRIDE + (reg))
+#define AKM_TENANT_WAY_MASK          0x00u
+#define AKM_TENANT_MSHR_MIN          0x04u
+#define AKM_TENANT_MSHR_MAX          0x08u
+#define AKM_TENANT_HITS              0x10u
+#define AKM_TENANT_MISSES            0x14u
+
+#define AKM_WAY_MASK_ALL             0xFFFFu
+#define AKM_MSHR_MASK                0xFFu
+#define AKM_MSHR_MAX_RESET           128u
+
+#endif /* AKM_REGS_H */
