@@ -530,8 +530,8 @@ device request to one line meet, either may go first.
    * - Case
      - Outcome
    * - read miss, host holds the line exclusive
-     - BISnpData. Dirty snoop data fills the bank as an S line and is
-       written back to memory, and memory is not read. The host keeps S.
+     - BISnpData. Dirty snoop data fills the bank as a dirty S line and
+       memory is not read. The host keeps S.
    * - read miss, host holds the line shared
      - filled from memory, bank S
    * - read miss, host does not hold the line
@@ -881,8 +881,7 @@ Tiering
 =======
 
 This section covers the hotness tracker, the migration engine, the frame
-allocator and bias flips. They are not built yet (see the README), and the
-registers below read zero until they are.
+allocator and bias flips.
 
 .. list-table:: Tiering registers
    :header-rows: 1
