@@ -21,6 +21,15 @@
 #define AKM_FLUSH_LO                 0x0060u
 #define AKM_FLUSH_HI                 0x0064u
 #define AKM_FLUSH_CMD                0x0068u
+#define AKM_FLIP_PAGE                0x0080u
+#define AKM_FLIP_CMD                 0x0084u
+#define AKM_FLIP_STATUS              0x0088u
+#define AKM_TIER_CTRL                0x00A0u
+#define AKM_EPOCH_CYCLES             0x00A4u
+#define AKM_FREE_WATERMARK           0x00A8u
+#define AKM_ALLOC_STATUS             0x00ACu
+#define AKM_DROPPED_CANDIDATES       0x00B0u
+#define AKM_UNTRACKED                0x00B4u
 
 #define AKM_ID_VALUE                 0x414B4D01u
 
@@ -71,6 +80,16 @@ enum akm_fault_type {
 #define AKM_FLUSH_CMD_START          (1u << 0)
 #define AKM_FLUSH_CMD_INVALIDATE     (1u << 1)
 
+/* Tiering */
+#define AKM_FLIP_CMD_START           (1u << 0)
+#define AKM_FLIP_CMD_TO_DEVICE       (1u << 1)
+#define AKM_FLIP_STATUS_BUSY         (1u << 0)
+#define AKM_FLIP_STATUS_DONE         (1u << 1)
+#define AKM_TIER_PROMOTE_ENABLE      (1u << 0)
+#define AKM_TIER_DEMOTE_ENABLE       (1u << 1)
+#define AKM_ALLOC_FREE_FRAMES(v)     ((v) & 0x007FFFFFu)
+#define AKM_ALLOC_REBUILD_DONE       (1u << 31)
+
 /* Per-tenant registers */
 #define AKM_NUM_TENANTS              16u
 #define AKM_TENANT_BASE              0x1000u
@@ -81,6 +100,16 @@ enum akm_fault_type {
 #define AKM_TENANT_MSHR_MAX          0x08u
 #define AKM_TENANT_HITS              0x10u
 #define AKM_TENANT_MISSES            0x14u
+#define AKM_TENANT_PROMOTIONS        0x18u
+#define AKM_TENANT_DEMOTIONS         0x1Cu
+#define AKM_TENANT_HOT_THRESHOLD     0x20u
+#define AKM_TENANT_HOT_QUOTA         0x24u
+#define AKM_TENANT_FRAME_QUOTA       0x28u
+#define AKM_TENANT_FRAME_MIN         0x2Cu
+#define AKM_TENANT_INGRESS_RATE      0x30u
+#define AKM_TENANT_INGRESS_DEPTH     0x34u
+#define AKM_TENANT_MIG_RATE          0x38u
+#define AKM_TENANT_MIG_DEPTH         0x3Cu
 
 #define AKM_WAY_MASK_ALL             0xFFFFu
 #define AKM_MSHR_MASK                0xFFu
