@@ -10,86 +10,123 @@ only carries messages.
 Pipeline
 --------
 
-One op enters per cycle and every op takes the same five stages. There is no
-stall anywhere in the pipeline. An op that cannot finish parks in the replay
-queue and comes back later as a new op.
+One op enters per cycle and every op takes the same six stages. There is no
+stall inside the pipeline. An op that cannot finish goes to the replay queue,
+or back to its tracker, and comes back later as a new op.
 
 .. list-table::
    :header-rows: 1
 
    * - stage
+     - module
      - work
    * - S0
-     - Pick one op: GoAck, then snoop result, then a woken replay, then a new
-       request from ``req``.
+     - ``akm_bank_pipe``
+     - Pick one op: GoAck, then snoop result, then a fill whose data is in,
+       then a woken replay, then a new request from ``req``.
    * - S1
-     - Read the tag and snoop-filter sets. Compare the line against the 132
-       trackers and the 36 replay entries (flops). Read the replay payload and
-       the fill data for a replay.
+     - ``akm_bank_tags``
+     - Read the tag and snoop-filter sets (1R1W arrays).
    * - S2
-     - Compare 16 bank ways and 16 filter ways, choose victims, decide, write
-       the tag and filter sets back, allocate or free trackers and buffer
-       entries.
+     - ``akm_bank_lookup``
+     - Compare 16 bank ways and 16 filter ways, choose both victims, compare
+       the line against the 132 trackers, the 36 replay entries and the three
+       buffer lines (own line, bank victim or probed line, filter victim).
+       Read the fill data and the payload of a replay or fill.
    * - S3
-     - Read the data array (hit, victim, line to be written back).
+     - ``akm_bank_fwd``, ``akm_bank_decide``
+     - Correct the S2 compares for the decision made one cycle earlier, then
+       decide. Write the tag and filter sets, allocate or free trackers,
+       claim buffer entries, insert or release replay entries.
    * - S4
-     - Merge and write the data array, write the write-back buffer, push the
-       grant, and register the device answer.
+     - ``akm_bank_data``
+     - Read the data array (hit, victim, line to be written back), or write a
+       line that needs no read.
+   * - S5
+     - ``akm_bank_data``
+     - Finish a read-modify-write, write the write-back buffer, push the
+       grant and register the device answer.
 
-The tag and filter arrays are 1R1W. S2 writes the set it read, and the last
-write is kept in flops, so the next op to the same set sees it although its
-read was in flight. Tracker allocations and replay insertions from the previous
-S2 are forwarded to the next op in the same way.
+Each stage holds one RAM access or one set of parallel compares, and the
+longest path left is the S3 decision (see known limits).
 
-The data array is four single-port sub-banks (``akm_ram_sp``), one per group of
-four ways. A write is a read in S3 and a write in S4, because the RAM has no
-byte mask. To keep each sub-bank at one access per cycle, S0 leaves the slot
-after a device write, a host WrLine or any replay free of data ops (GoAck and
-snoop results may use it). Device writes and replays therefore run at one per
-two cycles. Reads and host grants run at one per cycle.
+Two ops of one set never enter back to back. S0 leaves a cycle empty
+instead, because the second op would make its compares in S2 while the first
+is still deciding in S3. With that rule, the set written in S3 only has to be
+forwarded to the op two behind, and ``akm_bank_tags`` keeps the last write in
+flops for it. A GoAck is the one exception, because its queue has no credit
+and it must never wait. It only unlocks its own filter entry, which no other
+op can move, and S3 gives it the set written one cycle earlier as its base.
 
-Every tag entry holds the tag, MESI state, a dirty bit and the allocating
-tenant. A set also holds 15 tree pseudo-LRU bits, which are updated on every
-hit and fill. A victim is the lowest free way in the tenant's way mask, or else
-the pseudo-LRU way within the mask (mask 0 means all ways). A filter entry
-holds the tag, the host state (none, S or E) and a lock bit. A locked entry
-belongs to a line with a tracker in flight and is never chosen as a filter
-victim.
+Trackers and replay entries allocated in S3 are visible in the flops one cycle
+later, so ``akm_bank_fwd`` adds the previous decision's tracker, replay entry
+and new buffer entry to the S2 results. A buffer entry found in S2 is checked
+again in S3, since its B may have freed it in between.
+
+Data array
+----------
+
+The data array is four single-port sub-banks (``akm_ram_sp``), one per group
+of four ways. A line that needs no read (a full-line write, or a fill into a
+clean or free way) is written in S4 and takes one slot. A partial write, and
+any install that first moves a dirty victim to the write-back buffer, reads in
+S4 and writes in S5. S0 keeps the slot after a partial write, a fill or a
+replay free of data ops (GoAck and snoop results may use it). A full-line
+write only learns in S3 that it has a dirty victim, so the op behind it checks
+in S3 whether it would use the sub-bank that S5 writes, and goes back to the
+replay queue once if it would.
+
+.. list-table:: Measured by ``make test SUITE=dv/unit/bank_smoke`` (``write_rate``)
+   :header-rows: 1
+
+   * - stream
+     - cycles for 32 accepted requests
+   * - full-line write hits
+     - 32
+   * - partial write hits
+     - 63
 
 Trackers and order
 ------------------
 
 Every transaction in flight on a line holds exactly one tracker, and a line
-never has two. A tracker is a fill (miss), a grant waiting for GoAck, a snoop
-for a device or host request, or a snoop-filter eviction.
+never has two. A tracker is a fill, a grant waiting for GoAck, a snoop for a
+device or host request, or a snoop-filter eviction.
+
+A miss takes a fill tracker, and the tracker keeps the request (op, source,
+tag) and its payload in its own RAM. The request leaves the replay queue at
+once. When the fill data is in (from the lane, from the write-back buffer, or
+from a dirty snoop answer), the tracker offers the request to S0 again. That
+pass installs the line and answers, and frees the tracker. If it has to wait
+for a buffer entry, the tracker is blocked until a tracker or buffer entry is
+freed. So all 128 MSHRs can be outstanding, and the replay queue only holds
+requests that meet a busy line or a full resource.
 
 A request whose line has a tracker, or already has requests in the replay
 queue, is inserted in the replay queue behind the youngest request for that
 line. Requests to one line form a chain, and an entry may issue only when the
-entry before it is in the pipeline or gone. If the entry before it goes back
-to wait, every entry behind it does too. This keeps per-line order across
-replays (for example, two same-ID writes to a line held for GoAck stay in
-order when the GoAck frees it).
+entry before it is in the pipeline or gone. An entry stays in the queue, and
+counts as pending for its line, from its issue until it decides again. If the
+entry before it goes back to wait, every entry behind it does too. This keeps
+per-line order across replays (for example, two same-ID writes to a line held
+for GoAck stay in order when the GoAck frees it). Requests behind a miss wait
+for the tracker to be freed, then replay and hit. A merged read is answered
+from the filled line, and merged writes are applied in arrival order.
 
-The head of a chain waits for one of these events:
-
-.. list-table::
+.. list-table:: Replay waits
    :header-rows: 1
 
    * - wait
      - woken by
    * - tracker
-     - fill data for that tracker arriving, or the tracker being freed
+     - that tracker being freed
    * - resource
      - any tracker freed, any buffer entry freed or written
    * - previous
      - the entry before it issuing or leaving
-
-A request that misses takes a tracker and waits as the head of its chain. When
-the fill arrives, the head replays with the fill data and finishes in that
-pass (install and answer), and the requests behind it follow and hit. This is
-how secondary misses are merged: a merged read is answered from the filled
-line, and merged writes are applied in arrival order.
+   * - ready
+     - nothing, it may issue at once (sub-bank conflict, buffered fill data
+       now written)
 
 MSHRs, buffer and queues
 ------------------------
@@ -116,7 +153,7 @@ MSHRs, buffer and queues
      - 4
      - also the depth of the snoop result queue
    * - grant queue
-     - 4
+     - 6
      - a host op starts only with a slot free for its grant
    * - lane request queue
      - 4
@@ -124,18 +161,19 @@ MSHRs, buffer and queues
 
 A tenant may take an MSHR only while it holds fewer than its maximum, and
 either fewer than its minimum or while more MSHRs are free than all tenants'
-unused reservations plus one. The total of unused reservations is a cycle old,
-and at most one MSHR changes hands per cycle, so the extra one keeps the rule
-exact. The checker recomputes the rule without the spare.
+unused reservations. The sum of unused reservations is registered, and the
+take and release of the cycle before are added back, so the rule is exact and
+the shared pool is 128 minus the unused minimums.
 
 The write-back buffer takes dirty victims, the dirty copy of a host RdOwn,
-DirtyEvict data, flushed lines and dirty snoop data. A buffer entry is claimed
-in S2 and written in S4. A newer write to a line whose entry has not been sent
-replaces its data. A newer write to a line whose entry has been sent waits
-(resource wait) until its B returns. A read miss of a buffered line is filled
-from the buffer, which is pinned until the fill is taken. A snoop that may
-return dirty data (host listed as E) claims its entry when the snoop is sent,
-so snoop data always has room.
+DirtyEvict data, flushed lines and the dirty snoop data of a write's snoop or
+a filter eviction. Every entry keeps the tenant of its line, which goes to the
+lane with the write (the allocating tenant for a bank line, the requesting
+host tenant for a host line). An entry is claimed in S3 and written in S5. A
+newer write to a line whose entry has not been sent replaces its data. A
+newer write to a line whose entry has been sent waits until its B returns. A
+read miss of a buffered line is filled from the buffer, which is pinned until
+the fill is taken, and a pin in the cycle of the entry's B keeps the entry.
 
 Coherence
 ---------
@@ -143,17 +181,22 @@ Coherence
 The bank follows the host-link block outcomes of the specification. These
 points were left to the bank:
 
-* Dirty snoop data always goes to the write-back buffer, and the request that
-  caused the snoop replays and fills from the buffer. A device read whose
-  BISnpData returns dirty data therefore installs the line clean in S (the
-  buffer writes memory), rather than dirty in S. Memory is not read.
-* A snoop is a separate step. The request that needs it takes a tracker,
-  the snoop is sent, and the request replays when the result has been
-  processed. It then sees the new filter state.
-* Host RdShared and RdOwn take their filter way at their first lookup, even on
-  a bank miss, so a fill never has to evict a filter entry. A full filter set
-  first evicts an unlocked victim with BISnpInv, and the request waits for that
-  tracker.
+* A device read that finds the host exclusive sends BISnpData, and the
+  snoop tracker takes the read. Dirty snoop data is kept with the tracker and
+  installed as a dirty line, S when the host keeps a copy and M otherwise, so
+  memory is not read. A clean answer turns the tracker into an ordinary fill,
+  which looks up the write-back buffer again before it reads memory, because
+  a host RdOwn may have left newer data there.
+* Dirty snoop data of a device write, WrLine or filter eviction goes to the
+  write-back buffer. The write replays when the snoop is done and fills from
+  the buffer.
+* Host RdShared and RdOwn take their filter way when they decide, even on a
+  bank miss, so a fill never has to evict a filter entry. A full filter set
+  first evicts an unlocked victim with BISnpInv. When that snoop is done, the
+  freed way stays locked, tagged with the evicting request's line, so no
+  other host request in the set can take it. The evicting request finds it
+  as its own entry when it replays. Without this, two host requests in one
+  full set could keep taking each other's freed way.
 * A DirtyEvict while the filter lists the host as S is answered with Cmp, its
   data is dropped, the entry is removed and FLT_HOST_UNEXPECTED is logged.
 * A GoAck or snoop result with no matching tracker is dropped and logged as
@@ -170,34 +213,60 @@ A line probe is ordered with other requests to its line. A way probe acts on
 its way at once if the way holds a valid line inside the flush range. A flush
 of a dirty line claims a buffer entry and marks it, and ``stat.probe_done``
 pulses when that entry's B returns. Every other probe reports when it passes
-S2. A second flush of a line whose buffer entry is still marked waits.
+S3. A second flush of a line whose buffer entry is still marked waits.
 
 Checks and tests
 ----------------
 
-``akm_bank_chk`` and ``akm_bank_pipe_chk`` are bound to every bank. They check
-that a line is never E or M in the bank while the filter lists the host, and
-never host-exclusive while valid in the bank (on every set written in S2), the
-tenant MSHR limits, one tracker per line, that every device request gets
-exactly one answer, that no never-refused queue overflows, the single-port use
-of the data sub-banks, and the valid/ready rules on the grant, snoop and lane
-channels.
+``akm_bank_chk``, ``akm_bank_pipe_chk`` and ``akm_bank_data_chk`` are bound to
+every bank. They check that a line is never E or M in the bank while the
+filter lists the host, and never host-exclusive while valid in the bank (on
+every set written in S3), the tenant MSHR limits, one tracker per line, that
+only a GoAck follows an op of its own set, that every device request gets its
+answers, that no never-refused queue overflows and no fault is dropped, the
+single-port use of the data sub-banks, and the valid/ready rules on the
+grant, snoop and lane channels.
 
 ``dv/unit/bank_smoke`` runs one bank against a lane memory and a host
-stand-in. ``smoke`` covers hits, a read miss, full and partial write misses,
-merged misses, write-backs, host RdShared hit and miss with GoAck, a device
-write that snoops a host copy, host RdOwn of a dirty line, DirtyEvict, a fill
-error and a flush probe. ``device_mix`` sends 4,000 concurrent device reads and
-writes to 48 lines in two sets and checks every read against a reference
-memory updated in acceptance order. The constrained-random bank testbench is
-separate (``dv/unit/bank``).
+stand-in. The constrained-random bank testbench is separate
+(``dv/unit/bank``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``smoke``
+     - hits, a read miss, full and partial write misses, merged misses,
+       write-backs, host RdShared hit and miss with GoAck, a device write that
+       snoops a host copy, host RdOwn of a dirty line, DirtyEvict, a fill
+       error and a flush probe
+   * - ``device_mix``
+     - 4,000 concurrent device reads and writes to 48 lines in two sets, every
+       read checked against a reference memory updated in acceptance order
+   * - ``write_rate``
+     - full-line write hits at one per cycle, partial ones at one per two
+   * - ``many_misses``
+     - 100 read misses in flight at once, and write-backs carrying the tenant
+       that owned the line
+   * - ``host_paths``
+     - a device read of a host-modified line taking the snoop data without a
+       memory read and keeping it dirty, a device read after a host RdOwn
+       filled from the write-back buffer after a clean snoop answer, and two
+       host reads in a full filter set evicting one entry each
 
 Known limits
 ------------
 
-* Device writes and replays take two pipeline slots (see above).
-* The S2 decision is long for 480 MHz (forwarding mux, 16-way compare, victim
-  choice and three buffer compares in one stage). It has not been through
-  synthesis.
-* A write-back carries tenant 0 to the lane, because the buffer does not keep
-  the tenant.
+* Partial writes, fills and replays take two pipeline slots.
+* The S3 decision is still the longest path: the tracker and buffer
+  corrections (32-bit compares against the previous decision) feed the
+  decision, whose buffer claim also feeds the buffer's issue choice in the
+  same cycle. No stage has been through synthesis yet.
+* Requests that wait for an MSHR (tenant at its limit, or no shared MSHR
+  free) occupy replay entries. One tenant with more than about 32 such
+  requests to one bank fills the queue and holds ``req.ready`` low for every
+  tenant until its own fills return.
+* The bank can make one pipeline fault and one lane fault per cycle and
+  sends one. Each has a 4-entry queue, and a fault that finds its queue full
+  is lost (the checker flags it).

@@ -43,13 +43,14 @@ module akm_bank
   akm_wr_rsp_t wr_rsp;
 
   logic fill_req_valid;
-  logic [TRACKER_W-1:0] fill_req_idx;
+  logic [MSHR_W-1:0] fill_req_idx;
   logic [LINE_ADDR_W-1:0] fill_req_line;
   logic [TENANT_W-1:0] fill_req_tenant;
   logic fill_req_take;
   logic wb_issue_valid;
   logic [WBB_W-1:0] wb_issue_idx;
   logic [LINE_ADDR_W-1:0] wb_issue_line;
+  logic [TENANT_W-1:0] wb_issue_tenant;
   logic wb_issue_take;
   logic [DATA_W-1:0] wbb_read_data;
 
@@ -59,6 +60,7 @@ module akm_bank
   logic [LINE_ADDR_W-1:0] fill_line;
   logic [TENANT_W-1:0] fill_tenant;
   logic [LINE_ADDR_W-1:0] wb_ack_line;
+  logic [TENANT_W-1:0] wb_ack_tenant;
 
   logic stat_hit;
   logic stat_miss;
@@ -85,7 +87,11 @@ module akm_bank
   ) u_pipe (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg(cfg.cfg),
+      .way_mask(cfg.cfg.way_mask),
+      .mshr_min(cfg.cfg.mshr_min),
+      .mshr_max(cfg.cfg.mshr_max),
+      .flush_lo(cfg.cfg.flush_lo),
+      .flush_hi(cfg.cfg.flush_hi),
       .init_done(init_done),
       .req_valid(req.valid),
       .req_ready(req.ready),
@@ -111,6 +117,7 @@ module akm_bank
       .wb_issue_valid(wb_issue_valid),
       .wb_issue_idx(wb_issue_idx),
       .wb_issue_line(wb_issue_line),
+      .wb_issue_tenant(wb_issue_tenant),
       .wb_issue_take(wb_issue_take),
       .wbb_read_data(wbb_read_data),
       .lane_rsp_valid(lane.rsp_valid),
@@ -121,6 +128,7 @@ module akm_bank
       .trk_line_of_fill(fill_line),
       .trk_tenant_of_fill(fill_tenant),
       .wb_ack_line(wb_ack_line),
+      .wb_ack_tenant(wb_ack_tenant),
       .stat_hit(stat_hit),
       .stat_miss(stat_miss),
       .stat_tenant(stat_tenant),
@@ -210,6 +218,7 @@ module akm_bank
   logic wb_pending;
   logic [WBB_W-1:0] wb_pending_idx;
   logic [LINE_ADDR_W-1:0] wb_pending_line;
+  logic [TENANT_W-1:0] wb_pending_tenant;
   logic lane_room;
   logic prefer_fill;
 
@@ -224,13 +233,14 @@ module akm_bank
     lane_push_data = '0;
     if (wb_pending) begin
       lane_push_data.write = 1'b1;
-      lane_push_data.line  = wb_pending_line;
-      lane_push_data.tag   = wb_lane_tag(wb_pending_idx);
-      lane_push_data.data  = wbb_read_data;
+      lane_push_data.line = wb_pending_line;
+      lane_push_data.tenant = wb_pending_tenant;
+      lane_push_data.tag = wb_lane_tag(wb_pending_idx);
+      lane_push_data.data = wbb_read_data;
     end else begin
       lane_push_data.line = fill_req_line;
       lane_push_data.tenant = fill_req_tenant;
-      lane_push_data.tag = fill_lane_tag(fill_req_idx[MSHR_W-1:0]);
+      lane_push_data.tag = fill_lane_tag(fill_req_idx);
     end
   end
 
@@ -239,11 +249,13 @@ module akm_bank
       wb_pending <= 1'b0;
       wb_pending_idx <= '0;
       wb_pending_line <= '0;
+      wb_pending_tenant <= '0;
       prefer_fill <= 1'b0;
     end else begin
       wb_pending <= wb_issue_take;
       wb_pending_idx <= wb_issue_idx;
       wb_pending_line <= wb_issue_line;
+      wb_pending_tenant <= wb_issue_tenant;
       if (fill_req_take) begin
         prefer_fill <= 1'b0;
       end else if (wb_issue_take) begin
@@ -303,8 +315,9 @@ module akm_bank
     lane_fault = '0;
     lane_fault.source = FSRC_BANK0 + FAULT_SRC_W'(BANK_ID);
     if (lane.rsp.write) begin
-      lane_fault.kind = FLT_WB_ERR;
-      lane_fault.line = wb_ack_line;
+      lane_fault.kind   = FLT_WB_ERR;
+      lane_fault.line   = wb_ack_line;
+      lane_fault.tenant = wb_ack_tenant;
     end else begin
       lane_fault.kind   = FLT_FILL_ERR;
       lane_fault.line   = fill_line;

@@ -7,14 +7,16 @@ module akm_bank_chk
     input logic rst_n,
     input logic init_done,
 
-    input logic          req_valid,
-    input logic          req_ready,
-    input akm_line_req_t req,
+    input logic                    req_valid,
+    input logic                    req_ready,
+    input akm_op_e                 req_op,
+    input logic    [    SRC_W-1:0] req_src,
+    input logic    [REQ_TAG_W-1:0] req_tag,
 
-    input logic        [NUM_DEV_PORTS-1:0] rd_valid,
-    input akm_rd_rsp_t                     rd_rsp,
-    input logic        [NUM_DEV_PORTS-1:0] wr_valid,
-    input akm_wr_rsp_t                     wr_rsp,
+    input logic [NUM_DEV_PORTS-1:0] rd_valid,
+    input logic [    REQ_TAG_W-1:0] rd_tag,
+    input logic [NUM_DEV_PORTS-1:0] wr_valid,
+    input logic [    REQ_TAG_W-1:0] wr_tag,
 
     input logic            grant_valid,
     input logic            grant_ready,
@@ -33,21 +35,38 @@ module akm_bank_chk
     input logic          lane_req_ready,
     input akm_lane_req_t lane_req,
     input logic          lane_push,
-    input logic          lane_queue_ready
+    input logic          lane_queue_ready,
+
+    input logic lane_fault_push,
+    input logic lane_fault_queue_ready,
+    input logic pipe_fault_push,
+    input logic pipe_fault_queue_ready
 );
 
   logic [NUM_DEV_PORTS-1:0][ROB_SLOTS*2-1:0] reads_open;
-  logic [NUM_DEV_PORTS-1:0][ROB_SLOTS*2-1:0] writes_open;
+  // A write slot stands for a whole burst, so several line writes may share it
+  int unsigned writes_open[NUM_DEV_PORTS][2**REQ_TAG_W];
   int unsigned host_open;
   logic accept;
 
   assign accept = req_valid && req_ready;
 
-  // Nothing offered or accepted in reset, nothing taken before the clear
+  // Nothing offered or accepted in reset, nothing taken before the clear.
+  // Outputs are registered and cleared by the first reset edge, so the check
+  // starts one cycle into reset. The flag starts at zero for that reason.
+  bit reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
   quiet_in_reset :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) && !rst_n |-> !req_ready && !grant_valid && !snoop_valid && !lane_req_valid && rd_valid == '0 &&
+  assert property (@(posedge clk) reset_seen && !rst_n |->
+      !req_ready && !grant_valid && !snoop_valid && !lane_req_valid && rd_valid == '0 &&
       wr_valid == '0)
   else $error("%m: bank active in reset");
 
@@ -68,6 +87,16 @@ module akm_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) snoop_done_push |-> snoop_done_queue_ready)
   else $error("%m: snoop result lost");
 
+  // A fault is only lost when both sources report one every cycle for a
+  // while; no test is meant to do that
+  lane_fault_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_fault_push |-> lane_fault_queue_ready)
+  else $error("%m: lane fault dropped");
+
+  pipe_fault_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_fault_push |-> pipe_fault_queue_ready)
+  else $error("%m: pipeline fault dropped");
+
   lane_never_refused :
   assert property (@(posedge clk) disable iff (!rst_n) lane_push |-> lane_queue_ready)
   else $error("%m: lane request pushed into a full queue");
@@ -76,33 +105,38 @@ module akm_bank_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reads_open  <= '0;
-      writes_open <= '0;
+      writes_open <= '{default: 0};
       host_open   <= 0;
     end else begin
       for (int p = 0; p < NUM_DEV_PORTS; p++) begin
+        int unsigned opened;
+        int unsigned closed;
+        opened = (accept && req_op == OP_DEV_WR && req_src == SRC_W'(p)) ? 1 : 0;
+        closed = wr_valid[p] ? 1 : 0;
         if (rd_valid[p]) begin
-          assert (reads_open[p][rd_rsp.tag])
-          else $error("%m: read answer on port %0d tag %0d with none open", p, rd_rsp.tag);
-          reads_open[p][rd_rsp.tag] <= 1'b0;
+          assert (reads_open[p][rd_tag])
+          else $error("%m: read answer on port %0d tag %0d with none open", p, rd_tag);
+          reads_open[p][rd_tag] <= 1'b0;
         end
         if (wr_valid[p]) begin
-          assert (writes_open[p][wr_rsp.tag])
-          else $error("%m: write answer on port %0d tag %0d with none open", p, wr_rsp.tag);
-          writes_open[p][wr_rsp.tag] <= 1'b0;
+          assert (writes_open[p][wr_tag] != 0)
+          else $error("%m: write answer on port %0d tag %0d with none open", p, wr_tag);
+        end
+        // A slot opened and closed in one cycle keeps its count
+        if (opened != 0 && !(closed != 0 && req_tag == wr_tag)) begin
+          writes_open[p][req_tag] <= writes_open[p][req_tag] + 1;
+        end
+        if (closed != 0 && !(opened != 0 && req_tag == wr_tag) && writes_open[p][wr_tag] != 0) begin
+          writes_open[p][wr_tag] <= writes_open[p][wr_tag] - 1;
         end
       end
-      if (accept && req.op == OP_DEV_RD) begin
-        assert (!reads_open[req.src[DEV_PORT_W-1:0]][req.tag])
-        else $error("%m: read tag %0d reused while open", req.tag);
-        reads_open[req.src[DEV_PORT_W-1:0]][req.tag] <= 1'b1;
+      if (accept && req_op == OP_DEV_RD) begin
+        assert (!reads_open[req_src[DEV_PORT_W-1:0]][req_tag])
+        else $error("%m: read tag %0d reused while open", req_tag);
+        reads_open[req_src[DEV_PORT_W-1:0]][req_tag] <= 1'b1;
       end
-      if (accept && req.op == OP_DEV_WR) begin
-        assert (!writes_open[req.src[DEV_PORT_W-1:0]][req.tag])
-        else $error("%m: write tag %0d reused while open", req.tag);
-        writes_open[req.src[DEV_PORT_W-1:0]][req.tag] <= 1'b1;
-      end
-      host_open <= host_open + ((accept && req.src == SRC_HOST) ? 1 : 0) - (grant_push ? 1 : 0);
-      assert (!grant_push || host_open + ((accept && req.src == SRC_HOST) ? 1 : 0) > 0)
+      host_open <= host_open + ((accept && req_src == SRC_HOST) ? 1 : 0) - (grant_push ? 1 : 0);
+      assert (!grant_push || host_open + ((accept && req_src == SRC_HOST) ? 1 : 0) > 0)
       else $error("%m: grant with no host request open");
     end
   end
@@ -150,11 +184,13 @@ bind akm_bank akm_bank_chk u_akm_bank_chk (
     .init_done(init_done),
     .req_valid(req.valid),
     .req_ready(req.ready),
-    .req(req.req),
+    .req_op(req.req.op),
+    .req_src(req.req.src),
+    .req_tag(req.req.tag),
     .rd_valid(rd_valid),
-    .rd_rsp(rd_rsp),
+    .rd_tag(rd_rsp.tag),
     .wr_valid(wr_valid),
-    .wr_rsp(wr_rsp),
+    .wr_tag(wr_rsp.tag),
     .grant_valid(host.grant_valid),
     .grant_ready(host.grant_ready),
     .grant(host.grant),
@@ -171,5 +207,9 @@ bind akm_bank akm_bank_chk u_akm_bank_chk (
     .lane_req_ready(lane.req_ready),
     .lane_req(lane.req),
     .lane_push(lane_push),
-    .lane_queue_ready(lane_queue_ready)
+    .lane_queue_ready(lane_queue_ready),
+    .lane_fault_push(lane_fault_push),
+    .lane_fault_queue_ready(lane_fault_queue_ready),
+    .pipe_fault_push(pipe_fault_valid),
+    .pipe_fault_queue_ready(pipe_fault_queue_ready)
 );

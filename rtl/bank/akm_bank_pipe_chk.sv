@@ -5,17 +5,19 @@ module akm_bank_pipe_chk
 (
     input logic clk,
     input logic rst_n,
-    input akm_cfg_t cfg,
+    input logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_min,
+    input logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_max,
 
-    input logic         tag_write,
-    input akm_tag_set_t tag_new,
-    input akm_sf_set_t  sf_new,
+    input logic                           tag_write,
+    input akm_tag_entry_t [BANK_WAYS-1:0] tag_new,
+    input akm_sf_entry_t  [  SF_WAYS-1:0] sf_new,
 
     input logic                                                trk_alloc_valid,
     input logic           [   TRACKER_W-1:0]                   trk_alloc_idx,
-    input akm_trk_entry_t                                      trk_alloc_entry,
+    input logic           [ LINE_ADDR_W-1:0]                   trk_alloc_line,
+    input logic           [    TENANT_W-1:0]                   trk_alloc_tenant,
     input logic           [    TRACKERS-1:0]                   trk_valid,
-    input akm_trk_entry_t                                      trk_entry      [TRACKERS],
+    input akm_trk_entry_t                                      trk_entry       [TRACKERS],
     input logic           [ NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] tenant_count,
     input logic           [MSHR_COUNT_W-1:0]                   trk_free_count,
 
@@ -25,10 +27,8 @@ module akm_bank_pipe_chk
     input logic claim_new,
     input logic wbb_free_any,
 
-    input logic                  s3_read,
-    input logic [BANK_WAY_W-1:0] s3_way,
-    input logic                  s4_write,
-    input logic [BANK_WAY_W-1:0] s4_way
+    input logic           after_same_set,
+    input akm_pipe_kind_e s3_kind
 );
 
   logic [BANK_WAYS-1:0] bank_exclusive_listed;
@@ -43,8 +43,8 @@ module akm_bank_pipe_chk
     for (int w = 0; w < BANK_WAYS; w++) begin
       bank_exclusive_listed[w] = 1'b0;
       for (int v = 0; v < SF_WAYS; v++) begin
-        if ((tag_new.way[w].state == MESI_E || tag_new.way[w].state == MESI_M) &&
-            sf_new.way[v].state != HOST_NONE && sf_new.way[v].tag == tag_new.way[w].tag) begin
+        if ((tag_new[w].state == MESI_E || tag_new[w].state == MESI_M) &&
+            sf_new[v].state != HOST_NONE && sf_new[v].tag == tag_new[w].tag) begin
           bank_exclusive_listed[w] = 1'b1;
         end
       end
@@ -52,8 +52,8 @@ module akm_bank_pipe_chk
     for (int v = 0; v < SF_WAYS; v++) begin
       host_exclusive_valid[v] = 1'b0;
       for (int w = 0; w < BANK_WAYS; w++) begin
-        if (sf_new.way[v].state == HOST_E && tag_new.way[w].state != MESI_I &&
-            sf_new.way[v].tag == tag_new.way[w].tag) begin
+        if (sf_new[v].state == HOST_E && tag_new[w].state != MESI_I &&
+            sf_new[v].tag == tag_new[w].tag) begin
           host_exclusive_valid[v] = 1'b1;
         end
       end
@@ -72,7 +72,7 @@ module akm_bank_pipe_chk
   always_comb begin
     alloc_line_busy = 1'b0;
     for (int i = 0; i < TRACKERS; i++) begin
-      if (trk_valid[i] && trk_entry[i].line == trk_alloc_entry.line) begin
+      if (trk_valid[i] && trk_entry[i].line == trk_alloc_line) begin
         alloc_line_busy = 1'b1;
       end
     end
@@ -80,7 +80,7 @@ module akm_bank_pipe_chk
 
   one_tracker_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) trk_alloc_valid |-> !alloc_line_busy)
-  else $error("%m: second tracker for line %h", trk_alloc_entry.line);
+  else $error("%m: second tracker for line %h", trk_alloc_line);
 
   tracker_free_on_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) trk_alloc_valid |-> !trk_valid[trk_alloc_idx])
@@ -88,26 +88,26 @@ module akm_bank_pipe_chk
 
   // Tenant limits, recomputed exactly
   assign alloc_tenant_pool = trk_alloc_valid && trk_alloc_idx < TRACKER_W'(MSHRS);
-  assign alloc_tenant = trk_alloc_entry.tenant;
+  assign alloc_tenant = trk_alloc_tenant;
 
   always_comb begin
     unused_reservation = '0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      if (cfg.mshr_min[t] > tenant_count[t]) begin
+      if (mshr_min[t] > tenant_count[t]) begin
         unused_reservation = unused_reservation +
-            (MSHR_COUNT_W + TENANT_W)'(cfg.mshr_min[t] - tenant_count[t]);
+            (MSHR_COUNT_W + TENANT_W)'(mshr_min[t] - tenant_count[t]);
       end
     end
   end
 
   tenant_below_max :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_tenant_pool |-> tenant_count[alloc_tenant] < cfg.mshr_max[alloc_tenant])
+      alloc_tenant_pool |-> tenant_count[alloc_tenant] < mshr_max[alloc_tenant])
   else $error("%m: tenant %0d took an MSHR at its limit", alloc_tenant);
 
   tenant_reservation_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_tenant_pool && tenant_count[alloc_tenant] >= cfg.mshr_min[alloc_tenant] |->
+      alloc_tenant_pool && tenant_count[alloc_tenant] >= mshr_min[alloc_tenant] |->
       (MSHR_COUNT_W + TENANT_W)'(trk_free_count) > unused_reservation)
   else $error("%m: tenant %0d took a reserved MSHR", alloc_tenant);
 
@@ -120,24 +120,25 @@ module akm_bank_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n) claim_valid && claim_new |-> wbb_free_any)
   else $error("%m: write-back buffer claim with no free entry");
 
-  // The bubble after a writer keeps the data sub-banks single-ported
-  data_port_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s3_read && s4_write |-> s3_way[BANK_WAY_W-1-:2] != s4_way[BANK_WAY_W-1-:2])
-  else $error("%m: data read and write on one sub-bank");
+  // Only a GoAck may follow an op of its own set directly
+  same_set_only_goack :
+  assert property (@(posedge clk) disable iff (!rst_n) after_same_set |-> s3_kind == PIPE_GOACK)
+  else $error("%m: op decided right behind another op of its set");
 
 endmodule
 
 bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .cfg(cfg),
-    .tag_write(s2.valid),
-    .tag_new(tag_new),
-    .sf_new(sf_new),
+    .mshr_min(mshr_min),
+    .mshr_max(mshr_max),
+    .tag_write(s3.valid),
+    .tag_new(tag_new.way),
+    .sf_new(sf_new.way),
     .trk_alloc_valid(trk_alloc_valid),
     .trk_alloc_idx(trk_alloc_idx),
-    .trk_alloc_entry(trk_alloc_entry),
+    .trk_alloc_line(trk_alloc_entry.line),
+    .trk_alloc_tenant(trk_alloc_entry.tenant),
     .trk_valid(trk_valid),
     .trk_entry(trk_entry),
     .tenant_count(tenant_count),
@@ -147,8 +148,6 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .claim_valid(claim_valid),
     .claim_new(claim_new),
     .wbb_free_any(wbb_free_any),
-    .s3_read(s3_action.valid && s3_action.data_read),
-    .s3_way(s3_action.way),
-    .s4_write(s4_action.valid && s4_action.data_write),
-    .s4_way(s4_action.way)
+    .after_same_set(s3_after_same_set),
+    .s3_kind(s3.kind)
 );

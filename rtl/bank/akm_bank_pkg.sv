@@ -18,7 +18,8 @@ package akm_bank_pkg;
   localparam int unsigned SNOOPS_MAX = 4;
   localparam int unsigned SNOOP_COUNT_W = 3;
 
-  localparam int unsigned GRANT_DEPTH = 4;
+  // Room for every host op between S1 and the grant queue's output
+  localparam int unsigned GRANT_DEPTH = 6;
   localparam int unsigned LANE_OUT_DEPTH = 4;
   localparam int unsigned PLRU_W = BANK_WAYS - 1;
   localparam int unsigned DATA_DEPTH = BANK_SETS * 4;
@@ -48,11 +49,13 @@ package akm_bank_pkg;
     akm_tag_entry_t [BANK_WAYS-1:0] way;
   } akm_tag_set_t;
 
-  // A locked entry belongs to a line with a tracker in flight
+  // A locked entry belongs to a line with a tracker in flight. A locked entry
+  // in HOST_NONE is a way kept for the request that evicted its last owner.
   typedef struct packed {
     logic [SF_TAG_W-1:0] tag;
     akm_host_state_e state;
     logic lock;
+    logic [TENANT_W-1:0] tenant;
   } akm_sf_entry_t;
 
   typedef struct packed {
@@ -100,12 +103,18 @@ package akm_bank_pkg;
     logic [DATA_W-1:0] data;
   } akm_payload_t;
 
+  // A fill tracker, and a snoop tracker for a device read, own their request:
+  // the request leaves the replay queue and the tracker issues it again once
+  // the line's data is in
   typedef struct packed {
     akm_trk_kind_e kind;
+    akm_op_e op;
+    logic [SRC_W-1:0] src;
     logic [LINE_ADDR_W-1:0] line;
     logic [TENANT_W-1:0] tenant;
-    logic [REPLAY_W-1:0] owner;
+    logic [REQ_TAG_W-1:0] tag;
     logic from_wbb;
+    logic from_payload;
     logic wbb_valid;
     logic [WBB_W-1:0] wbb_idx;
     akm_dsnp_e snoop_op;
@@ -113,7 +122,67 @@ package akm_bank_pkg;
     logic need_snoop;
     logic data_arrived;
     logic fill_err;
+    logic [SF_TAG_W-1:0] reserve_tag;
   } akm_trk_entry_t;
+
+  // One op in S1 to S3
+  typedef struct packed {
+    logic valid;
+    akm_pipe_kind_e kind;
+    akm_req_ctl_t ctl;
+    logic replay;
+    logic [REPLAY_W-1:0] rq_idx;
+    logic [TRACKER_W-1:0] trk;
+    logic fill;
+    logic snoop_shared;
+    logic snoop_dirty;
+    logic [BANK_SET_W-1:0] set;
+    logic writer;
+    logic host;
+  } akm_pipe_op_t;
+
+  // Tag and filter compares of S2, used by the decision in S3
+  typedef struct packed {
+    logic hit;
+    logic [BANK_WAY_W-1:0] hit_way;
+    logic [BANK_WAY_W-1:0] victim_way;
+    logic victim_dirty;
+    logic [LINE_ADDR_W-1:0] victim_line;
+    logic sf_hit;
+    logic [BANK_WAY_W-1:0] sf_way;
+    logic sf_free_any;
+    logic [BANK_WAY_W-1:0] sf_free_way;
+    logic sf_victim_valid;
+    logic [BANK_WAY_W-1:0] sf_victim_way;
+    logic [LINE_ADDR_W-1:0] sf_victim_line;
+    logic [BANK_WAY_W-1:0] probe_way;
+    logic [LINE_ADDR_W-1:0] probe_line;
+    logic probe_in_range;
+  } akm_lookup_t;
+
+  // Work for the data stages, decided in S3
+  typedef struct packed {
+    logic valid;
+    logic host;
+    logic data_read;
+    logic data_write;
+    logic [BANK_WAY_W-1:0] way;
+    logic [BANK_SET_W-1:0] set;
+    logic base_fill;
+    logic [STRB_W-1:0] be;
+    logic rd_rsp;
+    logic wr_rsp;
+    logic [DEV_PORT_W-1:0] port;
+    logic [REQ_TAG_W-1:0] tag;
+    logic err;
+    logic rsp_from_fill;
+    logic grant;
+    akm_drsp_e grant_op;
+    logic [LINE_ADDR_W-1:0] line;
+    logic wbb_write;
+    logic [WBB_W-1:0] wbb_idx;
+    logic wbb_from_ram;
+  } akm_data_action_t;
 
   // Lane tags: fills carry the tracker, write-backs the buffer entry
   function automatic logic [LANE_TAG_W-1:0] fill_lane_tag(input logic [MSHR_W-1:0] index);
@@ -128,10 +197,12 @@ package akm_bank_pkg;
     return src == SRC_HOST;
   endfunction
 
-  // Ops that may write the data array two stages after their read
-  function automatic logic is_writer_op(input akm_op_e op);
-    return op == OP_DEV_WR || op == OP_H_WRLINE;
+  // Ops that may write the data array a stage after their read. A full-line
+  // write reads nothing unless it moves a dirty victim out.
+  function automatic logic is_writer_op(input akm_op_e op, input logic [STRB_W-1:0] be);
+    return (op == OP_DEV_WR || op == OP_H_WRLINE) && !(&be);
   endfunction
+
 
   function automatic logic is_probe_op(input akm_op_e op);
     return op == OP_PRB_FLUSH_LINE || op == OP_PRB_INV_LINE ||

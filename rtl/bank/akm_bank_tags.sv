@@ -1,6 +1,6 @@
 // Tag and snoop-filter arrays of one bank with their post-reset clear. Both
-// are read in the lookup stage and written in the decision stage, and the
-// last write is kept in flops so the next request to the same set sees it.
+// are read in S1 and written in S3, and the last write is kept in flops for
+// the op whose read met that write.
 module akm_bank_tags
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -20,7 +20,10 @@ module akm_bank_tags
     input logic                          write_valid,
     input logic         [BANK_SET_W-1:0] write_set,
     input akm_tag_set_t                  tag_wdata,
-    input akm_sf_set_t                   sf_wdata
+    input akm_sf_set_t                   sf_wdata,
+
+    output akm_tag_set_t last_tag,
+    output akm_sf_set_t  last_sf
 );
 
   logic [BANK_SET_W-1:0] sweep_set;
@@ -33,8 +36,6 @@ module akm_bank_tags
   akm_sf_set_t sf_rdata;
   logic last_valid;
   logic [BANK_SET_W-1:0] last_set;
-  akm_tag_set_t last_tag;
-  akm_sf_set_t last_sf;
 
   // Clear sweep, one set per cycle
   always_ff @(posedge clk) begin

@@ -1,7 +1,9 @@
 // Line trackers of one bank: 128 tenant MSHRs and a few snoop-filter eviction
 // trackers. Every transaction in flight on a line (fill, grant waiting for
 // GoAck, snoop) holds exactly one tracker, and the pipeline finds it with a
-// line compare over the flops. Fill data lands in a buffer indexed by tracker.
+// line compare over the flops. A fill tracker keeps its request and payload,
+// and offers the request back to the pipeline once the line's data is in.
+// Fill data lands in a buffer indexed by tracker.
 module akm_mshr_file
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -32,6 +34,28 @@ module akm_mshr_file
     input logic           [TRACKER_W-1:0] free_idx,
     input logic                           hold_valid,
     input logic           [TRACKER_W-1:0] hold_idx,
+    input logic                           update_valid,
+    input logic           [TRACKER_W-1:0] update_idx,
+    input akm_trk_entry_t                 update_entry,
+
+    // Request payload of a fill tracker, or the dirty data of its snoop
+    input  logic                      payload_we,
+    input  logic         [MSHR_W-1:0] payload_waddr,
+    input  akm_payload_t              payload_wdata,
+    input  logic                      payload_re,
+    input  logic         [MSHR_W-1:0] payload_raddr,
+    output akm_payload_t              payload_rdata,
+
+    // Fills ready to go back into the pipeline
+    input  logic                 retry_allow,
+    input  logic                 retry_allow_host,
+    output logic                 retry_valid,
+    output logic [TRACKER_W-1:0] retry_idx,
+    input  logic                 retry_take,
+    input  logic                 retry_back_valid,
+    input  logic [TRACKER_W-1:0] retry_back_idx,
+    input  logic                 retry_back_ready,
+    input  logic                 resource_event,
 
     output logic                 fill_req_valid,
     output logic [TRACKER_W-1:0] fill_req_idx,
@@ -55,6 +79,9 @@ module akm_mshr_file
 );
 
   logic [MSHR_COUNT_W-1:0] reserved_count;
+  logic [MSHR_COUNT_W-1:0] reserved_now;
+  logic reserve_taken;
+  logic reserve_given;
 
   logic [SNOOP_COUNT_W-1:0] snoops_out;
   logic [TRACKER_W-1:0] fill_pointer;
@@ -66,6 +93,12 @@ module akm_mshr_file
   logic alloc_snoop_kind;
   logic free_snoop_kind;
   logic [TENANT_W-1:0] free_tenant;
+  logic update_from_snoop;
+  logic update_to_snoop;
+  logic [TRACKERS-1:0] in_pipe;
+  logic [TRACKERS-1:0] blocked;
+  logic [TRACKERS-1:0] retry_ready;
+  logic [TRACKER_W-1:0] retry_pointer;
 
   // Line compare
   always_comb begin
@@ -94,9 +127,8 @@ module akm_mshr_file
     end
   end
 
-  // Tenant reservation rule. The reserved total is a cycle old and at most
-  // one tracker changes hands per cycle, so the shared pool keeps one spare
-  // to stay exact.
+  // Tenant reservation rule. The reserved total is summed over a cycle, so
+  // it is corrected by the one take and one release of the cycle before.
   always_comb begin
     logic [MSHR_COUNT_W-1:0] held;
     logic [MSHR_COUNT_W-1:0] limit;
@@ -104,7 +136,7 @@ module akm_mshr_file
     held = tenant_count[quota_tenant];
     limit = mshr_max[quota_tenant];
     minimum = mshr_min[quota_tenant];
-    quota_ok = held < limit && (held < minimum || free_count > reserved_count + 1'b1);
+    quota_ok = held < limit && (held < minimum || free_count > reserved_now);
   end
 
   always_ff @(posedge clk) begin
@@ -118,9 +150,29 @@ module akm_mshr_file
           total = total + (MSHR_COUNT_W + TENANT_W)'(mshr_min[t] - tenant_count[t]);
         end
       end
-      reserved_count <= (total > (MSHR_COUNT_W + TENANT_W)'(MSHRS)) ? MSHR_COUNT_W'(MSHRS) : MSHR_COUNT_W'(total);
+      reserved_count <= (total > (MSHR_COUNT_W + TENANT_W)'(MSHRS)) ? MSHR_COUNT_W'(MSHRS) :
+          MSHR_COUNT_W'(total);
     end
   end
+
+  // A take below the minimum uses up one reserved MSHR, a release that
+  // leaves the tenant at or below its minimum gives one back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_taken <= 1'b0;
+      reserve_given <= 1'b0;
+    end else begin
+      logic same_tenant;
+      same_tenant = alloc_tenant_pool && free_tenant_pool && alloc_entry.tenant == free_tenant;
+      reserve_taken <= alloc_tenant_pool && !same_tenant &&
+          tenant_count[alloc_entry.tenant] < mshr_min[alloc_entry.tenant];
+      reserve_given <= free_tenant_pool && !same_tenant &&
+          tenant_count[free_tenant] <= mshr_min[free_tenant];
+    end
+  end
+
+  assign reserved_now = reserved_count - MSHR_COUNT_W'(reserve_taken) +
+      MSHR_COUNT_W'(reserve_given);
 
   assign snoop_room = snoops_out < SNOOP_COUNT_W'(SNOOPS_MAX);
 
@@ -132,6 +184,10 @@ module akm_mshr_file
   assign free_snoop_kind = free_valid && (entry[free_idx].kind == TRK_SNOOP ||
                                           entry[free_idx].kind == TRK_SF_EVICT);
   assign free_tenant = entry[free_idx].tenant;
+  assign update_from_snoop = update_valid && (entry[update_idx].kind == TRK_SNOOP ||
+                                              entry[update_idx].kind == TRK_SF_EVICT);
+  assign update_to_snoop = update_valid && (update_entry.kind == TRK_SNOOP ||
+                                            update_entry.kind == TRK_SF_EVICT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -139,6 +195,7 @@ module akm_mshr_file
       free_count   <= MSHR_COUNT_W'(MSHRS);
       snoops_out   <= '0;
     end else begin
+      logic [SNOOP_COUNT_W-1:0] snoops_next;
       if (alloc_tenant_pool) begin
         tenant_count[alloc_entry.tenant] <= tenant_count[alloc_entry.tenant] + 1'b1;
       end
@@ -150,11 +207,9 @@ module akm_mshr_file
       end else if (free_tenant_pool && !alloc_tenant_pool) begin
         free_count <= free_count + 1'b1;
       end
-      if (alloc_snoop_kind && !free_snoop_kind) begin
-        snoops_out <= snoops_out + 1'b1;
-      end else if (free_snoop_kind && !alloc_snoop_kind) begin
-        snoops_out <= snoops_out - 1'b1;
-      end
+      snoops_next = snoops_out + SNOOP_COUNT_W'(alloc_snoop_kind) + SNOOP_COUNT_W'(update_to_snoop);
+      snoops_out <= snoops_next - SNOOP_COUNT_W'(free_snoop_kind) -
+          SNOOP_COUNT_W'(update_from_snoop);
     end
   end
 
@@ -189,10 +244,70 @@ module akm_mshr_file
       if (hold_valid) begin
         entry[hold_idx].kind <= TRK_GO_HOLD;
       end
+      if (update_valid) begin
+        entry[update_idx] <= update_entry;
+      end
       if (alloc_valid) begin
         entry[alloc_idx] <= alloc_entry;
       end
     end
+  end
+
+  // Fills back into the pipeline. One that had to wait for a buffer entry
+  // stays blocked until a tracker or buffer entry is freed.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_pipe <= '0;
+      blocked <= '0;
+      retry_pointer <= '0;
+    end else begin
+      if (resource_event) begin
+        blocked <= '0;
+      end
+      if (retry_valid && retry_take) begin
+        in_pipe[retry_idx] <= 1'b1;
+        retry_pointer <= retry_idx + 1'b1;
+      end
+      if (retry_back_valid) begin
+        in_pipe[retry_back_idx] <= 1'b0;
+        blocked[retry_back_idx] <= !retry_back_ready && !resource_event;
+      end
+      if (alloc_valid) begin
+        in_pipe[alloc_idx] <= 1'b0;
+        blocked[alloc_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      retry_ready[i] = valid[i] && entry[i].kind == TRK_FILL && !in_pipe[i] && !blocked[i] &&
+          (entry[i].data_arrived || entry[i].from_wbb) &&
+          (retry_allow_host || entry[i].src != SRC_HOST);
+    end
+  end
+
+  always_comb begin
+    logic upper_found;
+    logic lower_found;
+    logic [TRACKER_W-1:0] upper_idx;
+    logic [TRACKER_W-1:0] lower_idx;
+    upper_found = 1'b0;
+    lower_found = 1'b0;
+    upper_idx   = '0;
+    lower_idx   = '0;
+    for (int i = TRACKERS - 1; i >= 0; i--) begin
+      if (retry_ready[i]) begin
+        lower_found = 1'b1;
+        lower_idx   = TRACKER_W'(i);
+        if (TRACKER_W'(i) >= retry_pointer) begin
+          upper_found = 1'b1;
+          upper_idx   = TRACKER_W'(i);
+        end
+      end
+    end
+    retry_valid = lower_found && retry_allow;
+    retry_idx   = upper_found ? upper_idx : lower_idx;
   end
 
   // Lane reads and snoops waiting to go, round-robin by index
@@ -275,6 +390,19 @@ module akm_mshr_file
       .re(data_re),
       .raddr(data_raddr),
       .rdata(data_rdata)
+  );
+
+  akm_ram_1r1w #(
+      .WIDTH($bits(akm_payload_t)),
+      .DEPTH(MSHRS)
+  ) u_payload (
+      .clk(clk),
+      .we(payload_we),
+      .waddr(payload_waddr),
+      .wdata(payload_wdata),
+      .re(payload_re),
+      .raddr(payload_raddr),
+      .rdata(payload_rdata)
   );
 
 endmodule

@@ -7,7 +7,6 @@ module akm_plru
     input  logic [    PLRU_W-1:0] bits,
     input  logic [ BANK_WAYS-1:0] allowed,
     input  logic [ BANK_WAYS-1:0] free,
-    output logic                  victim_valid,
     output logic [BANK_WAY_W-1:0] victim_way
 );
 
@@ -68,7 +67,6 @@ module akm_plru
     walk_way = {b3, b2, b1, b0};
   end
 
-  assign victim_valid = |allowed;
-  assign victim_way   = (|allowed_free) ? free_way : walk_way;
+  assign victim_way = (|allowed_free) ? free_way : walk_way;
 
 endmodule

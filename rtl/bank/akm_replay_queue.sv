@@ -1,6 +1,6 @@
 // Replay queue: requests that met a busy line or a full resource wait here
-// for the event that frees them (a tracker event, any freed resource, or the
-// older request on the same line leaving). Requests to one line form a chain
+// for the event that frees them (their line's tracker freed, any freed
+// resource, or the older request on the same line leaving). Requests to one line form a chain
 // in arrival order, and a chained entry may issue only behind its
 // predecessor, so per-line order survives every replay.
 module akm_replay_queue
@@ -39,8 +39,8 @@ module akm_replay_queue
     input logic                release_valid,
     input logic [REPLAY_W-1:0] release_idx,
 
-    input logic                 trk_event_valid[2],
-    input logic [TRACKER_W-1:0] trk_event_idx  [2],
+    input logic                 trk_event_valid,
+    input logic [TRACKER_W-1:0] trk_event_idx,
     input logic                 resource_event,
 
     input  logic                         pick_allow,
@@ -89,14 +89,8 @@ module akm_replay_queue
 
   // Wake-up events
   function automatic logic event_hits(input akm_wait_e kind, input logic [TRACKER_W-1:0] trk);
-    logic hit;
-    hit = (kind == WAIT_RESOURCE) && resource_event;
-    for (int e = 0; e < 2; e++) begin
-      if (kind == WAIT_TRACKER && trk_event_valid[e] && trk_event_idx[e] == trk) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
+    return (kind == WAIT_RESOURCE && resource_event) ||
+        (kind == WAIT_TRACKER && trk_event_valid && trk_event_idx == trk);
   endfunction
 
   always_comb begin

@@ -1,7 +1,8 @@
 // Write-back buffer: 32 full-line writes on their way to memory, at most one
-// per line, each kept until the lane returns its B. An entry is claimed in
-// the decision stage (hold set) and filled two stages later, or it waits for
-// snoop data. Read misses of a buffered line are filled from here (pin).
+// per line, each kept until the lane returns its B. The pipeline compares
+// lines in S2 and claims an entry in S3 (hold set), and the data lands two
+// stages later, or the entry waits for snoop data. Read misses of a buffered
+// line are filled from here (pin).
 module akm_wb_buffer
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -14,10 +15,11 @@ module akm_wb_buffer
     input  logic [LINE_ADDR_W-1:0] lookup_line[LOOKUPS],
     output logic                   lookup_hit [LOOKUPS],
     output logic [      WBB_W-1:0] lookup_idx [LOOKUPS],
-    output logic                   lookup_ok  [LOOKUPS],
     output logic                   free_any,
     output logic [      WBB_W-1:0] free_idx,
 
+    output logic [WBB_ENTRIES-1:0] valid,
+    output logic [WBB_ENTRIES-1:0] writable,
     output logic [WBB_ENTRIES-1:0] has_data,
     output logic [WBB_ENTRIES-1:0] hold,
 
@@ -25,6 +27,7 @@ module akm_wb_buffer
     input logic                   claim_new,
     input logic [      WBB_W-1:0] claim_idx,
     input logic [LINE_ADDR_W-1:0] claim_line,
+    input logic [   TENANT_W-1:0] claim_tenant,
     input logic                   claim_probe,
 
     input logic             pin_valid,
@@ -45,23 +48,26 @@ module akm_wb_buffer
     output logic                   issue_valid,
     output logic [      WBB_W-1:0] issue_idx,
     output logic [LINE_ADDR_W-1:0] issue_line,
+    output logic [   TENANT_W-1:0] issue_tenant,
     input  logic                   issue_take,
 
     input  logic                   ack_valid,
     input  logic [      WBB_W-1:0] ack_idx,
     output logic [LINE_ADDR_W-1:0] ack_line,
+    output logic [   TENANT_W-1:0] ack_tenant,
     output logic                   probe_ack,
     output logic                   free_event
 );
 
   logic [LINE_ADDR_W-1:0] line[WBB_ENTRIES];
-  logic [WBB_ENTRIES-1:0] valid;
+  logic [TENANT_W-1:0] tenant[WBB_ENTRIES];
   logic [WBB_ENTRIES-1:0] issued;
   logic [WBB_ENTRIES-1:0] probe_wait;
   logic [WBB_ENTRIES-1:0] pinned;
   logic [WBB_ENTRIES-1:0] acked;
   logic [WBB_ENTRIES-1:0] issuable;
   logic [WBB_W-1:0] issue_pointer;
+  logic ack_keeps;
   logic ack_frees;
   logic unpin_frees;
   logic release_frees;
@@ -77,15 +83,11 @@ module akm_wb_buffer
           lookup_idx[l] = WBB_W'(i);
         end
       end
-      // A fresh write can go in when the line's entry has not left yet
-      if (lookup_hit[l]) begin
-        lookup_ok[l] = !issued[lookup_idx[l]] && !hold[lookup_idx[l]] &&
-            !pinned[lookup_idx[l]] && !probe_wait[lookup_idx[l]];
-      end else begin
-        lookup_ok[l] = free_any;
-      end
     end
   end
+
+  // A fresh write can go into an entry that has not left yet
+  assign writable = ~issued & ~hold & ~pinned & ~probe_wait;
 
   always_comb begin
     free_any = 1'b0;
@@ -98,12 +100,15 @@ module akm_wb_buffer
     end
   end
 
-  assign ack_frees = ack_valid && !pinned[ack_idx];
+  // A pin in the cycle of the B keeps the entry for the fill that pinned it
+  assign ack_keeps = pinned[ack_idx] || (pin_valid && pin_idx == ack_idx);
+  assign ack_frees = ack_valid && !ack_keeps;
   assign unpin_frees = unpin_valid && (acked[unpin_idx] || (ack_valid && ack_idx == unpin_idx));
   assign release_frees = release_valid && !has_data[release_idx];
   assign free_event = ack_frees || unpin_frees || release_frees || write_valid;
   assign probe_ack = ack_valid && probe_wait[ack_idx];
   assign ack_line = line[ack_idx];
+  assign ack_tenant = tenant[ack_idx];
 
   // Entry state
   always_ff @(posedge clk) begin
@@ -122,7 +127,7 @@ module akm_wb_buffer
       if (ack_valid) begin
         acked[ack_idx] <= 1'b1;
         probe_wait[ack_idx] <= 1'b0;
-        if (!pinned[ack_idx]) begin
+        if (!ack_keeps) begin
           valid[ack_idx] <= 1'b0;
         end
       end
@@ -161,9 +166,13 @@ module akm_wb_buffer
     end
   end
 
+  // A newer write to the line brings its own tenant
   always_ff @(posedge clk) begin
-    if (claim_valid && claim_new) begin
-      line[claim_idx] <= claim_line;
+    if (claim_valid) begin
+      tenant[claim_idx] <= claim_tenant;
+      if (claim_new) begin
+        line[claim_idx] <= claim_line;
+      end
     end
   end
 
@@ -199,7 +208,8 @@ module akm_wb_buffer
     issue_idx   = upper_found ? upper_idx : lower_idx;
   end
 
-  assign issue_line = line[issue_idx];
+  assign issue_line   = line[issue_idx];
+  assign issue_tenant = tenant[issue_idx];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -4,5 +4,9 @@ rtl/bank/akm_bank_tags.sv
 rtl/bank/akm_mshr_file.sv
 rtl/bank/akm_wb_buffer.sv
 rtl/bank/akm_replay_queue.sv
+rtl/bank/akm_bank_lookup.sv
+rtl/bank/akm_bank_fwd.sv
+rtl/bank/akm_bank_decide.sv
+rtl/bank/akm_bank_data.sv
 rtl/bank/akm_bank_pipe.sv
 rtl/bank/akm_bank.sv

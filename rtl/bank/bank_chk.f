@@ -1,2 +1,3 @@
+rtl/bank/akm_bank_data_chk.sv
 rtl/bank/akm_bank_pipe_chk.sv
 rtl/bank/akm_bank_chk.sv

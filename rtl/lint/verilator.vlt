@@ -24,3 +24,18 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/akm_cfg_if.sv" -match "*'cfg'[664:62
 // bits are for the migration engine and the frame allocator
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/akm_lane.sv" -match "*'tlb_entry'[31:24]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/akm_lane.sv" -match "*'replay_entry'[31:24]*"
+
+// Queue occupancy of the GoAck, snoop-result and fault queues is not needed:
+// room for GoAcks and snoop results is reserved when the GO or snoop is sent,
+// and a dropped fault is caught by the bank checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank.sv" -match "*'goack_queue_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank.sv" -match "*'snoop_done_queue_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank.sv" -match "*'lane_fault_queue_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank.sv" -match "*'pipe_fault_queue_count'*"
+
+// Page bias is used once bias flips exist; until then every page is served
+// as host-biased
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank_pipe.sv" -match "*'lane_rsp'[512]*"
+
+// The decision does not need the S0 slot flag of the shared op struct
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank_decide.sv" -match "*'op'[1]*"

@@ -83,41 +83,63 @@ module tb_bank_smoke;
   bit lane_error_line[logic [LINE_ADDR_W-1:0]];
   int unsigned lane_reads;
   int unsigned lane_writes;
+  int unsigned lane_reads_taken;
+  bit lane_hold_reads;
+  logic [TENANT_W-1:0] lane_write_tenant[logic [LINE_ADDR_W-1:0]];
   akm_lane_req_t lane_pending[$];
   int unsigned lane_due[$];
 
+  bit lane_hold_writes;
+  akm_lane_req_t lane_held_writes[$];
+
   assign lane.req_ready = rst_n;
+
+  function automatic akm_lane_rsp_t lane_answer(input akm_lane_req_t access);
+    akm_lane_rsp_t answer;
+    answer = '0;
+    answer.write = access.write;
+    answer.tag = access.tag;
+    answer.err = lane_error_line.exists(access.line);
+    if (access.write) begin
+      lane_writes++;
+      if (!answer.err) begin
+        lane_mem[access.line] = access.data;
+      end
+    end else begin
+      lane_reads++;
+      answer.data = lane_mem.exists(access.line) ? lane_mem[access.line] :
+          initial_pattern(access.line);
+    end
+    return answer;
+  endfunction
 
   always @(posedge clk) begin
     lane.rsp_valid <= 1'b0;
     if (!rst_n) begin
       lane_pending.delete();
       lane_due.delete();
+      lane_held_writes.delete();
     end else begin
       if (lane.req_valid && lane.req_ready) begin
         lane_pending.push_back(lane.req);
         lane_due.push_back(cycle_count + LANE_LATENCY);
-      end
-      if (lane_pending.size() != 0 && lane_due[0] <= cycle_count) begin
-        akm_lane_req_t access;
-        akm_lane_rsp_t answer;
-        access = lane_pending.pop_front();
-        void'(lane_due.pop_front());
-        answer = '0;
-        answer.write = access.write;
-        answer.tag = access.tag;
-        answer.err = lane_error_line.exists(access.line);
-        if (access.write) begin
-          lane_writes++;
-          if (!answer.err) begin
-            lane_mem[access.line] = access.data;
-          end
+        if (lane.req.write) begin
+          lane_write_tenant[lane.req.line] = lane.req.tenant;
         end else begin
-          lane_reads++;
-          answer.data = lane_mem.exists(access.line) ? lane_mem[access.line] :
-              initial_pattern(access.line);
+          lane_reads_taken++;
         end
-        lane.rsp <= answer;
+      end
+      // Held writes step aside so that reads behind them still complete
+      if (lane_pending.size() != 0 && lane_due[0] <= cycle_count && !lane_hold_reads &&
+          lane_pending[0].write && lane_hold_writes) begin
+        lane_held_writes.push_back(lane_pending.pop_front());
+        void'(lane_due.pop_front());
+      end else if (lane_pending.size() != 0 && lane_due[0] <= cycle_count && !lane_hold_reads) begin
+        void'(lane_due.pop_front());
+        lane.rsp <= lane_answer(lane_pending.pop_front());
+        lane.rsp_valid <= 1'b1;
+      end else if (lane_held_writes.size() != 0 && !lane_hold_writes) begin
+        lane.rsp <= lane_answer(lane_held_writes.pop_front());
         lane.rsp_valid <= 1'b1;
       end
     end
@@ -258,6 +280,24 @@ module tb_bank_smoke;
     @(posedge clk);
     @(negedge clk);
     req.valid = 1'b0;
+  endtask
+
+  // Back-to-back requests with valid held high; returns the cycles taken
+  task automatic send_stream(input akm_line_req_t requests[$], output int unsigned cycles);
+    int unsigned start;
+    @(negedge clk);
+    start = cycle_count;
+    foreach (requests[i]) begin
+      req.req   = requests[i];
+      req.valid = 1'b1;
+      #0;
+      while (!req.ready) begin
+        @(negedge clk);
+      end
+      @(negedge clk);
+    end
+    req.valid = 1'b0;
+    cycles = cycle_count - start;
   endtask
 
   task automatic dev_write(input int port, input int tag, input logic [LINE_ADDR_W-1:0] line,
@@ -521,6 +561,225 @@ module tb_bank_smoke;
     end
   endtask
 
+  // Full-line write hits take one slot each, partial ones two
+  task automatic run_write_rate();
+    akm_line_req_t requests[$];
+    int unsigned full_cycles;
+    int unsigned partial_cycles;
+    logic [DATA_W-1:0] value;
+
+    for (int i = 0; i < 32; i++) begin
+      value = {16{32'(i) ^ 32'h3C3C_0000}};
+      dev_write(i % 4, i, bank0_line(100 + i * 3, 9), '1, value);
+      ref_mem[bank0_line(100+i*3, 9)] = value;
+      wait_write(i % 4, i, 1'b0);
+    end
+    wait_cycles(20);
+
+    for (int i = 0; i < 32; i++) begin
+      akm_line_req_t request;
+      request = '0;
+      request.op = OP_DEV_WR;
+      request.src = SRC_W'(i % 4);
+      request.line = bank0_line(100 + i * 3, 9);
+      request.tenant = 4'd1;
+      request.tag = REQ_TAG_W'(i);
+      request.be = '1;
+      request.data = {16{32'(i) ^ 32'h7E7E_0000}};
+      ref_mem[request.line] = request.data;
+      requests.push_back(request);
+    end
+    send_stream(requests, full_cycles);
+    for (int i = 0; i < 32; i++) wait_write(i % 4, i, 1'b0);
+
+    foreach (requests[i]) begin
+      requests[i].be = 64'h0000_0000_0000_00FF;
+      requests[i].data = {16{32'(i) ^ 32'h1111_0000}};
+      ref_mem[requests[i].line] =
+          merge(ref_read(requests[i].line), requests[i].data, requests[i].be);
+    end
+    send_stream(requests, partial_cycles);
+    for (int i = 0; i < 32; i++) wait_write(i % 4, i, 1'b0);
+
+    $display("32 full-line write hits in %0d cycles, 32 partial in %0d", full_cycles,
+             partial_cycles);
+    if (full_cycles > 36) begin
+      $display("ERROR: full-line writes took %0d cycles for 32, expected one per cycle",
+               full_cycles);
+      error_count++;
+    end
+    if (partial_cycles < 62) begin
+      $display("ERROR: partial writes took only %0d cycles for 32", partial_cycles);
+      error_count++;
+    end
+    for (int i = 0; i < 32; i++) begin
+      dev_read(i % 4, 32 + i, requests[i].line);
+      wait_read(i % 4, 32 + i, 1'b0, ref_read(requests[i].line));
+    end
+  endtask
+
+  // A hundred read misses in flight at once, and write-backs that carry the
+  // tenant of their line
+  task automatic run_many_misses();
+    akm_line_req_t requests[$];
+    int unsigned cycles;
+    int unsigned evicted;
+    logic [LINE_ADDR_W-1:0] line;
+
+    lane_hold_reads = 1'b1;
+    for (int i = 0; i < 100; i++) begin
+      akm_line_req_t request;
+      request = '0;
+      request.op = OP_DEV_RD;
+      request.src = SRC_W'(i % 4);
+      request.line = bank0_line(200 + i, 11);
+      request.tenant = 4'd5;
+      request.tag = REQ_TAG_W'(i / 4);
+      requests.push_back(request);
+    end
+    send_stream(requests, cycles);
+    wait_cycles(50);
+    if (lane_reads_taken != 100) begin
+      $display("ERROR: %0d fill reads in flight for 100 misses", lane_reads_taken);
+      error_count++;
+    end
+    lane_hold_reads = 1'b0;
+    for (int i = 0; i < 100; i++) begin
+      wait_read(i % 4, i / 4, 1'b0, ref_read(requests[i].line));
+    end
+
+    // Tenant 3 owns dirty lines in one set, tenant 6 pushes them out
+    for (int i = 0; i < 16; i++) begin
+      akm_line_req_t request;
+      request = '0;
+      request.op = OP_DEV_WR;
+      request.src = SRC_W'(0);
+      request.line = bank0_line(400, 20 + i);
+      request.tenant = 4'd3;
+      request.tag = REQ_TAG_W'(i);
+      request.be = '1;
+      request.data = {16{32'(request.line)}};
+      send(request);
+      wait_write(0, i, 1'b0);
+    end
+    requests.delete();
+    for (int i = 0; i < 16; i++) begin
+      akm_line_req_t request;
+      request = '0;
+      request.op = OP_DEV_WR;
+      request.src = SRC_W'(1);
+      request.line = bank0_line(400, 60 + i);
+      request.tenant = 4'd6;
+      request.tag = REQ_TAG_W'(i);
+      request.be = '1;
+      requests.push_back(request);
+    end
+    send_stream(requests, cycles);
+    for (int i = 0; i < 16; i++) wait_write(1, i, 1'b0);
+    wait_cycles(100);
+    // Pseudo-LRU may keep a few old lines, so count the ones that left
+    evicted = 0;
+    for (int i = 0; i < 16; i++) begin
+      line = bank0_line(400, 20 + i);
+      if (lane_write_tenant.exists(line)) begin
+        evicted++;
+        if (lane_write_tenant[line] != 4'd3) begin
+          $display("ERROR: write-back of line %h carried tenant %0d, expected 3", line,
+                   lane_write_tenant[line]);
+          error_count++;
+        end
+      end
+    end
+    $display("%0d of 16 dirty lines of tenant 3 written back", evicted);
+    if (evicted < 8) begin
+      $display("ERROR: only %0d write-backs after 16 new lines in a full set", evicted);
+      error_count++;
+    end
+  endtask
+
+  // Host paths: a device read of a line the host holds modified takes the
+  // snoop data without a memory read, and a full filter set is evicted for
+  // two host reads in a row
+  task automatic run_host_paths();
+    logic [LINE_ADDR_W-1:0] line;
+    logic [DATA_W-1:0] value;
+    int unsigned reads_before;
+    int unsigned snoops_before;
+    int unsigned writes_before;
+
+    line = bank0_line(50, 1);
+    host_request(OP_H_RDOWN, line, '0, '0);
+    wait_grant(DRSP_GO_E, line, 1'b1, ref_read(line));
+    wait_cycles(20);
+    value = {16{32'hD00D_0001}};
+    host_state[line] = HOST_M;
+    host_data[line] = value;
+    ref_mem[line] = value;
+    reads_before = lane_reads;
+    dev_read(0, 1, line);
+    wait_read(0, 1, 1'b0, ref_read(line));
+    if (lane_reads != reads_before) begin
+      $display("ERROR: device read after dirty snoop data read memory");
+      error_count++;
+    end
+    writes_before = lane_writes;
+    begin
+      akm_line_req_t probe;
+      probe = '0;
+      probe.op = OP_PRB_FLUSH_LINE;
+      probe.src = SRC_PROBE;
+      probe.line = line;
+      send(probe);
+    end
+    wait_cycles(60);
+    if (lane_writes != writes_before + 1 || lane_mem[line] !== value) begin
+      $display("ERROR: snooped dirty line was not kept dirty in the bank");
+      error_count++;
+    end
+
+    // A host RdOwn moves the dirty bank copy to the write-back buffer; the
+    // host drops the clean line, and the device read's clean snoop answer
+    // must send it to the buffer rather than to stale memory
+    line = bank0_line(55, 2);
+    value = {16{32'hB0B0_0002}};
+    dev_write(1, 2, line, '1, value);
+    ref_mem[line] = value;
+    wait_write(1, 2, 1'b0);
+    lane_hold_writes = 1'b1;
+    host_request(OP_H_RDOWN, line, '0, '0);
+    wait_grant(DRSP_GO_E, line, 1'b1, ref_read(line));
+    wait_cycles(20);
+    host_state[line] = HOST_I;
+    reads_before = lane_reads_taken;
+    dev_read(2, 3, line);
+    wait_read(2, 3, 1'b0, ref_read(line));
+    if (lane_reads_taken != reads_before) begin
+      $display("ERROR: read after a clean snoop went to memory with the line in the buffer");
+      error_count++;
+    end
+    lane_hold_writes = 1'b0;
+    wait_cycles(40);
+
+    // Sixteen host-shared lines fill one filter set
+    for (int i = 0; i < 16; i++) begin
+      line = bank0_line(60, 30 + i);
+      host_request(OP_H_RDSHARED, line, '0, '0);
+      wait_grant(DRSP_GO_S, line, 1'b1, ref_read(line));
+    end
+    wait_cycles(20);
+    snoops_before = snoops_seen;
+    host_request(OP_H_RDSHARED, bank0_line(60, 90), '0, '0);
+    host_request(OP_H_RDOWN, bank0_line(60, 91), '0, '0);
+    wait_grant(DRSP_GO_S, bank0_line(60, 90), 1'b1, ref_read(bank0_line(60, 90)));
+    wait_grant(DRSP_GO_E, bank0_line(60, 91), 1'b1, ref_read(bank0_line(60, 91)));
+    wait_cycles(20);
+    if (snoops_seen != snoops_before + 2) begin
+      $display("ERROR: %0d filter evictions for two new host lines, expected 2",
+               snoops_seen - snoops_before);
+      error_count++;
+    end
+  endtask
+
   // Concurrent device traffic on a few sets, checked against the reference
   // memory as it stood when each request was accepted (the bank keeps
   // per-line order from acceptance on)
@@ -644,6 +903,7 @@ module tb_bank_smoke;
     cfg.cfg.way_mask[3] = 16'h00F0;
     cfg.cfg.mshr_min[1] = 8'd4;
     cfg.cfg.mshr_max[2] = 8'd6;
+    lane_hold_reads = 1'b0;
     cfg.cfg.traffic_enable = 1'b1;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "smoke";
@@ -661,6 +921,9 @@ module tb_bank_smoke;
     case (test_name)
       "smoke": run_smoke();
       "device_mix": run_device_mix(4000);
+      "write_rate": run_write_rate();
+      "many_misses": run_many_misses();
+      "host_paths": run_host_paths();
       default: begin
         $display("ERROR: unknown test %s", test_name);
         error_count++;
@@ -670,7 +933,8 @@ module tb_bank_smoke;
     $display("lane reads %0d, lane writes %0d, snoops %0d, probes done %0d, faults %0d",
              lane_reads, lane_writes, snoops_seen, probes_done, faults.size());
     if (error_count == 0) begin
-      $display("TEST PASSED %s after %0d cycles", test_name, cycle_count);
+      $display("%s finished after %0d cycles", test_name, cycle_count);
+      $display("TEST PASSED");
     end else begin
       $display("ERROR: TEST FAILED %s with %0d errors", test_name, error_count);
     end

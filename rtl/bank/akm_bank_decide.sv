@@ -1,0 +1,683 @@
+// S3 of the bank pipeline: the decision for one op. It takes the compares of
+// S2 and the tracker, replay and write-back buffer state, corrects them for the
+// decision made one cycle earlier, and says what happens to the line: the new
+// tag and filter sets, tracker and buffer changes, the work for the data
+// stages, or a wait in the replay queue.
+module akm_bank_decide
+  import akm_pkg::*;
+  import akm_bank_pkg::*;
+#(
+    parameter int unsigned BANK_ID = 0
+) (
+    input akm_pipe_op_t              op,
+    input logic         [STRB_W-1:0] be,
+    input akm_lookup_t               lookup,
+    input akm_tag_set_t              tag_cur,
+    input akm_sf_set_t               sf_cur,
+
+    // Trackers, replay entries and buffer entries as seen now
+    input logic                           trk_hit,
+    input logic           [TRACKER_W-1:0] trk_idx,
+    input akm_trk_entry_t                 trk_entry       [TRACKERS],
+    input logic                           fill_arrived_q,
+    input logic                           wbb_fill_ready_q,
+    input logic                           tenant_free_any,
+    input logic           [TRACKER_W-1:0] tenant_free_idx,
+    input logic                           special_free_any,
+    input logic           [TRACKER_W-1:0] special_free_idx,
+    input logic                           quota_ok,
+    input logic                           snoop_room,
+
+    input logic [REPLAY_ENTRIES-1:0] rq_prev_valid,
+    input logic                      tail_valid,
+    input logic [      REPLAY_W-1:0] tail_idx,
+
+    input logic                   wbb_hit     [3],
+    input logic [      WBB_W-1:0] wbb_idx     [3],
+    input logic                   wbb_ok      [3],
+    input logic [WBB_ENTRIES-1:0] wbb_has_data,
+    input logic [WBB_ENTRIES-1:0] wbb_hold,
+    input logic [      WBB_W-1:0] wbb_free_idx,
+
+    // Data sub-bank written by the op ahead while this op reads
+    input logic       data_busy,
+    input logic [1:0] data_busy_group,
+
+    output logic done,
+    output logic wait_now,
+    output akm_wait_e wait_kind,
+    output logic [TRACKER_W-1:0] wait_trk,
+    output logic wait_ready,
+    output logic wait_prev_valid,
+    output logic [REPLAY_W-1:0] wait_prev_idx,
+
+    output akm_tag_set_t tag_new,
+    output akm_sf_set_t  sf_new,
+
+    output logic                           trk_alloc_valid,
+    output logic           [TRACKER_W-1:0] trk_alloc_idx,
+    output akm_trk_entry_t                 trk_alloc_entry,
+    output logic                           trk_free_valid,
+    output logic           [TRACKER_W-1:0] trk_free_idx,
+    output logic                           trk_hold_valid,
+    output logic           [TRACKER_W-1:0] trk_hold_idx,
+    output logic                           trk_update_valid,
+    output akm_trk_entry_t                 trk_update_entry,
+    output logic                           payload_save,
+    output logic           [   MSHR_W-1:0] payload_idx,
+
+    output logic                   claim_valid,
+    output logic                   claim_new,
+    output logic [      WBB_W-1:0] claim_idx,
+    output logic [LINE_ADDR_W-1:0] claim_line,
+    output logic [   TENANT_W-1:0] claim_tenant,
+    output logic                   claim_probe,
+    output logic                   pin_valid,
+    output logic [      WBB_W-1:0] pin_idx,
+    output logic                   unpin_valid,
+    output logic [      WBB_W-1:0] unpin_idx,
+    output logic                   release_valid,
+    output logic [      WBB_W-1:0] release_idx,
+
+    output akm_data_action_t action,
+
+    output logic stat_hit,
+    output logic stat_miss,
+    output logic probe_done_now,
+    output logic fault_valid,
+    output akm_fault_t fault
+);
+
+  logic way_probe;
+  logic [BANK_TAG_W-1:0] line_tag;
+  logic hit;
+  logic [BANK_WAY_W-1:0] hit_way;
+  logic [BANK_WAY_W-1:0] victim_way;
+  logic victim_dirty;
+  logic [LINE_ADDR_W-1:0] victim_line;
+  logic sf_hit;
+  logic [BANK_WAY_W-1:0] sf_way;
+  akm_host_state_e sf_state;
+  akm_host_state_e sf_victim_state;
+  logic [LINE_ADDR_W-1:0] sf_victim_line;
+  logic [BANK_WAY_W-1:0] probe_way;
+  logic [LINE_ADDR_W-1:0] probe_line;
+
+  akm_trk_entry_t trk;
+  logic fill_mine;
+  logic fill_ready;
+
+  logic port_conflict;
+
+  assign way_probe = is_way_probe_op(op.ctl.op);
+  assign line_tag = bank_tag_of(op.ctl.line);
+  assign hit = lookup.hit;
+  assign hit_way = lookup.hit_way;
+  assign victim_way = lookup.victim_way;
+  assign victim_dirty = lookup.victim_dirty;
+  assign victim_line = lookup.victim_line;
+  assign sf_hit = lookup.sf_hit;
+  assign sf_way = lookup.sf_way;
+  assign sf_state = sf_cur.way[sf_way].state;
+  assign sf_victim_state = sf_cur.way[lookup.sf_victim_way].state;
+  assign sf_victim_line = lookup.sf_victim_line;
+  assign probe_way = lookup.probe_way;
+  assign probe_line = lookup.probe_line;
+
+  assign trk = trk_entry[trk_idx];
+  assign trk_hold_idx = trk_idx;
+
+  assign pin_idx = wbb_idx[0];
+
+  // A fill issued again by its own tracker
+  assign fill_mine = op.fill && trk_hit && trk.kind == TRK_FILL && trk_idx == op.trk;
+  assign fill_ready = trk.from_wbb ? wbb_fill_ready_q : fill_arrived_q;
+
+  // The op ahead writes this sub-bank while this op would use it
+  always_comb begin
+    if (way_probe) begin
+      port_conflict = probe_way[BANK_WAY_W-1-:2] == data_busy_group;
+    end else begin
+      port_conflict = victim_way[BANK_WAY_W-1-:2] == data_busy_group ||
+          (hit && hit_way[BANK_WAY_W-1-:2] == data_busy_group);
+    end
+    port_conflict = port_conflict && data_busy;
+  end
+
+  always_comb begin
+    akm_trk_entry_t new_trk;
+    logic need_data;
+    logic [BANK_WAY_W-1:0] sf_slot;
+    logic sf_slot_ok;
+
+    done = 1'b0;
+    wait_now = 1'b0;
+    wait_kind = WAIT_RESOURCE;
+    wait_trk = trk_idx;
+    wait_ready = 1'b0;
+    wait_prev_valid = 1'b0;
+    wait_prev_idx = '0;
+    tag_new = tag_cur;
+    sf_new = sf_cur;
+    trk_alloc_valid = 1'b0;
+    trk_alloc_idx = tenant_free_idx;
+    trk_free_valid = 1'b0;
+    trk_free_idx = trk_idx;
+    trk_hold_valid = 1'b0;
+    trk_update_valid = 1'b0;
+    trk_update_entry = trk;
+    payload_save = 1'b0;
+    payload_idx = trk_alloc_idx[MSHR_W-1:0];
+    claim_valid = 1'b0;
+    claim_new = 1'b0;
+    claim_idx = '0;
+    claim_line = op.ctl.line;
+    claim_tenant = op.ctl.tenant;
+    claim_probe = 1'b0;
+    pin_valid = 1'b0;
+    unpin_valid = 1'b0;
+    unpin_idx = trk.wbb_idx;
+    release_valid = 1'b0;
+    release_idx = trk.wbb_idx;
+    action = '0;
+    action.host = op.host;
+    action.set = op.set;
+    action.port = op.ctl.src[DEV_PORT_W-1:0];
+    action.tag = op.ctl.tag;
+    action.line = op.ctl.line;
+    action.be = be;
+    stat_hit = 1'b0;
+    stat_miss = 1'b0;
+    fault_valid = 1'b0;
+    fault = '0;
+    fault.source = FSRC_BANK0 + FAULT_SRC_W'(BANK_ID);
+    fault.tenant = op.ctl.tenant;
+    fault.line = op.ctl.line;
+    probe_done_now = 1'b0;
+    new_trk = '0;
+    new_trk.op = op.ctl.op;
+    new_trk.src = op.ctl.src;
+    new_trk.line = op.ctl.line;
+    new_trk.tenant = op.ctl.tenant;
+    new_trk.tag = op.ctl.tag;
+    need_data = 1'b0;
+    sf_slot = sf_hit ? sf_way : lookup.sf_free_way;
+    sf_slot_ok = sf_hit || lookup.sf_free_any;
+
+    if (op.valid) begin
+      case (op.kind)
+
+        // GoAck releases the line held since its grant
+        PIPE_GOACK: begin
+          done = 1'b1;
+          if (trk_hit && trk.kind == TRK_GO_HOLD) begin
+            trk_free_valid = 1'b1;
+            if (sf_hit) begin
+              sf_new.way[sf_way].lock = 1'b0;
+            end
+          end else begin
+            fault_valid = 1'b1;
+            fault.kind  = FLT_HOST_UNEXPECTED;
+          end
+        end
+
+        // Snoop result: update the filter, buffer dirty data, free the tracker
+        PIPE_SNOOP_DONE: begin
+          done = 1'b1;
+          if (trk_hit && (trk.kind == TRK_SNOOP || trk.kind == TRK_SF_EVICT)) begin
+            if (sf_hit) begin
+              sf_new.way[sf_way].lock = 1'b0;
+              if (op.snoop_shared && trk.snoop_op == DSNP_DATA) begin
+                sf_new.way[sf_way].state = HOST_S;
+              end else begin
+                sf_new.way[sf_way].state = HOST_NONE;
+              end
+              // The evicted way stays locked for the request that evicted
+              // it, so no other host request in the set can take it first
+              if (trk.kind == TRK_SF_EVICT) begin
+                sf_new.way[sf_way].tag = trk.reserve_tag;
+                sf_new.way[sf_way].lock = 1'b1;
+                sf_new.way[sf_way].tenant = trk.tenant;
+              end
+            end
+            if (trk.kind == TRK_SNOOP && trk.snoop_op == DSNP_DATA) begin
+              // A device read's snoop turns into its fill: dirty data is
+              // kept with the tracker and installed as it is, otherwise the
+              // line comes from the buffer or memory
+              trk_update_valid = 1'b1;
+              trk_update_entry.kind = TRK_FILL;
+              trk_update_entry.need_snoop = 1'b0;
+              if (sf_hit) begin
+                sf_new.way[sf_way].lock = 1'b1;
+              end
+              if (op.snoop_dirty) begin
+                trk_update_entry.data_arrived = 1'b1;
+                trk_update_entry.from_payload = 1'b1;
+                payload_save = 1'b1;
+                payload_idx = trk_idx[MSHR_W-1:0];
+              end else if (wbb_hit[0]) begin
+                trk_update_entry.from_wbb = 1'b1;
+                trk_update_entry.wbb_idx = wbb_idx[0];
+                pin_valid = 1'b1;
+              end else begin
+                trk_update_entry.need_fill = 1'b1;
+              end
+            end else begin
+              trk_free_valid = 1'b1;
+              if (op.snoop_dirty && trk.wbb_valid) begin
+                action.wbb_write = 1'b1;
+                action.wbb_idx   = trk.wbb_idx;
+              end else if (trk.wbb_valid) begin
+                release_valid = 1'b1;
+              end else if (op.snoop_dirty) begin
+                fault_valid = 1'b1;
+                fault.kind  = FLT_HOST_UNEXPECTED;
+              end
+            end
+          end else begin
+            fault_valid = 1'b1;
+            fault.kind  = FLT_HOST_UNEXPECTED;
+          end
+        end
+
+        default: begin
+          if (!op.replay && !op.fill && !is_probe_op(op.ctl.op)) begin
+            stat_hit  = hit;
+            stat_miss = !hit;
+          end
+
+          if (way_probe) begin
+            // Way probe: acts only on a valid line inside the flush range
+            if (lookup.probe_in_range) begin
+              if (op.ctl.op == OP_PRB_FLUSH_WAY && tag_cur.way[probe_way].dirty) begin
+                if (port_conflict) begin
+                  wait_now   = 1'b1;
+                  wait_ready = 1'b1;
+                end else if (wbb_ok[1]) begin
+                  done = 1'b1;
+                  tag_new.way[probe_way] = '0;
+                  claim_valid = 1'b1;
+                  claim_new = !wbb_hit[1];
+                  claim_idx = wbb_hit[1] ? wbb_idx[1] : wbb_free_idx;
+                  claim_line = probe_line;
+                  claim_tenant = tag_cur.way[probe_way].tenant;
+                  claim_probe = 1'b1;
+                  action.data_read = 1'b1;
+                  action.way = probe_way;
+                  action.wbb_write = 1'b1;
+                  action.wbb_from_ram = 1'b1;
+                  action.wbb_idx = claim_idx;
+                end else begin
+                  wait_now = 1'b1;
+                end
+              end else begin
+                done = 1'b1;
+                tag_new.way[probe_way] = '0;
+                probe_done_now = 1'b1;
+              end
+            end else begin
+              done = 1'b1;
+              probe_done_now = 1'b1;
+            end
+
+          end else if (op.replay && rq_prev_valid[op.rq_idx]) begin
+            // An older request to this line went back to wait
+            wait_now  = 1'b1;
+            wait_kind = WAIT_PREVIOUS;
+
+          end else if (!op.replay && !op.fill && tail_valid) begin
+            wait_now = 1'b1;
+            wait_kind = WAIT_PREVIOUS;
+            wait_prev_valid = 1'b1;
+            wait_prev_idx = tail_idx;
+
+          end else if (port_conflict) begin
+            // Comes straight back, keeping its tracker if it has one
+            wait_now   = 1'b1;
+            wait_ready = 1'b1;
+
+          end else if (trk_hit && !(fill_mine && fill_ready)) begin
+            // Line busy, or buffered fill data not written yet
+            wait_now = 1'b1;
+            if (fill_mine) begin
+              wait_ready = trk.from_wbb && wbb_has_data[trk.wbb_idx] && !wbb_hold[trk.wbb_idx];
+            end else begin
+              wait_kind = WAIT_TRACKER;
+            end
+
+          end else if (trk_hit) begin
+            // Fill of our own miss
+            if (trk.fill_err && !trk.from_wbb) begin
+              done = 1'b1;
+              trk_free_valid = 1'b1;
+              action.err = 1'b1;
+              if (sf_hit) begin
+                sf_new.way[sf_way].lock = 1'b0;
+              end
+              case (op.ctl.op)
+                OP_DEV_RD: action.rd_rsp = 1'b1;
+                OP_DEV_WR: action.wr_rsp = 1'b1;
+                default: begin
+                  action.grant = 1'b1;
+                  action.grant_op = DRSP_GO_ERR;
+                end
+              endcase
+            end else if (op.ctl.op == OP_H_RDSHARED || op.ctl.op == OP_H_RDOWN) begin
+              done = 1'b1;
+              trk_hold_valid = 1'b1;
+              unpin_valid = trk.from_wbb;
+              sf_new.way[sf_way].state = (op.ctl.op == OP_H_RDOWN) ? HOST_E : HOST_S;
+              sf_new.way[sf_way].tenant = op.ctl.tenant;
+              action.grant = 1'b1;
+              action.grant_op = (op.ctl.op == OP_H_RDOWN) ? DRSP_GO_E : DRSP_GO_S;
+              action.rsp_from_fill = 1'b1;
+            end else if (!victim_dirty || wbb_ok[1]) begin
+              done = 1'b1;
+              trk_free_valid = 1'b1;
+              unpin_valid = trk.from_wbb;
+              if (sf_hit) begin
+                sf_new.way[sf_way].lock = 1'b0;
+              end
+              tag_new.way[victim_way].tag = line_tag;
+              tag_new.way[victim_way].tenant = op.ctl.tenant;
+              if (op.ctl.op == OP_DEV_RD) begin
+                if (sf_hit && sf_state == HOST_S) begin
+                  tag_new.way[victim_way].state = MESI_S;
+                end else begin
+                  tag_new.way[victim_way].state = trk.from_payload ? MESI_M : MESI_E;
+                end
+                tag_new.way[victim_way].dirty = trk.from_payload;
+                action.be = '0;
+                action.rd_rsp = 1'b1;
+                action.rsp_from_fill = 1'b1;
+              end else begin
+                tag_new.way[victim_way].state = MESI_M;
+                tag_new.way[victim_way].dirty = 1'b1;
+                action.wr_rsp = op.ctl.op == OP_DEV_WR;
+                action.grant = op.ctl.op == OP_H_WRLINE;
+                action.grant_op = DRSP_CMP;
+              end
+              tag_new.plru = plru_touch(tag_cur.plru, victim_way);
+              action.way = victim_way;
+              action.data_write = 1'b1;
+              action.base_fill = 1'b1;
+              if (victim_dirty) begin
+                claim_valid = 1'b1;
+                claim_new = !wbb_hit[1];
+                claim_idx = wbb_hit[1] ? wbb_idx[1] : wbb_free_idx;
+                claim_line = victim_line;
+                claim_tenant = tag_cur.way[victim_way].tenant;
+                action.data_read = 1'b1;
+                action.wbb_write = 1'b1;
+                action.wbb_from_ram = 1'b1;
+                action.wbb_idx = claim_idx;
+              end
+            end else begin
+              wait_now = 1'b1;
+            end
+
+          end else begin
+            case (op.ctl.op)
+
+              OP_DEV_RD: begin
+                if (hit) begin
+                  done = 1'b1;
+                  tag_new.plru = plru_touch(tag_cur.plru, hit_way);
+                  action.data_read = 1'b1;
+                  action.way = hit_way;
+                  action.rd_rsp = 1'b1;
+                end else if (sf_hit && sf_state == HOST_E) begin
+                  // Host owns it: BISnpData, and the tracker takes the read
+                  if (quota_ok && tenant_free_any && snoop_room) begin
+                    done = 1'b1;
+                    new_trk.kind = TRK_SNOOP;
+                    new_trk.snoop_op = DSNP_DATA;
+                    new_trk.need_snoop = 1'b1;
+                    trk_alloc_valid = 1'b1;
+                    sf_new.way[sf_way].lock = 1'b1;
+                  end else begin
+                    wait_now = 1'b1;
+                  end
+                end else if (quota_ok && tenant_free_any) begin
+                  done = 1'b1;
+                  new_trk.kind = TRK_FILL;
+                  trk_alloc_valid = 1'b1;
+                  if (sf_hit) begin
+                    sf_new.way[sf_way].lock = 1'b1;
+                  end
+                end else begin
+                  wait_now = 1'b1;
+                end
+              end
+
+              OP_DEV_WR, OP_H_WRLINE: begin
+                if (sf_hit) begin
+                  // Host copy first goes with BISnpInv
+                  need_data = sf_state == HOST_E;
+                  if (quota_ok && tenant_free_any && snoop_room && (!need_data || wbb_ok[0])) begin
+                    new_trk.kind = TRK_SNOOP;
+                    new_trk.snoop_op = DSNP_INV;
+                    new_trk.need_snoop = 1'b1;
+                    trk_alloc_valid = 1'b1;
+                    sf_new.way[sf_way].lock = 1'b1;
+                    wait_kind = WAIT_TRACKER;
+                    wait_trk = tenant_free_idx;
+                  end
+                  wait_now = 1'b1;
+                end else if (hit) begin
+                  // A full line is written in S4 without a read
+                  done = 1'b1;
+                  tag_new.way[hit_way].state = MESI_M;
+                  tag_new.way[hit_way].dirty = 1'b1;
+                  tag_new.plru = plru_touch(tag_cur.plru, hit_way);
+                  action.data_read = !(&be);
+                  action.data_write = 1'b1;
+                  action.way = hit_way;
+                  action.wr_rsp = op.ctl.op == OP_DEV_WR;
+                  action.grant = op.ctl.op == OP_H_WRLINE;
+                  action.grant_op = DRSP_CMP;
+                end else if (&be) begin
+                  // Full line: allocate without a fill
+                  if (!victim_dirty || wbb_ok[1]) begin
+                    done = 1'b1;
+                    tag_new.way[victim_way].tag = line_tag;
+                    tag_new.way[victim_way].state = MESI_M;
+                    tag_new.way[victim_way].dirty = 1'b1;
+                    tag_new.way[victim_way].tenant = op.ctl.tenant;
+                    tag_new.plru = plru_touch(tag_cur.plru, victim_way);
+                    action.way = victim_way;
+                    action.data_write = 1'b1;
+                    action.wr_rsp = op.ctl.op == OP_DEV_WR;
+                    action.grant = op.ctl.op == OP_H_WRLINE;
+                    action.grant_op = DRSP_CMP;
+                    if (victim_dirty) begin
+                      claim_valid = 1'b1;
+                      claim_new = !wbb_hit[1];
+                      claim_idx = wbb_hit[1] ? wbb_idx[1] : wbb_free_idx;
+                      claim_line = victim_line;
+                      claim_tenant = tag_cur.way[victim_way].tenant;
+                      action.data_read = 1'b1;
+                      action.wbb_write = 1'b1;
+                      action.wbb_from_ram = 1'b1;
+                      action.wbb_idx = claim_idx;
+                    end
+                  end else begin
+                    wait_now = 1'b1;
+                  end
+                end else if (quota_ok && tenant_free_any) begin
+                  done = 1'b1;
+                  new_trk.kind = TRK_FILL;
+                  trk_alloc_valid = 1'b1;
+                end else begin
+                  wait_now = 1'b1;
+                end
+              end
+
+              OP_H_RDSHARED, OP_H_RDOWN: begin
+                need_data = op.ctl.op == OP_H_RDOWN && hit && tag_cur.way[hit_way].dirty;
+                if (!quota_ok || !tenant_free_any) begin
+                  wait_now = 1'b1;
+                end else if (!sf_slot_ok) begin
+                  // Filter set full: evict a victim with BISnpInv first. The
+                  // freed way is kept for this request.
+                  wait_now = 1'b1;
+                  if (lookup.sf_victim_valid && special_free_any && snoop_room &&
+                      (sf_victim_state != HOST_E || wbb_ok[2])) begin
+                    trk_alloc_valid = 1'b1;
+                    trk_alloc_idx = special_free_idx;
+                    new_trk.kind = TRK_SF_EVICT;
+                    new_trk.line = sf_victim_line;
+                    new_trk.snoop_op = DSNP_INV;
+                    new_trk.need_snoop = 1'b1;
+                    new_trk.reserve_tag = line_tag;
+                    sf_new.way[lookup.sf_victim_way].lock = 1'b1;
+                    wait_kind = WAIT_TRACKER;
+                    wait_trk = special_free_idx;
+                    if (sf_victim_state == HOST_E) begin
+                      new_trk.wbb_valid = 1'b1;
+                      new_trk.wbb_idx = wbb_hit[2] ? wbb_idx[2] : wbb_free_idx;
+                      claim_valid = 1'b1;
+                      claim_new = !wbb_hit[2];
+                      claim_idx = new_trk.wbb_idx;
+                      claim_line = sf_victim_line;
+                      claim_tenant = sf_cur.way[lookup.sf_victim_way].tenant;
+                    end
+                  end
+                end else if (need_data && !wbb_ok[0]) begin
+                  wait_now = 1'b1;
+                end else if (hit) begin
+                  done = 1'b1;
+                  new_trk.kind = TRK_GO_HOLD;
+                  trk_alloc_valid = 1'b1;
+                  sf_new.way[sf_slot].tag = line_tag;
+                  sf_new.way[sf_slot].lock = 1'b1;
+                  sf_new.way[sf_slot].tenant = op.ctl.tenant;
+                  sf_new.plru = plru_touch(sf_cur.plru, sf_slot);
+                  action.data_read = 1'b1;
+                  action.way = hit_way;
+                  action.grant = 1'b1;
+                  if (op.ctl.op == OP_H_RDSHARED) begin
+                    sf_new.way[sf_slot].state = HOST_S;
+                    tag_new.way[hit_way].state = MESI_S;
+                    action.grant_op = DRSP_GO_S;
+                  end else begin
+                    sf_new.way[sf_slot].state = HOST_E;
+                    tag_new.way[hit_way] = '0;
+                    action.grant_op = DRSP_GO_E;
+                    if (need_data) begin
+                      claim_valid = 1'b1;
+                      claim_new = !wbb_hit[0];
+                      claim_idx = wbb_hit[0] ? wbb_idx[0] : wbb_free_idx;
+                      claim_tenant = tag_cur.way[hit_way].tenant;
+                      action.wbb_write = 1'b1;
+                      action.wbb_from_ram = 1'b1;
+                      action.wbb_idx = claim_idx;
+                    end
+                  end
+                end else begin
+                  // Miss: fill without allocating, the filter slot reserved now
+                  done = 1'b1;
+                  new_trk.kind = TRK_FILL;
+                  trk_alloc_valid = 1'b1;
+                  sf_new.way[sf_slot].tag = line_tag;
+                  sf_new.way[sf_slot].lock = 1'b1;
+                  sf_new.way[sf_slot].state = sf_hit ? sf_state : HOST_NONE;
+                  sf_new.way[sf_slot].tenant = op.ctl.tenant;
+                  sf_new.plru = plru_touch(sf_cur.plru, sf_slot);
+                end
+              end
+
+              OP_H_DIRTYEVICT: begin
+                if (sf_hit && sf_state == HOST_E) begin
+                  if (wbb_ok[0]) begin
+                    done = 1'b1;
+                    sf_new.way[sf_way] = '0;
+                    claim_valid = 1'b1;
+                    claim_new = !wbb_hit[0];
+                    claim_idx = wbb_hit[0] ? wbb_idx[0] : wbb_free_idx;
+                    action.wbb_write = 1'b1;
+                    action.wbb_idx = claim_idx;
+                    action.grant = 1'b1;
+                    action.grant_op = DRSP_CMP;
+                  end else begin
+                    wait_now = 1'b1;
+                  end
+                end else begin
+                  // Not the owner: the data is dropped
+                  done = 1'b1;
+                  action.grant = 1'b1;
+                  action.grant_op = DRSP_CMP;
+                  if (sf_hit) begin
+                    sf_new.way[sf_way] = '0;
+                    fault_valid = 1'b1;
+                    fault.kind = FLT_HOST_UNEXPECTED;
+                  end
+                end
+              end
+
+              OP_H_CLEANEVICT: begin
+                done = 1'b1;
+                action.grant = 1'b1;
+                action.grant_op = DRSP_CMP;
+                if (sf_hit) begin
+                  sf_new.way[sf_way] = '0;
+                end
+              end
+
+              OP_PRB_FLUSH_LINE, OP_PRB_INV_LINE: begin
+                if (hit && op.ctl.op == OP_PRB_FLUSH_LINE && tag_cur.way[hit_way].dirty) begin
+                  if (wbb_ok[0]) begin
+                    done = 1'b1;
+                    tag_new.way[hit_way] = '0;
+                    claim_valid = 1'b1;
+                    claim_new = !wbb_hit[0];
+                    claim_idx = wbb_hit[0] ? wbb_idx[0] : wbb_free_idx;
+                    claim_tenant = tag_cur.way[hit_way].tenant;
+                    claim_probe = 1'b1;
+                    action.data_read = 1'b1;
+                    action.way = hit_way;
+                    action.wbb_write = 1'b1;
+                    action.wbb_from_ram = 1'b1;
+                    action.wbb_idx = claim_idx;
+                  end else begin
+                    wait_now = 1'b1;
+                  end
+                end else begin
+                  done = 1'b1;
+                  probe_done_now = 1'b1;
+                  if (hit) begin
+                    tag_new.way[hit_way] = '0;
+                  end
+                end
+              end
+
+              default: begin
+                done = 1'b1;
+              end
+            endcase
+          end
+
+          // New fill tracker: it keeps the request and its payload
+          if (trk_alloc_valid && new_trk.kind == TRK_FILL) begin
+            new_trk.from_wbb = wbb_hit[0];
+            new_trk.wbb_idx = wbb_idx[0];
+            new_trk.need_fill = !wbb_hit[0];
+            pin_valid = wbb_hit[0];
+            payload_save = 1'b1;
+          end
+          if (trk_alloc_valid && new_trk.kind == TRK_SNOOP && need_data) begin
+            new_trk.wbb_valid = 1'b1;
+            new_trk.wbb_idx = wbb_hit[0] ? wbb_idx[0] : wbb_free_idx;
+            claim_valid = 1'b1;
+            claim_new = !wbb_hit[0];
+            claim_idx = new_trk.wbb_idx;
+            claim_tenant = sf_cur.way[sf_way].tenant;
+          end
+        end
+      endcase
+    end
+
+    trk_alloc_entry = new_trk;
+  end
+
+endmodule
