@@ -840,7 +840,8 @@ sources in one cycle enter in a fixed round-robin order.
      - lane (source 9 to 12), entry names a frame outside the usable frames
    * - HOST_UNEXPECTED
      - 6
-     - host link agent (source 8)
+     - host link agent (source 8) for messages it cannot match; the bank for
+       a DirtyEvict while the host is listed only as shared
    * - COPY_ERR
      - 7
      - migration engine

@@ -12,7 +12,9 @@ Environment
 The testbench plays every neighbour of the bank. Plain classes do the work,
 and a ``step`` function runs them once per clock at the falling edge. A small
 interface registers every channel at the rising edge, so the classes always
-see what crossed at the last edge before they drive the next cycle.
+see what crossed at the last edge before they drive the next cycle. ``step``
+also drives ``rst_n``, so a reset starts and ends between two rising edges
+like any other input.
 
 .. list-table::
    :header-rows: 1
@@ -21,7 +23,8 @@ see what crossed at the last edge before they drive the next cycle.
      - What it does
    * - Crossbar
      - one request per cycle on ``req``, held until ``ready``; device, host
-       and probe requests share it
+       and probe requests share it, and a test can keep one request offered
+       through a reset
    * - Device ports
      - 32 read and 32 write tags per port; every read answer and write ack is
        matched to its tag
@@ -32,26 +35,34 @@ see what crossed at the last edge before they drive the next cycle.
        silent drops of clean lines
    * - Lane and memory
      - sparse memory, random latency and ``req_ready``, answers in any order,
-       fill and write-back errors, ``bias_dev`` 0
+       fill and write-back errors, ``bias_dev`` set for the pages a test
+       names as device-biased
    * - Control
      - way masks, MSHR minimum and limit, flush range; ``traffic_enable``
        rises once ``init_done`` is seen
 
 Knobs let a test hold fill answers or write-back answers at the lane, refuse
-write-backs at the lane input, hold one line's GoAck, or make the host evict
-a line the moment a BISnpInv for it arrives, so that its DirtyEvict crosses
-the snoop.
+write-backs at the lane input, hold one line's GoAck, stall the snoop or grant
+channel, or make the host give a line up the moment a snoop for it arrives,
+so that its DirtyEvict or CleanEvict crosses the snoop.
+
+When a reset starts, the testbench drops every device request, host request,
+snoop, GoAck and lane access in flight, and the host drops every line it
+holds, as the specification asks of it. Memory keeps its contents and the
+accesses in flight never land. A line whose newest data was still in the bank
+or in the host therefore reverts to the version that last reached memory.
 
 Reference model
 ---------------
 
-The model is a flat memory with host and device ownership. Writes (device
-writes and host WrLine) take effect in the order the bank accepts them, and
-each one makes a new version of its line. A device read or a GO_S may return
-any whole version from the newest completed write on, because a read that
-overlaps a write may see the old or the new line. A write counts as completed
-once its ack or Cmp has been seen. A GO_E must carry the line as of its
-RdOwn, because the host builds its own writes on that data.
+The model is a flat memory with host and device ownership. Requests to one
+line take effect in the order the bank accepts them on ``req``, because the
+specification orders requests to one line by their arrival at the bank. Each
+write (device write or host WrLine) makes a new version of its line. A device
+read, a GO_S and a GO_E must carry exactly the version as of their acceptance.
+At the device ports a read that overlaps a write may return the old or the
+new line, and the bank is where that choice is made, so a read that returns
+the other whole version, or a mix, is an error here.
 
 From the acceptance of a host RdOwn until the host gives the line up (a snoop
 answer, an eviction or WrLine it sends, or a silent drop), the host may write
@@ -65,8 +76,10 @@ Checks
 
 These checks run in every test:
 
-* Every device read and GO_S matches a version of its line no older than the
-  last completed write, and a GO_E matches the line as of its RdOwn.
+* Every device read, GO_S and GO_E carries the version of its line as of its
+  acceptance. The error message names the version that was returned instead.
+* Every write-back carries a whole version of its line, never older than a
+  version already written back.
 * Every request gets exactly one answer: one read answer or write ack per
   device tag, one grant per host request and one ``probe_done`` per probe.
   An answer on a free tag is an error.
@@ -75,8 +88,10 @@ These checks run in every test:
   device write while the host still holds a copy without that write. A snoop
   between a GO and its GoAck, a GO while a snoop to its line is unanswered, a
   second snoop to a line with one outstanding, a snoop to a line the host was
-  never granted, and a WrLine Cmp while the host still holds the line are
-  errors too.
+  never granted, a snoop to a line of a device-biased page, and a WrLine Cmp
+  while the host still holds the line are errors too.
+* After every GO the host holds at most 16 lines of that snoop-filter set,
+  because every line it holds needs an entry.
 * Grant types fit their request (GO_S or GO_ERR for RdShared, GO_E or GO_ERR
   for RdOwn, Cmp for the rest).
 * At the lane, no two accesses to one line are in flight, every access is to
@@ -85,10 +100,14 @@ These checks run in every test:
   ``MSHR_MIN`` together never hold more fills than the shared pool (128 less
   all minimums). Write-backs in flight never exceed 32.
 * No request is accepted before ``init_done``, and the hit and miss pulses of
-  each tenant equal its device and host requests.
+  each tenant equal its device and host requests since the last reset.
+* From one rising edge into reset, no request is accepted and every valid,
+  statistic, fault and ``init_done`` output of the bank is low.
 * Every failed fill raises one FILL_ERR fault with its line and tenant, and
   every failed write-back one WB_ERR fault, both from source 6 (bank 2). A
-  read gets SLVERR only if a fill of its line failed while it waited.
+  read gets SLVERR only if a fill of its line failed while it waited. The
+  number of HOST_UNEXPECTED faults equals the number of unexpected messages
+  the test sent.
 * The grant, snoop and lane request channels hold valid and payload while
   stalled (``akm_handshake_chk``), and the bank's outputs are never X out of
   reset.
@@ -96,6 +115,10 @@ These checks run in every test:
 At the end of every test the environment waits until all traffic has
 drained, then reads back every line the test touched and compares it with the
 model.
+
+The MSHR checks count fills in flight at the lane, so they are a lower bound
+on the MSHRs in use. The hit and miss check counts DirtyEvict and CleanEvict
+as requests too.
 
 Tests
 -----
@@ -179,13 +202,73 @@ every event of one line.
        another tenant's line keeps hitting; way probes find the line in its
        tenant's way; a four-way tenant never holds five lines of a set
      - way isolation
+   * - ``reset_mid``
+     - five resets of 2 to 16 cycles in mixed random traffic, one of them
+       repeated during the post-reset clear. A device read or write is
+       offered from one edge into reset until it is taken, so also in the
+       first cycle of ``init_done``. Memory must hold a version of every
+       line, every line then reads back as memory left it, and random
+       traffic resumes
+     - reset in mid-traffic and an access in the first cycle after it
+   * - ``host_unexpected``
+     - DirtyEvict while the host is listed only as shared, over a clean and
+       a dirty bank line, with the host's S copy kept or silently dropped.
+       It must get Cmp and one HOST_UNEXPECTED fault naming the line, its
+       data is dropped, and the entry is removed (a device write then sends
+       no snoop). A DirtyEvict with no entry gets Cmp and no fault
+     - unexpected messages
+   * - ``dev_bias``
+     - device traffic only to pages whose lane answers carry ``bias_dev`` 1,
+       and host traffic to other pages of the same sets. No line of a
+       device-biased page may be snooped, and data stays exact
+     - page bias
+   * - ``crossings``
+     - snoop against DirtyEvict and CleanEvict (sent while the snoop waits at
+       the bank, or as it arrives), snoop against RdOwn from S, and RdShared,
+       RdOwn and WrLine against a device read or write miss whose fill is
+       held. The eviction's Cmp and the GO_E must come after the snoop
+       answer, and a dirty snoop answer to a device read fills the bank
+       without a memory read. The host request waits for the fill and needs
+       no second one
+     - specification, Crossings
+   * - ``m1_sf_alloc``
+     - 14 or 15 lines held by the host in one snoop-filter set, then 2 to 5
+       host misses to the set with their fills held; at least as many
+       BISnpInv as lines beyond 16, and never more than 16 lines held
+     - pipeline model, counterexample M1
+   * - ``m2_clean_snoop_wb``
+     - RdOwn over a dirty line, whose write-back is then issued with the B
+       held, or offered and refused. A device read or partial write snoops
+       the host, gets a clean answer (the host kept E or dropped it) and must
+       take the buffer's data without reading memory. A write may wait for
+       the B of an issued write-back but not for an unissued one
+     - pipeline model, counterexample M2
+   * - ``m3_replay_fill_order``
+     - a tenant with one way, where a read miss of Y holds the way and W1 to
+       X replays. W2 to X from the same port follows from 4 cycles before to
+       3 cycles after Y's fill returns, and X must end with W2's bytes
+     - pipeline model, counterexample M3
+   * - ``probe_inv``
+     - invalidate line probes on dirty, clean and absent lines (no
+       write-back, line no longer cached), on lines the host holds (no
+       snoop, host copy kept), and meeting a device write miss in either
+       arrival order, which decides whether the write survives
+     - range invalidate
+   * - ``probe_way``
+     - flush way probes over all 16 ways of a set, with a range whose ends
+       are two of its lines. Dirty lines inside are written back once and
+       clean ones dropped, lines outside and lines of other sets stay, and
+       ``probe_done`` waits for the B. Invalidate way probes then drop a
+       two-line range, and an empty range (low above high) acts on nothing
+     - range flush and invalidate
 
 Results
 -------
 
 The table gives the result of every test against the bank as last run with
-``make test SUITE=dv/unit/bank``. Every failing test is also listed in the
-known-issues list.
+``make test SUITE=dv/unit/bank``, which built the testbench with the bank
+from the working tree and ran all 32 lines of ``tests.txt``: 29 passed and
+3 failed.
 
 .. list-table::
    :header-rows: 1
@@ -196,34 +279,49 @@ known-issues list.
    * - rand_dev 1, 2, 3, 4
      - pass
      -
-   * - rand_mixed 5
-     - fail
-     - a host WrLine under a one-byte mask over a line whose write-back was
-       in flight (bank copy evicted, host S copy back-invalidated) left the
-       line with data that belongs to no line; a device read and a later
-       GO_E returned it
-   * - rand_mixed 6, 7, 8
+   * - rand_mixed 5, 6, 7, 8
      - pass
      -
    * - same_line 9, 10
      - pass
      -
-   * - replay_order_goack 11
+   * - replay_order_goack 11, mshr_exhaust 12, wbb_hit 13, wbb_full 14
      - pass
      -
-   * - mshr_exhaust 12
-     - fail
-     - with fills held at the lane the bank stops at 32 fills in flight and
-       takes no more requests, so two tenants get 32 of the 120 shared MSHRs
-       and the tenant with ``MSHR_MIN`` 8 gets none
-   * - wbb_hit 13, wbb_full 14, fill_error 15, wb_error 16, sf_evict 17
+   * - fill_error 15, wb_error 16, sf_evict 17, host_rdown_dirty 18
      - pass
      -
-   * - host_rdown_dirty 18
-     - fail
-     - a device read of a line whose RdOwn write-back is in flight waits for
-       the B, then snoops and reads memory, instead of being filled from the
-       write-back buffer
    * - host_wrline_partial 19, probe_flush 20, way_mask 21
      - pass
      -
+   * - reset_mid 22, 23
+     - fail
+     - after each of the five resets the offered request is taken at the
+       edge before ``init_done`` is first seen high, though ``req.ready``
+       must stay low until ``init_done``; every other check of the test
+       passes, including quiet outputs in reset and the read-back
+   * - host_unexpected 24, dev_bias 25, 26, crossings 27, m1_sf_alloc 28
+     - pass
+     -
+   * - m2_clean_snoop_wb 29
+     - fail
+     - a device partial write to a host-listed line whose write-back is
+       offered to the lane but refused sends no snoop and waits until the
+       lane takes the write-back and its B returns; data is exact once it
+       completes
+   * - m3_replay_fill_order 30, probe_inv 31, probe_way 32
+     - pass
+     -
+
+Limits
+------
+
+The ``dev_bias`` test can only fail if the bank snoops a line the host never
+held, because the host never touches a device-biased page until bias flips
+exist. Its main value is that ``bias_dev`` answers do not disturb fills,
+write-backs or data. In the ``crossings`` test a dirty snoop answer to a
+device write is written to memory as well as merged into the bank line. The
+specification neither asks for nor forbids that write, so the test only
+counts it. The specification gives HOST_UNEXPECTED the host agent's source
+(8), while the bank raises it with its own source. The testbench expects the
+bank's source, as the bank's port description says.

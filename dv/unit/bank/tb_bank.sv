@@ -32,6 +32,8 @@ module tb_bank;
   assign lane_if.rsp = bus.lane_rsp;
   assign bus.lane_req_valid_now = lane_if.req_valid;
   assign bus.lane_req_write_now = lane_if.req.write;
+  assign bus.snoop_valid_now = host_if.snoop_valid;
+  assign bus.grant_valid_now = host_if.grant_valid;
 
   akm_bank #(
       .BANK_ID(BANK_ID)
@@ -49,6 +51,8 @@ module tb_bank;
 
   // Channel monitor
   always_ff @(posedge clk) begin
+    bus.m_reset_edge <= !bus.rst_n;
+    bus.m_after_reset_edge <= bus.m_reset_edge;
     bus.m_req_fire <= req_if.valid && req_if.ready;
     bus.m_req <= req_if.req;
     bus.m_rd_valid <= dev_rsp_if.rd_valid;
@@ -57,10 +61,13 @@ module tb_bank;
       bus.m_rd[p] <= dev_rsp_if.rd[p];
       bus.m_wr[p] <= dev_rsp_if.wr[p];
     end
+    bus.m_grant_valid <= host_if.grant_valid;
     bus.m_grant_fire <= host_if.grant_valid && host_if.grant_ready;
     bus.m_grant <= host_if.grant;
+    bus.m_snoop_valid <= host_if.snoop_valid;
     bus.m_snoop_fire <= host_if.snoop_valid && host_if.snoop_ready;
     bus.m_snoop <= host_if.snoop;
+    bus.m_lane_valid <= lane_if.req_valid;
     bus.m_lane_fire <= lane_if.req_valid && lane_if.req_ready;
     bus.m_lane_req <= lane_if.req;
     bus.m_hit <= stat_if.hit;

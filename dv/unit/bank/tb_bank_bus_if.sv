@@ -19,21 +19,29 @@ interface tb_bank_bus_if (
   logic lane_rsp_valid;
   akm_lane_rsp_t lane_rsp;
 
-  // The bank's lane request as it stands now, for write-only backpressure
+  // The bank's outputs as they stand now, for backpressure and crossing sequences
   logic lane_req_valid_now;
   logic lane_req_write_now;
+  logic snoop_valid_now;
+  logic grant_valid_now;
 
-  // Registered at the rising edge
+  // Registered at the rising edge. The bank's outputs sampled at an edge follow a reset edge
+  // when the edge before had rst_n low.
+  logic m_reset_edge = 1'b0;
+  logic m_after_reset_edge = 1'b0;
   logic m_req_fire;
   akm_line_req_t m_req;
   logic [NUM_DEV_PORTS-1:0] m_rd_valid;
   akm_rd_rsp_t [NUM_DEV_PORTS-1:0] m_rd;
   logic [NUM_DEV_PORTS-1:0] m_wr_valid;
   akm_wr_rsp_t [NUM_DEV_PORTS-1:0] m_wr;
+  logic m_grant_valid;
   logic m_grant_fire;
   akm_host_grant_t m_grant;
+  logic m_snoop_valid;
   logic m_snoop_fire;
   akm_d2h_snp_t m_snoop;
+  logic m_lane_valid;
   logic m_lane_fire;
   akm_lane_req_t m_lane_req;
   logic m_hit;

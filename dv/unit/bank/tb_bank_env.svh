@@ -26,7 +26,17 @@ class tb_env;
   int unsigned misses[NUM_TENANTS];
   int unsigned host_unexpected_faults;
   int unsigned expected_host_unexpected;
+  line_t unexpected_lines[$];
   int unsigned bank_faults;
+  int written_version[line_t];
+
+  bit snoop_offered;
+
+  // Reset
+  int unsigned reset_left;
+  bit present_in_reset;
+  longint unsigned release_cycle;
+  longint unsigned init_cycle;
 
   // Random traffic
   bit dev_active;
@@ -87,7 +97,8 @@ class tb_env;
     return line;
   endfunction
 
-  // Cycle-by-cycle work at the falling edge
+  // Cycle-by-cycle work at the falling edge. The reset is driven from here too, so that it
+  // starts and ends between two rising edges like every other input.
   function void step();
     cycle++;
     tb_log::cycle = cycle;
@@ -99,28 +110,134 @@ class tb_env;
       $display("TEST FAILED");
       $finish;
     end
-    if (bus.rst_n !== 1'b1) begin
-      drive_idle();
+
+    if (bus.rst_n === 1'b1) begin
+      if (bus.m_init_done === 1'b1 && !init_seen) begin
+        init_seen = 1'b1;
+        init_cycle = cycle;
+        cfg.traffic_enable = 1'b1;
+        tb_log::info($sformatf("bank init_done, %0d cycles after reset", cycle - release_cycle));
+      end
+      observe_request();
+      observe_device();
+      if (bus.m_grant_fire) host.on_grant(bus.m_grant);
+      if (bus.m_snoop_fire) observe_snoop(bus.m_snoop);
+      if (bus.m_lane_fire) observe_lane(bus.m_lane_req);
+      observe_stat();
+      observe_fault();
+      check_limits();
+    end
+    if (bus.m_after_reset_edge === 1'b1) check_quiet();
+
+    if (reset_left != 0) begin
+      if (bus.rst_n === 1'b1) on_reset();
+      bus.rst_n = 1'b0;
+      reset_left--;
+      drive_reset();
       return;
     end
-
-    if (bus.m_init_done === 1'b1 && !init_seen) begin
-      init_seen = 1'b1;
-      cfg.traffic_enable = 1'b1;
-      tb_log::info("bank init_done");
+    if (bus.rst_n !== 1'b1) begin
+      bus.rst_n = 1'b1;
+      release_cycle = cycle;
     end
-    observe_request();
-    observe_device();
-    if (bus.m_grant_fire) host.on_grant(bus.m_grant);
-    if (bus.m_snoop_fire) host.on_snoop(bus.m_snoop);
-    if (bus.m_lane_fire) observe_lane(bus.m_lane_req);
-    observe_stat();
-    observe_fault();
-    check_limits();
 
+    snoop_offered = bus.snoop_valid_now === 1'b1;
     if (init_seen) make_traffic();
     while (host.outbox.size() != 0) issue_q.push_back(host.outbox.pop_front());
     drive();
+  endfunction
+
+  // One edge into reset the bank's registers are cleared, so its outputs must be quiet
+  function void check_quiet();
+    string active;
+    active = "";
+    if (bus.m_req_fire) active = {active, " req accepted"};
+    if (bus.m_rd_valid != 0) active = {active, $sformatf(" dev_rsp.rd_valid %04b", bus.m_rd_valid)};
+    if (bus.m_wr_valid != 0) active = {active, $sformatf(" dev_rsp.wr_valid %04b", bus.m_wr_valid)};
+    if (bus.m_grant_valid) active = {active, " host.grant_valid"};
+    if (bus.m_snoop_valid) active = {active, " host.snoop_valid"};
+    if (bus.m_lane_valid) active = {active, " lane.req_valid"};
+    if (bus.m_hit) active = {active, " stat.hit"};
+    if (bus.m_miss) active = {active, " stat.miss"};
+    if (bus.m_probe_done) active = {active, " stat.probe_done"};
+    if (bus.m_init_done) active = {active, " stat.init_done"};
+    if (bus.m_fault_valid) active = {active, " fault.valid"};
+    if (active != "") begin
+      tb_log::error($sformatf("bank outputs active after a reset edge:%s", active));
+    end
+  endfunction
+
+  // A request offered from one edge into reset on must not be taken before init_done
+  function void drive_reset();
+    drive_idle();
+    if (!present_in_reset || bus.m_reset_edge !== 1'b1) return;
+    if (presented == null && issue_q.size() != 0) presented = issue_q.pop_front();
+    bus.req_valid = presented != null;
+    bus.req = presented != null ? presented.pack() : '0;
+  endfunction
+
+  // What the testbench drops when the reset starts: every request in flight and the host's
+  // lines. Memory keeps what it holds, so a line whose newest data was still in the bank or
+  // the host reverts to the version that reached memory.
+  function void on_reset();
+    data_t mem;
+    int version;
+    int unsigned reverted;
+    int unsigned lane_dropped;
+    reverted = 0;
+    foreach (model.versions[line]) begin
+      mem = lane.read_mem(line);
+      version = model.find_version(line, mem, 0);
+      if (version < 0) begin
+        tb_log::error($sformatf(
+                      "at reset, memory holds data for line %08h that is no version of it%s",
+                      line,
+                      model.whose(
+                          mem
+                      )
+                      ));
+      end else if (version != model.newest(line)) begin
+        reverted++;
+        tb_log::trace(line, $sformatf(
+                      "reset: memory holds version %0d of %0d", version, model.newest(line)));
+      end
+      model.set_value(line, mem);
+    end
+    model.drop_in_flight();
+    lane_dropped = lane.drop_in_flight();
+    tb_log::info($sformatf(
+                 "reset: %0d device requests, %0d host requests, %0d snoops, %0d lane accesses dropped; %0d lines revert to older data",
+                 dev_out,
+                 host.outstanding,
+                 host.snoops_waiting(),
+                 lane_dropped,
+                 reverted
+                 ));
+    tb_log::count("resets");
+    tb_log::count("lines reverted by reset", reverted);
+    tb_log::count("lane accesses dropped by reset", lane_dropped);
+    if (host.goacks.size() != 0) tb_log::count("resets with a GoAck outstanding");
+    if (host.snoops_waiting() != 0) tb_log::count("resets with a snoop outstanding");
+    host.reset();
+    issue_q.delete();
+    presented = null;
+    for (int p = 0; p < NUM_DEV_PORTS; p++) begin
+      for (int t = 0; t < DEV_TAGS; t++) begin
+        rd_slot[p][t] = null;
+        wr_slot[p][t] = null;
+      end
+    end
+    dev_out = 0;
+    probes_accepted = 0;
+    probe_done_seen = 0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      requests[t] = 0;
+      hits[t] = 0;
+      misses[t] = 0;
+    end
+    written_version.delete();
+    init_seen = 1'b0;
+    cfg.traffic_enable = 1'b0;
   endfunction
 
   function void drive_idle();
@@ -191,6 +308,7 @@ class tb_env;
 
   function void check_read(bank_op op, bit err, data_t data);
     bit failed_fill;
+    int version;
     op.answered = 1'b1;
     op.answer_cycle = cycle;
     op.got_err = err;
@@ -213,13 +331,13 @@ class tb_env;
       end
     end else if (op.expect_err) begin
       tb_log::error($sformatf("read expected SLVERR, got OKAY: %s", op.describe()));
-    end else if (model.find_version(op.line, data, op.lowest) < 0) begin
-      if (model.find_version(op.line, data, 0) >= 0) begin
+    end else if (data != op.expected) begin
+      version = model.find_version(op.line, data, 0);
+      if (version >= 0) begin
         tb_log::error($sformatf(
-                      "read returned version %0d, older than completed version %0d, for %s:%s",
-                      model.find_version(
-                          op.line, data, 0
-                      ),
+                      "read returned version %0d where version %0d was newest at its acceptance (newest acked %0d), for %s:%s",
+                      version,
+                      op.version,
                       op.lowest,
                       op.describe(),
                       data_diff(
@@ -238,8 +356,6 @@ class tb_env;
                       )
                       ));
       end
-    end else if (data != op.expected) begin
-      tb_log::count("read saw a newer overlapping write");
     end
   endfunction
 
@@ -276,14 +392,45 @@ class tb_env;
     else if (!op.expect_err) model.completed(op.line, op.version);
   endfunction
 
+  // A write-back carries a whole version of its line, never older than one already sent
   function void observe_lane(akm_lane_req_t req);
+    int version;
     if (!model.known(req.line)) begin
       tb_log::error(
           $sformatf(
           "lane %s of line %08h, which was never requested", req.write ? "write" : "read", req.line
           ));
+    end else if (req.write) begin
+      version = model.find_version(req.line, req.data, 0);
+      if (version < 0) begin
+        tb_log::error($sformatf(
+                      "write-back of line %08h carries data that is no version of it%s",
+                      req.line,
+                      model.whose(
+                          req.data
+                      )
+                      ));
+      end else if (written_version.exists(req.line) && version < written_version[req.line]) begin
+        tb_log::error($sformatf(
+                      "write-back of line %08h carries version %0d after version %0d was written",
+                      req.line,
+                      version,
+                      written_version[req.line]
+                      ));
+      end else begin
+        written_version[req.line] = version;
+      end
     end
     lane.accept(req, cycle);
+  endfunction
+
+  // Device-biased pages never see a snoop
+  function void observe_snoop(akm_d2h_snp_t snoop);
+    if (lane.device_biased(snoop.line)) begin
+      tb_log::error($sformatf(
+                    "%s for line %08h of a device-biased page", snoop.opcode.name(), snoop.line));
+    end
+    host.on_snoop(snoop);
   endfunction
 
   function void observe_stat();
@@ -343,7 +490,10 @@ class tb_env;
                         ));
         end
       end
-      FLT_HOST_UNEXPECTED: host_unexpected_faults++;
+      FLT_HOST_UNEXPECTED: begin
+        host_unexpected_faults++;
+        unexpected_lines.push_back(fault.line);
+      end
       default:
       tb_log::error($sformatf("bank raised fault %s (line %08h)", fault.kind.name(), fault.line));
     endcase
@@ -539,6 +689,32 @@ class tb_env;
     end
   endtask
 
+  task automatic wait_accepted(bank_op op, int unsigned limit = 5000);
+    longint unsigned start;
+    start = cycle;
+    while (!op.accepted) begin
+      if (cycle - start > limit) begin
+        tb_log::error($sformatf("not accepted within %0d cycles: %s", limit, op.describe()));
+        dump_state();
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // The bank offers a snoop (held there while the test keeps snoop_ready low)
+  task automatic wait_snoop_offered(string what, int unsigned limit = 2000);
+    longint unsigned start;
+    start = cycle;
+    while (!snoop_offered) begin
+      if (cycle - start > limit) begin
+        tb_log::error($sformatf("%s: no snoop offered within %0d cycles", what, limit));
+        return;
+      end
+      tick();
+    end
+  endtask
+
   task automatic wait_host(line_t line, int unsigned limit = 20000);
     longint unsigned start;
     start = cycle;
@@ -604,12 +780,11 @@ class tb_env;
     end
   endtask
 
-  task automatic do_reset();
-    bus.rst_n = 1'b0;
-    drive_idle();
-    tick(10);
-    @(negedge bus.clk);
-    bus.rst_n = 1'b1;
+  // The reset is applied from step; this waits until it has been released
+  task automatic do_reset(int unsigned length = 10);
+    reset_left = length;
+    tick();
+    while (reset_left != 0 || bus.rst_n !== 1'b1) tick();
   endtask
 
   task automatic wait_init();
@@ -696,6 +871,8 @@ class tb_env;
     void'($value$plusargs("CYCLES=%d", cycle_limit));
     tb_log::tracing = $value$plusargs("TRACE=%h", tb_log::trace_line);
     tb_log::info($sformatf("test %s, bank %0d", test_name, bank_id));
+    bus.rst_n = 1'b0;
+    drive_idle();
     do_reset();
     run_test();
     wait_idle("end of test");

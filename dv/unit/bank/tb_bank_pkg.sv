@@ -221,12 +221,11 @@ package tb_bank_pkg;
     data_t data[$];
   endclass
 
-  // Flat memory with host and device ownership. Writes take effect in the order the bank
-  // accepts them, and every write makes a new version of its line. A read may return any
-  // whole version from the newest completed write on, because a read that overlaps a write
-  // may see either. While the host may be writing its own copy (from the acceptance of its
-  // RdOwn until it gives the line up) later requests to the line wait here and take effect
-  // when the host gives it up, so they see the host's writes.
+  // Flat memory with host and device ownership. Requests to one line take effect in the
+  // order the bank accepts them, and every write makes a new version of its line, so a read
+  // must return exactly the version as of its acceptance. While the host may be writing its
+  // own copy (from the acceptance of its RdOwn until it gives the line up) later requests to
+  // the line wait here and take effect when the host gives it up, so they see its writes.
   class ref_model;
     version_list versions[line_t];
     int unsigned floor[line_t];
@@ -380,6 +379,12 @@ package tb_bank_pkg;
       add_version(line, data);
       completed(line, newest(line));
     endfunction
+
+    // A reset drops every request in flight and the host's ownership with it
+    function void drop_in_flight();
+      pending.delete();
+      host_excl.delete();
+    endfunction
   endclass
 
   class lane_access;
@@ -412,6 +417,7 @@ package tb_bank_pkg;
     bit hold_writes;
     bit block_writes;
     bit fail_fill[line_t];
+    bit device_pages[logic [PAGE_W-1:0]];
     bit flaky[line_t];
     int unsigned flaky_pct;
     int unsigned fail_writes[line_t];
@@ -455,6 +461,25 @@ package tb_bank_pkg;
 
     function int unsigned writes_done_of(line_t line);
       return writes_done.exists(line) ? writes_done[line] : 0;
+    endfunction
+
+    function bit device_biased(line_t line);
+      return device_pages.exists(page_of(line));
+    endfunction
+
+    // Memory keeps its contents over a reset, and the accesses in flight are lost
+    function int unsigned drop_in_flight();
+      int unsigned dropped;
+      dropped = outstanding.size();
+      foreach (outstanding[i]) begin
+        tb_log::trace(outstanding[i].line, $sformatf(
+                      "lane %s dropped by reset", outstanding[i].write ? "write" : "read"));
+      end
+      outstanding.delete();
+      failures.delete();
+      foreach (fills_out[t]) fills_out[t] = 0;
+      writes_out = 0;
+      return dropped;
     endfunction
 
     function bit busy(line_t line, bit write);
@@ -544,7 +569,7 @@ package tb_bank_pkg;
       outstanding.delete(index);
       rsp.write = access.write;
       rsp.tag = access.tag;
-      rsp.bias_dev = 1'b0;
+      rsp.bias_dev = device_biased(access.line);
       if (access.write) begin
         err = fail_writes.exists(access.line) && fail_writes[access.line] != 0;
         if (err) begin
@@ -633,7 +658,10 @@ package tb_bank_pkg;
     int unsigned max_out;
     bit wrline_from_m;
     bit evict_on_inv;
+    bit evict_on_snoop;
     int unsigned crossing_delay;
+    longint unsigned answered_at[line_t];
+    longint unsigned snooped_at[line_t];
     tenant_t tenant_lo;
     tenant_t tenant_hi;
 
@@ -669,6 +697,34 @@ package tb_bank_pkg;
 
     function bit idle();
       return outstanding == 0 && goacks.size() == 0 && snoops_waiting() == 0 && outbox.size() == 0;
+    endfunction
+
+    // After a reset the host holds no line of the range and has nothing in flight
+    function void reset();
+      state.delete();
+      inflight.delete();
+      got_go.delete();
+      evicting.delete();
+      copy_live.delete();
+      copy_version.delete();
+      copy_data.delete();
+      ever_granted.delete();
+      snoop_open.delete();
+      goack_hold.delete();
+      goacks.delete();
+      for (int p = 0; p < NUM_HOST_PORTS; p++) snoops[p].delete();
+      outbox.delete();
+      outstanding = 0;
+    endfunction
+
+    // Lines the host holds in one snoop-filter set; every one of them needs an entry
+    function int unsigned held_in_set(logic [BANK_SET_W-1:0] set);
+      int unsigned total;
+      total = 0;
+      foreach (state[line]) begin
+        if (state[line] != HOST_I && !flag(evicting, line) && bank_set_of(line) == set) total++;
+      end
+      return total;
     endfunction
 
     // Issue a request; the caller makes sure the host state allows it
@@ -778,36 +834,40 @@ package tb_bank_pkg;
           tb_log::error($sformatf(
                         "%s where a fill error was expected: %s", grant.opcode.name(), op.describe()
                         ));
-        end else if (grant.opcode == DRSP_GO_E) begin
-          // Exclusive grants keep arrival order: the host builds its writes on this data
-          if (grant.data != op.expected) begin
-            tb_log::error($sformatf(
-                          "GO_E data is not the line as of its RdOwn for %s:%s",
-                          op.describe(),
-                          data_diff(
-                              grant.data, op.expected
-                          )
-                          ));
-          end
-          version = op.version;
-        end else begin
-          version = model.find_version(line, grant.data, op.lowest);
-          if (version < 0) begin
-            tb_log::error($sformatf(
-                          "GO_S data matches no version since the last completed write for %s:%s",
-                          op.describe(),
-                          data_diff(
-                              grant.data, op.expected
-                          )
-                          ));
-          end
+        end else if (grant.data != op.expected) begin
+          tb_log::error($sformatf(
+                        "%s data is not version %0d, the line as of the request, for %s%s:%s",
+                        grant.opcode.name(),
+                        op.version,
+                        op.describe(),
+                        model.whose(
+                            grant.data
+                        ),
+                        data_diff(
+                            grant.data, op.expected
+                        )
+                        ));
         end
+        version = op.version;
         copy_version[line] = version < 0 ? 0 : version;
         copy_data[line] = grant.data;
         state[line] = grant.opcode == DRSP_GO_E ? HOST_E : HOST_S;
         copy_live[line] = 1'b1;
         ever_granted[line] = 1'b1;
         got_go[line] = 1'b1;
+        if (held_in_set(bank_set_of(line)) > SF_WAYS) begin
+          tb_log::error($sformatf(
+                        "%s for line %08h leaves the host holding %0d lines of snoop-filter set %0d",
+                        grant.opcode.name(),
+                        line,
+                        held_in_set(
+                            bank_set_of(line)
+                        ),
+                        bank_set_of(
+                            line
+                        )
+                        ));
+        end
         item = new();
         item.line = line;
         item.due = cycle + $urandom_range(goack_delay_max);
@@ -818,6 +878,11 @@ package tb_bank_pkg;
         if (!op.expect_err) begin
           tb_log::error($sformatf("GO_ERR with no fill error expected: %s", op.describe()));
           if (op.op == OP_H_RDOWN) model.release_host(line);
+        end
+        // A RdOwn from S that fails leaves the host without its copy
+        if (op.op == OP_H_RDOWN) begin
+          state[line] = HOST_I;
+          copy_live[line] = 1'b0;
         end
       end else begin
         if (op.op == OP_H_WRLINE && state_of(line) != HOST_I) begin
@@ -860,12 +925,21 @@ package tb_bank_pkg;
         inv_seen[line] = (inv_seen.exists(line) ? inv_seen[line] : 0) + 1;
       else data_seen[line] = (data_seen.exists(line) ? data_seen[line] : 0) + 1;
       snoop_open[line] = 1'b1;
+      snooped_at[line] = cycle;
       tb_log::trace(line, $sformatf(
                     "host gets %s in state %s", snoop.opcode.name(), state_of(line).name()));
+      if (busy(line)) tb_log::count({"snoop against a host ", inflight[line].op.name()});
       item = new();
       item.line = line;
       item.opcode = snoop.opcode;
       item.due = cycle + $urandom_range(snoop_delay_max);
+      // Crossing: the host had decided to give the line up just before the snoop arrived
+      if (evict_on_snoop && state_of(line) != HOST_I && !busy(line)) begin
+        item.wait_op =
+            request(state_of(line) == HOST_M ? OP_H_DIRTYEVICT : OP_H_CLEANEVICT, line, tenant_lo);
+        item.due += crossing_delay;
+        tb_log::count("eviction crossing a snoop");
+      end
       // Crossing: the host had decided to evict just before the snoop arrived
       if (evict_on_inv && snoop.opcode == DSNP_INV && state_of(line) == HOST_M && !busy(line)) begin
         item.wait_op = request(OP_H_DIRTYEVICT, line, tenant_lo);
@@ -913,7 +987,8 @@ package tb_bank_pkg;
         if (current == HOST_E || current == HOST_M) model.release_host(item.line);
         state[item.line] = done.state_shared ? HOST_S : HOST_I;
         if (!done.state_shared) copy_live[item.line] = 1'b0;
-        snoop_open[item.line] = 1'b0;
+        snoop_open[item.line]  = 1'b0;
+        answered_at[item.line] = cycle;
         tb_log::trace(item.line, $sformatf(
                       "host answers %s dirty %0b, now %s",
                       done.state_shared ? "RspS" : "RspI",
@@ -982,5 +1057,7 @@ package tb_bank_pkg;
 
   `include "tb_bank_env.svh"
   `include "tb_bank_tests.svh"
+  `include "tb_bank_tests_host.svh"
+  `include "tb_bank_tests_order.svh"
 
 endpackage

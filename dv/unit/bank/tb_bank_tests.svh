@@ -1,6 +1,6 @@
-// Test sequences, chosen by +TEST
+// Random traffic and the first directed tests
 
-class tb_tests extends tb_env;
+class tb_base_tests extends tb_env;
 
   function new(virtual tb_bank_bus_if bus, int unsigned bank_id);
     super.new(bus, bank_id);
@@ -42,6 +42,12 @@ class tb_tests extends tb_env;
 
   // Random traffic over a pool of sets; +SETS, +PER_SET, +OPS, +MASKS, +LIMITS, +STRESS, +LAT
   task automatic test_random(bit with_host);
+    setup_random(with_host);
+    wait_init();
+    run_traffic(arg("OPS", 5000));
+  endtask
+
+  function void setup_random(bit with_host);
     int unsigned sets;
     int unsigned per_set;
     int unsigned base;
@@ -106,9 +112,7 @@ class tb_tests extends tb_env;
     tb_log::info(
         $sformatf(
         "%0d device lines in %0d sets, %0d host lines", dev_lines.size(), sets, host.lines.size()));
-    wait_init();
-    run_traffic(arg("OPS", 5000));
-  endtask
+  endfunction
 
   // A handful of lines in two sets, every source at once
   task automatic test_same_line();
@@ -486,7 +490,7 @@ class tb_tests extends tb_env;
       dev_write(op, 1, line, random_be(), random_data());
       wait_op(op);
       if (round >= 2) begin
-        // From S: the bank keeps the dirty copy fills_after a RdShared
+        // From S: the bank keeps its dirty copy after a RdShared
         void'(host.request(OP_H_RDSHARED, line, 4));
         wait_host(line);
       end
