@@ -6,6 +6,7 @@ import concurrent.futures
 import fnmatch
 import os
 import re
+import shlex
 import subprocess
 import sys
 import time
@@ -24,6 +25,19 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
 ]
+
+# A suite can add Verilator options in its own build.opts, one option and its
+# value per line. These options would weaken the checks, so they are refused.
+BUILD_OPTS = "build.opts"
+REFUSED_OPTS = ("--no-assert", "--x-assign", "--x-initial", "--no-timing")
+
+# Line and branch points, plus the testbenches' cover properties and covergroups
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# A failing assertion calls $stop, which ends the run before it writes its
+# coverage. Coverage runs raise the error limit so that the test still runs to
+# its end, and the first error line still fails it.
+COVERAGE_RUN_ARGS = ["+verilator+error+limit+100000"]
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
 ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR)")
@@ -73,6 +87,30 @@ def read_tests(folder):
     return tests, problems
 
 
+def read_build_opts(folder):
+    """Returns (options, problems) from the suite's build.opts, if it has one."""
+    path = folder / BUILD_OPTS
+    if not path.is_file():
+        return [], []
+    options = []
+    problems = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        try:
+            words = shlex.split(text)
+        except ValueError as error:
+            problems.append(f"{BUILD_OPTS} line {number} does not parse ({error}): {line}")
+            continue
+        refused = [w for w in words if w.split("=", 1)[0] in REFUSED_OPTS]
+        if refused:
+            problems.append(f"{BUILD_OPTS} line {number} may not set {refused[0]}: {line}")
+            continue
+        options += words
+    return options, problems
+
+
 def read_known_issues():
     known = {}
     problems = []
@@ -94,13 +132,15 @@ def read_known_issues():
     return known, problems
 
 
-def build_suite(folder, build_root, timeout):
+def build_suite(folder, build_root, timeout, coverage=False, options=()):
     name = folder.name
     out = build_root / suite_id(folder)
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
     binary = out / "obj" / f"tb_{name}"
     command = ["verilator", *VERILATOR_FLAGS,
+               *(COVERAGE_FLAGS if coverage else []),
+               *options,
                "rtl/lint/verilator.vlt",
                "-f", str((folder / "tb.f").relative_to(REPO)),
                "--top-module", f"tb_{name}",
@@ -126,12 +166,20 @@ def build_suite(folder, build_root, timeout):
     return folder, status, binary, log, elapsed
 
 
-def run_test(folder, binary, test, build_root, timeout):
+def coverage_file(build_root, folder, test):
+    return build_root / suite_id(folder) / f"{test[0]}_{test[1]}.dat"
+
+
+def run_test(folder, binary, test, build_root, timeout, coverage=False):
     name, seed, plusargs = test
     out = build_root / suite_id(folder)
     log = out / f"{name}_{seed}.log"
     command = [str(binary), f"+TEST={name}", f"+verilator+seed+{seed}",
                "+verilator+rand+reset+2", *plusargs]
+    if coverage:
+        data = coverage_file(build_root, folder, test)
+        data.unlink(missing_ok=True)
+        command += [f"+verilator+coverage+file+{data}", *COVERAGE_RUN_ARGS]
     start = time.monotonic()
     reason = None
     with open(log, "w") as handle:
@@ -169,6 +217,9 @@ def main():
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--test-timeout", type=int, default=1200)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and user coverage and write "
+                             "<build-dir>/<suite>/<test>_<seed>.dat per run")
     args = parser.parse_args()
 
     build_root = (REPO / args.build_dir).resolve()
@@ -183,9 +234,12 @@ def main():
 
     # Tests per suite, after the name filter
     plan = {}
+    options = {}
     for folder in suites:
         tests, suite_problems = read_tests(folder)
         problems += [f"{suite_id(folder)}: {p}" for p in suite_problems]
+        options[folder], opts_problems = read_build_opts(folder)
+        problems += [f"{suite_id(folder)}: {p}" for p in opts_problems]
         if wanted_tests:
             tests = [t for t in tests if any(fnmatch.fnmatchcase(t[0], w) for w in wanted_tests)]
         if tests:
@@ -196,7 +250,9 @@ def main():
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = [pool.submit(build_suite, f, build_root, args.build_timeout) for f in plan]
+        builds = [pool.submit(build_suite, f, build_root, args.build_timeout, args.coverage,
+                              options[f])
+                  for f in plan]
         runs = []
         for future in concurrent.futures.as_completed(builds):
             folder, status, binary, log, elapsed = future.result()
@@ -209,7 +265,8 @@ def main():
             print(f"BUILD OK    {suite_id(folder)} ({elapsed:.0f} s)", flush=True)
             for test in plan[folder]:
                 runs.append((folder, test, pool.submit(run_test, folder, binary, test,
-                                                      build_root, args.test_timeout)))
+                                                      build_root, args.test_timeout,
+                                                      args.coverage)))
         for folder, test, future in runs:
             reason, log, elapsed = future.result()
             results.append((folder, test, reason, log, elapsed))
