@@ -12,7 +12,7 @@ CHK_F ?= rtl/akm_chk.f
 
 export TOP BUILD RTL_F CHK_F
 
-.PHONY: lint test elab model mutants ci pnr
+.PHONY: lint test elab model mutants ci pnr synth
 
 lint:
 	scripts/lint.sh
@@ -28,16 +28,34 @@ model:
 	scripts/run_model.sh
 
 # Layout of each unit at the reduced size, outside CI
-PNR_UNITS ?= akm_rr_arb
+# (PNR_TARGET=synth stops after synthesis and its timing estimate)
+PNR_TARGET ?= finish
+PNR_UNITS ?= akm_ctrl_pnr akm_req_xbar_pnr akm_remap_pnr akm_mem_ports_pnr \
+  akm_host_agent_pnr akm_lane_pnr akm_ingress_pnr akm_bank_pnr
 pnr:
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
-	  scripts/pnr.sh $$unit || failed="$$failed $$unit"; \
+	  scripts/pnr.sh $$unit $(PNR_TARGET) || failed="$$failed $$unit"; \
 	done; \
-	if [[ -n "$$failed" ]]; then echo "pnr: FAIL ($${failed# })"; exit 1; fi
+	if [[ -n "$$failed" ]]; then echo "pnr: FAIL ($${failed# })"; exit 1; fi; \
+	echo "pnr: PASS"
+
+# Synthesis and timing of the full-size design, outside CI
+SYNTH_TOP ?= akm_top
+synth:
+	PNR_SIZE=full scripts/pnr.sh $(SYNTH_TOP) synth
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
+
+# SymbiYosys proofs at small sizes
+.PHONY: formal
+formal:
+	scripts/formal.sh
+
+.PHONY: coverage
+coverage:
+	python3 scripts/coverage.py --build-dir $(BUILD)/cov --jobs $(JOBS)
 
 # Every step runs even after a failure, so one CI log shows them all
 ci:

@@ -1,0 +1,316 @@
+// Formal harness for the ID path of a memory port channel.
+// The pool and the ready lists are wired as in akm_mem_port: an ID taken from
+// the pool goes to memory, comes back in any order, waits in the ready list of
+// the source that owns it, and returns to the pool when that source takes it.
+// Memory is free to answer any ID it holds, once.
+module akm_mem_ids_formal #(
+    parameter int unsigned ENTRIES = 4,
+    parameter int unsigned LISTS = 3,
+    localparam int unsigned ID_W = $clog2(ENTRIES),
+    localparam int unsigned LIST_W = $clog2(LISTS)
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              take_request,
+    input logic [LIST_W-1:0] take_list,
+    input logic              answer_valid,
+    input logic [  ID_W-1:0] answer_id,
+    input logic              pop_request,
+    input logic [LIST_W-1:0] pop_list,
+    input logic [  ID_W-1:0] tracked_id
+);
+
+  localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
+
+  logic available;
+  logic take;
+  logic [ID_W-1:0] id;
+  logic release_valid;
+  logic [ID_W-1:0] release_id;
+  logic [ID_W-1:0] pop_id;
+  logic [LISTS-1:0] nonempty;
+  logic [LIST_W-1:0] answer_list;
+
+  assign take = take_request && available;
+  assign release_valid = pop_request;
+  assign release_id = pop_id;
+
+  akm_mem_id_pool #(
+      .ENTRIES(ENTRIES)
+  ) u_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .available(available),
+      .take(take),
+      .id(id),
+      .release_valid(release_valid),
+      .release_id(release_id)
+  );
+
+  akm_mem_ready_lists #(
+      .LISTS  (LISTS),
+      .ENTRIES(ENTRIES)
+  ) u_lists (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(answer_valid),
+      .push_list(answer_list),
+      .push_id(answer_id),
+      .pop_valid(pop_request),
+      .pop_list(pop_list),
+      .pop_id(pop_id),
+      .nonempty(nonempty)
+  );
+
+  // Reset in the first cycle
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Where every ID is: taken, at memory, answered
+  logic [ENTRIES-1:0] in_use;
+  logic [ENTRIES-1:0] at_memory;
+  logic [ENTRIES-1:0] answered;
+  logic [LIST_W-1:0] owner[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_use <= '0;
+      at_memory <= '0;
+      answered <= '0;
+    end else begin
+      if (release_valid) begin
+        in_use[release_id]   <= 1'b0;
+        answered[release_id] <= 1'b0;
+      end
+      if (answer_valid) begin
+        at_memory[answer_id] <= 1'b0;
+        answered[answer_id]  <= 1'b1;
+      end
+      if (take) begin
+        in_use[id] <= 1'b1;
+        at_memory[id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      owner[id] <= take_list;
+    end
+  end
+
+  assign answer_list = owner[answer_id];
+
+  // Sources and memory
+  always_comb begin
+    assume (32'(take_list) < LISTS);
+    assume (32'(pop_list) < LISTS);
+    if (rst_n) begin
+      assume (!answer_valid || at_memory[answer_id]);
+      assume (!pop_request || nonempty[pop_list]);
+    end
+  end
+
+  // Tracked ID
+  // Any ID can be the tracked one. We count the answers ahead of it in its
+  // list, and it must leave exactly when that count runs out.
+  logic [ID_W-1:0] tracked_id_held;
+  logic [COUNT_W-1:0] list_count[LISTS];
+  logic tracked_listed;
+  logic [LIST_W-1:0] tracked_list;
+  logic [COUNT_W-1:0] ahead;
+  logic tracked_pop;
+  logic tracked_due;
+
+  always_ff @(posedge clk) begin
+    tracked_id_held <= tracked_id;
+  end
+
+  always_comb begin
+    if (started) begin
+      assume (tracked_id == tracked_id_held);
+    end
+  end
+
+  assign tracked_pop = pop_request && tracked_listed && (pop_list == tracked_list);
+  assign tracked_due = tracked_pop && (ahead == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LISTS; l++) begin
+        list_count[l] <= '0;
+      end
+      tracked_listed <= 1'b0;
+      tracked_list <= '0;
+      ahead <= '0;
+    end else begin
+      for (int l = 0; l < LISTS; l++) begin
+        list_count[l] <= list_count[l]
+            + COUNT_W'(answer_valid && (answer_list == LIST_W'(l)))
+            - COUNT_W'(pop_request && (pop_list == LIST_W'(l)));
+      end
+      if (tracked_due) begin
+        tracked_listed <= 1'b0;
+      end else if (tracked_pop) begin
+        ahead <= ahead - 1'b1;
+      end
+      if (answer_valid && (answer_id == tracked_id)) begin
+        tracked_listed <= 1'b1;
+        tracked_list <= answer_list;
+        ahead <= list_count[answer_list] - COUNT_W'(pop_request && (pop_list == answer_list));
+      end
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_n) begin
+      take_free_id : assert (!take || !in_use[id]);
+      release_outstanding_id :
+      assert (!release_valid || (in_use[release_id] && answered[release_id]));
+      release_to_owner : assert (!release_valid || (owner[release_id] == pop_list));
+      release_never_refused : assert (!release_valid || u_pool.returned_ready);
+      available_iff_free : assert (available == !(&in_use));
+      tracked_in_turn : assert (!pop_request || ((pop_id == tracked_id) == tracked_due));
+    end
+  end
+
+  for (genvar l = 0; l < LISTS; l++) begin : g_list
+    always_comb begin
+      if (rst_n) begin
+        nonempty_matches : assert (nonempty[l] == (list_count[l] != '0));
+      end
+    end
+  end
+
+  // Induction strengthening
+  // The pool holds every free ID exactly once, either above the fresh count
+  // or in its return FIFO. Each list is a chain from its head through
+  // next_id, and every answered ID sits exactly once in its owner's chain.
+  localparam int unsigned POOL_COUNT_W = $clog2(ENTRIES + 1);
+
+  logic [POOL_COUNT_W-1:0] fresh_count;
+  logic [ID_W-1:0] returned_read;
+  logic [POOL_COUNT_W-1:0] returned_count;
+  logic [ID_W-1:0] returned_word[ENTRIES];
+  logic [ID_W-1:0] returned_storage[ENTRIES];
+  logic [ID_W-1:0] next_link[ENTRIES];
+  logic [ID_W-1:0] chain[LISTS][ENTRIES];
+  logic [COUNT_W-1:0] dut_count[LISTS];
+  logic [ID_W-1:0] dut_tail[LISTS];
+  int unsigned in_use_total;
+  int unsigned answered_total;
+  int unsigned listed_total;
+
+  assign fresh_count = u_pool.fresh_count;
+  assign returned_read = u_pool.u_returned.read_pointer;
+  assign returned_count = u_pool.u_returned.count;
+
+  // Copy the arrays entry by entry first, because a read of next_id
+  // addressed by another read of next_id is taken for a logic loop
+  for (genvar k = 0; k < ENTRIES; k++) begin : g_copy
+    assign returned_storage[k] = u_pool.u_returned.storage[k];
+    assign next_link[k] = u_lists.next_id[k];
+    assign returned_word[k] = returned_storage[ID_W'(returned_read+ID_W'(k))];
+  end
+
+  for (genvar l = 0; l < LISTS; l++) begin : g_chain
+    assign dut_count[l] = u_lists.count[l];
+    assign dut_tail[l]  = u_lists.tail[l];
+    assign chain[l][0]  = u_lists.head[l];
+    for (genvar k = 1; k < ENTRIES; k++) begin : g_link
+      assign chain[l][k] = next_link[chain[l][k-1]];
+    end
+  end
+
+  always_comb begin
+    in_use_total   = 0;
+    answered_total = 0;
+    listed_total   = 0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      in_use_total += int'(in_use[i]);
+      answered_total += int'(answered[i]);
+    end
+    for (int l = 0; l < LISTS; l++) begin
+      listed_total += int'(list_count[l]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      pool_total :
+      assert (32'(fresh_count) <= ENTRIES
+          && (ENTRIES - 32'(fresh_count)) + 32'(returned_count) + in_use_total == ENTRIES);
+      returned_write_pointer :
+      assert (u_pool.u_returned.write_pointer == ID_W'(returned_read + ID_W'(returned_count)));
+      id_states : assert ((at_memory & answered) == '0 && in_use == (at_memory | answered));
+      listed_matches_answered : assert (listed_total == answered_total);
+      tracked_listed_iff_answered : assert (tracked_listed == answered[tracked_id]);
+      tracked_list_is_owner : assert (!tracked_listed || (tracked_list == owner[tracked_id]));
+      tracked_ahead_in_range : assert (!tracked_listed || (ahead < list_count[tracked_list]));
+      tracked_in_chain : assert (!tracked_listed || (chain[tracked_list][ahead] == tracked_id));
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_id
+    always_comb begin
+      if (rst_n) begin
+        in_use_was_fresh : assert (!in_use[i] || (32'(i) < 32'(fresh_count)));
+        owner_in_range : assert (!in_use[i] || (32'(owner[i]) < LISTS));
+      end
+    end
+  end
+
+  for (genvar j = 0; j < ENTRIES; j++) begin : g_returned_j
+    always_comb begin
+      if (rst_n && (POOL_COUNT_W'(j) < returned_count)) begin
+        returned_was_used :
+        assert (32'(returned_word[j]) < 32'(fresh_count) && !in_use[returned_word[j]]);
+      end
+    end
+
+    for (genvar k = j + 1; k < ENTRIES; k++) begin : g_returned_k
+      always_comb begin
+        if (rst_n && (POOL_COUNT_W'(k) < returned_count)) begin
+          returned_distinct : assert (returned_word[j] != returned_word[k]);
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LISTS; l++) begin : g_list_chain
+    always_comb begin
+      if (rst_n) begin
+        count_matches : assert (dut_count[l] == list_count[l]);
+        tail_ends_chain :
+        assert (list_count[l] == '0 || (chain[l][list_count[l]-1'b1] == dut_tail[l]));
+      end
+    end
+
+    for (genvar j = 0; j < ENTRIES; j++) begin : g_j
+      always_comb begin
+        if (rst_n && (COUNT_W'(j) < list_count[l])) begin
+          chain_answered : assert (answered[chain[l][j]] && (owner[chain[l][j]] == LIST_W'(l)));
+        end
+      end
+
+      for (genvar k = j + 1; k < ENTRIES; k++) begin : g_k
+        always_comb begin
+          if (rst_n && (COUNT_W'(k) < list_count[l])) begin
+            chain_distinct : assert (chain[l][j] != chain[l][k]);
+          end
+        end
+      end
+    end
+  end
+
+endmodule
