@@ -21,7 +21,7 @@ or back to its tracker, and comes back later as a new op.
      - module
      - work
    * - S0
-     - ``akm_bank_pipe``
+     - ``akm_bank_pick``
      - Pick one op: GoAck, then snoop result, then a fill whose data is in,
        then a woken replay, then a new request from ``req``.
    * - S1
@@ -59,9 +59,10 @@ and it must never wait. It only unlocks its own filter entry, which no other
 op can move, and S3 gives it the set written one cycle earlier as its base.
 
 Trackers and replay entries allocated in S3 are visible in the flops one cycle
-later, so ``akm_bank_fwd`` adds the previous decision's tracker, replay entry
-and new buffer entry to the S2 results. A buffer entry found in S2 is checked
-again in S3, since its B may have freed it in between.
+later, so ``akm_bank_fwd`` registers the S2 compares and adds the previous
+decision's tracker, replay entry and new buffer entry to them. A buffer entry
+found in S2 is checked again in S3, since its B may have freed it in between.
+``akm_bank_pipe`` only connects the stages and holds the stage registers.
 
 Data array
 ----------
@@ -187,9 +188,14 @@ points were left to the bank:
   memory is not read. A clean answer turns the tracker into an ordinary fill,
   which looks up the write-back buffer again before it reads memory, because
   a host RdOwn may have left newer data there.
-* Dirty snoop data of a device write, WrLine or filter eviction goes to the
-  write-back buffer. The write replays when the snoop is done and fills from
-  the buffer.
+* Dirty snoop data of a device write or WrLine stays with the snoop tracker,
+  which installs it as a modified line. The write waits on that tracker,
+  replays and hits. No buffer entry is claimed for the snoop, so a write-back
+  of the line that is still in flight (for example the one a host RdOwn
+  started) does not hold the write up. A clean answer frees the tracker, and
+  the write replays and fills from the buffer or memory.
+* Dirty snoop data of a filter eviction goes to the write-back buffer, which
+  holds the victim line until the snoop is done.
 * Host RdShared and RdOwn take their filter way when they decide, even on a
   bank miss, so a fill never has to evict a filter entry. A full filter set
   first evicts an unlocked victim with BISnpInv. When that snoop is done, the
@@ -205,6 +211,37 @@ points were left to the bank:
   owns the fill. Requests merged behind it replay and miss again.
 * Page bias from the lane is not used. Every page is served as host-biased
   (the bias flip is not built yet).
+
+Faults
+------
+
+Every fault of a bank carries source ``4 + BANK_ID``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - raised when
+     - line and tenant
+   * - FILL_ERR
+     - the request that owns a failed fill is answered (SLVERR or GO_ERR)
+     - of that request
+   * - WB_ERR
+     - a write-back's B carries an error
+     - of the buffer entry
+   * - HOST_UNEXPECTED
+     - a GoAck or snoop result finds no tracker, a DirtyEvict finds the
+       host listed as S, or dirty snoop data arrives for a snoop that had no
+       buffer entry
+     - of the message
+
+The fault port takes one report per cycle and has no ready. All pipeline
+faults, FILL_ERR included, come from the S3 decision, which decides one op
+per cycle, so they go straight into the output register and never queue. A
+write-back whose B carries an error keeps its buffer entry until its report
+has gone out in a cycle without a pipeline fault. No fault is dropped in the
+bank. A host that sends a stray GoAck every cycle delays the WB_ERR reports
+and keeps their entries busy for as long as it does so.
 
 Probes
 ------
@@ -252,8 +289,13 @@ stand-in. The constrained-random bank testbench is separate
    * - ``host_paths``
      - a device read of a host-modified line taking the snoop data without a
        memory read and keeping it dirty, a device read after a host RdOwn
-       filled from the write-back buffer after a clean snoop answer, and two
-       host reads in a full filter set evicting one entry each
+       filled from the write-back buffer after a clean snoop answer, a device
+       write merged over a host's dirty snoop data without a memory read, and
+       two host reads in a full filter set evicting one entry each
+   * - ``fault_burst``
+     - eight failed fills and eight failed write-backs returned back to back
+       while a stray GoAck arrives every cycle, each fault reported exactly
+       once
 
 Known limits
 ------------
@@ -263,10 +305,33 @@ Known limits
   corrections (32-bit compares against the previous decision) feed the
   decision, whose buffer claim also feeds the buffer's issue choice in the
   same cycle. No stage has been through synthesis yet.
-* Requests that wait for an MSHR (tenant at its limit, or no shared MSHR
-  free) occupy replay entries. One tenant with more than about 32 such
-  requests to one bank fills the queue and holds ``req.ready`` low for every
-  tenant until its own fills return.
-* The bank can make one pipeline fault and one lane fault per cycle and
-  sends one. Each has a 4-entry queue, and a fault that finds its queue full
-  is lost (the checker flags it).
+
+Open problems
+-------------
+
+A tenant can hold ``req.ready`` low for every source of a bank. A request that
+waits for an MSHR (its tenant is at MSHR_MAX, or the shared pool is empty)
+takes a replay entry, and ``req.ready`` drops when 32 entries are taken. Take
+tenant 1 with MSHR_MAX 64 streaming read misses into one bank from three
+ports, which can have 96 reads in flight there. 64 of them take MSHRs, 32
+wait, and the queue is full. From then on one request is admitted for every
+tenant 1 fill that returns, and the crossbar's round robin gives each tenant 1
+port its turn, so a read of tenant 2 on the fourth port waits for three or four
+tenant 1 fills, although tenant 2 is far below its MSHR_MIN. The reservation
+rule holds at the decision, but the request reaches the decision late. No test
+covers this yet.
+
+We found no clean fix inside the bank. The crossbar keeps the request it
+picked in an output register until the bank takes it, so refusing one
+tenant's request at the input stops every source of the bank. A per-tenant
+cap on replay entries would only change which tenant's request does the
+blocking. The bank also cannot store every request that the sources can send,
+because device writes have no per-bank bound (32 write bursts of up to 256
+beats per port). The fix belongs in the crossbar. The bank would publish a
+per-tenant hold (tenants with more waiting requests than their share of the
+replay queue), and the crossbar would not pick a (port, bank) queue whose head
+request belongs to a held tenant. A held tenant is released as soon as one of
+its waiting requests gets an MSHR. Every tracker is freed in bounded time
+(fills return, and the host answers snoops and sends GoAck), so the hold
+cannot deadlock. Requests of one port stay in order because each queue is
+still served from its head.

@@ -57,10 +57,6 @@ module akm_bank
   logic snoop_req_valid;
   akm_d2h_snp_t snoop_req;
   logic snoop_req_take;
-  logic [LINE_ADDR_W-1:0] fill_line;
-  logic [TENANT_W-1:0] fill_tenant;
-  logic [LINE_ADDR_W-1:0] wb_ack_line;
-  logic [TENANT_W-1:0] wb_ack_tenant;
 
   logic stat_hit;
   logic stat_miss;
@@ -69,6 +65,10 @@ module akm_bank
   logic probe_done_ack;
   logic pipe_fault_valid;
   akm_fault_t pipe_fault;
+  logic wb_fault_valid;
+  logic [LINE_ADDR_W-1:0] wb_fault_line;
+  logic [TENANT_W-1:0] wb_fault_tenant;
+  logic wb_fault_take;
 
   // Queue status, watched by the checker
   logic goack_queue_ready;
@@ -77,10 +77,6 @@ module akm_bank
   logic [SNOOP_QUEUE_COUNT_W-1:0] snoop_done_queue_count;
   logic grant_queue_ready;
   logic lane_queue_ready;
-  logic lane_fault_queue_ready;
-  logic [2:0] lane_fault_queue_count;
-  logic pipe_fault_queue_ready;
-  logic [2:0] pipe_fault_queue_count;
 
   akm_bank_pipe #(
       .BANK_ID(BANK_ID)
@@ -125,17 +121,17 @@ module akm_bank
       .snoop_req_valid(snoop_req_valid),
       .snoop_req(snoop_req),
       .snoop_req_take(snoop_req_take),
-      .trk_line_of_fill(fill_line),
-      .trk_tenant_of_fill(fill_tenant),
-      .wb_ack_line(wb_ack_line),
-      .wb_ack_tenant(wb_ack_tenant),
       .stat_hit(stat_hit),
       .stat_miss(stat_miss),
       .stat_tenant(stat_tenant),
       .probe_done_now(probe_done_now),
       .probe_done_ack(probe_done_ack),
       .fault_valid(pipe_fault_valid),
-      .fault(pipe_fault)
+      .fault(pipe_fault),
+      .wb_fault_valid(wb_fault_valid),
+      .wb_fault_line(wb_fault_line),
+      .wb_fault_tenant(wb_fault_tenant),
+      .wb_fault_take(wb_fault_take)
   );
 
   // GoAck and snoop results, never refused
@@ -279,7 +275,10 @@ module akm_bank
       .count(lane_count)
   );
 
-  // Events for control
+  // Events for control. The end of the clear goes out from its own flop, so
+  // that stat.init_done rises in the first cycle req.ready may be high.
+  assign stat.init_done = init_done;
+
   logic [MSHR_COUNT_W-1:0] probe_pending;
 
   always_ff @(posedge clk) begin
@@ -287,76 +286,41 @@ module akm_bank
       stat.hit <= 1'b0;
       stat.miss <= 1'b0;
       stat.tenant <= '0;
-      stat.init_done <= 1'b0;
       stat.probe_done <= 1'b0;
       probe_pending <= '0;
     end else begin
       stat.hit <= stat_hit;
       stat.miss <= stat_miss;
       stat.tenant <= stat_tenant;
-      stat.init_done <= init_done;
       stat.probe_done <= probe_pending != '0;
       probe_pending <= probe_pending + MSHR_COUNT_W'(probe_done_now) +
           MSHR_COUNT_W'(probe_done_ack) - MSHR_COUNT_W'(probe_pending != '0);
     end
   end
 
-  // Faults: lane errors and pipeline findings, one out per cycle
-  logic lane_fault_push;
-  akm_fault_t lane_fault;
-  logic lane_fault_valid;
-  akm_fault_t lane_fault_head;
-  logic pipe_fault_head_valid;
-  akm_fault_t pipe_fault_head;
-  logic take_lane_fault;
+  // Faults. The pipeline decides one op per cycle, so it raises at most one
+  // fault per cycle and always goes out first. A failed write-back keeps its
+  // buffer entry until a cycle without a pipeline fault reports it.
+  akm_fault_t wb_fault;
 
   always_comb begin
-    lane_fault_push = lane.rsp_valid && lane.rsp.err;
-    lane_fault = '0;
-    lane_fault.source = FSRC_BANK0 + FAULT_SRC_W'(BANK_ID);
-    if (lane.rsp.write) begin
-      lane_fault.kind   = FLT_WB_ERR;
-      lane_fault.line   = wb_ack_line;
-      lane_fault.tenant = wb_ack_tenant;
-    end else begin
-      lane_fault.kind   = FLT_FILL_ERR;
-      lane_fault.line   = fill_line;
-      lane_fault.tenant = fill_tenant;
-    end
+    wb_fault = '0;
+    wb_fault.kind = FLT_WB_ERR;
+    wb_fault.source = FSRC_BANK0 + FAULT_SRC_W'(BANK_ID);
+    wb_fault.tenant = wb_fault_tenant;
+    wb_fault.line = wb_fault_line;
   end
 
-  akm_fifo #(
-      .WIDTH($bits(akm_fault_t)),
-      .DEPTH(4)
-  ) u_lane_fault_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(lane_fault_push),
-      .push_ready(lane_fault_queue_ready),
-      .push_data(lane_fault),
-      .pop_valid(lane_fault_valid),
-      .pop_ready(take_lane_fault),
-      .pop_data(lane_fault_head),
-      .count(lane_fault_queue_count)
-  );
+  assign wb_fault_take = wb_fault_valid && !pipe_fault_valid;
 
-  akm_fifo #(
-      .WIDTH($bits(akm_fault_t)),
-      .DEPTH(4)
-  ) u_pipe_fault_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(pipe_fault_valid),
-      .push_ready(pipe_fault_queue_ready),
-      .push_data(pipe_fault),
-      .pop_valid(pipe_fault_head_valid),
-      .pop_ready(!take_lane_fault),
-      .pop_data(pipe_fault_head),
-      .count(pipe_fault_queue_count)
-  );
-
-  assign take_lane_fault = lane_fault_valid;
-  assign fault.valid = lane_fault_valid || pipe_fault_head_valid;
-  assign fault.fault = lane_fault_valid ? lane_fault_head : pipe_fault_head;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault.valid <= 1'b0;
+      fault.fault <= '0;
+    end else begin
+      fault.valid <= pipe_fault_valid || wb_fault_valid;
+      fault.fault <= pipe_fault_valid ? pipe_fault : wb_fault;
+    end
+  end
 
 endmodule

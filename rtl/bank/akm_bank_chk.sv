@@ -37,10 +37,15 @@ module akm_bank_chk
     input logic          lane_push,
     input logic          lane_queue_ready,
 
-    input logic lane_fault_push,
-    input logic lane_fault_queue_ready,
-    input logic pipe_fault_push,
-    input logic pipe_fault_queue_ready
+    input logic lane_rsp_valid,
+    input logic lane_rsp_write,
+    input logic lane_rsp_err,
+
+    input logic       pipe_fault_valid,
+    input akm_fault_t pipe_fault,
+    input logic       wb_fault_valid,
+    input logic       fault_valid,
+    input akm_fault_t fault
 );
 
   logic [NUM_DEV_PORTS-1:0][ROB_SLOTS*2-1:0] reads_open;
@@ -67,7 +72,7 @@ module akm_bank_chk
   quiet_in_reset :
   assert property (@(posedge clk) reset_seen && !rst_n |->
       !req_ready && !grant_valid && !snoop_valid && !lane_req_valid && rd_valid == '0 &&
-      wr_valid == '0)
+      wr_valid == '0 && !fault_valid)
   else $error("%m: bank active in reset");
 
   no_request_before_init :
@@ -87,15 +92,28 @@ module akm_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) snoop_done_push |-> snoop_done_queue_ready)
   else $error("%m: snoop result lost");
 
-  // A fault is only lost when both sources report one every cycle for a
-  // while; no test is meant to do that
-  lane_fault_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_fault_push |-> lane_fault_queue_ready)
-  else $error("%m: lane fault dropped");
+  // No fault is dropped: a pipeline fault goes out the next cycle, and a
+  // failed write-back is held until a free cycle reports it
+  akm_fault_t pipe_fault_last;
 
-  pipe_fault_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_fault_push |-> pipe_fault_queue_ready)
-  else $error("%m: pipeline fault dropped");
+  always @(posedge clk) begin
+    pipe_fault_last <= pipe_fault;
+  end
+
+  pipe_fault_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_fault_valid |=> fault_valid && fault == pipe_fault_last)
+  else $error("%m: pipeline fault not sent");
+
+  wb_error_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_rsp_valid && lane_rsp_write && lane_rsp_err |=> wb_fault_valid)
+  else $error("%m: failed write-back not held for its report");
+
+  wb_fault_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fault_valid && !pipe_fault_valid |=> fault_valid && fault.kind == FLT_WB_ERR)
+  else $error("%m: write-back fault not sent");
 
   lane_never_refused :
   assert property (@(posedge clk) disable iff (!rst_n) lane_push |-> lane_queue_ready)
@@ -208,8 +226,12 @@ bind akm_bank akm_bank_chk u_akm_bank_chk (
     .lane_req(lane.req),
     .lane_push(lane_push),
     .lane_queue_ready(lane_queue_ready),
-    .lane_fault_push(lane_fault_push),
-    .lane_fault_queue_ready(lane_fault_queue_ready),
-    .pipe_fault_push(pipe_fault_valid),
-    .pipe_fault_queue_ready(pipe_fault_queue_ready)
+    .lane_rsp_valid(lane.rsp_valid),
+    .lane_rsp_write(lane.rsp.write),
+    .lane_rsp_err(lane.rsp.err),
+    .pipe_fault_valid(pipe_fault_valid),
+    .pipe_fault(pipe_fault),
+    .wb_fault_valid(wb_fault_valid),
+    .fault_valid(fault.valid),
+    .fault(fault.fault)
 );

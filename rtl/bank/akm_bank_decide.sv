@@ -66,18 +66,13 @@ module akm_bank_decide
     output logic                           payload_save,
     output logic           [   MSHR_W-1:0] payload_idx,
 
-    output logic                   claim_valid,
-    output logic                   claim_new,
-    output logic [      WBB_W-1:0] claim_idx,
-    output logic [LINE_ADDR_W-1:0] claim_line,
-    output logic [   TENANT_W-1:0] claim_tenant,
-    output logic                   claim_probe,
-    output logic                   pin_valid,
-    output logic [      WBB_W-1:0] pin_idx,
-    output logic                   unpin_valid,
-    output logic [      WBB_W-1:0] unpin_idx,
-    output logic                   release_valid,
-    output logic [      WBB_W-1:0] release_idx,
+    output akm_wbb_claim_t             claim,
+    output logic                       pin_valid,
+    output logic           [WBB_W-1:0] pin_idx,
+    output logic                       unpin_valid,
+    output logic           [WBB_W-1:0] unpin_idx,
+    output logic                       release_valid,
+    output logic           [WBB_W-1:0] release_idx,
 
     output akm_data_action_t action,
 
@@ -144,6 +139,20 @@ module akm_bank_decide
     port_conflict = port_conflict && data_busy;
   end
 
+  // The line's own buffer entry if it has one, otherwise a free one
+  function automatic akm_wbb_claim_t claim_at(input logic [1:0] slot,
+                                              input logic [LINE_ADDR_W-1:0] line,
+                                              input logic [TENANT_W-1:0] tenant);
+    akm_wbb_claim_t result;
+    result.valid = 1'b1;
+    result.allocate = !wbb_hit[slot];
+    result.idx = wbb_hit[slot] ? wbb_idx[slot] : wbb_free_idx;
+    result.line = line;
+    result.tenant = tenant;
+    result.probe = 1'b0;
+    return result;
+  endfunction
+
   always_comb begin
     akm_trk_entry_t new_trk;
     logic need_data;
@@ -168,12 +177,7 @@ module akm_bank_decide
     trk_update_entry = trk;
     payload_save = 1'b0;
     payload_idx = trk_alloc_idx[MSHR_W-1:0];
-    claim_valid = 1'b0;
-    claim_new = 1'b0;
-    claim_idx = '0;
-    claim_line = op.ctl.line;
-    claim_tenant = op.ctl.tenant;
-    claim_probe = 1'b0;
+    claim = '0;
     pin_valid = 1'b0;
     unpin_valid = 1'b0;
     unpin_idx = trk.wbb_idx;
@@ -262,6 +266,20 @@ module akm_bank_decide
               end else begin
                 trk_update_entry.need_fill = 1'b1;
               end
+            end else if (trk.kind == TRK_SNOOP && op.snoop_dirty && sf_hit && sf_state == HOST_E &&
+                         !hit) begin
+              // Dirty data for a write's snoop of a host owner. The tracker
+              // installs it as a modified line and the write, waiting on this
+              // tracker, then hits. No buffer entry is needed, so a write-back
+              // of the line in flight does not hold the write up.
+              trk_update_valid = 1'b1;
+              trk_update_entry.kind = TRK_FILL;
+              trk_update_entry.need_snoop = 1'b0;
+              trk_update_entry.data_arrived = 1'b1;
+              trk_update_entry.from_payload = 1'b1;
+              payload_save = 1'b1;
+              payload_idx = trk_idx[MSHR_W-1:0];
+              sf_new.way[sf_way].lock = 1'b1;
             end else begin
               trk_free_valid = 1'b1;
               if (op.snoop_dirty && trk.wbb_valid) begin
@@ -296,17 +314,13 @@ module akm_bank_decide
                 end else if (wbb_ok[1]) begin
                   done = 1'b1;
                   tag_new.way[probe_way] = '0;
-                  claim_valid = 1'b1;
-                  claim_new = !wbb_hit[1];
-                  claim_idx = wbb_hit[1] ? wbb_idx[1] : wbb_free_idx;
-                  claim_line = probe_line;
-                  claim_tenant = tag_cur.way[probe_way].tenant;
-                  claim_probe = 1'b1;
+                  claim = claim_at(1, probe_line, tag_cur.way[probe_way].tenant);
+                  claim.probe = 1'b1;
                   action.data_read = 1'b1;
                   action.way = probe_way;
                   action.wbb_write = 1'b1;
                   action.wbb_from_ram = 1'b1;
-                  action.wbb_idx = claim_idx;
+                  action.wbb_idx = claim.idx;
                 end else begin
                   wait_now = 1'b1;
                 end
@@ -351,6 +365,8 @@ module akm_bank_decide
               done = 1'b1;
               trk_free_valid = 1'b1;
               action.err = 1'b1;
+              fault_valid = 1'b1;
+              fault.kind = FLT_FILL_ERR;
               if (sf_hit) begin
                 sf_new.way[sf_way].lock = 1'b0;
               end
@@ -393,8 +409,9 @@ module akm_bank_decide
               end else begin
                 tag_new.way[victim_way].state = MESI_M;
                 tag_new.way[victim_way].dirty = 1'b1;
-                action.wr_rsp = op.ctl.op == OP_DEV_WR;
-                action.grant = op.ctl.op == OP_H_WRLINE;
+                // Snoop data installed for a waiting write answers nothing
+                action.wr_rsp = op.ctl.op == OP_DEV_WR && !trk.from_payload;
+                action.grant = op.ctl.op == OP_H_WRLINE && !trk.from_payload;
                 action.grant_op = DRSP_CMP;
               end
               tag_new.plru = plru_touch(tag_cur.plru, victim_way);
@@ -402,15 +419,11 @@ module akm_bank_decide
               action.data_write = 1'b1;
               action.base_fill = 1'b1;
               if (victim_dirty) begin
-                claim_valid = 1'b1;
-                claim_new = !wbb_hit[1];
-                claim_idx = wbb_hit[1] ? wbb_idx[1] : wbb_free_idx;
-                claim_line = victim_line;
-                claim_tenant = tag_cur.way[victim_way].tenant;
+                claim = claim_at(1, victim_line, tag_cur.way[victim_way].tenant);
                 action.data_read = 1'b1;
                 action.wbb_write = 1'b1;
                 action.wbb_from_ram = 1'b1;
-                action.wbb_idx = claim_idx;
+                action.wbb_idx = claim.idx;
               end
             end else begin
               wait_now = 1'b1;
@@ -453,8 +466,7 @@ module akm_bank_decide
               OP_DEV_WR, OP_H_WRLINE: begin
                 if (sf_hit) begin
                   // Host copy first goes with BISnpInv
-                  need_data = sf_state == HOST_E;
-                  if (quota_ok && tenant_free_any && snoop_room && (!need_data || wbb_ok[0])) begin
+                  if (quota_ok && tenant_free_any && snoop_room) begin
                     new_trk.kind = TRK_SNOOP;
                     new_trk.snoop_op = DSNP_INV;
                     new_trk.need_snoop = 1'b1;
@@ -491,15 +503,11 @@ module akm_bank_decide
                     action.grant = op.ctl.op == OP_H_WRLINE;
                     action.grant_op = DRSP_CMP;
                     if (victim_dirty) begin
-                      claim_valid = 1'b1;
-                      claim_new = !wbb_hit[1];
-                      claim_idx = wbb_hit[1] ? wbb_idx[1] : wbb_free_idx;
-                      claim_line = victim_line;
-                      claim_tenant = tag_cur.way[victim_way].tenant;
+                      claim = claim_at(1, victim_line, tag_cur.way[victim_way].tenant);
                       action.data_read = 1'b1;
                       action.wbb_write = 1'b1;
                       action.wbb_from_ram = 1'b1;
-                      action.wbb_idx = claim_idx;
+                      action.wbb_idx = claim.idx;
                     end
                   end else begin
                     wait_now = 1'b1;
@@ -534,13 +542,9 @@ module akm_bank_decide
                     wait_kind = WAIT_TRACKER;
                     wait_trk = special_free_idx;
                     if (sf_victim_state == HOST_E) begin
+                      claim = claim_at(2, sf_victim_line, sf_cur.way[lookup.sf_victim_way].tenant);
                       new_trk.wbb_valid = 1'b1;
-                      new_trk.wbb_idx = wbb_hit[2] ? wbb_idx[2] : wbb_free_idx;
-                      claim_valid = 1'b1;
-                      claim_new = !wbb_hit[2];
-                      claim_idx = new_trk.wbb_idx;
-                      claim_line = sf_victim_line;
-                      claim_tenant = sf_cur.way[lookup.sf_victim_way].tenant;
+                      new_trk.wbb_idx = claim.idx;
                     end
                   end
                 end else if (need_data && !wbb_ok[0]) begin
@@ -565,13 +569,10 @@ module akm_bank_decide
                     tag_new.way[hit_way] = '0;
                     action.grant_op = DRSP_GO_E;
                     if (need_data) begin
-                      claim_valid = 1'b1;
-                      claim_new = !wbb_hit[0];
-                      claim_idx = wbb_hit[0] ? wbb_idx[0] : wbb_free_idx;
-                      claim_tenant = tag_cur.way[hit_way].tenant;
+                      claim = claim_at(0, op.ctl.line, tag_cur.way[hit_way].tenant);
                       action.wbb_write = 1'b1;
                       action.wbb_from_ram = 1'b1;
-                      action.wbb_idx = claim_idx;
+                      action.wbb_idx = claim.idx;
                     end
                   end
                 end else begin
@@ -592,11 +593,9 @@ module akm_bank_decide
                   if (wbb_ok[0]) begin
                     done = 1'b1;
                     sf_new.way[sf_way] = '0;
-                    claim_valid = 1'b1;
-                    claim_new = !wbb_hit[0];
-                    claim_idx = wbb_hit[0] ? wbb_idx[0] : wbb_free_idx;
+                    claim = claim_at(0, op.ctl.line, op.ctl.tenant);
                     action.wbb_write = 1'b1;
-                    action.wbb_idx = claim_idx;
+                    action.wbb_idx = claim.idx;
                     action.grant = 1'b1;
                     action.grant_op = DRSP_CMP;
                   end else begin
@@ -629,16 +628,13 @@ module akm_bank_decide
                   if (wbb_ok[0]) begin
                     done = 1'b1;
                     tag_new.way[hit_way] = '0;
-                    claim_valid = 1'b1;
-                    claim_new = !wbb_hit[0];
-                    claim_idx = wbb_hit[0] ? wbb_idx[0] : wbb_free_idx;
-                    claim_tenant = tag_cur.way[hit_way].tenant;
-                    claim_probe = 1'b1;
+                    claim = claim_at(0, op.ctl.line, tag_cur.way[hit_way].tenant);
+                    claim.probe = 1'b1;
                     action.data_read = 1'b1;
                     action.way = hit_way;
                     action.wbb_write = 1'b1;
                     action.wbb_from_ram = 1'b1;
-                    action.wbb_idx = claim_idx;
+                    action.wbb_idx = claim.idx;
                   end else begin
                     wait_now = 1'b1;
                   end
@@ -664,14 +660,6 @@ module akm_bank_decide
             new_trk.need_fill = !wbb_hit[0];
             pin_valid = wbb_hit[0];
             payload_save = 1'b1;
-          end
-          if (trk_alloc_valid && new_trk.kind == TRK_SNOOP && need_data) begin
-            new_trk.wbb_valid = 1'b1;
-            new_trk.wbb_idx = wbb_hit[0] ? wbb_idx[0] : wbb_free_idx;
-            claim_valid = 1'b1;
-            claim_new = !wbb_hit[0];
-            claim_idx = new_trk.wbb_idx;
-            claim_tenant = sf_cur.way[sf_way].tenant;
           end
         end
       endcase

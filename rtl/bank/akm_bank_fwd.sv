@@ -1,57 +1,109 @@
 // S3 view of the trackers, replay entries and write-back buffer entries that
-// S2 found for an op, with the decision of the cycle before added. An entry
-// found in S2 may have left since, and one taken a cycle ago was not there to
-// be found.
+// S2 found for an op, with the decision of the cycle before added. The S2
+// compares are registered here. An entry found in S2 may have left since, and
+// one taken by the last decision was not there to be found, so both are
+// corrected against the flops as they are now.
 module akm_bank_fwd
   import akm_pkg::*;
   import akm_bank_pkg::*;
 (
+    input logic clk,
+    input logic rst_n,
+
+    // S2 compares
+    input logic [      TRACKERS-1:0] s2_trk_match,
+    input logic [REPLAY_ENTRIES-1:0] s2_rq_match,
+    input logic                      s2_wbb_hit  [3],
+    input logic [         WBB_W-1:0] s2_wbb_idx  [3],
+
+    // Lines of the op now in S3
     input logic [LINE_ADDR_W-1:0] line,
     input logic [LINE_ADDR_W-1:0] victim_line,
     input logic [LINE_ADDR_W-1:0] sf_victim_line,
 
+    // What the decision in S3 takes this cycle
+    input logic                   trk_alloc_valid,
+    input logic [  TRACKER_W-1:0] trk_alloc_idx,
+    input logic [LINE_ADDR_W-1:0] trk_alloc_line,
+    input logic                   rq_insert_valid,
+    input logic [   REPLAY_W-1:0] rq_insert_idx,
+    input logic                   claim_alloc_valid,
+    input logic [      WBB_W-1:0] claim_idx,
+    input logic [LINE_ADDR_W-1:0] claim_line,
+
     // Trackers
-    input  logic [   TRACKERS-1:0] trk_match_q,
-    input  logic [   TRACKERS-1:0] trk_valid,
-    input  logic                   fwd_trk_valid,
-    input  logic [  TRACKER_W-1:0] fwd_trk_idx,
-    input  logic [LINE_ADDR_W-1:0] fwd_trk_line,
-    output logic                   trk_hit,
-    output logic [  TRACKER_W-1:0] trk_idx,
+    input  logic [ TRACKERS-1:0] trk_valid,
+    output logic                 trk_hit,
+    output logic [TRACKER_W-1:0] trk_idx,
 
     // Replay queue: the youngest waiting request to the line
-    input  logic [REPLAY_ENTRIES-1:0] rq_match_q,
     input  logic [REPLAY_ENTRIES-1:0] rq_valid,
     input  logic [REPLAY_ENTRIES-1:0] rq_has_next,
-    input  logic                      fwd_rq_valid,
-    input  logic [      REPLAY_W-1:0] fwd_rq_idx,
-    input  logic [   LINE_ADDR_W-1:0] fwd_rq_line,
     output logic                      tail_valid,
     output logic [      REPLAY_W-1:0] tail_idx,
 
     // Write-back buffer: own line, bank victim or probed line, filter victim
-    input  logic                   wbb_hit_q      [3],
-    input  logic [      WBB_W-1:0] wbb_idx_q      [3],
     input  logic [WBB_ENTRIES-1:0] wbb_valid,
     input  logic [WBB_ENTRIES-1:0] wbb_writable,
     input  logic                   wbb_free_any,
-    input  logic                   fwd_claim_valid,
-    input  logic [      WBB_W-1:0] fwd_claim_idx,
-    input  logic [LINE_ADDR_W-1:0] fwd_claim_line,
-    output logic                   wbb_hit        [3],
-    output logic [      WBB_W-1:0] wbb_idx        [3],
-    output logic                   wbb_ok         [3]
+    output logic                   wbb_hit     [3],
+    output logic [      WBB_W-1:0] wbb_idx     [3],
+    output logic                   wbb_ok      [3]
 );
+
+  logic [TRACKERS-1:0] trk_match_q;
+  logic [REPLAY_ENTRIES-1:0] rq_match_q;
+  logic wbb_hit_q[3];
+  logic [WBB_W-1:0] wbb_idx_q[3];
+
+  logic last_trk_valid;
+  logic [TRACKER_W-1:0] last_trk_idx;
+  logic [LINE_ADDR_W-1:0] last_trk_line;
+  logic last_rq_valid;
+  logic [REPLAY_W-1:0] last_rq_idx;
+  logic [LINE_ADDR_W-1:0] last_rq_line;
+  logic last_claim_valid;
+  logic [WBB_W-1:0] last_claim_idx;
+  logic [LINE_ADDR_W-1:0] last_claim_line;
 
   logic [TRACKERS-1:0] trk_match;
   logic [REPLAY_ENTRIES-1:0] rq_match;
   logic [LINE_ADDR_W-1:0] wbb_line[3];
 
+  // S2 results and the last decision
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trk_match_q <= '0;
+      rq_match_q <= '0;
+      wbb_hit_q <= '{default: 1'b0};
+      last_trk_valid <= 1'b0;
+      last_rq_valid <= 1'b0;
+      last_claim_valid <= 1'b0;
+    end else begin
+      trk_match_q <= s2_trk_match;
+      rq_match_q <= s2_rq_match;
+      wbb_hit_q <= s2_wbb_hit;
+      last_trk_valid <= trk_alloc_valid;
+      last_rq_valid <= rq_insert_valid;
+      last_claim_valid <= claim_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wbb_idx_q <= s2_wbb_idx;
+    last_trk_idx <= trk_alloc_idx;
+    last_trk_line <= trk_alloc_line;
+    last_rq_idx <= rq_insert_idx;
+    last_rq_line <= line;
+    last_claim_idx <= claim_idx;
+    last_claim_line <= claim_line;
+  end
+
   // Trackers
   always_comb begin
     trk_match = trk_match_q & trk_valid;
-    if (fwd_trk_valid && fwd_trk_line == line) begin
-      trk_match[fwd_trk_idx] = 1'b1;
+    if (last_trk_valid && last_trk_line == line) begin
+      trk_match[last_trk_idx] = 1'b1;
     end
     trk_hit = 1'b0;
     trk_idx = '0;
@@ -66,8 +118,8 @@ module akm_bank_fwd
   // Replay entries
   always_comb begin
     rq_match = rq_match_q & rq_valid;
-    if (fwd_rq_valid && fwd_rq_line == line) begin
-      rq_match[fwd_rq_idx] = 1'b1;
+    if (last_rq_valid && last_rq_line == line) begin
+      rq_match[last_rq_idx] = 1'b1;
     end
     tail_valid = 1'b0;
     tail_idx   = '0;
@@ -86,9 +138,9 @@ module akm_bank_fwd
 
   always_comb begin
     for (int l = 0; l < 3; l++) begin
-      if (fwd_claim_valid && fwd_claim_line == wbb_line[l]) begin
+      if (last_claim_valid && last_claim_line == wbb_line[l]) begin
         wbb_hit[l] = 1'b1;
-        wbb_idx[l] = fwd_claim_idx;
+        wbb_idx[l] = last_claim_idx;
       end else begin
         wbb_hit[l] = wbb_hit_q[l] && wbb_valid[wbb_idx_q[l]];
         wbb_idx[l] = wbb_idx_q[l];

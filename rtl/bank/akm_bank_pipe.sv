@@ -1,10 +1,8 @@
-// Tag, snoop-filter and data pipeline of one bank. S0 picks one op per cycle
-// (GoAck, snoop result, fill whose data is in, woken replay, new request),
-// S1 reads the tag and
-// filter arrays, S2 compares the ways and the tracker, replay and buffer
-// lines, S3 decides and writes the tag and filter sets, S4 reads or writes
-// the data array and S5 finishes a read-modify-write and answers. Anything
-// that cannot finish in one pass parks in the replay queue until its event.
+// Tag, snoop-filter and data pipeline of one bank, six stages with one op
+// entering per cycle. S0 picks the op, S1 reads the tag and filter sets, S2
+// compares the ways, trackers, replay entries and buffer lines, and S3 decides
+// and writes the sets. S4 and S5 use the data array and answer, and an op
+// that cannot finish in one pass waits in the replay queue or its tracker.
 module akm_bank_pipe
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -58,13 +56,9 @@ module akm_bank_pipe
     input logic          lane_rsp_valid,
     input akm_lane_rsp_t lane_rsp,
 
-    output logic                           snoop_req_valid,
-    output akm_d2h_snp_t                   snoop_req,
-    input  logic                           snoop_req_take,
-    output logic         [LINE_ADDR_W-1:0] trk_line_of_fill,
-    output logic         [   TENANT_W-1:0] trk_tenant_of_fill,
-    output logic         [LINE_ADDR_W-1:0] wb_ack_line,
-    output logic         [   TENANT_W-1:0] wb_ack_tenant,
+    output logic         snoop_req_valid,
+    output akm_d2h_snp_t snoop_req,
+    input  logic         snoop_req_take,
 
     output logic                stat_hit,
     output logic                stat_miss,
@@ -73,10 +67,13 @@ module akm_bank_pipe
     output logic                probe_done_ack,
 
     output logic       fault_valid,
-    output akm_fault_t fault
-);
+    output akm_fault_t fault,
 
-  localparam int unsigned GRANT_SUM_W = $clog2(GRANT_DEPTH + 1) + 1;
+    output logic                   wb_fault_valid,
+    output logic [LINE_ADDR_W-1:0] wb_fault_line,
+    output logic [   TENANT_W-1:0] wb_fault_tenant,
+    input  logic                   wb_fault_take
+);
 
   akm_pipe_op_t s0;
   akm_pipe_op_t s1;
@@ -94,10 +91,6 @@ module akm_bank_pipe
   akm_lookup_t s3_lookup;
   akm_tag_set_t s3_tag_set;
   akm_sf_set_t s3_sf_set;
-  logic [TRACKERS-1:0] s3_trk_match_q;
-  logic [REPLAY_ENTRIES-1:0] s3_rq_match_q;
-  logic s3_wbb_hit_q[3];
-  logic [WBB_W-1:0] s3_wbb_idx_q[3];
   logic s3_fill_arrived_q;
   logic s3_wbb_ready_q;
   logic s3_fill_from_wbb_q;
@@ -143,8 +136,7 @@ module akm_bank_pipe
   logic retry_allow;
   logic retry_valid;
   logic [TRACKER_W-1:0] retry_idx;
-  logic retry_set_busy;
-  logic take_fill;
+  logic retry_take;
   logic [TRACKER_W-1:0] fill_req_trk;
   logic fill_rsp_valid;
   logic [TRACKER_W-1:0] fill_rsp_idx;
@@ -172,7 +164,6 @@ module akm_bank_pipe
   logic [REPLAY_W-1:0] wait_prev_idx;
   logic resource_event;
   logic rq_pick_allow;
-  logic rq_pick_allow_host;
   logic rq_pick_valid;
   logic [REPLAY_W-1:0] rq_pick_idx;
   akm_req_ctl_t rq_pick_ctl;
@@ -189,12 +180,7 @@ module akm_bank_pipe
   logic [WBB_ENTRIES-1:0] wbb_writable;
   logic [WBB_ENTRIES-1:0] wbb_has_data;
   logic [WBB_ENTRIES-1:0] wbb_hold;
-  logic claim_valid;
-  logic claim_new;
-  logic [WBB_W-1:0] claim_idx;
-  logic [LINE_ADDR_W-1:0] claim_line;
-  logic [TENANT_W-1:0] claim_tenant;
-  logic claim_probe;
+  akm_wbb_claim_t claim;
   logic pin_valid;
   logic [WBB_W-1:0] pin_idx;
   logic unpin_valid;
@@ -216,30 +202,8 @@ module akm_bank_pipe
   logic [WBB_W-1:0] wbb_idx[3];
   logic wbb_ok[3];
 
-  // Decision of the cycle before, for the op one behind
-  logic fwd_trk_valid;
-  logic [TRACKER_W-1:0] fwd_trk_idx;
-  logic [LINE_ADDR_W-1:0] fwd_trk_line;
-  logic fwd_rq_valid;
-  logic [REPLAY_W-1:0] fwd_rq_idx;
-  logic [LINE_ADDR_W-1:0] fwd_rq_line;
-  logic fwd_claim_valid;
-  logic [WBB_W-1:0] fwd_claim_idx;
-  logic [LINE_ADDR_W-1:0] fwd_claim_line;
 
-  // S0 selection
-  logic slot_block;
-  logic [2:0] host_inflight;
   logic grant_room;
-  logic [1:0] new_inflight;
-  logic admit;
-  logic snoop_set_busy;
-  logic replay_set_busy;
-  logic new_set_busy;
-  logic take_goack;
-  logic take_snoop;
-  logic take_replay;
-  logic take_new;
 
   // Data stages
   logic data_busy;
@@ -306,7 +270,7 @@ module akm_bank_pipe
       .retry_allow_host(grant_room),
       .retry_valid(retry_valid),
       .retry_idx(retry_idx),
-      .retry_take(take_fill),
+      .retry_take(retry_take),
       .retry_back_valid(s3.valid && s3.fill),
       .retry_back_idx(s3.trk),
       .retry_back_ready(wait_ready),
@@ -333,8 +297,6 @@ module akm_bank_pipe
   assign fill_req_tenant = trk_entry[fill_req_trk].tenant;
   assign snoop_req.opcode = trk_entry[snoop_trk_idx].snoop_op;
   assign snoop_req.line = trk_entry[snoop_trk_idx].line;
-  assign trk_line_of_fill = trk_entry[fill_rsp_idx].line;
-  assign trk_tenant_of_fill = trk_entry[fill_rsp_idx].tenant;
 
   akm_replay_queue u_replay (
       .clk(clk),
@@ -367,7 +329,7 @@ module akm_bank_pipe
       .trk_event_idx(trk_free_idx),
       .resource_event(resource_event),
       .pick_allow(rq_pick_allow),
-      .pick_allow_host(rq_pick_allow_host),
+      .pick_allow_host(grant_room),
       .pick_valid(rq_pick_valid),
       .pick_idx(rq_pick_idx),
       .pick_ctl(rq_pick_ctl),
@@ -394,12 +356,7 @@ module akm_bank_pipe
       .writable(wbb_writable),
       .has_data(wbb_has_data),
       .hold(wbb_hold),
-      .claim_valid(claim_valid),
-      .claim_new(claim_new),
-      .claim_idx(claim_idx),
-      .claim_line(claim_line),
-      .claim_tenant(claim_tenant),
-      .claim_probe(claim_probe),
+      .claim(claim),
       .pin_valid(pin_valid),
       .pin_idx(pin_idx),
       .unpin_valid(unpin_valid),
@@ -419,115 +376,64 @@ module akm_bank_pipe
       .issue_take(wb_issue_take),
       .ack_valid(lane_rsp_valid && lane_rsp.write),
       .ack_idx(lane_rsp.tag[WBB_W-1:0]),
-      .ack_line(wb_ack_line),
-      .ack_tenant(wb_ack_tenant),
+      .ack_err(lane_rsp.err),
       .probe_ack(probe_done_ack),
-      .free_event(wbb_free_event)
+      .free_event(wbb_free_event),
+      .fault_valid(wb_fault_valid),
+      .fault_line(wb_fault_line),
+      .fault_tenant(wb_fault_tenant),
+      .fault_take(wb_fault_take)
   );
 
   //--------------------------------------------------------------------------
   // S0: pick one op
   //--------------------------------------------------------------------------
 
-  // Two ops of one set never run back to back, because the compares of the
-  // second one are made in S2 while the first is still deciding in S3. A
-  // GoAck is the exception: it only unlocks its own filter entry, which no
-  // other op can move, and it must never wait because its queue has no
-  // credit. It takes the set written just before it from the last-write flops.
-  function automatic logic set_busy(input logic [BANK_SET_W-1:0] set);
-    return s1.valid && s1.set == set;
-  endfunction
-
-  assign slot_block = s1.valid && s1.writer;
-  assign host_inflight = 3'(s1.valid && s1.host) + 3'(s2.valid && s2.host) +
-      3'(s3.valid && s3.host) + 3'(s4_host) + 3'(s5_host);
-  assign grant_room = GRANT_SUM_W'(grant_count) + GRANT_SUM_W'(host_inflight) <
-      GRANT_SUM_W'(GRANT_DEPTH);
-  assign new_inflight = 2'(s1.valid && s1.kind == PIPE_REQUEST && !s1.replay && !s1.fill) +
-      2'(s2.valid && s2.kind == PIPE_REQUEST && !s2.replay && !s2.fill) +
-      2'(s3.valid && s3.kind == PIPE_REQUEST && !s3.replay && !s3.fill);
-
-  // Probes may use the reserved replay entries
-  always_comb begin
-    logic [REPLAY_COUNT_W:0] needed;
-    needed = (REPLAY_COUNT_W + 1)'(new_inflight);
-    if (!is_probe_op(req.op)) begin
-      needed = needed + (REPLAY_COUNT_W + 1)'(REPLAY_PROBE_RESERVE);
-    end
-    admit = (REPLAY_COUNT_W + 1)'(rq_free_count) > needed;
-  end
-
-  assign snoop_set_busy = set_busy(bank_set_of(snoop_done.line));
-  assign retry_set_busy = set_busy(bank_set_of(trk_entry[retry_idx].line));
-  assign replay_set_busy = set_busy(op_set_of(rq_pick_ctl.op, rq_pick_ctl.line));
-  assign new_set_busy = set_busy(op_set_of(req.op, req.line));
-
-  assign take_goack = tags_init_done && goack_valid;
-  assign take_snoop = tags_init_done && !goack_valid && snoop_done_valid && !snoop_set_busy;
-  assign retry_allow = tags_init_done && !goack_valid && !snoop_done_valid && !slot_block;
-  assign take_fill = retry_valid && !retry_set_busy;
-  assign rq_pick_allow = retry_allow && !retry_valid;
-  assign rq_pick_allow_host = grant_room;
-  assign take_replay = rq_pick_valid && !replay_set_busy;
-  assign rq_pick_take = take_replay;
-  assign req_ready = rq_pick_allow && !rq_pick_valid && admit && !new_set_busy &&
-      (grant_room || !is_host_src(
-      req.src
-  ));
-  assign take_new = req_valid && req_ready;
-  assign goack_take = take_goack;
-  assign snoop_done_take = take_snoop;
-
-  always_comb begin
-    s0 = '0;
-    s0_payload = '0;
-    if (take_goack) begin
-      s0.valid = 1'b1;
-      s0.kind = PIPE_GOACK;
-      s0.ctl.line = goack_line;
-    end else if (take_snoop) begin
-      s0.valid = 1'b1;
-      s0.kind = PIPE_SNOOP_DONE;
-      s0.ctl.line = snoop_done.line;
-      s0.snoop_shared = snoop_done.state_shared;
-      s0.snoop_dirty = snoop_done.dirty;
-      s0_payload.data = snoop_done.data;
-    end else if (take_fill) begin
-      s0.valid = 1'b1;
-      s0.kind = PIPE_REQUEST;
-      s0.ctl.op = trk_entry[retry_idx].op;
-      s0.ctl.src = trk_entry[retry_idx].src;
-      s0.ctl.line = trk_entry[retry_idx].line;
-      s0.ctl.tenant = trk_entry[retry_idx].tenant;
-      s0.ctl.tag = trk_entry[retry_idx].tag;
-      s0.fill = 1'b1;
-      s0.trk = retry_idx;
-      s0.writer = 1'b1;
-      s0.host = is_host_src(trk_entry[retry_idx].src);
-    end else if (take_replay) begin
-      s0.valid = 1'b1;
-      s0.kind = PIPE_REQUEST;
-      s0.ctl = rq_pick_ctl;
-      s0.replay = 1'b1;
-      s0.rq_idx = rq_pick_idx;
-      s0.trk = rq_pick_trk;
-      s0.writer = 1'b1;
-      s0.host = is_host_src(rq_pick_ctl.src);
-    end else if (take_new) begin
-      s0.valid = 1'b1;
-      s0.kind = PIPE_REQUEST;
-      s0.ctl.op = req.op;
-      s0.ctl.src = req.src;
-      s0.ctl.line = req.line;
-      s0.ctl.tenant = req.tenant;
-      s0.ctl.tag = req.tag;
-      s0.writer = is_writer_op(req.op, req.be);
-      s0.host = is_host_src(req.src);
-      s0_payload.be = req.be;
-      s0_payload.data = req.data;
-    end
-    s0.set = op_set_of(s0.ctl.op, s0.ctl.line);
-  end
+  akm_bank_pick u_pick (
+      .init_done(tags_init_done),
+      .goack_valid(goack_valid),
+      .goack_line(goack_line),
+      .goack_take(goack_take),
+      .snoop_done_valid(snoop_done_valid),
+      .snoop_done(snoop_done),
+      .snoop_done_take(snoop_done_take),
+      .retry_valid(retry_valid),
+      .retry_idx(retry_idx),
+      .retry_ctl({
+        trk_entry[retry_idx].op,
+        trk_entry[retry_idx].src,
+        trk_entry[retry_idx].line,
+        trk_entry[retry_idx].tenant,
+        trk_entry[retry_idx].tag
+      }),
+      .retry_allow(retry_allow),
+      .retry_take(retry_take),
+      .replay_valid(rq_pick_valid),
+      .replay_idx(rq_pick_idx),
+      .replay_ctl(rq_pick_ctl),
+      .replay_trk(rq_pick_trk),
+      .replay_allow(rq_pick_allow),
+      .replay_take(rq_pick_take),
+      .replay_free_count(rq_free_count),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req(req),
+      .grant_count(grant_count),
+      .grant_room(grant_room),
+      .host_stages({
+        s5_host, s4_host, s3.valid && s3.host, s2.valid && s2.host, s1.valid && s1.host
+      }),
+      .new_stages({
+        s3.valid && s3.kind == PIPE_REQUEST && !s3.replay && !s3.fill,
+        s2.valid && s2.kind == PIPE_REQUEST && !s2.replay && !s2.fill,
+        s1.valid && s1.kind == PIPE_REQUEST && !s1.replay && !s1.fill
+      }),
+      .s1_valid(s1.valid),
+      .s1_set(s1.set),
+      .s1_writer(s1.writer),
+      .s0(s0),
+      .s0_payload(s0_payload)
+  );
 
   //--------------------------------------------------------------------------
   // S1: tag and filter read (in akm_bank_tags)
@@ -577,9 +483,6 @@ module akm_bank_pipe
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s3 <= '0;
-      s3_trk_match_q <= '0;
-      s3_rq_match_q <= '0;
-      s3_wbb_hit_q <= '{default: 1'b0};
       s3_fill_arrived_q <= 1'b0;
       s3_wbb_ready_q <= 1'b0;
       s3_fill_from_wbb_q <= 1'b0;
@@ -588,9 +491,6 @@ module akm_bank_pipe
     end else begin
       s3 <= s2;
       s3_after_same_set <= s2.valid && s3.valid && s2.set == s3.set;
-      s3_trk_match_q <= trk_lookup_match;
-      s3_rq_match_q <= rq_lookup_match;
-      s3_wbb_hit_q <= wbb_lookup_hit;
       s3_fill_arrived_q <= trk_entry[s2.trk].data_arrived;
       s3_wbb_ready_q <= s2_wbb_read && wbb_has_data[s2_wbb_idx] && !wbb_hold[s2_wbb_idx];
       s3_fill_from_wbb_q <= s2_wbb_read;
@@ -603,7 +503,6 @@ module akm_bank_pipe
     s3_lookup <= lookup;
     s3_tag_set <= tag_cur;
     s3_sf_set <= sf_cur;
-    s3_wbb_idx_q <= wbb_lookup_idx;
   end
 
   //--------------------------------------------------------------------------
@@ -633,32 +532,33 @@ module akm_bank_pipe
   end
 
   akm_bank_fwd u_fwd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s2_trk_match(trk_lookup_match),
+      .s2_rq_match(rq_lookup_match),
+      .s2_wbb_hit(wbb_lookup_hit),
+      .s2_wbb_idx(wbb_lookup_idx),
       .line(s3.ctl.line),
       .victim_line(is_way_probe_op(s3.ctl.op) ? s3_lookup.probe_line : s3_lookup.victim_line),
       .sf_victim_line(s3_lookup.sf_victim_line),
-      .trk_match_q(s3_trk_match_q),
+      .trk_alloc_valid(trk_alloc_valid),
+      .trk_alloc_idx(trk_alloc_idx),
+      .trk_alloc_line(trk_alloc_entry.line),
+      .rq_insert_valid(rq_insert_valid),
+      .rq_insert_idx(rq_free_idx),
+      .claim_alloc_valid(claim.valid && claim.allocate),
+      .claim_idx(claim.idx),
+      .claim_line(claim.line),
       .trk_valid(trk_valid),
-      .fwd_trk_valid(fwd_trk_valid),
-      .fwd_trk_idx(fwd_trk_idx),
-      .fwd_trk_line(fwd_trk_line),
       .trk_hit(trk_hit),
       .trk_idx(trk_idx),
-      .rq_match_q(s3_rq_match_q),
       .rq_valid(rq_valid),
       .rq_has_next(rq_has_next),
-      .fwd_rq_valid(fwd_rq_valid),
-      .fwd_rq_idx(fwd_rq_idx),
-      .fwd_rq_line(fwd_rq_line),
       .tail_valid(tail_valid),
       .tail_idx(tail_idx),
-      .wbb_hit_q(s3_wbb_hit_q),
-      .wbb_idx_q(s3_wbb_idx_q),
       .wbb_valid(wbb_valid),
       .wbb_writable(wbb_writable),
       .wbb_free_any(wbb_free_any),
-      .fwd_claim_valid(fwd_claim_valid),
-      .fwd_claim_idx(fwd_claim_idx),
-      .fwd_claim_line(fwd_claim_line),
       .wbb_hit(wbb_hit),
       .wbb_idx(wbb_idx),
       .wbb_ok(wbb_ok)
@@ -714,12 +614,7 @@ module akm_bank_pipe
       .trk_update_entry(trk_update_entry),
       .payload_save(payload_save),
       .payload_idx(payload_idx),
-      .claim_valid(claim_valid),
-      .claim_new(claim_new),
-      .claim_idx(claim_idx),
-      .claim_line(claim_line),
-      .claim_tenant(claim_tenant),
-      .claim_probe(claim_probe),
+      .claim(claim),
       .pin_valid(pin_valid),
       .pin_idx(pin_idx),
       .unpin_valid(unpin_valid),
@@ -739,30 +634,6 @@ module akm_bank_pipe
       !s3.fill;
   assign rq_requeue_valid = s3.valid && s3.kind == PIPE_REQUEST && wait_now && s3.replay;
   assign rq_release_valid = s3.valid && s3.kind == PIPE_REQUEST && done && s3.replay;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fwd_trk_valid <= 1'b0;
-      fwd_trk_idx <= '0;
-      fwd_trk_line <= '0;
-      fwd_rq_valid <= 1'b0;
-      fwd_rq_idx <= '0;
-      fwd_rq_line <= '0;
-      fwd_claim_valid <= 1'b0;
-      fwd_claim_idx <= '0;
-      fwd_claim_line <= '0;
-    end else begin
-      fwd_trk_valid <= trk_alloc_valid;
-      fwd_trk_idx <= trk_alloc_idx;
-      fwd_trk_line <= trk_alloc_entry.line;
-      fwd_rq_valid <= rq_insert_valid;
-      fwd_rq_idx <= rq_free_idx;
-      fwd_rq_line <= s3.ctl.line;
-      fwd_claim_valid <= claim_valid && claim_new;
-      fwd_claim_idx <= claim_idx;
-      fwd_claim_line <= claim_line;
-    end
-  end
 
   //--------------------------------------------------------------------------
   // S4 and S5: data array, write-back buffer and answers

@@ -145,8 +145,8 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .trk_free_count(trk_free_count),
     .rq_insert_valid(rq_insert_valid),
     .rq_free_any(rq_free_any),
-    .claim_valid(claim_valid),
-    .claim_new(claim_new),
+    .claim_valid(claim.valid),
+    .claim_new(claim.allocate),
     .wbb_free_any(wbb_free_any),
     .after_same_set(s3_after_same_set),
     .s3_kind(s3.kind)

@@ -184,6 +184,17 @@ package akm_bank_pkg;
     logic wbb_from_ram;
   } akm_data_action_t;
 
+  // A write-back buffer entry taken by a decision: a free one (allocate) or
+  // the line's own entry, whose data the new write replaces
+  typedef struct packed {
+    logic valid;
+    logic allocate;
+    logic [WBB_W-1:0] idx;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [TENANT_W-1:0] tenant;
+    logic probe;
+  } akm_wbb_claim_t;
+
   // Lane tags: fills carry the tracker, write-backs the buffer entry
   function automatic logic [LANE_TAG_W-1:0] fill_lane_tag(input logic [MSHR_W-1:0] index);
     return {1'b0, index};

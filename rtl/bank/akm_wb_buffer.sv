@@ -2,7 +2,8 @@
 // per line, each kept until the lane returns its B. The pipeline compares
 // lines in S2 and claims an entry in S3 (hold set), and the data lands two
 // stages later, or the entry waits for snoop data. Read misses of a buffered
-// line are filled from here (pin).
+// line are filled from here (pin), and a B with an error keeps its entry until
+// its WB_ERR report has gone out.
 module akm_wb_buffer
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -23,12 +24,7 @@ module akm_wb_buffer
     output logic [WBB_ENTRIES-1:0] has_data,
     output logic [WBB_ENTRIES-1:0] hold,
 
-    input logic                   claim_valid,
-    input logic                   claim_new,
-    input logic [      WBB_W-1:0] claim_idx,
-    input logic [LINE_ADDR_W-1:0] claim_line,
-    input logic [   TENANT_W-1:0] claim_tenant,
-    input logic                   claim_probe,
+    input akm_wbb_claim_t claim,
 
     input logic             pin_valid,
     input logic [WBB_W-1:0] pin_idx,
@@ -51,12 +47,16 @@ module akm_wb_buffer
     output logic [   TENANT_W-1:0] issue_tenant,
     input  logic                   issue_take,
 
-    input  logic                   ack_valid,
-    input  logic [      WBB_W-1:0] ack_idx,
-    output logic [LINE_ADDR_W-1:0] ack_line,
-    output logic [   TENANT_W-1:0] ack_tenant,
-    output logic                   probe_ack,
-    output logic                   free_event
+    input  logic             ack_valid,
+    input  logic [WBB_W-1:0] ack_idx,
+    input  logic             ack_err,
+    output logic             probe_ack,
+    output logic             free_event,
+
+    output logic                   fault_valid,
+    output logic [LINE_ADDR_W-1:0] fault_line,
+    output logic [   TENANT_W-1:0] fault_tenant,
+    input  logic                   fault_take
 );
 
   logic [LINE_ADDR_W-1:0] line[WBB_ENTRIES];
@@ -65,11 +65,15 @@ module akm_wb_buffer
   logic [WBB_ENTRIES-1:0] probe_wait;
   logic [WBB_ENTRIES-1:0] pinned;
   logic [WBB_ENTRIES-1:0] acked;
+  logic [WBB_ENTRIES-1:0] fault_wait;
   logic [WBB_ENTRIES-1:0] issuable;
   logic [WBB_W-1:0] issue_pointer;
-  logic ack_keeps;
-  logic ack_frees;
-  logic unpin_frees;
+  logic [WBB_W-1:0] fault_pointer;
+  logic [WBB_W-1:0] fault_idx;
+  logic [WBB_ENTRIES-1:0] acked_next;
+  logic [WBB_ENTRIES-1:0] pinned_next;
+  logic [WBB_ENTRIES-1:0] fault_wait_next;
+  logic [WBB_ENTRIES-1:0] retire;
   logic release_frees;
 
   // Line compares
@@ -100,15 +104,22 @@ module akm_wb_buffer
     end
   end
 
-  // A pin in the cycle of the B keeps the entry for the fill that pinned it
-  assign ack_keeps = pinned[ack_idx] || (pin_valid && pin_idx == ack_idx);
-  assign ack_frees = ack_valid && !ack_keeps;
-  assign unpin_frees = unpin_valid && (acked[unpin_idx] || (ack_valid && ack_idx == unpin_idx));
+  // An entry retires once its B is in, no fill has it pinned and any error
+  // report has gone out. A pin in the cycle of the B keeps the entry.
+  always_comb begin
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      acked_next[i] = acked[i] || (ack_valid && ack_idx == WBB_W'(i));
+      pinned_next[i] = (pinned[i] && !(unpin_valid && unpin_idx == WBB_W'(i))) ||
+          (pin_valid && pin_idx == WBB_W'(i));
+      fault_wait_next[i] = (fault_wait[i] && !(fault_take && fault_idx == WBB_W'(i))) ||
+          (ack_valid && ack_err && ack_idx == WBB_W'(i));
+      retire[i] = valid[i] && acked_next[i] && !pinned_next[i] && !fault_wait_next[i];
+    end
+  end
+
   assign release_frees = release_valid && !has_data[release_idx];
-  assign free_event = ack_frees || unpin_frees || release_frees || write_valid;
+  assign free_event = (retire != '0) || release_frees || write_valid;
   assign probe_ack = ack_valid && probe_wait[ack_idx];
-  assign ack_line = line[ack_idx];
-  assign ack_tenant = tenant[ack_idx];
 
   // Entry state
   always_ff @(posedge clk) begin
@@ -119,26 +130,18 @@ module akm_wb_buffer
       issued <= '0;
       pinned <= '0;
       acked <= '0;
+      fault_wait <= '0;
       probe_wait <= '0;
     end else begin
+      valid <= valid & ~retire;
+      acked <= acked_next;
+      pinned <= pinned_next;
+      fault_wait <= fault_wait_next;
       if (issue_valid && issue_take) begin
         issued[issue_idx] <= 1'b1;
       end
       if (ack_valid) begin
-        acked[ack_idx] <= 1'b1;
         probe_wait[ack_idx] <= 1'b0;
-        if (!ack_keeps) begin
-          valid[ack_idx] <= 1'b0;
-        end
-      end
-      if (unpin_valid) begin
-        pinned[unpin_idx] <= 1'b0;
-        if (unpin_frees) begin
-          valid[unpin_idx] <= 1'b0;
-        end
-      end
-      if (pin_valid) begin
-        pinned[pin_idx] <= 1'b1;
       end
       if (release_valid) begin
         hold[release_idx] <= 1'b0;
@@ -150,17 +153,18 @@ module akm_wb_buffer
         has_data[write_idx] <= 1'b1;
         hold[write_idx] <= 1'b0;
       end
-      if (claim_valid) begin
-        hold[claim_idx] <= 1'b1;
-        if (claim_probe) begin
-          probe_wait[claim_idx] <= 1'b1;
+      if (claim.valid) begin
+        hold[claim.idx] <= 1'b1;
+        if (claim.probe) begin
+          probe_wait[claim.idx] <= 1'b1;
         end
-        if (claim_new) begin
-          valid[claim_idx] <= 1'b1;
-          has_data[claim_idx] <= 1'b0;
-          issued[claim_idx] <= 1'b0;
-          pinned[claim_idx] <= 1'b0;
-          acked[claim_idx] <= 1'b0;
+        if (claim.allocate) begin
+          valid[claim.idx] <= 1'b1;
+          has_data[claim.idx] <= 1'b0;
+          issued[claim.idx] <= 1'b0;
+          pinned[claim.idx] <= 1'b0;
+          acked[claim.idx] <= 1'b0;
+          fault_wait[claim.idx] <= 1'b0;
         end
       end
     end
@@ -168,10 +172,10 @@ module akm_wb_buffer
 
   // A newer write to the line brings its own tenant
   always_ff @(posedge clk) begin
-    if (claim_valid) begin
-      tenant[claim_idx] <= claim_tenant;
-      if (claim_new) begin
-        line[claim_idx] <= claim_line;
+    if (claim.valid) begin
+      tenant[claim.idx] <= claim.tenant;
+      if (claim.allocate) begin
+        line[claim.idx] <= claim.line;
       end
     end
   end
@@ -181,7 +185,7 @@ module akm_wb_buffer
   always_comb begin
     for (int i = 0; i < WBB_ENTRIES; i++) begin
       issuable[i] = valid[i] && has_data[i] && !hold[i] && !issued[i] &&
-          !(claim_valid && claim_idx == WBB_W'(i));
+          !(claim.valid && claim.idx == WBB_W'(i));
     end
   end
 
@@ -216,6 +220,41 @@ module akm_wb_buffer
       issue_pointer <= '0;
     end else if (issue_valid && issue_take) begin
       issue_pointer <= issue_idx + 1'b1;
+    end
+  end
+
+  // Failed writes waiting to be reported, round-robin by index
+  always_comb begin
+    logic upper_found;
+    logic lower_found;
+    logic [WBB_W-1:0] upper_idx;
+    logic [WBB_W-1:0] lower_idx;
+    upper_found = 1'b0;
+    lower_found = 1'b0;
+    upper_idx   = '0;
+    lower_idx   = '0;
+    for (int i = WBB_ENTRIES - 1; i >= 0; i--) begin
+      if (fault_wait[i]) begin
+        lower_found = 1'b1;
+        lower_idx   = WBB_W'(i);
+        if (WBB_W'(i) >= fault_pointer) begin
+          upper_found = 1'b1;
+          upper_idx   = WBB_W'(i);
+        end
+      end
+    end
+    fault_valid = lower_found;
+    fault_idx   = upper_found ? upper_idx : lower_idx;
+  end
+
+  assign fault_line   = line[fault_idx];
+  assign fault_tenant = tenant[fault_idx];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_pointer <= '0;
+    end else if (fault_valid && fault_take) begin
+      fault_pointer <= fault_idx + 1'b1;
     end
   end
 

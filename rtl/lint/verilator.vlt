@@ -25,13 +25,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/akm_cfg_if.sv" -match "*'cfg'[664:62
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/akm_lane.sv" -match "*'tlb_entry'[31:24]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/akm_lane.sv" -match "*'replay_entry'[31:24]*"
 
-// Queue occupancy of the GoAck, snoop-result and fault queues is not needed:
-// room for GoAcks and snoop results is reserved when the GO or snoop is sent,
-// and a dropped fault is caught by the bank checker
+// Occupancy of the GoAck and snoop-result queues is not needed, because room
+// for them is reserved when the GO or the snoop is sent
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank.sv" -match "*'goack_queue_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank.sv" -match "*'snoop_done_queue_count'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank.sv" -match "*'lane_fault_queue_count'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank.sv" -match "*'pipe_fault_queue_count'*"
 
 // Page bias is used once bias flips exist; until then every page is served
 // as host-biased

@@ -162,6 +162,8 @@ module tb_bank_smoke;
   logic [LINE_ADDR_W-1:0] goack_pending[$];
   int unsigned goack_due[$];
   int unsigned snoops_seen;
+  int unsigned stray_goacks;
+  logic [LINE_ADDR_W-1:0] stray_goack_line;
 
   assign host.grant_ready = rst_n;
   assign host.snoop_ready = rst_n;
@@ -194,6 +196,10 @@ module tb_bank_smoke;
         host.goack_valid <= 1'b1;
         host.goack_line  <= goack_pending.pop_front();
         void'(goack_due.pop_front());
+      end else if (stray_goacks != 0) begin
+        host.goack_valid <= 1'b1;
+        host.goack_line  <= stray_goack_line;
+        stray_goacks--;
       end
       if (snoop_pending.size() != 0 && snoop_due[0] <= cycle_count) begin
         akm_d2h_snp_t snoop;
@@ -740,7 +746,7 @@ module tb_bank_smoke;
     // A host RdOwn moves the dirty bank copy to the write-back buffer; the
     // host drops the clean line, and the device read's clean snoop answer
     // must send it to the buffer rather than to stale memory
-    line = bank0_line(55, 2);
+    line  = bank0_line(55, 2);
     value = {16{32'hB0B0_0002}};
     dev_write(1, 2, line, '1, value);
     ref_mem[line] = value;
@@ -755,6 +761,36 @@ module tb_bank_smoke;
     wait_read(2, 3, 1'b0, ref_read(line));
     if (lane_reads_taken != reads_before) begin
       $display("ERROR: read after a clean snoop went to memory with the line in the buffer");
+      error_count++;
+    end
+    lane_hold_writes = 1'b0;
+    wait_cycles(40);
+
+    // A device partial write to a line the host holds modified: the snoop
+    // data becomes the bank's line and the write merges over it, with no
+    // memory read. The line's own write-back is held at the lane meanwhile.
+    line  = bank0_line(57, 3);
+    value = {16{32'hC0C0_0003}};
+    dev_write(3, 4, line, '1, value);
+    ref_mem[line] = value;
+    wait_write(3, 4, 1'b0);
+    lane_hold_writes = 1'b1;
+    host_request(OP_H_RDOWN, line, '0, '0);
+    wait_grant(DRSP_GO_E, line, 1'b1, ref_read(line));
+    wait_cycles(20);
+    value = {16{32'h7777_0003}};
+    host_state[line] = HOST_M;
+    host_data[line] = value;
+    ref_mem[line] = value;
+    reads_before = lane_reads_taken;
+    value = {16{32'h1212_3434}};
+    dev_write(0, 5, line, 64'h0000_0000_00FF_0000, value);
+    ref_mem[line] = merge(ref_read(line), value, 64'h0000_0000_00FF_0000);
+    wait_write(0, 5, 1'b0);
+    dev_read(1, 6, line);
+    wait_read(1, 6, 1'b0, ref_read(line));
+    if (lane_reads_taken != reads_before) begin
+      $display("ERROR: write over dirty snoop data read memory");
       error_count++;
     end
     lane_hold_writes = 1'b0;
@@ -776,6 +812,105 @@ module tb_bank_smoke;
     if (snoops_seen != snoops_before + 2) begin
       $display("ERROR: %0d filter evictions for two new host lines, expected 2",
                snoops_seen - snoops_before);
+      error_count++;
+    end
+  endtask
+
+  // Fault reports from three sources at once: failed fills, failed
+  // write-backs returned back to back, and a GoAck the bank never asked for
+  // in every cycle. Every fault must come out exactly once.
+  task automatic run_fault_burst();
+    localparam int unsigned FILLS = 8;
+    localparam int unsigned WRITE_BACKS = 8;
+    localparam int unsigned STRAY = 40;
+    logic [LINE_ADDR_W-1:0] fill_lines[FILLS];
+    logic [LINE_ADDR_W-1:0] wb_lines[WRITE_BACKS];
+    int unsigned seen_fill[logic [LINE_ADDR_W-1:0]];
+    int unsigned seen_wb[logic [LINE_ADDR_W-1:0]];
+    int unsigned seen_stray;
+
+    // Dirty lines whose write-backs will fail, flushed while writes are held
+    for (int i = 0; i < WRITE_BACKS; i++) begin
+      wb_lines[i] = bank0_line(300 + i, 7);
+      lane_error_line[wb_lines[i]] = 1'b1;
+      dev_write(i % 4, i, wb_lines[i], '1, {16{32'(i) ^ 32'hE44E_0000}});
+      wait_write(i % 4, i, 1'b0);
+    end
+    lane_hold_writes = 1'b1;
+    for (int i = 0; i < WRITE_BACKS; i++) begin
+      akm_line_req_t probe;
+      probe = '0;
+      probe.op = OP_PRB_FLUSH_LINE;
+      probe.src = SRC_PROBE;
+      probe.line = wb_lines[i];
+      send(probe);
+    end
+
+    // Failed fills, held at the lane
+    lane_hold_reads = 1'b1;
+    for (int i = 0; i < FILLS; i++) begin
+      fill_lines[i] = bank0_line(320 + i, 7);
+      lane_error_line[fill_lines[i]] = 1'b1;
+      dev_read(i % 4, 16 + i, fill_lines[i]);
+    end
+    wait_cycles(40);
+    if (faults.size() != 0) begin
+      $display("ERROR: %0d faults before any lane answer", faults.size());
+      error_count++;
+    end
+
+    // Release everything together with a stream of stray GoAcks
+    stray_goack_line = bank0_line(340, 7);
+    stray_goacks = STRAY;
+    lane_hold_reads = 1'b0;
+    lane_hold_writes = 1'b0;
+    for (int i = 0; i < FILLS; i++) begin
+      wait_read(i % 4, 16 + i, 1'b1, '0);
+    end
+    wait_cycles(200);
+
+    seen_stray = 0;
+    foreach (faults[i]) begin
+      if (faults[i].source != FSRC_BANK0) begin
+        $display("ERROR: fault with source %0d", faults[i].source);
+        error_count++;
+      end
+      case (faults[i].kind)
+        FLT_FILL_ERR: seen_fill[faults[i].line]++;
+        FLT_WB_ERR:   seen_wb[faults[i].line]++;
+        FLT_HOST_UNEXPECTED: begin
+          if (faults[i].line == stray_goack_line) seen_stray++;
+        end
+        default: begin
+          $display("ERROR: unexpected fault %s", faults[i].kind.name());
+          error_count++;
+        end
+      endcase
+    end
+    foreach (fill_lines[i]) begin
+      if (!seen_fill.exists(fill_lines[i]) || seen_fill[fill_lines[i]] != 1) begin
+        $display("ERROR: fill error of line %h reported %0d times", fill_lines[i],
+                 seen_fill.exists(fill_lines[i]) ? seen_fill[fill_lines[i]] : 0);
+        error_count++;
+      end
+    end
+    foreach (wb_lines[i]) begin
+      if (!seen_wb.exists(wb_lines[i]) || seen_wb[wb_lines[i]] != 1) begin
+        $display("ERROR: write-back error of line %h reported %0d times", wb_lines[i],
+                 seen_wb.exists(wb_lines[i]) ? seen_wb[wb_lines[i]] : 0);
+        error_count++;
+      end
+    end
+    if (seen_stray != STRAY) begin
+      $display("ERROR: %0d HOST_UNEXPECTED faults for %0d stray GoAcks", seen_stray, STRAY);
+      error_count++;
+    end
+    if (faults.size() != FILLS + WRITE_BACKS + STRAY) begin
+      $display("ERROR: %0d faults, expected %0d", faults.size(), FILLS + WRITE_BACKS + STRAY);
+      error_count++;
+    end
+    if (probes_done != WRITE_BACKS) begin
+      $display("ERROR: %0d flush probes done, expected %0d", probes_done, WRITE_BACKS);
       error_count++;
     end
   endtask
@@ -904,6 +1039,7 @@ module tb_bank_smoke;
     cfg.cfg.mshr_min[1] = 8'd4;
     cfg.cfg.mshr_max[2] = 8'd6;
     lane_hold_reads = 1'b0;
+    stray_goacks = 0;
     cfg.cfg.traffic_enable = 1'b1;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "smoke";
@@ -924,6 +1060,7 @@ module tb_bank_smoke;
       "write_rate": run_write_rate();
       "many_misses": run_many_misses();
       "host_paths": run_host_paths();
+      "fault_burst": run_fault_burst();
       default: begin
         $display("ERROR: unknown test %s", test_name);
         error_count++;

@@ -1,0 +1,161 @@
+// S0 of the bank pipeline: picks the one op that enters S1 this cycle. A
+// GoAck goes first, then a snoop result, then a fill whose data is in, then a
+// woken replay, and a new request from the crossbar only when none of those
+// is waiting. A new request is taken only with room left for it in the replay
+// queue, and a host op only with room for its grant.
+module akm_bank_pick
+  import akm_pkg::*;
+  import akm_bank_pkg::*;
+(
+    input logic init_done,
+
+    input  logic                   goack_valid,
+    input  logic [LINE_ADDR_W-1:0] goack_line,
+    output logic                   goack_take,
+
+    input  logic            snoop_done_valid,
+    input  akm_snoop_done_t snoop_done,
+    output logic            snoop_done_take,
+
+    input  logic                         retry_valid,
+    input  logic         [TRACKER_W-1:0] retry_idx,
+    input  akm_req_ctl_t                 retry_ctl,
+    output logic                         retry_allow,
+    output logic                         retry_take,
+
+    input  logic                              replay_valid,
+    input  logic         [      REPLAY_W-1:0] replay_idx,
+    input  akm_req_ctl_t                      replay_ctl,
+    input  logic         [     TRACKER_W-1:0] replay_trk,
+    output logic                              replay_allow,
+    output logic                              replay_take,
+    input  logic         [REPLAY_COUNT_W-1:0] replay_free_count,
+
+    input  logic          req_valid,
+    output logic          req_ready,
+    input  akm_line_req_t req,
+
+    input  logic [$clog2(GRANT_DEPTH+1)-1:0] grant_count,
+    output logic                             grant_room,
+
+    // Ops in S1 to S5: host ops in each, first passes of new requests in S1
+    // to S3, and the set and data-slot use of the op in S1
+    input logic [           4:0] host_stages,
+    input logic [           2:0] new_stages,
+    input logic                  s1_valid,
+    input logic [BANK_SET_W-1:0] s1_set,
+    input logic                  s1_writer,
+
+    output akm_pipe_op_t s0,
+    output akm_payload_t s0_payload
+);
+
+  localparam int unsigned GRANT_SUM_W = $clog2(GRANT_DEPTH + 1) + 1;
+
+  logic slot_block;
+  logic [2:0] host_inflight;
+  logic [1:0] new_inflight;
+  logic admit;
+  logic new_room;
+  logic snoop_set_busy;
+  logic retry_set_busy;
+  logic replay_set_busy;
+  logic new_set_busy;
+  logic take_goack;
+  logic take_snoop;
+  logic take_new;
+
+  // Two ops of one set never run back to back, because the compares of the
+  // second one are made in S2 while the first is still deciding in S3. A
+  // GoAck is the exception: it only unlocks its own filter entry, which no
+  // other op can move, and it must never wait because its queue has no
+  // credit. It takes the set written just before it from the last-write flops.
+  function automatic logic set_busy(input logic [BANK_SET_W-1:0] set);
+    return s1_valid && s1_set == set;
+  endfunction
+
+  // Room downstream
+  assign slot_block = s1_valid && s1_writer;
+  assign host_inflight = 3'(host_stages[0]) + 3'(host_stages[1]) + 3'(host_stages[2]) +
+      3'(host_stages[3]) + 3'(host_stages[4]);
+  assign grant_room = GRANT_SUM_W'(grant_count) + GRANT_SUM_W'(host_inflight) <
+      GRANT_SUM_W'(GRANT_DEPTH);
+  assign new_inflight = 2'(new_stages[0]) + 2'(new_stages[1]) + 2'(new_stages[2]);
+
+  // Probes may use the reserved replay entries
+  always_comb begin
+    logic [REPLAY_COUNT_W:0] needed;
+    needed = (REPLAY_COUNT_W + 1)'(new_inflight);
+    if (!is_probe_op(req.op)) begin
+      needed = needed + (REPLAY_COUNT_W + 1)'(REPLAY_PROBE_RESERVE);
+    end
+    admit = (REPLAY_COUNT_W + 1)'(replay_free_count) > needed;
+  end
+
+  assign snoop_set_busy = set_busy(bank_set_of(snoop_done.line));
+  assign retry_set_busy = set_busy(bank_set_of(retry_ctl.line));
+  assign replay_set_busy = set_busy(op_set_of(replay_ctl.op, replay_ctl.line));
+  assign new_set_busy = set_busy(op_set_of(req.op, req.line));
+
+  // Priorities
+  assign take_goack = init_done && goack_valid;
+  assign take_snoop = init_done && !goack_valid && snoop_done_valid && !snoop_set_busy;
+  assign retry_allow = init_done && !goack_valid && !snoop_done_valid && !slot_block;
+  assign retry_take = retry_valid && !retry_set_busy;
+  assign replay_allow = retry_allow && !retry_valid;
+  assign replay_take = replay_valid && !replay_set_busy;
+  assign new_room = admit && (grant_room || !is_host_src(req.src));
+  assign req_ready = replay_allow && !replay_valid && !new_set_busy && new_room;
+  assign take_new = req_valid && req_ready;
+  assign goack_take = take_goack;
+  assign snoop_done_take = take_snoop;
+
+  // The op
+  always_comb begin
+    s0 = '0;
+    s0_payload = '0;
+    if (take_goack) begin
+      s0.valid = 1'b1;
+      s0.kind = PIPE_GOACK;
+      s0.ctl.line = goack_line;
+    end else if (take_snoop) begin
+      s0.valid = 1'b1;
+      s0.kind = PIPE_SNOOP_DONE;
+      s0.ctl.line = snoop_done.line;
+      s0.snoop_shared = snoop_done.state_shared;
+      s0.snoop_dirty = snoop_done.dirty;
+      s0_payload.data = snoop_done.data;
+    end else if (retry_take) begin
+      s0.valid = 1'b1;
+      s0.kind = PIPE_REQUEST;
+      s0.ctl = retry_ctl;
+      s0.fill = 1'b1;
+      s0.trk = retry_idx;
+      s0.writer = 1'b1;
+      s0.host = is_host_src(retry_ctl.src);
+    end else if (replay_take) begin
+      s0.valid = 1'b1;
+      s0.kind = PIPE_REQUEST;
+      s0.ctl = replay_ctl;
+      s0.replay = 1'b1;
+      s0.rq_idx = replay_idx;
+      s0.trk = replay_trk;
+      s0.writer = 1'b1;
+      s0.host = is_host_src(replay_ctl.src);
+    end else if (take_new) begin
+      s0.valid = 1'b1;
+      s0.kind = PIPE_REQUEST;
+      s0.ctl.op = req.op;
+      s0.ctl.src = req.src;
+      s0.ctl.line = req.line;
+      s0.ctl.tenant = req.tenant;
+      s0.ctl.tag = req.tag;
+      s0.writer = is_writer_op(req.op, req.be);
+      s0.host = is_host_src(req.src);
+      s0_payload.be = req.be;
+      s0_payload.data = req.data;
+    end
+    s0.set = op_set_of(s0.ctl.op, s0.ctl.line);
+  end
+
+endmodule
