@@ -607,8 +607,9 @@ Memory ports
 
 The block has four HBM and two DDR5 AXI4 master ports with 512-bit data. Every
 access is a single beat of 64 bytes (``AxLEN`` 0, ``AxSIZE`` 6, INCR). Each
-port issues at most one ``AR``, one ``AW`` and one ``W`` per cycle, and ``W``
-beats follow their ``AW`` in order. IDs are unique among a port's outstanding
+port issues at most one ``AR``, one ``AW`` and one ``W`` per cycle. ``W``
+beats carry their data in ``AW`` order, and as AXI4 allows, a ``W`` beat may be
+presented before, with or after its ``AW``. IDs are unique among a port's outstanding
 accesses, so the memory may return reads in any order. ``RREADY`` and
 ``BREADY`` are high whenever the block is out of reset.
 
@@ -813,9 +814,10 @@ Counters wrap at 2^32. Every bank counts a request once, at its first lookup.
 Fault queue
 -----------
 
-The fault queue holds 16 entries in arrival order. A fault that arrives while
-the queue is full is dropped and sets FAULT_OVERFLOW. Faults from different
-sources in one cycle enter in a fixed round-robin order.
+The fault queue holds 16 entries in arrival order. Every source may report one
+fault per cycle, and all faults of one cycle enter the queue in that cycle, in
+order of their source number. A fault that finds the queue full is dropped and
+sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
 
 .. list-table:: Fault types and sources
    :header-rows: 1

@@ -41,11 +41,11 @@ lines that way probes act on.
 Fault queue
 -----------
 
-Each of the 14 fault sources has a one-entry holding register, and one held
-fault per cycle moves into the 16-entry queue, chosen round-robin. A fault
-is dropped, and FAULT_OVERFLOW set, when its source's holding register is
-still full (the register being drained in the same cycle counts as free),
-or when it leaves the holding register while the queue holds 16 entries.
+All 14 fault sources may report in one cycle, and every fault enters the
+16-entry queue in the cycle it is reported, in order of source number. Each
+fault's slot is the queue tail plus the number of lower-numbered sources
+reporting in that cycle, so the queue is a flop array with one write port per
+source. A fault that finds no free entry is dropped and sets FAULT_OVERFLOW.
 A write to FAULT_POP removes the head in the same cycle as a push without
 making room for it. FAULT_INFO and FAULT_LINE read 0 when the queue is
 empty, and a pop of an empty queue does nothing. When a drop and a write of
@@ -93,7 +93,6 @@ write-back that the probe caused has its B.
 =================================  ========================================
 Structure                          Size
 =================================  ========================================
-Fault holding registers            14, one entry each
 Fault queue                        16 entries of 44 bits
 Hit and miss counters              16 tenants x 2 x 32 bits
 Outstanding probe counters         16 bits per bank
@@ -105,8 +104,8 @@ Checks and tests
 Bound checkers (``akm_ctrl_chk``, ``akm_ctrl_faults_chk``,
 ``akm_ctrl_flush_chk``) check PREADY and the probe valid in reset, probe
 handshake stability, the start-up order, that every way mask sent is
-non-zero, that the holding registers drain every cycle, that every drop is
-reported, that line probes stay inside the latched range and go to their
+non-zero, that a fault is dropped only when the queue is full, that every
+drop is reported, that line probes stay inside the latched range and go to their
 own bank, and that FLUSH_DONE comes only with no probe outstanding.
 
 The testbench ``tb_ctrl`` holds a register model, a cycle-level model of the
@@ -121,7 +120,7 @@ regs_rw            random RW, RO, reserved and unmapped accesses against the
                    model, ``cfg`` after every access
 startup            link up, host ready memory and traffic enable, cycle by cycle
 faults             order, all sources in one cycle, random bursts with pops
-fault_overflow     full queue, holding register drops, clear racing a drop,
+fault_overflow     full queue, drops while popping, clear racing a drop,
                    interrupt
 counters           random events, four events per cycle, writes, wrap
 counter_timing     read and write timing around an event, carry into bit 16

@@ -1,7 +1,7 @@
-// Fault capture: a one-entry holding register per source drained round-robin
-// into the 16-entry fault queue, one fault per cycle.
-// A fault that finds its source's holding register still full, or that drains
-// while the queue holds 16 entries, is dropped and reported on overflow.
+// Fault queue: 16 entries in arrival order, taking every source's fault in
+// the cycle it is reported. Faults of one cycle enter in source order, and
+// those that find no free entry are dropped and raise overflow. A pop frees
+// its entry for the next cycle, not the current one.
 module akm_ctrl_faults
   import akm_pkg::*;
 #(
@@ -18,74 +18,62 @@ module akm_ctrl_faults
     output logic                               overflow
 );
 
-  localparam int unsigned SOURCE_W = $clog2(NUM_FAULT_SOURCES);
+  localparam int unsigned POINTER_W = $clog2(FAULT_DEPTH);
+  localparam int unsigned RANK_W = $clog2(NUM_FAULT_SOURCES + 1);
 
-  logic [NUM_FAULT_SOURCES-1:0] held_valid;
-  akm_fault_t held[NUM_FAULT_SOURCES];
-  logic [NUM_FAULT_SOURCES-1:0] drain_grant;
-  logic [SOURCE_W-1:0] drain_source;
-  logic drain;
-  logic queue_ready;
-  logic [NUM_FAULT_SOURCES-1:0] refused;
+  akm_fault_t entries[FAULT_DEPTH];
+  logic [POINTER_W-1:0] head_pointer;
+  logic [POINTER_W-1:0] tail_pointer;
+  logic [COUNT_W-1:0] free_entries;
+  logic [RANK_W-1:0] rank[NUM_FAULT_SOURCES];
+  logic [NUM_FAULT_SOURCES-1:0] accepted;
+  logic [RANK_W-1:0] accepted_count;
+  logic pop_fire;
 
-  // One held fault leaves every cycle
-  akm_rr_arb #(
-      .N(NUM_FAULT_SOURCES)
-  ) u_drain_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(held_valid),
-      .advance(1'b1),
-      .grant(drain_grant),
-      .grant_idx(drain_source),
-      .grant_valid(drain)
-  );
+  assign head_valid = (count != '0);
+  assign head = entries[head_pointer];
+  assign pop_fire = pop && head_valid;
+  assign free_entries = COUNT_W'(FAULT_DEPTH) - count;
 
-  // Holding registers
+  // Place of each fault among this cycle's faults
   always_comb begin
     for (int unsigned i = 0; i < NUM_FAULT_SOURCES; i++) begin
-      refused[i] = fault_valid[i] && held_valid[i] && !drain_grant[i];
+      rank[i] = '0;
+      for (int unsigned j = 0; j < i; j++) begin
+        rank[i] = rank[i] + RANK_W'(fault_valid[j]);
+      end
+      accepted[i] = fault_valid[i] && (COUNT_W'(rank[i]) < free_entries);
+    end
+    accepted_count = '0;
+    for (int unsigned i = 0; i < NUM_FAULT_SOURCES; i++) begin
+      accepted_count = accepted_count + RANK_W'(accepted[i]);
     end
   end
 
+  assign overflow = (fault_valid & ~accepted) != '0;
+
+  // Pointers and occupancy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_valid <= '0;
+      head_pointer <= '0;
+      tail_pointer <= '0;
+      count <= '0;
     end else begin
-      for (int unsigned i = 0; i < NUM_FAULT_SOURCES; i++) begin
-        if (fault_valid[i] && !refused[i]) begin
-          held_valid[i] <= 1'b1;
-        end else if (drain_grant[i]) begin
-          held_valid[i] <= 1'b0;
-        end
+      tail_pointer <= tail_pointer + POINTER_W'(accepted_count);
+      if (pop_fire) begin
+        head_pointer <= head_pointer + 1'b1;
       end
+      count <= count + COUNT_W'(accepted_count) - COUNT_W'(pop_fire);
     end
   end
 
+  // Entries
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < NUM_FAULT_SOURCES; i++) begin
-      if (fault_valid[i] && !refused[i]) begin
-        held[i] <= fault_in[i];
+      if (accepted[i]) begin
+        entries[tail_pointer+POINTER_W'(rank[i])] <= fault_in[i];
       end
     end
   end
-
-  // Queue
-  akm_fifo #(
-      .WIDTH($bits(akm_fault_t)),
-      .DEPTH(FAULT_DEPTH)
-  ) u_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(drain),
-      .push_ready(queue_ready),
-      .push_data(held[drain_source]),
-      .pop_valid(head_valid),
-      .pop_ready(pop),
-      .pop_data(head),
-      .count(count)
-  );
-
-  assign overflow = (drain && !queue_ready) || (refused != '0);
 
 endmodule

@@ -457,16 +457,13 @@ module tb_ctrl;
     require(cfg_if.cfg.traffic_enable == 1'b1, "traffic not enabled after init done");
   endtask
 
-  // Fault capture model: a holding register per source, one drained per cycle
-  // round-robin, 16-entry queue, drops set the overflow flag
+  // Fault queue model: 16 entries, every reported fault enters in its cycle in
+  // source order while there is room, drops set the overflow flag
   bit fault_traffic;
   int unsigned fault_burst;
   bit overflow_clear_collision;
   int unsigned fault_percent;
   logic [NUM_FAULT_SOURCES-1:0] fault_source_mask;
-  bit model_held_valid[NUM_FAULT_SOURCES];
-  akm_fault_t model_held[NUM_FAULT_SOURCES];
-  int unsigned model_pointer;
   akm_fault_t model_queue[$];
   bit model_overflow;
   int unsigned faults_sent;
@@ -483,54 +480,33 @@ module tb_ctrl;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
-        model_held_valid[i] = 1'b0;
-      end
-      model_pointer = 0;
       model_queue.delete();
       model_overflow = 1'b0;
       fault_valid_drive <= '0;
     end else begin
-      int granted;
+      int unsigned granted;
       int unsigned size_before;
       bit dropped;
       bit apb_write_done;
-      bit held_before[NUM_FAULT_SOURCES];
 
       apb_write_done = apb_psel && apb_penable && apb_pready && apb_pwrite;
-      held_before = model_held_valid;
       dropped = 1'b0;
-      granted = -1;
-      for (int k = 0; k < int'(NUM_FAULT_SOURCES); k++) begin
-        int index;
-        index = (int'(model_pointer) + k) % int'(NUM_FAULT_SOURCES);
-        if (held_before[index] && granted < 0) begin
-          granted = index;
-        end
-      end
 
+      // Room is what the queue had before this cycle's pop; faults of one
+      // cycle enter in source order
       size_before = model_queue.size();
       if (apb_write_done && apb_paddr == ADDR_FAULT_POP && size_before > 0) begin
         void'(model_queue.pop_front());
       end
-      if (granted >= 0) begin
-        if (size_before < FAULT_DEPTH) begin
-          model_queue.push_back(model_held[granted]);
-        end else begin
-          dropped = 1'b1;
-        end
-        model_held_valid[granted] = 1'b0;
-        model_pointer = (granted + 1) % NUM_FAULT_SOURCES;
-      end
-
+      granted = 0;
       for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
         if (fault_valid_drive[i]) begin
-          if (held_before[i] && i != granted) begin
+          if (size_before + granted < FAULT_DEPTH) begin
+            model_queue.push_back(fault_drive[i]);
+            granted++;
+          end else begin
             dropped = 1'b1;
             faults_dropped++;
-          end else begin
-            model_held[i] = fault_drive[i];
-            model_held_valid[i] = 1'b1;
           end
         end
       end
@@ -571,7 +547,7 @@ module tb_ctrl;
     return info;
   endfunction
 
-  // Stop the faults, let the holding registers drain, compare everything
+  // Stop the faults and let the last ones land
   task automatic settle_faults();
     fault_traffic = 1'b0;
     run(NUM_FAULT_SOURCES + 4);
@@ -633,7 +609,7 @@ module tb_ctrl;
       apb_write(ADDR_INT_STATUS, 32'h4);
       model_overflow = 1'b0;
     end
-    $display("faults: %0d sent, %0d refused by a full holding register", faults_sent,
+    $display("faults: %0d sent, %0d dropped by a full queue", faults_sent,
              faults_dropped);
   endtask
 
@@ -667,7 +643,7 @@ module tb_ctrl;
     expect_read(ADDR_INT_STATUS, 32'h1, "INT_STATUS after a quiet clear");
     check_and_empty_queue("after overflow");
 
-    // A source faulting every cycle loses faults in its holding register
+    // Every source faulting every cycle overruns the queue while it is popped
     fault_source_mask = '1;
     fault_percent = 100;
     fault_traffic = 1'b1;
@@ -676,10 +652,10 @@ module tb_ctrl;
       apb_write(ADDR_FAULT_POP, 0);
     end
     settle_faults();
-    require(faults_dropped > 0, "no fault was refused by its holding register");
-    check_and_empty_queue("after holding drops");
+    require(faults_dropped > 0, "no fault was dropped by the full queue");
+    check_and_empty_queue("after drops under pops");
     apb_read(ADDR_INT_STATUS, rdata);
-    require(rdata[2] == 1'b1, "holding register drops did not set overflow");
+    require(rdata[2] == 1'b1, "drops under pops did not set overflow");
 
     // One drop landing in the very cycle of a clear keeps the flag set
     for (int delay = 0; delay < 5; delay++) begin
