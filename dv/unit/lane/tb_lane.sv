@@ -768,7 +768,8 @@ module tb_lane;
       errors++;
     end
     if (errors == 0) begin
-      $display("TEST PASSED %s after %0d cycles, %0d requests", test_name, cycle, answered);
+      $display("%s finished after %0d cycles, %0d requests", test_name, cycle, answered);
+      $display("TEST PASSED");
     end else begin
       $display("TEST FAILED %s with %0d errors", test_name, errors);
     end

@@ -718,7 +718,8 @@ module tb_remap;
       errors++;
     end
     if (errors == 0) begin
-      $display("TEST PASSED %s after %0d cycles, %0d answers", test_name, cycle, answers);
+      $display("%s finished after %0d cycles, %0d answers", test_name, cycle, answers);
+      $display("TEST PASSED");
     end else begin
       $display("TEST FAILED %s with %0d errors", test_name, errors);
     end
