@@ -37,7 +37,7 @@ helpers.
 
 The same properties are written again as concurrent SVA for Verilator.
 Most already sit in the unit checkers under ``rtl/``. The rest are in
-``akm_<name>_sva.sv`` files next to the harnesses, which are bound checkers
+``akm_<name>_sva.sv`` files in the units' RTL folders, which are bound checkers
 listed in the unit checker file lists (``rtl/mem/mem_chk.f``,
 ``rtl/ingress/ingress_chk.f`` and ``rtl/host/host_chk.f``), so every unit and
 top-level test runs them.
@@ -172,7 +172,7 @@ Verilator the properties are in ``akm_mem_id_pool_chk`` (``take_free_id``,
 ``akm_mem_ready_lists_chk`` (``pop_in_order``, ``push_unlisted_id``,
 ``nonempty_matches``) and ``akm_mem_port_chk`` (``read_release_answered``,
 ``write_release_answered``). The owner check is in
-``formal/mem_ids/akm_mem_ids_sva.sv``, bound to ``akm_mem_port``.
+``rtl/mem/akm_mem_ids_sva.sv``, bound to ``akm_mem_port``.
 
 Device ingress write tracking
 -----------------------------
@@ -210,7 +210,7 @@ exactly one B, in AW order per ID. The source is limited to two IDs, bursts of
 one or two beats and at most two bursts in flight, because the solver time
 grows about threefold per step. With more bursts in flight the depth that fits
 in the run time is too short to reach the wait bound. The concurrent SVA
-version, ``formal/wtrack/akm_wtrack_sva.sv``, checks every ID with the bound
+version, ``rtl/ingress/akm_wtrack_sva.sv``, checks every ID with the bound
 at 32 bursts in flight (35 cycles). It numbers every burst at its AW and keeps
 completion and response per burst, because a slot can be handed out again
 while the B of its previous burst still waits in the output queue. It sees a
@@ -251,9 +251,9 @@ The first six are proved. The helpers equate the unit's credit counters with
 the host model and the request count with the bank queue contents. The
 entry-level and write-data checks need the contents of every queue for
 induction, so the ``slots`` task checks them to depth 12 only. The concurrent
-SVA versions are ``formal/host_credit/akm_host_credit_sva.sv`` (tx, bound to
+SVA versions are ``rtl/host/akm_host_credit_sva.sv`` (tx, bound to
 ``akm_host_agent`` at the link pins) and
-``formal/host_credit/akm_host_credit_rx_sva.sv`` (rx, bound to
+``rtl/host/akm_host_credit_rx_sva.sv`` (rx, bound to
 ``akm_host_req_in``). Snoop data beats are not modelled, because they use the
 space reserved by the snoop and not the rx data credits.
 

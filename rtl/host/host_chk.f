@@ -4,5 +4,5 @@ rtl/host/akm_host_grant_out_chk.sv
 rtl/host/akm_host_snoop_chk.sv
 rtl/host/akm_host_grant_queue_chk.sv
 rtl/host/akm_host_fault_queue_chk.sv
-formal/host_credit/akm_host_credit_sva.sv
-formal/host_credit/akm_host_credit_rx_sva.sv
+rtl/host/akm_host_credit_sva.sv
+rtl/host/akm_host_credit_rx_sva.sv

@@ -1,4 +1,4 @@
 rtl/ingress/akm_ingress_rob_chk.sv
 rtl/ingress/akm_ingress_wtrack_chk.sv
 rtl/ingress/akm_ingress_chk.sv
-formal/wtrack/akm_wtrack_sva.sv
+rtl/ingress/akm_wtrack_sva.sv
