@@ -3,7 +3,9 @@ Design review
 
 The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M.
 
-Tests marked "not built yet" are planned and carry the name they will have.
+Tests marked "not built yet" are planned and carry the name they will have,
+because the units they need do not exist yet. The README's known-issues list
+says which of the named tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +20,7 @@ Tests marked "not built yet" are planned and carry the name they will have.
      - The bank holds a line modified by the device. A host RdOwn gets a clean GO-E and later drops the line without a message, so the next device read fills stale memory. A partial WrLine over the same dirty line loses the bytes outside its mask.
      - Data corruption
      - RdOwn moves the dirty bank copy into the write-back buffer before GO-E is sent. WrLine back-invalidates any host copy the snoop filter lists, then merges under its byte mask into the bank copy, or allocates with a fill when the bank misses.
-     - ``tb_top: host_rdown_dirty``, ``tb_top: host_wrline_partial``, message model (``make model``)
+     - ``tb_bank: host_rdown_dirty``, ``tb_bank: host_wrline_partial``, ``tb_top: host_rdown_dirty``, ``tb_top: host_wrline_partial``, message model (``make model``)
    * - 2
      - Line X is held for a GoAck and write W1 to X replays. The GoAck frees X, and a younger write W2 with the same AXI ID reaches decide first, so X ends with W1's data.
      - Data corruption
@@ -28,7 +30,7 @@ Tests marked "not built yet" are planned and carry the name they will have.
      - A snoop filter eviction sends BISnpInv for X with no hold on X. A crossing DirtyEvict is dropped and a read of X fills from memory before the snoop data lands. A victim whose GO-E waits for GoAck lets the snoop overtake the grant.
      - Data corruption, ownership
      - The victim is never a line with anything in flight, a grant waiting for GoAck included. The eviction holds a tracker on the line, and every request to it replays until the snoop data is in the write-back buffer.
-     - ``tb_top: sf_evict_cross``, message model (``make model``)
+     - ``tb_bank: sf_evict``, ``tb_top: sf_evict_cross``, message model (``make model``)
    * - 4
      - A write-back of X waits behind a busy DDR5 port when a promotion of its page starts. The copy read overtakes the write and HBM receives old data.
      - Data corruption
@@ -123,14 +125,14 @@ Tests marked "not built yet" are planned and carry the name they will have.
      - Two host RdOwn misses to lines of one snoop filter set decide before either fill returns. Both see a free way because the entry was only written at grant, so the set overflows and one host line is untracked.
      - Ownership
      - A host request takes its snoop filter entry at decide, when it takes its MSHR.
-     - Pipeline model (``make model``), not built yet (``sf_alloc_decide``)
+     - Pipeline model (``make model``), ``tb_bank: m1_sf_alloc``
    * - M2
      - A host RdOwn moves the dirty bank copy of X into the write-back buffer. A device read of X then snoops the host, gets a clean RspI, and fills from memory before the write-back has drained.
      - Data corruption
      - After a clean snoop response the miss looks up the write-back buffer again and fills from it when it holds the line.
-     - Pipeline model (``make model``), not built yet (``snoop_clean_wb_fill``)
+     - Pipeline model (``make model``), ``tb_bank: m2_clean_snoop_wb``, ``tb_bank_smoke: host_paths``
    * - M3
      - Write W1 to X replays because the only way of the set waits for a fill. The fill wakes W1, which leaves the replay queue when it is re-issued, while W2 with the same ID is already in the pipeline one stage ahead and performs first.
      - Data corruption
      - A replay entry keeps its place, and still counts as pending for its line, from its re-issue until it decides again.
-     - Pipeline model (``make model``), not built yet (``replay_order_fill``)
+     - Pipeline model (``make model``), ``tb_bank: m3_replay_fill_order``

@@ -28,7 +28,8 @@ runs.
    * - reference model
      - ``tb_ref_model.svh``
      - flat memory of the 256 GiB range, sparse and line-granular, holding
-       the value each byte may have
+       the settled value of each line and the writes that may still be
+       ordered either way
    * - device agents
      - ``tb_axi_master.svh``
      - four AXI4 masters with random FIXED, INCR and WRAP bursts of every
@@ -37,7 +38,8 @@ runs.
    * - host agent
      - ``tb_host_agent.svh``
      - the host's own cache and every host obligation of the link, credits
-       in both directions and the start-up handshake
+       in both directions, the start-up handshake, and loads from its own
+       copies
    * - memory models
      - ``tb_mem_slave.svh``
      - four HBM and two DDR5 AXI4 slaves over two sparse memories, with
@@ -57,26 +59,36 @@ Every write becomes a record with the cycle it was issued (``AW`` accepted,
 request sent, or the store at the host) and the cycle it completed (``B``
 received, Cmp received, or at once for a host store). A record is known to
 come after another when it was issued after the other completed, when both
-come from one AXI ID of one port in request order, or when both are beats of
-one burst in beat order. A byte may hold any completed value that no later
-completed record is known to follow. When a read is issued it takes those
-candidates, plus every write still in flight on its line, and each write
-issued while the read is outstanding is added to it. The read then passes if
-every byte it returns is one of its candidates. A read issued after a ``B``
-must therefore see that write or a newer one, while a read that overlaps a
-write may see either.
+come from one AXI ID of one port in request order, when both are beats of
+one burst in beat order, or when both are host stores. Completed records are
+folded into the line's settled value as soon as their known order leaves one
+result. Records whose order is open stay until a read issued after all of
+them settles the line.
+
+A read takes, when it is issued, the settled value and every record of its
+line, and each write issued while the read is outstanding is added to it.
+The read passes only if its whole line equals the settled value with some of
+those records applied in some order that respects the known order, where
+every record completed before the read was issued is applied. This is the
+specification's rule that a read overlapping a write returns the whole old or
+the whole new line. The model finds such an order by peeling records off the
+returned line from the last applied backwards. When a peel gets stuck, it
+leaves out stuck records that were still in flight, first all at once and
+then in a search. A search that exceeds 50,000 steps or a line with more than
+128 records is reported as an error, never as a pass.
 
 For example, port 0 writes line X and gets its ``B`` at cycle 100. A read of
 X issued at cycle 101 must return that data, unless another write of X was
-still in flight. If port 1 writes X between cycles 95 and 120, both values
-are allowed until one read issued after cycle 120 returns one of them, which
-then becomes the only value.
+still in flight. If port 1 writes all of X between cycles 95 and 120, the read
+may return port 0's line or port 1's line, but never a line with some bytes
+of each. If port 1 wrote only the low half, the read may return port 0's line
+with or without port 1's half on top.
 
-The check is per byte, which is looser than the specification's rule that a
-read returns the whole old or the whole new line. Host stores are model
-writes at the cycle they happen, because the host holds the line exclusive
-and a snoop returns them. After a reset or an invalidate, a byte may hold any
-value it has ever held, because dirty bank lines are lost.
+Host stores are model writes at the cycle they happen, because the host holds
+the line exclusive and a snoop returns them. A host load reads its own copy of
+a line it holds in S, E or M and is checked against the model like a read
+issued and completed in that cycle. After a reset or an invalidate, a byte may
+hold any value it has ever held, because dirty bank lines are lost.
 
 Checks outside the data
 -----------------------
@@ -92,15 +104,17 @@ Checks outside the data
   the same cycle. Cmp answers only WrLine, DirtyEvict and CleanEvict. GO_ERR
   is allowed only for a line with an injected error. A WrLine completes only
   after the host's copy was back-invalidated.
-* The block never sends on a host channel without a credit, never holds more
-  than 16 request or data credits out, and gives no credit and sets no
-  device ``READY`` before both ports have raised ``hl_host_ready``.
+* The block never sends on a host channel without a credit that was pulsed
+  at least one cycle earlier, never holds more than 16 request or data
+  credits out, and gives no credit and sets no device ``READY`` before both
+  ports have raised ``hl_host_ready``.
 * No snoop reaches a line of a device-biased page, and every snoop arrives on
   the line's own host port.
 * Memory accesses are single aligned lines on the port the hash names, IDs
-  are unique among outstanding accesses, ``W`` never comes before its
-  ``AW``, ``RREADY`` and ``BREADY`` stay high, and no memory line ever has two
-  accesses in flight.
+  are unique among outstanding accesses, ``RREADY`` and ``BREADY`` stay
+  high, and no memory line ever has two accesses in flight. A ``W`` beat may
+  come before, with or after its ``AW``, and the memory models match beats
+  to ``AW`` in order.
 * Valid signals hold with stable payload until taken, nothing is valid or
   ready in reset, and no handshake signal is X out of reset.
 
@@ -108,8 +122,11 @@ Tests
 =====
 
 Each test prints ``TEST PASSED`` only when every check passed and at least
-one ran. A cycle watchdog (``+CYCLE_LIMIT``, 400,000 cycles by default)
-fails a test that hangs.
+one ran. A cycle watchdog (``+CYCLE_LIMIT``, 150,000 cycles by default)
+fails a test that hangs. The host model answers a dirty snoop with its data
+up to two cycles before or after the answer, and the random tests take
+``+CYCLES=<n>`` for the length of their traffic phase. ``+TRACE_HOST``
+prints every host-link message.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -122,11 +139,15 @@ fails a test that hangs.
        field masks, ``PSLVERR`` on unmapped addresses, STATUS after start-up,
        exact HITS and MISSES of one tenant, FLUSH_DONE and ``irq``
      - register map
+   * - ``apb_tiering``
+     - reset values of the tiering registers and of the per-tenant tiering
+       registers, read right after reset, and their read-write field masks
+     - register map
    * - ``rand_coherence``
      - random device and host traffic over a small address set (collisions)
-       or a large one, then a read of every line; ``+STARVE`` gives the block
-       one credit per channel with slow returns, ``+DECERR`` mixes in
-       addresses past 2^38
+       or a large one, with host loads, then a read of every line;
+       ``+STARVE`` gives the block one credit per channel with slow returns,
+       ``+DECERR`` mixes in addresses past 2^38
      - every read returns the last write; a line is never writable on both
        sides
    * - ``snoop_dirty_evict``
@@ -210,35 +231,201 @@ Directed tests fail when their own crossing is never reached.
      - write bursts of each type accepted
    * - ``host_HREQ_*``
      - host requests of each kind sent
-   * - ``host_store``, ``host_silent_drop``, ``host_request_withdrawn``
+   * - ``host_store``, ``host_load``, ``host_silent_drop``,
+       ``host_request_withdrawn``
      - host cache events
-   * - ``snoop_inv``, ``snoop_data``, ``snoop_dirty_answer``
-     - snoops received and answered with data
+   * - ``snoop_inv``, ``snoop_data``, ``snoop_dirty_answer``,
+       ``snoop_data_first``
+     - snoops received, answered with data, and data sent before the answer
    * - ``cross_snoop_dirty_evict``, ``cross_snoop_clean_evict``,
        ``cross_snoop_rdown_from_s``, ``cross_snoop_read_pending``,
        ``cross_snoop_wrline``
      - a snoop arrived while the host's request on the line was in flight
    * - ``dev_read_slverr``, ``dev_write_slverr``, ``host_go_err``
      - error responses seen
+   * - ``mem_w_before_aw``
+     - a memory ``W`` beat taken before its ``AW``
+
+Self-check of the environment
+=============================
+
+The plusarg ``+SELFCHECK=<kind>`` plants one fault in the testbench itself,
+and the run must then fail. These runs are not in ``tests.txt``.
+
+.. list-table:: Deliberate testbench faults
+   :header-rows: 1
+
+   * - Kind
+     - Fault
+     - Must be caught by
+   * - ``model_write``
+     - write number ``n`` (``+SELFCHECK_AT=<n>``, 1 by default) is recorded
+       in the model with one bit changed
+     - the scoreboard, at a later read of the line
+   * - ``host_copy``
+     - one bit of the host copy is changed before host load number ``n``
+     - the host load check
+   * - ``axi_hold``
+     - device port 0 withdraws an ``AR`` that the block has not taken
+     - the ``ar_held`` assertion of the port checker
 
 Limits of the environment
 =========================
 
-* The data check is per byte, so a read that mixes bytes of an old and a new
-  write to the same bytes is not caught.
 * After a reset or an invalidate, a byte may hold any value it ever held
   until a quiet read settles it, so a lost write whose value the byte held
-  before is not caught there.
-* Host loads that hit the host's own cache are not checked, because the block
-  cannot see them.
+  before is not caught there, and the check of such bytes is per byte.
+* While an invalidate runs, reads of the traffic lines in its range are not
+  checked, because such a line may drop back to memory at any moment.
 * The memory models return read data when they answer, which is exact only
   because the block keeps one access per memory line in flight, and that rule
   is checked.
 * Bias flips, migration, hotness tracking and the token buckets are not
-  tested here yet.
+  tested here yet. ``apb_tiering`` checks only their registers.
 
 Status
 ======
 
-Results are those of ``make test`` at the time of writing. Tests that fail
-are listed in ``dv/known_issues.txt`` with their reason.
+The results below are from one run of every line of ``tests.txt`` on commit
+eacc40c with the testbench as it stands in this change, built by Verilator
+5.052 with the flags of ``make test`` and run four at a time. They were not
+produced by ``make test`` itself. The suite took about eight minutes to build
+and about two minutes to run on a loaded machine.
+
+.. list-table:: Top-level results
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Plusargs
+     - Result
+     - Checks
+   * - ``apb_smoke``
+     - 1
+     -
+     - pass
+     - 558
+   * - ``apb_tiering``
+     - 1
+     -
+     - fail
+     - 710
+   * - ``rand_coherence``
+     - 1
+     - ``+SET=small +CYCLES=6000``
+     - pass
+     - 26,651
+   * - ``rand_coherence``
+     - 2
+     - ``+SET=small +STARVE +CYCLES=5000``
+     - pass
+     - 16,006
+   * - ``rand_coherence``
+     - 3
+     - ``+SET=large +CYCLES=6000``
+     - pass
+     - 43,308
+   * - ``rand_coherence``
+     - 4
+     - ``+SET=large +DECERR +CYCLES=5000``
+     - pass
+     - 38,756
+   * - ``rand_coherence``
+     - 5
+     - ``+SET=small +CYCLES=30000``
+     - pass
+     - 127,627
+   * - ``snoop_dirty_evict``
+     - 1
+     -
+     - pass
+     - 1,077
+   * - ``snoop_clean_evict``
+     - 1
+     -
+     - pass
+     - 1,033
+   * - ``snoop_rdown_shared``
+     - 1
+     -
+     - pass
+     - 1,107
+   * - ``sf_evict_cross``
+     - 1
+     -
+     - pass
+     - 6,382
+   * - ``host_vs_device_miss``
+     - 1
+     -
+     - pass
+     - 907
+   * - ``host_wrline_partial``
+     - 1
+     -
+     - pass
+     - 565
+   * - ``host_rdown_dirty``
+     - 1
+     -
+     - pass
+     - 466
+   * - ``same_id_goack``
+     - 1
+     -
+     - pass
+     - 1,540
+   * - ``dev_bias``
+     - 1
+     -
+     - pass
+     - 33,794
+   * - ``reset_mid_traffic``
+     - 1
+     -
+     - pass
+     - 65,407
+   * - ``reset_mid_traffic``
+     - 2
+     -
+     - pass
+     - 53,346
+   * - ``reset_host_handshake``
+     - 1
+     -
+     - pass
+     - 14,542
+   * - ``mem_errors``
+     - 1
+     -
+     - pass
+     - 178
+   * - ``decerr``
+     - 1
+     -
+     - pass
+     - 295
+   * - ``throughput``
+     - 1
+     -
+     - pass
+     - 290,887
+   * - ``flush_under_traffic``
+     - 1
+     - ``+CYCLE_LIMIT=400000``
+     - pass
+     - 636,460
+
+``throughput`` measured 3.656 lines per cycle over 20,000 cycles against the
+target of 3.6 (test ``throughput`` of ``make test``). ``apb_tiering`` fails
+because the block answers ``PSLVERR`` for every global tiering register and
+reads zero for the per-tenant HOT_THRESHOLD and HOT_QUOTA, since the tiering
+units are not built yet. It is a known issue until those units exist.
+
+Each self-check was run once on the same build and failed as it must:
+``model_write`` on ``snoop_clean_evict`` (three read mismatches on the line),
+``host_copy`` on ``snoop_clean_evict`` (one host load mismatch) and
+``axi_hold`` on ``throughput`` with ``+verilator+error+limit+100`` (the port
+checker's ``ar_held`` error, and the block's own ingress checker as well). No
+self-check exercises the whole-line rule alone, that is a line whose every
+byte is allowed but whose mix of writes is not.

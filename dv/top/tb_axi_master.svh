@@ -69,6 +69,9 @@ class tb_axi_master;
   bit full_writes;
   bit stray_strobes = 1;
 
+  // Environment self-check: withdraw one stalled AR, which the port checker must flag
+  bit withdraw_stalled_ar;
+
   // Queues
   tb_axi_txn ar_queue[$];
   tb_axi_txn aw_queue[$];
@@ -282,6 +285,13 @@ class tb_axi_master;
     end
 
     // Address channels hold their request until taken
+    if (withdraw_stalled_ar && ar_shown && vif.arvalid && !vif.arready) begin
+      $display("selfcheck: port %0d withdraws a stalled AR", port);
+      withdraw_stalled_ar = 0;
+      ar_shown = 0;
+      vif.arvalid <= 1'b0;
+      return;
+    end
     if (!ar_shown && ar_queue.size() > 0 && chance(valid_percent)) ar_shown = 1;
     if (ar_shown) begin
       tb_axi_txn txn = ar_queue[0];

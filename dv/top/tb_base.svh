@@ -7,23 +7,45 @@ typedef longint unsigned cycle_t;
 
 localparam cycle_t NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 localparam longint unsigned RANGE_BYTES = 64'h40_0000_0000;
-localparam int unsigned ERRORS_PRINTED = 40;
+localparam int unsigned ERRORS_PRINTED = 200;
+localparam int unsigned ERRORS_PER_KIND = 4;
+
+// Limits of the whole-line check in the reference model
+localparam int unsigned MODEL_RECS_MAX = 128;
+localparam int unsigned MODEL_SEARCH_MAX = 50000;
+
+// Host stores form one ordered stream of writes
+localparam longint HOST_STORE_STREAM = 64'h1_0000_0000;
 
 class tb_log;
   static int unsigned errors;
   static int unsigned checks;
   static int unsigned printed;
   static int unsigned events[string];
+  static int unsigned kinds[string];
   static cycle_t now;
 
+  // Print a few errors of each kind: the first 40 characters with digits masked
   static function void error(string message);
+    string kind = message.len() > 40 ? message.substr(0, 39) : message;
     errors++;
-    if (printed < ERRORS_PRINTED) begin
-      $display("ERROR cycle %0d: %s", now, message);
-    end else if (printed == ERRORS_PRINTED) begin
-      $display("ERROR more errors follow, not printed");
+    for (int i = 0; i < kind.len(); i++) begin
+      if (kind[i] >= "0" && kind[i] <= "9") kind[i] = "#";
     end
-    printed++;
+    if (kinds.exists(kind)) kinds[kind]++;
+    else kinds[kind] = 1;
+    if (printed < ERRORS_PRINTED && kinds[kind] <= ERRORS_PER_KIND) begin
+      $display("ERROR cycle %0d: %s", now, message);
+      printed++;
+    end
+  endfunction
+
+  static function void report_errors();
+    foreach (kinds[kind]) begin
+      if (kinds[kind] > ERRORS_PER_KIND) begin
+        $display("ERROR %0d errors in all like: %s", kinds[kind], kind);
+      end
+    end
   endfunction
 
   static function void check(bit ok, string message);

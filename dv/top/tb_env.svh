@@ -16,6 +16,15 @@ localparam logic [APB_ADDR_W-1:0] REG_FAULT_POP = 16'h04C;
 localparam logic [APB_ADDR_W-1:0] REG_FLUSH_LO = 16'h060;
 localparam logic [APB_ADDR_W-1:0] REG_FLUSH_HI = 16'h064;
 localparam logic [APB_ADDR_W-1:0] REG_FLUSH_CMD = 16'h068;
+localparam logic [APB_ADDR_W-1:0] REG_FLIP_PAGE = 16'h080;
+localparam logic [APB_ADDR_W-1:0] REG_FLIP_CMD = 16'h084;
+localparam logic [APB_ADDR_W-1:0] REG_FLIP_STATUS = 16'h088;
+localparam logic [APB_ADDR_W-1:0] REG_TIER_CTRL = 16'h0A0;
+localparam logic [APB_ADDR_W-1:0] REG_EPOCH_CYCLES = 16'h0A4;
+localparam logic [APB_ADDR_W-1:0] REG_FREE_WATERMARK = 16'h0A8;
+localparam logic [APB_ADDR_W-1:0] REG_ALLOC_STATUS = 16'h0AC;
+localparam logic [APB_ADDR_W-1:0] REG_DROPPED_CANDIDATES = 16'h0B0;
+localparam logic [APB_ADDR_W-1:0] REG_UNTRACKED = 16'h0B4;
 localparam logic [APB_ADDR_W-1:0] REG_TENANT_BASE = 16'h1000;
 localparam int unsigned TENANT_STRIDE = 'h40;
 
@@ -45,6 +54,7 @@ class tb_env;
   tb_addr_set host_set;
   cycle_t now;
   bit rst_seen;
+  bit in_reset;
 
   function new(virtual tb_axi_if dev_if[NUM_DEV_PORTS], virtual tb_axi_if hbm_if[NUM_HBM_PORTS],
                virtual tb_axi_if ddr_if[NUM_DDR_PORTS], virtual tb_host_if host0_if,
@@ -71,6 +81,9 @@ class tb_env;
     now++;
     ctx.now = now;
     tb_log::now = now;
+    // Forget at the edge the agents first see reset, so that no store lands after it
+    if (!rst_n && !in_reset && ctx.model.track_history) ctx.model.forget_all();
+    in_reset = !rst_n;
     if (!rst_n) rst_seen = 1;
     foreach (hbm[p]) hbm[p].tick(now, rst_n);
     foreach (ddr[p]) ddr[p].tick(now, rst_n);
@@ -111,8 +124,13 @@ class tb_env;
       @(posedge sys.clk);
       waited++;
     end
-    tb_log::check(host.ports[0].req_credits > 0 && host.ports[1].req_credits > 0,
-                  "no host request credit after traffic enable");
+    if (host.ports[0].req_credits == 0 || host.ports[1].req_credits == 0) begin
+      logic [APB_DATA_W-1:0] status;
+      apb.read(REG_STATUS, status);
+      tb_log::error(
+          $sformatf(
+          "no host request credit 200 cycles after both host ports were ready, STATUS %h", status));
+    end
   endtask
 
   function void random_traffic(bit on);
@@ -252,7 +270,7 @@ class tb_env;
     tb_log::check(count[4:0] == 0, $sformatf("fault queue holds %0d after popping", count[4:0]));
   endtask
 
-  task automatic flush(line_t low, line_t high, bit invalidate, int unsigned limit = 200000);
+  task automatic flush(line_t low, line_t high, bit invalidate, int unsigned limit = 20000);
     logic [APB_DATA_W-1:0] status;
     int unsigned waited = 0;
     apb.write(REG_FLUSH_LO, low);

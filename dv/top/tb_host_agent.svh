@@ -73,12 +73,57 @@ class tb_host_port;
   tb_host_msg snoop_data[$];
   tb_host_msg goacks[$];
   cycle_t credit_due[3][$];
+  cycle_t pulses[3][$];
   int unsigned given[3];
+  int unsigned usable[3];
   int unsigned used[3];
 
   function new(virtual tb_host_if vif, int index);
     this.vif   = vif;
     this.index = index;
+  endfunction
+
+  // Drive the port only here, through the member vif. Verilator 5.052 defers a nonblocking
+  // write through a vif held in a local or an argument, and with both ports driven from one
+  // function port 0 kept its random initial values.
+  function void drive_idle();
+    drive_ready(0);
+    drive_req(0, '0, '0, '0);
+    drive_rsp(0, '0, 0, '0);
+    drive_dat(0, 0, '0, '0, '0);
+    drive_credits(0, 0, 0);
+  endfunction
+
+  function void drive_ready(bit value);
+    vif.host_ready <= value;
+  endfunction
+
+  function void drive_req(bit valid, logic [2:0] opcode, line_t line, logic [TENANT_W-1:0] tenant);
+    vif.rx_req_valid  <= valid;
+    vif.rx_req_opcode <= opcode;
+    vif.rx_req_line   <= line;
+    vif.rx_req_tenant <= tenant;
+  endfunction
+
+  function void drive_rsp(bit valid, logic [1:0] opcode, bit dirty, line_t line);
+    vif.rx_rsp_valid  <= valid;
+    vif.rx_rsp_opcode <= opcode;
+    vif.rx_rsp_dirty  <= dirty;
+    vif.rx_rsp_line   <= line;
+  endfunction
+
+  function void drive_dat(bit valid, bit kind, line_t line, line_mask_t be, line_data_t data);
+    vif.rx_dat_valid <= valid;
+    vif.rx_dat_kind  <= kind;
+    vif.rx_dat_line  <= line;
+    vif.rx_dat_be    <= be;
+    vif.rx_dat_data  <= data;
+  endfunction
+
+  function void drive_credits(bit rsp, bit dat, bit snp);
+    vif.tx_rsp_credit <= rsp;
+    vif.tx_dat_credit <= dat;
+    vif.tx_snp_credit <= snp;
   endfunction
 
   function void clear();
@@ -94,8 +139,10 @@ class tb_host_port;
     snoop_data.delete();
     goacks.delete();
     foreach (credit_due[ch]) credit_due[ch].delete();
-    given = '{0, 0, 0};
-    used  = '{0, 0, 0};
+    foreach (pulses[ch]) pulses[ch].delete();
+    given  = '{0, 0, 0};
+    usable = '{0, 0, 0};
+    used   = '{0, 0, 0};
   endfunction
 endclass
 
@@ -117,11 +164,17 @@ class tb_host_agent;
   int unsigned ready_delay = 5;
   int unsigned port_ready_delay[NUM_HOST_PORTS];
   int unsigned max_queue = 6;
+  int unsigned load_percent = 10;
+  bit trace;
+
+  // Environment self-check: the copy read by this load (counted from 1) gets a bit flipped
+  int unsigned corrupt_load = 0;
 
   // Counts
   int unsigned grants;
   int unsigned snoops;
   int unsigned requests;
+  int unsigned loads;
 
   function new(virtual tb_host_if vif0, virtual tb_host_if vif1, tb_ctx ctx);
     this.ctx = ctx;
@@ -129,28 +182,8 @@ class tb_host_agent;
     ports[1] = new(vif1, 1);
     foreach (ports[p]) begin
       ports[p].clear();
-      drive_idle(ports[p]);
+      ports[p].drive_idle();
     end
-  endfunction
-
-  function void drive_idle(tb_host_port port);
-    port.vif.host_ready <= 1'b0;
-    port.vif.rx_req_valid <= 1'b0;
-    port.vif.rx_req_opcode <= '0;
-    port.vif.rx_req_line <= '0;
-    port.vif.rx_req_tenant <= '0;
-    port.vif.rx_rsp_valid <= 1'b0;
-    port.vif.rx_rsp_opcode <= '0;
-    port.vif.rx_rsp_dirty <= 1'b0;
-    port.vif.rx_rsp_line <= '0;
-    port.vif.rx_dat_valid <= 1'b0;
-    port.vif.rx_dat_kind <= 1'b0;
-    port.vif.rx_dat_line <= '0;
-    port.vif.rx_dat_be <= '0;
-    port.vif.rx_dat_data <= '0;
-    port.vif.tx_rsp_credit <= 1'b0;
-    port.vif.tx_dat_credit <= 1'b0;
-    port.vif.tx_snp_credit <= 1'b0;
   endfunction
 
   function tb_host_line line_of_cache(line_t line);
@@ -222,6 +255,50 @@ class tb_host_agent;
     tb_log::count("host_store");
   endfunction
 
+  // Every message and credit on one port at this edge, for debugging
+  function void show(tb_host_port port, cycle_t now);
+    virtual tb_host_if vif = port.vif;
+    string text = "";
+    if (vif.rx_req_valid)
+      text = {text, $sformatf(" req %0d line %h", vif.rx_req_opcode, vif.rx_req_line)};
+    if (vif.rx_rsp_valid) begin
+      text = {
+        text,
+        $sformatf(
+            " rsp %0d dirty %0d line %h", vif.rx_rsp_opcode, vif.rx_rsp_dirty, vif.rx_rsp_line
+        )
+      };
+    end
+    if (vif.rx_dat_valid)
+      text = {text, $sformatf(" dat kind %0d line %h", vif.rx_dat_kind, vif.rx_dat_line)};
+    if (vif.rx_req_credit) text = {text, " req_credit"};
+    if (vif.rx_dat_credit) text = {text, " dat_credit"};
+    if (vif.tx_rsp_valid)
+      text = {text, $sformatf(" TX rsp %0d line %h", vif.tx_rsp_opcode, vif.tx_rsp_line)};
+    if (vif.tx_dat_valid) text = {text, $sformatf(" TX dat line %h", vif.tx_dat_line)};
+    if (vif.tx_snp_valid)
+      text = {text, $sformatf(" TX snp %0d line %h", vif.tx_snp_opcode, vif.tx_snp_line)};
+    if (vif.link_up && !port.link_seen) text = {text, " link_up"};
+    if (text != "") $display("host%0d %0d:%s", port.index, now, text);
+  endfunction
+
+  // A load from the host's own copy must match the model like any read
+  function void load(line_t line, cycle_t now);
+    tb_host_line entry = line_of_cache(line);
+    tb_read_rec  read;
+    if (entry.state == HOST_I || entry.evicting) return;
+    loads++;
+    if (loads == corrupt_load) begin
+      entry.data[0] = ~entry.data[0];
+      $display("selfcheck: host copy of line %h changed before load %0d", line, loads);
+    end
+    read = ctx.model.read_begin(line, now);
+    void'(ctx.model.read_end(
+        read, now, entry.data, 1, $sformatf("host load (%s)", entry.state.name())
+    ));
+    tb_log::count("host_load");
+  endfunction
+
   function void drop(line_t line);
     tb_host_line entry = line_of_cache(line);
     if (entry.state == HOST_M || entry.req != null) begin
@@ -236,7 +313,7 @@ class tb_host_agent;
   function void tick(cycle_t now, bit rst_n);
     if (!rst_n) begin
       reset();
-      foreach (ports[p]) drive_idle(ports[p]);
+      foreach (ports[p]) ports[p].drive_idle();
       foreach (ctx.ready_edge[p]) ctx.ready_edge[p] = NEVER;
       return;
     end
@@ -247,6 +324,15 @@ class tb_host_agent;
 
   function void sample (tb_host_port port, cycle_t now);
     virtual tb_host_if vif = port.vif;
+    if (trace) show(port, now);
+
+    // A pulse driven after edge T is seen at T+1, so a message sampled at T+2 may use it
+    foreach (port.pulses[ch]) begin
+      while (port.pulses[ch].size() > 0 && port.pulses[ch][0] + 2 <= now) begin
+        void'(port.pulses[ch].pop_front());
+        port.usable[ch]++;
+      end
+    end
 
     // Credits from the block
     if (vif.rx_req_credit || vif.rx_dat_credit) begin
@@ -297,8 +383,14 @@ class tb_host_agent;
 
   function void use_credit(tb_host_port port, int ch, cycle_t now);
     port.used[ch]++;
-    tb_log::check(port.used[ch] <= port.given[ch], $sformatf(
-                  "host port %0d: channel %0d message without a credit", port.index, ch));
+    tb_log::check(port.used[ch] <= port.usable[ch], $sformatf(
+                  "host port %0d: channel %0d message without a usable credit (%0d used, %0d usable, %0d pulsed)",
+                  port.index,
+                  ch,
+                  port.used[ch],
+                  port.usable[ch],
+                  port.given[ch]
+                  ));
     port.credit_due[ch].push_back(now + pick(credit_delay_max + 1));
   endfunction
 
@@ -333,6 +425,22 @@ class tb_host_agent;
     answer.line  = line;
     answer.dirty = dirty;
     answer.data  = entry.data;
+    answer.due   = now;
+    if (dirty && chance(30)) begin
+      tb_host_msg early = new();
+      early.line = line;
+      early.data = entry.data;
+      early.due  = now;
+      answer.due = now + 1 + pick(2);
+      port.snoop_data.push_back(early);
+      tb_log::count("snoop_data_first");
+    end else if (dirty) begin
+      tb_host_msg late = new();
+      late.line = line;
+      late.data = entry.data;
+      late.due  = now + pick(3);
+      port.snoop_data.push_back(late);
+    end
     if (op == DSNP_INV || entry.evicting || entry.state == HOST_I || chance(30)) begin
       answer.opcode = HRSP_RSPI;
       entry.state   = HOST_I;
@@ -456,71 +564,51 @@ class tb_host_agent;
       end
       default: ;
     endcase
-    port.vif.rx_req_valid  <= 1'b1;
-    port.vif.rx_req_opcode <= 3'(req.op);
-    port.vif.rx_req_line   <= req.line;
-    port.vif.rx_req_tenant <= req.tenant;
+    port.drive_req(1, 3'(req.op), req.line, req.tenant);
   endfunction
 
   function void drive(tb_host_port port, cycle_t now);
-    virtual tb_host_if vif = port.vif;
     bit sent = 0;
+    bit pulse[3];
 
     // Start-up
     if (port.link_seen && !port.ready && now >= port.ready_at) begin
       port.ready = 1;
       ctx.ready_edge[port.index] = now + 1;
     end
-    vif.host_ready <= port.ready;
+    port.drive_ready(port.ready);
 
     // Credits to the block, one pulse per channel per cycle
     for (int ch = 0; ch < 3; ch++) begin
-      bit pulse = 0;
+      pulse[ch] = 0;
       foreach (port.credit_due[ch][i]) begin
         if (port.credit_due[ch][i] <= now) begin
           port.credit_due[ch].delete(i);
           port.given[ch]++;
-          pulse = 1;
+          port.pulses[ch].push_back(now);
+          pulse[ch] = 1;
           break;
         end
       end
-      case (ch)
-        CH_RSP:  vif.tx_rsp_credit <= pulse;
-        CH_DAT:  vif.tx_dat_credit <= pulse;
-        default: vif.tx_snp_credit <= pulse;
-      endcase
     end
+    port.drive_credits(pulse[CH_RSP], pulse[CH_DAT], pulse[CH_SNP]);
 
     // Responses: snoop answers at once, GoAcks when due
-    if (port.snoop_answers.size() > 0) begin
+    if (port.snoop_answers.size() > 0 && port.snoop_answers[0].due <= now) begin
       tb_host_msg answer = port.snoop_answers.pop_front();
-      vif.rx_rsp_valid  <= 1'b1;
-      vif.rx_rsp_opcode <= answer.opcode;
-      vif.rx_rsp_dirty  <= answer.dirty;
-      vif.rx_rsp_line   <= answer.line;
-      if (answer.dirty) begin
-        answer.due = now + pick(3);
-        port.snoop_data.push_back(answer);
-      end
+      port.drive_rsp(1, answer.opcode, answer.dirty, answer.line);
     end else if (port.goacks.size() > 0 && port.goacks[0].due <= now) begin
       tb_host_msg ack = port.goacks.pop_front();
-      vif.rx_rsp_valid  <= 1'b1;
-      vif.rx_rsp_opcode <= HRSP_GOACK;
-      vif.rx_rsp_dirty  <= 1'b0;
-      vif.rx_rsp_line   <= ack.line;
+      port.drive_rsp(1, HRSP_GOACK, 0, ack.line);
       if (cache.exists(ack.line) && cache[ack.line].req != null) finish(cache[ack.line]);
     end else begin
-      vif.rx_rsp_valid <= 1'b0;
+      port.drive_rsp(0, '0, 0, '0);
     end
 
     // Data: snoop data needs no credit and goes first
     if (port.snoop_data.size() > 0 && port.snoop_data[0].due <= now) begin
       tb_host_msg item = port.snoop_data.pop_front();
-      vif.rx_dat_valid <= 1'b1;
-      vif.rx_dat_kind <= HDAT_SNOOP;
-      vif.rx_dat_line <= item.line;
-      vif.rx_dat_be <= '1;
-      vif.rx_dat_data <= item.data;
+      port.drive_dat(1, HDAT_SNOOP, item.line, '1, item.data);
     end else if (port.data_queue.size() > 0 && port.wdat_credits > 0
                  && port.data_queue[0].sent <= now && chance(
             data_percent
@@ -528,13 +616,9 @@ class tb_host_agent;
       tb_host_req req = port.data_queue.pop_front();
       port.wdat_credits--;
       req.data_sent = 1;
-      vif.rx_dat_valid <= 1'b1;
-      vif.rx_dat_kind <= HDAT_WRITE;
-      vif.rx_dat_line <= req.line;
-      vif.rx_dat_be <= req.be;
-      vif.rx_dat_data <= req.data;
+      port.drive_dat(1, HDAT_WRITE, req.line, req.be, req.data);
     end else begin
-      vif.rx_dat_valid <= 1'b0;
+      port.drive_dat(0, 0, '0, '0, '0);
     end
 
     // Requests
@@ -555,7 +639,7 @@ class tb_host_agent;
       send_request(port, port.req_queue.pop_front(), now);
       sent = 1;
     end
-    if (!sent) vif.rx_req_valid <= 1'b0;
+    if (!sent) port.drive_req(0, '0, '0, '0);
   endfunction
 
   // Random requests, stores and silent drops over the address set
@@ -567,6 +651,7 @@ class tb_host_agent;
     line = addr_set.pick_line();
     if (ctx.device_biased(line)) return;
     entry = line_of_cache(line);
+    if (entry.state != HOST_I && chance(load_percent)) load(line, now);
     if (entry.req != null) return;
     if ((entry.state == HOST_E || entry.state == HOST_M) && !entry.evicting && chance(
             store_percent

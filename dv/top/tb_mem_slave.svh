@@ -44,6 +44,8 @@ endclass
 class tb_mem_access;
   logic [MEM_ID_W-1:0] id;
   longint unsigned line;
+  line_data_t data;
+  line_mask_t strb;
   cycle_t due;
   bit has_data;
   logic [1:0] resp;
@@ -63,6 +65,7 @@ class tb_mem_slave;
   bit fixed_latency;
 
   tb_mem_access write_wait[$];
+  tb_mem_access early_data[$];
   tb_mem_access read_list[$];
   tb_mem_access write_list[$];
   tb_mem_access read_head;
@@ -104,6 +107,7 @@ class tb_mem_slave;
     if (read_head != null) release_line(read_head.line);
     if (write_head != null) release_line(write_head.line);
     write_wait.delete();
+    early_data.delete();
     read_list.delete();
     write_list.delete();
     read_head  = null;
@@ -197,6 +201,10 @@ class tb_mem_slave;
       write_ids[access.id]  = 1;
       mem.busy[access.line] = mem.busy.exists(access.line) ? mem.busy[access.line] + 1 : 1;
       write_wait.push_back(access);
+      if (early_data.size() > 0) begin
+        tb_mem_access early = early_data.pop_front();
+        write_data(access, early.data, early.strb, now);
+      end
     end
     if (vif.wvalid && vif.wready) begin
       tb_mem_access access = null;
@@ -206,21 +214,17 @@ class tb_mem_slave;
           break;
         end
       end
+      if (!vif.wlast) tb_log::error($sformatf("%s: WLAST low on a single-beat write", name));
       if (access == null) begin
-        tb_log::error($sformatf("%s: W beat with no AW", name));
+        // A beat may lead its AW, and beats come in AW order, so it belongs to the next AW
+        tb_mem_access early = new();
+        tb_log::count("mem_w_before_aw");
+        early.has_data = 1;
+        early.data = vif.wdata;
+        early.strb = vif.wstrb;
+        early_data.push_back(early);
       end else begin
-        access.has_data = 1;
-        if (!vif.wlast) tb_log::error($sformatf("%s: WLAST low on a single-beat write", name));
-        if (mem.write_error.exists(access.line)) begin
-          access.resp = AXI_RESP_SLVERR;
-        end else begin
-          mem.merge(access.line, vif.wdata, vif.wstrb);
-          access.resp = AXI_RESP_OKAY;
-        end
-        mem.writes_of[access.line] = mem.writes_of.exists(access.line) ?
-            mem.writes_of[access.line] + 1 : 1;
-        access.due = due_time(now);
-        writes++;
+        write_data(access, vif.wdata, vif.wstrb, now);
       end
     end
     while (write_wait.size() > 0 && write_wait[0].has_data) begin
@@ -273,6 +277,20 @@ class tb_mem_slave;
     vif.wready  <= fixed_latency || chance(ready_percent);
   endfunction
 
+  function void write_data(tb_mem_access access, line_data_t data, line_mask_t strb, cycle_t now);
+    access.has_data = 1;
+    if (mem.write_error.exists(access.line)) begin
+      access.resp = AXI_RESP_SLVERR;
+    end else begin
+      mem.merge(access.line, data, strb);
+      access.resp = AXI_RESP_OKAY;
+    end
+    mem.writes_of[access.line] = mem.writes_of.exists(access.line) ?
+        mem.writes_of[access.line] + 1 : 1;
+    access.due = due_time(now);
+    writes++;
+  endfunction
+
   function tb_mem_access take_due(ref tb_mem_access list[$], input cycle_t now);
     int due[$];
     int chosen;
@@ -286,7 +304,7 @@ class tb_mem_slave;
   endfunction
 
   function bit idle();
-    return write_wait.size() == 0 && read_list.size() == 0 && write_list.size() == 0
+    return write_wait.size() == 0 && early_data.size() == 0 && read_list.size() == 0 && write_list.size() == 0
         && read_head == null && write_head == null;
   endfunction
 endclass

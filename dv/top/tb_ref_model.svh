@@ -1,4 +1,6 @@
-// Flat-memory reference model: the last written value of every byte
+// Flat-memory reference model: the writes that each line may hold
+
+typedef bit [MODEL_RECS_MAX-1:0] tb_rec_set_t;
 
 // One write to one line, from a device beat, a WrLine or a host store
 class tb_write_rec;
@@ -27,6 +29,7 @@ class tb_write_rec;
 
   // The other write is certainly applied after this one
   function bit overtaken_by(tb_write_rec other);
+    if (other == this) return 0;
     if (done < other.issue) return 1;
     if (stream >= 0 && stream == other.stream && other.order > order) return 1;
     if (burst >= 0 && burst == other.burst && other.beat > beat) return 1;
@@ -34,16 +37,19 @@ class tb_write_rec;
   endfunction
 endclass
 
-// A read in flight and every value it may still return
+// A read in flight: the settled line at its issue and every write it may see
 class tb_read_rec;
   line_t line;
   cycle_t issue;
-  line_mask_t masks[$];
-  line_data_t values[$];
+  line_data_t base;
+  byte unsigned extra[int][$];
+  tb_write_rec recs[$];
+  bit required[$];
+  bit skip;
 
-  function void allow(line_mask_t mask, line_data_t value);
-    masks.push_back(mask);
-    values.push_back(value);
+  function void add(tb_write_rec rec, bit must);
+    recs.push_back(rec);
+    required.push_back(must);
   endfunction
 endclass
 
@@ -54,12 +60,20 @@ class tb_line_state;
   tb_read_rec reads[$];
   bit [255:0] seen[];
   bit unchecked;
+  bit in_doubt;
 endclass
 
 class tb_ref_model;
   tb_line_state lines[line_t];
   bit track_history;
   int unsigned mismatches;
+  int unsigned undecided;
+  longint store_order;
+
+  // Environment self-check: the write with this number (counted from 1) is recorded with one
+  // bit flipped
+  longint unsigned writes_seen;
+  longint unsigned corrupt_write = 0;
 
   function tb_line_state state_of(line_t line);
     if (!lines.exists(line)) begin
@@ -94,10 +108,22 @@ class tb_ref_model;
   function tb_write_rec write_begin(line_t line, line_mask_t mask, line_data_t data, cycle_t issue,
                                     longint stream, longint order, longint burst, int beat);
     tb_line_state state = state_of(line);
-    tb_write_rec  rec = new(line, mask, data, issue, stream, order, burst, beat);
+    tb_write_rec  rec;
+    writes_seen++;
+    if (writes_seen == corrupt_write) begin
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (mask[b]) begin
+          data[b*8] = ~data[b*8];
+          $display("selfcheck: model write %0d to line %h recorded with byte %0d changed",
+                   writes_seen, line, b);
+          break;
+        end
+      end
+    end
+    rec = new(line, mask, data, issue, stream, order, burst, beat);
     state.recs.push_back(rec);
     note_history(state, data, mask);
-    foreach (state.reads[i]) state.reads[i].allow(mask, data);
+    foreach (state.reads[i]) state.reads[i].add(rec, 0);
     return rec;
   endfunction
 
@@ -106,35 +132,24 @@ class tb_ref_model;
     tidy(state_of(rec.line));
   endfunction
 
-  // A store into a line the host holds exclusive takes effect at once
+  // A store into a line the host holds exclusive takes effect at once, in store order
   function void instant_write(line_t line, line_mask_t mask, line_data_t data, cycle_t now);
-    tb_write_rec rec = write_begin(line, mask, data, now, -1, 0, -1, 0);
+    tb_write_rec rec;
+    store_order++;
+    rec = write_begin(line, mask, data, now, HOST_STORE_STREAM, store_order, -1, 0);
     write_end(rec, now);
   endfunction
 
-  // Takes what a read issued now may return: the settled candidates and every write in flight
+  // Takes the settled line and every write a read issued now may see
   function tb_read_rec read_begin(line_t line, cycle_t now);
     tb_line_state state = state_of(line);
-    tb_read_rec read = new();
-    line_mask_t live[$];
-    line_mask_t covered;
+    tb_read_rec   read = new();
     read.line  = line;
     read.issue = now;
-    live_masks(state, now, live, covered);
-    read.allow(~covered, state.base);
-    foreach (state.extra[b]) begin
-      foreach (state.extra[b][j]) begin
-        line_mask_t mask = '0;
-        line_data_t value = '0;
-        mask[b] = 1'b1;
-        value[b*8+:8] = state.extra[b][j];
-        if (!covered[b]) read.allow(mask, value);
-      end
-    end
-    foreach (state.recs[i]) begin
-      if (live[i] != '0) read.allow(live[i], state.recs[i].data);
-      else if (state.recs[i].done >= now) read.allow(state.recs[i].mask, state.recs[i].data);
-    end
+    read.base  = state.base;
+    read.extra = state.extra;
+    read.skip  = state.in_doubt;
+    foreach (state.recs[i]) read.add(state.recs[i], state.recs[i].done < now);
     state.reads.push_back(read);
     return read;
   endfunction
@@ -143,6 +158,7 @@ class tb_ref_model;
   function bit read_end(tb_read_rec read, cycle_t now, line_data_t data, bit check, string who);
     tb_line_state state;
     bit ok = 1;
+    bit all_before = 1;
     if (read == null) return 1;
     state = state_of(read.line);
     foreach (state.reads[i]) begin
@@ -151,7 +167,7 @@ class tb_ref_model;
         break;
       end
     end
-    if (check && !state.unchecked) begin
+    if (check && !state.unchecked && !read.skip) begin
       string why;
       tb_log::checks++;
       ok = read_matches(read, data, why);
@@ -160,74 +176,159 @@ class tb_ref_model;
         tb_log::error($sformatf(
                       "%s line %h issued %0d returned %0d: %s", who, read.line, read.issue, now, why
                       ));
-      end else if (state.recs.size() == 0 && state.reads.size() == 0) begin
-        // A quiet read settles which of several candidates the line holds
-        state.base = data;
-        state.extra.delete();
+      end else begin
+        // A read issued after every write had completed settles the line
+        foreach (state.recs[i]) if (state.recs[i].done >= read.issue) all_before = 0;
+        if (all_before && state.reads.size() == 0) begin
+          state.base = data;
+          state.extra.delete();
+          state.recs.delete();
+        end
       end
     end
     tidy(state);
     return ok;
   endfunction
 
+  // Per byte, the value of the settled line or of any write the read may see
+  function bit byte_allowed(tb_read_rec read, int b, byte unsigned value,
+                            ref byte unsigned values[$]);
+    values.delete();
+    values.push_back(read.base[b*8+:8]);
+    if (read.extra.exists(b)) foreach (read.extra[b][j]) values.push_back(read.extra[b][j]);
+    foreach (read.recs[i]) if (read.recs[i].mask[b]) values.push_back(read.recs[i].data[b*8+:8]);
+    foreach (values[i]) if (values[i] == value) return 1;
+    return 0;
+  endfunction
+
+  // The read must return the line as it stood at one instant: the settled line with some
+  // order of writes applied, every write completed before the read issued among them
   function bit read_matches(tb_read_rec read, line_data_t data, output string why);
+    int n = read.recs.size();
+    line_mask_t base_ok = '0;
+    line_mask_t rec_ok[$];
+    tb_rec_set_t after[$];
+    tb_rec_set_t closure[$];
+    tb_rec_set_t all = '0;
+    tb_rec_set_t needed = '0;
+    tb_rec_set_t pending[$];
+    bit visited[tb_rec_set_t];
+    int unsigned steps = 0;
+
+    // Bytes that match per source
     for (int b = 0; b < LINE_BYTES; b++) begin
-      byte unsigned seen_byte = data[b*8+:8];
       byte unsigned values[$];
-      bit found = 0;
-      foreach (read.masks[i]) begin
-        if (read.masks[i][b]) begin
-          if (read.values[i][b*8+:8] == seen_byte) begin
-            found = 1;
-            break;
-          end
-          values.push_back(read.values[i][b*8+:8]);
-        end
-      end
-      if (!found) begin
-        why = $sformatf("byte %0d is %02x, allowed%s", b, seen_byte, hex_byte_list(values));
+      if (!byte_allowed(read, b, data[b*8+:8], values)) begin
+        why = $sformatf("byte %0d is %02x, allowed%s", b, data[b*8+:8], hex_byte_list(values));
         return 0;
       end
+      if (data[b*8+:8] == read.base[b*8+:8]) base_ok[b] = 1'b1;
+      if (read.extra.exists(b)) begin
+        foreach (read.extra[b][j]) if (read.extra[b][j] == data[b*8+:8]) base_ok[b] = 1'b1;
+      end
     end
-    return 1;
-  endfunction
+    if (n > MODEL_RECS_MAX) begin
+      undecided++;
+      why = $sformatf("%0d writes to compare, more than the model handles", n);
+      return 0;
+    end
+    foreach (read.recs[i]) begin
+      line_mask_t same = '0;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (read.recs[i].data[b*8+:8] == data[b*8+:8]) same[b] = 1'b1;
+      end
+      rec_ok.push_back(same | ~read.recs[i].mask);
+      all[i] = 1'b1;
+      if (read.required[i]) needed[i] = 1'b1;
+    end
 
-  // Bytes each write may still supply to a read issued at time start
-  function void live_masks(tb_line_state state, cycle_t start, ref line_mask_t live[$],
-                           ref line_mask_t covered);
-    live.delete();
-    covered = '0;
-    foreach (state.recs[i]) begin
-      line_mask_t hidden = '0;
-      if (state.recs[i].done >= start) begin
-        live.push_back('0);
+    // Known order between the writes, and everything that follows each one
+    foreach (read.recs[i]) begin
+      tb_rec_set_t next = '0;
+      foreach (read.recs[j]) if (read.recs[i].overtaken_by(read.recs[j])) next[j] = 1'b1;
+      after.push_back(next);
+    end
+    foreach (read.recs[i]) begin
+      tb_rec_set_t reach = after[i];
+      tb_rec_set_t grown;
+      do begin
+        grown = reach;
+        foreach (read.recs[j]) if (reach[j]) reach |= after[j];
+      end while (reach != grown);
+      closure.push_back(reach | (tb_rec_set_t'(1) << i));
+    end
+
+    // Quick pass: leave out every stuck write that has no stuck follower, until none is left
+    begin
+      tb_rec_set_t left_out = '0;
+      forever begin
+        tb_rec_set_t kept = all & ~left_out;
+        tb_rec_set_t peeled;
+        tb_rec_set_t dropped = '0;
+        line_mask_t  open;
+        peel(read, kept, after, rec_ok, peeled, open);
+        if (peeled == kept) begin
+          if ((open & ~base_ok) == '0) return 1;
+          break;
+        end
+        for (int i = 0; i < n; i++) begin
+          if (kept[i] && !peeled[i] && (after[i] & kept & ~peeled) == '0) dropped |= closure[i];
+        end
+        if ((dropped & needed) != '0) break;
+        left_out |= dropped;
+      end
+    end
+
+    // Full search over the writes left out, each left-out set closed under known order
+    pending.push_back('0);
+    while (pending.size() > 0) begin
+      tb_rec_set_t left_out = pending.pop_back();
+      tb_rec_set_t kept = all & ~left_out;
+      tb_rec_set_t peeled;
+      line_mask_t  open;
+      if (visited.exists(left_out)) continue;
+      visited[left_out] = 1;
+      steps++;
+      if (steps > MODEL_SEARCH_MAX) begin
+        undecided++;
+        why = $sformatf("whole-line check undecided after %0d steps over %0d writes", steps, n);
+        return 0;
+      end
+      peel(read, kept, after, rec_ok, peeled, open);
+      if (peeled == kept) begin
+        if ((open & ~base_ok) == '0) return 1;
         continue;
       end
-      foreach (state.recs[k]) begin
-        if (k != i && state.recs[k].done < start && state.recs[i].overtaken_by(state.recs[k])) begin
-          hidden |= state.recs[k].mask;
-        end
+
+      // Any working choice leaves out a stuck write with no stuck follower, so branch on those
+      for (int i = 0; i < n; i++) begin
+        if (!kept[i] || peeled[i] || (after[i] & kept & ~peeled) != '0) continue;
+        if ((closure[i] & needed) == '0) pending.push_back(left_out | closure[i]);
       end
-      live.push_back(state.recs[i].mask & ~hidden);
-      covered |= state.recs[i].mask;
     end
+    why = $sformatf(
+        "every byte has an allowed value, but no order of the %0d writes gives the line", n);
+    return 0;
   endfunction
 
-  function void allowed_bytes(tb_line_state state, int b, cycle_t start, cycle_t now,
-                              ref line_mask_t live[$], line_mask_t covered,
-                              ref byte unsigned values[$]);
-    values.delete();
-    if (!covered[b]) begin
-      values.push_back(state.base[b*8+:8]);
-      if (state.extra.exists(b)) foreach (state.extra[b][j]) values.push_back(state.extra[b][j]);
-    end
-    foreach (state.recs[i]) begin
-      if (live[i][b]) values.push_back(state.recs[i].data[b*8+:8]);
-      else if (state.recs[i].mask[b] && state.recs[i].issue <= now
-               && state.recs[i].done >= start) begin
-        values.push_back(state.recs[i].data[b*8+:8]);
+  // Peels kept writes off the line from the last applied backwards, as far as they match
+  function void peel(tb_read_rec read, tb_rec_set_t kept, ref tb_rec_set_t after[$],
+                     ref line_mask_t rec_ok[$], output tb_rec_set_t peeled,
+                     output line_mask_t open);
+    bit progress;
+    peeled = '0;
+    open   = '1;
+    do begin
+      progress = 0;
+      for (int i = 0; i < read.recs.size(); i++) begin
+        if (!kept[i] || peeled[i]) continue;
+        if ((after[i] & kept & ~peeled) != '0) continue;
+        if ((open & ~rec_ok[i]) != '0) continue;
+        peeled[i] = 1'b1;
+        open &= ~read.recs[i].mask;
+        progress = 1;
       end
-    end
+    end while (progress);
   endfunction
 
   // The one value a settled line must hold, for backdoor checks of memory
@@ -248,37 +349,50 @@ class tb_ref_model;
     state.unchecked = 1;
   endfunction
 
-  // Folds completed writes into the base once nothing can still see them apart
+  // Bytes each write may still show once every write has completed
+  function void live_masks(tb_line_state state, ref line_mask_t live[$]);
+    live.delete();
+    foreach (state.recs[i]) begin
+      line_mask_t hidden = '0;
+      foreach (state.recs[k]) begin
+        if (k != i && state.recs[i].overtaken_by(state.recs[k])) hidden |= state.recs[k].mask;
+      end
+      live.push_back(state.recs[i].mask & ~hidden);
+    end
+  endfunction
+
+  // Folds completed writes into the settled line when their order leaves one result
   function void tidy(tb_line_state state);
     bit pending = 0;
     foreach (state.recs[i]) if (state.recs[i].done == NEVER) pending = 1;
     if (state.recs.size() == 0) return;
     if (!pending && state.reads.size() == 0) begin
       line_mask_t live[$];
-      line_mask_t covered;
-      byte unsigned values[$];
       line_data_t next_base = state.base;
-      byte unsigned next_extra[int][$];
-      byte unsigned others[$];
-      live_masks(state, NEVER, live, covered);
+      line_mask_t decided = '0;
+      bit single = 1;
+      live_masks(state, live);
       for (int b = 0; b < LINE_BYTES; b++) begin
-        allowed_bytes(state, b, NEVER, NEVER, live, covered, values);
-        // Completed writes have done < NEVER, so only the live ones are listed here
-        if (values.size() == 0) continue;
-        next_base[b*8+:8] = values[0];
-        others.delete();
-        for (int j = 1; j < values.size(); j++) begin
-          bit dup = 0;
-          for (int k = 0; k < j; k++) if (values[k] == values[j]) dup = 1;
-          if (!dup) others.push_back(values[j]);
+        foreach (state.recs[i]) begin
+          if (!live[i][b]) continue;
+          if (decided[b] && next_base[b*8+:8] != state.recs[i].data[b*8+:8]) single = 0;
+          next_base[b*8+:8] = state.recs[i].data[b*8+:8];
+          decided[b] = 1'b1;
         end
-        if (others.size() > 0) next_extra[b] = others;
       end
-      state.base  = next_base;
-      state.extra = next_extra;
-      state.recs.delete();
-    end else if (state.recs.size() > 8) begin
-      // Reads carry their own candidates, so a write hidden by later ones can go
+      if (single) begin
+        state.base = next_base;
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (decided[b] && state.extra.exists(b)) state.extra.delete(b);
+        end
+        state.recs.delete();
+        return;
+      end
+    end
+
+    // Writes whose order is open stay until a quiet read settles the line
+    if (state.recs.size() > 8) begin
+      // Reads hold their own writes, so a completed write hidden by later ones can go
       tb_write_rec kept[$];
       foreach (state.recs[i]) begin
         line_mask_t hidden = '0;
@@ -316,6 +430,20 @@ class tb_ref_model;
       end
       if (values.size() > 0) state.extra[b] = values;
     end
+  endfunction
+
+  // While an invalidate runs, a line may drop back to memory at any moment, even after a read
+  // has settled it, so reads that overlap that time are not checked
+  function void doubt(line_t line);
+    tb_line_state state = state_of(line);
+    state.in_doubt = 1;
+    foreach (state.reads[i]) state.reads[i].skip = 1;
+  endfunction
+
+  function void end_doubt(line_t line);
+    tb_line_state state = state_of(line);
+    state.in_doubt = 0;
+    forget(line);
   endfunction
 
   // Reads in flight are lost with a reset

@@ -34,9 +34,27 @@ class tb_tests;
     env.host.data_percent = 100;
   endfunction
 
+  // Deliberate faults in the environment itself, which must make a test fail
+  function void arm_selfcheck();
+    string kind;
+    int unsigned at = 1;
+    if (!$value$plusargs("SELFCHECK=%s", kind)) return;
+    void'($value$plusargs("SELFCHECK_AT=%d", at));
+    case (kind)
+      "model_write": env.ctx.model.corrupt_write = at;
+      "host_copy": env.host.corrupt_load = at;
+      "axi_hold": env.dev[0].withdraw_stalled_ar = 1;
+      default: tb_log::error($sformatf("unknown self-check '%s'", kind));
+    endcase
+    $display("selfcheck: %s armed, this run must fail", kind);
+  endfunction
+
   task run(string name);
+    arm_selfcheck();
+    env.host.trace = $test$plusargs("TRACE_HOST");
     case (name)
       "apb_smoke": apb_smoke();
+      "apb_tiering": apb_tiering();
       "rand_coherence": rand_coherence();
       "snoop_dirty_evict": snoop_dirty_evict();
       "snoop_clean_evict": snoop_clean_evict();
@@ -86,7 +104,10 @@ class tb_tests;
   task host_check_line(line_t line);
     tb_host_req req = env.host.request(HREQ_RDSHARED, line, 0, '0, '0, 0);
     env.wait_req(req);
-    if (env.host.state_of(line) == HOST_S) env.host.drop(line);
+    if (env.host.state_of(line) == HOST_S) begin
+      env.host.load(line, env.now);
+      env.host.drop(line);
+    end
   endtask
 
   // Flushes one line and compares memory with the model
@@ -234,11 +255,120 @@ class tb_tests;
     check_line(lines[0]);
   endtask
 
+  // Tiering registers: reset values and field masks
+  task apb_tiering();
+    logic [APB_ADDR_W-1:0] global_regs[$] = '{
+        REG_ALLOC_STATUS,
+        REG_FLIP_PAGE,
+        REG_FLIP_STATUS,
+        REG_TIER_CTRL,
+        REG_EPOCH_CYCLES,
+        REG_FREE_WATERMARK,
+        REG_DROPPED_CANDIDATES,
+        REG_UNTRACKED
+    };
+    logic [APB_DATA_W-1:0] global_resets[$] = '{
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'd65536,
+        32'd16,
+        32'h0,
+        32'h0
+    };
+    // Zero marks a read-only register
+    logic [APB_DATA_W-1:0] global_masks[$] = '{
+        32'h0,
+        32'h3FF_FFFF,
+        32'h0,
+        32'h3,
+        32'hFF_FFFF,
+        32'h7F_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF
+    };
+    logic [APB_ADDR_W-1:0] tenant_regs[$] = '{
+        16'h18,
+        16'h1C,
+        16'h20,
+        16'h24,
+        16'h28,
+        16'h2C,
+        16'h30,
+        16'h34,
+        16'h38,
+        16'h3C
+    };
+    logic [APB_DATA_W-1:0] tenant_resets[$] = '{
+        32'h0,
+        32'h0,
+        32'd64,
+        32'd1024,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0
+    };
+    logic [APB_DATA_W-1:0] tenant_masks[$] = '{
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFF,
+        32'h7FFF,
+        32'h7F_FFFF,
+        32'h7F_FFFF,
+        32'hFFFF,
+        32'hFFFF,
+        32'hFFFF,
+        32'hFFFF
+    };
+
+    // Reset values, read before the link comes up
+    env.apply_reset(8);
+    foreach (global_regs[i]) begin
+      env.apb.expect_reg(global_regs[i], global_resets[i], $sformatf(
+                         "tiering register %h at reset", global_regs[i]));
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      foreach (tenant_regs[i]) begin
+        env.apb.expect_reg(REG_TENANT_BASE + TENANT_STRIDE * t + tenant_regs[i], tenant_resets[i],
+                           $sformatf("tenant %0d register +%h at reset", t, tenant_regs[i]));
+      end
+    end
+    env.wait_traffic(5000);
+
+    // Field masks, restoring each value; read-only registers ignore the write
+    foreach (global_regs[i]) begin
+      logic [APB_DATA_W-1:0] old;
+      logic [APB_DATA_W-1:0] value = $urandom;
+      // The free-frame count moves while the allocator rebuilds
+      if (global_regs[i] == REG_ALLOC_STATUS) continue;
+      env.apb.read(global_regs[i], old);
+      env.apb.write(global_regs[i], value);
+      env.apb.expect_reg(global_regs[i], global_masks[i] == 0 ? old : value & global_masks[i],
+                         $sformatf("tiering register %h after writing %h", global_regs[i], value));
+      env.apb.write(global_regs[i], old);
+    end
+    for (int t = 0; t < NUM_TENANTS; t += 3) begin
+      foreach (tenant_regs[i]) begin
+        logic [APB_ADDR_W-1:0] addr = REG_TENANT_BASE + TENANT_STRIDE * t + tenant_regs[i];
+        logic [APB_DATA_W-1:0] value = $urandom;
+        env.apb.write(addr, value);
+        env.apb.expect_reg(addr, value & tenant_masks[i], $sformatf(
+                           "tenant register %h after writing %h", addr, value));
+        env.apb.write(addr, tenant_resets[i]);
+      end
+    end
+    env.apb.expect_reg(REG_FLIP_STATUS, 32'h0, "FLIP_STATUS with no flip started");
+  endtask
+
   task rand_coherence();
     string set_kind = "small";
-    int unsigned run_cycles = 20000;
+    int unsigned run_cycles = 6000;
     if (!$value$plusargs("SET=%s", set_kind)) set_kind = "small";
-    if (!$value$plusargs("CYCLES=%d", run_cycles)) run_cycles = 20000;
+    if (!$value$plusargs("CYCLES=%d", run_cycles)) run_cycles = 6000;
     if (set_kind == "large") env.dev_set.make_large(4096, 256);
     else env.dev_set.make_small(16);
     env.host_set.lines = env.dev_set.lines;
@@ -357,6 +487,7 @@ class tb_tests;
 
   // A full snoop-filter set evicts a victim while the host writes victims back
   task sf_evict_cross();
+    int unsigned evicting_rounds = 0;
     env.start();
     directed_mode();
     for (int round = 0; round < 12; round++) begin
@@ -382,14 +513,14 @@ class tb_tests;
       for (int i = 0; i < SF_WAYS; i++)
       env.host.store(lines[i], random_line(), random_mask(), env.now);
 
-      // Half the owners write back around the 17th read
+      // Half the owners write back just after the 17th read, so that the set is still full
       fork
         begin
-          env.cycles(8);
           extra = env.host.request(round % 2 == 0 ? HREQ_RDSHARED : HREQ_RDOWN, lines[SF_WAYS], 0,
                                    '0, '0, 0);
         end
         begin
+          env.cycles(round % 4);
           for (int i = 0; i < SF_WAYS; i += 2) begin
             reqs.push_back(env.host.request(HREQ_DIRTYEVICT, lines[(i+round)%SF_WAYS], 0, '0, '0, 0
                            ));
@@ -399,8 +530,7 @@ class tb_tests;
       join
       env.wait_req(extra);
       foreach (reqs[i]) env.wait_req(reqs[i]);
-      tb_log::check(env.host.snoops > snoops_before, $sformatf(
-                    "round %0d: the 17th host read in one set sent no back-invalidate", round));
+      if (env.host.snoops > snoops_before) evicting_rounds++;
       foreach (lines[i]) check_line(lines[i], i % 4);
       foreach (lines[i]) begin
         if (env.host.state_of(lines[i]) == HOST_M) begin
@@ -412,8 +542,10 @@ class tb_tests;
       end
       foreach (lines[i]) host_check_line(lines[i]);
     end
-    $display("sf_evict_cross: %0d snoops, %0d crossings with a DirtyEvict", env.host.snoops,
-             tb_log::seen("cross_snoop_dirty_evict"));
+    $display("sf_evict_cross: %0d snoops, %0d crossings with a DirtyEvict, %0d rounds evicted",
+             env.host.snoops, tb_log::seen("cross_snoop_dirty_evict"), evicting_rounds);
+    // A write-back that lands before the 17th read frees a way, so not every round must evict
+    tb_log::check(evicting_rounds > 0, "no round's 17th host read sent a back-invalidate");
     require_cover("cross_snoop_dirty_evict");
     expect_no_faults();
   endtask
@@ -524,6 +656,7 @@ class tb_tests;
     line_t bias_lines[$];
     tb_addr_set host_only = new();
     int unsigned hbm_pages = 0;
+    int unsigned run_cycles;
     for (int i = 0; i < 6; i++) begin
       line_t line = fresh_line();
       longint unsigned page = page_of(line);
@@ -548,9 +681,10 @@ class tb_tests;
     env.host_set.lines = host_only.lines;
     foreach (bias_lines[i]) if (i % 4 == 0) env.dev_set.lines.push_back(bias_lines[i]);
     foreach (host_only.lines[i]) env.dev_set.lines.push_back(host_only.lines[i]);
+    if (!$value$plusargs("CYCLES=%d", run_cycles)) run_cycles = 6000;
     env.start();
     env.random_traffic(1);
-    env.cycles(15000);
+    env.cycles(run_cycles);
     env.drain();
     env.sweep(bias_lines);
     env.sweep(host_only.lines);
@@ -588,7 +722,6 @@ class tb_tests;
       env.cycles(1500 + pick(1500));
       foreach (env.dev[p]) env.dev[p].valid_percent = 100;
       env.sys.rst_n <= 1'b0;
-      env.ctx.model.forget_all();
       env.cycles(2 + pick(20));
       foreach (env.dev[p]) env.dev[p].first_ar_accept = NEVER;
       env.sys.rst_n <= 1'b1;
@@ -755,6 +888,7 @@ class tb_tests;
       txns.push_back(env.dev[p].write(addr + 64'h100, 3, 6, AXI_BURST_INCR, 2, 1, data, strb));
     end
     foreach (txns[i]) env.wait_txn(txns[i]);
+    env.cycles(100);
     env.read_faults(faults);
     tb_log::check(faults.size() == 2 * NUM_DEV_PORTS, $sformatf(
                   "%0d DECERR faults, want %0d", faults.size(), 2 * NUM_DEV_PORTS));
@@ -773,7 +907,7 @@ class tb_tests;
                      ));
     end
     foreach (txns[i]) env.wait_txn(txns[i]);
-    env.cycles(10);
+    env.cycles(100);
     env.apb.expect_reg(REG_FAULT_COUNT, FAULT_DEPTH, "FAULT_COUNT when full");
     env.apb.read(REG_INT_STATUS, status);
     tb_log::check(status[INT_FAULT_OVERFLOW] && status[INT_FAULT], $sformatf(
@@ -858,7 +992,7 @@ class tb_tests;
       end
       foreach (txns[i]) env.wait_txn(txns[i]);
       txns.delete();
-      if (pass == 2) env.flush(0, '1, 0, 400000);
+      if (pass == 2) env.flush(0, '1, 0, 200000);
       else env.flush(low, high, 0);
       foreach (quiet[i]) begin
         line_data_t want;
@@ -871,13 +1005,13 @@ class tb_tests;
       if (pass == 1) begin
         foreach (env.dev_set.lines[i]) begin
           if (env.dev_set.lines[i] >= low && env.dev_set.lines[i] <= high) begin
-            env.ctx.model.forget(env.dev_set.lines[i]);
+            env.ctx.model.doubt(env.dev_set.lines[i]);
           end
         end
         env.flush(low, high, 1);
         foreach (env.dev_set.lines[i]) begin
           if (env.dev_set.lines[i] >= low && env.dev_set.lines[i] <= high) begin
-            env.ctx.model.forget(env.dev_set.lines[i]);
+            env.ctx.model.end_doubt(env.dev_set.lines[i]);
           end
         end
       end

@@ -501,6 +501,8 @@ module tb_top;
     cycle_count <= cycle_count + 1;
     if (cycle_count > cycle_limit) begin
       $display("ERROR watchdog: test not finished after %0d cycles", cycle_limit);
+      tb_log::report_errors();
+      $display("%0d checks, %0d errors before the watchdog", tb_log::checks, tb_log::errors);
       $fatal(1);
     end
     if (env != null) env.tick();
@@ -513,7 +515,7 @@ module tb_top;
     cycle_count = 0;
     u_apb_if.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
-    if (!$value$plusargs("CYCLE_LIMIT=%d", cycle_limit)) cycle_limit = 400000;
+    if (!$value$plusargs("CYCLE_LIMIT=%d", cycle_limit)) cycle_limit = 150000;
     dev_vif[0] = u_dev_if[0];
     dev_vif[1] = u_dev_if[1];
     dev_vif[2] = u_dev_if[2];
@@ -529,6 +531,7 @@ module tb_top;
     tests.run(test_name);
     env.cycles(5);
     tb_log::report();
+    tb_log::report_errors();
     $display("%0d checks, %0d errors", tb_log::checks, tb_log::errors);
     if (tb_log::errors == 0 && tb_log::checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -626,6 +626,37 @@ module tb_bank_smoke;
 
   // A hundred read misses in flight at once, and write-backs that carry the
   // tenant of their line
+  // Many reads to one line whose fill is held fill the replay queue; the bank
+  // must stop taking requests at its limit and answer them all afterwards
+  task automatic run_replay_full();
+    akm_line_req_t requests[$];
+    int unsigned cycles;
+    logic [LINE_ADDR_W-1:0] line;
+
+    line = bank0_line(300, 7);
+    lane_hold_reads = 1'b1;
+    for (int i = 0; i < 60; i++) begin
+      akm_line_req_t request;
+      request = '0;
+      request.op = OP_DEV_RD;
+      request.src = SRC_W'(i % 4);
+      request.line = line;
+      request.tenant = 4'd4;
+      request.tag = REQ_TAG_W'(i / 4);
+      requests.push_back(request);
+    end
+    fork
+      send_stream(requests, cycles);
+      begin
+        wait_cycles(120);
+        lane_hold_reads = 1'b0;
+      end
+    join
+    for (int i = 0; i < 60; i++) begin
+      wait_read(i % 4, i / 4, 1'b0, ref_read(line));
+    end
+  endtask
+
   task automatic run_many_misses();
     akm_line_req_t requests[$];
     int unsigned cycles;
@@ -1061,6 +1092,7 @@ module tb_bank_smoke;
       "many_misses": run_many_misses();
       "host_paths": run_host_paths();
       "fault_burst": run_fault_burst();
+      "replay_full": run_replay_full();
       default: begin
         $display("ERROR: unknown test %s", test_name);
         error_count++;
