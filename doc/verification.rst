@@ -429,3 +429,5 @@ Each self-check was run once on the same build and failed as it must:
 checker's ``ar_held`` error, and the block's own ingress checker as well). No
 self-check exercises the whole-line rule alone, that is a line whose every
 byte is allowed but whose mix of writes is not.
+
+.. include:: units/bank_tb.rst

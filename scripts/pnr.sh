@@ -1,12 +1,26 @@
 #!/usr/bin/env bash
-# Layout of one unit at the reduced size: scripts/pnr.sh <module> [flow target]
-# Outputs stay in build/pnr/<module>; the summary goes to build/pnr/<module>/summary.txt
-set -euo pipefail
+# Stock OpenROAD flow on one module: scripts/pnr.sh <module> [finish|synth|<flow target>]
+# PNR_SIZE=full drops the reduced configuration and works in build/synth/<module>
+set -uo pipefail
 
 unit=${1:?usage: pnr.sh <module> [target]}
 target=${2:-finish}
 root=$(cd "$(dirname "$0")/.." && pwd)
-work=$root/build/pnr/$unit
+
+case ${PNR_SIZE:-reduced} in
+  reduced)
+    work=$root/build/pnr/$unit
+    defines="-D AKM_CFG_REDUCED -D AKM_ASAP7_MACROS"
+    ;;
+  full)
+    work=$root/build/synth/$unit
+    defines="-D AKM_ASAP7_MACROS"
+    ;;
+  *)
+    echo "pnr: PNR_SIZE must be reduced or full" >&2
+    exit 1
+    ;;
+esac
 mkdir -p "$work"
 
 if [[ -z ${FLOW_HOME:-} || ! -f $FLOW_HOME/Makefile ]]; then
@@ -32,10 +46,25 @@ expand() {
   expand "$root/syn/wrap/wrap.f"
 } >"$work/files.txt"
 
+# The synthesis step alone also times the netlist before placement
+flow_target=$target
+stage=finish
+if [[ $target == synth ]]; then
+  flow_target=synth-report
+  stage=synth
+fi
+
+status=0
 make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$root/syn/config.mk" \
-  UNIT="$unit" SYN_FILE_LIST="$work/files.txt" \
+  UNIT="$unit" SYN_FILE_LIST="$work/files.txt" AKM_DEFINES="$defines" \
   WORK_HOME="$work" FLOW_HOME="$FLOW_HOME" \
-  NUM_CORES="${NUM_CORES:-4}" "$target" 2>&1 | tee "$work/flow.log"
+  NUM_CORES="${NUM_CORES:-2}" "$flow_target" >"$work/flow.log" 2>&1 || status=$?
+if [[ $status -ne 0 ]]; then
+  echo "pnr: flow target $flow_target of $unit failed (log: $work/flow.log)"
+  tail -n 20 "$work/flow.log"
+fi
 
-python3 "$root/scripts/pnr_report.py" "$work" | tee "$work/summary.txt"
+python3 "$root/scripts/pnr_report.py" --stage "$stage" "$work" | tee "$work/summary_$stage.txt"
+report_status=${PIPESTATUS[0]}
+[[ $status -eq 0 && $report_status -eq 0 ]]

@@ -1,71 +1,116 @@
 #!/usr/bin/env python3
-"""Sign-off summary of one layout run; exits non-zero on a miss or a missing figure."""
+"""Summary of one flow run; exits non-zero on a miss or a missing figure."""
+import argparse
 import json
 import re
 import sys
 from pathlib import Path
 
-work = Path(sys.argv[1])
-logs = work / "logs" / "asap7" / "akm" / "base"
-reports = work / "reports" / "asap7" / "akm" / "base"
+parser = argparse.ArgumentParser()
+parser.add_argument("--stage", choices=("synth", "finish"), default="finish")
+parser.add_argument("work", type=Path)
+args = parser.parse_args()
+
+logs = args.work / "logs" / "asap7" / "akm" / "base"
+reports = args.work / "reports" / "asap7" / "akm" / "base"
+missing = []
 
 
-def load(name):
+def load_json(name):
     path = logs / name
     if not path.is_file():
-        print(f"pnr: missing {path}")
-        sys.exit(1)
+        missing.append(str(path))
+        return {}
     return json.loads(path.read_text())
 
 
-final = load("6_report.json")
-route = load("5_2_route.json")
-route.update({k: v for k, v in load("5_1_grt.json").items() if k.startswith("globalroute")})
-figures = {
-    "cells": final.get("finish__design__instance__count__stdcell"),
-    "macros": final.get("finish__design__instance__count__macros"),
-    "setup_worst_slack_ps": final.get("finish__timing__setup__ws"),
-    "hold_worst_slack_ps": final.get("finish__timing__hold__ws"),
-    "setup_tns_ps": final.get("finish__timing__setup__tns"),
-    "hold_tns_ps": final.get("finish__timing__hold__tns"),
-    "routed_nets": route.get("detailedroute__route__net"),
-    "router_drc_errors": route.get("detailedroute__route__drc_errors"),
-}
+def synth_cells():
+    """Standard cells and macros of the whole hierarchy from the Yosys statistics."""
+    path = reports / "synth_stat.txt"
+    if not path.is_file():
+        missing.append(str(path))
+        return None, None
+    text = path.read_text()
+    # The last section holds the totals: the design hierarchy, or the only module
+    last = text[text.rfind("=== "):]
+    cells = macros = 0
+    for match in re.finditer(r"^\s*(\d+)\s+\S+\s+(\S+)\s*$", last, re.M):
+        count, name = int(match.group(1)), match.group(2)
+        if re.search(r"_ASAP7_75t_[RLS]+$", name):
+            cells += count
+        elif name.startswith("fake"):
+            macros += count
+    if cells == 0:
+        missing.append(f"cell counts in {path}")
+        return None, None
+    return cells, macros
 
-# Worst slack of each corner from the final report
-corner_slack = {}
-finish_report = reports / "6_finish.rpt"
-if finish_report.is_file():
-    corner = None
-    for line in finish_report.read_text().splitlines():
-        match = re.match(r"Corner: (\w+)", line.strip())
+
+def corner_slack():
+    """Worst slack per (corner, check) written by syn/corner_slack.tcl."""
+    path = reports / f"akm_corner_slack_{args.stage}.rpt"
+    if not path.is_file():
+        missing.append(str(path))
+        return {}
+    slack = {}
+    key = None
+    for line in path.read_text().splitlines():
+        match = re.match(r"corner (\w+) (setup|hold)$", line)
         if match:
-            corner = match.group(1)
-        match = re.match(r"\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", line)
-        if match and corner:
-            value = float(match.group(1))
-            corner_slack[corner] = min(value, corner_slack.get(corner, value))
+            key = (match.group(1), match.group(2))
+            continue
+        # One row per path group; the worst of them counts
+        match = re.match(r"(\w+)\s+(-?[\d.]+)$", line.strip())
+        if match and key:
+            value = float(match.group(2))
+            slack[key] = min(value, slack.get(key, value))
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            if (corner, check) not in slack:
+                missing.append(f"{check} slack at {corner} in {path}")
+    return slack
 
-failed = [name for name, value in figures.items() if value is None]
-for name, value in figures.items():
-    print(f"{name}: {value}")
-for corner in ("WC", "BC"):
-    value = corner_slack.get(corner)
-    print(f"worst_path_slack_{corner}_ps: {value}")
-    if value is None:
-        failed.append(f"slack of corner {corner}")
 
-if not failed:
-    if figures["setup_worst_slack_ps"] < 0 or figures["setup_tns_ps"] < 0:
-        failed.append("setup slack")
-    if figures["hold_worst_slack_ps"] < 0 or figures["hold_tns_ps"] < 0:
-        failed.append("hold slack")
-    if figures["router_drc_errors"] != 0:
-        failed.append("router DRC")
-    if figures["routed_nets"] != route.get("globalroute__route__net", figures["routed_nets"]):
-        failed.append("nets left unrouted")
-    if corner_slack and min(corner_slack.values()) < 0:
-        failed.append("corner slack")
+failed = []
+cells, macros = synth_cells()
+slack = corner_slack()
+print(f"synth_stdcells: {cells}")
+print(f"synth_macros: {macros}")
 
-print("pnr: " + ("FAIL (" + ", ".join(failed) + ")" if failed else "PASS"))
+if args.stage == "finish":
+    final = load_json("6_report.json")
+    route = load_json("5_2_route.json")
+    route.update({k: v for k, v in load_json("5_1_grt.json").items() if k.startswith("globalroute")})
+    figures = {
+        "stdcells": final.get("finish__design__instance__count__stdcell"),
+        "macros": final.get("finish__design__instance__count__macros"),
+        "setup_tns_ps": final.get("finish__timing__setup__tns"),
+        "hold_tns_ps": final.get("finish__timing__hold__tns"),
+        "routed_nets": route.get("detailedroute__route__net"),
+        "router_drc_errors": route.get("detailedroute__route__drc_errors"),
+    }
+    for name, value in figures.items():
+        print(f"{name}: {value}")
+        if value is None:
+            missing.append(name)
+    if not missing:
+        if figures["setup_tns_ps"] < 0 or figures["hold_tns_ps"] < 0:
+            failed.append("negative total slack")
+        if figures["router_drc_errors"] != 0:
+            failed.append("router DRC")
+        if figures["routed_nets"] != route.get("globalroute__route__net", figures["routed_nets"]):
+            failed.append("nets left unrouted")
+
+for (corner, check), value in sorted(slack.items()):
+    print(f"{check}_worst_slack_{corner}_ps: {value}")
+    if value < 0:
+        if args.stage == "finish" or check == "setup":
+            failed.append(f"{check} slack at {corner}")
+
+if args.stage == "synth":
+    # Clocks are ideal before CTS and hold is repaired after it
+    print("hold slack before CTS is printed only, not judged")
+
+failed += [f"missing {name}" for name in missing]
+print(f"{args.stage}: " + ("FAIL (" + ", ".join(failed) + ")" if failed else "PASS"))
 sys.exit(1 if failed else 0)

@@ -1,11 +1,12 @@
-# One OpenROAD flow configuration for every unit: make pnr UNIT=<module>
+# One OpenROAD flow configuration for every unit, run through scripts/pnr.sh
 export PLATFORM = asap7
 export DESIGN_NICKNAME = akm
 export DESIGN_NAME = $(UNIT)
 
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(shell cat $(SYN_FILE_LIST))
-export VERILOG_DEFINES = -D AKM_CFG_REDUCED -D AKM_ASAP7_MACROS
+AKM_DEFINES ?= -D AKM_CFG_REDUCED -D AKM_ASAP7_MACROS
+export VERILOG_DEFINES = $(AKM_DEFINES)
 export SDC_FILE = $(REPO_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -30,3 +31,11 @@ export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export SKIP_INCREMENTAL_REPAIR = 1
+
+# Units carry thousands of pins, so pins go on two layer pairs
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
+# Per-corner slack for scripts/pnr_report.py
+export POST_SYNTH_TCL = $(REPO_ROOT)/syn/post_synth.tcl
+export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/post_finish.tcl

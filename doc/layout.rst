@@ -1,0 +1,211 @@
+Synthesis and layout
+####################
+
+We lay the block out unit by unit on ASAP7 with the stock OpenROAD flow,
+from one flow configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``). The units talk through SystemVerilog interfaces,
+which the flow cannot take at its top, so each unit goes through a thin
+wrapper in ``syn/wrap``. A wrapper turns every interface into one packed
+struct per direction (the types are in ``akm_pnr_pkg``), instantiates the
+interfaces inside and connects the unit to them. Units that come in several
+copies are laid out once, as port 0, bank 0 or lane 0.
+
+The unit builds define ``AKM_CFG_REDUCED``, which shrinks the arrays below
+and leaves the logic alone. They also define ``AKM_ASAP7_MACROS``, so the RAM
+wrappers place every array over 4,096 bits in ASAP7 fakeram7 (one-port) or
+fakeregfile (1R1W) macros. Smaller arrays are built from flops.
+
+.. list-table:: Reduced sizes
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Reduced
+   * - ``BANK_SETS``
+     - 1,024
+     - 64
+   * - ``SF_SETS``
+     - 1,024
+     - 64
+   * - ``REMAP_SETS_PER_SUB``
+     - 128
+     - 8
+   * - ``HOT_SETS_PER_SUB``
+     - 512
+     - 32
+
+Running the flow
+================
+
+.. list-table:: Targets
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Results
+   * - ``make pnr``
+     - the whole flow to ``finish`` for each wrapper in ``PNR_UNITS``
+     - ``build/pnr/<wrapper>/summary_finish.txt``
+   * - ``make pnr PNR_TARGET=synth``
+     - synthesis and timing of the netlist only
+     - ``build/pnr/<wrapper>/summary_synth.txt``
+   * - ``make synth``
+     - synthesis and timing of the full-size ``akm_top``
+     - ``build/synth/akm_top/summary_synth.txt``
+
+``scripts/pnr.sh`` runs one flow, and ``scripts/pnr_report.py`` writes the
+summary and fails when a figure is missing or a check is missed. The flow
+runs with two threads unless ``NUM_CORES`` says otherwise. A unit passes when
+every net is routed, the router reports no DRC violation and the worst setup
+and hold slack are not negative at the slow (WC) and fast (BC) corners. The
+per-corner slack comes from ``syn/corner_slack.tcl``, which the flow calls
+after synthesis and after its final report.
+
+Constraints
+===========
+
+.. list-table:: Timing constraints
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - clock period
+     - 2,083 ps (480 MHz)
+   * - clock uncertainty
+     - 50 ps
+   * - input and output delay, maximum
+     - 625 ps (30% of the cycle)
+   * - input and output delay, minimum
+     - 104 ps (5% of the cycle)
+   * - source latency of the port clock
+     - 200 ps
+
+The port delays refer to a virtual clock that stands for the flops of the
+neighbouring units. Those flops sit on the same clock tree as ours, so their
+edge comes late by the tree's insertion delay, which was 150 to 280 ps in the
+control unit after CTS. With the port delays taken from the ideal edge,
+every input of the control unit failed hold by about 100 ps and the hold
+repair ran out of buffers. The latency is a source latency because the flow
+propagates every clock after CTS, which would drop an ideal latency.
+
+Before placement the reset is one net with thousands of loads, so the
+post-synthesis estimate leaves paths from ``rst_n`` out. Layout times the
+reset like any other input. The post-synthesis hold figures are printed but
+not judged, because clocks are still ideal and hold is repaired after CTS.
+
+Results
+=======
+
+All figures are from the reduced-size builds and were printed by the
+summaries above. Slack is in picoseconds, and a dash means the run did not
+produce the figure.
+
+.. list-table:: After synthesis, measured by ``make pnr PNR_TARGET=synth``
+   :header-rows: 1
+
+   * - Unit
+     - Standard cells
+     - Macros
+     - Setup slack WC
+     - Setup slack BC
+     - Result
+   * - ``akm_ctrl``
+     - 27,605
+     - 0
+     - 205.09
+     - 729.57
+     - pass
+   * - ``akm_ingress`` (port 0)
+     - 45,636
+     - 32
+     - 390.85
+     - 726.41
+     - pass
+   * - ``akm_lane`` (lane 0)
+     - 49,882
+     - 0
+     - 273.36
+     - 763.05
+     - pass
+   * - ``akm_host_agent``
+     - 110,178
+     - 106
+     - 178.20
+     - 907.47
+     - pass
+   * - ``akm_remap``
+     - 165,194
+     - 0
+     - \-
+     - \-
+     - cells only, see below
+   * - ``akm_req_xbar``
+     - 275,128
+     - 0
+     - \-
+     - \-
+     - cells only, see below
+   * - ``akm_bank`` (bank 0)
+     - 286,697
+     - 75
+     - -1,182.30
+     - 157.90
+     - fail, setup at WC
+   * - ``akm_mem_ports``
+     - \-
+     - \-
+     - \-
+     - \-
+     - fail, refused by the flow
+
+The remap and crossbar runs finished before the port clock got its latency,
+so their timing estimates belong to older constraints and are left out. Their
+cell counts do not depend on the constraints.
+
+The flow refuses ``akm_mem_ports`` because Yosys infers the response
+register array ``rsp_q`` (8 entries of 524 bits, 4,192 bits) as a memory
+over the 4,096-bit limit. The array must be split into registers or placed
+behind a RAM wrapper.
+
+The worst path of ``akm_bank`` after synthesis starts at ``s1[77]`` in
+``akm_bank_pipe`` and ends at ``in_pipe[88]`` in ``akm_mshr_file``. It runs
+through ``akm_bank_pick``, a chain of 35 gates in ``akm_mshr_file``, back
+through ``akm_bank_pipe`` and ``akm_bank_pick`` and into the MSHR file again,
+68 cells deep with an arrival of 3,195 ps.
+
+.. list-table:: After layout, measured by ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Routed nets
+     - Router DRC
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Result
+   * - ``akm_ctrl``
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - not finished: stopped in the first detailed-route pass at 90%,
+       with 3,055 violations still open
+
+What was not run
+================
+
+Only units under about 40,000 cells are laid out in full, because larger
+ones take hours to route and more memory than the build machines can spare
+beside other work. ``akm_ingress`` is slightly over that size, and its layout was
+queued behind the control unit's but never started. ``akm_lane``, ``akm_host_agent``,
+``akm_remap``, ``akm_req_xbar`` and ``akm_bank`` have synthesis figures
+only. ``akm_mem_ports`` has no figures until its array is fixed.
+
+The full-size synthesis (``make synth``) was started once and had not left
+Yosys when the run was stopped, so there are no full-size figures.
+
+The gate-level checks of the sign-off (one top-level test on the
+synthesized netlist, and the reset check from X in Icarus) are not set up.

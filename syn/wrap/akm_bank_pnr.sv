@@ -1,0 +1,79 @@
+// Layout top of bank 0 with flat ports
+
+module akm_bank_pnr
+  import akm_pkg::*;
+  import akm_pnr_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  akm_cfg_t                cfg,
+    input  akm_line_req_forward_t   req_forward,
+    output logic                    req_ready,
+    output akm_dev_rsp_forward_t    dev_rsp_forward,
+    output akm_host_bank_forward_t  host_forward,
+    input  akm_host_bank_backward_t host_backward,
+    output akm_lane_forward_t       lane_forward,
+    input  akm_lane_backward_t      lane_backward,
+    output akm_bank_stat_forward_t  stat_forward,
+    output akm_fault_forward_t      fault_forward
+);
+
+  akm_cfg_if cfg_if ();
+  akm_line_req_if req_if ();
+  akm_dev_rsp_if dev_rsp_if ();
+  akm_host_bank_if host_if ();
+  akm_lane_if lane_if ();
+  akm_bank_stat_if stat_if ();
+  akm_fault_if fault_if ();
+
+  // Inputs
+  assign cfg_if.cfg = cfg;
+  assign req_if.valid = req_forward.valid;
+  assign req_if.req = req_forward.req;
+  assign host_if.grant_ready = host_backward.grant_ready;
+  assign host_if.snoop_ready = host_backward.snoop_ready;
+  assign host_if.snoop_done_valid = host_backward.snoop_done_valid;
+  assign host_if.snoop_done = host_backward.snoop_done;
+  assign host_if.goack_valid = host_backward.goack_valid;
+  assign host_if.goack_line = host_backward.goack_line;
+  assign lane_if.req_ready = lane_backward.req_ready;
+  assign lane_if.rsp_valid = lane_backward.rsp_valid;
+  assign lane_if.rsp = lane_backward.rsp;
+
+  // Outputs
+  assign req_ready = req_if.ready;
+  assign dev_rsp_forward.rd_valid = dev_rsp_if.rd_valid;
+  assign dev_rsp_forward.wr_valid = dev_rsp_if.wr_valid;
+  for (genvar port = 0; port < NUM_DEV_PORTS; port++) begin : g_dev_rsp
+    assign dev_rsp_forward.rd[port] = dev_rsp_if.rd[port];
+    assign dev_rsp_forward.wr[port] = dev_rsp_if.wr[port];
+  end
+  assign host_forward.grant_valid = host_if.grant_valid;
+  assign host_forward.grant = host_if.grant;
+  assign host_forward.snoop_valid = host_if.snoop_valid;
+  assign host_forward.snoop = host_if.snoop;
+  assign lane_forward.req_valid = lane_if.req_valid;
+  assign lane_forward.req = lane_if.req;
+  assign stat_forward.hit = stat_if.hit;
+  assign stat_forward.miss = stat_if.miss;
+  assign stat_forward.tenant = stat_if.tenant;
+  assign stat_forward.probe_done = stat_if.probe_done;
+  assign stat_forward.init_done = stat_if.init_done;
+  assign fault_forward.valid = fault_if.valid;
+  assign fault_forward.fault = fault_if.fault;
+
+  akm_bank #(
+      .BANK_ID(0)
+  ) u_bank (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg_if),
+      .req    (req_if),
+      .dev_rsp(dev_rsp_if),
+      .host   (host_if),
+      .lane   (lane_if),
+      .stat   (stat_if),
+      .fault  (fault_if)
+  );
+
+endmodule

@@ -1,0 +1,73 @@
+// Layout top of control with flat ports
+
+module akm_ctrl_pnr
+  import akm_pkg::*;
+  import akm_pnr_pkg::*;
+(
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           apb_psel,
+    input  logic                                           apb_penable,
+    input  logic                                           apb_pwrite,
+    input  logic                   [       APB_ADDR_W-1:0] apb_paddr,
+    input  logic                   [       APB_DATA_W-1:0] apb_pwdata,
+    output logic                   [       APB_DATA_W-1:0] apb_prdata,
+    output logic                                           apb_pready,
+    output logic                                           apb_pslverr,
+    output logic                                           irq,
+    output logic                   [   NUM_HOST_PORTS-1:0] hl_link_up,
+    input  logic                   [   NUM_HOST_PORTS-1:0] hl_host_ready,
+    output akm_cfg_t                                       cfg,
+    input  akm_bank_stat_forward_t [        NUM_BANKS-1:0] stat_forward,
+    output akm_line_req_forward_t  [        NUM_BANKS-1:0] probe_forward,
+    input  logic                   [        NUM_BANKS-1:0] probe_ready,
+    input  akm_fault_forward_t     [NUM_FAULT_SOURCES-1:0] fault_forward
+);
+
+  akm_cfg_if cfg_if ();
+  akm_bank_stat_if stat_if[NUM_BANKS] ();
+  akm_line_req_if probe_if[NUM_BANKS] ();
+  akm_fault_if fault_if[NUM_FAULT_SOURCES] ();
+
+  assign cfg = cfg_if.cfg;
+
+  // Banks
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    assign stat_if[bank].hit = stat_forward[bank].hit;
+    assign stat_if[bank].miss = stat_forward[bank].miss;
+    assign stat_if[bank].tenant = stat_forward[bank].tenant;
+    assign stat_if[bank].probe_done = stat_forward[bank].probe_done;
+    assign stat_if[bank].init_done = stat_forward[bank].init_done;
+
+    assign probe_forward[bank].valid = probe_if[bank].valid;
+    assign probe_forward[bank].req = probe_if[bank].req;
+    assign probe_if[bank].ready = probe_ready[bank];
+  end
+
+  // Fault sources
+  for (genvar source = 0; source < NUM_FAULT_SOURCES; source++) begin : g_fault
+    assign fault_if[source].valid = fault_forward[source].valid;
+    assign fault_if[source].fault = fault_forward[source].fault;
+  end
+
+  akm_ctrl u_ctrl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .apb_psel     (apb_psel),
+      .apb_penable  (apb_penable),
+      .apb_pwrite   (apb_pwrite),
+      .apb_paddr    (apb_paddr),
+      .apb_pwdata   (apb_pwdata),
+      .apb_prdata   (apb_prdata),
+      .apb_pready   (apb_pready),
+      .apb_pslverr  (apb_pslverr),
+      .irq          (irq),
+      .hl_link_up   (hl_link_up),
+      .hl_host_ready(hl_host_ready),
+      .cfg          (cfg_if),
+      .stat         (stat_if),
+      .probe        (probe_if),
+      .fault        (fault_if)
+  );
+
+endmodule
