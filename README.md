@@ -156,9 +156,10 @@ its reason.
 11. The lanes do not handle the migration engine's `write_both` and
     `write_wait` answers yet, send one remap table write at a time, and log
     walk faults with tenant 0.
-12. `make ci` takes longer than the ten minutes it aims at, mostly in the
-    top-level build and `make elab` (see the CI log for the time of each
-    step). Simulating with `--threads 2` changed the result of `apb_smoke`,
+12. `make ci` takes longer than the ten minutes it aims at: one `.ci/run` on
+    this machine took about 30 minutes (lint 2, test 12, elab 6, mutants 10),
+    mostly in the top-level build, the whole-design `make elab` and the
+    rebuilds for each mutant. Simulating with `--threads 2` changed the result of `apb_smoke`,
     so all builds are single-threaded until that race is understood.
 13. Design-review findings 4 to 8 and 11 to 16, and cases b to e of the second
     review, concern units that are not built. Their rules are in the
