@@ -157,7 +157,8 @@ its reason.
     `write_wait` answers yet, send one remap table write at a time, and log
     walk faults with tenant 0.
 12. `make ci` takes longer than the ten minutes it aims at: one `.ci/run` on
-    this machine took about 30 minutes (lint 2, test 12, elab 6, mutants 10),
+    this machine took about 30 minutes (tests about 11, elab about 8, mutants
+    about 9, read from the times the steps were seen to start),
     mostly in the top-level build, the whole-design `make elab` and the
     rebuilds for each mutant. Simulating with `--threads 2` changed the result of `apb_smoke`,
     so all builds are single-threaded until that race is understood.
