@@ -26,6 +26,13 @@ module akm_ctrl_faults_chk
   assert property (@(posedge clk) disable iff (!rst_n) (accepted & ~fault_valid) == '0)
   else $error("%m: a fault was taken that no source reported");
 
+  // Exactly as many faults are taken as were reported, up to the free entries
+  take_all_that_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(accepted) == (($countones(fault_valid) < int'(FAULT_DEPTH) - int'(count)) ?
+      $countones(fault_valid) : int'(FAULT_DEPTH) - int'(count)))
+  else $error("%m: faults taken do not match those reported and the free entries");
+
   drop_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       overflow |-> int'(count) + $countones(accepted) == int'(FAULT_DEPTH))

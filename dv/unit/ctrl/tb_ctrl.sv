@@ -484,7 +484,7 @@ module tb_ctrl;
       model_overflow = 1'b0;
       fault_valid_drive <= '0;
     end else begin
-      int unsigned granted;
+      int unsigned taken;
       int unsigned size_before;
       bit dropped;
       bit apb_write_done;
@@ -498,12 +498,12 @@ module tb_ctrl;
       if (apb_write_done && apb_paddr == ADDR_FAULT_POP && size_before > 0) begin
         void'(model_queue.pop_front());
       end
-      granted = 0;
+      taken = 0;
       for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
         if (fault_valid_drive[i]) begin
-          if (size_before + granted < FAULT_DEPTH) begin
+          if (size_before + taken < FAULT_DEPTH) begin
             model_queue.push_back(fault_drive[i]);
-            granted++;
+            taken++;
           end else begin
             dropped = 1'b1;
             faults_dropped++;
