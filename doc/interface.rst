@@ -811,6 +811,14 @@ Per-tenant registers sit at ``0x1000 + 0x40 * t`` for tenant ``t`` from 0 to
 
 Counters wrap at 2^32. Every bank counts a request once, at its first lookup.
 
+The ingress and migration buckets work the same way. A bucket gains RATE
+tokens every 256 cycles, spread evenly, and holds at most DEPTH tokens, where
+a depth below 64 acts as 64. It starts full after reset and after a write to
+either register of the pair. A rate of zero means the tenant is not
+regulated. A device line request takes one ingress token, and a page
+operation takes 64 migration tokens when it starts, so over any window of
+``n`` cycles a tenant moves at most ``DEPTH + RATE * n / 256`` lines.
+
 Fault queue
 -----------
 
@@ -846,10 +854,14 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
        a DirtyEvict while the host is listed only as shared
    * - COPY_ERR
      - 7
-     - migration engine
+     - migration engine (source 14)
    * - HOST_BIAS
      - 8
      - reserved for host requests to device-biased pages
+   * - FRAME_ERR
+     - 9
+     - frame allocator (source 15), memory error on a frame-table or bitmap
+       access
 
 MSHR reservation
 ----------------
@@ -945,52 +957,158 @@ Hotness and candidates
 ----------------------
 
 Every access below the cache, from the host or the device, counts for its page
-in an 8-bit saturating counter. A page whose counter reaches its tenant's
-HOT_THRESHOLD while it lives in DDR5 becomes a promotion candidate. The
-candidate queue holds 64 candidates and at most four per tenant. A candidate
-that finds its tenant's share full is dropped and counted. When a candidate is
-dropped and its page stays in DDR5, the page's counter is set to half the
-threshold, so that further accesses make it cross again. Once per epoch every
-counter is halved.
+in an 8-bit saturating counter. An access here is a fill, a write-back or
+snoop data written to memory, so a hit in a bank never counts. The table has
+16K entries, 8 ways in each of 2,048 sets, and an entry holds the page, the
+counter and the tenant that allocated it. An access of any tenant to a
+tracked page counts into the existing entry.
+
+A page that is not tracked takes an invalid way of its set. A tenant may hold
+at most HOT_QUOTA entries. A tenant at its quota replaces the entry with the
+lowest counter among its own entries in the set, and when it has none there
+the access is not counted and UNTRACKED is incremented. A tenant under its
+quota with no invalid way takes the lowest entry of a tenant that is over its
+own quota, or else the lowest entry in the set. Updates are merged per page
+on their way into the table, and an update that still finds no room in the
+table's input is dropped and counted in UNTRACKED, so the tracker never holds
+up a lane.
+
+A page whose counter reaches its tenant's HOT_THRESHOLD while the access that
+raised it went to DDR5 becomes a promotion candidate. A threshold of zero
+means the tenant's pages never become candidates. Crossing is counted once:
+the counter must fall below the threshold again (halving, or a drop) before
+the page can become a candidate again. The candidate queue holds 64
+candidates, four per tenant in arrival order. A candidate that finds its
+tenant's four places full is dropped and counted in DROPPED_CANDIDATES.
+
+Once every EPOCH_CYCLES cycles (zero disables it) a sweep halves every
+counter, rounding down, and frees every entry whose counter becomes zero.
+The sweep moves through the table in the background and finishes within
+8 x 2,048 cycles under any load. An update that meets an entry the sweep has
+not reached yet is halved with it later, and one that meets an entry already
+swept is counted in full.
+
+When a candidate is dropped for any reason and its page stays in DDR5, the
+page's counter, if it is still tracked, is set to half its tenant's threshold
+(rounding down), so that further accesses make it cross again.
 
 Migration
 ---------
 
 A promotion copies a page from its DDR5 home into a free HBM frame, and a
-demotion copies it back. Up to eight page operations are in flight, with one
-slot kept for demotions and one for bias flips. Every operation reserves a
-whole page of its tenant's migration tokens before it starts, demotions
-included, and operations start round-robin across tenants.
+demotion copies it back. Up to eight page operations are in flight. Slot 6 is
+kept for demotions and slot 7 for bias flips, so at most six promotions run
+at once. A tenant runs at most four operations at once.
 
-Device and host accesses carry on during a copy and see exact data. Reads of
-lines already copied go to the destination, and reads of other lines go to the
-source. A write to a line whose copy is in flight waits until the copy is
-acknowledged. A write to an uncopied line goes to the source and is copied
-later, and a write to a copied line goes to both. Once every line is copied,
-new writes to the page wait for the commit.
+Promotions are taken from the candidate queue while TIER_CTRL.PROMOTE_ENABLE
+is set, round robin across the tenants whose head candidate can start. A head
+candidate can start when a promotion slot is free, its tenant is under its
+slot cap, its tenant's migration bucket holds 64 tokens and a frame is free
+for the tenant within its FRAME_QUOTA (see Frames). The candidate then leaves
+the queue. The engine reads the page's remap entry from the table in HBM, and
+if the page is already in HBM or is in flight, the candidate is dropped and
+counted. Otherwise the frame is taken and the 64 tokens are charged. The frame
+table entry of the frame is written (valid, tenant, page) and its ``B``
+awaited before the copy starts. A failed frame-table write logs
+``FRAME_ERR``, drops the candidate and leaves the frame out of use until the
+next rebuild.
 
-The commit writes the remap entry, waits for its ``B``, and then invalidates
-every cached translation of the page. A promotion writes the frame table
-entry before the copy starts, and a demotion clears it after the commit, so a
-reset in between leaves at most an orphan frame that the allocator reclaims.
+Demotions are chosen by the CLOCK hand (see Frames). A demotion is charged to
+the frame's tenant, needs the demotion slot and 64 tokens, and is dropped
+without a count if its page is in flight or its remap entry no longer names
+the frame.
 
-A copy error aborts the operation and the page stays at its source. The
-destination stops receiving accesses at once, and a promotion's frame is freed
-only after every access already routed to it has completed. A demoted frame is
-freed the same way.
+Each operation has 16 copy buffers. A copy reads the source line and writes it
+to the destination, and a line counts as copied when the destination write's
+``B`` returns with OKAY. Device and host accesses carry on during a copy and
+see exact data:
+
+.. list-table:: Accesses to a page in flight
+   :header-rows: 1
+
+   * - Access
+     - Line state
+     - Outcome
+   * - read
+     - copied
+     - read from the destination
+   * - read
+     - not copied, or copy in flight
+     - read from the source
+   * - write
+     - not copied
+     - written to the source, and copied later
+   * - write
+     - copy in flight
+     - waits until the copy is acknowledged, then is routed again
+   * - write
+     - copied
+     - written to both, answered after both ``B`` responses
+   * - write
+     - every line copied
+     - waits for the commit, then goes to the new home
+
+A copy read of a line waits while the line's bank holds a write of that line
+that has not had its ``B``, so a write issued before the operation started
+always reaches the source before the copy reads it.
+
+The commit happens when all 64 lines are copied and no write to the page is in
+flight. It writes the remap entry, waits for its ``B``, and then invalidates
+every cached translation of the page. The new entry of a promotion is
+``{tenant, bias, in_hbm = 1, frame}`` and that of a demotion ``{tenant = 0,
+bias, in_hbm = 0, frame = 0}``, where the bias is kept. PROMOTIONS or
+DEMOTIONS of the tenant counts the commit. A demotion clears its frame-table
+entry after the commit.
+
+A copy read or write error, or an error on the remap entry read or write,
+aborts the operation and logs ``COPY_ERR`` from source 14 with the page's
+first line and the tenant. The page stays at its source, and the destination
+receives no new access from the cycle of the abort. The tokens are not
+returned. A promotion's frame, and a demoted frame after its commit, is
+returned to the free list only after every access already routed to it has
+completed.
 
 Frames
 ------
 
-A tenant may hold frames up to its FRAME_QUOTA, and frames reserved for
-tenants below their FRAME_MIN are never handed to others. When free frames fall
-below FREE_WATERMARK, the CLOCK hand sweeps the accessed bitmap, skipping
-frames in flight, frames of tenants at or below their minimum, and frames of
-tenants that lack a page of migration tokens, and demotes the first cold frame.
-When a tenant at quota has a candidate waiting, the hand looks only at that
-tenant's frames and drops the candidate after one revolution without a victim.
-After reset the allocator rebuilds its free list and per-tenant counts from
-the frame table, freeing orphan frames, before it grants a frame.
+Frames are handed out from a small on-chip queue that is refilled from the
+free list in HBM and then from the never-used frontier. The free list is
+linked through the frame table: a free frame's entry has ``valid`` clear and
+bits 21:0 naming the next free frame. A frame returned to the allocator has
+its entry rewritten this way and joins the list. ALLOC_STATUS gives the number
+of free frames, counting the frontier.
+
+A tenant may hold frames up to its FRAME_QUOTA, and FRAME_MIN frames are kept
+for it. A frame is free for tenant ``t`` when ``t`` holds fewer than
+FRAME_QUOTA, and either holds fewer than FRAME_MIN or a free frame remains
+beyond the unused minimums of all tenants. Software keeps the sum of the
+minimums at or below the number of usable frames.
+
+The accessed bitmap holds one bit per frame number, bit ``f % 8`` of byte
+``f / 8`` of the region. Every lane access to an HBM frame sets the frame's
+bit. Bits are gathered on chip and written back as whole 64-byte lines, so a
+bit may reach memory some time after its access. They are all written back
+before the CLOCK hand reads the line.
+
+While TIER_CTRL.DEMOTE_ENABLE is set and fewer than FREE_WATERMARK frames are
+free, the CLOCK hand moves through the usable frames in order. It clears the
+bit of an accessed frame and passes it. It skips a frame that is free, in
+flight, held by a tenant at or below its FRAME_MIN, or held by a tenant whose
+migration bucket lacks 64 tokens. The first other frame becomes a demotion.
+
+When a tenant at its quota has a head candidate waiting only for a frame, the
+hand looks only at that tenant's frames, with the same rules, and demotes the
+first cold one. After one revolution without a victim the candidate is
+dropped and counted.
+
+After reset no frame is granted until the allocator has rebuilt its state,
+shown by ALLOC_STATUS.REBUILD_DONE. It scans the frame table of the usable
+frames. A valid entry whose page's remap entry names the frame is kept and
+counted for its tenant. Every other frame is free, and a valid entry that its
+page does not name (an orphan left by a reset between a promotion's frame
+table write and its commit, or after a demotion's commit) is cleared. A memory
+error on any frame-table or bitmap access logs ``FRAME_ERR`` from source 15,
+and a frame whose entry could not be written is never handed out.
 
 Bias flips
 ----------

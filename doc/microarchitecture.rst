@@ -111,6 +111,105 @@ Budgets
        four waves of 16 at about 110 cycles each, 100 for the last write's
        ``B`` and 120 for the commit, about 800 in all
 
+Tiering
+=======
+
+Three units sit beside the lanes. The hotness tracker (``akm_hot``) counts the
+lanes' memory accesses per page and queues promotion candidates. The
+migration engine (``akm_mig``) runs up to eight page operations, answers the
+lanes' lookups of pages in flight and commits through the remap unit. The
+frame allocator (``akm_frame``) hands out HBM frames, keeps the accessed
+bitmap and runs the CLOCK hand. Each has its own memory source (the migration
+engine source 5 and the allocator source 6), so copies and table traffic never
+queue behind bank misses.
+
+The interfaces below are the contract between these units. Every signal is
+sampled on the clock edge, and every interface is idle in reset.
+
+Lane and migration engine
+-------------------------
+
+``akm_mig_lookup_if``, one per lane.
+
+* Lookup. In the cycle a request enters the lane's route stage the lane
+  presents ``valid``, ``page``, ``line_in_page`` and ``write``. The answer
+  comes in the next cycle and describes the in-flight table as it stood in the
+  lookup cycle, so a commit whose shootdown is accepted in cycle *c* is
+  ordered after every lookup of cycle *c*. The lane always uses the answer
+  (its route stage never stalls), so the engine counts a hit as taken.
+* Answers. ``hit`` is high when the page is in flight and visible. A read
+  goes to ``dest`` when ``read_dest`` is set, otherwise to the lane's own
+  translation. A write with ``write_wait`` is parked by the lane. A write with
+  ``write_both`` goes to the translated home and to ``dest``. Any other write
+  that hits goes to the translated home. ``dest`` is the destination entry.
+* Write completion. For every write that hit and did not wait, the lane
+  pulses ``wdone_valid`` with its slot and line once all of its ``B``
+  responses are in, error or not. The engine keeps one bit per line of each
+  slot for a lane write in flight (a bank never has two accesses to a line in
+  flight, so a bit is enough).
+* Wake. ``wake`` pulses when a copy is acknowledged, a copy read is held back,
+  a commit's shootdown is accepted or an operation aborts. On a wake every
+  parked write goes back through the lane's translation, in any order, and is
+  looked up again.
+* Epoch. The lane colours every access that leaves the route stage for memory
+  with the ``epoch`` value of its lookup cycle and raises ``epoch_busy[e]``
+  while it has any access of colour ``e`` without its memory answer. To free
+  a frame the engine removes it from routing, flips ``epoch``, and waits
+  until ``epoch_busy`` of the old colour is low in every lane. Parked writes
+  hold no colour.
+
+Bank and migration engine
+-------------------------
+
+``akm_wbb_query_if``, one per bank. The engine queries a line, and ``busy``
+comes back in the next cycle, high if the bank's write-back buffer held an
+entry for the line in the query cycle. The buffer keeps an entry until the
+write's ``B``, so a clear answer means no write of the line is on its way to
+memory, except one that reaches the lane's route stage after the query. The
+engine marks the line's copy as in flight in the query cycle, so such a write
+is parked, and when ``busy`` comes back high it clears the mark and wakes the
+lanes.
+
+Hotness tracker and migration engine
+------------------------------------
+
+``akm_candidate_if``. The candidate queue is one four-deep queue per tenant,
+and the tracker shows every tenant's head. The engine pops one head per cycle.
+A popped candidate that does not become an operation is reported on the drop
+channel when its page stays in DDR5, and the tracker sets the page's counter
+to half the threshold.
+
+Frame allocator and migration engine
+------------------------------------
+
+``akm_frame_if``.
+
+* ``avail[t]`` is high when a frame is on chip, ready to hand out, and free
+  for tenant ``t`` within its quota and the other tenants' minimums. A
+  ``take`` is only made when ``avail`` of its tenant is high, so it never
+  fails for lack of a frame. The allocator writes the frame-table entry and
+  pulses ``take_done`` with the frame, or with ``take_err`` when the write
+  failed. One take is outstanding at a time.
+* ``free`` returns a frame and its tenant once nothing routed to it is in
+  flight. The allocator rewrites its frame-table entry as a free-list link.
+* ``demote`` offers the CLOCK hand's victim with its page and tenant. The
+  engine takes it when its demotion slot can hold it and checks the page
+  itself.
+* ``quota_wait[t]`` tells the allocator that tenant ``t``'s head candidate
+  waits only for a frame and the tenant holds its full quota, which starts the
+  hand on that tenant's frames. ``quota_drop[t]`` pulses after a revolution
+  without a victim, and the engine drops the head candidate.
+* ``tokens_ok[t]`` is high while tenant ``t``'s migration bucket holds 64
+  tokens. The hand skips the frames of other tenants.
+
+Control
+-------
+
+``akm_tier_stat_if`` carries event pulses into the counters of control
+(UNTRACKED, DROPPED_CANDIDATES, PROMOTIONS, DEMOTIONS) and the allocator's
+free count and REBUILD_DONE. The configuration fields of the tiering
+registers travel in ``akm_cfg_t`` like the others.
+
 Units
 =====
 
@@ -121,3 +220,6 @@ Units
 .. include:: units/lane.rst
 .. include:: units/mem.rst
 .. include:: units/ctrl.rst
+.. include:: units/hot.rst
+.. include:: units/mig.rst
+.. include:: units/frame.rst

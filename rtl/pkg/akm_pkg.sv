@@ -120,12 +120,29 @@ package akm_pkg;
   localparam int unsigned REMAP_TAG_W = 4;
   localparam int unsigned ENTRIES_PER_TABLE_LINE = 16;
 
-  // Hotness table and migration
+  // Hotness table and candidates
   localparam int unsigned HOT_WAYS = 8;
   localparam int unsigned HOT_SUBTABLES = 4;
+  localparam int unsigned HOT_SUB_W = 2;
+  localparam int unsigned HOT_SET_W = $clog2(HOT_SETS_PER_SUB);
+  localparam int unsigned HOT_ENTRIES = HOT_WAYS * HOT_SUBTABLES * HOT_SETS_PER_SUB;
+  localparam int unsigned HOT_COUNT_W = 8;
+  localparam int unsigned HOT_QUOTA_W = 15;
   localparam int unsigned CANDIDATE_DEPTH = 64;
+  localparam int unsigned CANDIDATES_PER_TENANT = 4;
+
+  // Page operations
   localparam int unsigned MIG_SLOTS = 8;
   localparam int unsigned MIG_SLOT_W = 3;
+  localparam int unsigned MIG_COPY_BUFFERS = 16;
+  localparam int unsigned MIG_DEMOTE_SLOT = 6;
+  localparam int unsigned MIG_FLIP_SLOT = 7;
+  localparam int unsigned TOKEN_W = 16;
+  localparam int unsigned EPOCH_W = 24;
+
+  // Frame allocator
+  localparam int unsigned FRAME_COUNT_W = FRAME_W + 1;
+  localparam int unsigned FRAME_PREFETCH_DEPTH = 8;
 
   // APB
   localparam int unsigned APB_ADDR_W = 16;
@@ -326,7 +343,8 @@ package akm_pkg;
     FLT_BAD_FRAME = 4'd5,
     FLT_HOST_UNEXPECTED = 4'd6,
     FLT_COPY_ERR = 4'd7,
-    FLT_HOST_BIAS = 4'd8
+    FLT_HOST_BIAS = 4'd8,
+    FLT_FRAME_ERR = 4'd9
   } akm_fault_e;
 
   localparam logic [FAULT_SRC_W-1:0] FSRC_INGRESS0 = 4'd0;
@@ -334,7 +352,9 @@ package akm_pkg;
   localparam logic [FAULT_SRC_W-1:0] FSRC_HOST = 4'd8;
   localparam logic [FAULT_SRC_W-1:0] FSRC_LANE0 = 4'd9;
   localparam logic [FAULT_SRC_W-1:0] FSRC_REMAP = 4'd13;
-  localparam int unsigned NUM_FAULT_SOURCES = 14;
+  localparam logic [FAULT_SRC_W-1:0] FSRC_MIG = 4'd14;
+  localparam logic [FAULT_SRC_W-1:0] FSRC_FRAME = 4'd15;
+  localparam int unsigned NUM_FAULT_SOURCES = 16;
 
   typedef struct packed {
     akm_fault_e kind;
@@ -356,6 +376,18 @@ package akm_pkg;
     logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_max;
     logic [LINE_ADDR_W-1:0] flush_lo;
     logic [LINE_ADDR_W-1:0] flush_hi;
+    logic promote_enable;
+    logic demote_enable;
+    logic [EPOCH_W-1:0] epoch_cycles;
+    logic [FRAME_COUNT_W-1:0] free_watermark;
+    logic [NUM_TENANTS-1:0][HOT_COUNT_W-1:0] hot_threshold;
+    logic [NUM_TENANTS-1:0][HOT_QUOTA_W-1:0] hot_quota;
+    logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_quota;
+    logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min;
+    logic [NUM_TENANTS-1:0][TOKEN_W-1:0] ingress_rate;
+    logic [NUM_TENANTS-1:0][TOKEN_W-1:0] ingress_depth;
+    logic [NUM_TENANTS-1:0][TOKEN_W-1:0] mig_rate;
+    logic [NUM_TENANTS-1:0][TOKEN_W-1:0] mig_depth;
   } akm_cfg_t;
 
   // Reset values of the region registers: remap table at frame 0,
@@ -365,6 +397,10 @@ package akm_pkg;
   localparam logic [FRAME_W-1:0] RESET_BITMAP_BASE = 22'd69632;
   localparam logic [FRAME_W-1:0] RESET_FRAME_FIRST = 22'd69760;
   localparam logic [FRAME_W:0] RESET_FRAME_COUNT = 23'd4124544;
+  localparam logic [EPOCH_W-1:0] RESET_EPOCH_CYCLES = 24'd65536;
+  localparam logic [FRAME_COUNT_W-1:0] RESET_FREE_WATERMARK = 23'd16;
+  localparam logic [HOT_COUNT_W-1:0] RESET_HOT_THRESHOLD = 8'd64;
+  localparam logic [HOT_QUOTA_W-1:0] RESET_HOT_QUOTA = 15'd1024;
 
   // Hashes
   function automatic logic [BANK_W-1:0] bank_of(input logic [LINE_ADDR_W-1:0] line);
@@ -399,6 +435,15 @@ package akm_pkg;
 
   function automatic logic [REMAP_SUB_W-1:0] remap_sub_of(input logic [PAGE_W-1:0] page);
     return page[1:0] ^ page[5:4];
+  endfunction
+
+  // Hotness sub-table and set of a page
+  function automatic logic [HOT_SUB_W-1:0] hot_sub_of(input logic [PAGE_W-1:0] page);
+    return page[1:0] ^ page[9:8];
+  endfunction
+
+  function automatic logic [HOT_SET_W-1:0] hot_set_of(input logic [PAGE_W-1:0] page);
+    return page[HOT_SET_W+1:2];
   endfunction
 
   // HBM line address is {frame, line in page}

@@ -12,3 +12,7 @@ rtl/pkg/akm_cfg_if.sv
 rtl/pkg/akm_fault_if.sv
 rtl/pkg/akm_bank_stat_if.sv
 rtl/pkg/akm_shootdown_if.sv
+rtl/pkg/akm_candidate_if.sv
+rtl/pkg/akm_frame_if.sv
+rtl/pkg/akm_wbb_query_if.sv
+rtl/pkg/akm_tier_stat_if.sv
