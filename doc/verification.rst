@@ -43,8 +43,14 @@ runs.
    * - memory models
      - ``tb_mem_slave.svh``
      - four HBM and two DDR5 AXI4 slaves over two sparse memories, with
-       random latency, out-of-order return, backpressure, error injection, a
-       fixed 100-cycle mode and backdoor access
+       random latency, out-of-order return, backpressure, a write hold for
+       one port, error injection, a fixed 100-cycle mode and backdoor access
+   * - tiering tables
+     - ``tb_mem_slave.svh``
+     - the remap table, frame table and accessed bitmap inside the HBM
+       model, laid out as the specification's memory layout; helpers place a
+       page in a frame before traffic and read the tables back, and every
+       table write the block makes is checked as it lands
    * - APB driver
      - ``tb_apb_driver.svh``
      - register reads and writes with ``PSLVERR`` checks
@@ -117,6 +123,42 @@ Checks outside the data
   to ``AW`` in order.
 * Valid signals hold with stable payload until taken, nothing is valid or
   ready in reset, and no handshake signal is X out of reset.
+* Every memory write has a full strobe except writes into the remap table.
+
+Tiering checks
+--------------
+
+The reference model knows nothing of tiers. It stays the flat memory, so every
+device and host read is checked against it whatever migration is under way,
+and a page's data can only be right if the block reads it from wherever the
+page lives at that moment.
+
+The HBM model watches every write that lands in the remap table or the frame
+table and checks it at once:
+
+* A remap entry that moves a page into HBM names a usable frame that no other
+  page holds, and the frame's table entry is valid and names the page and the
+  same tenant. A demotion's entry has tenant and frame zero. The bias never
+  changes and reserved bits stay zero.
+* After every remap change, every page in HBM still names a valid frame
+  entry that names it back.
+* A frame table write never touches a frame that a page in HBM still lives in
+  (other than rewriting the same owner), never names a page that lives in
+  another frame, and never lies outside the usable frames.
+* A tenant never holds more valid frame entries than the FRAME_QUOTA the test
+  last wrote.
+
+At rest, after traffic and migrations have stopped, the tables must agree
+both ways: every valid frame entry names a page whose remap entry names the
+frame back, so no orphan is left. PROMOTIONS and DEMOTIONS of every tenant
+must equal the commits the HBM model saw, and ALLOC_STATUS must count every
+usable frame that no page holds as free.
+
+The tests choose the usable frames (FRAME_FIRST and FRAME_COUNT) right after
+reset, before traffic is enabled, and wait for ALLOC_STATUS.REBUILD_DONE
+before they expect a promotion. Accesses that make a page hot are device
+reads of lines nobody has touched, so each one is a fill and counts below the
+cache.
 
 Tests
 =====
@@ -141,8 +183,62 @@ prints every host-link message.
      - register map
    * - ``apb_tiering``
      - reset values of the tiering registers and of the per-tenant tiering
-       registers, read right after reset, and their read-write field masks
+       registers and counters, read right after reset, their read-write field
+       masks, ALLOC_STATUS after a rebuild over 256 zeroed frames and after a
+       write, and FLIP_CMD without START
      - register map
+   * - ``mig_promote_latency``
+     - 100-cycle memory, idle ports, a threshold of 16: fifteen fills must not
+       promote, the sixteenth must; prints ``mig_promote_latency cycles=<n>``
+       from the DDR5 read of the sixteenth fill to the remap write and fails
+       above 1,500; then the remap and frame entries, PROMOTIONS,
+       ALLOC_STATUS, the frame's data and a read-back served from HBM alone
+     - migration latency target
+   * - ``mig_data_random``
+     - random host and device traffic over 96 lines of eight pages that share
+       bank sets, two ways per tenant, threshold 4, two frames per tenant, 32
+       frames with a watermark of 28, so pages promote and are demoted by the
+       CLOCK hand all the time; at rest, tables, counters and ALLOC_STATUS
+     - every read returns the last write across migrations
+   * - ``mig_dirty_evict_copy``
+     - eight host-modified lines of a page are given back with DirtyEvict at
+       six offsets into the page's copy; the lines are read back and the
+       frame compared with the model
+     - requirements corner case (dirty write-back during a copy)
+   * - ``mig_demote_queued``
+     - two candidates of one page with a frame quota of one: the first
+       promotes it, the second waits for a frame, and the quota hand demotes
+       the page; the second candidate must end exactly one way, promoted
+       again or dropped and counted
+     - requirements corner case (demotion while a promotion is queued)
+   * - ``mig_remap_race``
+     - after a page's frame is taken, 24 pages with the same low 13 page-number
+       bits push its translation out, while new lines of the page are read
+       and written until 300 cycles past the commit
+     - requirements corner case (remap cache miss against a commit)
+   * - ``mig_quota_burst``
+     - eight pages of one tenant cross while promotion is off (four dropped
+       and counted), then three promote and the fourth waits for the quota
+       hand to demote one of the tenant's own frames; two other tenants'
+       frames, placed before reset, stay where they are
+     - requirements corner case (quota exhausted in a burst)
+   * - ``mig_wb_stall``
+     - write-backs of eight dirty lines held at the DDR5 ports when the copy
+       of their page starts, released 500 cycles later
+     - design review finding 4
+   * - ``mig_copy_error``
+     - memory errors on a copy read, a copy write, the remap entry read, the
+       remap entry write and the frame table write; COPY_ERR or FRAME_ERR in
+       the fault queue, the page stays in DDR5 with exact data, the frame is
+       free again or, after a frame table error, out of use; then a clean
+       promotion
+     - error table of the migration engine and the allocator
+   * - ``mig_reset``
+     - reset in a promotion's copy and in a demotion's copy, an access on
+       every device port in the first cycle of traffic enable, the rebuild
+       (orphan cleared, held frame kept, free count), then another promotion
+       and every page read back
+     - reset under migration, design review finding 14
    * - ``rand_coherence``
      - random device and host traffic over a small address set (collisions)
        or a large one, with host loads, then a read of every line;
@@ -245,6 +341,26 @@ Directed tests fail when their own crossing is never reached.
      - error responses seen
    * - ``mem_w_before_aw``
      - a memory ``W`` beat taken before its ``AW``
+   * - ``mig_promote_commit``, ``mig_demote_commit``
+     - a remap write that moved a page into HBM or back to DDR5
+   * - ``mig_dirty_evict_during_copy``
+     - a DirtyEvict sent between the frame table write of its page and the
+       page's commit
+   * - ``mig_demote_with_queued_promotion``
+     - the page of a queued candidate demoted
+   * - ``mig_walk_near_commit``
+     - a read of a page's remap table line within 150 cycles of the page's
+       commit
+   * - ``mig_quota_hand_demotion``
+     - a tenant at its frame quota had one of its own frames demoted
+   * - ``mig_copy_start_with_wb_held``
+     - a frame was taken while a write-back of the page was held at DDR5
+   * - ``mig_abort_copy_read``, ``mig_abort_copy_write``,
+       ``mig_abort_remap_read``, ``mig_abort_remap_write``,
+       ``mig_abort_frame_table``
+     - each abort cause injected
+   * - ``mig_reset_in_promotion``, ``mig_reset_in_demotion``
+     - a reset that landed before the operation's commit
 
 Self-check of the environment
 =============================
@@ -280,8 +396,23 @@ Limits of the environment
 * The memory models return read data when they answer, which is exact only
   because the block keeps one access per memory line in flight, and that rule
   is checked.
-* Bias flips, migration, hotness tracking and the token buckets are not
-  tested here yet. ``apb_tiering`` checks only their registers.
+* Bias flips, the ingress token buckets and the migration token buckets
+  are not tested at the top level. Every tiering test leaves MIG_RATE at zero
+  (unregulated).
+* The ports do not show which lines of a page are copied, so the routing
+  cases of a page in flight are not covered one by one. They are reached by
+  timing accesses against the page's frame table write and commit, and the
+  flat model judges the data.
+* ``mig_walk_near_commit`` counts every read of the table line, so a read the
+  migration engine makes of the entry counts as well as a walk. The test
+  assumes that the remap cache takes its set from the low page-number bits
+  (the specification does not say), and it cannot see whether the
+  translation really left the cache.
+* The accessed bitmap is not compared with the accesses, because the
+  specification lets its bits reach memory late.
+* The hotness counters are not read directly. A test knows the counter only
+  from its own fills, and ``mig_quota_burst`` judges DROPPED_CANDIDATES
+  exactly only when UNTRACKED stayed zero.
 
 Status
 ======

@@ -41,6 +41,7 @@ class tb_ctx;
   tb_ref_model model;
   tb_sparse_mem ddr;
   tb_sparse_mem hbm;
+  tb_tier_watch tiers;
   tb_host_agent host;
   cycle_t now;
 
@@ -58,6 +59,7 @@ class tb_ctx;
     model = new();
     ddr   = new("ddr");
     hbm   = new("hbm");
+    tiers = new(hbm);
     foreach (ready_edge[p]) ready_edge[p] = NEVER;
   endfunction
 

@@ -27,6 +27,19 @@ localparam logic [APB_ADDR_W-1:0] REG_DROPPED_CANDIDATES = 16'h0B0;
 localparam logic [APB_ADDR_W-1:0] REG_UNTRACKED = 16'h0B4;
 localparam logic [APB_ADDR_W-1:0] REG_TENANT_BASE = 16'h1000;
 localparam int unsigned TENANT_STRIDE = 'h40;
+localparam logic [APB_ADDR_W-1:0] TREG_WAY_MASK = 16'h00;
+localparam logic [APB_ADDR_W-1:0] TREG_PROMOTIONS = 16'h18;
+localparam logic [APB_ADDR_W-1:0] TREG_DEMOTIONS = 16'h1C;
+localparam logic [APB_ADDR_W-1:0] TREG_HOT_THRESHOLD = 16'h20;
+localparam logic [APB_ADDR_W-1:0] TREG_HOT_QUOTA = 16'h24;
+localparam logic [APB_ADDR_W-1:0] TREG_FRAME_QUOTA = 16'h28;
+localparam logic [APB_ADDR_W-1:0] TREG_FRAME_MIN = 16'h2C;
+localparam logic [APB_ADDR_W-1:0] TREG_MIG_RATE = 16'h38;
+localparam logic [APB_ADDR_W-1:0] TREG_MIG_DEPTH = 16'h3C;
+
+localparam int unsigned TIER_PROMOTE = 1;
+localparam int unsigned TIER_DEMOTE = 2;
+localparam int unsigned ALLOC_REBUILD_DONE = 31;
 
 localparam int unsigned STATUS_INIT_DONE = 0;
 localparam int unsigned STATUS_TRAFFIC_ENABLE = 3;
@@ -68,7 +81,10 @@ class tb_env;
       dev[p] = new(dev_if[p], ctx, p);
       dev[p].addr_set = dev_set;
     end
-    foreach (hbm[p]) hbm[p] = new(hbm_if[p], ctx.hbm, $sformatf("hbm%0d", p), p, 1);
+    foreach (hbm[p]) begin
+      hbm[p] = new(hbm_if[p], ctx.hbm, $sformatf("hbm%0d", p), p, 1);
+      hbm[p].watch = ctx.tiers;
+    end
     foreach (ddr[p]) ddr[p] = new(ddr_if[p], ctx.ddr, $sformatf("ddr%0d", p), p, 0);
     host = new(host0_if, host1_if, ctx);
     host.addr_set = host_set;
@@ -286,6 +302,118 @@ class tb_env;
     apb.read(REG_INT_STATUS, status);
     tb_log::check(status[INT_FLUSH_DONE], "FLUSH_DONE not set after a flush");
     apb.write(REG_INT_STATUS, 32'h1 << INT_FLUSH_DONE);
+  endtask
+
+  // Tiering set-up through APB
+
+  function logic [APB_ADDR_W-1:0] tenant_reg(int unsigned tenant, logic [APB_ADDR_W-1:0] offset);
+    return REG_TENANT_BASE + APB_ADDR_W'(TENANT_STRIDE * tenant) + offset;
+  endfunction
+
+  task automatic set_tenant(int unsigned tenant, logic [APB_ADDR_W-1:0] offset,
+                            logic [APB_DATA_W-1:0] value);
+    apb.write(tenant_reg(tenant, offset), value);
+    if (offset == TREG_FRAME_QUOTA) begin
+      ctx.tiers.frame_quota[tenant] = value;
+      ctx.tiers.quota_known = 1;
+    end
+  endtask
+
+  task automatic set_all_tenants(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] value);
+    for (int t = 0; t < NUM_TENANTS; t++) set_tenant(t, offset, value);
+  endtask
+
+  task automatic read_tenant(int unsigned tenant, logic [APB_ADDR_W-1:0] offset,
+                             output logic [APB_DATA_W-1:0] value);
+    apb.read(tenant_reg(tenant, offset), value);
+  endtask
+
+  // Usable frames shrunk to a few hundred; the table regions stay at their reset bases
+  task automatic set_frames(longint unsigned first, longint unsigned count);
+    apb.write(REG_FRAME_FIRST, 32'(first));
+    apb.write(REG_FRAME_COUNT, 32'(count));
+    ctx.tiers.frame_first = first;
+    ctx.tiers.frame_count = count;
+  endtask
+
+  task automatic wait_rebuild(int unsigned limit = 20000);
+    logic [APB_DATA_W-1:0] status;
+    int unsigned waited = 0;
+    do begin
+      apb.read(REG_ALLOC_STATUS, status);
+      if (status[ALLOC_REBUILD_DONE]) break;
+      cycles(50);
+      waited += 50;
+    end while (waited < limit);
+    tb_log::check(status[ALLOC_REBUILD_DONE], $sformatf(
+                  "ALLOC_STATUS %h: rebuild not done %0d cycles after start-up", status, waited));
+  endtask
+
+  function int unsigned free_frames_of(logic [APB_DATA_W-1:0] status);
+    return status[FRAME_COUNT_W-1:0];
+  endfunction
+
+  // Reset, shrink the frames before traffic starts, then wait for traffic and the rebuild
+  task automatic start_tiered(longint unsigned first, longint unsigned count);
+    apply_reset(8);
+    set_frames(first, count);
+    wait_traffic(5000);
+    wait_rebuild();
+  endtask
+
+  // Waits for the page's remap entry to change at or after a cycle
+  task automatic wait_remap_change(longint unsigned page, cycle_t since, int unsigned limit,
+                                   output cycle_t at, output logic [31:0] entry);
+    int unsigned waited = 0;
+    at = ctx.tiers.remap_change_at(page, since, entry);
+    while (at == NEVER && waited < limit) begin
+      @(posedge sys.clk);
+      waited++;
+      at = ctx.tiers.remap_change_at(page, since, entry);
+    end
+  endtask
+
+  // Waits for a frame table write that hands a frame to the page
+  task automatic wait_frame_take(longint unsigned page, cycle_t since, int unsigned limit,
+                                 output cycle_t at, output longint unsigned frame);
+    int unsigned waited = 0;
+    at = ctx.tiers.frame_take_at(page, since, frame);
+    while (at == NEVER && waited < limit) begin
+      @(posedge sys.clk);
+      waited++;
+      at = ctx.tiers.frame_take_at(page, since, frame);
+    end
+  endtask
+
+  // Waits until no memory port has anything in flight for a number of cycles in a row
+  task automatic wait_memory_quiet(int unsigned quiet, int unsigned limit = 40000);
+    int unsigned calm = 0;
+    int unsigned waited = 0;
+    int unsigned last_reads = 0;
+    int unsigned last_writes = 0;
+    while (calm < quiet && waited < limit) begin
+      int unsigned reads = 0;
+      int unsigned writes = 0;
+      bit busy = 0;
+      @(posedge sys.clk);
+      waited++;
+      foreach (hbm[p]) begin
+        reads += hbm[p].reads;
+        writes += hbm[p].writes;
+        if (!hbm[p].idle()) busy = 1;
+      end
+      foreach (ddr[p]) begin
+        reads += ddr[p].reads;
+        writes += ddr[p].writes;
+        if (!ddr[p].idle()) busy = 1;
+      end
+      if (busy || reads != last_reads || writes != last_writes) calm = 0;
+      else calm++;
+      last_reads  = reads;
+      last_writes = writes;
+    end
+    tb_log::check(calm >= quiet, $sformatf(
+                  "memory ports still busy %0d cycles after the traffic stopped", waited));
   endtask
 
   // Where a line lives below the cache, from the test's own remap entries

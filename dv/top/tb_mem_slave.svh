@@ -8,6 +8,12 @@ class tb_sparse_mem;
   int unsigned busy[longint unsigned];
   int unsigned reads_of[longint unsigned];
   int unsigned writes_of[longint unsigned];
+  cycle_t read_at[longint unsigned];
+  cycle_t write_at[longint unsigned];
+
+  // Lines whose every read request is kept with its cycle
+  bit watched[longint unsigned];
+  cycle_t watched_reads[longint unsigned][$];
 
   function new(string name);
     this.name = name;
@@ -41,6 +47,282 @@ class tb_sparse_mem;
   endfunction
 endclass
 
+// Remap table, frame table and accessed bitmap in the HBM model, and the checks on their writes
+
+localparam int unsigned REMAP_IN_HBM = 22;
+localparam int unsigned REMAP_BIAS = 23;
+localparam int unsigned FRAME_VALID = 31;
+localparam longint unsigned REMAP_TABLE_FRAMES = 65536;
+localparam longint unsigned FRAME_TABLE_FRAMES = 4096;
+
+typedef struct {
+  cycle_t at;
+  longint unsigned page;
+  logic [31:0] old_entry;
+  logic [31:0] new_entry;
+} tb_remap_event_t;
+
+typedef struct {
+  cycle_t at;
+  longint unsigned frame;
+  logic [31:0] old_entry;
+  logic [31:0] new_entry;
+} tb_frame_event_t;
+
+function automatic logic [31:0] remap_word(int unsigned tenant, bit bias, bit in_hbm,
+                                           longint unsigned frame);
+  logic [31:0] entry = '0;
+  entry[FRAME_W-1:0] = FRAME_W'(frame);
+  entry[REMAP_IN_HBM] = in_hbm;
+  entry[REMAP_BIAS] = bias;
+  entry[27:24] = 4'(tenant);
+  return entry;
+endfunction
+
+function automatic logic [31:0] frame_word(bit valid, int unsigned tenant, longint unsigned page);
+  logic [31:0] entry = '0;
+  entry[PAGE_W-1:0] = PAGE_W'(page);
+  entry[29:26] = 4'(tenant);
+  entry[FRAME_VALID] = valid;
+  return entry;
+endfunction
+
+class tb_tier_watch;
+  tb_sparse_mem hbm;
+  longint unsigned remap_base = RESET_REMAP_BASE;
+  longint unsigned frame_table_base = RESET_FRAME_TABLE_BASE;
+  longint unsigned bitmap_base = RESET_BITMAP_BASE;
+  longint unsigned frame_first = RESET_FRAME_FIRST;
+  longint unsigned frame_count = RESET_FRAME_COUNT;
+
+  // Quotas as the test last wrote them, checked at every frame table write when known
+  int unsigned frame_quota[NUM_TENANTS];
+  bit quota_known;
+
+  // Pages in HBM as the remap table says, from the test's own entries and every commit seen
+  longint unsigned frame_of_page[longint unsigned];
+  longint unsigned page_of_frame[longint unsigned];
+  bit valid_frames[longint unsigned];
+
+  tb_remap_event_t remap_events[$];
+  tb_frame_event_t frame_events[$];
+  int unsigned promotions[NUM_TENANTS];
+  int unsigned demotions[NUM_TENANTS];
+
+  function new(tb_sparse_mem hbm);
+    this.hbm = hbm;
+  endfunction
+
+  function bit in_remap_table(longint unsigned line);
+    longint unsigned remap_first = remap_base << LINE_IN_PAGE_W;
+    return line >= remap_first && line < remap_first + (REMAP_TABLE_FRAMES << LINE_IN_PAGE_W);
+  endfunction
+
+  function longint unsigned remap_line(longint unsigned page);
+    return (remap_base << LINE_IN_PAGE_W) + page / ENTRIES_PER_TABLE_LINE;
+  endfunction
+
+  function longint unsigned frame_table_line(longint unsigned frame);
+    return (frame_table_base << LINE_IN_PAGE_W) + frame / ENTRIES_PER_TABLE_LINE;
+  endfunction
+
+  function longint unsigned bitmap_line(longint unsigned frame);
+    return (bitmap_base << LINE_IN_PAGE_W) + frame / (8 * LINE_BYTES);
+  endfunction
+
+  function logic [31:0] remap_entry(longint unsigned page);
+    return hbm.peek_word((remap_base << PAGE_OFFSET_W) + 4 * page);
+  endfunction
+
+  function logic [31:0] frame_entry(longint unsigned frame);
+    return hbm.peek_word((frame_table_base << PAGE_OFFSET_W) + 4 * frame);
+  endfunction
+
+  function bit accessed(longint unsigned frame);
+    line_data_t data = hbm.peek(bitmap_line(frame));
+    return data[frame%(8*LINE_BYTES)];
+  endfunction
+
+  function bit usable(longint unsigned frame);
+    return frame >= frame_first && frame < frame_first + frame_count;
+  endfunction
+
+  // Backdoor: the page moves into the frame with its data, as software would place it
+  function void place_page(longint unsigned page, longint unsigned frame, int unsigned tenant,
+                           bit bias, tb_sparse_mem ddr);
+    hbm.poke_word((remap_base << PAGE_OFFSET_W) + 4 * page, remap_word(tenant, bias, 1, frame));
+    hbm.poke_word((frame_table_base << PAGE_OFFSET_W) + 4 * frame, frame_word(1, tenant, page));
+    for (int i = 0; i < LINES_PER_PAGE; i++) begin
+      hbm.poke((frame << LINE_IN_PAGE_W) + i, ddr.peek(page * LINES_PER_PAGE + i));
+    end
+    frame_of_page[page] = frame;
+    page_of_frame[frame] = page;
+    valid_frames[frame] = 1;
+  endfunction
+
+  function int unsigned frames_held(int unsigned tenant);
+    int unsigned held = 0;
+    foreach (valid_frames[frame]) begin
+      logic [31:0] entry = frame_entry(frame);
+      if (entry[FRAME_VALID] && entry[29:26] == tenant) held++;
+    end
+    return held;
+  endfunction
+
+  // Every write the HBM model applies passes here
+  function void written(longint unsigned line, line_data_t old_data, line_data_t new_data,
+                        line_mask_t strb, cycle_t now);
+    longint unsigned remap_first = remap_base << LINE_IN_PAGE_W;
+    longint unsigned frame_first_line = frame_table_base << LINE_IN_PAGE_W;
+    if (line >= remap_first && line < remap_first + (REMAP_TABLE_FRAMES << LINE_IN_PAGE_W)) begin
+      for (int j = 0; j < ENTRIES_PER_TABLE_LINE; j++) begin
+        if (strb[4*j+:4] != 0 && old_data[32*j+:32] != new_data[32*j+:32]) begin
+          remap_changed((line - remap_first) * ENTRIES_PER_TABLE_LINE + j, old_data[32*j+:32],
+                        new_data[32*j+:32], now);
+        end
+      end
+    end
+    if (line >= frame_first_line
+        && line < frame_first_line + (FRAME_TABLE_FRAMES << LINE_IN_PAGE_W)) begin
+      for (int j = 0; j < ENTRIES_PER_TABLE_LINE; j++) begin
+        if (strb[4*j+:4] != 0 && old_data[32*j+:32] != new_data[32*j+:32]) begin
+          frame_changed((line - frame_first_line) * ENTRIES_PER_TABLE_LINE + j,
+                        old_data[32*j+:32], new_data[32*j+:32], now);
+        end
+      end
+    end
+  endfunction
+
+  function void remap_changed(longint unsigned page, logic [31:0] old_entry,
+                              logic [31:0] new_entry, cycle_t now);
+    tb_remap_event_t event_item;
+    longint unsigned old_frame = old_entry[FRAME_W-1:0];
+    longint unsigned new_frame = new_entry[FRAME_W-1:0];
+    string text = $sformatf("remap entry of page %h %h -> %h", page, old_entry, new_entry);
+    event_item.at = now;
+    event_item.page = page;
+    event_item.old_entry = old_entry;
+    event_item.new_entry = new_entry;
+    remap_events.push_back(event_item);
+    tb_log::check(new_entry[31:28] == 0, {text, ": reserved bits set"});
+    tb_log::check(old_entry[REMAP_BIAS] == new_entry[REMAP_BIAS], {text, ": bias changed"});
+
+    // Demotion, or the old frame given up
+    if (old_entry[REMAP_IN_HBM]) begin
+      if (page_of_frame.exists(old_frame) && page_of_frame[old_frame] == page) begin
+        page_of_frame.delete(old_frame);
+      end
+      frame_of_page.delete(page);
+    end
+    if (old_entry[REMAP_IN_HBM] && !new_entry[REMAP_IN_HBM]) begin
+      tb_log::check(new_entry[27:24] == 0 && new_frame == 0, {
+                    text, ": a demotion leaves tenant or frame set"});
+      demotions[old_entry[27:24]]++;
+      tb_log::count("mig_demote_commit");
+    end
+
+    // Promotion: the frame table must name the page back, and no other page may hold the frame
+    if (new_entry[REMAP_IN_HBM]) begin
+      logic [31:0] entry = frame_entry(new_frame);
+      tb_log::check(usable(new_frame), {text, ": frame outside the usable frames"});
+      tb_log::check(!page_of_frame.exists(new_frame), $sformatf(
+                    "%s: frame %h already held by page %h", text, new_frame,
+                    page_of_frame.exists(new_frame) ? page_of_frame[new_frame] : 0));
+      tb_log::check(entry[FRAME_VALID] && entry[PAGE_W-1:0] == page
+                    && entry[29:26] == new_entry[27:24], $sformatf(
+                    "%s: frame table entry of frame %h is %h", text, new_frame, entry));
+      if (!old_entry[REMAP_IN_HBM]) begin
+        promotions[new_entry[27:24]]++;
+        tb_log::count("mig_promote_commit");
+      end
+      page_of_frame[new_frame] = page;
+      frame_of_page[page] = new_frame;
+    end
+    check_agreement(text);
+  endfunction
+
+  function void frame_changed(longint unsigned frame, logic [31:0] old_entry,
+                              logic [31:0] new_entry, cycle_t now);
+    tb_frame_event_t event_item;
+    string text = $sformatf("frame table entry of frame %h %h -> %h", frame, old_entry, new_entry);
+    event_item.at = now;
+    event_item.frame = frame;
+    event_item.old_entry = old_entry;
+    event_item.new_entry = new_entry;
+    frame_events.push_back(event_item);
+    tb_log::check(usable(frame), {text, ": frame outside the usable frames"});
+    if (page_of_frame.exists(frame)) begin
+      tb_log::check(new_entry[FRAME_VALID] && new_entry[PAGE_W-1:0] == page_of_frame[frame],
+                    $sformatf("%s: page %h still lives in the frame", text, page_of_frame[frame]));
+    end
+    if (new_entry[FRAME_VALID]) begin
+      longint unsigned page = new_entry[PAGE_W-1:0];
+      tb_log::check(!frame_of_page.exists(page) || frame_of_page[page] == frame, $sformatf(
+                    "%s: page %h lives in frame %h", text, page,
+                    frame_of_page.exists(page) ? frame_of_page[page] : 0));
+      valid_frames[frame] = 1;
+      if (quota_known) begin
+        int unsigned tenant = new_entry[29:26];
+        tb_log::check(frames_held(tenant) <= frame_quota[tenant], $sformatf(
+                      "%s: tenant %0d holds %0d frames, quota %0d", text, tenant,
+                      frames_held(tenant), frame_quota[tenant]));
+      end
+    end else begin
+      valid_frames.delete(frame);
+    end
+  endfunction
+
+  // Every page in HBM names a valid frame table entry that names the page back
+  function void check_agreement(string text);
+    foreach (frame_of_page[page]) begin
+      logic [31:0] entry = frame_entry(frame_of_page[page]);
+      tb_log::check(entry[FRAME_VALID] && entry[PAGE_W-1:0] == page, $sformatf(
+                    "after %s: page %h in frame %h, whose entry is %h", text, page,
+                    frame_of_page[page], entry));
+    end
+  endfunction
+
+  // At rest: the tables agree both ways, and no valid frame entry is left without its page
+  function void check_at_rest(string when);
+    check_agreement(when);
+    foreach (valid_frames[frame]) begin
+      logic [31:0] entry = frame_entry(frame);
+      logic [31:0] back;
+      if (!entry[FRAME_VALID]) continue;
+      back = remap_entry(entry[PAGE_W-1:0]);
+      tb_log::check(back[REMAP_IN_HBM] && back[FRAME_W-1:0] == frame, $sformatf(
+                    "%s: frame %h names page %h, whose remap entry is %h", when, frame,
+                    entry[PAGE_W-1:0], back));
+    end
+  endfunction
+
+  // First remap change of the page at or after a cycle, or null time NEVER
+  function cycle_t remap_change_at(longint unsigned page, cycle_t since, output logic [31:0] entry);
+    foreach (remap_events[i]) begin
+      if (remap_events[i].page == page && remap_events[i].at >= since) begin
+        entry = remap_events[i].new_entry;
+        return remap_events[i].at;
+      end
+    end
+    entry = '0;
+    return NEVER;
+  endfunction
+
+  // First frame table write naming the page as valid at or after a cycle
+  function cycle_t frame_take_at(longint unsigned page, cycle_t since,
+                                 output longint unsigned frame);
+    foreach (frame_events[i]) begin
+      if (frame_events[i].at >= since && frame_events[i].new_entry[FRAME_VALID]
+          && frame_events[i].new_entry[PAGE_W-1:0] == page) begin
+        frame = frame_events[i].frame;
+        return frame_events[i].at;
+      end
+    end
+    frame = 0;
+    return NEVER;
+  endfunction
+endclass
+
 class tb_mem_access;
   logic [MEM_ID_W-1:0] id;
   longint unsigned line;
@@ -63,6 +345,12 @@ class tb_mem_slave;
   int unsigned latency_max = 40;
   int unsigned ready_percent = 75;
   bit fixed_latency;
+
+  // Holds AW and W low, as a busy controller would
+  bit hold_writes;
+  cycle_t held_aw_since[longint unsigned];
+
+  tb_tier_watch watch;
 
   tb_mem_access write_wait[$];
   tb_mem_access early_data[$];
@@ -187,6 +475,14 @@ class tb_mem_slave;
       mem.busy[access.line] = mem.busy.exists(access.line) ? mem.busy[access.line] + 1 : 1;
       mem.reads_of[access.line] = mem.reads_of.exists(access.line) ? mem.reads_of[access.line] + 1 :
           1;
+      mem.read_at[access.line] = now;
+      if (mem.watched.exists(access.line)) begin
+        // Push through a copy, since the simulator cannot push onto a queue held in an associative array
+        cycle_t times[$];
+        if (mem.watched_reads.exists(access.line)) times = mem.watched_reads[access.line];
+        times.push_back(now);
+        mem.watched_reads[access.line] = times;
+      end
       read_list.push_back(access);
       reads++;
     end
@@ -272,19 +568,29 @@ class tb_mem_slave;
     end
 
     // Request backpressure
+    if (vif.awvalid && !vif.awready && hold_writes) begin
+      longint unsigned line = vif.awaddr[MEM_ADDR_W-1:LINE_OFFSET_W];
+      if (!held_aw_since.exists(line)) held_aw_since[line] = now;
+    end
     vif.arready <= fixed_latency || chance(ready_percent);
-    vif.awready <= fixed_latency || chance(ready_percent);
-    vif.wready  <= fixed_latency || chance(ready_percent);
+    vif.awready <= !hold_writes && (fixed_latency || chance(ready_percent));
+    vif.wready  <= !hold_writes && (fixed_latency || chance(ready_percent));
   endfunction
 
   function void write_data(tb_mem_access access, line_data_t data, line_mask_t strb, cycle_t now);
     access.has_data = 1;
+    tb_log::check(strb == '1 || is_hbm && watch != null && watch.in_remap_table(access.line),
+                  $sformatf("%s: write of line %h with strobe %h outside the remap table", name,
+                            access.line, strb));
     if (mem.write_error.exists(access.line)) begin
       access.resp = AXI_RESP_SLVERR;
     end else begin
+      line_data_t old_data = mem.peek(access.line);
       mem.merge(access.line, data, strb);
       access.resp = AXI_RESP_OKAY;
+      if (watch != null) watch.written(access.line, old_data, mem.peek(access.line), strb, now);
     end
+    mem.write_at[access.line] = now;
     mem.writes_of[access.line] = mem.writes_of.exists(access.line) ?
         mem.writes_of[access.line] + 1 : 1;
     access.due = due_time(now);

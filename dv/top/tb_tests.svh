@@ -71,8 +71,12 @@ class tb_tests;
       "decerr": decerr();
       "throughput": throughput();
       "flush_under_traffic": flush_under_traffic();
-      default: tb_log::error($sformatf("unknown test '%s'", name));
+      default: run_other(name);
     endcase
+  endtask
+
+  virtual task run_other(string name);
+    tb_log::error($sformatf("unknown test '%s'", name));
   endtask
 
   function void require_cover(string name, int unsigned least = 1);
@@ -337,7 +341,21 @@ class tb_tests;
                            $sformatf("tenant %0d register +%h at reset", t, tenant_regs[i]));
       end
     end
+    env.set_frames(RESET_FRAME_FIRST, 256);
     env.wait_traffic(5000);
+
+    // A rebuild over a zeroed frame table finds every usable frame free
+    env.wait_rebuild();
+    env.apb.expect_reg(REG_ALLOC_STATUS, (32'h1 << ALLOC_REBUILD_DONE) | 32'd256,
+                       "ALLOC_STATUS after the rebuild of 256 frames");
+    env.apb.write(REG_ALLOC_STATUS, $urandom);
+    env.apb.expect_reg(REG_ALLOC_STATUS, (32'h1 << ALLOC_REBUILD_DONE) | 32'd256,
+                       "ALLOC_STATUS after a write");
+
+    // A flip command without START starts nothing
+    env.apb.write(REG_FLIP_CMD, 32'h2);
+    env.cycles(20);
+    env.apb.expect_reg(REG_FLIP_STATUS, 32'h0, "FLIP_STATUS after FLIP_CMD without START");
 
     // Field masks, restoring each value; read-only registers ignore the write
     foreach (global_regs[i]) begin

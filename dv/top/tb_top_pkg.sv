@@ -11,4 +11,5 @@ package tb_top_pkg;
   `include "tb_apb_driver.svh"
   `include "tb_env.svh"
   `include "tb_tests.svh"
+  `include "tb_tier_tests.svh"
 endpackage
