@@ -343,6 +343,13 @@ Directed tests fail when their own crossing is never reached.
      - a memory ``W`` beat taken before its ``AW``
    * - ``mig_promote_commit``, ``mig_demote_commit``
      - a remap write that moved a page into HBM or back to DDR5
+   * - ``mig_route_read_destination``, ``mig_route_write_source``,
+       ``mig_route_write_both``
+     - lines of a page being promoted that were read from the frame, written
+       at DDR5, or written at DDR5 and twice in the frame, between the frame
+       table write and the commit; the copy of a promotion never reads the
+       frame or writes DDR5, so these are lane accesses (counted in
+       ``mig_dirty_evict_copy`` and ``mig_remap_race``, not required)
    * - ``mig_dirty_evict_during_copy``
      - a DirtyEvict sent between the frame table write of its page and the
        page's commit

@@ -11,9 +11,35 @@ class tb_sparse_mem;
   cycle_t read_at[longint unsigned];
   cycle_t write_at[longint unsigned];
 
-  // Lines whose every read request is kept with its cycle
+  // Lines whose every read request and applied write is kept with its cycle
   bit watched[longint unsigned];
   cycle_t watched_reads[longint unsigned][$];
+  cycle_t watched_writes[longint unsigned][$];
+
+  // Push through a copy, since the simulator cannot push onto a queue held in an associative array
+  function void note_watched(bit is_write, longint unsigned line, cycle_t now);
+    cycle_t times[$];
+    if (!watched.exists(line)) return;
+    if (is_write) begin
+      if (watched_writes.exists(line)) times = watched_writes[line];
+      times.push_back(now);
+      watched_writes[line] = times;
+    end else begin
+      if (watched_reads.exists(line)) times = watched_reads[line];
+      times.push_back(now);
+      watched_reads[line] = times;
+    end
+  endfunction
+
+  function int unsigned count_between(bit is_write, longint unsigned line, cycle_t low,
+                                      cycle_t high);
+    cycle_t times[$];
+    int unsigned count = 0;
+    if (is_write && watched_writes.exists(line)) times = watched_writes[line];
+    if (!is_write && watched_reads.exists(line)) times = watched_reads[line];
+    foreach (times[i]) if (times[i] > low && times[i] < high) count++;
+    return count;
+  endfunction
 
   function new(string name);
     this.name = name;
@@ -104,6 +130,10 @@ class tb_tier_watch;
   longint unsigned page_of_frame[longint unsigned];
   bit valid_frames[longint unsigned];
 
+  // Frames whose page has been demoted but whose entry is not cleared yet; the specification
+  // leaves open whether the tenant still holds them, so the quota check leaves them out
+  bit released[longint unsigned];
+
   tb_remap_event_t remap_events[$];
   tb_frame_event_t frame_events[$];
   int unsigned promotions[NUM_TENANTS];
@@ -164,7 +194,7 @@ class tb_tier_watch;
     int unsigned held = 0;
     foreach (valid_frames[frame]) begin
       logic [31:0] entry = frame_entry(frame);
-      if (entry[FRAME_VALID] && entry[29:26] == tenant) held++;
+      if (entry[FRAME_VALID] && entry[29:26] == tenant && !released.exists(frame)) held++;
     end
     return held;
   endfunction
@@ -218,6 +248,7 @@ class tb_tier_watch;
       tb_log::check(new_entry[27:24] == 0 && new_frame == 0, {
                     text, ": a demotion leaves tenant or frame set"});
       demotions[old_entry[27:24]]++;
+      released[old_frame] = 1;
       tb_log::count("mig_demote_commit");
     end
 
@@ -261,6 +292,7 @@ class tb_tier_watch;
                     "%s: page %h lives in frame %h", text, page,
                     frame_of_page.exists(page) ? frame_of_page[page] : 0));
       valid_frames[frame] = 1;
+      if (!page_of_frame.exists(frame)) released.delete(frame);
       if (quota_known) begin
         int unsigned tenant = new_entry[29:26];
         tb_log::check(frames_held(tenant) <= frame_quota[tenant], $sformatf(
@@ -269,6 +301,7 @@ class tb_tier_watch;
       end
     end else begin
       valid_frames.delete(frame);
+      released.delete(frame);
     end
   endfunction
 
@@ -476,13 +509,7 @@ class tb_mem_slave;
       mem.reads_of[access.line] = mem.reads_of.exists(access.line) ? mem.reads_of[access.line] + 1 :
           1;
       mem.read_at[access.line] = now;
-      if (mem.watched.exists(access.line)) begin
-        // Push through a copy, since the simulator cannot push onto a queue held in an associative array
-        cycle_t times[$];
-        if (mem.watched_reads.exists(access.line)) times = mem.watched_reads[access.line];
-        times.push_back(now);
-        mem.watched_reads[access.line] = times;
-      end
+      mem.note_watched(0, access.line, now);
       read_list.push_back(access);
       reads++;
     end
@@ -591,6 +618,7 @@ class tb_mem_slave;
       if (watch != null) watch.written(access.line, old_data, mem.peek(access.line), strb, now);
     end
     mem.write_at[access.line] = now;
+    mem.note_watched(1, access.line, now);
     mem.writes_of[access.line] = mem.writes_of.exists(access.line) ?
         mem.writes_of[access.line] + 1 : 1;
     access.due = due_time(now);

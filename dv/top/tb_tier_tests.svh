@@ -190,6 +190,32 @@ class tb_tier_tests extends tb_tests;
     end
   endfunction
 
+  function void watch_page(longint unsigned page);
+    for (int i = 0; i < LINES_PER_PAGE; i++) env.ctx.ddr.watched[page_line(page, i)] = 1;
+  endfunction
+
+  function void watch_frame(longint unsigned frame);
+    for (int i = 0; i < LINES_PER_PAGE; i++) env.ctx.hbm.watched[(frame << LINE_IN_PAGE_W) + i] = 1;
+  endfunction
+
+  // Routing of lane accesses to a page being promoted, as far as the memory ports show it. A
+  // promotion's copy never reads the frame or writes DDR5, so those accesses come from the lanes.
+  function void count_routes(longint unsigned page, longint unsigned frame, cycle_t take_at,
+                             cycle_t commit_at);
+    for (int i = 0; i < LINES_PER_PAGE; i++) begin
+      longint unsigned ddr_line = page_line(page, i);
+      longint unsigned hbm_line = (frame << LINE_IN_PAGE_W) + i;
+      int unsigned to_source = env.ctx.ddr.count_between(1, ddr_line,
+                                                         take_at, commit_at);
+      int unsigned frame_writes = env.ctx.hbm.count_between(1, hbm_line,
+                                                            take_at, commit_at);
+      if (env.ctx.hbm.count_between(0, hbm_line, take_at, commit_at) > 0)
+        tb_log::count("mig_route_read_destination");
+      if (to_source > 0) tb_log::count("mig_route_write_source");
+      if (to_source > 0 && frame_writes > 1) tb_log::count("mig_route_write_both");
+    end
+  endfunction
+
   // -------------------------------------------------------------------------
 
   // Promotion latency with 100-cycle memory and idle ports
@@ -336,6 +362,7 @@ class tb_tier_tests extends tb_tests;
       tb_host_req evicts[$];
       line_t owned[$];
       preload_page(page);
+      watch_page(page);
       page_lines(page, 40, 8, owned);
       foreach (owned[i]) begin
         host_take(owned[i], HREQ_RDOWN);
@@ -347,6 +374,7 @@ class tb_tier_tests extends tb_tests;
         tb_log::error($sformatf("round %0d: page %h never got a frame", round, page));
         continue;
       end
+      watch_frame(frame);
       env.cycles(60 * round);
       foreach (owned[i]) begin
         evicts.push_back(env.host.request(HREQ_DIRTYEVICT, owned[i], 0, '0, '0, 0));
@@ -356,6 +384,7 @@ class tb_tier_tests extends tb_tests;
       env.wait_remap_change(page, take_at, 10000, commit_at, entry);
       tb_log::check(commit_at != NEVER, $sformatf("round %0d: page %h never committed", round,
                                                   page));
+      if (commit_at != NEVER) count_routes(page, frame, take_at, commit_at);
       foreach (evicts[i]) begin
         if (evicts[i].sent >= take_at && evicts[i].sent < commit_at) begin
           tb_log::count("mig_dirty_evict_during_copy");
@@ -393,11 +422,11 @@ class tb_tier_tests extends tb_tests;
       env.apb.read(REG_DROPPED_CANDIDATES, dropped_before);
 
       // First candidate, then a sweep brings the counter down, then a second candidate
-      touch(page, 0, 8, tenant);
+      touch(page, 0, 10, tenant);
       env.apb.write(REG_EPOCH_CYCLES, 1);
       env.cycles(8 * 2048 + 1000);
       env.apb.write(REG_EPOCH_CYCLES, 0);
-      touch(page, 8, 12, tenant);
+      touch(page, 10, 12, tenant);
       env.cycles(200);
 
       start = env.now;
@@ -451,6 +480,7 @@ class tb_tier_tests extends tb_tests;
       cycle_t walks[$];
       line_t crowd[$];
       preload_page(page);
+      watch_page(page);
       env.ctx.hbm.watched[table_line] = 1;
       env.ctx.hbm.watched_reads.delete(table_line);
 
@@ -466,6 +496,7 @@ class tb_tier_tests extends tb_tests;
         tb_log::error($sformatf("round %0d: page %h never got a frame", round, page));
         continue;
       end
+      watch_frame(frame);
       env.cycles(100 * round);
 
       // Crowd the remap set, then keep touching new lines of the page until after the commit
@@ -493,6 +524,7 @@ class tb_tier_tests extends tb_tests;
       env.wait_remap_change(page, take_at, 10000, commit_at, entry);
       tb_log::check(commit_at != NEVER, $sformatf("round %0d: page %h never committed", round,
                                                   page));
+      if (commit_at != NEVER) count_routes(page, frame, take_at, commit_at);
       if (env.ctx.hbm.watched_reads.exists(table_line)) walks = env.ctx.hbm.watched_reads[table_line];
       foreach (walks[i]) begin
         cycle_t at = walks[i];
@@ -546,7 +578,8 @@ class tb_tier_tests extends tb_tests;
       longint unsigned page = fresh_page();
       preload_page(page);
       burst_pages.push_back(page);
-      page_lines(page, 0, 6, lines);
+      // Five fills: one spare for a lost update, and a dropped page (counter back to 2) stays under
+      page_lines(page, 0, 5, lines);
     end
     env.sweep(lines, burster);
     env.cycles(300);
@@ -637,7 +670,8 @@ class tb_tier_tests extends tb_tests;
     env.wait_frame_take(page, 0, 5000, take_at, frame);
     foreach (env.ddr[p]) begin
       foreach (env.ddr[p].held_aw_since[line]) begin
-        if (page_of(line_t'(line)) == page && env.ddr[p].held_aw_since[line] <= take_at) begin
+        if (take_at != NEVER && page_of(line_t'(line)) == page
+            && env.ddr[p].held_aw_since[line] <= take_at) begin
           held_at_start = 1;
         end
       end
@@ -698,7 +732,7 @@ class tb_tier_tests extends tb_tests;
         check_frame_untouched(frame, seen_at, "copy read error");
         check_frame_free(frame);
       end
-      tb_log::count("mig_abort_copy_read");
+      if (seen) tb_log::count("mig_abort_copy_read");
     end
 
     // Copy write error
@@ -723,7 +757,7 @@ class tb_tier_tests extends tb_tests;
         for (int i = 0; i < LINES_PER_PAGE; i++) env.ctx.hbm.write_error.delete((frame << 6) + i);
         check_frame_free(frame);
       end
-      tb_log::count("mig_abort_copy_write");
+      if (seen) tb_log::count("mig_abort_copy_write");
     end
 
     // Remap entry read error when the candidate starts
@@ -742,7 +776,7 @@ class tb_tier_tests extends tb_tests;
                        "remap entry read error");
       tb_log::check(env.ctx.tiers.frame_take_at(pages[2], 0, frame) == NEVER, $sformatf(
                     "page %h got a frame after its remap entry read failed", pages[2]));
-      tb_log::count("mig_abort_remap_read");
+      if (seen) tb_log::count("mig_abort_remap_read");
     end
 
     // Remap entry write error at the commit
@@ -761,7 +795,7 @@ class tb_tier_tests extends tb_tests;
       env.wait_memory_quiet(1000);
       env.ctx.hbm.write_error.delete(table_line);
       if (take_at != NEVER) check_frame_free(frame);
-      tb_log::count("mig_abort_remap_write");
+      if (seen) tb_log::count("mig_abort_remap_write");
     end
 
     // Frame table write error: the frame stays out of use
@@ -784,7 +818,7 @@ class tb_tier_tests extends tb_tests;
       tb_log::check(env.ctx.tiers.remap_entry(pages[4]) == 0, $sformatf(
                     "page %h moved after its frame table write failed", pages[4]));
       expect_free_frames(TEST_FRAMES - 1, "with one frame out of use");
-      tb_log::count("mig_abort_frame_table");
+      if (seen) tb_log::count("mig_abort_frame_table");
     end
 
     // Every page stayed in DDR5 with exact data, and a clean promotion still works
