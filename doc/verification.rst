@@ -391,6 +391,9 @@ and the run must then fail. These runs are not in ``tests.txt``.
    * - ``axi_hold``
      - device port 0 withdraws an ``AR`` that the block has not taken
      - the ``ar_held`` assertion of the port checker
+   * - ``frame_copy``
+     - HBM write number ``n`` into a usable frame lands with one bit changed
+     - the backdoor compare of the frame and the read-back of the page
 
 Limits of the environment
 =========================

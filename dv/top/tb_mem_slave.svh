@@ -139,8 +139,22 @@ class tb_tier_watch;
   int unsigned promotions[NUM_TENANTS];
   int unsigned demotions[NUM_TENANTS];
 
+  // Environment self-check: frame data write number n (counted from 1) lands with a bit flipped
+  int unsigned corrupt_frame_write;
+  int unsigned frame_writes_seen;
+
   function new(tb_sparse_mem hbm);
     this.hbm = hbm;
+  endfunction
+
+  function line_data_t frame_write_data(longint unsigned line, line_data_t data);
+    if (corrupt_frame_write == 0 || !usable(line >> LINE_IN_PAGE_W)) return data;
+    frame_writes_seen++;
+    if (frame_writes_seen == corrupt_frame_write) begin
+      data[0] = ~data[0];
+      $display("selfcheck: HBM frame line %h written with bit 0 flipped", line);
+    end
+    return data;
   endfunction
 
   function bit in_remap_table(longint unsigned line);
@@ -613,6 +627,7 @@ class tb_mem_slave;
       access.resp = AXI_RESP_SLVERR;
     end else begin
       line_data_t old_data = mem.peek(access.line);
+      if (watch != null && is_hbm) data = watch.frame_write_data(access.line, data);
       mem.merge(access.line, data, strb);
       access.resp = AXI_RESP_OKAY;
       if (watch != null) watch.written(access.line, old_data, mem.peek(access.line), strb, now);

@@ -44,6 +44,7 @@ class tb_tests;
       "model_write": env.ctx.model.corrupt_write = at;
       "host_copy": env.host.corrupt_load = at;
       "axi_hold": env.dev[0].withdraw_stalled_ar = 1;
+      "frame_copy": env.ctx.tiers.corrupt_frame_write = at;
       default: tb_log::error($sformatf("unknown self-check '%s'", kind));
     endcase
     $display("selfcheck: %s armed, this run must fail", kind);
