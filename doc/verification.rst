@@ -198,8 +198,12 @@ prints every host-link message.
      - random host and device traffic over 96 lines of eight pages that share
        bank sets, two ways per tenant, threshold 4, two frames per tenant, 32
        frames with a watermark of 28, so pages promote and are demoted by the
-       CLOCK hand all the time; at rest, tables, counters and ALLOC_STATUS
-     - every read returns the last write across migrations
+       CLOCK hand all the time; at rest, tables, counters and ALLOC_STATUS;
+       with ``+MIG_RATE=<r>`` every tenant's bucket gets that rate and a depth
+       of 64, and the lines of its committed operations must stay within
+       ``64 + r * n / 256``
+     - every read returns the last write across migrations; migration
+       budget (commits only, so a bound from below)
    * - ``mig_dirty_evict_copy``
      - eight host-modified lines of a page are given back with DirtyEvict at
        six offsets into the page's copy; the lines are read back and the
@@ -222,6 +226,11 @@ prints every host-link message.
        hand to demote one of the tenant's own frames; two other tenants'
        frames, placed before reset, stay where they are
      - requirements corner case (quota exhausted in a burst)
+   * - ``mig_frame_min``
+     - eight frames, four reserved for one tenant: another tenant with six
+       hot pages gets exactly the four others, then the reserved tenant gets
+       its four
+     - no tenant denied its reserved minimum or above its limit
    * - ``mig_wb_stall``
      - write-backs of eight dirty lines held at the DDR5 ports when the copy
        of their page starts, released 500 cycles later
@@ -406,9 +415,10 @@ Limits of the environment
 * The memory models return read data when they answer, which is exact only
   because the block keeps one access per memory line in flight, and that rule
   is checked.
-* Bias flips, the ingress token buckets and the migration token buckets
-  are not tested at the top level. Every tiering test leaves MIG_RATE at zero
-  (unregulated).
+* Bias flips and the ingress token buckets are not tested at the top level.
+  Only ``mig_data_random`` with ``+MIG_RATE`` regulates migration, and its
+  budget check counts committed operations, so an operation that started and
+  aborted is not charged against the bound.
 * The ports do not show which lines of a page are copied, so the routing
   cases of a page in flight are not covered one by one. They are reached by
   timing accesses against the page's frame table write and commit, and the

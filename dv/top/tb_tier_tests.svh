@@ -20,6 +20,7 @@ class tb_tier_tests extends tb_tests;
       "mig_wb_stall": mig_wb_stall();
       "mig_copy_error": mig_copy_error();
       "mig_reset": mig_reset();
+      "mig_frame_min": mig_frame_min();
       default: super.run_other(name);
     endcase
   endtask
@@ -290,6 +291,8 @@ class tb_tier_tests extends tb_tests;
   task mig_data_random();
     int unsigned run_cycles;
     int unsigned frames = 32;
+    int unsigned rate = 0;
+    cycle_t budget_start;
     longint unsigned base;
     longint unsigned pages[$];
     tb_fault_t faults[$];
@@ -317,7 +320,12 @@ class tb_tier_tests extends tb_tests;
     end
     env.start_tiered(RESET_FRAME_FIRST, frames);
     env.set_all_tenants(TREG_WAY_MASK, 32'h3);
+    if ($value$plusargs("MIG_RATE=%d", rate)) begin
+      env.set_all_tenants(TREG_MIG_RATE, rate);
+      env.set_all_tenants(TREG_MIG_DEPTH, 64);
+    end
     tier_config(4, 2, TIER_PROMOTE | TIER_DEMOTE, frames - 4, 2048);
+    budget_start = env.now;
     env.random_traffic(1);
     env.cycles(run_cycles);
 
@@ -338,6 +346,17 @@ class tb_tier_tests extends tb_tests;
              env.ctx.tiers.frame_of_page.size());
     require_cover("mig_promote_commit", 4);
     require_cover("mig_demote_commit", 2);
+
+    // With a migration bucket, no tenant moves more than DEPTH + RATE * n / 256 lines
+    if (rate != 0) begin
+      longint unsigned window = env.now - budget_start;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        longint unsigned moved = 64 * (env.ctx.tiers.promotions[t] + env.ctx.tiers.demotions[t]);
+        tb_log::check(moved <= 64 + rate * window / 256, $sformatf(
+                      "tenant %0d committed %0d lines of migration in %0d cycles, budget %0d", t,
+                      moved, window, 64 + rate * window / 256));
+      end
+    end
     env.read_faults(faults);
     foreach (faults[i]) begin
       tb_log::check(!(faults[i].kind inside {FLT_COPY_ERR, FLT_FRAME_ERR, FLT_BAD_FRAME,
@@ -629,6 +648,70 @@ class tb_tier_tests extends tb_tests;
     env.sweep(lines, burster);
     foreach (kept_pages[i]) touch(kept_pages[i], 0, LINES_PER_PAGE, i < 2 ? keeper : other);
     foreach (burst_pages[i]) check_page_home(burst_pages[i]);
+    expect_no_faults();
+  endtask
+
+  // A tenant keeps its reserved frames while another one takes every other frame
+  task mig_frame_min();
+    int unsigned frames = 8;
+    int unsigned reserved = 10;
+    int unsigned greedy = 11;
+    longint unsigned greedy_pages[$];
+    longint unsigned reserved_pages[$];
+    line_t lines[$];
+    int unsigned waited = 0;
+    env.start_tiered(RESET_FRAME_FIRST, frames);
+    directed_mode();
+    tier_config(4, 0, TIER_PROMOTE, 0, 0);
+    env.set_tenant(reserved, TREG_FRAME_QUOTA, 8);
+    env.set_tenant(reserved, TREG_FRAME_MIN, 4);
+    env.set_tenant(greedy, TREG_FRAME_QUOTA, 8);
+
+    // Six hot pages of the greedy tenant find only the four unreserved frames
+    for (int i = 0; i < 6; i++) begin
+      greedy_pages.push_back(fresh_page());
+      preload_page(greedy_pages[i]);
+      page_lines(greedy_pages[i], 0, 5, lines);
+    end
+    env.sweep(lines, greedy);
+    while (env.ctx.tiers.promotions[greedy] < 4 && waited < 20000) begin
+      env.cycles(100);
+      waited += 100;
+    end
+    env.cycles(2000);
+    env.wait_memory_quiet(500);
+    tb_log::check(env.ctx.tiers.frames_held(greedy) == 4, $sformatf(
+                  "tenant %0d holds %0d frames with 4 of 8 reserved for another tenant", greedy,
+                  env.ctx.tiers.frames_held(greedy)));
+    expect_free_frames(frames - 4, "with the unreserved frames taken");
+
+    // The reserved tenant still gets all four of its frames
+    lines.delete();
+    for (int i = 0; i < 4; i++) begin
+      reserved_pages.push_back(fresh_page());
+      preload_page(reserved_pages[i]);
+      page_lines(reserved_pages[i], 0, 5, lines);
+    end
+    env.sweep(lines, reserved);
+    waited = 0;
+    while (env.ctx.tiers.promotions[reserved] < 4 && waited < 20000) begin
+      env.cycles(100);
+      waited += 100;
+    end
+    env.cycles(1000);
+    env.wait_memory_quiet(500);
+    env.apb.write(REG_TIER_CTRL, 0);
+    tb_log::check(env.ctx.tiers.frames_held(reserved) == 4, $sformatf(
+                  "tenant %0d holds %0d frames, its minimum is 4", reserved,
+                  env.ctx.tiers.frames_held(reserved)));
+    tb_log::check(env.ctx.tiers.frames_held(greedy) == 4, $sformatf(
+                  "tenant %0d holds %0d frames after the other tenant took its minimum", greedy,
+                  env.ctx.tiers.frames_held(greedy)));
+    expect_free_frames(0, "with every frame held");
+    env.ctx.tiers.check_at_rest("end of mig_frame_min");
+    check_migration_counters();
+    foreach (greedy_pages[i]) check_page_home(greedy_pages[i]);
+    foreach (reserved_pages[i]) read_page_back(reserved_pages[i], reserved);
     expect_no_faults();
   endtask
 
