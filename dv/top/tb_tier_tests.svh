@@ -473,6 +473,8 @@ class tb_tier_tests extends tb_tests;
       tb_log::check(fates == 1, $sformatf(
                     "round %0d: second candidate of page %h ended %0d ways (dropped %0d, promoted again %0d)",
                     round, page, fates, dropped_after - dropped_before, again_at != NEVER));
+      // A threshold of zero keeps the read-back from queueing a candidate for the next round
+      env.set_tenant(tenant, TREG_HOT_THRESHOLD, 0);
       read_page_back(page, tenant);
       env.ctx.tiers.check_at_rest($sformatf("round %0d", round));
     end
