@@ -80,14 +80,12 @@ module akm_mem_ports
   logic [NUM_MEM_SOURCES-1:0] source_ready;
   akm_mem_req_t source_req[NUM_MEM_SOURCES];
   logic [NUM_MEM_SOURCES-1:0] rsp_valid_q;
-  akm_mem_rsp_t rsp_q[NUM_MEM_SOURCES];
 
   for (genvar s = 0; s < NUM_MEM_SOURCES; s++) begin : g_source
     assign source_valid[s] = src[s].req_valid;
     assign source_req[s] = src[s].req;
     assign src[s].req_ready = source_ready[s];
     assign src[s].rsp_valid = rsp_valid_q[s];
-    assign src[s].rsp = rsp_q[s];
   end
 
   // Port side, HBM first
@@ -358,11 +356,22 @@ module akm_mem_ports
     for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
       deliver_write_q[s] <= take_write[s];
       deliver_port_q[s]  <= take_write[s] ? write_port[s] : read_port[s];
+    end
+  end
+
+  // One answer register per source. As an array of 524-bit words the
+  // registers would be inferred as a memory over the flow's 4,096-bit limit.
+  for (genvar s = 0; s < NUM_MEM_SOURCES; s++) begin : g_answer_reg
+    akm_mem_rsp_t rsp_q;
+
+    always_ff @(posedge clk) begin
       if (deliver_valid_q[s]) begin
-        rsp_q[s] <= deliver_write_q[s] ? write_answer[deliver_port_q[s]]
+        rsp_q <= deliver_write_q[s] ? write_answer[deliver_port_q[s]]
             : read_answer[deliver_port_q[s]];
       end
     end
+
+    assign src[s].rsp = rsp_q;
   end
 
 endmodule
