@@ -92,9 +92,52 @@ BVALID are gated with ``rst_n`` so that they are low from the first cycle of
 reset. An address presented before ``traffic_enable`` rises is taken in the
 first cycle it is high.
 
-The per-tenant token-bucket regulator will enter at the head of the AR and AW
-queues, where ``ar_tenant_may_issue`` and ``aw_tenant_may_issue`` gate the
-start of a burst. Both are tied high because no regulator is fitted.
+Token buckets
+-------------
+
+The per-tenant token buckets sit in ``akm_ingress_regulator``, one block
+shared by the four ports between their request registers and the crossbar.
+Each tenant has one bucket, whichever port it uses. A line request that
+reaches the request register asks its tenant's bucket for one token, and it
+stays in the register until it gets one. While it waits, the port sends
+nothing else, but the other ports are not held up unless they ask the same
+tenant for tokens the bucket does not have. Decode-error beats never reach
+the register and take no token. A tenant whose INGRESS_RATE is zero is not
+regulated, and its requests pass in the cycle they arrive.
+
+A granted request keeps its token and stays valid toward the crossbar until
+the crossbar takes it, so the crossbar sees the usual handshake. The grant
+is combinational from registered state (the bucket, the request register and
+the port's token flag), and it gates ``valid`` toward the crossbar and
+``ready`` back to the port.
+
+Several ports can ask for one tenant in the same cycle. They are ranked from
+the tenant's round-robin pointer, and rank ``r`` is granted when the bucket
+holds ``r + 1`` whole tokens, so up to four grants per tenant per cycle are
+possible. When some are refused, the pointer moves to the first refused
+port, which goes first next time.
+
+The bucket level is kept in 256ths of a token, 24 bits, so RATE is simply
+added once per cycle and a tenant gains exactly RATE tokens every 256
+cycles. To keep the arithmetic to one 24-bit add per cycle, the grants of a
+cycle are subtracted in the next one. Until then they are counted in a
+pending field, and the grant decision compares the level's whole tokens
+with the pending count plus 1 to 4, which only needs a 4-bit compare. The
+update is
+
+``level = min(level - 256 * pending + RATE, 256 * max(DEPTH, 64))``
+
+with ``pending`` then set to this cycle's grants. Tokens taken in a cycle
+therefore leave after that cycle's refill has been capped, which never lets
+a tenant take more than an ideal bucket would. The testbench checks exactly
+this against its own model of the bucket described in the register
+specification.
+
+The block copies INGRESS_RATE and INGRESS_DEPTH into registers and compares
+them with the configuration every cycle. A new value of either refills the
+bucket in the next cycle, and so does reset. A write that leaves both values
+unchanged is not seen, because the configuration carries no write strobe, so
+such a write does not refill the bucket (known issue).
 
 Sizes
 -----
@@ -108,6 +151,7 @@ Read slot state                128 slots, 64 per-ID list ends
 Write slots                    WR_SLOTS (32), 9-bit beat counts
 R output queue                 3 entries
 B output queue                 2 entries
+Token buckets                  16 tenants x 24-bit level, 3-bit pending
 =============================  ==========================================
 
 Checks
@@ -119,3 +163,43 @@ bursts from the master, W only after its AW, that no reorder or write slot is
 reserved twice, that bank returns land only in waiting slots, that an array
 is never read and written at one slot in the same cycle, and that R beats and
 B responses leave in request order per ID.
+
+The regulator's checker asserts that a tenant's grants never exceed the
+whole tokens left after the previous cycle's grants, that a bucket never
+holds more than its depth, that unregulated tenants are never charged or
+held, and that a granted request stays valid until the crossbar takes it.
+
+Token bucket tests
+------------------
+
+The regulator has its own testbench in ``dv/unit/ingress/regulator``. Four
+sources hold their requests the way the port's request register does, a
+crossbar stand-in takes them with random ready, and a reference bucket per
+tenant follows the register specification: it gains RATE 256ths of a token
+every cycle up to ``max(DEPTH, 64)``, starts full after reset, and refills in
+the cycle after a new rate or depth. Every cycle in which a request first
+shows valid toward the crossbar takes one token from its tenant's reference
+bucket, and the test fails if the bucket did not hold it. Unregulated
+tenants must pass in the cycle they arrive.
+
+=====================  ======================================================
+Test                   What it checks
+=====================  ======================================================
+rate                   three regulated tenants that always ask, one on two
+                       ports, get between 99% of RATE and the bucket formula
+                       over 25,600 cycles
+rate_backpressure      the same with the crossbar ready 60% of cycles
+depth                  a full bucket of depth 300 gives 300 lines at once to
+                       three ports, and a depth of 10 gives 64
+unregulated            rate-0 tenants on three ports pass every request at
+                       once beside a regulated tenant
+isolation              tenants on ports 1 to 3 move at least 97% as many
+                       lines when port 0's tenant is throttled as when it is
+                       free
+shared                 one tenant on all four ports gets its rate in total and
+                       each port 22% to 28% of it
+random                 random tenants per request, rates, depths, demand and
+                       ready, with the configuration rewritten 10 times
+reset_midtraffic       five resets under random traffic, with requests in the
+                       first cycle after each
+=====================  ======================================================

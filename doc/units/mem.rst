@@ -57,6 +57,10 @@ return a read and a write in the same cycle. Answers come back in whatever
 order the memory gave them. SLVERR and DECERR are passed on in ``rsp.resp``.
 Write answers carry ``rsp.write`` = 1 and zero data.
 
+Each source has its own 524-bit answer register, written in a generate loop
+rather than as one array. Yosys takes an array of seven such words as a
+memory of 4,192 bits, and the layout flow refuses memories over 4,096 bits.
+
 Sizes
 -----
 
@@ -69,6 +73,7 @@ IDs                                128 read and 128 write per port
 Read data RAM                      128 x 514 bits per port (``akm_ram_1r1w``)
 Tag RAMs                           2 x 128 x 9 bits per port
 Ready lists                        7 per channel per port, 128 links
+Answer registers                   7 x 524 bits, flops
 =================================  ============================================
 
 Decisions

@@ -12,22 +12,59 @@ gets a two-entry queue.
 
 Each bank has a round-robin arbiter over its six queues, in source order
 (ports 0 to 3, host, probe). The winner is loaded into an output register
-that holds while the bank stalls, so the bank sees a registered request that
-never changes under backpressure. The arbiter pointer moves only when the
-register is loaded. Each bank therefore takes one request per cycle, and a
-request reaches the bank two cycles after the port register offers it.
+that holds while the bank stalls, so the bank sees a request that never
+changes under backpressure. The arbiter pointer moves only when the register
+is loaded. Each bank therefore takes one request per cycle, and a request
+reaches the bank two cycles after the port register offers it.
 
 Requests from one port to one bank keep their order, and so do requests on
 one host or probe channel. Requests from different sources to one bank are
 ordered by the arbiter, and requests to different banks are not ordered.
 
+Write data
+----------
+
+Only the header of a port request (op, source, line, tenant, tag) goes into
+the (port, bank) queues. A write's ``be`` and ``data`` are written once, when
+the request enters its queue, into a write buffer of the port, and the queue
+entry carries the slot number. The buffer is a 1R1W RAM
+(``akm_ram_1r1w``) with one slot per queue entry of the port (16), so a
+port never waits for a slot while the queue of its next request has room.
+Reads carry no data, and the bank gets zero ``be`` and ``data`` with them,
+as the port sent.
+
+A port's buffer has one read port, so only one bank per cycle can take a
+write from that port. Before the bank arbiters run, each port picks
+round-robin among the banks that are ready to load and have a write from it
+at the head of their queue, and a write takes part in its bank's arbitration
+only if its port picked that bank. When the bank's arbiter grants the write,
+the slot is read in the same cycle and freed.
+
+The buffer output appears in the cycle after the read, which is the cycle
+the output register presents the request, and the bank takes the data from
+the buffer output. A port's next read can change that output one cycle
+later, so a bank that does not take the write at once gets a copy of the
+data in its output register at the end of that first cycle and presents the
+copy from then on. Host requests keep their data in their own queue entry
+and load it into the output register directly. Probe requests carry no data,
+their queues hold only the header, and the bound checker flags a probe or a
+port read that arrives with nonzero ``be`` or ``data``.
+
+Sizes
+-----
+
 =============================  ==========================================
 Structure                      Size
 =============================  ==========================================
-Port queues                    16 (4 ports x 4 banks), 4 entries each
-Host and probe queues          2 per bank, 2 entries each
-Output registers               1 per bank
+Port queues                    16 (4 ports x 4 banks), 4 headers each
+Port write buffers             4, 16 slots x 576 bits (``be`` and ``data``)
+Host queues                    1 per bank, 2 whole requests each
+Probe queues                   1 per bank, 2 headers each
+Output registers               1 per bank, header and 576 data bits
 =============================  ==========================================
+
+Results
+-------
 
 With all-hit bank models that take one request per cycle and answer after a
 fixed four cycles, four ports of uniform random single-beat and burst reads
@@ -42,8 +79,29 @@ Lines per cycle over 20,000 cycles     3.6       3.86
 The figure comes from the ``xbar_throughput`` test in ``dv/unit/ingress``
 (seed 13), which fails below the target.
 
+Synthesis at the reduced size (``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_req_xbar_pnr``) gives these figures. The earlier design held
+every request, with its 576 data bits, in flops in every queue and output
+register.
+
+=============================  ==============  ==============
+Figure                         Earlier design  This design
+=============================  ==============  ==============
+Standard cells                 275,128         RESULT_CELLS
+Flip-flops                     52,700          RESULT_FLOPS
+Macros (fakeregfile_64x64)     0               RESULT_MACROS
+Worst setup slack, WC (ps)     532.74          RESULT_WC
+Worst setup slack, BC (ps)     665.97          RESULT_BC
+=============================  ==============  ==============
+
+Checks
+------
+
 The bound checker asserts handshake stability on every channel, that port
-requests carry their own port as source, that host requests sit on their own
-bank's channel, and that every line request leaves on the bank its line maps
-to. Way probes name a set and way rather than a line and are exempt from the
-last rule.
+requests carry their own port as source and only device read and write ops,
+that port reads and probes carry no data, that host requests sit on their
+own bank's channel, and that every line request leaves on the bank its line
+maps to. Way probes name a set and way rather than a line and are exempt
+from the last rule. For the write buffers it asserts that a pushed write
+always finds a free slot, that only slots in use are read, and that at most
+one bank takes a write from one port per cycle.

@@ -84,8 +84,6 @@ module akm_ingress
   logic aw_pop;
   logic ar_decerr;
   logic aw_decerr;
-  logic ar_tenant_may_issue;
-  logic aw_tenant_may_issue;
 
   logic rd_active;
   logic rd_free;
@@ -202,18 +200,11 @@ module akm_ingress
   assign s_axi_arready = accept_enable && ar_push_ready;
   assign s_axi_awready = accept_enable && aw_push_ready;
 
-  // Token-bucket grant for the tenant at the head of each queue. No
-  // regulator is fitted, so every tenant may issue.
-  assign ar_tenant_may_issue = 1'b1;
-  assign aw_tenant_may_issue = 1'b1;
-
   // Burst start
   assign ar_decerr = (ar_cmd.addr[AXI_ADDR_W-1:FLAT_ADDR_W] != '0);
   assign aw_decerr = (aw_cmd.addr[AXI_ADDR_W-1:FLAT_ADDR_W] != '0);
-  assign ar_pop = ar_pop_valid && rd_free && ar_tenant_may_issue
-      && !(ar_decerr && rd_fault_pending);
-  assign aw_pop = aw_pop_valid && wr_free && wslot_free_any && aw_tenant_may_issue
-      && !(aw_decerr && wr_fault_pending);
+  assign ar_pop = ar_pop_valid && rd_free && !(ar_decerr && rd_fault_pending);
+  assign aw_pop = aw_pop_valid && wr_free && wslot_free_any && !(aw_decerr && wr_fault_pending);
 
   akm_ingress_burst u_rd_burst (
       .clk(clk),

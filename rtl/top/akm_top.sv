@@ -161,6 +161,7 @@ module akm_top
   // Unit buses
   akm_cfg_if cfg_bus ();
   akm_line_req_if dev_req[NUM_DEV_PORTS] ();
+  akm_line_req_if regulated_req[NUM_DEV_PORTS] ();
   akm_line_req_if host_req[NUM_BANKS] ();
   akm_line_req_if probe_req[NUM_BANKS] ();
   akm_line_req_if bank_req[NUM_BANKS] ();
@@ -229,10 +230,18 @@ module akm_top
     );
   end
 
+  akm_ingress_regulator u_regulator (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg_bus),
+      .port_in(dev_req),
+      .port_out(regulated_req)
+  );
+
   akm_req_xbar u_xbar (
       .clk(clk),
       .rst_n(rst_n),
-      .port_req(dev_req),
+      .port_req(regulated_req),
       .host_req(host_req),
       .probe_req(probe_req),
       .bank_req(bank_req)

@@ -1,7 +1,10 @@
 // Checker bound to every akm_req_xbar.
 module akm_req_xbar_chk
   import akm_pkg::*;
-(
+#(
+    parameter int unsigned WRITE_SLOTS = 16,
+    parameter int unsigned SLOT_W = 4
+) (
     input logic                              clk,
     input logic                              rst_n,
     input logic          [NUM_DEV_PORTS-1:0] port_valid,
@@ -15,10 +18,29 @@ module akm_req_xbar_chk
     input akm_line_req_t                     probe_data [    NUM_BANKS],
     input logic          [    NUM_BANKS-1:0] bank_valid,
     input logic          [    NUM_BANKS-1:0] bank_ready,
-    input akm_line_req_t                     bank_data  [    NUM_BANKS]
+    input akm_line_req_t                     bank_data  [    NUM_BANKS],
+
+    // Write slots and buffer reads
+    input logic [NUM_DEV_PORTS-1:0][WRITE_SLOTS-1:0] slot_free,
+    input logic [NUM_DEV_PORTS-1:0] slot_available,
+    input logic [NUM_DEV_PORTS-1:0] write_push,
+    input logic [NUM_DEV_PORTS-1:0] buffer_read,
+    input logic [NUM_DEV_PORTS-1:0][SLOT_W-1:0] buffer_read_slot,
+    input logic [NUM_BANKS-1:0][NUM_BANK_SOURCES-1:0] source_pop,
+    input logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_write
 );
 
   localparam int unsigned REQ_W = $bits(akm_line_req_t);
+
+  logic [NUM_DEV_PORTS-1:0][NUM_BANKS-1:0] write_pop;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_DEV_PORTS; p++) begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        write_pop[p][b] = source_pop[b][p] && head_write[b][p];
+      end
+    end
+  end
 
   for (genvar p = 0; p < NUM_DEV_PORTS; p++) begin : g_port
     akm_handshake_chk #(
@@ -35,6 +57,31 @@ module akm_req_xbar_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         port_valid[p] |-> port_data[p].src == SRC_W'(p))
     else $error("%m: port %0d sent source %0d", p, port_data[p].src);
+
+    // Only writes keep their data, so every other port request must carry none
+    port_op_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[p] |-> port_data[p].op inside {OP_DEV_RD, OP_DEV_WR})
+    else $error("%m: port %0d sent op %0d", p, port_data[p].op);
+
+    port_read_no_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[p] && port_data[p].op != OP_DEV_WR
+        |-> port_data[p].be == '0 && port_data[p].data == '0)
+    else $error("%m: port %0d read carries data", p);
+
+    write_finds_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) write_push[p] |-> slot_available[p])
+    else $error("%m: port %0d pushed a write with no free slot", p);
+
+    read_of_used_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buffer_read[p] |-> !slot_free[p][buffer_read_slot[p]])
+    else $error("%m: port %0d read free slot %0d", p, buffer_read_slot[p]);
+
+    one_buffer_read :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_pop[p]))
+    else $error("%m: two banks took writes of port %0d in one cycle", p);
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -68,6 +115,11 @@ module akm_req_xbar_chk
         .payload(bank_data[b])
     );
 
+    probe_no_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        probe_valid[b] |-> probe_data[b].be == '0 && probe_data[b].data == '0)
+    else $error("%m: probe on bank %0d carries data", b);
+
     host_on_its_bank :
     assert property (@(posedge clk) disable iff (!rst_n) host_valid[b] |-> bank_of(
         host_data[b].line
@@ -87,7 +139,10 @@ module akm_req_xbar_chk
 
 endmodule
 
-bind akm_req_xbar akm_req_xbar_chk u_akm_req_xbar_chk (
+bind akm_req_xbar akm_req_xbar_chk #(
+    .WRITE_SLOTS(WRITE_SLOTS),
+    .SLOT_W(SLOT_W)
+) u_akm_req_xbar_chk (
     .clk(clk),
     .rst_n(rst_n),
     .port_valid(port_valid),
@@ -101,5 +156,12 @@ bind akm_req_xbar akm_req_xbar_chk u_akm_req_xbar_chk (
     .probe_data(probe_data),
     .bank_valid(out_valid),
     .bank_ready(bank_ready),
-    .bank_data(out_data)
+    .bank_data(out_data),
+    .slot_free(slot_free),
+    .slot_available(slot_available),
+    .write_push(write_push),
+    .buffer_read(buffer_read),
+    .buffer_read_slot(buffer_read_slot),
+    .source_pop(source_pop),
+    .head_write(head_write)
 );

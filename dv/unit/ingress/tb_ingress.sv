@@ -54,6 +54,7 @@ module tb_ingress;
 
   akm_cfg_if cfg_if ();
   akm_line_req_if port_req[NUM_DEV_PORTS] ();
+  akm_line_req_if regulated_req[NUM_DEV_PORTS] ();
   akm_line_req_if host_req[NUM_BANKS] ();
   akm_line_req_if probe_req[NUM_BANKS] ();
   akm_line_req_if bank_req[NUM_BANKS] ();
@@ -191,10 +192,19 @@ module tb_ingress;
     end
   end
 
+  // Every tenant is unregulated here, as the configuration is zero
+  akm_ingress_regulator u_regulator (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg_if),
+      .port_in(port_req),
+      .port_out(regulated_req)
+  );
+
   akm_req_xbar u_xbar (
       .clk(clk),
       .rst_n(rst_n),
-      .port_req(port_req),
+      .port_req(regulated_req),
       .host_req(host_req),
       .probe_req(probe_req),
       .bank_req(bank_req)
@@ -391,6 +401,7 @@ module tb_ingress;
         pool_pages = 32;
       end
       "slots_full": begin
+        // Short write bursts, so that 32 of them are in flight at once
         bursts_per_port = 500;
         write_percent = 70;
         id_count = 64;
@@ -398,6 +409,7 @@ module tb_ingress;
         wrap_percent = 0;
         single_percent = 30;
         max_len = 15;
+        write_max_len = 1;
         ax_valid_percent = 100;
         w_valid_percent = 100;
         rready_percent = 100;

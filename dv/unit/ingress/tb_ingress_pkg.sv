@@ -21,6 +21,7 @@ package tb_ingress_pkg;
   int unsigned fixed_percent = 20;
   int unsigned wrap_percent = 20;
   int unsigned max_len = 15;
+  int unsigned write_max_len = 255;
   int unsigned long_percent = 2;
   bit full_line_incr = 0;
   int unsigned single_percent = 0;
@@ -270,6 +271,9 @@ package tb_ingress_pkg;
         end
       end
     endcase
+    if (write && item.len > write_max_len) begin
+      item.len = write_max_len;
+    end
 
     item.addr = page_base | axi_addr_t'(offset);
     item.user = tenant_of(item.addr);

@@ -28,6 +28,9 @@ module tb_ingress_side
     if (is_host) begin
       item.op = akm_op_e'($urandom_range(OP_H_CLEANEVICT, OP_H_RDSHARED));
     end else begin
+      // Probes carry no data, and the crossbar does not queue any for them
+      item.be = '0;
+      item.data = '0;
       item.op = akm_op_e'($urandom_range(OP_PRB_INV_WAY, OP_PRB_FLUSH_LINE));
       // Way probes carry a set and way, not a line of this bank
       if (item.op inside {OP_PRB_FLUSH_WAY, OP_PRB_INV_WAY}) begin
