@@ -176,6 +176,41 @@ newer write to a line whose entry has been sent waits until its B returns. A
 read miss of a buffered line is filled from the buffer, which is pinned until
 the fill is taken, and a pin in the cycle of the entry's B keeps the entry.
 
+Buffer query
+------------
+
+The migration engine asks each bank whether its write-back buffer holds a
+line, on ``akm_wbb_query_if`` (port ``wbb``). ``busy`` answers one cycle after
+the query and is high if the buffer held an entry for the line in the query
+cycle, whatever the entry's state: claimed and waiting for its data, waiting
+to go to the lane, sent and waiting for its B, or kept for a pin or a WB_ERR
+report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``valid``
+     - in
+     - a query this cycle, one per cycle at most
+   * - ``line``
+     - in
+     - the line asked about
+   * - ``busy``
+     - out
+     - in the cycle after a query, the buffer held the line then; low in
+       every other cycle
+
+The buffer registers the query and a copy of its 32 valid bits, and compares
+the registered line against the entry lines in the next cycle. This gives the
+answer for the query cycle, because an entry's line is only written when a
+free entry is allocated, and an entry that was free in the query cycle is
+masked by the copied valid bits. For example, an entry whose B arrives at
+the edge that ends the query cycle still answers busy. The compare stays out
+of the pipeline, so a query never delays an op.
+
 Coherence
 ---------
 
@@ -262,7 +297,9 @@ every set written in S3), the tenant MSHR limits, one tracker per line, that
 only a GoAck follows an op of its own set, that every device request gets its
 answers, that no never-refused queue overflows and no fault is dropped, the
 single-port use of the data sub-banks, and the valid/ready rules on the
-grant, snoop and lane channels.
+grant, snoop and lane channels. ``akm_wb_buffer_chk`` checks that the buffer
+holds at most one entry per line and that ``busy`` matches the buffer as it
+was in the query cycle.
 
 ``dv/unit/bank_smoke`` runs one bank against a lane memory and a host
 stand-in. The constrained-random bank testbench is separate

@@ -15,6 +15,7 @@ module akm_bank
           akm_dev_rsp_if.bank   dev_rsp,
           akm_host_bank_if.bank host,
           akm_lane_if.bank      lane,
+          akm_wbb_query_if.bank wbb,
           akm_bank_stat_if.bank stat,
           akm_fault_if.src      fault
 );
@@ -131,7 +132,10 @@ module akm_bank
       .wb_fault_valid(wb_fault_valid),
       .wb_fault_line(wb_fault_line),
       .wb_fault_tenant(wb_fault_tenant),
-      .wb_fault_take(wb_fault_take)
+      .wb_fault_take(wb_fault_take),
+      .wbb_query_valid(wbb.valid),
+      .wbb_query_line(wbb.line),
+      .wbb_query_busy(wbb.busy)
   );
 
   // GoAck and snoop results, never refused

@@ -72,7 +72,11 @@ module akm_bank_pipe
     output logic                   wb_fault_valid,
     output logic [LINE_ADDR_W-1:0] wb_fault_line,
     output logic [   TENANT_W-1:0] wb_fault_tenant,
-    input  logic                   wb_fault_take
+    input  logic                   wb_fault_take,
+
+    input  logic                   wbb_query_valid,
+    input  logic [LINE_ADDR_W-1:0] wbb_query_line,
+    output logic                   wbb_query_busy
 );
 
   akm_pipe_op_t s0;
@@ -382,7 +386,10 @@ module akm_bank_pipe
       .fault_valid(wb_fault_valid),
       .fault_line(wb_fault_line),
       .fault_tenant(wb_fault_tenant),
-      .fault_take(wb_fault_take)
+      .fault_take(wb_fault_take),
+      .query_valid(wbb_query_valid),
+      .query_line(wbb_query_line),
+      .query_busy(wbb_query_busy)
   );
 
   //--------------------------------------------------------------------------

@@ -56,7 +56,11 @@ module akm_wb_buffer
     output logic                   fault_valid,
     output logic [LINE_ADDR_W-1:0] fault_line,
     output logic [   TENANT_W-1:0] fault_tenant,
-    input  logic                   fault_take
+    input  logic                   fault_take,
+
+    input  logic                   query_valid,
+    input  logic [LINE_ADDR_W-1:0] query_line,
+    output logic                   query_busy
 );
 
   logic [LINE_ADDR_W-1:0] line[WBB_ENTRIES];
@@ -257,6 +261,33 @@ module akm_wb_buffer
       fault_pointer <= fault_idx + 1'b1;
     end
   end
+
+  // Migration engine query. We keep the query cycle's valid entries and compare
+  // their lines a cycle later, which is exact because a line is only written
+  // when a free entry is allocated.
+  logic [WBB_ENTRIES-1:0] query_held;
+  logic [LINE_ADDR_W-1:0] query_line_q;
+  logic [WBB_ENTRIES-1:0] query_match;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      query_held <= '0;
+    end else begin
+      query_held <= query_valid ? valid : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    query_line_q <= query_line;
+  end
+
+  always_comb begin
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      query_match[i] = query_held[i] && line[i] == query_line_q;
+    end
+  end
+
+  assign query_busy = query_match != '0;
 
   // Data, read by the pipeline or for an issue
   akm_ram_1r1w #(

@@ -1,3 +1,4 @@
 rtl/bank/akm_bank_data_chk.sv
 rtl/bank/akm_bank_pipe_chk.sv
+rtl/bank/akm_wb_buffer_chk.sv
 rtl/bank/akm_bank_chk.sv

@@ -4,18 +4,21 @@ module akm_bank_pnr
   import akm_pkg::*;
   import akm_pnr_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  akm_cfg_t                cfg,
-    input  akm_line_req_forward_t   req_forward,
-    output logic                    req_ready,
-    output akm_dev_rsp_forward_t    dev_rsp_forward,
-    output akm_host_bank_forward_t  host_forward,
-    input  akm_host_bank_backward_t host_backward,
-    output akm_lane_forward_t       lane_forward,
-    input  akm_lane_backward_t      lane_backward,
-    output akm_bank_stat_forward_t  stat_forward,
-    output akm_fault_forward_t      fault_forward
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  akm_cfg_t                                  cfg,
+    input  akm_line_req_forward_t                     req_forward,
+    output logic                                      req_ready,
+    output akm_dev_rsp_forward_t                      dev_rsp_forward,
+    output akm_host_bank_forward_t                    host_forward,
+    input  akm_host_bank_backward_t                   host_backward,
+    output akm_lane_forward_t                         lane_forward,
+    input  akm_lane_backward_t                        lane_backward,
+    input  logic                                      wbb_query_valid,
+    input  logic                    [LINE_ADDR_W-1:0] wbb_query_line,
+    output logic                                      wbb_busy,
+    output akm_bank_stat_forward_t                    stat_forward,
+    output akm_fault_forward_t                        fault_forward
 );
 
   akm_cfg_if cfg_if ();
@@ -23,6 +26,7 @@ module akm_bank_pnr
   akm_dev_rsp_if dev_rsp_if ();
   akm_host_bank_if host_if ();
   akm_lane_if lane_if ();
+  akm_wbb_query_if wbb_if ();
   akm_bank_stat_if stat_if ();
   akm_fault_if fault_if ();
 
@@ -39,6 +43,8 @@ module akm_bank_pnr
   assign lane_if.req_ready = lane_backward.req_ready;
   assign lane_if.rsp_valid = lane_backward.rsp_valid;
   assign lane_if.rsp = lane_backward.rsp;
+  assign wbb_if.valid = wbb_query_valid;
+  assign wbb_if.line = wbb_query_line;
 
   // Outputs
   assign req_ready = req_if.ready;
@@ -61,6 +67,7 @@ module akm_bank_pnr
   assign stat_forward.init_done = stat_if.init_done;
   assign fault_forward.valid = fault_if.valid;
   assign fault_forward.fault = fault_if.fault;
+  assign wbb_busy = wbb_if.busy;
 
   akm_bank #(
       .BANK_ID(0)
@@ -72,6 +79,7 @@ module akm_bank_pnr
       .dev_rsp(dev_rsp_if),
       .host   (host_if),
       .lane   (lane_if),
+      .wbb    (wbb_if),
       .stat   (stat_if),
       .fault  (fault_if)
   );

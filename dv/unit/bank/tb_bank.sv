@@ -14,6 +14,7 @@ module tb_bank;
   akm_dev_rsp_if dev_rsp_if ();
   akm_host_bank_if host_if ();
   akm_lane_if lane_if ();
+  akm_wbb_query_if wbb_if ();
   akm_bank_stat_if stat_if ();
   akm_fault_if fault_if ();
 
@@ -30,6 +31,8 @@ module tb_bank;
   assign lane_if.req_ready = bus.lane_req_ready;
   assign lane_if.rsp_valid = bus.lane_rsp_valid;
   assign lane_if.rsp = bus.lane_rsp;
+  assign wbb_if.valid = bus.wbb_query_valid;
+  assign wbb_if.line = bus.wbb_query_line;
   assign bus.lane_req_valid_now = lane_if.req_valid;
   assign bus.lane_req_write_now = lane_if.req.write;
   assign bus.snoop_valid_now = host_if.snoop_valid;
@@ -45,6 +48,7 @@ module tb_bank;
       .dev_rsp(dev_rsp_if),
       .host(host_if),
       .lane(lane_if),
+      .wbb(wbb_if),
       .stat(stat_if),
       .fault(fault_if)
   );
@@ -77,6 +81,7 @@ module tb_bank;
     bus.m_init_done <= stat_if.init_done;
     bus.m_fault_valid <= fault_if.valid;
     bus.m_fault <= fault_if.fault;
+    bus.m_wbb_busy <= wbb_if.busy;
   end
 
   // Handshake rules on the bank's own outputs
@@ -124,6 +129,7 @@ module tb_bank;
         stat_if.probe_done,
         stat_if.init_done,
         fault_if.valid,
+        wbb_if.busy,
         req_if.ready
       }
   ))

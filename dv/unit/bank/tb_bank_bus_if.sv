@@ -18,6 +18,8 @@ interface tb_bank_bus_if (
   logic lane_req_ready;
   logic lane_rsp_valid;
   akm_lane_rsp_t lane_rsp;
+  logic wbb_query_valid;
+  logic [LINE_ADDR_W-1:0] wbb_query_line;
 
   // The bank's outputs as they stand now, for backpressure and crossing sequences
   logic lane_req_valid_now;
@@ -51,4 +53,5 @@ interface tb_bank_bus_if (
   logic m_init_done;
   logic m_fault_valid;
   akm_fault_t m_fault;
+  logic m_wbb_busy;
 endinterface

@@ -32,6 +32,15 @@ class tb_env;
 
   bit snoop_offered;
 
+  // Write-back buffer queries: directed ones wait in query_q, and every cycle's query waits
+  // in query_sent for its answer two edges later
+  buffer_query query_q[$];
+  buffer_query query_sent[$];
+  int unsigned query_pct;
+  int unsigned directed_left;
+  int unsigned queries_checked;
+  int unsigned queries_busy;
+
   // Reset
   int unsigned reset_left;
   bit present_in_reset;
@@ -126,11 +135,13 @@ class tb_env;
       observe_stat();
       observe_fault();
       check_limits();
+      if (query_sent.size() >= 2) check_query(query_sent.pop_front());
     end
     if (bus.m_after_reset_edge === 1'b1) check_quiet();
 
     if (reset_left != 0) begin
       if (bus.rst_n === 1'b1) on_reset();
+      query_sent.delete();
       bus.rst_n = 1'b0;
       reset_left--;
       drive_reset();
@@ -162,6 +173,7 @@ class tb_env;
     if (bus.m_probe_done) active = {active, " stat.probe_done"};
     if (bus.m_init_done) active = {active, " stat.init_done"};
     if (bus.m_fault_valid) active = {active, " fault.valid"};
+    if (bus.m_wbb_busy) active = {active, " wbb.busy"};
     if (active != "") begin
       tb_log::error($sformatf("bank outputs active after a reset edge:%s", active));
     end
@@ -236,6 +248,9 @@ class tb_env;
       misses[t] = 0;
     end
     written_version.delete();
+    directed_left -= query_q.size();
+    foreach (query_sent[i]) if (query_sent[i].directed) directed_left--;
+    query_q.delete();
     init_seen = 1'b0;
     cfg.traffic_enable = 1'b0;
   endfunction
@@ -253,6 +268,8 @@ class tb_env;
     bus.lane_req_ready = 1'b0;
     bus.lane_rsp_valid = 1'b0;
     bus.lane_rsp = '0;
+    bus.wbb_query_valid = 1'b0;
+    bus.wbb_query_line = '0;
   endfunction
 
   function void observe_request();
@@ -553,10 +570,99 @@ class tb_env;
     bus.snoop_done_valid = host.next_answer(done);
     bus.snoop_done = done;
 
+    drive_query();
+
     bus.lane_req_ready = lane.ready(bus.lane_req_valid_now, bus.lane_req_write_now);
     bus.lane_rsp_valid = lane.respond(cycle, rsp);
     bus.lane_rsp = rsp;
   endfunction
+
+  // A line that nobody has written can have no buffer entry. The model is asked only about
+  // lines it knows, because asking adds the line to the read-back.
+  function bit never_written(line_t line);
+    if (lane.writes_of(line) != 0) return 1'b0;
+    if (!model.known(line)) return 1'b1;
+    return model.newest(line) == 0 && !model.excl(line);
+  endfunction
+
+  // The query goes out before the lane answers in this cycle, so a write the lane holds now
+  // still has its entry in the query cycle, even if its B is driven in the same cycle
+  function void drive_query();
+    buffer_query query;
+    int unsigned roll;
+    if (query_q.size() != 0) begin
+      query = query_q.pop_front();
+    end else begin
+      query = new();
+      if (query_pct != 0 && chance(query_pct)) begin
+        roll = $urandom_range(99);
+        query.valid = 1'b1;
+        if (roll < 70 && dev_lines.size() != 0) query.line = dev_lines[pick(dev_lines.size())];
+        else if (roll < 85 && ro_lines.size() != 0) query.line = ro_lines[pick(ro_lines.size())];
+        else query.line = bank_line($urandom_range(BANK_SETS - 1), $urandom_range(9000, 8000));
+      end
+    end
+    if (query.valid && lane.busy(query.line, 1'b1)) begin
+      query.must_busy = 1'b1;
+      query.why = {query.why, " (the lane holds its write)"};
+    end
+    if (query.valid && never_written(query.line)) begin
+      query.must_idle = 1'b1;
+      query.why = {query.why, " (never written)"};
+    end
+    bus.wbb_query_valid = query.valid;
+    bus.wbb_query_line  = query.valid ? query.line : '0;
+    query_sent.push_back(query);
+  endfunction
+
+  function void check_query(buffer_query query);
+    bit busy;
+    if ($isunknown(bus.m_wbb_busy)) begin
+      tb_log::error("wbb.busy is unknown");
+      return;
+    end
+    busy = bus.m_wbb_busy;
+    if (query.directed) directed_left--;
+    if (!query.valid) begin
+      if (busy) tb_log::error("wbb.busy high with no query in the cycle before");
+      return;
+    end
+    queries_checked++;
+    if (busy) queries_busy++;
+    if (query.must_busy && !busy) begin
+      tb_log::error($sformatf("wbb.busy low for line %08h%s", query.line, query.why));
+    end
+    if (query.must_idle && busy) begin
+      tb_log::error($sformatf("wbb.busy high for line %08h%s", query.line, query.why));
+    end
+  endfunction
+
+  // Directed query with the answer the test expects (1 or 0), or -1 to leave it to the rules
+  // above
+  function void query_buffer(line_t line, int expect_busy, string why = "");
+    buffer_query query;
+    query = new();
+    query.valid = 1'b1;
+    query.line = line;
+    query.directed = 1'b1;
+    query.must_busy = expect_busy == 1;
+    query.must_idle = expect_busy == 0;
+    if (why != "") query.why = {" (", why, ")"};
+    directed_left++;
+    query_q.push_back(query);
+  endfunction
+
+  task automatic wait_queries(int unsigned limit = 1000);
+    longint unsigned start;
+    start = cycle;
+    while (directed_left != 0) begin
+      if (cycle - start > limit) begin
+        tb_log::error($sformatf("%0d buffer queries unanswered", directed_left));
+        return;
+      end
+      tick();
+    end
+  endtask
 
   // Device requests
   function int find_tag(int unsigned port, bit write);
@@ -850,6 +956,10 @@ class tb_env;
                     host_unexpected_faults,
                     expected_host_unexpected
                     ));
+    end
+    if (queries_checked != 0) begin
+      tb_log::info($sformatf(
+                   "%0d buffer queries checked, %0d answered busy", queries_checked, queries_busy));
     end
     tb_log::info($sformatf(
                  "requests %0d, hit and miss pulses %0d, probes %0d, lane fills %0d, lane writes %0d, peak write-backs %0d",

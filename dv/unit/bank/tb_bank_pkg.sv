@@ -397,6 +397,16 @@ package tb_bank_pkg;
     longint unsigned due;
   endclass
 
+  // One cycle's query of the write-back buffer and what the testbench knows of its answer
+  class buffer_query;
+    bit valid;
+    line_t line;
+    bit directed;
+    bit must_busy;
+    bit must_idle;
+    string why;
+  endclass
+
   class lane_failure;
     bit write;
     line_t line;
@@ -1058,6 +1068,7 @@ package tb_bank_pkg;
   `include "tb_bank_env.svh"
   `include "tb_bank_tests.svh"
   `include "tb_bank_tests_host.svh"
+  `include "tb_bank_tests_buffer.svh"
   `include "tb_bank_tests_order.svh"
 
 endpackage

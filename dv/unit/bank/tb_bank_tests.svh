@@ -90,6 +90,7 @@ class tb_base_tests extends tb_env;
     cfg.flush_lo = low;
     cfg.flush_hi = high;
     probe_pct = arg("PROBES", 1);
+    query_pct = arg("QUERIES", 50);
 
     if (with_host) begin
       foreach (dev_lines[i]) if (i % 2 == 0) host.lines.push_back(dev_lines[i]);

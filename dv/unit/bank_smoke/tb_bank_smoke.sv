@@ -18,6 +18,7 @@ module tb_bank_smoke;
   akm_dev_rsp_if dev_rsp ();
   akm_host_bank_if host ();
   akm_lane_if lane ();
+  akm_wbb_query_if wbb ();
   akm_bank_stat_if stat ();
   akm_fault_if fault ();
 
@@ -31,6 +32,7 @@ module tb_bank_smoke;
       .dev_rsp(dev_rsp),
       .host(host),
       .lane(lane),
+      .wbb(wbb),
       .stat(stat),
       .fault(fault)
   );
@@ -112,6 +114,49 @@ module tb_bank_smoke;
     end
     return answer;
   endfunction
+
+  // Write-back buffer query: every cycle one write that the lane holds, whose entry must
+  // still be in the buffer in that cycle; busy comes back a cycle later
+  logic wbb_query_valid;
+  logic [LINE_ADDR_W-1:0] wbb_query_line;
+  logic wbb_query_sent;
+  logic [LINE_ADDR_W-1:0] wbb_query_sent_line;
+  int unsigned wbb_queries_busy;
+
+  assign wbb.valid = wbb_query_valid;
+  assign wbb.line  = wbb_query_line;
+
+  function automatic bit lane_write_held(output logic [LINE_ADDR_W-1:0] line);
+    akm_lane_req_t writes[$];
+    foreach (lane_pending[i]) if (lane_pending[i].write) writes.push_back(lane_pending[i]);
+    foreach (lane_held_writes[i]) writes.push_back(lane_held_writes[i]);
+    line = '0;
+    if (writes.size() == 0) return 1'b0;
+    line = writes[cycle_count%writes.size()].line;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [LINE_ADDR_W-1:0] line;
+    if (!rst_n) begin
+      wbb_query_valid <= 1'b0;
+      wbb_query_sent  <= 1'b0;
+    end else begin
+      wbb_query_valid <= lane_write_held(line);
+      wbb_query_line <= line;
+      wbb_query_sent <= wbb_query_valid;
+      wbb_query_sent_line <= wbb_query_line;
+      if (wbb_query_sent && wbb.busy !== 1'b1) begin
+        $display("ERROR: wbb.busy low for line %h while the lane held its write",
+                 wbb_query_sent_line);
+        error_count++;
+      end else if (!wbb_query_sent && wbb.busy !== 1'b0) begin
+        $display("ERROR: wbb.busy not low with no query");
+        error_count++;
+      end
+      if (wbb_query_sent) wbb_queries_busy++;
+    end
+  end
 
   always @(posedge clk) begin
     lane.rsp_valid <= 1'b0;
@@ -1101,6 +1146,7 @@ module tb_bank_smoke;
     wait_cycles(20);
     $display("lane reads %0d, lane writes %0d, snoops %0d, probes done %0d, faults %0d",
              lane_reads, lane_writes, snoops_seen, probes_done, faults.size());
+    $display("buffer queries of held writes %0d", wbb_queries_busy);
     if (error_count == 0) begin
       $display("%s finished after %0d cycles", test_name, cycle_count);
       $display("TEST PASSED");
