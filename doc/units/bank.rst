@@ -274,7 +274,11 @@ The fault port takes one report per cycle and has no ready. All pipeline
 faults, FILL_ERR included, come from the S3 decision, which decides one op
 per cycle, so they go straight into the output register and never queue. A
 write-back whose B carries an error keeps its buffer entry until its report
-has gone out in a cycle without a pipeline fault. No fault is dropped in the
+has gone out in a cycle without a pipeline fault. Reports that wait together
+go out round-robin by buffer entry, starting after the entry reported last,
+so an entry that fails again waits behind every other failure. A write-back
+carries its buffer entry in the low five bits of its lane tag, which is how
+the testbench follows this order. No fault is dropped in the
 bank. A host that sends a stray GoAck every cycle delays the WB_ERR reports
 and keeps their entries busy for as long as it does so.
 

@@ -111,6 +111,14 @@ These checks run in every test:
 * The grant, snoop and lane request channels hold valid and payload while
   stalled (``akm_handshake_chk``), and the bank's outputs are never X out of
   reset.
+* Every WB_ERR report names the failed write-back that comes first in
+  round-robin order of buffer entry (the low bits of the lane tag) after the
+  entry reported last, among those whose error B the bank had taken when it
+  picked the report.
+* In the random tests the testbench queries the write-back buffer with a
+  random line in half of the cycles. ``busy`` must be high when the lane held
+  a write of the line in the query cycle, low when nobody has ever written the
+  line, and low in every cycle after a cycle without a query.
 
 At the end of every test the environment waits until all traffic has
 drained, then reads back every line the test touched and compares it with the
@@ -254,6 +262,22 @@ every event of one line.
        snoop, host copy kept), and meeting a device write miss in either
        arrival order, which decides whether the write survives
      - range invalidate
+   * - ``wbb_query``
+     - eight flushed dirty lines while the lane refuses their writes, then
+       while it holds their B, then while the B return (one with an error):
+       ``busy`` is high for each of them until the cycle its B is taken and
+       low afterwards, and low throughout for dirty lines that were not
+       flushed, clean lines and an absent line
+     - migration engine query
+   * - ``wb_error_order``
+     - six rounds of one failed flush alone, then two to six failed flushes
+       whose B return while a stray GoAck every cycle keeps the fault port
+       busy; their reports must follow the round-robin order
+     - error reports, mutant M003
+   * - ``replay_reserve``
+     - with a fill held, 33 reads queue behind it and exactly 32 are taken;
+       then with 32 reads queued, exactly 4 of 5 probes are taken
+     - replay room for probes, mutant M022
    * - ``probe_way``
      - flush way probes over all 16 ways of a set, with a range whose ends
        are two of its lines. Dirty lines inside are written back once and

@@ -41,6 +41,19 @@ class tb_env;
   int unsigned queries_checked;
   int unsigned queries_busy;
 
+  // Failed write-backs waiting for their WB_ERR report, by buffer entry (the low bits of
+  // the lane tag), with the step whose B carried the error. Reports that wait together go
+  // out round-robin by entry, starting after the entry reported last.
+  line_t wb_tag_line[int unsigned];
+  longint unsigned wb_err_step[int unsigned];
+  line_t wb_err_line[int unsigned];
+  int unsigned wb_err_pointer;
+  int unsigned wb_err_checked;
+
+  // Stray GoAcks, one per cycle, which keep the pipeline raising faults
+  int unsigned stray_goacks;
+  line_t stray_goack_line;
+
   // Reset
   int unsigned reset_left;
   bit present_in_reset;
@@ -248,6 +261,11 @@ class tb_env;
       misses[t] = 0;
     end
     written_version.delete();
+    wb_tag_line.delete();
+    wb_err_step.delete();
+    wb_err_line.delete();
+    wb_err_pointer = 0;
+    stray_goacks = 0;
     directed_left -= query_q.size();
     foreach (query_sent[i]) if (query_sent[i].directed) directed_left--;
     query_q.delete();
@@ -438,6 +456,7 @@ class tb_env;
         written_version[req.line] = version;
       end
     end
+    if (req.write) wb_tag_line[int'(req.tag[WBB_W-1:0])] = req.line;
     lane.accept(req, cycle);
   endfunction
 
@@ -506,6 +525,7 @@ class tb_env;
                         fault.line
                         ));
         end
+        if (fault.kind == FLT_WB_ERR) check_wb_error_order(fault.line);
       end
       FLT_HOST_UNEXPECTED: begin
         host_unexpected_faults++;
@@ -514,6 +534,53 @@ class tb_env;
       default:
       tb_log::error($sformatf("bank raised fault %s (line %08h)", fault.kind.name(), fault.line));
     endcase
+  endfunction
+
+  function void note_wb_error(int unsigned entry);
+    if (!wb_tag_line.exists(entry)) begin
+      tb_log::error($sformatf("write-back B on lane tag entry %0d with no write sent", entry));
+      return;
+    end
+    if (wb_err_step.exists(entry)) begin
+      tb_log::error($sformatf("second failed write-back on entry %0d before its report", entry));
+    end
+    wb_err_step[entry] = cycle;
+    wb_err_line[entry] = wb_tag_line[entry];
+  endfunction
+
+  // The report seen now was picked two cycles ago, among the entries whose error B had been
+  // taken by then (driven at least three steps ago) and were not yet reported
+  function void check_wb_error_order(line_t line);
+    int expected;
+    int reported;
+    int unsigned entry;
+    expected = -1;
+    reported = -1;
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      entry = (wb_err_pointer + i) % WBB_ENTRIES;
+      if (wb_err_step.exists(entry) && wb_err_step[entry] + 3 <= cycle) begin
+        if (expected < 0) expected = entry;
+        if (wb_err_line[entry] == line && reported < 0) reported = entry;
+      end
+    end
+    if (reported < 0) begin
+      tb_log::error($sformatf("WB_ERR for line %08h, which has no failed write-back waiting", line));
+      return;
+    end
+    if (reported != expected) begin
+      tb_log::error($sformatf(
+                    "WB_ERR for entry %0d (line %08h) while entry %0d (line %08h) came first after entry %0d",
+                    reported,
+                    line,
+                    expected,
+                    wb_err_line[expected],
+                    (wb_err_pointer + WBB_ENTRIES - 1) % WBB_ENTRIES
+                    ));
+    end
+    wb_err_checked++;
+    wb_err_step.delete(reported);
+    wb_err_line.delete(reported);
+    wb_err_pointer = (reported + 1) % WBB_ENTRIES;
   endfunction
 
   // MSHR limits seen through the fills in flight at the lane (each needs its own MSHR)
@@ -566,6 +633,12 @@ class tb_env;
     bus.grant_ready = chance(grant_ready_pct);
     bus.snoop_ready = chance(snoop_ready_pct);
     bus.goack_valid = host.next_goack(line);
+    if (!bus.goack_valid && stray_goacks != 0) begin
+      bus.goack_valid = 1'b1;
+      line = stray_goack_line;
+      stray_goacks--;
+      expected_host_unexpected++;
+    end
     bus.goack_line = line;
     bus.snoop_done_valid = host.next_answer(done);
     bus.snoop_done = done;
@@ -575,6 +648,7 @@ class tb_env;
     bus.lane_req_ready = lane.ready(bus.lane_req_valid_now, bus.lane_req_write_now);
     bus.lane_rsp_valid = lane.respond(cycle, rsp);
     bus.lane_rsp = rsp;
+    if (bus.lane_rsp_valid && rsp.write && rsp.err) note_wb_error(int'(rsp.tag[WBB_W-1:0]));
   endfunction
 
   // A line that nobody has written can have no buffer entry. The model is asked only about

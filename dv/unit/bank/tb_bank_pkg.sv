@@ -11,6 +11,10 @@ package tb_bank_pkg;
   localparam int unsigned DEV_TAGS = ROB_SLOTS;
   localparam int unsigned ERRORS_PRINTED = 30;
 
+  // Replay queue room of the bank's description: 36 entries, 4 of them kept for probes
+  localparam int unsigned REPLAY_ROOM = 36;
+  localparam int unsigned PROBE_ROOM = 4;
+
   typedef enum int {
     HOST_I,
     HOST_S,

@@ -9,6 +9,8 @@ class tb_buffer_tests extends tb_host_tests;
   virtual task automatic run_test();
     case (test_name)
       "wbb_query": test_wbb_query();
+      "wb_error_order": test_wb_error_order();
+      "replay_reserve": test_replay_reserve();
       default: super.run_test();
     endcase
   endtask
@@ -100,6 +102,128 @@ class tb_buffer_tests extends tb_host_tests;
     if (tb_log::seen("fault FLT_WB_ERR") != 1) tb_log::error("failed write-back not reported");
     model.set_value(flushed[1], lane.read_mem(flushed[1]));
     query_all(flushed, others, 1'b0, "write-back finished");
+  endtask
+
+  // Failed write-backs whose reports wait together behind a stream of pipeline faults go out
+  // round-robin by buffer entry, starting after the entry reported last. Each round first
+  // reports one failure alone, so the next round starts from a known entry.
+  task automatic test_wb_error_order();
+    line_t lines[$];
+    line_t line;
+    bank_op op;
+    longint unsigned start;
+    int unsigned expected_reports;
+    wait_init();
+    stray_goack_line = bank_line(700, 7);
+    expected_reports = 0;
+    for (int round = 0; round < 6; round++) begin
+      // One failure alone
+      line = bank_line(710 + round, 1);
+      dev_write(op, 0, line, FULL_BE, random_data());
+      wait_op(op);
+      lane.fail_writes[line] = 1;
+      void'(try_probe(OP_PRB_FLUSH_LINE, line));
+      wait_probes();
+      wait_idle("single failure");
+      model.set_value(line, lane.read_mem(line));
+      expected_reports++;
+
+      // Two to six failures whose B return while stray GoAcks block the reports
+      lines.delete();
+      for (int i = 0; i < 2 + round % 5; i++) begin
+        line = bank_line(720 + round * 8 + i, 1);
+        lines.push_back(line);
+        dev_write(op, i % NUM_DEV_PORTS, line, FULL_BE, random_data());
+      end
+      wait_idle("dirty lines");
+      lane.hold_writes = 1'b1;
+      foreach (lines[i]) begin
+        lane.fail_writes[lines[i]] = 1;
+        void'(try_probe(OP_PRB_FLUSH_LINE, lines[i]));
+      end
+      start = cycle;
+      while (lane.writes_out != lines.size() && cycle - start < 1000) tick();
+      if (lane.writes_out != lines.size()) tb_log::error("flushed write-backs did not reach the lane");
+      stray_goacks = 40 + lines.size() * 4;
+      tick(4);
+      lane.hold_writes = 1'b0;
+      wait_probes();
+      wait_idle("reports");
+      start = cycle;
+      while ((wb_err_step.size() != 0 || stray_goacks != 0) && cycle - start < 1000) tick();
+      if (wb_err_step.size() != 0) tb_log::error("failed write-backs never reported");
+      foreach (lines[i]) model.set_value(lines[i], lane.read_mem(lines[i]));
+      expected_reports += lines.size();
+    end
+    if (wb_err_checked != expected_reports) begin
+      tb_log::error($sformatf(
+                    "%0d WB_ERR reports checked for order, %0d failed write-backs",
+                    wb_err_checked,
+                    expected_reports
+                    ));
+    end
+  endtask
+
+  // Requests that wait behind a held fill take replay entries. The bank takes 32 of them and
+  // keeps the last 4 entries for probes, which may queue behind the same fill.
+  task automatic test_replay_reserve();
+    localparam int unsigned SHARED = REPLAY_ROOM - PROBE_ROOM;
+    line_t line;
+    bank_op op;
+    bank_op waiting[$];
+    bank_op probes[$];
+    int unsigned accepted;
+    wait_init();
+
+    // One read more than the shared room, behind a read miss whose fill is held
+    line = bank_line(760, 2);
+    lane.hold_reads = 1'b1;
+    dev_read(op, 0, line);
+    wait_accepted(op);
+    for (int i = 0; i <= SHARED; i++) begin
+      dev_read(op, i % NUM_DEV_PORTS, line, tenant_t'(i % 4));
+      waiting.push_back(op);
+    end
+    tick(400);
+    accepted = 0;
+    foreach (waiting[i]) if (waiting[i].accepted) accepted++;
+    if (accepted != SHARED) begin
+      tb_log::error($sformatf(
+                    "%0d reads waiting behind a held fill were taken, the shared replay room is %0d",
+                    accepted,
+                    SHARED
+                    ));
+    end
+    lane.hold_reads = 1'b0;
+    wait_idle("reads behind a fill");
+
+    // The shared room taken, then the probe room, then one probe too many
+    line = bank_line(761, 2);
+    lane.hold_reads = 1'b1;
+    dev_read(op, 1, line);
+    wait_accepted(op);
+    waiting.delete();
+    for (int i = 0; i < SHARED; i++) begin
+      dev_read(op, i % NUM_DEV_PORTS, line);
+      waiting.push_back(op);
+    end
+    foreach (waiting[i]) wait_accepted(waiting[i]);
+    for (int i = 0; i <= PROBE_ROOM; i++) begin
+      probes.push_back(try_probe(i % 2 == 0 ? OP_PRB_FLUSH_LINE : OP_PRB_INV_LINE, line));
+    end
+    tick(400);
+    accepted = 0;
+    foreach (probes[i]) if (probes[i].accepted) accepted++;
+    if (accepted != PROBE_ROOM) begin
+      tb_log::error($sformatf(
+                    "%0d probes taken with the shared replay room full, %0d entries are kept for them",
+                    accepted,
+                    PROBE_ROOM
+                    ));
+    end
+    lane.hold_reads = 1'b0;
+    wait_probes();
+    wait_idle("probes behind a fill");
   endtask
 
 endclass
