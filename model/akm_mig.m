@@ -9,7 +9,7 @@ type
 
   Tier: enum {DDR, HBM};
   OpKind: enum {PROMOTE, DEMOTE};
-  OpState: enum {OP_IDLE, OP_COPY, OP_TABLE, OP_DRAIN, OP_DONE};
+  OpState: enum {OP_IDLE, OP_COPY, OP_TABLE, OP_SHOOT, OP_DRAIN, OP_DONE};
   CopyState: enum {C_NONE, C_QUERY, C_READ, C_WRITE, C_DONE};
   AccState: enum {A_NONE, A_ISSUED, A_DONE};
   LaneState: enum {L_NONE, L_XLATE, L_ROUTE, L_PARKED, L_MEM};
@@ -17,6 +17,7 @@ type
   WbState: enum {WB_NONE, WB_PENDING, WB_SENT};
   FrameState: enum {FR_OTHER, FR_PAGE, FR_FREE, FR_REUSED};
   WalkState: enum {W_NONE, W_ISSUED, W_DONE};
+  LookupState: enum {LK_NONE, LK_ASKED, LK_ANSWERED};
   TableWrite: enum {TW_NONE, TW_HELD, TW_ISSUED, TW_DONE};
 
   -- stale: the location does not hold a value of this page
@@ -55,6 +56,12 @@ type
     in_hbm: boolean;
   end;
 
+  Lookup: record
+    state: LookupState;
+    stale: boolean;
+    in_hbm: boolean;
+  end;
+
 var
   -- memory
   mem: array[Tier] of array[LineIdx] of MemData;
@@ -70,6 +77,9 @@ var
   lane: array[LineIdx] of LaneReq;
   tlb_valid: boolean;
   tlb_hbm: boolean;
+  lookup: Lookup;
+  cache_valid: boolean;
+  cache_hbm: boolean;
   walk: Walk;
   table_write: TableWrite;
   table_err: boolean;
@@ -118,7 +128,7 @@ end;
 
 function in_table(): boolean;
 begin
-  return op = OP_COPY | op = OP_TABLE;
+  return op = OP_COPY | op = OP_TABLE | op = OP_SHOOT;
 end;
 
 function copy_in_flight(i: LineIdx): boolean;
@@ -272,6 +282,11 @@ procedure shootdown();
 begin
   tlb_valid := false;
   undefine tlb_hbm;
+  cache_valid := false;
+  undefine cache_hbm;
+  if lookup.state != LK_NONE then
+    lookup.stale := true;
+  end;
   if walk.state != W_NONE then
     walk.stale := true;
   end;
@@ -279,7 +294,7 @@ end;
 
 -- start
 
-ruleset k: OpKind; loaded: boolean; v: Val do
+ruleset k: OpKind; loaded: boolean; cached: boolean; v: Val do
   startstate "reset"
   begin
     kind := k;
@@ -309,6 +324,15 @@ ruleset k: OpKind; loaded: boolean; v: Val do
     else
       undefine tlb_hbm;
     end;
+    cache_valid := cached;
+    if cached then
+      cache_hbm := k = DEMOTE;
+    else
+      undefine cache_hbm;
+    end;
+    lookup.state := LK_NONE;
+    undefine lookup.stale;
+    undefine lookup.in_hbm;
     walk.state := W_NONE;
     undefine walk.stale;
     undefine walk.in_hbm;
@@ -485,11 +509,49 @@ begin
   undefine tlb_hbm;
 end;
 
--- remap walk and table write
+rule "lane sends a lookup to the remap unit"
+  !tlb_valid & lookup.state = LK_NONE
+  & exists i: LineIdx do lane[i].state = L_XLATE end
+==>
+begin
+  lookup.state := LK_ASKED;
+  lookup.stale := false;
+end;
+
+rule "lane takes the lookup answer"
+  lookup.state = LK_ANSWERED
+==>
+begin
+  if !lookup.stale then
+    tlb_valid := true;
+    tlb_hbm := lookup.in_hbm;
+  end;
+  lookup.state := LK_NONE;
+  undefine lookup.stale;
+  undefine lookup.in_hbm;
+end;
+
+-- remap cache, walk and table write
+
+rule "remap cache drops the page"
+  cache_valid
+==>
+begin
+  cache_valid := false;
+  undefine cache_hbm;
+end;
+
+rule "remap cache answers a lookup"
+  lookup.state = LK_ASKED & cache_valid
+==>
+begin
+  lookup.state := LK_ANSWERED;
+  lookup.in_hbm := cache_hbm;
+end;
 
 rule "walk issues"
-  !tlb_valid & walk.state = W_NONE & table_write = TW_NONE
-  & exists i: LineIdx do lane[i].state = L_XLATE end
+  lookup.state = LK_ASKED & !cache_valid & walk.state = W_NONE
+  & table_write = TW_NONE
 ==>
 begin
   walk.state := W_ISSUED;
@@ -516,8 +578,12 @@ begin
     walk.stale := false;
     undefine walk.in_hbm;
   else
-    tlb_valid := true;
-    tlb_hbm := walk.in_hbm;
+    cache_valid := true;
+    cache_hbm := walk.in_hbm;
+    if lookup.state = LK_ASKED then
+      lookup.state := LK_ANSWERED;
+      lookup.in_hbm := walk.in_hbm;
+    end;
     walk.state := W_NONE;
     undefine walk.stale;
     undefine walk.in_hbm;
@@ -548,26 +614,33 @@ end;
 rule "table write done"
   table_write = TW_DONE
 ==>
-var
-  home: Tier;
 begin
   table_write := TW_NONE;
   if table_err then
     abort();
   else
-    home := tier_of(table_in_hbm);
-    for i: LineIdx do
-      if mem[home][i].stale then
-        error "commit with a line missing from the new home";
-      elsif mem[home][i].val != ghost[i] then
-        error "commit with a line's last write missing from the new home";
-      end;
-    end;
-    shootdown();
-    free_frame := kind = DEMOTE;
-    remove_from_table();
+    op := OP_SHOOT;
   end;
   undefine table_err;
+end;
+
+rule "commit shoots the page down"
+  op = OP_SHOOT
+==>
+var
+  home: Tier;
+begin
+  home := tier_of(table_in_hbm);
+  for i: LineIdx do
+    if mem[home][i].stale then
+      error "commit with a line missing from the new home";
+    elsif mem[home][i].val != ghost[i] then
+      error "commit with a line's last write missing from the new home";
+    end;
+  end;
+  shootdown();
+  free_frame := kind = DEMOTE;
+  remove_from_table();
 end;
 
 -- memory
@@ -760,7 +833,7 @@ invariant "the remap entry names a frame only while the page owns it"
   table_in_hbm -> frame = FR_PAGE;
 
 invariant "a translation names a frame only while the page owns it"
-  (tlb_valid & tlb_hbm) -> frame = FR_PAGE;
+  ((tlb_valid & tlb_hbm) | (cache_valid & cache_hbm)) -> frame = FR_PAGE;
 
 invariant "the outcome matches the remap entry"
   op = OP_DONE -> (table_in_hbm = ((kind = PROMOTE) != aborted));
