@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-The host-link coherence protocol and the bank pipeline that carries it are model-checked in Murphi with rumur. We keep two small models in ``model/``. The message model (``akm_msg.m``) follows the messages between one host agent and one home bank. The pipeline model (``akm_pipe.m``) follows one bank cycle by cycle, with its replay queue, MSHRs, write-back buffer and snoop filter. Both are written at the smallest size at which requests collide, and both run with ``make model``, which calls ``scripts/run_model.sh``. The run is not part of CI.
+The host-link coherence protocol and the bank pipeline that carries it are model-checked in Murphi with rumur. So is the ownership-and-migration protocol below the banks. We keep three small models in ``model/``. The message model (``akm_msg.m``) follows the messages between one host agent and one home bank. The pipeline model (``akm_pipe.m``) follows one bank cycle by cycle, with its replay queue, MSHRs, write-back buffer and snoop filter. The migration model (``akm_mig.m``) follows one page operation through a lane, a bank's write-back buffer and a memory that reorders accesses. All three are written at the smallest size at which requests collide, and all three run with ``make model``, which calls ``scripts/run_model.sh``. The run is not part of CI.
 
 Each model keeps a ghost copy of the last value written to every line. Writes update it at the point where they are ordered, and every read and every held copy is compared with it. A message or event that the receiving state does not expect stops the run with an error.
 
@@ -102,10 +102,138 @@ M3, replay leaves the queue too early
 
 We also ran copies of the models with deliberate faults, kept outside the repository, to see that the checks can fail. The message model fails when RdOwn drops a dirty bank copy, when a partial WrLine merges with memory instead of the bank copy, when the eviction victim may hold a grant, and when a DirtyEvict is always written. The final pipeline model fails when any one of the fixes for M1, M2 and M3 is taken out.
 
+Migration model
+---------------
+
+The migration model runs one page operation below the cache. A promotion copies the page from its DDR5 home into frame F, and a demotion copies it from F back to its home. Around the migration engine the model has one lane with its translation buffer, the remap unit with the page's remap cache entry, one walk and the table write, the write-back buffer and fills of one bank, and a memory that holds the page's DDR5 lines, the lines of F and the page's remap entry. The page has two lines, and both belong to the one bank and its lane. The rules follow the tiering contract of the microarchitecture (section Tiering), the order at a shootdown of the lane (section Lanes and remap cache) and the Migration and Frames sections of the specification.
+
+Each rule is one event of that contract. A request enters the lane's route stage in one step, which takes the translation buffer entry, the migration answer and the epoch colour of its lookup cycle. It leaves the route stage in a later step, either issued to memory or parked, so every event of the engine can fall between the lookup and its answer. The memory performs the accesses in flight in any order and answers each one in a later step. A read can therefore pass a write to the same line, and a walk can return after the commit. Copy reads, copy writes and the remap table write may fail. Once F is freed, another page writes each line of F.
+
+The bank is modelled below its cache. Device writes, host writes and host dirty write-backs all reach memory as the write-back buffer entry of their line, so they are one event here, and any of them can arrive while the line's copy is in flight. A newer write replaces the data of an entry that has not been sent to the lane, and the entry is kept until its answer comes back. A fill is sent only while its line has no entry, because the bank fills from the buffer otherwise, and a line never has a fill and a write in the lane at once.
+
+For example, a promotion can run like this. The engine queries the write-back buffer for line 0, which is empty, and marks the copy of line 0 in flight in the same step. A host dirty write-back of line 0 then enters the buffer and the lane, gets ``write_wait`` and parks. The copy read and write of line 0 finish, the line counts as copied, and the wake sends the parked write back through the lane, where it now gets ``write_both``. Line 1 is copied the same way, the engine writes the remap entry and shoots the page down after its ``B``, and the invariants check at every step that the DDR5 home, the copied lines of F and, after the commit, the new home hold each line's last write.
+
+.. list-table:: Migration model checks
+   :header-rows: 1
+
+   * - Check
+     - How it is checked
+   * - Every read returns the last write
+     - The ghost holds the data of the last write whose answer reached the bank. Every fill is compared with it when its answer reaches the bank, and a fill that returns a location that does not hold the page's data is an error.
+   * - The source stays complete
+     - invariant: while the page is in flight, the source holds the last write of every line that has no write in memory
+   * - Copied lines are complete
+     - invariant: while the page is in flight, the destination holds the last write of every copied line that has no write in memory
+   * - The commit is complete
+     - when the shootdown is accepted, the new home holds the last write of every line
+   * - The home is complete
+     - invariant: once the page has left the in-flight table, the home that its remap entry names holds the last write of every line that has no write in memory
+   * - Frame ownership
+     - A lane access or copy that is routed to F or reaches F while the page does not own F is an error. Invariants: the remap entry, the remap cache entry and the translation buffer name F only while the page owns it, and the outcome (commit or abort) matches the remap entry.
+   * - Order
+     - An access issued to a memory line while another access to that line is in flight, one of the two a write, is an error. Lane accesses, copies and the other page's writes to F count together. A walk read and a table write in memory together are an error too.
+   * - Expected events
+     - a ``wdone`` without the line's write bit, a second write bit for one line, a write or fill answer without its bank request, and a ``write_both`` with the same home and destination are errors
+   * - Progress
+     - rumur's deadlock check, and the liveness property that from every reachable state a state can be reached in which the operation has ended and every write has completed
+
+Rules decided for page operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The contract leaves the points below open. The model fixes them as follows, and the specification must state them.
+
+#. A write whose ``write_wait`` answer has not yet parked it when ``wake`` pulses is woken too. In cycle terms, ``wake`` pulses in the cycle after its event, when the answers to the lookups of the event's cycle arrive, and a write whose ``write_wait`` answer arrives in a wake cycle goes back through translation instead of parking (counterexample W1).
+#. ``epoch_busy[e]`` counts a request from its lookup cycle, the route stage included, and the engine flips ``epoch`` in the cycle it removes the page from its table (counterexample E1).
+#. A frame is freed only after the old colour has drained in every lane and every copy read and copy write of the operation has been answered (counterexample F1).
+#. After an abort, a copy read or write still in memory is dropped when it answers, and no copy write is issued. A query whose answer has not come back is dropped.
+#. A copy read left over from an abort may still be in memory when a lane write to the same source line is issued, because the abort no longer parks that write. Its data is dropped, so the order of the two does not matter, and the one-access-per-line rule of the specification (Memory ports) must allow this case (counterexample O1).
+#. An operation keeps its slot until every write bit of the slot is clear, so that a late ``wdone`` never reaches the next operation in the slot.
+#. When a query comes back busy, the engine queries the line again later. The model leaves the time free.
+#. From the cycle the remap unit accepts a table write until its ``B``, no walk of that table line is issued. The write goes to memory once no walk of the line has a read out.
+#. A table write that fails leaves the entry unchanged, so its abort sends no shootdown. A copy write that fails may have changed the destination, and the model writes it.
+#. ``wdone`` pulses in the cycle the write's answer goes to the bank.
+#. ``epoch`` is flipped only to free a frame, that is at a promotion's abort and at a demotion's commit.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+The model as first written found O1. W1, E1 and F1 came from copies of the model that follow another reading of the contract, and each is a case that the unit and top-level testbenches must cover. In each case F is the frame of the operation.
+
+W1, write_wait answer crosses the wake
+  The page is in F, and a demotion starts. The engine queries line 0, so its copy is in flight. A device write-back of line 0 moves to the lane's route stage in cycle *c*, and its lookup answer in cycle *c* + 1 is ``write_wait``. In cycle *c* the copy read of line 1 returns an error, the operation aborts and ``wake`` pulses while nothing is parked. In cycle *c* + 1 the write parks, and no wake follows because the operation is gone. The write-back never completes, and the bank's line hangs. The model found this with both lines, each holding a parked write. A write looked up in the cycle of a commit's shootdown, which gets ``write_wait`` because every line is copied, hangs the same way. Test: abort an operation, and separately commit one, in the cycle a write of the page is looked up, and check that the write completes and reaches the home. Fix: rule 1.
+
+E1, route stage not counted in the drain
+  A promotion has copied line 0 into F. A fill of line 0 moves to the route stage and gets ``read_dest``. In the same cycle the copy read of line 1 returns an error, the engine aborts and flips ``epoch``. If ``epoch_busy`` counts the fill only once it has left the route stage, the old colour reads as drained, F is freed, and the fill reads F after the allocator has handed it on. Test: inject a copy read error on one line while a ``read_dest`` fill of a copied line is in the lane's route stage, give F to another page at once, and check that no access of the first page reaches F. Fix: rule 2.
+
+F1, the engine's own copy outlives the drain
+  A promotion issues the copy reads of lines 0 and 1. Line 0's read returns and its copy write to F is issued, and the HBM model holds it. Line 1's read returns an error and the operation aborts. No lane access of the page is in flight, so the old colour drains at once, and if the engine waits only for ``epoch_busy`` it frees F while the copy write to line 0 of F is still in memory. The write lands after another page's promotion into F has written that line. The specification (Migration) says that every access routed to the frame must complete first, but the contract's drain covers lane accesses only. Test: hold a copy write to F in the HBM model, fail another line's copy read, promote another page into F and check its data. Fix: rule 3.
+
+O1, copy read left over from an abort
+  A promotion queries line 1 while its write-back buffer entry is empty and issues the copy read of line 1. A device write-back of line 1 then enters the lane. Line 0's copy read fails and the operation aborts. The write's lookup no longer hits, so it is issued to line 1 of the DDR5 home while the copy read of that line is still in memory. The data is right, because the copy read's result is dropped, but two accesses to one memory line are in flight, which the specification (Memory ports) forbids. Test: hold a copy read in the DDR5 model, abort the operation with an error on another line's copy read and write the held line. The memory model must either accept this pair or the engine must hold such writes back. Fix: rule 5, or an abort that keeps answering ``write_wait`` for lines whose copy read is in memory.
+
+We also ran copies of the model with deliberate faults, kept outside the repository, to see that its checks can fail. These are test faults, not design options. Every run below used the model of the final version with the one change named in the first column.
+
+.. list-table:: Deliberate faults in copies of the migration model
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - copy reads without the write-back buffer query
+     - order error, and with the order check taken out, the destination invariant fails
+   * - copy marked in flight only when the query answer comes back
+     - order error, and without the order check the destination invariant fails
+   * - no ``write_wait`` for a line whose copy is in flight
+     - order error, and without the order check the destination invariant fails
+   * - a copied line written to the home only, no ``write_both``
+     - destination invariant fails
+   * - commit without waiting for the write bits
+     - commit check fails
+   * - remap table write issued while a walk has a read out
+     - order error between the walk and the table write
+   * - lane lookups in flight not marked at a shootdown
+     - translation invariant fails (an old answer names F after a demotion)
+   * - frame freed without the epoch drain
+     - access routed to a freed frame
+   * - ``epoch_busy`` counting only accesses that left the route stage
+     - access routed to a freed frame (E1)
+   * - frame freed without waiting for the engine's own copies
+     - copy reaches a freed frame (F1)
+   * - ``wake`` re-translating parked writes only
+     - deadlock (W1)
+   * - copy reads left over from an abort counted by the order check
+     - order error (O1)
+   * - no wake at all, with a spare bit that toggles in every state so that the deadlock check cannot fire
+     - liveness property fails
+
+Three changes did not make the model fail. Walks in flight that are not marked at a shootdown, and a shootdown sent when the table write is accepted rather than after its ``B``, both pass, because under rule 8 no walk can read the old entry after the table write has been issued. A copy acknowledgement that sends no wake passes the progress check, because the commit's shootdown wakes every parked write later. The wake makes the write faster but is not needed for progress. These contract measures stay, because the model does not contain the remap unit's install buffer or a walk that merges several lookups, and it has only one operation.
+
+Points found while reading the contract
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The points below came up while the model was written. The model does not check them, because they lie outside what it contains.
+
+* The engine has one ``epoch`` bit for all eight operations. A second frame cannot be freed with a new flip while the first drain is still waiting, or the old colour may never drain. The engine must let one drain finish before it flips again, or free several frames with one drain.
+* The lane's order at a shootdown says that a request that moves to the route stage after the shootdown cycle sees the new entry. A request whose translation buffer hit was read in the translate stage in the shootdown cycle moves to the route stage one cycle later, so the lane must not carry that hit across the shootdown.
+* The specification does not say what happens to a bias flip of a page that is in flight, whether the flip comes from FLIP_CMD or from a host request to a device-biased page. The flip should wait until the operation has ended, so that the bias that a commit keeps is still current, and the specification should say so.
+* Rule 9 assumes that a table write answered with an error did not change the entry. If the memory can apply a write and still answer SLVERR, an aborted promotion could leave the entry naming a frame that is then freed.
+
+What the migration model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Bias flips are left out. A flip parks host requests and device misses at the bank and drains the losing side with probes, which needs the host and bank state of the other two models, and adding them made the state count explode. The part that a flip shares with a commit (table write, its ``B``, shootdown and the order against walks and lookups) is the same sequence of events as in this model.
+* The page has two lines. A run with three lines found no error in the 12,330,000 states it explored before the five-minute limit stopped it, with 2,316,394 states still queued, so it is not a result.
+* There is one operation, one lane and one bank. Several operations sharing the epoch, slot reuse and the wake and shootdown seen by four lanes at once are not checked.
+* Lane accesses never fail, so ``write_both`` with one failed half is not checked. Walk errors are left out.
+* The engine's read of the remap entry at the start, the frame-table writes, the allocator, tokens, quotas and candidates are not modelled. The operation starts once, at any point of the traffic.
+* The bank does not cache, and host and device ownership are not modelled. The message and pipeline models check them.
+* The translation buffer and the remap cache hold only this page, and either can drop it at any time. The lane's pending requests share one lookup.
+* Reset is not modelled.
+* The progress check proves that the end can always be reached. It does not prove that it is reached. A device that writes one line again as soon as each write-back completes can keep that line's query busy and hold the copy off, and the contract's guard against a stream of writes applies only once every line is copied.
+
 Results
 -------
 
-The figures below come from ``scripts/run_model.sh`` (the ``make model`` target), which runs each verifier with two threads and a limit of five minutes. The pipeline model takes close to four minutes, which is inside the limit but over the two minutes we aim for.
+The figures below come from ``scripts/run_model.sh`` (the ``make model`` target), which runs each verifier with two threads and a limit of five minutes. The pipeline model takes close to four minutes, which is inside the limit but over the two minutes we aim for. In the run that measured the migration model, on a machine shared with other jobs, the same state counts took 29 s for the message model and 287 s for the pipeline model, so the pipeline model can pass the five-minute limit on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -125,6 +253,11 @@ The figures below come from ``scripts/run_model.sh`` (the ``make model`` target)
      - 45,914,120
      - 225 s
      - no error
+   * - ``akm_mig.m``
+     - 2,511,504
+     - 12,206,474
+     - 105 s
+     - no error, liveness proved
 
 What the models leave out
 -------------------------
@@ -137,4 +270,4 @@ Both models were cut until they ran in under five minutes. The cuts leave these 
 * The pipeline model has no RdShared, WrLine, DirtyEvict, CleanEvict or silent drop, no BISnpData (a device read of a host-held line sends BISnpInv), and no GO_ERR or memory error. Line 1 takes only host RdOwn, the port has one request queued at a time, and the probe source sends one flush per run.
 * The pipeline model applies data-array and write-back buffer updates at decide. Every data-array write passes the pipeline in order, so this does not change the order of effects, but the data stage itself is not modelled.
 * The pipeline model checks progress only with rumur's deadlock check. Its liveness property was dropped because proving it at this size took far longer than five minutes. A development run of an earlier version without the probe source, with the liveness property, explored 1,329,033 states without error.
-* Neither model contains bias flips, parking for page operations, migration, tenants and their limits, more than one host port, resets, or sets with more than one way.
+* Neither the message model nor the pipeline model contains bias flips, parking for page operations, migration, tenants and their limits, more than one host port, resets, or sets with more than one way. The migration model covers migration below the cache, and its own cuts are listed in its section.

@@ -141,6 +141,7 @@ begin
   return forall i: LineIdx do copy[i].state = C_DONE end;
 end;
 
+-- A request counts from its lookup cycle, so one still in the route stage holds its colour (counterexample E1).
 function epoch_busy(e: boolean): boolean;
 begin
   return exists i: LineIdx do
@@ -173,7 +174,7 @@ begin
 end;
 
 -- Is an access to memory line (t, i) in flight (with writes_only, a write)?
--- A copy read left over from an abort is not counted, because its data is dropped (finding O1).
+-- A copy read left over from an abort is not counted, because its data is dropped (counterexample O1).
 function line_has_access(t: Tier; i: LineIdx; writes_only: boolean): boolean;
 begin
   return (lane[i].state = L_MEM & lane[i].acc[t].state != A_NONE
@@ -237,7 +238,7 @@ begin
   undefine lane[i].colour;
 end;
 
--- A write whose write_wait answer is still on its way when a wake pulses is woken too (finding W1).
+-- A write whose write_wait answer is still on its way when a wake pulses is woken too (counterexample W1).
 procedure wake();
 begin
   for i: LineIdx do
@@ -780,7 +781,8 @@ begin
   table_write := TW_HELD;
 end;
 
--- The slot is also kept until its write bits are clear, so that a late wdone never reaches the next operation in it.
+-- A freed frame also waits for the engine's own copies (counterexample F1). The slot is kept until its write bits
+-- are clear, so that a late wdone never reaches the next operation in it.
 rule "operation retires"
   op = OP_DRAIN & !copies_out() & !write_bits_set()
   & (!free_frame | !epoch_busy(drain_colour))
