@@ -107,7 +107,7 @@ Migration model
 
 The migration model runs one page operation below the cache. A promotion copies the page from its DDR5 home into frame F, and a demotion copies it from F back to its home. Around the migration engine the model has one lane with its translation buffer, the remap unit with the page's remap cache entry, one walk and the table write, the write-back buffer and fills of one bank, and a memory that holds the page's DDR5 lines, the lines of F and the page's remap entry. The page has two lines, and both belong to the one bank and its lane. The rules follow the tiering contract of the microarchitecture (section Tiering), the order at a shootdown of the lane (section Lanes and remap cache) and the Migration and Frames sections of the specification.
 
-Each rule is one event of that contract. A request enters the lane's route stage in one step, which takes the translation buffer entry, the migration answer and the epoch colour of its lookup cycle. It leaves the route stage in a later step, either issued to memory or parked, so every event of the engine can fall between the lookup and its answer. The memory performs the accesses in flight in any order and answers each one in a later step. A read can therefore pass a write to the same line, and a walk can return after the commit. Copy reads, copy writes and the remap table write may fail. Once F is freed, another page writes each line of F.
+Each rule is one event of that contract. A request enters the lane's route stage in one step, which takes the translation buffer entry, the migration answer and the epoch colour of its lookup cycle. It leaves the route stage in a later step, either issued to memory or parked, so every event of the engine can fall between the lookup and its answer. The model thus allows more than one cycle's events in that gap, and a trace that needs them would not be a real case. Each counterexample below fits in one cycle. The memory performs the accesses in flight in any order and answers each one in a later step. A read can therefore pass a write to the same line, and a walk can return after the commit. Copy reads, copy writes and the remap table write may fail. Once F is freed, another page writes each line of F.
 
 The bank is modelled below its cache. Device writes, host writes and host dirty write-backs all reach memory as the write-back buffer entry of their line, so they are one event here, and any of them can arrive while the line's copy is in flight. A newer write replaces the data of an entry that has not been sent to the lane, and the entry is kept until its answer comes back. A fill is sent only while its line has no entry, because the bank fills from the buffer otherwise, and a line never has a fill and a write in the lane at once.
 
@@ -160,7 +160,7 @@ Counterexamples
 The model as first written found O1. W1, E1 and F1 came from copies of the model that follow another reading of the contract, and each is a case that the unit and top-level testbenches must cover. In each case F is the frame of the operation.
 
 W1, write_wait answer crosses the wake
-  The page is in F, and a demotion starts. The engine queries line 0, so its copy is in flight. A device write-back of line 0 moves to the lane's route stage in cycle *c*, and its lookup answer in cycle *c* + 1 is ``write_wait``. In cycle *c* the copy read of line 1 returns an error, the operation aborts and ``wake`` pulses while nothing is parked. In cycle *c* + 1 the write parks, and no wake follows because the operation is gone. The write-back never completes, and the bank's line hangs. The model found this with both lines, each holding a parked write. A write looked up in the cycle of a commit's shootdown, which gets ``write_wait`` because every line is copied, hangs the same way. Test: abort an operation, and separately commit one, in the cycle a write of the page is looked up, and check that the write completes and reaches the home. Fix: rule 1.
+  The page is in F, and a demotion starts. The engine queries line 0, so its copy is in flight. A device write-back of line 0 moves to the lane's route stage in cycle *c*, and its lookup answer in cycle *c* + 1 is ``write_wait``. In cycle *c* the copy read of line 1 returns an error, the operation aborts and ``wake`` pulses while nothing is parked. In cycle *c* + 1 the write parks, and no wake follows because the operation is gone. The write-back never completes, and the bank's line hangs. The model found this with both lines, each holding a parked write. A write looked up in the cycle of a commit's shootdown, which gets ``write_wait`` because every line is copied, hangs the same way, and a copy of the model without copy and table errors found that case too. Test: abort an operation, and separately commit one, in the cycle a write of the page is looked up, and check that the write completes and reaches the home. Fix: rule 1.
 
 E1, route stage not counted in the drain
   A promotion has copied line 0 into F. A fill of line 0 moves to the route stage and gets ``read_dest``. In the same cycle the copy read of line 1 returns an error, the engine aborts and flips ``epoch``. If ``epoch_busy`` counts the fill only once it has left the route stage, the old colour reads as drained, F is freed, and the fill reads F after the allocator has handed it on. Test: inject a copy read error on one line while a ``read_dest`` fill of a copied line is in the lane's route stage, give F to another page at once, and check that no access of the first page reaches F. Fix: rule 2.
@@ -200,6 +200,8 @@ We also ran copies of the model with deliberate faults, kept outside the reposit
      - copy reaches a freed frame (F1)
    * - ``wake`` re-translating parked writes only
      - deadlock (W1)
+   * - the same, with copy and table errors taken out
+     - deadlock after the commit (W1)
    * - copy reads left over from an abort counted by the order check
      - order error (O1)
    * - no wake at all, with a spare bit that toggles in every state so that the deadlock check cannot fire
