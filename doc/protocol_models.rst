@@ -222,7 +222,7 @@ The points below came up while the model was written. The model does not check t
 What the migration model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Bias flips are left out. A flip parks host requests and device misses at the bank and drains the losing side with probes, which needs the host and bank state of the other two models, and adding them made the state count explode. The part that a flip shares with a commit (table write, its ``B``, shootdown and the order against walks and lookups) is the same sequence of events as in this model.
+* Bias flips are left out. A flip parks host requests and device misses at the bank and drains the losing side with probes, which needs the host and bank state of the other two models. We did not try to add them, so as to keep this model small. The part that a flip shares with a commit (table write, its ``B``, shootdown and the order against walks and lookups) is the same sequence of events as in this model, but it is checked here only for a commit.
 * The page has two lines. A run with three lines found no error in the 12,330,000 states it explored before the five-minute limit stopped it, with 2,316,394 states still queued, so it is not a result.
 * There is one operation, one lane and one bank. Several operations sharing the epoch, slot reuse and the wake and shootdown seen by four lanes at once are not checked.
 * Lane accesses never fail, so ``write_both`` with one failed half is not checked. Walk errors are left out.
