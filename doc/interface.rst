@@ -615,7 +615,10 @@ accesses, so the memory may return reads in any order. ``RREADY`` and
 
 The block never leaves the order of two accesses to one memory line to the
 memory. At most one access per memory line is in flight from the banks, and
-the remap unit keeps at most one per table line.
+the remap unit keeps at most one per table line. There is one exception: a
+copy read still in memory when its page operation aborts is answered later
+and its data dropped, so a lane write to the same source line may be in
+flight with it, and either order is allowed.
 
 An error response (SLVERR or DECERR) is returned to the unit that made the
 access. On a fill, the line is not installed and the requester gets SLVERR or
@@ -1060,8 +1063,8 @@ bias, in_hbm = 0, frame = 0}``, where the bias is kept. PROMOTIONS or
 DEMOTIONS of the tenant counts the commit. A demotion clears its frame-table
 entry after the commit.
 
-A copy read or write error, or an error on the remap entry read or write,
-aborts the operation and logs ``COPY_ERR`` from source 14 with the page's
+A failed remap-table write leaves the entry unchanged. A copy read or write
+error, or an error on the remap entry read or write, aborts the operation and logs ``COPY_ERR`` from source 14 with the page's
 first line and the tenant. The page stays at its source, and the destination
 receives no new access from the cycle of the abort. The tokens are not
 returned. A promotion's frame, and a demoted frame after its commit, is

@@ -147,16 +147,22 @@ Lane and migration engine
   responses are in, error or not. The engine keeps one bit per line of each
   slot for a lane write in flight (a bank never has two accesses to a line in
   flight, so a bit is enough).
-* Wake. ``wake`` pulses when a copy is acknowledged, a copy read is held back,
-  a commit's shootdown is accepted or an operation aborts. On a wake every
-  parked write goes back through the lane's translation, in any order, and is
-  looked up again.
-* Epoch. The lane colours every access that leaves the route stage for memory
-  with the ``epoch`` value of its lookup cycle and raises ``epoch_busy[e]``
-  while it has any access of colour ``e`` without its memory answer. To free
-  a frame the engine removes it from routing, flips ``epoch``, and waits
-  until ``epoch_busy`` of the old colour is low in every lane. Parked writes
-  hold no colour.
+* Wake. ``wake`` pulses in the cycle after a copy is acknowledged, a copy
+  read is held back, a commit's shootdown is accepted or an operation aborts,
+  which is the cycle in which the answers to that cycle's lookups arrive. On a
+  wake every parked write goes back through the lane's translation, in any
+  order, and is looked up again. A write whose ``write_wait`` answer arrives
+  in a wake cycle goes back through translation at once instead of parking,
+  because no later wake may come for it.
+* Epoch. The lane colours every access with the ``epoch`` value of its
+  lookup cycle and raises ``epoch_busy[e]`` from that cycle, the route stage
+  included, while it has any access of colour ``e`` without its memory answer.
+  To free a frame the engine removes the page from its table and flips
+  ``epoch`` in the same cycle, then waits until ``epoch_busy`` of the old
+  colour is low in every lane and every copy read and copy write of the
+  operation has been answered. Parked writes and failed accesses hold no
+  colour. One drain serves every frame waiting at its flip, and the next flip
+  waits until it has finished.
 
 Bank and migration engine
 -------------------------
