@@ -11,6 +11,10 @@ package tb_bank_pkg;
   localparam int unsigned DEV_TAGS = ROB_SLOTS;
   localparam int unsigned ERRORS_PRINTED = 30;
 
+  // Replay queue room of the bank's description: 36 entries, 4 of them kept for probes
+  localparam int unsigned REPLAY_ROOM = 36;
+  localparam int unsigned PROBE_ROOM = 4;
+
   typedef enum int {
     HOST_I,
     HOST_S,
@@ -395,6 +399,16 @@ package tb_bank_pkg;
     data_t data;
     longint unsigned accept_cycle;
     longint unsigned due;
+  endclass
+
+  // One cycle's query of the write-back buffer and what the testbench knows of its answer
+  class buffer_query;
+    bit valid;
+    line_t line;
+    bit directed;
+    bit must_busy;
+    bit must_idle;
+    string why;
   endclass
 
   class lane_failure;
@@ -1058,6 +1072,7 @@ package tb_bank_pkg;
   `include "tb_bank_env.svh"
   `include "tb_bank_tests.svh"
   `include "tb_bank_tests_host.svh"
+  `include "tb_bank_tests_buffer.svh"
   `include "tb_bank_tests_order.svh"
 
 endpackage
