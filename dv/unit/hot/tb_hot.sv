@@ -59,6 +59,8 @@ module tb_hot;
   int pop_percent;
   int drop_percent;
   int pop_pointer;
+  int last_pop;
+  int last_pop_next;
   bit [25:0] popped_page[$];
   bit [3:0] popped_tenant[$];
   longint pops;
@@ -74,6 +76,8 @@ module tb_hot;
   longint overflow_updates;
   longint table_updates;
   longint sweep_ops;
+  longint sweep_mark;
+  longint sweep_done_cycle;
 
   // Taps on the design for the model feed and the conservation checks
   logic [HOT_SUBTABLES-1:0] tap_compare_valid;
@@ -232,6 +236,9 @@ module tb_hot;
     end
     if (req.op == HOT_OP_SWEEP) begin
       sweep_ops++;
+      if (sweep_ops == sweep_mark) begin
+        sweep_done_cycle = cycle;
+      end
       if (feed == FEED_OPERATIONS) begin
         model.sweep_set(sub, int'(req.set));
       end
@@ -259,6 +266,7 @@ module tb_hot;
   always @(posedge clk) begin
     bit popped;
     popped = 1'b0;
+    last_pop_next = -1;
     if (auto_pop) begin
       cand.pop_valid  <= 1'b0;
       cand.drop_valid <= 1'b0;
@@ -266,11 +274,14 @@ module tb_hot;
         for (int step = 0; step < NUM_TENANTS; step++) begin
           int tenant;
           tenant = (pop_pointer + step) % NUM_TENANTS;
-          if (!popped && cand.head_valid[tenant]) begin
+          // The heads seen here are a cycle old, so the tenant popped last
+        // cycle waits a turn
+        if (!popped && cand.head_valid[tenant] && (tenant != last_pop)) begin
             cand.pop_valid <= 1'b1;
             cand.pop_tenant <= 4'(tenant);
             pop_pointer = (tenant + 1) % NUM_TENANTS;
             popped = 1'b1;
+            last_pop_next = tenant;
             if (!drop_request && ($urandom_range(99) < drop_percent)) begin
               drop_request = 1'b1;
               drop_request_page = cand.head_page[tenant];
@@ -287,6 +298,7 @@ module tb_hot;
         drops_sent++;
       end
     end
+    last_pop = last_pop_next;
   end
 
   // Stimulus helpers
@@ -505,6 +517,7 @@ module tb_hot;
     pop_percent = 0;
     drop_percent = 0;
     pop_pointer = 0;
+    last_pop = -1;
     drop_request = 1'b0;
     accesses_taken = 0;
     accesses_refused = 0;
@@ -514,6 +527,8 @@ module tb_hot;
     overflow_updates = 0;
     table_updates = 0;
     sweep_ops = 0;
+    sweep_mark = -1;
+    sweep_done_cycle = 0;
     pops = 0;
     drops_sent = 0;
 

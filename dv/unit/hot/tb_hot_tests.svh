@@ -99,7 +99,11 @@ task automatic test_counting();
       if ($urandom_range(9) < 6) begin
         lane_queue[lane].push_back(idle_report());
       end else begin
-        lane_queue[lane].push_back(make_report(pages[24+$urandom_range(95)], 4'(lane), 1'b0));
+        begin
+          int pick;
+          pick = 24 + $urandom_range(95);
+          lane_queue[lane].push_back(make_report(pages[pick], 4'(pick % 16), 1'b0));
+        end
       end
     end
   end
@@ -427,7 +431,7 @@ endtask
 
 // The epoch sweep under full load: every lane reports every cycle
 task automatic test_sweep_load();
-  localparam int unsigned EPOCH = 6000;
+  localparam int unsigned EPOCH = 20000;
   localparam int unsigned DEADLINE = 8 * HOT_SETS_PER_SUB * HOT_SUBTABLES;
   bit [25:0] quiet[$];
   int quiet_count[$];
@@ -478,6 +482,7 @@ task automatic test_sweep_load();
 
   // Full load from 100 cycles before the epoch to past the deadline
   sweep_before = sweep_ops;
+  sweep_mark = sweep_ops + HOT_SETS_PER_SUB * HOT_SUBTABLES;
   fork
     begin
       while (cycle < epoch_cycle + DEADLINE + 200) begin
@@ -498,6 +503,8 @@ task automatic test_sweep_load();
         expect_count(quiet[index], (quiet_count[index] / 2 == 0) ? -1 : quiet_count[index] / 2,
                      "by the sweep deadline");
       end
+      $display("sweep_load: sweep done %0d cycles after the epoch (limit %0d)",
+               sweep_done_cycle - epoch_cycle, DEADLINE);
       if (sweep_ops - sweep_before != HOT_SETS_PER_SUB * HOT_SUBTABLES) begin
         $display("ERROR %0d sweep operations by the deadline, expected %0d",
                  sweep_ops - sweep_before, HOT_SETS_PER_SUB * HOT_SUBTABLES);
