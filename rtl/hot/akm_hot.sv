@@ -138,8 +138,8 @@ module akm_hot
   always_comb begin
     for (int sub = 0; sub < HOT_SUBTABLES; sub++) begin
       for (int lane = 0; lane < NUM_BANKS; lane++) begin
-        sub_lane_valid[sub][lane] = combined_valid[lane]
-            && (hot_sub_of(combined[lane].page) == HOT_SUB_W'(sub));
+        sub_lane_valid[sub][lane] = combined_valid[lane] &&
+            (hot_sub_of(combined[lane].page) == HOT_SUB_W'(sub));
       end
     end
     for (int lane = 0; lane < NUM_BANKS; lane++) begin
@@ -297,10 +297,8 @@ module akm_hot
     end
   end
 
-  assign untracked_total = (HOT_PENDING_W + 1)'(untracked_pending)
-      + (HOT_PENDING_W + 1)'(lost);
-  assign dropped_total = (HOT_PENDING_W + 1)'(dropped_pending)
-      + (HOT_PENDING_W + 1)'(dropped);
+  assign untracked_total = (HOT_PENDING_W + 1)'(untracked_pending) + (HOT_PENDING_W + 1)'(lost);
+  assign dropped_total   = (HOT_PENDING_W + 1)'(dropped_pending) + (HOT_PENDING_W + 1)'(dropped);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -22,8 +22,8 @@ module akm_hot_cand
     input logic                pop_valid,
     input logic [TENANT_W-1:0] pop_tenant,
 
-    output logic [NUM_TENANTS-1:0]             head_valid,
-    output logic [NUM_TENANTS-1:0][PAGE_W-1:0] head_page,
+    output logic [NUM_TENANTS-1:0]                                  head_valid,
+    output logic [NUM_TENANTS-1:0][                     PAGE_W-1:0] head_page,
     output logic [NUM_TENANTS-1:0][$clog2(CANDIDATES_PER_TENANT):0] depth
 );
 
@@ -49,8 +49,7 @@ module akm_hot_cand
         if (push[other] && (push_tenant[other] == request_tenant[sub])) begin
           ahead[sub] = ahead[sub] + 1'b1;
         end
-        if ((other < sub) && request[other] && (request_tenant[other] == request_tenant[sub]))
-        begin
+        if ((other < sub) && request[other] && (request_tenant[other] == request_tenant[sub])) begin
           ahead[sub] = ahead[sub] + 1'b1;
         end
       end

@@ -3,24 +3,24 @@ module akm_hot_chk
   import akm_pkg::*;
   import akm_hot_pkg::*;
 (
-    input logic                                                   clk,
-    input logic                                                   rst_n,
-    input logic                                                   ready,
-    input logic                                                   clearing,
-    input logic [                                NUM_BANKS-1:0] merged_valid,
-    input logic [                                NUM_BANKS-1:0] combined_valid,
-    input logic [                            HOT_SUBTABLES-1:0] sub_drop_valid,
-    input logic [                            HOT_SUBTABLES-1:0] sub_drop_ready,
-    input logic [NUM_TENANTS-1:0][                HOT_QUOTA_W-1:0] entries,
-    input logic [NUM_TENANTS-1:0][                HOT_QUOTA_W-1:0] quota,
-    input logic [NUM_TENANTS-1:0][$clog2(CANDIDATES_PER_TENANT):0] cand_depth,
-    input logic [NUM_TENANTS-1:0]                                  head_valid,
-    input logic                                                    pop_valid,
-    input logic [                                   TENANT_W-1:0] pop_tenant,
-    input logic                                                    sweep_active,
-    input logic                                                    sweep_queued,
-    input logic [                              HOT_PENDING_W-1:0] untracked_pending,
-    input logic [                              HOT_PENDING_W-1:0] dropped_pending
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      ready,
+    input logic                                                      clearing,
+    input logic [    NUM_BANKS-1:0]                                  merged_valid,
+    input logic [    NUM_BANKS-1:0]                                  combined_valid,
+    input logic [HOT_SUBTABLES-1:0]                                  sub_drop_valid,
+    input logic [HOT_SUBTABLES-1:0]                                  sub_drop_ready,
+    input logic [  NUM_TENANTS-1:0][                HOT_QUOTA_W-1:0] entries,
+    input logic [  NUM_TENANTS-1:0][                HOT_QUOTA_W-1:0] quota,
+    input logic [  NUM_TENANTS-1:0][$clog2(CANDIDATES_PER_TENANT):0] cand_depth,
+    input logic [  NUM_TENANTS-1:0]                                  head_valid,
+    input logic                                                      pop_valid,
+    input logic [     TENANT_W-1:0]                                  pop_tenant,
+    input logic                                                      sweep_active,
+    input logic                                                      sweep_queued,
+    input logic [HOT_PENDING_W-1:0]                                  untracked_pending,
+    input logic [HOT_PENDING_W-1:0]                                  dropped_pending
 );
 
   localparam int unsigned TOTAL_W = $clog2(CANDIDATE_DEPTH + 1) + 1;
@@ -63,12 +63,13 @@ module akm_hot_chk
     quota_kept :
     assert property (@(posedge clk) disable iff (!rst_n) counts_known
         && (entries[tenant] > entries_before[tenant]) |-> (entries[tenant] <= quota[tenant]))
-    else $error("%m: tenant %0d holds %0d entries, quota %0d", tenant, entries[tenant],
-                quota[tenant]);
+    else
+      $error("%m: tenant %0d holds %0d entries, quota %0d", tenant, entries[tenant], quota[tenant]);
 
     share_depth :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cand_depth[tenant] <= ($clog2(CANDIDATES_PER_TENANT) + 1)'(CANDIDATES_PER_TENANT))
+    assert property (@(posedge clk) disable iff (!rst_n) cand_depth[tenant] <= ($clog2(
+        CANDIDATES_PER_TENANT
+    ) + 1)'(CANDIDATES_PER_TENANT))
     else $error("%m: tenant %0d has %0d candidates", tenant, cand_depth[tenant]);
   end
 

@@ -39,8 +39,8 @@ package akm_hot_pkg;
 
   typedef enum logic [1:0] {
     HOT_OP_UPDATE = 2'd0,
-    HOT_OP_DROP = 2'd1,
-    HOT_OP_SWEEP = 2'd2
+    HOT_OP_DROP   = 2'd1,
+    HOT_OP_SWEEP  = 2'd2
   } akm_hot_op_e;
 
   typedef struct packed {

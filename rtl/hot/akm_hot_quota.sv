@@ -17,9 +17,9 @@ module akm_hot_quota
     input  logic [HOT_SUBTABLES-1:0][TENANT_W-1:0] alloc_tenant,
     output logic [HOT_SUBTABLES-1:0]               alloc_grant,
 
-    input logic [HOT_SUBTABLES-1:0]                              event_alloc,
-    input logic [HOT_SUBTABLES-1:0][TENANT_W-1:0]                event_alloc_tenant,
-    input logic [HOT_SUBTABLES-1:0][HOT_WAYS-1:0]                event_free,
+    input logic [HOT_SUBTABLES-1:0]                             event_alloc,
+    input logic [HOT_SUBTABLES-1:0][TENANT_W-1:0]               event_alloc_tenant,
+    input logic [HOT_SUBTABLES-1:0][HOT_WAYS-1:0]               event_free,
     input logic [HOT_SUBTABLES-1:0][HOT_WAYS-1:0][TENANT_W-1:0] event_free_tenant,
 
     output logic [NUM_TENANTS-1:0][HOT_QUOTA_W-1:0] entries,
@@ -31,8 +31,8 @@ module akm_hot_quota
   localparam int unsigned WIDE_W = HOT_QUOTA_W + 1;
 
   logic [HOT_SUBTABLES-1:0][SMALL_W-1:0] ahead;
-  logic [NUM_TENANTS-1:0][SMALL_W-1:0] added;
-  logic [NUM_TENANTS-1:0][FREE_W-1:0] freed;
+  logic [  NUM_TENANTS-1:0][SMALL_W-1:0] added;
+  logic [  NUM_TENANTS-1:0][ FREE_W-1:0] freed;
 
   // Grants
   always_comb begin

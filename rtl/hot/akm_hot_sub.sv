@@ -39,15 +39,15 @@ module akm_hot_sub
     output logic [TENANT_W-1:0] cand_tenant,
     input  logic                cand_accept,
 
-    output logic                               event_alloc,
-    output logic [ TENANT_W-1:0]               event_alloc_tenant,
-    output logic [ HOT_WAYS-1:0]               event_free,
-    output logic [ HOT_WAYS-1:0][TENANT_W-1:0] event_free_tenant,
-    output logic                               event_push,
-    output logic [ TENANT_W-1:0]               event_push_tenant,
-    output logic [   PAGE_W-1:0]               event_push_page,
-    output logic                               event_dropped,
-    output logic                               event_untracked
+    output logic                              event_alloc,
+    output logic [TENANT_W-1:0]               event_alloc_tenant,
+    output logic [HOT_WAYS-1:0]               event_free,
+    output logic [HOT_WAYS-1:0][TENANT_W-1:0] event_free_tenant,
+    output logic                              event_push,
+    output logic [TENANT_W-1:0]               event_push_tenant,
+    output logic [  PAGE_W-1:0]               event_push_page,
+    output logic                              event_dropped,
+    output logic                              event_untracked
 );
 
   localparam int unsigned SET_BITS = $bits(akm_hot_set_t);
@@ -68,8 +68,7 @@ module akm_hot_sub
   } node_t;
 
   // Way with the lowest counter among those in mask, the lowest index on a tie
-  function automatic pick_t lowest_of(input logic [HOT_WAYS-1:0] mask,
-                                      input akm_hot_set_t set);
+  function automatic pick_t lowest_of(input logic [HOT_WAYS-1:0] mask, input akm_hot_set_t set);
     node_t node[HOT_WAYS];
     for (int way = 0; way < HOT_WAYS; way++) begin
       node[way].found = mask[way];
@@ -412,8 +411,9 @@ module akm_hot_sub
   assign old_count = update_hit ? hit_count : '0;
   assign crossed = is_update && counted && !update_req.update.in_hbm && (threshold_sel != '0)
       && (old_count < threshold_sel)
-      && (hot_saturate(HOT_SUM_W'(old_count) + HOT_SUM_W'(update_req.update.count))
-          >= threshold_sel);
+      && (hot_saturate(
+      HOT_SUM_W'(old_count) + HOT_SUM_W'(update_req.update.count)
+  ) >= threshold_sel);
   assign cand_request = crossed;
   assign cand_tenant = entry_tenant;
 

@@ -5,29 +5,29 @@ module akm_hot_sub_chk
 #(
     parameter logic [HOT_SUB_W-1:0] SUB_ID = '0
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic            [NUM_BANKS-1:0]           lane_valid,
-    input akm_hot_update_t [NUM_BANKS-1:0]           lane_update,
-    input logic                                      drop_valid,
-    input logic            [   PAGE_W-1:0]           drop_page,
-    input logic                                      sweep_valid,
-    input logic                                      sweep_pending,
-    input logic                                      compare_valid,
-    input logic            [HOT_SET_W-1:0]           compare_set,
-    input logic                                      update_valid,
-    input logic            [HOT_SET_W-1:0]           update_set,
-    input logic            [ HOT_WAYS-1:0]           hit_mask,
-    input logic                                      alloc_request,
-    input logic                                      alloc_grant,
-    input logic                                      cand_request,
-    input logic                                      cand_accept,
-    input logic                                      clear_valid,
-    input logic                                      write_enable,
-    input logic            [NUM_BANKS-1:0][      2:0] lane_count,
-    input logic            [          3:0]           drop_count,
-    input logic                                      free_any,
-    input logic                                      lowest_found
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic            [NUM_BANKS-1:0]      lane_valid,
+    input akm_hot_update_t [NUM_BANKS-1:0]      lane_update,
+    input logic                                 drop_valid,
+    input logic            [   PAGE_W-1:0]      drop_page,
+    input logic                                 sweep_valid,
+    input logic                                 sweep_pending,
+    input logic                                 compare_valid,
+    input logic            [HOT_SET_W-1:0]      compare_set,
+    input logic                                 update_valid,
+    input logic            [HOT_SET_W-1:0]      update_set,
+    input logic            [ HOT_WAYS-1:0]      hit_mask,
+    input logic                                 alloc_request,
+    input logic                                 alloc_grant,
+    input logic                                 cand_request,
+    input logic                                 cand_accept,
+    input logic                                 clear_valid,
+    input logic                                 write_enable,
+    input logic            [NUM_BANKS-1:0][2:0] lane_count,
+    input logic            [          3:0]      drop_count,
+    input logic                                 free_any,
+    input logic                                 lowest_found
 );
 
   for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_lane
@@ -59,8 +59,7 @@ module akm_hot_sub_chk
 
   // A set with no free way always has a lowest entry
   lowest_in_full_set :
-  assert property (@(posedge clk) disable iff (!rst_n) compare_valid && !free_any |->
-      lowest_found)
+  assert property (@(posedge clk) disable iff (!rst_n) compare_valid && !free_any |-> lowest_found)
   else $error("%m: no lowest entry in full set %0d", compare_set);
 
   one_hit :

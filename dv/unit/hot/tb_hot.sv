@@ -88,7 +88,7 @@ module tb_hot;
 
   for (genvar sub = 0; sub < HOT_SUBTABLES; sub++) begin : g_tap
     assign tap_compare_valid[sub] = dut.g_sub[sub].u_sub.compare_valid;
-    assign tap_compare_req[sub] = dut.g_sub[sub].u_sub.compare_req;
+    assign tap_compare_req[sub]   = dut.g_sub[sub].u_sub.compare_req;
 
     function automatic akm_hot_set_t peek(input int set);
       return dut.g_sub[sub].u_sub.u_table.g_behavioural.memory[set];
@@ -129,8 +129,8 @@ module tb_hot;
   always @(posedge clk) begin
     for (int lane = 0; lane < NUM_BANKS; lane++) begin
       report_t item;
-      item.valid = 1'b0;
-      item.page = '0;
+      item.valid  = 1'b0;
+      item.page   = '0;
       item.tenant = '0;
       item.in_hbm = 1'b0;
       if (lane_queue[lane].size() != 0) begin
@@ -229,8 +229,11 @@ module tb_hot;
   endtask
 
   task automatic apply_operation(input int sub, input akm_hot_req_t req);
-    if (trace_on && ((req.op == HOT_OP_SWEEP) ? (req.set == hot_set_of(trace_page))
-        && (sub == int'(hot_sub_of(trace_page))) : (req.update.page == trace_page))) begin
+    if (trace_on && ((req.op == HOT_OP_SWEEP) ? (req.set == hot_set_of(
+            trace_page
+        )) && (sub == int'(hot_sub_of(
+            trace_page
+        ))) : (req.update.page == trace_page))) begin
       $display("trace %0d: operation %s count %0d in sub-table %0d, model counter %0d", cycle,
                req.op.name(), req.update.count, sub, model.count_of(trace_page));
     end
@@ -275,9 +278,9 @@ module tb_hot;
           int tenant;
           tenant = (pop_pointer + step) % NUM_TENANTS;
           // The heads seen here are a cycle old, so the tenant popped last
-        // cycle waits a turn
-        if (!popped && cand.head_valid[tenant] && (tenant != last_pop)) begin
-            cand.pop_valid <= 1'b1;
+          // cycle waits a turn
+          if (!popped && cand.head_valid[tenant] && (tenant != last_pop)) begin
+            cand.pop_valid  <= 1'b1;
             cand.pop_tenant <= 4'(tenant);
             pop_pointer = (tenant + 1) % NUM_TENANTS;
             popped = 1'b1;
@@ -291,8 +294,8 @@ module tb_hot;
         end
       end
       if (rst_n && drop_request && !popped) begin
-        cand.drop_valid <= 1'b1;
-        cand.drop_page <= drop_request_page;
+        cand.drop_valid  <= 1'b1;
+        cand.drop_page   <= drop_request_page;
         cand.drop_tenant <= drop_request_tenant;
         drop_request = 1'b0;
         drops_sent++;
@@ -305,8 +308,8 @@ module tb_hot;
   function automatic report_t make_report(input bit [25:0] page, input bit [3:0] tenant,
                                           input bit in_hbm);
     report_t item;
-    item.valid = 1'b1;
-    item.page = page;
+    item.valid  = 1'b1;
+    item.page   = page;
     item.tenant = tenant;
     item.in_hbm = in_hbm;
     return item;
@@ -314,8 +317,8 @@ module tb_hot;
 
   function automatic report_t idle_report();
     report_t item;
-    item.valid = 1'b0;
-    item.page = '0;
+    item.valid  = 1'b0;
+    item.page   = '0;
     item.tenant = '0;
     item.in_hbm = 1'b0;
     return item;
@@ -359,8 +362,8 @@ module tb_hot;
 
   task automatic send_drop(input bit [25:0] page, input bit [3:0] tenant);
     @(posedge clk);
-    cand.drop_valid <= 1'b1;
-    cand.drop_page <= page;
+    cand.drop_valid  <= 1'b1;
+    cand.drop_page   <= page;
     cand.drop_tenant <= tenant;
     drops_sent++;
     @(posedge clk);
@@ -402,7 +405,7 @@ module tb_hot;
         stored = peek_set(sub, set);
         for (int way = 0; way < HOT_WAYS; way++) begin
           way_t expect_way;
-          bit same;
+          bit   same;
           expect_way = model.table_ways[sub][set][way];
           same = (stored[way].valid == expect_way.valid);
           if (same && expect_way.valid) begin
@@ -412,11 +415,11 @@ module tb_hot;
           end
           if (!same) begin
             if (mismatches < 10) begin
-              $display("ERROR %s: sub %0d set %0d way %0d is %0d/%h/t%0d/%0d, model %0d/%h/t%0d/%0d",
-                       where, sub, set, way, stored[way].valid,
-                       page_of_way(sub, set, stored[way].tag), stored[way].tenant,
-                       stored[way].count, expect_way.valid, expect_way.page, expect_way.tenant,
-                       expect_way.count);
+              $display(
+                  "ERROR %s: sub %0d set %0d way %0d is %0d/%h/t%0d/%0d, model %0d/%h/t%0d/%0d",
+                  where, sub, set, way, stored[way].valid, page_of_way(sub, set, stored[way].tag),
+                  stored[way].tenant, stored[way].count, expect_way.valid, expect_way.page,
+                  expect_way.tenant, expect_way.count);
             end
             mismatches++;
           end
@@ -539,10 +542,10 @@ module tb_hot;
       cfg.cfg.hot_threshold[tenant] = RESET_HOT_THRESHOLD;
       cfg.cfg.hot_quota[tenant] = RESET_HOT_QUOTA;
     end
-    cand.pop_valid = 1'b0;
-    cand.pop_tenant = '0;
-    cand.drop_valid = 1'b0;
-    cand.drop_page = '0;
+    cand.pop_valid   = 1'b0;
+    cand.pop_tenant  = '0;
+    cand.drop_valid  = 1'b0;
+    cand.drop_page   = '0;
     cand.drop_tenant = '0;
 
     repeat (5) @(posedge clk);

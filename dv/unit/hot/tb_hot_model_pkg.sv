@@ -40,10 +40,10 @@ package tb_hot_model_pkg;
 
     function void reset();
       foreach (table_ways[sub, set, way]) begin
-        table_ways[sub][set][way].valid = 1'b0;
+        table_ways[sub][set][way].valid  = 1'b0;
         table_ways[sub][set][way].tenant = '0;
-        table_ways[sub][set][way].count = 0;
-        table_ways[sub][set][way].page = '0;
+        table_ways[sub][set][way].count  = 0;
+        table_ways[sub][set][way].page   = '0;
       end
       for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
         entries[tenant] = 0;
@@ -73,12 +73,13 @@ package tb_hot_model_pkg;
       best = -1;
       for (int way = 0; way < WAYS; way++) begin
         way_t entry;
-        bit pass;
+        bit   pass;
         entry = table_ways[sub][set][way];
         case (filter)
           0: pass = entry.valid;
           1: pass = entry.valid && (entry.tenant == tenant);
-          default: pass = entry.valid && (entry.tenant != tenant)
+          default:
+          pass = entry.valid && (entry.tenant != tenant)
               && (entries[entry.tenant] > quota[entry.tenant]);
         endcase
         if (pass && ((best < 0) || (entry.count < table_ways[sub][set][best].count))) begin

@@ -14,8 +14,7 @@ function automatic bit [25:0] random_page();
   return 26'($urandom());
 endfunction
 
-function automatic void expect_count(input bit [25:0] page, input int expected,
-                                     input string what);
+function automatic void expect_count(input bit [25:0] page, input int expected, input string what);
   int actual;
   actual = design_count(page);
   if (actual != expected) begin
@@ -50,7 +49,7 @@ task automatic test_counting();
     pages.push_back(page_at(index % 4, 17 * index + 3, index));
   end
   accesses_before = accesses_taken;
-  updates_before = table_updates;
+  updates_before  = table_updates;
   foreach (pages[index]) begin
     stream_page(pages[index], 4'(index % 3), 1'b0, 16);
   end
@@ -280,8 +279,8 @@ task automatic test_quota();
   model.quota[8] = 5;
   wait_quiet(5);
   for (int index = 0; index < 64; index++) begin
-    lane_queue[index % NUM_BANKS].push_back(make_report(page_at((index / 4) % 4,
-                                                                400 + index, 5), 4'd8, 1'b1));
+    lane_queue[index%NUM_BANKS].push_back(make_report(
+                                          page_at((index / 4) % 4, 400 + index, 5), 4'd8, 1'b1));
   end
   wait_quiet(60);
   expect_entries(8, 5);
@@ -302,8 +301,8 @@ task automatic test_share_full();
     end
   end
   if ((dut.cand_depth[5] != 4) || (dropped_seen != 2)) begin
-    $display("ERROR share of four: %0d queued, %0d dropped, expected 4 and 2",
-             dut.cand_depth[5], dropped_seen);
+    $display("ERROR share of four: %0d queued, %0d dropped, expected 4 and 2", dut.cand_depth[5],
+             dropped_seen);
     errors++;
   end
   expect_count(pages[4], 2, "dropped candidate");
@@ -376,8 +375,8 @@ task automatic test_pop_order();
   // Tenant 7 first, then round robin from tenant 12 down
   for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
     if (dut.cand_depth[tenant] != 1 + (tenant % 4)) begin
-      $display("ERROR tenant %0d has %0d candidates, expected %0d", tenant,
-               dut.cand_depth[tenant], 1 + (tenant % 4));
+      $display("ERROR tenant %0d has %0d candidates, expected %0d", tenant, dut.cand_depth[tenant],
+               1 + (tenant % 4));
       errors++;
     end
   end
@@ -425,7 +424,7 @@ task automatic test_pop_order();
   wait_quiet(200);
   auto_pop = 1'b0;
   @(posedge clk);
-  cand.pop_valid <= 1'b0;
+  cand.pop_valid  <= 1'b0;
   cand.drop_valid <= 1'b0;
 endtask
 
@@ -482,14 +481,14 @@ task automatic test_sweep_load();
 
   // Full load from 100 cycles before the epoch to past the deadline
   sweep_before = sweep_ops;
-  sweep_mark = sweep_ops + HOT_SETS_PER_SUB * HOT_SUBTABLES;
+  sweep_mark   = sweep_ops + HOT_SETS_PER_SUB * HOT_SUBTABLES;
   fork
     begin
       while (cycle < epoch_cycle + DEADLINE + 200) begin
         for (int lane = 0; lane < NUM_BANKS; lane++) begin
           if (lane_queue[lane].size() < 2) begin
-            lane_queue[lane].push_back(make_report(busy[lane][$urandom_range(63)],
-                                                   4'($urandom_range(15)), 1'b0));
+            lane_queue[lane].push_back(
+                make_report(busy[lane][$urandom_range(63)], 4'($urandom_range(15)), 1'b0));
           end
         end
         @(posedge clk);
@@ -521,8 +520,8 @@ task automatic test_sweep_load();
   repeat (3 * 8 * HOT_SETS_PER_SUB + 40) begin
     for (int lane = 0; lane < NUM_BANKS; lane++) begin
       if (lane_queue[lane].size() < 2) begin
-        lane_queue[lane].push_back(make_report(busy[lane][$urandom_range(63)],
-                                               4'($urandom_range(15)), 1'b0));
+        lane_queue[lane].push_back(make_report(
+                                   busy[lane][$urandom_range(63)], 4'($urandom_range(15)), 1'b0));
       end
     end
     @(posedge clk);
@@ -552,8 +551,8 @@ task automatic test_overflow();
     for (int lane = 0; lane < NUM_BANKS; lane++) begin
       int pick;
       pick = (index * 7 + $urandom_range(5)) % 300;
-      lane_queue[lane].push_back(make_report(page_at(lane % 2, pick, lane * 4 + pick % 4),
-                                             4'(lane), 1'b0));
+      lane_queue[lane].push_back(make_report(
+                                 page_at(lane % 2, pick, lane * 4 + pick % 4), 4'(lane), 1'b0));
     end
   end
   wait_quiet(100);
@@ -600,13 +599,15 @@ task automatic run_random(input int cycles, input bit [25:0] pool[$]);
           stream_left[lane]--;
           page = stream_page_of[lane];
         end else begin
-          page = pool[$urandom_range(pool.size() - 1)];
+          page = pool[$urandom_range(pool.size()-1)];
           if ($urandom_range(15) == 0) begin
             stream_page_of[lane] = page;
             stream_left[lane] = $urandom_range(20);
           end
         end
-        case ($urandom_range(5))
+        case ($urandom_range(
+            5
+        ))
           0: lane_queue[lane].push_back(idle_report());
           default:
           lane_queue[lane].push_back(make_report(page, 4'(page[5:2]), page[7] && page[12]));
@@ -630,15 +631,14 @@ function automatic void random_pool(ref bit [25:0] pool[$], input int size);
   pool.delete();
   for (int index = 0; index < size; index++) begin
     // Pages crowd into a quarter of the sets, so sets fill and evict
-    pool.push_back(page_at($urandom_range(3), $urandom_range(HOT_SETS_PER_SUB / 4 - 1),
-                           $urandom_range(4095)));
+    pool.push_back(
+        page_at($urandom_range(3), $urandom_range(HOT_SETS_PER_SUB / 4 - 1), $urandom_range(4095)));
   end
 endfunction
 
 function automatic void check_headroom();
   if (model.min_headroom < 8) begin
-    $display("ERROR test setup: a tenant came within %0d entries of its quota",
-             model.min_headroom);
+    $display("ERROR test setup: a tenant came within %0d entries of its quota", model.min_headroom);
     errors++;
   end
 endfunction
@@ -652,7 +652,11 @@ task automatic test_random();
   auto_pop = 1'b1;
   pop_percent = 30;
   drop_percent = 40;
-  run_random(20000, pool);
+  run_random(10000, pool);
+
+  // A slow engine: shares fill and candidates are dropped
+  pop_percent = 2;
+  run_random(10000, pool);
   cfg.cfg.epoch_cycles = '0;
   pop_percent = 0;
   wait_quiet(8 * HOT_SETS_PER_SUB + 200);
