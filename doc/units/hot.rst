@@ -128,9 +128,9 @@ every eighth cycle, all at the same index. The offer waits in the sub-table
 until its pick stage takes it, which is at most two cycles later because the
 sweep goes first. The sweep halves every valid counter of the set and frees
 the entries that reach zero, including entries at zero after a drop with a
-threshold of one. A sweep takes 512 x 8 cycles (the ``sweep_load`` test saw
-4,091 and 4,092 cycles under full load), well within the specification's
-8 x 2,048.
+threshold of one. A sweep ends within 512 x 8 + 16 cycles of its epoch (the
+``sweep_load`` test saw 4,091 and 4,092 cycles under full load), well within
+the specification's 8 x 2,048.
 
 Because the sweep is one operation in the sub-table's stream, an update that
 reaches the table before the sweep's operation on its set is halved with it
@@ -231,10 +231,14 @@ expectations taken from the stimulus alone, as listed below.
    * - ``threshold``
      - A page makes exactly one candidate at its threshold and none after.
        Pages in HBM, a page that crossed while in HBM and a tenant with
-       threshold zero make none. A streamed page crosses once.
+       threshold zero make none. A streamed page crosses once, and a page
+       whose DDR5 report follows nine HBM reports back to back crosses on
+       that report.
    * - ``quota``
      - A tenant at its quota replaces its own entry, and a page in a set
-       without one is not tracked and counted once. A tenant under quota
+       without one is not tracked and counted once, also when another
+       tenant's report of the page follows on the same lane and takes an
+       entry. A tenant under quota
        takes the lowest entry of a tenant over its quota, else the lowest
        entry in the set. A quota of zero tracks nothing, and 64 new pages in
        a burst over four lanes leave exactly five entries for a quota of five.
@@ -267,9 +271,36 @@ expectations taken from the stimulus alone, as listed below.
      - Random pages crowded into a quarter of the sets, random thresholds,
        streams, sweeps every 5,000 cycles, and an engine that pops and gives
        back candidates, first often and then rarely so that shares fill.
+   * - ``dropped_burst``
+     - Four candidates are dropped in every cycle for 25,000 cycles, and
+       DROPPED_CANDIDATES must count them all. This fails (see below).
+   * - ``drop_burst``
+     - The engine pops the 64 candidates of one set in 64 cycles and gives
+       each back the cycle after. This fails (see below).
 
 The bound checkers assert that no tenant's entry count grows past its quota,
 that no tenant has more than four candidates and the queue no more than 64,
 that pops only take a head that is there, that a sweep slot is taken before
 the next one, that no set is in the compare and update stages at once, that
 a page never sits in two ways, and that the drop queues never overflow.
+
+Known limits
+------------
+
+* ``stat.hot_dropped`` is one pulse per cycle, and the tracker can drop up
+  to four candidates per cycle. The 16-bit backlog saturates after about
+  22,000 cycles of four drops per cycle, and DROPPED_CANDIDATES then
+  undercounts (``dropped_burst``, listed as a known issue). A count on
+  ``akm_tier_stat_if``, like ``untracked``, would remove the limit.
+* A drop to the set of the drop just ahead of it waits a cycle in the read
+  stage like any other operation, so drops of one set back to back are
+  served at one in two cycles. A burst of more than about 16 of them
+  overflows the eight-deep drop queue, and the lost drop leaves its page's
+  counter where it was (``drop_burst``, listed as a known issue). The
+  checker flags every lost drop.
+* Timing at 480 MHz has not been measured. The longest paths we expect are
+  the compare stage (RAM output, forwarding mux, tag compare and the
+  lowest-entry trees) and the candidate answer in the update stage (counter
+  add, threshold compare, ranking across the four sub-tables).
+* The top level does not instantiate the tracker yet, so ``make lint`` and
+  ``make elab`` do not reach it, and there is no layout wrapper for it.

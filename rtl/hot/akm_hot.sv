@@ -85,8 +85,8 @@ module akm_hot
   logic [HOT_PENDING_W:0] untracked_total;
   logic [2:0] untracked_out;
   logic [DROP_COUNT_W-1:0] dropped;
-  logic [HOT_PENDING_W-1:0] dropped_pending;
-  logic [HOT_PENDING_W:0] dropped_total;
+  logic [HOT_DROP_BACKLOG_W-1:0] dropped_pending;
+  logic [HOT_DROP_BACKLOG_W:0] dropped_total;
 
   // Clear one set per cycle after reset
   always_ff @(posedge clk) begin
@@ -134,7 +134,7 @@ module akm_hot
       .out(combined)
   );
 
-  // Sub-table queues; an update that finds its queue full is lost
+  // Sub-table queues, where an update that finds its queue full is lost
   always_comb begin
     for (int sub = 0; sub < HOT_SUBTABLES; sub++) begin
       for (int lane = 0; lane < NUM_BANKS; lane++) begin
@@ -298,7 +298,8 @@ module akm_hot
   end
 
   assign untracked_total = (HOT_PENDING_W + 1)'(untracked_pending) + (HOT_PENDING_W + 1)'(lost);
-  assign dropped_total   = (HOT_PENDING_W + 1)'(dropped_pending) + (HOT_PENDING_W + 1)'(dropped);
+  assign dropped_total = (HOT_DROP_BACKLOG_W + 1)'(dropped_pending)
+      + (HOT_DROP_BACKLOG_W + 1)'(dropped);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -315,14 +316,14 @@ module akm_hot
         untracked_pending <= '0;
       end
 
-      // One DROPPED_CANDIDATES pulse per cycle; the backlog saturates
+      // One DROPPED_CANDIDATES pulse per cycle, from a saturating backlog
       stat.hot_dropped <= (dropped_total != '0);
       if (dropped_total == '0) begin
         dropped_pending <= '0;
-      end else if (dropped_total > (HOT_PENDING_W + 1)'({HOT_PENDING_W{1'b1}})) begin
+      end else if (dropped_total > (HOT_DROP_BACKLOG_W + 1)'({HOT_DROP_BACKLOG_W{1'b1}})) begin
         dropped_pending <= '1;
       end else begin
-        dropped_pending <= HOT_PENDING_W'(dropped_total - 1'b1);
+        dropped_pending <= HOT_DROP_BACKLOG_W'(dropped_total - 1'b1);
       end
     end
   end

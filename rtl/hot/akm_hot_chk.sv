@@ -3,24 +3,24 @@ module akm_hot_chk
   import akm_pkg::*;
   import akm_hot_pkg::*;
 (
-    input logic                                                      clk,
-    input logic                                                      rst_n,
-    input logic                                                      ready,
-    input logic                                                      clearing,
-    input logic [    NUM_BANKS-1:0]                                  merged_valid,
-    input logic [    NUM_BANKS-1:0]                                  combined_valid,
-    input logic [HOT_SUBTABLES-1:0]                                  sub_drop_valid,
-    input logic [HOT_SUBTABLES-1:0]                                  sub_drop_ready,
-    input logic [  NUM_TENANTS-1:0][                HOT_QUOTA_W-1:0] entries,
-    input logic [  NUM_TENANTS-1:0][                HOT_QUOTA_W-1:0] quota,
-    input logic [  NUM_TENANTS-1:0][$clog2(CANDIDATES_PER_TENANT):0] cand_depth,
-    input logic [  NUM_TENANTS-1:0]                                  head_valid,
-    input logic                                                      pop_valid,
-    input logic [     TENANT_W-1:0]                                  pop_tenant,
-    input logic                                                      sweep_active,
-    input logic                                                      sweep_queued,
-    input logic [HOT_PENDING_W-1:0]                                  untracked_pending,
-    input logic [HOT_PENDING_W-1:0]                                  dropped_pending
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic                                                           ready,
+    input logic                                                           clearing,
+    input logic [         NUM_BANKS-1:0]                                  merged_valid,
+    input logic [         NUM_BANKS-1:0]                                  combined_valid,
+    input logic [     HOT_SUBTABLES-1:0]                                  sub_drop_valid,
+    input logic [     HOT_SUBTABLES-1:0]                                  sub_drop_ready,
+    input logic [       NUM_TENANTS-1:0][                HOT_QUOTA_W-1:0] entries,
+    input logic [       NUM_TENANTS-1:0][                HOT_QUOTA_W-1:0] quota,
+    input logic [       NUM_TENANTS-1:0][$clog2(CANDIDATES_PER_TENANT):0] cand_depth,
+    input logic [       NUM_TENANTS-1:0]                                  head_valid,
+    input logic                                                           pop_valid,
+    input logic [          TENANT_W-1:0]                                  pop_tenant,
+    input logic                                                           sweep_active,
+    input logic                                                           sweep_queued,
+    input logic [     HOT_PENDING_W-1:0]                                  untracked_pending,
+    input logic [HOT_DROP_BACKLOG_W-1:0]                                  dropped_pending
 );
 
   localparam int unsigned TOTAL_W = $clog2(CANDIDATE_DEPTH + 1) + 1;

@@ -20,6 +20,7 @@ package akm_hot_pkg;
 
   // Event counts waiting for the control counters
   localparam int unsigned HOT_PENDING_W = 8;
+  localparam int unsigned HOT_DROP_BACKLOG_W = 16;
 
   typedef struct packed {
     logic [PAGE_W-1:0] page;

@@ -563,6 +563,8 @@ module tb_hot;
       "overflow": test_overflow();
       "reset": test_reset();
       "random": test_random();
+      "dropped_burst": test_dropped_burst();
+      "drop_burst": test_drop_burst();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;

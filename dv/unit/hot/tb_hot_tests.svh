@@ -120,6 +120,7 @@ task automatic test_threshold();
   bit [25:0] page_stream;
   bit [25:0] page_late;
   bit [25:0] page_off;
+  bit [25:0] page_mixed;
 
   cfg.cfg.hot_threshold[2] = 8'd10;
   model.threshold[2] = 10;
@@ -130,6 +131,7 @@ task automatic test_threshold();
   page_stream = page_at(3, 42, 7);
   page_late = page_at(0, 43, 8);
   page_off = page_at(1, 44, 9);
+  page_mixed = page_at(2, 45, 10);
 
   for (int index = 0; index < 25; index++) begin
     send_one(index % NUM_BANKS, page_ddr, 4'd2, 1'b0);
@@ -175,6 +177,19 @@ task automatic test_threshold();
     errors++;
   end
 
+  // Nine reports in HBM and one in DDR5 back to back on one lane: the last
+  // one crosses
+  for (int index = 0; index < 9; index++) begin
+    lane_queue[3].push_back(make_report(page_mixed, 4'd2, 1'b1));
+  end
+  lane_queue[3].push_back(make_report(page_mixed, 4'd2, 1'b0));
+  wait_quiet(60);
+  if (dut.cand_depth[2] != 3) begin
+    $display("ERROR page crossing on its DDR5 report: tenant 2 has %0d candidates, expected 3",
+             dut.cand_depth[2]);
+    errors++;
+  end
+
   for (int index = 0; index < 30; index++) begin
     send_one(2, page_off, 4'd9, 1'b0);
   end
@@ -183,6 +198,7 @@ task automatic test_threshold();
     errors++;
   end
 
+  pop_tenant(4'd2);
   pop_tenant(4'd2);
   pop_tenant(4'd2);
 endtask
@@ -236,7 +252,21 @@ task automatic test_quota();
     errors++;
   end
 
-  // A full set of tenant 4; tenant 4 then goes over a lowered quota
+  // Back to back on one lane, the tenant at quota loses its report and the
+  // next tenant's report of the same page takes an entry
+  untracked_before = model.untracked_quota;
+  refused = page_at(3, 104, 1);
+  lane_queue[3].push_back(make_report(refused, 4'd3, 1'b1));
+  lane_queue[3].push_back(make_report(refused, 4'd12, 1'b1));
+  wait_quiet(30);
+  expect_count(refused, 1, "page of two tenants");
+  if (model.untracked_quota != untracked_before + 1) begin
+    $display("ERROR model counted %0d refused reports, expected 1",
+             model.untracked_quota - untracked_before);
+    errors++;
+  end
+
+  // A full set of tenant 4, which then goes over a lowered quota
   for (int way = 0; way < HOT_WAYS; way++) begin
     full_set[way] = page_at(0, 200, 20 + way);
     for (int repeat_count = 0; repeat_count < way + 2; repeat_count++) begin
@@ -504,6 +534,13 @@ task automatic test_sweep_load();
       end
       $display("sweep_load: sweep done %0d cycles after the epoch (limit %0d)",
                sweep_done_cycle - epoch_cycle, DEADLINE);
+      // The tracker's own bound: a slot every eight cycles per set, plus the
+      // wait for the first slot and the way into the compare stage
+      if (sweep_done_cycle - epoch_cycle > 8 * HOT_SETS_PER_SUB + 16) begin
+        $display("ERROR sweep took %0d cycles, more than %0d", sweep_done_cycle - epoch_cycle,
+                 8 * HOT_SETS_PER_SUB + 16);
+        errors++;
+      end
       if (sweep_ops - sweep_before != HOT_SETS_PER_SUB * HOT_SUBTABLES) begin
         $display("ERROR %0d sweep operations by the deadline, expected %0d",
                  sweep_ops - sweep_before, HOT_SETS_PER_SUB * HOT_SUBTABLES);
@@ -733,4 +770,87 @@ task automatic test_reset();
     $display("ERROR no report arrived while the table cleared");
     errors++;
   end
+endtask
+
+// Four candidates dropped in every cycle for longer than the backlog of
+// DROPPED_CANDIDATES pulses can hold
+task automatic test_dropped_burst();
+  bit [25:0] pages[NUM_BANKS][$];
+
+  feed = FEED_OPERATIONS;
+  cfg.cfg.hot_threshold[0] = 8'd1;
+  model.threshold[0] = 1;
+
+  // Fill tenant 0's share
+  for (int index = 0; index < 4; index++) begin
+    send_one(0, page_at(index, 500, 1), 4'd0, 1'b0);
+  end
+
+  // Every update of a DDR5 page now crosses and is dropped
+  for (int lane = 0; lane < NUM_BANKS; lane++) begin
+    for (int index = 0; index < 64; index++) begin
+      pages[lane].push_back(page_at(lane, index, 2));
+    end
+  end
+  for (int step = 0; step < 25000; step++) begin
+    for (int lane = 0; lane < NUM_BANKS; lane++) begin
+      if (lane_queue[lane].size() < 2) begin
+        lane_queue[lane].push_back(make_report(pages[lane][step%64], 4'd0, 1'b0));
+      end
+    end
+    @(posedge clk);
+  end
+  while (dut.dropped_pending != '0) begin
+    @(posedge clk);
+  end
+endtask
+
+// The engine gives back 64 candidates of one set in 64 cycles
+task automatic test_drop_burst();
+  bit [25:0] page;
+  bit [25:0] last_page;
+  bit [ 3:0] last_tenant;
+
+  feed = FEED_OPERATIONS;
+  for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+    cfg.cfg.hot_threshold[tenant] = 8'd1;
+    model.threshold[tenant] = 1;
+  end
+
+  // Four candidates per tenant, all in one set
+  for (int index = 0; index < 4; index++) begin
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      lane_queue[0].push_back(make_report(page_at(0, 77, 16 * index + tenant), 4'(tenant), 1'b0));
+      lane_queue[0].push_back(idle_report());
+    end
+  end
+  wait_quiet(60);
+  if (dut.cand_depth != {NUM_TENANTS{3'd4}}) begin
+    $display("ERROR test setup: the candidate queue is not full");
+    errors++;
+  end
+
+  // Pop one per cycle and give back the page popped the cycle before
+  for (int step = 0; step <= 64; step++) begin
+    @(posedge clk);
+    cand.pop_valid  <= 1'b0;
+    cand.drop_valid <= 1'b0;
+    if (step < 64) begin
+      page = cand.head_page[step%NUM_TENANTS];
+      cand.pop_valid  <= 1'b1;
+      cand.pop_tenant <= 4'(step % NUM_TENANTS);
+    end
+    if (step > 0) begin
+      cand.drop_valid  <= 1'b1;
+      cand.drop_page   <= last_page;
+      cand.drop_tenant <= last_tenant;
+      drops_sent++;
+    end
+    last_page   = page;
+    last_tenant = 4'(step % NUM_TENANTS);
+  end
+  @(posedge clk);
+  cand.pop_valid  <= 1'b0;
+  cand.drop_valid <= 1'b0;
+  wait_quiet(200);
 endtask
