@@ -55,9 +55,9 @@ sweep of one set.
    * - Compare
      - The RAM data is replaced by the write stage's set or the set written
        in the cycle before, when either has the same index. Then the 8 tags
-       are compared, and the free way, the lowest entry of the own tenant,
-       the lowest entry of a tenant over its quota and the lowest entry in
-       the set are found, each by a three-level tree.
+       are compared and the first free way is found. Three-level trees find
+       the lowest entry of the own tenant, of tenants over their quota and
+       of the whole set.
    * - Update
      - The quota grant and the candidate answer come back from the shared
        logic, and the new set, the candidate and the count events are formed.
