@@ -8,7 +8,7 @@ package akm_hot_pkg;
 
   // Input queues of each sub-table
   localparam int unsigned HOT_LANE_QUEUE_DEPTH = 4;
-  localparam int unsigned HOT_DROP_QUEUE_DEPTH = 8;
+  localparam int unsigned HOT_DROP_QUEUE_DEPTH = 16;
 
   // A merge buffer lets its page go after this many cycles without a report
   localparam int unsigned HOT_MERGE_IDLE = 4;

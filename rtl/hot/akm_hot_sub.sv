@@ -135,6 +135,8 @@ module akm_hot_sub
   // Update stage
   logic update_valid;
   akm_hot_req_t update_req;
+  akm_hot_set_t update_read_set;
+  logic update_behind;
   akm_hot_set_t update_set;
   logic update_hit;
   logic [HOT_WAY_W-1:0] update_hit_way;
@@ -262,7 +264,10 @@ module akm_hot_sub
   // Read stage
   // An operation on the set of the one just ahead waits here a cycle, so the
   // compare stage never needs the update stage's result in the same cycle.
-  assign hold = read_valid && compare_valid && (read_req.set == compare_req.set);
+  // Drops change no tag, so a drop right behind a drop goes on and takes the
+  // set from the write stage when it reaches the update stage.
+  assign hold = read_valid && compare_valid && (read_req.set == compare_req.set)
+      && !((read_req.op == HOT_OP_DROP) && (compare_req.op == HOT_OP_DROP));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -371,8 +376,16 @@ module akm_hot_sub
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_behind <= 1'b0;
+    end else begin
+      update_behind <= compare_valid && update_valid && (compare_req.set == update_req.set);
+    end
+  end
+
+  always_ff @(posedge clk) begin
     update_req <= compare_req;
-    update_set <= compare_set;
+    update_read_set <= compare_set;
     update_hit <= hit_any;
     update_hit_way <= hit_way;
     update_own_any <= own_lowest.found;
@@ -380,6 +393,7 @@ module akm_hot_sub
     update_alloc_way <= alloc_way;
   end
 
+  assign update_set = update_behind ? write_data : update_read_set;
   assign is_update = update_valid && (update_req.op == HOT_OP_UPDATE);
   assign is_drop = update_valid && (update_req.op == HOT_OP_DROP);
   assign is_sweep = update_valid && (update_req.op == HOT_OP_SWEEP);

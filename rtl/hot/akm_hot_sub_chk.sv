@@ -17,6 +17,8 @@ module akm_hot_sub_chk
     input logic            [HOT_SET_W-1:0]      compare_set,
     input logic                                 update_valid,
     input logic            [HOT_SET_W-1:0]      update_set,
+    input akm_hot_op_e                          compare_op,
+    input akm_hot_op_e                          update_op,
     input logic            [ HOT_WAYS-1:0]      hit_mask,
     input logic                                 alloc_request,
     input logic                                 alloc_grant,
@@ -25,7 +27,7 @@ module akm_hot_sub_chk
     input logic                                 clear_valid,
     input logic                                 write_enable,
     input logic            [NUM_BANKS-1:0][2:0] lane_count,
-    input logic            [          3:0]      drop_count,
+    input logic            [          4:0]      drop_count,
     input logic                                 free_any,
     input logic                                 lowest_found
 );
@@ -43,7 +45,7 @@ module akm_hot_sub_chk
   end
 
   cover_drop_backlog :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_count >= 4'd2);
+  cover property (@(posedge clk) disable iff (!rst_n) drop_count >= 5'd2);
 
   drop_in_sub :
   assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> hot_sub_of(
@@ -51,10 +53,11 @@ module akm_hot_sub_chk
   ) == SUB_ID)
   else $error("%m: drop of page %h in the wrong sub-table", drop_page);
 
-  // The read stage holds an operation on the set just ahead of it
+  // The read stage holds an operation on the set just ahead of it, unless
+  // both are drops
   no_adjacent_set :
-  assert property (@(posedge clk) disable iff (!rst_n) compare_valid && update_valid |->
-      compare_set != update_set)
+  assert property (@(posedge clk) disable iff (!rst_n) compare_valid && update_valid
+      && (compare_set == update_set) |-> (compare_op == HOT_OP_DROP) && (update_op == HOT_OP_DROP))
   else $error("%m: set %0d in the compare and update stages at once", compare_set);
 
   // A set with no free way always has a lowest entry
@@ -106,6 +109,8 @@ bind akm_hot_sub akm_hot_sub_chk #(
     .compare_set(compare_req.set),
     .update_valid(update_valid),
     .update_set(update_req.set),
+    .compare_op(compare_req.op),
+    .update_op(update_req.op),
     .hit_mask(hit_mask),
     .alloc_request(alloc_request),
     .alloc_grant(alloc_grant),

@@ -805,7 +805,8 @@ task automatic test_dropped_burst();
   end
 endtask
 
-// The engine gives back 64 candidates of one set in 64 cycles
+// The engine gives back 64 candidates of one set in 64 cycles, first with
+// no sweep and then with sweeps running back to back
 task automatic test_drop_burst();
   bit [25:0] page;
   bit [25:0] last_page;
@@ -817,40 +818,50 @@ task automatic test_drop_burst();
     model.threshold[tenant] = 1;
   end
 
-  // Four candidates per tenant, all in one set
-  for (int index = 0; index < 4; index++) begin
-    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-      lane_queue[0].push_back(make_report(page_at(0, 77, 16 * index + tenant), 4'(tenant), 1'b0));
-      lane_queue[0].push_back(idle_report());
+  for (int round = 0; round < 2; round++) begin
+    if (round == 1) begin
+      cfg.cfg.epoch_cycles = EPOCH_W'(500);
     end
-  end
-  wait_quiet(60);
-  if (dut.cand_depth != {NUM_TENANTS{3'd4}}) begin
-    $display("ERROR test setup: the candidate queue is not full");
-    errors++;
-  end
 
-  // Pop one per cycle and give back the page popped the cycle before
-  for (int step = 0; step <= 64; step++) begin
+    // Four candidates per tenant, all in one set
+    for (int index = 0; index < 4; index++) begin
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        lane_queue[0].push_back(
+            make_report(page_at(0, 77, 64 * round + 16 * index + tenant), 4'(tenant), 1'b0));
+        lane_queue[0].push_back(idle_report());
+      end
+    end
+    wait_quiet(60);
+    if (dut.cand_depth != {NUM_TENANTS{3'd4}}) begin
+      $display("ERROR test setup: the candidate queue is not full");
+      errors++;
+    end
+
+    // Pop one per cycle and give back the page popped the cycle before
+    for (int step = 0; step <= 64; step++) begin
+      @(posedge clk);
+      cand.pop_valid  <= 1'b0;
+      cand.drop_valid <= 1'b0;
+      if (step < 64) begin
+        page = cand.head_page[step%NUM_TENANTS];
+        cand.pop_valid  <= 1'b1;
+        cand.pop_tenant <= 4'(step % NUM_TENANTS);
+      end
+      if (step > 0) begin
+        cand.drop_valid  <= 1'b1;
+        cand.drop_page   <= last_page;
+        cand.drop_tenant <= last_tenant;
+        drops_sent++;
+      end
+      last_page   = page;
+      last_tenant = 4'(step % NUM_TENANTS);
+    end
     @(posedge clk);
     cand.pop_valid  <= 1'b0;
     cand.drop_valid <= 1'b0;
-    if (step < 64) begin
-      page = cand.head_page[step%NUM_TENANTS];
-      cand.pop_valid  <= 1'b1;
-      cand.pop_tenant <= 4'(step % NUM_TENANTS);
-    end
-    if (step > 0) begin
-      cand.drop_valid  <= 1'b1;
-      cand.drop_page   <= last_page;
-      cand.drop_tenant <= last_tenant;
-      drops_sent++;
-    end
-    last_page   = page;
-    last_tenant = 4'(step % NUM_TENANTS);
+    wait_quiet(200);
   end
-  @(posedge clk);
-  cand.pop_valid  <= 1'b0;
-  cand.drop_valid <= 1'b0;
-  wait_quiet(200);
+  cfg.cfg.epoch_cycles = '0;
+  wait_quiet(8 * HOT_SETS_PER_SUB + 100);
+  $display("drop_burst: %0d drops sent, %0d sweep operations", drops_sent, sweep_ops);
 endtask
