@@ -51,7 +51,7 @@ sweep of one set.
        queues round robin.
    * - Read
      - The set is read from the RAM. An operation on the same set as the one
-       in the compare stage waits here one cycle.
+       in the compare stage waits here one cycle, unless both are drops.
    * - Compare
      - The RAM data is replaced by the write stage's set or the set written
        in the cycle before, when either has the same index. Then the 8 tags
@@ -67,7 +67,10 @@ sweep of one set.
 
 The one-cycle wait in the read stage keeps the update stage out of the
 compare stage's timing path. A set updated back to back therefore costs one
-bubble. Two operations on one set with anything in between never wait,
+bubble. Drops are the exception, because a drop changes no tag and needs no
+victim. A drop right behind a drop of the same set goes on, and its update
+stage takes the set from the write stage instead of its own stale copy, so
+the engine's drops of one set are served at one per cycle. Two operations on one set with anything in between never wait,
 because the compare stage takes the newer set from the write stage or from
 the register behind it. The RAM returns the old set when a set is read in the
 cycle it is written, and the register behind the write stage covers that
@@ -114,7 +117,7 @@ place is dropped, its counter is set to half the threshold (rounding down)
 and DROPPED_CANDIDATES counts it.
 
 A drop from the migration engine is registered, routed to the page's
-sub-table and queued in an eight-deep drop queue. It sets the counter of a
+sub-table and queued in a 16-deep drop queue. It sets the counter of a
 tracked page to half the threshold of ``drop_tenant`` and changes nothing
 for a page that is not tracked.
 
@@ -184,7 +187,7 @@ follows.
      - 16 x 4 x 39 bits
      - flops, one per (lane, sub-table)
    * - Drop queues
-     - 4 x 8 x 30 bits
+     - 4 x 16 x 30 bits
      - flops
    * - Candidate queue
      - 16 x 4 x 26 bits
@@ -276,7 +279,8 @@ expectations taken from the stimulus alone, as listed below.
        DROPPED_CANDIDATES must count them all. This fails (see below).
    * - ``drop_burst``
      - The engine pops the 64 candidates of one set in 64 cycles and gives
-       each back the cycle after. This fails (see below).
+       each back the cycle after, once without and once with sweeps running.
+       No drop is lost and the counters match the model.
 
 The bound checkers assert that no tenant's entry count grows past its quota,
 that no tenant has more than four candidates and the queue no more than 64,
@@ -292,12 +296,13 @@ Known limits
   22,000 cycles of four drops per cycle, and DROPPED_CANDIDATES then
   undercounts (``dropped_burst``, listed as a known issue). A count on
   ``akm_tier_stat_if``, like ``untracked``, would remove the limit.
-* A drop to the set of the drop just ahead of it waits a cycle in the read
-  stage like any other operation, so drops of one set back to back are
-  served at one in two cycles. A burst of more than about 16 of them
-  overflows the eight-deep drop queue, and the lost drop leaves its page's
-  counter where it was (``drop_burst``, listed as a known issue). The
-  checker flags every lost drop.
+* The drop channel has no ready, so a drop that finds its queue full would
+  be lost. We rely on this bound instead. The candidates of a sub-table's
+  pages are made only by that sub-table, at most 72 can wait (64 queued and
+  8 in the engine), and a drop is served in every cycle except a sweep slot
+  and at most one wait per other operation on its set, so a burst of drops
+  leaves at most about ten in the queue. The checker flags every lost drop,
+  and ``drop_burst`` drives the worst burst we know of.
 * Timing at 480 MHz has not been measured. The longest paths we expect are
   the compare stage (RAM output, forwarding mux, tag compare and the
   lowest-entry trees) and the candidate answer in the update stage (counter
