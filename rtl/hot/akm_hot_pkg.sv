@@ -2,6 +2,9 @@
 package akm_hot_pkg;
   import akm_pkg::*;
 
+  // A lint of the top reads this package before the top instantiates the
+  // tracker, and then sees these sizes unused
+  // verilator lint_off UNUSEDPARAM
   localparam int unsigned HOT_TAG_W = PAGE_W - HOT_SET_W - HOT_SUB_W;
   localparam int unsigned HOT_WAY_W = $clog2(HOT_WAYS);
   localparam int unsigned HOT_SUM_W = HOT_COUNT_W + 2;
@@ -21,6 +24,7 @@ package akm_hot_pkg;
   // Event counts waiting for the control counters
   localparam int unsigned HOT_PENDING_W = 8;
   localparam int unsigned HOT_DROP_BACKLOG_W = 16;
+  // verilator lint_on UNUSEDPARAM
 
   typedef struct packed {
     logic [PAGE_W-1:0] page;
