@@ -1,0 +1,388 @@
+// Write-combining cache of accessed-bitmap lines.
+// Lane reports set bits in one of eight on-chip lines. A line is allocated on
+// its first report, filled from memory while further bits gather, and written
+// back whole after it has gained no new bit for QUIET_CYCLES or when its
+// entry is wanted for another line. The CLOCK hand reads and clears bits of
+// the line it pins here, so it always sees every bit that was set.
+module akm_frame_bitmap
+  import akm_pkg::*;
+  import akm_frame_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [FRAME_W-1:0] bitmap_base,
+
+    input logic [NUM_BANKS-1:0]              lane_valid,
+    input logic [NUM_BANKS-1:0][FRAME_W-1:0] lane_frame,
+
+    // CLOCK hand
+    input  logic                                hand_want,
+    input  logic [           BITMAP_LINE_W-1:0] hand_line,
+    input  logic [                 CHUNK_W-1:0] hand_chunk,
+    output logic                                hand_ready,
+    output logic [  ENTRIES_PER_TABLE_LINE-1:0] hand_bits,
+    input  logic                                hand_clear,
+    input  logic [  ENTRIES_PER_TABLE_LINE-1:0] hand_clear_mask,
+
+    // Memory client
+    output logic                  req_valid,
+    input  logic                  req_ready,
+    output akm_frame_req_t        req,
+    input  logic                  answer_valid,
+    input  logic [     CTX_W-1:0] answer_ctx,
+    input  logic                  answer_err,
+    input  logic [    DATA_W-1:0] answer_data,
+    input  logic [HBM_LINE_W-1:0] answer_line,
+
+    output logic                  fault_valid,
+    output logic [HBM_LINE_W-1:0] fault_line
+);
+
+  typedef enum logic [1:0] {
+    LINE_INVALID,
+    LINE_FILL,
+    LINE_VALID
+  } akm_bitmap_state_e;
+
+  localparam int unsigned SOURCES = NUM_BANKS + 1;
+  localparam int unsigned SOURCE_W = 3;
+  localparam int unsigned HAND_SOURCE = NUM_BANKS;
+
+  akm_bitmap_state_e [BITMAP_ENTRIES-1:0] state;
+  logic [BITMAP_ENTRIES-1:0][BITMAP_LINE_W-1:0] tag;
+  logic [BITMAP_ENTRIES-1:0][BITS_PER_LINE-1:0] bits;
+  logic [BITMAP_ENTRIES-1:0] dirty;
+  logic [BITMAP_ENTRIES-1:0] need_fill;
+  logic [BITMAP_ENTRIES-1:0] need_write;
+  logic [BITMAP_ENTRIES-1:0][QUIET_W-1:0] quiet;
+
+  logic [NUM_BANKS-1:0] report_valid;
+  logic [NUM_BANKS-1:0][FRAME_W-1:0] report_frame;
+  logic [NUM_BANKS-1:0][BITMAP_ENTRIES-1:0] report_hit;
+  logic [NUM_BANKS-1:0] report_miss;
+
+  logic [NUM_BANKS-1:0] miss_room;
+  logic [NUM_BANKS-1:0] miss_valid;
+  logic [NUM_BANKS-1:0][FRAME_W-1:0] miss_frame;
+  logic [NUM_BANKS-1:0] miss_pop;
+
+  logic [BITMAP_ENTRIES-1:0] hand_match;
+  logic hand_present;
+  logic [BITMAP_ENTRY_W-1:0] hand_entry;
+
+  logic [SOURCES-1:0] alloc_req;
+  logic [SOURCES-1:0] alloc_grant;
+  logic [SOURCE_W-1:0] alloc_source;
+  logic alloc_any;
+  logic [FRAME_W-1:0] alloc_frame;
+  logic alloc_is_hand;
+  logic [BITMAP_LINE_W-1:0] alloc_line;
+  logic [BITMAP_ENTRIES-1:0] alloc_hit;
+  logic [BITMAP_ENTRIES-1:0] entry_pinned;
+  logic [BITMAP_ENTRIES-1:0] entry_touched;
+  logic [BITMAP_ENTRIES-1:0] victim_ok;
+  logic victim_found;
+  logic [BITMAP_ENTRY_W-1:0] victim;
+  logic [BITMAP_ENTRIES-1:0] flush_ok;
+  logic flush_found;
+  logic [BITMAP_ENTRY_W-1:0] flush_entry;
+  logic alloc_done;
+  logic alloc_set;
+  logic alloc_new;
+
+  logic [BITMAP_ENTRIES-1:0][BITS_PER_LINE-1:0] set_bits;
+  logic [BITMAP_ENTRIES-1:0][BITS_PER_LINE-1:0] clear_bits;
+  logic [BITMAP_ENTRIES-1:0] gained;
+
+  logic [BITMAP_ENTRIES-1:0] send_fill;
+  logic [BITMAP_ENTRIES-1:0] send_write;
+  logic send_found;
+  logic send_is_fill;
+  logic [BITMAP_ENTRY_W-1:0] send_entry;
+  logic sent;
+
+  logic answer_fill;
+  logic [BITMAP_ENTRY_W-1:0] answer_entry;
+
+  function automatic logic [BITMAP_LINE_W-1:0] line_of(input logic [FRAME_W-1:0] frame);
+    return frame[FRAME_W-1:BIT_IDX_W];
+  endfunction
+
+  function automatic logic [BITS_PER_LINE-1:0] bit_of(input logic [FRAME_W-1:0] frame);
+    return BITS_PER_LINE'(1) << frame[BIT_IDX_W-1:0];
+  endfunction
+
+  // Lane reports, registered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_valid <= '0;
+    end else begin
+      report_valid <= lane_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    report_frame <= lane_frame;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_BANKS; lane++) begin
+      for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
+        report_hit[lane][entry] = report_valid[lane] && (state[entry] != LINE_INVALID)
+            && (tag[entry] == line_of(report_frame[lane]));
+      end
+      report_miss[lane] = report_valid[lane] && (report_hit[lane] == '0);
+    end
+  end
+
+  // Reports that miss wait here for a line; a full queue drops the report
+  for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_miss
+    akm_fifo #(
+        .WIDTH(FRAME_W),
+        .DEPTH(BITMAP_MISS_DEPTH)
+    ) u_miss (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(report_miss[lane]),
+        .push_ready(miss_room[lane]),
+        .push_data(report_frame[lane]),
+        .pop_valid(miss_valid[lane]),
+        .pop_ready(miss_pop[lane]),
+        .pop_data(miss_frame[lane]),
+        .count()
+    );
+  end
+
+  // Hand line
+  always_comb begin
+    hand_present = 1'b0;
+    hand_entry   = '0;
+    for (int entry = BITMAP_ENTRIES - 1; entry >= 0; entry--) begin
+      hand_match[entry] = (state[entry] != LINE_INVALID) && (tag[entry] == hand_line);
+      if (hand_match[entry]) begin
+        hand_present = 1'b1;
+        hand_entry   = BITMAP_ENTRY_W'(entry);
+      end
+    end
+  end
+
+  assign hand_ready = hand_want && hand_present && (state[hand_entry] == LINE_VALID);
+  assign hand_bits = bits[hand_entry][ENTRIES_PER_TABLE_LINE*hand_chunk+:ENTRIES_PER_TABLE_LINE];
+  assign entry_pinned = hand_want ? hand_match : '0;
+
+  // Allocation: the hand first, then the lane queues in turn
+  assign alloc_req = {hand_want && !hand_present, miss_valid};
+
+  akm_rr_arb #(
+      .N(SOURCES)
+  ) u_alloc_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(alloc_is_hand ? SOURCES'(0) : alloc_req),
+      .advance(alloc_done),
+      .grant(alloc_grant),
+      .grant_idx(alloc_source),
+      .grant_valid(alloc_any)
+  );
+
+  assign alloc_is_hand = alloc_req[HAND_SOURCE];
+  assign alloc_frame = alloc_is_hand ? {hand_line, BIT_IDX_W'(0)} : miss_frame[alloc_source];
+  assign alloc_line = line_of(alloc_frame);
+
+  always_comb begin
+    for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
+      alloc_hit[entry] = (state[entry] != LINE_INVALID) && (tag[entry] == alloc_line);
+      entry_touched[entry] = 1'b0;
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        entry_touched[entry] = entry_touched[entry] || report_hit[lane][entry];
+      end
+      victim_ok[entry] = (state[entry] == LINE_INVALID)
+          || ((state[entry] == LINE_VALID) && !dirty[entry] && !need_write[entry]
+              && !entry_pinned[entry] && !entry_touched[entry]);
+      flush_ok[entry] = (state[entry] == LINE_VALID) && dirty[entry] && !need_write[entry]
+          && !entry_pinned[entry];
+    end
+  end
+
+  always_comb begin
+    victim_found = 1'b0;
+    victim = '0;
+    flush_found = 1'b0;
+    flush_entry = '0;
+    for (int entry = BITMAP_ENTRIES - 1; entry >= 0; entry--) begin
+      if (victim_ok[entry]) begin
+        victim_found = 1'b1;
+        victim = BITMAP_ENTRY_W'(entry);
+      end
+      if (flush_ok[entry]) begin
+        flush_found = 1'b1;
+        flush_entry = BITMAP_ENTRY_W'(entry);
+      end
+    end
+    // Prefer an empty entry
+    for (int entry = BITMAP_ENTRIES - 1; entry >= 0; entry--) begin
+      if (state[entry] == LINE_INVALID) begin
+        victim = BITMAP_ENTRY_W'(entry);
+      end
+    end
+  end
+
+  assign alloc_set = !alloc_is_hand && alloc_any && (alloc_hit != '0);
+  assign alloc_new = (alloc_is_hand || alloc_any) && (alloc_hit == '0) && victim_found;
+  assign alloc_done = alloc_set || (alloc_new && !alloc_is_hand);
+
+  always_comb begin
+    miss_pop = '0;
+    if (alloc_done) begin
+      miss_pop[alloc_source[BANK_W-1:0]] = 1'b1;
+    end
+  end
+
+  // Bit updates: sets win over a clear in the same cycle
+  always_comb begin
+    for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
+      set_bits[entry] = '0;
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        if (report_hit[lane][entry]) begin
+          set_bits[entry] = set_bits[entry] | bit_of(report_frame[lane]);
+        end
+      end
+      if (alloc_set && alloc_hit[entry]) begin
+        set_bits[entry] = set_bits[entry] | bit_of(alloc_frame);
+      end
+      clear_bits[entry] = '0;
+      if (hand_clear && hand_ready && (hand_entry == BITMAP_ENTRY_W'(entry))) begin
+        clear_bits[entry][ENTRIES_PER_TABLE_LINE*hand_chunk+:ENTRIES_PER_TABLE_LINE] =
+            hand_clear_mask;
+      end
+      gained[entry] = ((set_bits[entry] & ~bits[entry]) != '0)
+          || ((clear_bits[entry] & bits[entry]) != '0);
+    end
+  end
+
+  // Memory: fills first, then write-backs
+  always_comb begin
+    for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
+      send_fill[entry]  = need_fill[entry];
+      send_write[entry] = need_write[entry];
+    end
+  end
+
+  always_comb begin
+    send_found = 1'b0;
+    send_is_fill = 1'b0;
+    send_entry = '0;
+    for (int entry = BITMAP_ENTRIES - 1; entry >= 0; entry--) begin
+      if (send_write[entry]) begin
+        send_found = 1'b1;
+        send_entry = BITMAP_ENTRY_W'(entry);
+      end
+    end
+    for (int entry = BITMAP_ENTRIES - 1; entry >= 0; entry--) begin
+      if (send_fill[entry]) begin
+        send_found   = 1'b1;
+        send_is_fill = 1'b1;
+        send_entry   = BITMAP_ENTRY_W'(entry);
+      end
+    end
+  end
+
+  assign req_valid = send_found;
+  assign req.write = !send_is_fill;
+  assign req.line = bitmap_line_of(bitmap_base, tag[send_entry]);
+  assign req.ctx = CTX_W'({send_is_fill, send_entry});
+  assign req.strb = send_is_fill ? '0 : '1;
+  assign req.data = bits[send_entry];
+  assign sent = req_valid && req_ready;
+
+  assign answer_fill = answer_valid && answer_ctx[BITMAP_ENTRY_W];
+  assign answer_entry = answer_ctx[BITMAP_ENTRY_W-1:0];
+
+  // Entries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= '{default: LINE_INVALID};
+      dirty <= '0;
+      need_fill <= '0;
+      need_write <= '0;
+      quiet <= '0;
+    end else begin
+      for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
+        logic allocated;
+        logic filled;
+        logic written;
+        allocated = alloc_new && (victim == BITMAP_ENTRY_W'(entry));
+        filled = answer_fill && (answer_entry == BITMAP_ENTRY_W'(entry));
+        written = sent && !send_is_fill && (send_entry == BITMAP_ENTRY_W'(entry));
+
+        if (allocated) begin
+          state[entry] <= LINE_FILL;
+          dirty[entry] <= 1'b0;
+          need_fill[entry] <= 1'b1;
+          need_write[entry] <= 1'b0;
+          quiet[entry] <= '0;
+        end else begin
+          if (sent && send_is_fill && (send_entry == BITMAP_ENTRY_W'(entry))) begin
+            need_fill[entry] <= 1'b0;
+          end
+          if (filled) begin
+            state[entry] <= LINE_VALID;
+            // A failed fill keeps the bits gathered so far and writes them
+            // back whole, so the line in memory becomes known again
+            dirty[entry] <= answer_err || ((bits[entry] & ~answer_data) != '0) || gained[entry];
+          end else if (written) begin
+            dirty[entry] <= gained[entry];
+          end else if (gained[entry]) begin
+            dirty[entry] <= 1'b1;
+          end
+
+          if (written) begin
+            need_write[entry] <= 1'b0;
+          end else if ((state[entry] == LINE_VALID) && dirty[entry] && !need_write[entry]
+              && ((quiet[entry] == QUIET_W'(QUIET_CYCLES))
+                  || (flush_found && (flush_entry == BITMAP_ENTRY_W'(entry))
+                      && (alloc_is_hand || alloc_any) && (alloc_hit == '0)
+                      && !victim_found))) begin
+            need_write[entry] <= 1'b1;
+          end
+
+          if (gained[entry] || !dirty[entry]) begin
+            quiet[entry] <= '0;
+          end else if (quiet[entry] != QUIET_W'(QUIET_CYCLES)) begin
+            quiet[entry] <= quiet[entry] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
+      if (alloc_new && (victim == BITMAP_ENTRY_W'(entry))) begin
+        tag[entry]  <= alloc_line;
+        bits[entry] <= alloc_is_hand ? '0 : bit_of(alloc_frame);
+      end else if (answer_fill && (answer_entry == BITMAP_ENTRY_W'(entry)) && !answer_err) begin
+        bits[entry] <= bits[entry] | answer_data | set_bits[entry];
+      end else begin
+        bits[entry] <= (bits[entry] & ~clear_bits[entry]) | set_bits[entry];
+      end
+    end
+  end
+
+  // Faults
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_valid <= 1'b0;
+    end else begin
+      fault_valid <= answer_valid && answer_err;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (answer_valid) begin
+      fault_line <= answer_line;
+    end
+  end
+
+endmodule
