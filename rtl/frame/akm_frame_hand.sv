@@ -105,6 +105,7 @@ module akm_frame_hand
   logic [ENTRIES_PER_TABLE_LINE-1:0] in_range;
   logic [ENTRIES_PER_TABLE_LINE-1:0] considered;
   logic [ENTRIES_PER_TABLE_LINE-1:0] eligible;
+  logic [ENTRIES_PER_TABLE_LINE-1:0] mine;
   logic victim_found;
   logic [ENTRY_IDX_W-1:0] victim;
   logic [ENTRIES_PER_TABLE_LINE-1:0] passed;
@@ -173,6 +174,9 @@ module akm_frame_hand
           && (ENTRY_IDX_W'(index) >= hand_frame[ENTRY_IDX_W-1:0]);
       eligible[index] = considered[index] && !bitmap_bits[index] && slot_valid[head_slot][index]
           && tenant_ok[slot_tenant[head_slot][index]];
+      // A quota sweep touches the bits of its own tenant's frames only
+      mine[index] = !quota_mode
+          || (slot_valid[head_slot][index] && (slot_tenant[head_slot][index] == quota_tenant));
     end
   end
 
@@ -201,7 +205,7 @@ module akm_frame_hand
   assign bitmap_line = hand_frame[FRAME_W-1:BIT_IDX_W];
   assign bitmap_chunk = hand_frame[BIT_IDX_W-1:ENTRY_IDX_W];
   assign bitmap_clear = evaluate;
-  assign bitmap_clear_mask = bitmap_bits & passed;
+  assign bitmap_clear_mask = bitmap_bits & passed & mine;
 
   // A sweep stops when its reason is gone
   assign stop = active && (quota_mode ? (!quota_wait[quota_tenant] || !demote_enable) : !low_free);

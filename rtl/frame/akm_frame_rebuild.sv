@@ -199,7 +199,7 @@ module akm_frame_rebuild
 
   assign expand_page = slot_page[head_slot][expand_index];
   assign expand = (slot_state[head_slot] == TABLE_READY) && !slot_expanded[head_slot]
-      && (slot_todo[head_slot] != '0) && (check_count != CHECK_W'(CHECK_DEPTH)) && running;
+      && (slot_todo[head_slot] != '0) && (check_count != (CHECK_W + 1)'(CHECK_DEPTH)) && running;
   assign head_empty_done = (slot_state[head_slot] == TABLE_READY) && !slot_expanded[head_slot]
       && (slot_todo[head_slot] == '0);
 

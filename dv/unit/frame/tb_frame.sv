@@ -1,0 +1,861 @@
+// Frame allocator testbench: migration-engine and lane models, a sparse HBM
+// and a reference model of frames, counts, the bitmap and the CLOCK hand
+module tb_frame;
+  import akm_pkg::*;
+
+  localparam bit [21:0] REMAP_BASE = 22'd0;
+  localparam bit [21:0] TABLE_BASE = 22'd65536;
+  localparam bit [21:0] BITMAP_BASE = 22'd69632;
+  localparam bit [21:0] FIRST = 22'd69765;
+  localparam int TAKE_WAIT = 3000;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  longint cycle_limit;
+  string test_name;
+  int errors;
+
+  akm_cfg_if cfg ();
+  akm_accessed_if accessed[NUM_BANKS] ();
+  akm_frame_if mig ();
+  akm_mem_if mem ();
+  akm_tier_stat_if stat ();
+  akm_fault_if fault ();
+
+  akm_frame dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .accessed(accessed),
+      .mig(mig),
+      .mem(mem),
+      .stat(stat),
+      .fault(fault)
+  );
+
+  tb_frame_mem u_hbm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .mem  (mem)
+  );
+
+  // Reference model
+  int frame_count;
+  int quota[NUM_TENANTS];
+  int minimum[NUM_TENANTS];
+  int held[NUM_TENANTS];
+  int free_ref;
+  bit [3:0] owner[int];
+  bit [25:0] owner_page[int];
+  bit bad[int];
+  int granted_total;
+
+  // Observed events
+  int faults;
+  int fault_tenant_seen[$];
+  int offers[$];
+  bit [25:0] offer_pages[$];
+  int offer_tenants[$];
+  int drops[NUM_TENANTS];
+  int avail_early;
+
+  // Lane reports waiting to be driven
+  int lane_queue[NUM_BANKS][$];
+
+  // Clock and cycle watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > cycle_limit) begin
+      $display("ERROR watchdog: test did not finish in %0d cycles", cycle_limit);
+      $display("rebuild slots %p check %0d unread %0d states %p read_ptr %0d head %0d clear %0d writes %0d issue_line %0d",
+               dut.u_rebuild.slot_state, dut.u_rebuild.check_count, dut.u_rebuild.unread_count,
+               dut.u_rebuild.check_state, dut.u_rebuild.read_ptr, dut.u_rebuild.check_head,
+               dut.u_rebuild.clear_pending, dut.u_rebuild.writes_out, dut.u_rebuild.issue_line);
+      $display("mem head %0d conflict %0d busy %h req %0d ready %0d rst %0d", dut.u_mem.head_valid, dut.u_mem.conflict, dut.u_mem.slot_busy, mem.req_valid, mem.req_ready, rst_n);
+      $display("running %0d head_slot %0d todo %h expanded %b expand %0d hed %0d seq %0d/%0d", dut.u_rebuild.running, dut.u_rebuild.head_slot, dut.u_rebuild.slot_todo, dut.u_rebuild.slot_expanded, dut.u_rebuild.expand, dut.u_rebuild.head_empty_done, dut.u_rebuild.issue_seq, dut.u_rebuild.head_seq);
+      $fatal(1);
+    end
+  end
+
+  // Memory image helpers
+  function automatic bit [27:0] table_line(input int frame);
+    return {TABLE_BASE + 22'(frame >> 10), 6'((frame >> 4) & 63)};
+  endfunction
+
+  function automatic bit [31:0] entry_of(input int frame);
+    bit [511:0] data;
+    data = u_hbm.peek(table_line(frame));
+    return data[32*(frame&15)+:32];
+  endfunction
+
+  function automatic void set_entry(input int frame, input bit [31:0] value);
+    bit [511:0] data;
+    data = u_hbm.peek(table_line(frame));
+    data[32*(frame&15)+:32] = value;
+    u_hbm.store[table_line(frame)] = data;
+  endfunction
+
+  function automatic bit [27:0] remap_line(input bit [25:0] page);
+    return {REMAP_BASE + 22'(page >> 10), page[9:4]};
+  endfunction
+
+  function automatic void set_remap(input bit [25:0] page, input bit [31:0] value);
+    bit [511:0] data;
+    data = u_hbm.peek(remap_line(page));
+    data[32*page[3:0]+:32] = value;
+    u_hbm.store[remap_line(page)] = data;
+  endfunction
+
+  function automatic bit [31:0] remap_of(input bit [25:0] page);
+    bit [511:0] data;
+    data = u_hbm.peek(remap_line(page));
+    return data[32*page[3:0]+:32];
+  endfunction
+
+  function automatic bit [27:0] bitmap_line(input int frame);
+    return {BITMAP_BASE + 22'(frame >> 15), 6'((frame >> 9) & 63)};
+  endfunction
+
+  function automatic bit bitmap_bit(input int frame);
+    bit [511:0] data;
+    data = u_hbm.peek(bitmap_line(frame));
+    return data[frame&511];
+  endfunction
+
+  function automatic void set_bitmap_bit(input int frame, input bit value);
+    bit [511:0] data;
+    data = u_hbm.peek(bitmap_line(frame));
+    data[frame&511] = value;
+    u_hbm.store[bitmap_line(frame)] = data;
+  endfunction
+
+  function automatic bit [31:0] valid_entry(input int tenant, input bit [25:0] page);
+    return {1'b1, 1'b0, 4'(tenant), page};
+  endfunction
+
+  // A frame is free for a tenant within its quota and the others' minimums
+  function automatic bit may_take(input int tenant);
+    int unused;
+    unused = 0;
+    for (int other = 0; other < NUM_TENANTS; other++) begin
+      if (held[other] < minimum[other]) begin
+        unused += minimum[other] - held[other];
+      end
+    end
+    return (held[tenant] < quota[tenant]) && ((held[tenant] < minimum[tenant]) || (free_ref > unused));
+  endfunction
+
+  function automatic void check(input bit condition, input string message);
+    if (!condition) begin
+      $display("ERROR %0d: %s", cycle, message);
+      errors++;
+    end
+  endfunction
+
+  // Configuration
+  task automatic configure(input int count);
+    frame_count = count;
+    cfg.cfg = '0;
+    cfg.cfg.remap_base = REMAP_BASE;
+    cfg.cfg.frame_table_base = TABLE_BASE;
+    cfg.cfg.bitmap_base = BITMAP_BASE;
+    cfg.cfg.frame_first = FIRST;
+    cfg.cfg.frame_count = 23'(count);
+    cfg.cfg.free_watermark = 23'd0;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      set_limits(tenant, 0, 0);
+    end
+  endtask
+
+  function automatic void set_limits(input int tenant, input int limit, input int reserved);
+    quota[tenant] = limit;
+    minimum[tenant] = reserved;
+    cfg.cfg.frame_quota[tenant] = 23'(limit);
+    cfg.cfg.frame_min[tenant] = 23'(reserved);
+  endfunction
+
+  // Reset and rebuild; the reference expects what the frame table and the
+  // remap table in memory say at the end of reset
+  task automatic reset_and_rebuild(input int hold_cycles);
+    int kept_total;
+    rst_n = 1'b0;
+    mig.take_valid = 1'b0;
+    mig.free_valid = 1'b0;
+    mig.demote_ready = 1'b0;
+    repeat (hold_cycles) @(negedge clk);
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      held[tenant] = 0;
+    end
+    owner.delete();
+    owner_page.delete();
+    bad.delete();
+    kept_total = 0;
+    for (int frame = int'(FIRST); frame < int'(FIRST) + frame_count; frame++) begin
+      bit [31:0] entry;
+      bit [31:0] remap;
+      entry = entry_of(frame);
+      if (entry[31]) begin
+        remap = remap_of(entry[25:0]);
+        if (remap[22] && (remap[21:0] == 22'(frame))) begin
+          owner[frame] = entry[29:26];
+          owner_page[frame] = entry[25:0];
+          held[entry[29:26]]++;
+          kept_total++;
+        end
+      end
+    end
+    free_ref = frame_count - kept_total;
+    rst_n = 1'b1;
+    wait_rebuild();
+  endtask
+
+  task automatic wait_rebuild();
+    int waited;
+    waited = 0;
+    while (!stat.rebuild_done) begin
+      @(negedge clk);
+      waited++;
+      if (mig.avail != '0) begin
+        avail_early++;
+      end
+    end
+    check(avail_early == 0, "avail high before the rebuild finished");
+    $display("rebuild of %0d frames took %0d cycles", frame_count, waited);
+  endtask
+
+  // Every usable frame's entry matches the reference once all writes are in
+  task automatic check_memory();
+    int free_count;
+    repeat (400) @(negedge clk);
+    for (int frame = int'(FIRST); frame < int'(FIRST) + frame_count; frame++) begin
+      bit [31:0] entry;
+      entry = entry_of(frame);
+      if (bad.exists(frame)) begin
+        continue;
+      end
+      if (owner.exists(frame)) begin
+        check(entry == valid_entry(owner[frame], owner_page[frame]),
+              $sformatf("frame %0d entry %h, expected tenant %0d page %h", frame, entry,
+                        owner[frame], owner_page[frame]));
+      end else begin
+        check(!entry[31], $sformatf("free frame %0d has a valid entry %h", frame, entry));
+      end
+    end
+    check(int'(stat.free_frames) == free_ref,
+          $sformatf("free frames %0d, reference %0d", stat.free_frames, free_ref));
+    check(u_hbm.errors == 0, "memory model reported errors");
+  endtask
+
+  // Migration engine: takes
+  task automatic take(input int tenant, input bit [25:0] page, output int frame,
+                      output bit granted);
+    int waited;
+    bit err;
+    granted = 1'b0;
+    frame = -1;
+    waited = 0;
+    @(negedge clk);
+    while (!mig.avail[tenant] && waited < TAKE_WAIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!mig.avail[tenant]) begin
+      check(!may_take(tenant) || free_ref == 0,
+            $sformatf("tenant %0d denied a frame for %0d cycles (held %0d quota %0d min %0d free %0d)",
+                      tenant, TAKE_WAIT, held[tenant], quota[tenant], minimum[tenant], free_ref));
+      return;
+    end
+    check(may_take(tenant), $sformatf("avail high for tenant %0d held %0d quota %0d min %0d free %0d",
+                                      tenant, held[tenant], quota[tenant], minimum[tenant], free_ref));
+    mig.take_valid = 1'b1;
+    mig.take_tenant = 4'(tenant);
+    mig.take_page = page;
+    @(negedge clk);
+    mig.take_valid = 1'b0;
+    held[tenant]++;
+    free_ref--;
+    waited = 0;
+    while (!mig.take_done) begin
+      @(negedge clk);
+      waited++;
+      check(waited < 2000, "take_done never came");
+      if (waited >= 2000) return;
+    end
+    frame = int'(mig.take_frame);
+    err = mig.take_err;
+    check(frame >= int'(FIRST) && frame < int'(FIRST) + frame_count,
+          $sformatf("frame %0d outside the usable frames", frame));
+    check(!owner.exists(frame), $sformatf("frame %0d granted while held", frame));
+    check(!bad.exists(frame), $sformatf("frame %0d granted after its write failed", frame));
+    granted_total++;
+    if (err) begin
+      bad[frame] = 1'b1;
+      held[tenant]--;
+      frame = -1;
+    end else begin
+      owner[frame] = 4'(tenant);
+      owner_page[frame] = page;
+      check(entry_of(frame) == valid_entry(tenant, page),
+            $sformatf("frame %0d entry %h after take", frame, entry_of(frame)));
+      granted = 1'b1;
+    end
+  endtask
+
+  task automatic free(input int frame);
+    int tenant;
+    tenant = owner[frame];
+    @(negedge clk);
+    mig.free_valid = 1'b1;
+    mig.free_frame = 22'(frame);
+    mig.free_tenant = 4'(tenant);
+    @(posedge clk);
+    while (!mig.free_ready) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    mig.free_valid = 1'b0;
+    owner.delete(frame);
+    owner_page.delete(frame);
+    held[tenant]--;
+    free_ref++;
+  endtask
+
+  function automatic int pick_owned(input int tenant);
+    int list[$];
+    foreach (owner[frame]) begin
+      if (tenant < 0 || owner[frame] == tenant) list.push_back(frame);
+    end
+    return list.size() == 0 ? -1 : list[$urandom_range(list.size() - 1)];
+  endfunction
+
+  // Lane reports, one per lane per cycle
+  for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_lane
+    always @(negedge clk) begin
+      if (rst_n && lane_queue[lane].size() != 0) begin
+        accessed[lane].valid = 1'b1;
+        accessed[lane].frame = 22'(lane_queue[lane].pop_front());
+      end else begin
+        accessed[lane].valid = 1'b0;
+        accessed[lane].frame = '0;
+      end
+    end
+  end
+
+  // Faults, demotion offers and quota drops
+  always @(posedge clk) begin
+    if (rst_n && fault.valid) begin
+      faults++;
+      fault_tenant_seen.push_back(int'(fault.fault.tenant));
+      if (fault.fault.kind != FLT_FRAME_ERR || fault.fault.source != FSRC_FRAME) begin
+        $display("ERROR fault kind %0d source %0d", fault.fault.kind, fault.fault.source);
+        errors++;
+      end
+    end
+    if (rst_n && mig.demote_valid && mig.demote_ready) begin
+      offers.push_back(int'(mig.demote_frame));
+      offer_pages.push_back(mig.demote_page);
+      offer_tenants.push_back(int'(mig.demote_tenant));
+    end
+    if (rst_n) begin
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        if (mig.quota_drop[tenant]) drops[tenant]++;
+      end
+    end
+  end
+
+  // Reference CLOCK hand: from a frame, the next victim and the bits it clears
+  function automatic int expected_victim(input int start, input int only_tenant, ref bit cleared[int]);
+    for (int step = 0; step < frame_count + 16; step++) begin
+      int frame;
+      bit [31:0] entry;
+      frame = int'(FIRST) + ((start - int'(FIRST) + step) % frame_count);
+      entry = entry_of(frame);
+      if (only_tenant >= 0 && !(entry[31] && entry[29:26] == 4'(only_tenant))) begin
+        continue;
+      end
+      if (bitmap_bit(frame) && !cleared.exists(frame)) begin
+        cleared[frame] = 1'b1;
+        continue;
+      end
+      if (!entry[31] || held[entry[29:26]] <= minimum[entry[29:26]] || !mig.tokens_ok[entry[29:26]]) begin
+        continue;
+      end
+      return frame;
+    end
+    return -1;
+  endfunction
+
+  // Fill usable frames from the start with pages held by the given tenants
+  function automatic void place_frames(input int count, input int tenants, input int orphan_percent);
+    for (int index = 0; index < count; index++) begin
+      int frame;
+      int tenant;
+      bit [25:0] page;
+      frame = int'(FIRST) + index;
+      tenant = index % tenants;
+      page = 26'h100000 + 26'(index * 3);
+      set_entry(frame, valid_entry(tenant, page));
+      if ($urandom_range(99) >= orphan_percent) begin
+        set_remap(page, {4'd0, 4'(tenant), 1'b0, 1'b1, 22'(frame)});
+      end else begin
+        set_remap(page, $urandom_range(1) ? 32'h0 : {4'd0, 4'(tenant), 1'b0, 1'b1, 22'(frame + 1)});
+      end
+    end
+  endfunction
+
+  // Tests
+
+  task automatic test_grant_free();
+    int frame;
+    bit granted;
+    configure(120);
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      set_limits(tenant, $urandom_range(20, 4), (tenant < 4) ? $urandom_range(6, 2) : 0);
+    end
+    reset_and_rebuild(5);
+    for (int step = 0; step < 500; step++) begin
+      int tenant;
+      tenant = $urandom_range(NUM_TENANTS - 1);
+      if ($urandom_range(99) < 60 || owner.size() == 0) begin
+        take(tenant, 26'($urandom()), frame, granted);
+      end else begin
+        free(pick_owned(-1));
+      end
+    end
+    // Fill every tenant to its limit and check the minimums on the way
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      while (may_take(tenant)) begin
+        take(tenant, 26'($urandom()), frame, granted);
+        if (!granted) break;
+      end
+    end
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      check(held[tenant] <= quota[tenant], $sformatf("tenant %0d above quota", tenant));
+    end
+    check_memory();
+  endtask
+
+  task automatic test_reuse();
+    int frame;
+    bit granted;
+    int freed[$];
+    bit freed_set[int];
+    int list_reads;
+    configure(40);
+    set_limits(1, 100, 0);
+    reset_and_rebuild(5);
+    do begin
+      take(1, 26'($urandom()), frame, granted);
+    end while (granted);
+    check(owner.size() == 40, $sformatf("%0d of 40 frames granted", owner.size()));
+    for (int index = 0; index < 12; index++) begin
+      frame = pick_owned(1);
+      freed.push_back(frame);
+      freed_set[frame] = 1'b1;
+      free(frame);
+    end
+    u_hbm.clear_counts();
+    for (int index = 0; index < 12; index++) begin
+      take(1, 26'($urandom()), frame, granted);
+      check(granted && freed_set.exists(frame), $sformatf("frame %0d was not one of those freed", frame));
+      freed_set.delete(frame);
+    end
+    list_reads = 0;
+    foreach (u_hbm.read_count[line]) list_reads += u_hbm.read_count[line];
+    $display("list reads for 12 frames: %0d", list_reads);
+    check_memory();
+  endtask
+
+  task automatic test_frontier();
+    int frame;
+    bit granted;
+    bit seen[int];
+    configure(70);
+    // Stale links and page numbers in free entries must not matter
+    for (int index = 0; index < 70; index++) begin
+      set_entry(int'(FIRST) + index, {1'b0, 31'($urandom())});
+    end
+    set_entry(int'(FIRST) - 1, valid_entry(3, 26'h3));
+    set_entry(int'(FIRST) + 70, valid_entry(3, 26'h4));
+    set_limits(2, 1000, 0);
+    reset_and_rebuild(3);
+    check(int'(stat.free_frames) == 70, "free count after rebuild");
+    for (int index = 0; index < 70; index++) begin
+      take(2, 26'(index), frame, granted);
+      check(granted && !seen.exists(frame), $sformatf("frontier frame %0d", frame));
+      seen[frame] = 1'b1;
+    end
+    repeat (50) @(negedge clk);
+    check(mig.avail == '0 && stat.free_frames == 0, "frames left after the whole range");
+    check(entry_of(int'(FIRST) - 1) == valid_entry(3, 26'h3), "entry below the range changed");
+    check(entry_of(int'(FIRST) + 70) == valid_entry(3, 26'h4), "entry above the range changed");
+    check_memory();
+  endtask
+
+  task automatic test_bitmap();
+    bit expected[int];
+    int lines;
+    int writes;
+    configure(600);
+    reset_and_rebuild(3);
+    // Bits already in memory must survive the merge
+    for (int index = 0; index < 40; index++) begin
+      int frame;
+      frame = int'(FIRST) + $urandom_range(1999);
+      set_bitmap_bit(frame, 1'b1);
+      expected[frame] = 1'b1;
+    end
+    u_hbm.clear_counts();
+    // A stream: 64 accesses per frame, four lanes, 1,024 frames
+    for (int frame = 0; frame < 1024; frame++) begin
+      for (int access = 0; access < 16; access++) begin
+        for (int lane = 0; lane < NUM_BANKS; lane++) begin
+          lane_queue[lane].push_back(int'(FIRST) + frame);
+        end
+      end
+      expected[int'(FIRST)+frame] = 1'b1;
+    end
+    while (lane_queue[0].size() != 0) @(negedge clk);
+    repeat (600) @(negedge clk);
+    lines = 0;
+    writes = 0;
+    foreach (u_hbm.write_count[line]) begin
+      lines++;
+      writes += u_hbm.write_count[line];
+      check(u_hbm.write_count[line] <= 2, $sformatf("bitmap line %h written %0d times",
+                                                    line, u_hbm.write_count[line]));
+    end
+    $display("stream of 65,536 reports: %0d writes to %0d bitmap lines", writes, lines);
+    for (int frame = int'(FIRST) - 600; frame < int'(FIRST) + 2600; frame++) begin
+      check(bitmap_bit(frame) == expected.exists(frame), $sformatf("bit of frame %0d", frame));
+    end
+    // Scattered reports over many lines
+    for (int index = 0; index < 3000; index++) begin
+      int frame;
+      frame = $urandom_range(4194303);
+      lane_queue[index%NUM_BANKS].push_back(frame);
+      expected[frame] = 1'b1;
+      if (index % 4 == 3) repeat (2) lane_queue[index%NUM_BANKS].push_back(frame);
+    end
+    while (lane_queue[0].size() != 0) @(negedge clk);
+    repeat (800) @(negedge clk);
+    foreach (expected[frame]) begin
+      check(bitmap_bit(frame), $sformatf("bit of scattered frame %0d not set", frame));
+    end
+    check(faults == 0 && u_hbm.errors == 0, "faults or memory errors");
+  endtask
+
+  task automatic test_clock();
+    bit cleared[int];
+    int victim;
+    int expected_first;
+    int expected_second;
+    int start;
+    configure(200);
+    place_frames(160, 4, 0);
+    for (int index = 0; index < 160; index += 3) set_bitmap_bit(int'(FIRST) + index, 1'b1);
+    mig.tokens_ok = 16'hFFFF;
+    mig.quota_wait = '0;
+    reset_and_rebuild(3);
+    // Tenant 0 is at its minimum and tenant 2 has no tokens
+    for (int tenant = 0; tenant < 4; tenant++) set_limits(tenant, 100, 0);
+    set_limits(0, 100, held[0]);
+    mig.tokens_ok[2] = 1'b0;
+    expected_first = expected_victim(int'(FIRST), -1, cleared);
+    expected_second = expected_victim(expected_first + 1, -1, cleared);
+    cfg.cfg.free_watermark = 23'(free_ref + 1);
+    cfg.cfg.demote_enable = 1'b1;
+    mig.demote_ready = 1'b0;
+    wait_offer(1);
+    check(int'(mig.demote_frame) == expected_first,
+          $sformatf("first victim %0d, expected %0d", mig.demote_frame, expected_first));
+    check(mig.demote_page == owner_page[expected_first] && int'(mig.demote_tenant) == owner[expected_first],
+          "first victim page or tenant");
+    accept_offer();
+    wait_offer(1);
+    check(int'(mig.demote_frame) == expected_second,
+          $sformatf("second victim %0d, expected %0d", mig.demote_frame, expected_second));
+    cfg.cfg.demote_enable = 1'b0;
+    repeat (5) @(negedge clk);
+    accept_offer();
+    repeat (600) @(negedge clk);
+    check(!mig.demote_valid, "offer after demotion was disabled");
+    for (int index = 0; index < 160; index++) begin
+      int frame;
+      frame = int'(FIRST) + index;
+      check(bitmap_bit(frame) == ((index % 3 == 0) && !cleared.exists(frame)),
+            $sformatf("accessed bit of frame %0d", frame));
+    end
+    check(offers.size() == 2, $sformatf("%0d offers", offers.size()));
+  endtask
+
+  task automatic wait_offer(input bit expect_one);
+    int waited;
+    waited = 0;
+    while (!mig.demote_valid && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(mig.demote_valid == expect_one, "demotion offer");
+  endtask
+
+  task automatic accept_offer();
+    mig.demote_ready = 1'b1;
+    @(negedge clk);
+    mig.demote_ready = 1'b0;
+  endtask
+
+  task automatic test_quota_sweep();
+    bit cleared[int];
+    int expected;
+    int reads_before;
+    configure(200);
+    place_frames(150, 3, 0);
+    // Tenant 1's first two frames are hot, other tenants' frames are cold
+    set_bitmap_bit(int'(FIRST) + 1, 1'b1);
+    set_bitmap_bit(int'(FIRST) + 4, 1'b1);
+    set_bitmap_bit(int'(FIRST) + 3, 1'b1);
+    mig.tokens_ok = 16'hFFFF;
+    mig.quota_wait = '0;
+    reset_and_rebuild(3);
+    set_limits(0, held[0] + 10, 0);
+    set_limits(1, held[1], 0);
+    set_limits(2, held[2], held[2]);
+    cfg.cfg.demote_enable = 1'b1;
+    expected = expected_victim(int'(FIRST), 1, cleared);
+    repeat (20) @(negedge clk);
+    check(!mig.demote_valid, "offer without a reason");
+    mig.quota_wait[1] = 1'b1;
+    wait_offer(1);
+    check(int'(mig.demote_frame) == expected && mig.demote_tenant == 4'd1,
+          $sformatf("quota victim %0d tenant %0d, expected %0d", mig.demote_frame,
+                    mig.demote_tenant, expected));
+    accept_offer();
+    mig.quota_wait[1] = 1'b0;
+    repeat (400) @(negedge clk);
+    check(!bitmap_bit(int'(FIRST) + 1) && !bitmap_bit(int'(FIRST) + 4), "tenant 1 bits not cleared");
+    check(bitmap_bit(int'(FIRST) + 3), "tenant 0 bit cleared by a tenant 1 sweep");
+    // Tenant 2 is at its minimum: one revolution, then a drop
+    u_hbm.clear_counts();
+    mig.quota_wait[2] = 1'b1;
+    while (drops[2] == 0 && !mig.demote_valid) @(negedge clk);
+    mig.quota_wait[2] = 1'b0;
+    check(!mig.demote_valid, "tenant 2 sweep offered a frame");
+    check(drops[2] == 1, "tenant 2 candidate not dropped");
+    for (int frame = int'(FIRST); frame < int'(FIRST) + frame_count; frame += 16) begin
+      check(u_hbm.read_count.exists(table_line(frame)), $sformatf("line of frame %0d not read", frame));
+    end
+    repeat (100) @(negedge clk);
+    check(drops[2] == 1 && offers.size() == 1, "extra drops or offers");
+  endtask
+
+  task automatic test_rebuild();
+    int frame;
+    bit granted;
+    configure(300);
+    place_frames(220, 7, 30);
+    // Free entries with stale links, and pages sharing remap lines
+    for (int index = 220; index < 300; index++) begin
+      set_entry(int'(FIRST) + index, {1'b0, 9'd0, 22'($urandom())});
+    end
+    reset_and_rebuild(10);
+    check_memory();
+    // Counts are right if each tenant gets exactly its headroom
+    for (int tenant = 0; tenant < 7; tenant++) begin
+      set_limits(tenant, held[tenant] + 2, 0);
+    end
+    for (int tenant = 0; tenant < 7; tenant++) begin
+      for (int index = 0; index < 3; index++) begin
+        take(tenant, 26'h200000 + 26'(tenant * 4 + index), frame, granted);
+      end
+      check(held[tenant] == quota[tenant], $sformatf("tenant %0d got %0d frames", tenant, held[tenant]));
+    end
+    check_memory();
+  endtask
+
+  task automatic test_take_error();
+    int frame;
+    bit granted;
+    int failed_frame;
+    configure(48);
+    set_limits(5, 100, 0);
+    reset_and_rebuild(3);
+    // The next frame from the frontier is the first usable one
+    u_hbm.fail_writes[table_line(int'(FIRST))] = 1;
+    take(5, 26'h77, frame, granted);
+    check(!granted && bad.exists(int'(FIRST)), "take with a failed entry write");
+    repeat (5) @(negedge clk);
+    check(faults == 1 && fault_tenant_seen[0] == 5, "FRAME_ERR for the failed take");
+    // A failed frontier read is retried
+    u_hbm.fail_reads[table_line(int'(FIRST) + 16)] = 2;
+    for (int round = 0; round < 6; round++) begin
+      while (may_take(5)) begin
+        take(5, 26'($urandom()), frame, granted);
+        if (!granted && !may_take(5)) break;
+      end
+      for (int index = 0; index < 20; index++) free(pick_owned(5));
+    end
+    check(faults == 3, $sformatf("%0d faults, expected 3", faults));
+    check_memory();
+  endtask
+
+  task automatic test_reset_traffic();
+    int frame;
+    bit granted;
+    configure(150);
+    for (int tenant = 0; tenant < 8; tenant++) set_limits(tenant, 30, 2);
+    reset_and_rebuild(3);
+    for (int round = 0; round < 3; round++) begin
+      fork
+        begin
+          for (int step = 0; step < 200; step++) begin
+            int tenant;
+            tenant = $urandom_range(7);
+            if ($urandom_range(99) < 65 || owner.size() == 0) begin
+              bit [25:0] page;
+              page = 26'($urandom());
+              take(tenant, page, frame, granted);
+              // The engine commits most promotions into the remap table
+              if (granted && $urandom_range(99) < 70) begin
+                set_remap(page, {4'd0, 4'(tenant), 1'b0, 1'b1, 22'(frame)});
+              end
+            end else begin
+              frame = pick_owned(-1);
+              if (remap_of(owner_page[frame]) != 0) set_remap(owner_page[frame], 32'h0);
+              free(frame);
+            end
+            if ($urandom_range(3) == 0) lane_queue[step%NUM_BANKS].push_back(pick_owned(-1));
+          end
+        end
+        begin
+          repeat ($urandom_range(3000, 500)) @(negedge clk);
+        end
+      join_any
+      disable fork;
+      foreach (lane_queue[lane]) lane_queue[lane].delete();
+      // A take presented in the first cycle after reset is not granted
+      rst_n = 1'b0;
+      mig.take_valid = 1'b0;
+      mig.free_valid = 1'b0;
+      repeat ($urandom_range(4, 1)) @(negedge clk);
+      fork
+        reset_and_rebuild(0);
+        begin
+          mig.take_valid = 1'b1;
+          mig.take_tenant = 4'd0;
+          mig.take_page = 26'h5;
+          check(mig.avail == '0, "avail in the first cycle after reset");
+          @(negedge clk);
+          mig.take_valid = 1'b0;
+        end
+      join
+      check(!mig.take_done, "take_done for a take before the rebuild");
+      check_memory();
+    end
+  endtask
+
+  task automatic test_random();
+    int frame;
+    bit granted;
+    configure(256);
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      set_limits(tenant, $urandom_range(40, 1), (tenant % 5 == 0) ? $urandom_range(8) : 0);
+    end
+    u_hbm.min_latency = 2;
+    u_hbm.max_latency = 120;
+    u_hbm.stall_percent = 30;
+    reset_and_rebuild(3);
+    mig.tokens_ok = 16'hFFFF;
+    cfg.cfg.free_watermark = 23'd30;
+    cfg.cfg.demote_enable = 1'b1;
+    fork
+      begin
+        for (int step = 0; step < 1500; step++) begin
+          int tenant;
+          tenant = $urandom_range(NUM_TENANTS - 1);
+          if ($urandom_range(99) < 55 || owner.size() == 0) begin
+            if ($urandom_range(49) == 0) begin
+              u_hbm.fail_writes[table_line(int'(FIRST) + $urandom_range(255))] = 1;
+            end
+            take(tenant, 26'($urandom()), frame, granted);
+          end else begin
+            free(pick_owned(-1));
+          end
+          if ($urandom_range(1) == 0) lane_queue[step%NUM_BANKS].push_back(pick_owned(-1));
+        end
+      end
+      begin
+        forever begin
+          @(negedge clk);
+          mig.demote_ready = ($urandom_range(9) == 0);
+          if (mig.demote_valid) begin
+            check(owner.exists(int'(mig.demote_frame)) || !entry_of(int'(mig.demote_frame))[31]
+                  || bad.exists(int'(mig.demote_frame)), "victim frame neither held nor free");
+          end
+        end
+      end
+    join_any
+    disable fork;
+    mig.demote_ready = 1'b0;
+    cfg.cfg.demote_enable = 1'b0;
+    u_hbm.fail_writes.delete();
+    $display("random: %0d grants, %0d bad frames, %0d faults, %0d offers, %0d in flight at most",
+             granted_total, bad.size(), faults, offers.size(), u_hbm.max_in_flight);
+    check_memory();
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    cycle_limit = 400000;
+    errors = 0;
+    faults = 0;
+    avail_early = 0;
+    granted_total = 0;
+    mig.take_valid = 1'b0;
+    mig.take_tenant = '0;
+    mig.take_page = '0;
+    mig.free_valid = 1'b0;
+    mig.free_frame = '0;
+    mig.free_tenant = '0;
+    mig.demote_ready = 1'b0;
+    mig.quota_wait = '0;
+    mig.tokens_ok = '1;
+    foreach (drops[tenant]) drops[tenant] = 0;
+    configure(100);
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    repeat (3) @(negedge clk);
+
+    case (test_name)
+      "grant_free": test_grant_free();
+      "reuse": test_reuse();
+      "frontier": test_frontier();
+      "bitmap": test_bitmap();
+      "clock": test_clock();
+      "quota_sweep": test_quota_sweep();
+      "rebuild": test_rebuild();
+      "take_error": test_take_error();
+      "reset_traffic": test_reset_traffic();
+      "random": test_random();
+      default: begin
+        $display("ERROR unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+
+    errors += u_hbm.errors;
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("ERROR %s: %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule
