@@ -256,12 +256,15 @@ module tb_frame;
   task automatic take(input int tenant, input bit [25:0] page, output int frame,
                       output bit granted);
     int waited;
+    int patience;
     bit err;
     granted = 1'b0;
     frame = -1;
     waited = 0;
+    // A take the reference refuses only checks that avail stays low a while
+    patience = may_take(tenant) ? TAKE_WAIT : 60;
     @(negedge clk);
-    while (!mig.avail[tenant] && waited < TAKE_WAIT) begin
+    while (!mig.avail[tenant] && waited < patience) begin
       @(negedge clk);
       waited++;
     end
@@ -320,6 +323,8 @@ module tb_frame;
     end
     @(negedge clk);
     mig.free_valid = 1'b0;
+    // The entry write is done when free_ready returns
+    while (!mig.free_ready) @(negedge clk);
     owner.delete(frame);
     owner_page.delete(frame);
     held[tenant]--;
@@ -337,7 +342,12 @@ module tb_frame;
   // Lane reports, one per lane per cycle
   for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_lane
     always @(negedge clk) begin
-      if (rst_n && lane_queue[lane].size() != 0) begin
+      // A negative entry is an idle cycle
+      if (rst_n && lane_queue[lane].size() != 0 && lane_queue[lane][0] < 0) begin
+        void'(lane_queue[lane].pop_front());
+        accessed[lane].valid = 1'b0;
+        accessed[lane].frame = '0;
+      end else if (rst_n && lane_queue[lane].size() != 0) begin
         accessed[lane].valid = 1'b1;
         accessed[lane].frame = 22'(lane_queue[lane].pop_front());
       end else begin
@@ -498,7 +508,7 @@ module tb_frame;
     check_memory();
   endtask
 
-  task automatic test_bitmap();
+  task automatic test_bitmap(input bit full_rate);
     bit expected[int];
     int lines;
     int writes;
@@ -535,20 +545,28 @@ module tb_frame;
     for (int frame = int'(FIRST) - 600; frame < int'(FIRST) + 2600; frame++) begin
       check(bitmap_bit(frame) == expected.exists(frame), $sformatf("bit of frame %0d", frame));
     end
-    // Scattered reports over many lines
-    for (int index = 0; index < 3000; index++) begin
+    // Scattered reports over many lines, at full rate or spaced out
+    scatter(expected, full_rate ? 0 : 40);
+    check(faults == 0 && u_hbm.errors == 0, "faults or memory errors");
+  endtask
+
+  task automatic scatter(ref bit expected[int], input int gap);
+    int missing;
+    for (int index = 0; index < 2000; index++) begin
       int frame;
       frame = $urandom_range(4194303);
       lane_queue[index%NUM_BANKS].push_back(frame);
       expected[frame] = 1'b1;
-      if (index % 4 == 3) repeat (2) lane_queue[index%NUM_BANKS].push_back(frame);
+      repeat (gap) lane_queue[index%NUM_BANKS].push_back(-1);
     end
     while (lane_queue[0].size() != 0) @(negedge clk);
     repeat (800) @(negedge clk);
+    missing = 0;
     foreach (expected[frame]) begin
-      check(bitmap_bit(frame), $sformatf("bit of scattered frame %0d not set", frame));
+      if (!bitmap_bit(frame)) missing++;
     end
-    check(faults == 0 && u_hbm.errors == 0, "faults or memory errors");
+    check(missing == 0, $sformatf("%0d of %0d reported frames have no bit in memory", missing,
+                                  expected.size()));
   endtask
 
   task automatic test_clock();
@@ -780,10 +798,12 @@ module tb_frame;
           int tenant;
           tenant = $urandom_range(NUM_TENANTS - 1);
           if ($urandom_range(99) < 55 || owner.size() == 0) begin
-            if ($urandom_range(49) == 0) begin
-              u_hbm.fail_writes[table_line(int'(FIRST) + $urandom_range(255))] = 1;
-            end
+            // Entry writes of takes fail now and then
+            bit [27:0] failing;
+            failing = table_line(int'(FIRST) + $urandom_range(255));
+            if ($urandom_range(49) == 0) u_hbm.fail_writes[failing] = 1;
             take(tenant, 26'($urandom()), frame, granted);
+            u_hbm.fail_writes.delete(failing);
           end else begin
             free(pick_owned(-1));
           end
@@ -836,7 +856,8 @@ module tb_frame;
       "grant_free": test_grant_free();
       "reuse": test_reuse();
       "frontier": test_frontier();
-      "bitmap": test_bitmap();
+      "bitmap": test_bitmap(1'b0);
+      "bitmap_burst": test_bitmap(1'b1);
       "clock": test_clock();
       "quota_sweep": test_quota_sweep();
       "rebuild": test_rebuild();

@@ -108,6 +108,7 @@ module tb_frame_mem (
         accept(mem.req);
       end
 
+      due_index = {};
       foreach (pending[index]) begin
         if (pending[index].due > 0) begin
           pending[index].due--;
