@@ -1,0 +1,90 @@
+// Checker bound to the CLOCK hand
+module akm_frame_hand_chk
+  import akm_pkg::*;
+(
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      demote_valid,
+    input logic                                      demote_ready,
+    input logic [                       FRAME_W-1:0] demote_frame,
+    input logic [                        PAGE_W-1:0] demote_page,
+    input logic [                      TENANT_W-1:0] demote_tenant,
+    input logic [                   NUM_TENANTS-1:0] quota_wait,
+    input logic [                   NUM_TENANTS-1:0] quota_drop,
+    input logic                                      quota_mode,
+    input logic [                      TENANT_W-1:0] quota_tenant,
+    input logic                                      take_victim,
+    input logic [                      TENANT_W-1:0] victim_tenant,
+    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
+    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min,
+    input logic [                      FRAME_W-1:0] frame_first,
+    input logic [                  FRAME_COUNT_W-1:0] frame_count
+);
+
+  akm_handshake_chk #(
+      .WIDTH(FRAME_W + PAGE_W + TENANT_W)
+  ) u_demote_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(demote_valid),
+      .ready(demote_ready),
+      .payload({demote_frame, demote_page, demote_tenant})
+  );
+
+  // Victims are usable frames of tenants above their minimum
+  victim_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      demote_valid |-> (demote_frame >= frame_first)
+          && ((FRAME_COUNT_W + 1)'(demote_frame) < (FRAME_COUNT_W + 1)'(frame_first) + frame_count))
+  else $error("%m: victim %0d outside the usable frames", demote_frame);
+
+  // The hand decides on counts registered one cycle earlier
+  logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held_q;
+  logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] min_q;
+
+  always_ff @(posedge clk) begin
+    held_q <= held;
+    min_q  <= frame_min;
+  end
+
+  victim_above_minimum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_victim |-> held_q[victim_tenant] > min_q[victim_tenant])
+  else $error("%m: victim of tenant %0d at or below its minimum", victim_tenant);
+
+  // A quota sweep picks its own tenant's frames and drops only for a waiting tenant
+  quota_victim_tenant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_victim && quota_mode |=> demote_tenant == $past(quota_tenant))
+  else $error("%m: quota sweep for tenant %0d chose a frame of tenant %0d", $past(quota_tenant),
+              demote_tenant);
+
+  drop_for_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (quota_drop & ~$past(quota_wait)) == '0)
+  else $error("%m: quota_drop %h for tenants not waiting", quota_drop);
+
+  drop_one_tenant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(quota_drop))
+  else $error("%m: quota_drop for several tenants at once");
+
+endmodule
+
+bind akm_frame_hand akm_frame_hand_chk u_akm_frame_hand_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .demote_valid(demote_valid),
+    .demote_ready(demote_ready),
+    .demote_frame(demote_frame),
+    .demote_page(demote_page),
+    .demote_tenant(demote_tenant),
+    .quota_wait(quota_wait),
+    .quota_drop(quota_drop),
+    .quota_mode(quota_mode),
+    .quota_tenant(quota_tenant),
+    .take_victim(take_victim),
+    .victim_tenant(slot_tenant[head_slot][victim]),
+    .held(held),
+    .frame_min(frame_min),
+    .frame_first(frame_first),
+    .frame_count(frame_count)
+);
