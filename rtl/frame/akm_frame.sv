@@ -149,7 +149,7 @@ module akm_frame
       .req_ready(client_ready[CLIENT_REBUILD]),
       .req(client_req[CLIENT_REBUILD]),
       .answer_valid(answer_valid[CLIENT_REBUILD]),
-      .answer_ctx(answer_ctx),
+      .answer_ctx(answer_ctx[REBUILD_CTX_W-1:0]),
       .answer_err(answer_err),
       .answer_data(answer_data),
       .answer_line(answer_line),
@@ -281,7 +281,7 @@ module akm_frame
       .req_ready(client_ready[CLIENT_HAND]),
       .req(client_req[CLIENT_HAND]),
       .answer_valid(answer_valid[CLIENT_HAND]),
-      .answer_ctx(answer_ctx),
+      .answer_ctx(answer_ctx[HAND_CTX_W-1:0]),
       .answer_err(answer_err),
       .answer_data(answer_data),
       .answer_line(answer_line),
@@ -298,7 +298,10 @@ module akm_frame
   assign fault.fault.kind = FLT_FRAME_ERR;
   assign fault.fault.source = FSRC_FRAME;
   assign fault.fault.tenant = pool_fault ? pool_fault_tenant : '0;
-  assign fault.fault.line = LINE_ADDR_W'(pool_fault ? pool_fault_line
-      : bitmap_fault ? bitmap_fault_line : hand_fault ? hand_fault_line : rebuild_fault_line);
+  assign fault.fault.line = {
+    (LINE_ADDR_W - HBM_LINE_W)'(0),
+    pool_fault ? pool_fault_line
+        : bitmap_fault ? bitmap_fault_line : hand_fault ? hand_fault_line : rebuild_fault_line
+  };
 
 endmodule

@@ -45,9 +45,6 @@ module akm_frame_bitmap
     LINE_VALID
   } akm_bitmap_state_e;
 
-  localparam int unsigned SOURCES = NUM_BANKS + 1;
-  localparam int unsigned SOURCE_W = 3;
-  localparam int unsigned HAND_SOURCE = NUM_BANKS;
 
   akm_bitmap_state_e [BITMAP_ENTRIES-1:0] state;
   logic [BITMAP_ENTRIES-1:0][BITMAP_LINE_W-1:0] tag;
@@ -62,7 +59,11 @@ module akm_frame_bitmap
   logic [NUM_BANKS-1:0][BITMAP_ENTRIES-1:0] report_hit;
   logic [NUM_BANKS-1:0] report_miss;
 
+  // A full miss queue drops the report, so its room is not looked at
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_BANKS-1:0] miss_room;
+  logic [NUM_BANKS-1:0][$clog2(BITMAP_MISS_DEPTH + 1)-1:0] miss_count;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_BANKS-1:0] miss_valid;
   logic [NUM_BANKS-1:0][FRAME_W-1:0] miss_frame;
   logic [NUM_BANKS-1:0] miss_pop;
@@ -71,9 +72,8 @@ module akm_frame_bitmap
   logic hand_present;
   logic [BITMAP_ENTRY_W-1:0] hand_entry;
 
-  logic [SOURCES-1:0] alloc_req;
-  logic [SOURCES-1:0] alloc_grant;
-  logic [SOURCE_W-1:0] alloc_source;
+  logic [NUM_BANKS-1:0] alloc_grant;
+  logic [BANK_W-1:0] alloc_source;
   logic alloc_any;
   logic [FRAME_W-1:0] alloc_frame;
   logic alloc_is_hand;
@@ -105,12 +105,8 @@ module akm_frame_bitmap
   logic answer_fill;
   logic [BITMAP_ENTRY_W-1:0] answer_entry;
 
-  function automatic logic [BITMAP_LINE_W-1:0] line_of(input logic [FRAME_W-1:0] frame);
-    return frame[FRAME_W-1:BIT_IDX_W];
-  endfunction
-
-  function automatic logic [BITS_PER_LINE-1:0] bit_of(input logic [FRAME_W-1:0] frame);
-    return BITS_PER_LINE'(1) << frame[BIT_IDX_W-1:0];
+  function automatic logic [BITS_PER_LINE-1:0] bit_of(input logic [BIT_IDX_W-1:0] index);
+    return BITS_PER_LINE'(1) << index;
   endfunction
 
   // Lane reports, registered
@@ -130,7 +126,7 @@ module akm_frame_bitmap
     for (int lane = 0; lane < NUM_BANKS; lane++) begin
       for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
         report_hit[lane][entry] = report_valid[lane] && (state[entry] != LINE_INVALID)
-            && (tag[entry] == line_of(report_frame[lane]));
+            && (tag[entry] == report_frame[lane][FRAME_W-1:BIT_IDX_W]);
       end
       report_miss[lane] = report_valid[lane] && (report_hit[lane] == '0);
     end
@@ -150,7 +146,7 @@ module akm_frame_bitmap
         .pop_valid(miss_valid[lane]),
         .pop_ready(miss_pop[lane]),
         .pop_data(miss_frame[lane]),
-        .count()
+        .count(miss_count[lane])
     );
   end
 
@@ -172,23 +168,22 @@ module akm_frame_bitmap
   assign entry_pinned = hand_want ? hand_match : '0;
 
   // Allocation: the hand first, then the lane queues in turn
-  assign alloc_req = {hand_want && !hand_present, miss_valid};
+  assign alloc_is_hand = hand_want && !hand_present;
 
   akm_rr_arb #(
-      .N(SOURCES)
+      .N(NUM_BANKS)
   ) u_alloc_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(alloc_is_hand ? SOURCES'(0) : alloc_req),
+      .req(alloc_is_hand ? '0 : miss_valid),
       .advance(alloc_done),
       .grant(alloc_grant),
       .grant_idx(alloc_source),
       .grant_valid(alloc_any)
   );
 
-  assign alloc_is_hand = alloc_req[HAND_SOURCE];
   assign alloc_frame = alloc_is_hand ? {hand_line, BIT_IDX_W'(0)} : miss_frame[alloc_source];
-  assign alloc_line = line_of(alloc_frame);
+  assign alloc_line = alloc_frame[FRAME_W-1:BIT_IDX_W];
 
   always_comb begin
     for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
@@ -232,12 +227,7 @@ module akm_frame_bitmap
   assign alloc_new = (alloc_is_hand || alloc_any) && (alloc_hit == '0) && victim_found;
   assign alloc_done = alloc_set || (alloc_new && !alloc_is_hand);
 
-  always_comb begin
-    miss_pop = '0;
-    if (alloc_done) begin
-      miss_pop[alloc_source[BANK_W-1:0]] = 1'b1;
-    end
-  end
+  assign miss_pop = alloc_done ? alloc_grant : '0;
 
   // Bit updates: sets win over a clear in the same cycle
   always_comb begin
@@ -245,11 +235,11 @@ module akm_frame_bitmap
       set_bits[entry] = '0;
       for (int lane = 0; lane < NUM_BANKS; lane++) begin
         if (report_hit[lane][entry]) begin
-          set_bits[entry] = set_bits[entry] | bit_of(report_frame[lane]);
+          set_bits[entry] = set_bits[entry] | bit_of(report_frame[lane][BIT_IDX_W-1:0]);
         end
       end
       if (alloc_set && alloc_hit[entry]) begin
-        set_bits[entry] = set_bits[entry] | bit_of(alloc_frame);
+        set_bits[entry] = set_bits[entry] | bit_of(alloc_frame[BIT_IDX_W-1:0]);
       end
       clear_bits[entry] = '0;
       if (hand_clear && hand_ready && (hand_entry == BITMAP_ENTRY_W'(entry))) begin
@@ -361,7 +351,7 @@ module akm_frame_bitmap
     for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
       if (alloc_new && (victim == BITMAP_ENTRY_W'(entry))) begin
         tag[entry]  <= alloc_line;
-        bits[entry] <= alloc_is_hand ? '0 : bit_of(alloc_frame);
+        bits[entry] <= alloc_is_hand ? '0 : bit_of(alloc_frame[BIT_IDX_W-1:0]);
       end else if (answer_fill && (answer_entry == BITMAP_ENTRY_W'(entry)) && !answer_err) begin
         bits[entry] <= bits[entry] | answer_data | set_bits[entry];
       end else begin

@@ -49,7 +49,7 @@ module akm_frame_hand
     input  logic                  req_ready,
     output akm_frame_req_t        req,
     input  logic                  answer_valid,
-    input  logic [     CTX_W-1:0] answer_ctx,
+    input  logic [HAND_CTX_W-1:0] answer_ctx,
     input  logic                  answer_err,
     input  logic [    DATA_W-1:0] answer_data,
     input  logic [HBM_LINE_W-1:0] answer_line,
@@ -83,7 +83,7 @@ module akm_frame_hand
   logic [NUM_TENANTS-1:0] tenant_ok;
   logic [NUM_TENANTS-1:0] quota_ask;
   logic low_free;
-  logic [FRAME_W:0] last_frame;
+  logic [FRAME_W-1:0] last_frame;
   logic [TABLE_LINE_W:0] total_lines;
 
   // Window of frame-table lines
@@ -127,11 +127,11 @@ module akm_frame_hand
   assign head_line = hand_frame[FRAME_W-1:ENTRY_IDX_W];
   assign issue_slot = issue_seq[HAND_WINDOW_W-1:0];
   assign head_slot = head_seq[HAND_WINDOW_W-1:0];
-  assign answer_slot = answer_ctx[HAND_WINDOW_W-1:0];
+  assign answer_slot = answer_ctx;
 
   // Conditions
   always_ff @(posedge clk) begin
-    last_frame <= (FRAME_W + 1)'(frame_first) + frame_count - 1'b1;
+    last_frame <= FRAME_W'(FRAME_COUNT_W'(frame_first) + frame_count - 1'b1);
     total_lines <= (TABLE_LINE_W + 1)'(last_line) - (TABLE_LINE_W + 1)'(first_line) + 1'b1;
     low_free <= demote_enable && (free_frames < free_watermark);
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
@@ -254,7 +254,7 @@ module akm_frame_hand
       end
 
       if (take_victim) begin
-        hand_frame <= ({head_line, victim} == last_frame[FRAME_W-1:0])
+        hand_frame <= ({head_line, victim} == last_frame)
             ? frame_first : {head_line, victim} + 1'b1;
       end else if (line_done) begin
         hand_frame <= (head_line == last_line) ? frame_first : {head_line + 1'b1, ENTRY_IDX_W'(0)};

@@ -27,7 +27,11 @@ module akm_frame_mem
     input  logic         mem_req_ready,
     output akm_mem_req_t mem_req,
     input  logic         mem_rsp_valid,
+    // The answer's write flag is not needed, because the slot's context says
+    // what the access was
+    // verilator lint_off UNUSEDSIGNAL
     input  akm_mem_rsp_t mem_rsp
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   logic [MEM_SLOTS-1:0] slot_busy;
@@ -52,8 +56,9 @@ module akm_frame_mem
   logic load;
 
   logic rsp_valid;
-  akm_mem_rsp_t rsp;
   logic [MEM_SLOT_W-1:0] rsp_slot;
+  logic [1:0] rsp_resp;
+  logic [DATA_W-1:0] rsp_data;
 
   // Client pick into the head register
   akm_rr_arb #(
@@ -142,11 +147,11 @@ module akm_frame_mem
 
   always_ff @(posedge clk) begin
     if (mem_rsp_valid) begin
-      rsp <= mem_rsp;
+      rsp_slot <= mem_rsp.tag[MEM_SLOT_W-1:0];
+      rsp_resp <= mem_rsp.resp;
+      rsp_data <= mem_rsp.data;
     end
   end
-
-  assign rsp_slot = rsp.tag[MEM_SLOT_W-1:0];
 
   always_comb begin
     answer_valid = '0;
@@ -155,8 +160,8 @@ module akm_frame_mem
 
   assign answer_ctx  = slot_ctx[rsp_slot];
   assign answer_line = slot_line[rsp_slot];
-  assign answer_err  = (rsp.resp != AXI_RESP_OKAY);
-  assign answer_data = rsp.data;
+  assign answer_err  = (rsp_resp != AXI_RESP_OKAY);
+  assign answer_data = rsp_data;
 
   // Slots
   always_ff @(posedge clk) begin

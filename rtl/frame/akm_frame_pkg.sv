@@ -1,4 +1,7 @@
 // Sizes, request format and table addressing of the frame allocator
+// verilator lint_off UNUSEDPARAM
+// The top does not instantiate the allocator yet, so a lint run from the top
+// sees these sizes unused
 package akm_frame_pkg;
   import akm_pkg::*;
 
@@ -12,7 +15,7 @@ package akm_frame_pkg;
   localparam int unsigned BITS_PER_LINE = 512;
   localparam int unsigned BIT_IDX_W = 9;
   localparam int unsigned BITMAP_LINE_W = FRAME_W - BIT_IDX_W;
-  localparam int unsigned CHUNKS_PER_BITMAP_LINE = BITS_PER_LINE / ENTRIES_PER_TABLE_LINE;
+  localparam int unsigned REMAP_LINE_W = PAGE_W - ENTRY_IDX_W;
   localparam int unsigned CHUNK_W = BIT_IDX_W - ENTRY_IDX_W;
 
   // Memory clients
@@ -27,6 +30,8 @@ package akm_frame_pkg;
   localparam int unsigned MEM_SLOTS = 32;
   localparam int unsigned MEM_SLOT_W = 5;
   localparam int unsigned CTX_W = 8;
+  localparam int unsigned REBUILD_CTX_W = 7;
+  localparam int unsigned HAND_CTX_W = 2;
 
   // Pool request kinds, in the context field
   localparam logic [CTX_W-1:0] POOL_TAKE = 8'd0;
@@ -77,12 +82,12 @@ package akm_frame_pkg;
     return {frame, line[LINE_IN_PAGE_W-1:0]};
   endfunction
 
-  // Line of a page's remap entry
+  // Line of the remap entries of 16 pages
   function automatic logic [HBM_LINE_W-1:0] remap_line_of(input logic [FRAME_W-1:0] base,
-                                                          input logic [PAGE_W-1:0] page);
+                                                          input logic [REMAP_LINE_W-1:0] line);
     logic [FRAME_W-1:0] frame;
-    frame = base + FRAME_W'(page[PAGE_W-1:LINE_IN_PAGE_W+ENTRY_IDX_W]);
-    return {frame, page[LINE_IN_PAGE_W+ENTRY_IDX_W-1:ENTRY_IDX_W]};
+    frame = base + FRAME_W'(line[REMAP_LINE_W-1:LINE_IN_PAGE_W]);
+    return {frame, line[LINE_IN_PAGE_W-1:0]};
   endfunction
 
   // Free entry linking to the next free frame
@@ -95,3 +100,4 @@ package akm_frame_pkg;
   endfunction
 
 endpackage
+// verilator lint_on UNUSEDPARAM

@@ -62,7 +62,10 @@ module akm_frame_pool
   logic [FRAME_W-1:0] fifo_push_frame;
   logic fifo_valid;
   logic [FRAME_W-1:0] fifo_frame;
+  // The FIFO count is not needed, because its push_ready says when it has room
+  // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(FRAME_PREFETCH_DEPTH + 1)-1:0] fifo_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic take_busy;
   logic take_sent;
@@ -90,7 +93,7 @@ module akm_frame_pool
 
   logic [FRONTIER_W-1:0] frontier_line;
   logic [TABLE_LINE_W-1:0] first_line;
-  logic [FRAME_W:0] last_frame;
+  logic [FRAME_W-1:0] last_frame;
   logic [TABLE_LINE_W-1:0] last_line;
   logic frontier_left;
   logic frontier_busy;
@@ -110,7 +113,7 @@ module akm_frame_pool
 
   // Usable range
   always_ff @(posedge clk) begin
-    last_frame <= (FRAME_W + 1)'(frame_first) + frame_count - 1'b1;
+    last_frame <= FRAME_W'(FRAME_COUNT_W'(frame_first) + frame_count - 1'b1);
   end
 
   assign first_line = frame_first[FRAME_W-1:ENTRY_IDX_W];

@@ -31,6 +31,8 @@ module akm_frame_pool_chk
     take_known = held_map.exists(int'(fifo_frame)) || bad_map.exists(int'(fifo_frame));
   end
 
+  // The sets are updated in place, like a testbench model
+  // verilator lint_off BLKSEQ
   always @(posedge clk) begin
     if (!rst_n) begin
       held_map.delete();
@@ -53,6 +55,7 @@ module akm_frame_pool_chk
       end
     end
   end
+  // verilator lint_on BLKSEQ
 
   no_grant_twice :
   assert property (@(posedge clk) disable iff (!rst_n) take_fire |-> !take_known)

@@ -28,7 +28,7 @@ module akm_frame_rebuild
     input  logic                  req_ready,
     output akm_frame_req_t        req,
     input  logic                  answer_valid,
-    input  logic [     CTX_W-1:0] answer_ctx,
+    input  logic [REBUILD_CTX_W-1:0] answer_ctx,
     input  logic                  answer_err,
     input  logic [    DATA_W-1:0] answer_data,
     input  logic [HBM_LINE_W-1:0] answer_line,
@@ -56,10 +56,9 @@ module akm_frame_rebuild
   localparam logic [1:0] KIND_REMAP = 2'd1;
   localparam logic [1:0] KIND_CLEAR = 2'd2;
   localparam int unsigned SEQ_W = REBUILD_WINDOW_W + 1;
-  localparam int unsigned REMAP_LINE_W = PAGE_W - ENTRY_IDX_W;
 
   logic running;
-  logic [FRAME_W:0] last_frame;
+  logic [FRAME_W-1:0] last_frame;
   logic [TABLE_LINE_W-1:0] first_line;
   logic [TABLE_LINE_W-1:0] last_line;
 
@@ -88,7 +87,8 @@ module akm_frame_rebuild
   logic [CHECK_DEPTH-1:0] check_last;
   logic [CHECK_DEPTH-1:0] check_err;
   logic [CHECK_DEPTH-1:0] check_answered;
-  logic [CHECK_DEPTH-1:0][ENTRY_BITS-1:0] check_entry;
+  logic [CHECK_DEPTH-1:0] check_in_hbm;
+  logic [CHECK_DEPTH-1:0][FRAME_W-1:0] check_frame;
   logic [CHECK_W:0] check_count;
   logic [CHECK_W-1:0] check_head;
   logic [CHECK_W-1:0] check_tail;
@@ -109,7 +109,6 @@ module akm_frame_rebuild
   // Resolution at the ring head
   logic resolve;
   logic [REBUILD_WINDOW_W-1:0] resolve_slot;
-  akm_remap_entry_t resolve_entry;
   logic [FRAME_W-1:0] resolve_frame;
   logic resolve_keep;
 
@@ -132,6 +131,11 @@ module akm_frame_rebuild
   logic [CHECK_W-1:0] answer_check;
   logic [REBUILD_WINDOW_W-1:0] answer_slot;
 
+  function automatic logic [CTX_W-1:0] context_of(input logic [1:0] kind,
+                                                  input logic [ENTRY_IDX_W:0] value);
+    return CTX_W'({kind, value});
+  endfunction
+
   assign first_line = frame_first[FRAME_W-1:ENTRY_IDX_W];
   assign last_line = last_frame[FRAME_W-1:ENTRY_IDX_W];
   assign issue_slot = issue_seq[REBUILD_WINDOW_W-1:0];
@@ -139,12 +143,9 @@ module akm_frame_rebuild
   assign scan_left = (issue_line <= (TABLE_LINE_W + 1)'(last_line));
 
   always_ff @(posedge clk) begin
-    last_frame <= (FRAME_W + 1)'(frame_first) + frame_count - 1'b1;
+    last_frame <= FRAME_W'(FRAME_COUNT_W'(frame_first) + frame_count - 1'b1);
   end
 
-  function automatic logic [REMAP_LINE_W-1:0] remap_line(input logic [PAGE_W-1:0] page);
-    return page[PAGE_W-1:ENTRY_IDX_W];
-  endfunction
 
   function automatic logic [ENTRIES_PER_TABLE_LINE-1:0] in_range(
       input logic [TABLE_LINE_W-1:0] line, input logic [TABLE_LINE_W-1:0] first,
@@ -181,7 +182,7 @@ module akm_frame_rebuild
     end
   end
 
-  assign answer_kind = answer_ctx[CTX_W-1:CTX_W-2];
+  assign answer_kind = answer_ctx[REBUILD_CTX_W-1:REBUILD_CTX_W-2];
   assign answer_check = answer_ctx[CHECK_W-1:0];
   assign answer_slot = answer_ctx[REBUILD_WINDOW_W-1:0];
 
@@ -204,7 +205,7 @@ module akm_frame_rebuild
       && (slot_todo[head_slot] == '0);
 
   // A follower shares the read of the last leader while that is still out
-  assign expand_follow = last_leader_open && (remap_line(expand_page) == last_leader_line)
+  assign expand_follow = last_leader_open && (expand_page[PAGE_W-1:ENTRY_IDX_W] == last_leader_line)
       && ((check_state[last_leader] == CHECK_READ) || (check_state[last_leader] == CHECK_OUT))
       && !(answer_valid && (answer_kind == KIND_REMAP) && (answer_check == last_leader));
 
@@ -214,12 +215,11 @@ module akm_frame_rebuild
   assign resolve = (check_count != '0) && (check_state[check_head] == CHECK_DONE)
       && (unread_count != check_count) && !clear_pending;
   assign resolve_slot = check_slot[check_head];
-  assign resolve_entry = check_entry[check_head];
   assign resolve_frame = {slot_line[resolve_slot], check_index[check_head]};
   // A remap read that failed counts the frame as held, so that a later free
   // of it finds its tenant counted
   assign resolve_keep = check_err[check_head]
-      || (resolve_entry.in_hbm && (resolve_entry.frame == resolve_frame));
+      || (check_in_hbm[check_head] && (check_frame[check_head] == resolve_frame));
 
   assign keep = resolve && resolve_keep;
   assign keep_tenant = slot_tenant[resolve_slot][check_index[check_head]];
@@ -248,14 +248,14 @@ module akm_frame_rebuild
     req_valid = 1'b0;
     req.write = 1'b0;
     req.line = table_line_of(frame_table_base, issue_line[TABLE_LINE_W-1:0]);
-    req.ctx = {KIND_TABLE, (CTX_W - 2)'(issue_slot)};
+    req.ctx = context_of(KIND_TABLE, (ENTRY_IDX_W + 1)'(issue_slot));
     req.strb = '0;
     req.data = '0;
     if (send_clear) begin
       req_valid = 1'b1;
       req.write = 1'b1;
       req.line = table_line_of(frame_table_base, slot_line[clear_slot]);
-      req.ctx = {KIND_CLEAR, (CTX_W - 2)'(clear_size)};
+      req.ctx = context_of(KIND_CLEAR, clear_size);
       for (int index = 0; index < ENTRIES_PER_TABLE_LINE; index++) begin
         if (slot_orphan[clear_slot][index]) begin
           req.strb[4*index+:4] = 4'hF;
@@ -263,15 +263,15 @@ module akm_frame_rebuild
       end
     end else if (send_remap) begin
       req_valid = 1'b1;
-      req.line = remap_line_of(remap_base, check_page[read_ptr]);
-      req.ctx = {KIND_REMAP, (CTX_W - 2)'(read_ptr)};
+      req.line = remap_line_of(remap_base, check_page[read_ptr][PAGE_W-1:ENTRY_IDX_W]);
+      req.ctx = context_of(KIND_REMAP, (ENTRY_IDX_W + 1)'(read_ptr));
     end else if (send_retry) begin
       req_valid = 1'b1;
       req.line = table_line_of(frame_table_base, slot_line[retry_slot]);
-      req.ctx = {KIND_TABLE, (CTX_W - 2)'(retry_slot)};
+      req.ctx = context_of(KIND_TABLE, (ENTRY_IDX_W + 1)'(retry_slot));
     end else if (send_table) begin
       req_valid = 1'b1;
-      req.ctx = {KIND_TABLE, (CTX_W - 2)'(issue_slot)};
+      req.ctx = context_of(KIND_TABLE, (ENTRY_IDX_W + 1)'(issue_slot));
     end
   end
 
@@ -290,7 +290,7 @@ module akm_frame_rebuild
         logic table_answer;
         table_answer = answer_valid && (answer_kind == KIND_TABLE)
             && (answer_slot == REBUILD_WINDOW_W'(slot));
-        if (sent && !req.write && (req.ctx[CTX_W-1:CTX_W-2] == KIND_TABLE)
+        if (sent && (send_table || send_retry)
             && (req.ctx[REBUILD_WINDOW_W-1:0] == REBUILD_WINDOW_W'(slot))) begin
           slot_state[slot] <= TABLE_WAIT;
           if (slot_state[slot] == TABLE_EMPTY) begin
@@ -375,7 +375,7 @@ module akm_frame_rebuild
         if (!expand_follow) begin
           last_leader_open <= 1'b1;
           last_leader <= check_tail;
-          last_leader_line <= remap_line(expand_page);
+          last_leader_line <= expand_page[PAGE_W-1:ENTRY_IDX_W];
         end
       end
       if (resolve) begin
@@ -428,7 +428,8 @@ module akm_frame_rebuild
         check_last[check] <= (expand_rest == '0);
       end else if (check_answered[check]) begin
         check_err[check] <= answer_err;
-        check_entry[check] <= answer_data[ENTRY_BITS*check_page[check][ENTRY_IDX_W-1:0]+:ENTRY_BITS];
+        check_in_hbm[check] <= answer_data[ENTRY_BITS*check_page[check][ENTRY_IDX_W-1:0]+FRAME_W];
+        check_frame[check] <= answer_data[ENTRY_BITS*check_page[check][ENTRY_IDX_W-1:0]+:FRAME_W];
       end
     end
   end
