@@ -49,6 +49,7 @@ module tb_frame;
   bit [3:0] owner[int];
   bit [25:0] owner_page[int];
   bit bad[int];
+  int history[bit [35:0]];
   int granted_total;
 
   // Observed events
@@ -304,6 +305,7 @@ module tb_frame;
     end else begin
       owner[frame] = 4'(tenant);
       owner_page[frame] = page;
+      history[{10'(frame), page}] = tenant;
       check(entry_of(frame) == valid_entry(tenant, page),
             $sformatf("frame %0d entry %h after take", frame, entry_of(frame)));
       granted = 1'b1;
@@ -697,6 +699,31 @@ module tb_frame;
     check_memory();
   endtask
 
+  // Frames kept by the rebuild and freed before the frontier reaches them
+  // must come back exactly once
+  task automatic test_rebuild_free();
+    int frame;
+    bit granted;
+    int kept[$];
+    configure(200);
+    place_frames(200, 4, 40);
+    reset_and_rebuild(3);
+    set_limits(9, 1000, 0);
+    foreach (owner[frame]) kept.push_back(frame);
+    kept.shuffle();
+    foreach (kept[index]) begin
+      if (index % 2 == 0) free(kept[index]);
+    end
+    do begin
+      take(9, 26'h300000 + 26'(owner.size()), frame, granted);
+      if (granted && $urandom_range(3) == 0) begin
+        free(pick_owned(-1));
+      end
+    end while (granted);
+    check(free_ref == 0 && owner.size() == 200, $sformatf("%0d frames held at the end", owner.size()));
+    check_memory();
+  endtask
+
   task automatic test_take_error();
     int frame;
     bit granted;
@@ -790,7 +817,7 @@ module tb_frame;
     u_hbm.stall_percent = 30;
     reset_and_rebuild(3);
     mig.tokens_ok = 16'hFFFF;
-    cfg.cfg.free_watermark = 23'd30;
+    cfg.cfg.free_watermark = 23'(120 + $urandom_range(100));
     cfg.cfg.demote_enable = 1'b1;
     fork
       begin
@@ -811,22 +838,48 @@ module tb_frame;
         end
       end
       begin
+        // The engine model takes offers now and then, and a tenant at its
+        // quota waits for a frame until its sweep ends
+        int waiting;
+        waiting = -1;
         forever begin
           @(negedge clk);
           mig.demote_ready = ($urandom_range(9) == 0);
+          mig.tokens_ok[$urandom_range(NUM_TENANTS - 1)] = ($urandom_range(3) != 0);
           if (mig.demote_valid) begin
-            check(owner.exists(int'(mig.demote_frame)) || !entry_of(int'(mig.demote_frame))[31]
-                  || bad.exists(int'(mig.demote_frame)), "victim frame neither held nor free");
+            check(history.exists({10'(mig.demote_frame), mig.demote_page})
+                  && history[{10'(mig.demote_frame), mig.demote_page}] == int'(mig.demote_tenant),
+                  $sformatf("victim %0d page %h was never granted to tenant %0d",
+                            mig.demote_frame, mig.demote_page, mig.demote_tenant));
+          end
+          if (waiting >= 0 && (mig.quota_drop[waiting] || (mig.demote_valid && mig.demote_ready
+              && int'(mig.demote_tenant) == waiting))) begin
+            mig.quota_wait[waiting] = 1'b0;
+            waiting = -1;
+          end else if (waiting < 0 && $urandom_range(199) == 0) begin
+            int tenant;
+            tenant = $urandom_range(NUM_TENANTS - 1);
+            if (held[tenant] == quota[tenant]) begin
+              waiting = tenant;
+              mig.quota_wait[tenant] = 1'b1;
+            end
           end
         end
       end
     join_any
     disable fork;
     mig.demote_ready = 1'b0;
+    mig.quota_wait = '0;
     cfg.cfg.demote_enable = 1'b0;
     u_hbm.fail_writes.delete();
-    $display("random: %0d grants, %0d bad frames, %0d faults, %0d offers, %0d in flight at most",
-             granted_total, bad.size(), faults, offers.size(), u_hbm.max_in_flight);
+    begin
+      int drop_total;
+      drop_total = 0;
+      foreach (drops[tenant]) drop_total += drops[tenant];
+      $display("random: %0d grants, %0d bad frames, %0d faults, %0d offers, %0d drops, %0d in flight at most",
+               granted_total, bad.size(), faults, offers.size(), drop_total, u_hbm.max_in_flight);
+      check(offers.size() != 0, "no demotion offer in the whole run");
+    end
     check_memory();
   endtask
 
@@ -861,6 +914,7 @@ module tb_frame;
       "clock": test_clock();
       "quota_sweep": test_quota_sweep();
       "rebuild": test_rebuild();
+      "rebuild_free": test_rebuild_free();
       "take_error": test_take_error();
       "reset_traffic": test_reset_traffic();
       "random": test_random();
