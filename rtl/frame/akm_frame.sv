@@ -290,7 +290,7 @@ module akm_frame
   );
 
   // Status
-  assign stat.free_frames  = free_frames;
+  assign stat.free_frames = free_frames;
   assign stat.rebuild_done = rebuild_done;
 
   // Faults: answers come one per cycle, so at most one unit reports at once

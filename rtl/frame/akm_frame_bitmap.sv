@@ -17,23 +17,23 @@ module akm_frame_bitmap
     input logic [NUM_BANKS-1:0][FRAME_W-1:0] lane_frame,
 
     // CLOCK hand
-    input  logic                                hand_want,
-    input  logic [           BITMAP_LINE_W-1:0] hand_line,
-    input  logic [                 CHUNK_W-1:0] hand_chunk,
-    output logic                                hand_ready,
-    output logic [  ENTRIES_PER_TABLE_LINE-1:0] hand_bits,
-    input  logic                                hand_clear,
-    input  logic [  ENTRIES_PER_TABLE_LINE-1:0] hand_clear_mask,
+    input  logic                              hand_want,
+    input  logic [         BITMAP_LINE_W-1:0] hand_line,
+    input  logic [               CHUNK_W-1:0] hand_chunk,
+    output logic                              hand_ready,
+    output logic [ENTRIES_PER_TABLE_LINE-1:0] hand_bits,
+    input  logic                              hand_clear,
+    input  logic [ENTRIES_PER_TABLE_LINE-1:0] hand_clear_mask,
 
     // Memory client
-    output logic                  req_valid,
-    input  logic                  req_ready,
-    output akm_frame_req_t        req,
-    input  logic                  answer_valid,
-    input  logic [     CTX_W-1:0] answer_ctx,
-    input  logic                  answer_err,
-    input  logic [    DATA_W-1:0] answer_data,
-    input  logic [HBM_LINE_W-1:0] answer_line,
+    output logic                            req_valid,
+    input  logic                            req_ready,
+    output akm_frame_req_t                  req,
+    input  logic                            answer_valid,
+    input  logic           [     CTX_W-1:0] answer_ctx,
+    input  logic                            answer_err,
+    input  logic           [    DATA_W-1:0] answer_data,
+    input  logic           [HBM_LINE_W-1:0] answer_line,
 
     output logic                  fault_valid,
     output logic [HBM_LINE_W-1:0] fault_line
@@ -183,7 +183,7 @@ module akm_frame_bitmap
   );
 
   assign alloc_frame = alloc_is_hand ? {hand_line, BIT_IDX_W'(0)} : miss_frame[alloc_source];
-  assign alloc_line = alloc_frame[FRAME_W-1:BIT_IDX_W];
+  assign alloc_line  = alloc_frame[FRAME_W-1:BIT_IDX_W];
 
   always_comb begin
     for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
@@ -223,11 +223,11 @@ module akm_frame_bitmap
     end
   end
 
-  assign alloc_set = !alloc_is_hand && alloc_any && (alloc_hit != '0);
-  assign alloc_new = (alloc_is_hand || alloc_any) && (alloc_hit == '0) && victim_found;
+  assign alloc_set  = !alloc_is_hand && alloc_any && (alloc_hit != '0);
+  assign alloc_new  = (alloc_is_hand || alloc_any) && (alloc_hit == '0) && victim_found;
   assign alloc_done = alloc_set || (alloc_new && !alloc_is_hand);
 
-  assign miss_pop = alloc_done ? alloc_grant : '0;
+  assign miss_pop   = alloc_done ? alloc_grant : '0;
 
   // Bit updates: sets win over a clear in the same cycle
   always_comb begin
@@ -260,9 +260,9 @@ module akm_frame_bitmap
   end
 
   always_comb begin
-    send_found = 1'b0;
+    send_found   = 1'b0;
     send_is_fill = 1'b0;
-    send_entry = '0;
+    send_entry   = '0;
     for (int entry = BITMAP_ENTRIES - 1; entry >= 0; entry--) begin
       if (send_write[entry]) begin
         send_found = 1'b1;

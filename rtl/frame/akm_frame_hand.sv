@@ -12,18 +12,18 @@ module akm_frame_hand
     input logic clk,
     input logic rst_n,
 
-    input logic [      FRAME_W-1:0] frame_table_base,
-    input logic [      FRAME_W-1:0] frame_first,
-    input logic [FRAME_COUNT_W-1:0] frame_count,
-    input logic                     demote_enable,
-    input logic [FRAME_COUNT_W-1:0] free_watermark,
-    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_quota,
-    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min,
-    input logic                     rebuild_done,
-    input logic [FRAME_COUNT_W-1:0] free_frames,
-    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
-    input logic                     release_valid,
-    input logic [     TENANT_W-1:0] release_tenant,
+    input logic [      FRAME_W-1:0]                    frame_table_base,
+    input logic [      FRAME_W-1:0]                    frame_first,
+    input logic [FRAME_COUNT_W-1:0]                    frame_count,
+    input logic                                        demote_enable,
+    input logic [FRAME_COUNT_W-1:0]                    free_watermark,
+    input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_quota,
+    input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min,
+    input logic                                        rebuild_done,
+    input logic [FRAME_COUNT_W-1:0]                    free_frames,
+    input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
+    input logic                                        release_valid,
+    input logic [     TENANT_W-1:0]                    release_tenant,
 
     // Migration engine
     output logic                   demote_valid,
@@ -45,14 +45,14 @@ module akm_frame_hand
     output logic [ENTRIES_PER_TABLE_LINE-1:0] bitmap_clear_mask,
 
     // Memory client
-    output logic                  req_valid,
-    input  logic                  req_ready,
-    output akm_frame_req_t        req,
-    input  logic                  answer_valid,
-    input  logic [HAND_CTX_W-1:0] answer_ctx,
-    input  logic                  answer_err,
-    input  logic [    DATA_W-1:0] answer_data,
-    input  logic [HBM_LINE_W-1:0] answer_line,
+    output logic                            req_valid,
+    input  logic                            req_ready,
+    output akm_frame_req_t                  req,
+    input  logic                            answer_valid,
+    input  logic           [HAND_CTX_W-1:0] answer_ctx,
+    input  logic                            answer_err,
+    input  logic           [    DATA_W-1:0] answer_data,
+    input  logic           [HBM_LINE_W-1:0] answer_line,
 
     output logic                  fault_valid,
     output logic [HBM_LINE_W-1:0] fault_line
@@ -122,11 +122,11 @@ module akm_frame_hand
   logic hand_error;
   logic restart;
 
-  assign first_line = frame_first[FRAME_W-1:ENTRY_IDX_W];
-  assign last_line = last_frame[FRAME_W-1:ENTRY_IDX_W];
-  assign head_line = hand_frame[FRAME_W-1:ENTRY_IDX_W];
-  assign issue_slot = issue_seq[HAND_WINDOW_W-1:0];
-  assign head_slot = head_seq[HAND_WINDOW_W-1:0];
+  assign first_line  = frame_first[FRAME_W-1:ENTRY_IDX_W];
+  assign last_line   = last_frame[FRAME_W-1:ENTRY_IDX_W];
+  assign head_line   = hand_frame[FRAME_W-1:ENTRY_IDX_W];
+  assign issue_slot  = issue_seq[HAND_WINDOW_W-1:0];
+  assign head_slot   = head_seq[HAND_WINDOW_W-1:0];
   assign answer_slot = answer_ctx;
 
   // Conditions
@@ -153,12 +153,10 @@ module akm_frame_hand
 
   // With demotion off no victim can come, so a waiting candidate is dropped
   // at once rather than left to wait for good
-  assign drop_now = !active && rebuild_done && (cool == '0) && (quota_ask != '0)
-      && !demote_enable;
+  assign drop_now = !active && rebuild_done && (cool == '0) && (quota_ask != '0) && !demote_enable;
   assign start_quota = !active && rebuild_done && (cool == '0) && (quota_ask != '0)
       && demote_enable;
-  assign start_watermark = !active && rebuild_done && (rest == '0) && (quota_ask == '0)
-      && low_free;
+  assign start_watermark = !active && rebuild_done && (rest == '0) && (quota_ask == '0) && low_free;
 
   // Line evaluation
   always_comb begin
@@ -170,8 +168,7 @@ module akm_frame_hand
       if ((head_line == last_line) && (ENTRY_IDX_W'(index) > last_frame[ENTRY_IDX_W-1:0])) begin
         in_range[index] = 1'b0;
       end
-      considered[index] = in_range[index]
-          && (ENTRY_IDX_W'(index) >= hand_frame[ENTRY_IDX_W-1:0]);
+      considered[index] = in_range[index] && (ENTRY_IDX_W'(index) >= hand_frame[ENTRY_IDX_W-1:0]);
       eligible[index] = considered[index] && !bitmap_bits[index] && slot_valid[head_slot][index]
           && tenant_ok[slot_tenant[head_slot][index]];
       // A quota sweep touches the bits of its own tenant's frames only
@@ -247,9 +244,9 @@ module akm_frame_hand
       if (offer_taken) begin
         demote_valid <= 1'b0;
       end else if (take_victim) begin
-        demote_valid <= 1'b1;
-        demote_frame <= {head_line, victim};
-        demote_page <= slot_page[head_slot][victim];
+        demote_valid  <= 1'b1;
+        demote_frame  <= {head_line, victim};
+        demote_page   <= slot_page[head_slot][victim];
         demote_tenant <= slot_tenant[head_slot][victim];
       end
 
@@ -307,8 +304,8 @@ module akm_frame_hand
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_state <= '{default: SLOT_EMPTY};
-      issue_seq <= '0;
-      head_seq <= '0;
+      issue_seq  <= '0;
+      head_seq   <= '0;
       issue_line <= '0;
     end else begin
       for (int slot = 0; slot < HAND_WINDOW; slot++) begin
@@ -356,9 +353,9 @@ module akm_frame_hand
     for (int slot = 0; slot < HAND_WINDOW; slot++) begin
       if (answer_valid && (answer_slot == HAND_WINDOW_W'(slot))) begin
         for (int index = 0; index < ENTRIES_PER_TABLE_LINE; index++) begin
-          slot_valid[slot][index] <= answer_data[ENTRY_BITS*index+ENTRY_BITS-1];
+          slot_valid[slot][index]  <= answer_data[ENTRY_BITS*index+ENTRY_BITS-1];
           slot_tenant[slot][index] <= answer_data[ENTRY_BITS*index+PAGE_W+:TENANT_W];
-          slot_page[slot][index] <= answer_data[ENTRY_BITS*index+:PAGE_W];
+          slot_page[slot][index]   <= answer_data[ENTRY_BITS*index+:PAGE_W];
         end
       end
     end

@@ -2,23 +2,23 @@
 module akm_frame_hand_chk
   import akm_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      demote_valid,
-    input logic                                      demote_ready,
-    input logic [                       FRAME_W-1:0] demote_frame,
-    input logic [                        PAGE_W-1:0] demote_page,
-    input logic [                      TENANT_W-1:0] demote_tenant,
-    input logic [                   NUM_TENANTS-1:0] quota_wait,
-    input logic [                   NUM_TENANTS-1:0] quota_drop,
-    input logic                                      quota_mode,
-    input logic [                      TENANT_W-1:0] quota_tenant,
-    input logic                                      take_victim,
-    input logic [                      TENANT_W-1:0] victim_tenant,
-    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
-    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min,
-    input logic [                      FRAME_W-1:0] frame_first,
-    input logic [                  FRAME_COUNT_W-1:0] frame_count
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        demote_valid,
+    input logic                                        demote_ready,
+    input logic [      FRAME_W-1:0]                    demote_frame,
+    input logic [       PAGE_W-1:0]                    demote_page,
+    input logic [     TENANT_W-1:0]                    demote_tenant,
+    input logic [  NUM_TENANTS-1:0]                    quota_wait,
+    input logic [  NUM_TENANTS-1:0]                    quota_drop,
+    input logic                                        quota_mode,
+    input logic [     TENANT_W-1:0]                    quota_tenant,
+    input logic                                        take_victim,
+    input logic [     TENANT_W-1:0]                    victim_tenant,
+    input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
+    input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min,
+    input logic [      FRAME_W-1:0]                    frame_first,
+    input logic [FRAME_COUNT_W-1:0]                    frame_count
 );
 
   akm_handshake_chk #(
@@ -55,9 +55,17 @@ module akm_frame_hand_chk
   // A quota sweep picks its own tenant's frames and drops only for a waiting tenant
   quota_victim_tenant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_victim && quota_mode |=> demote_tenant == $past(quota_tenant))
-  else $error("%m: quota sweep for tenant %0d chose a frame of tenant %0d", $past(quota_tenant),
-              demote_tenant);
+      take_victim && quota_mode |=> demote_tenant == $past(
+      quota_tenant
+  ))
+  else
+    $error(
+        "%m: quota sweep for tenant %0d chose a frame of tenant %0d",
+        $past(
+            quota_tenant
+        ),
+        demote_tenant
+    );
 
   drop_for_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) (quota_drop & ~$past(quota_wait)) == '0)

@@ -17,11 +17,11 @@ module akm_frame_mem
     output logic           [CLIENTS-1:0] client_ready,
     input  akm_frame_req_t [CLIENTS-1:0] client_req,
 
-    output logic [CLIENTS-1:0] answer_valid,
-    output logic [  CTX_W-1:0] answer_ctx,
+    output logic [   CLIENTS-1:0] answer_valid,
+    output logic [     CTX_W-1:0] answer_ctx,
     output logic [HBM_LINE_W-1:0] answer_line,
-    output logic               answer_err,
-    output logic [ DATA_W-1:0] answer_data,
+    output logic                  answer_err,
+    output logic [    DATA_W-1:0] answer_data,
 
     output logic         mem_req_valid,
     input  logic         mem_req_ready,

@@ -3,15 +3,15 @@ module akm_frame_mem_chk
   import akm_pkg::*;
   import akm_frame_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic [MEM_SLOTS-1:0]                    slot_busy,
-    input logic [MEM_SLOTS-1:0][HBM_LINE_W-1:0]    slot_line,
-    input logic                                    rsp_valid,
-    input logic [MEM_SLOT_W-1:0]                   rsp_slot,
-    input logic                                    mem_req_valid,
-    input logic                                    mem_req_ready,
-    input akm_mem_req_t                            mem_req
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic         [ MEM_SLOTS-1:0]                 slot_busy,
+    input logic         [ MEM_SLOTS-1:0][HBM_LINE_W-1:0] slot_line,
+    input logic                                          rsp_valid,
+    input logic         [MEM_SLOT_W-1:0]                 rsp_slot,
+    input logic                                          mem_req_valid,
+    input logic                                          mem_req_ready,
+    input akm_mem_req_t                                  mem_req
 );
 
   // One access per memory line in flight

@@ -41,14 +41,14 @@ module akm_frame_pool
     output logic [FRAME_COUNT_W-1:0] dropped,
 
     // Memory client
-    output logic                  req_valid,
-    input  logic                  req_ready,
-    output akm_frame_req_t        req,
-    input  logic                  answer_valid,
-    input  logic [     CTX_W-1:0] answer_ctx,
-    input  logic                  answer_err,
-    input  logic [    DATA_W-1:0] answer_data,
-    input  logic [HBM_LINE_W-1:0] answer_line,
+    output logic                            req_valid,
+    input  logic                            req_ready,
+    output akm_frame_req_t                  req,
+    input  logic                            answer_valid,
+    input  logic           [     CTX_W-1:0] answer_ctx,
+    input  logic                            answer_err,
+    input  logic           [    DATA_W-1:0] answer_data,
+    input  logic           [HBM_LINE_W-1:0] answer_line,
 
     output logic                  fault_valid,
     output logic [  TENANT_W-1:0] fault_tenant,
@@ -229,8 +229,7 @@ module akm_frame_pool
   // frame waits for its B so that the list in memory is never broken
   assign list_pop = (list_count != '0) && !free_busy && fifo_room
       && ((list_count == FRAME_COUNT_W'(1)) || list_next_known);
-  assign list_read = (list_count != '0) && !free_busy && fifo_room && !list_pop
-      && !list_read_busy;
+  assign list_read = (list_count != '0) && !free_busy && fifo_room && !list_pop && !list_read_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,7 +260,7 @@ module akm_frame_pool
         end
       end
       if (req_valid && req_ready && (req.ctx == POOL_LIST)) begin
-        list_read_busy <= 1'b1;
+        list_read_busy  <= 1'b1;
         list_read_frame <= list_head;
       end else if (list_answer) begin
         list_read_busy <= 1'b0;
@@ -328,29 +327,29 @@ module akm_frame_pool
   always_comb begin
     req_valid = 1'b0;
     req.write = 1'b0;
-    req.line = table_line_of(frame_table_base, frontier_line[TABLE_LINE_W-1:0]);
-    req.ctx = POOL_FRONTIER;
-    req.strb = '0;
-    req.data = '0;
+    req.line  = table_line_of(frame_table_base, frontier_line[TABLE_LINE_W-1:0]);
+    req.ctx   = POOL_FRONTIER;
+    req.strb  = '0;
+    req.data  = '0;
     if (take_busy && !take_sent) begin
       req_valid = 1'b1;
       req.write = 1'b1;
-      req.line = table_line_of(frame_table_base, take_frame[FRAME_W-1:ENTRY_IDX_W]);
-      req.ctx = POOL_TAKE;
-      req.strb = entry_strobe(take_frame[ENTRY_IDX_W-1:0]);
-      req.data = {ENTRIES_PER_TABLE_LINE{take_entry}};
+      req.line  = table_line_of(frame_table_base, take_frame[FRAME_W-1:ENTRY_IDX_W]);
+      req.ctx   = POOL_TAKE;
+      req.strb  = entry_strobe(take_frame[ENTRY_IDX_W-1:0]);
+      req.data  = {ENTRIES_PER_TABLE_LINE{take_entry}};
     end else if (free_busy && !free_sent && !free_behind_frontier) begin
       req_valid = 1'b1;
       req.write = 1'b1;
       req.line = table_line_of(frame_table_base, free_frame_q[FRAME_W-1:ENTRY_IDX_W]);
       req.ctx = POOL_FREE;
       req.strb = entry_strobe(free_frame_q[ENTRY_IDX_W-1:0]);
-      req.data = free_to_list && (list_count != '0)
-          ? {ENTRIES_PER_TABLE_LINE{link_entry(list_head)}} : '0;
+      req.data = free_to_list && (list_count != '0) ?
+          {ENTRIES_PER_TABLE_LINE{link_entry(list_head)}} : '0;
     end else if (list_read) begin
       req_valid = 1'b1;
-      req.line = table_line_of(frame_table_base, list_head[FRAME_W-1:ENTRY_IDX_W]);
-      req.ctx = POOL_LIST;
+      req.line  = table_line_of(frame_table_base, list_head[FRAME_W-1:ENTRY_IDX_W]);
+      req.ctx   = POOL_LIST;
     end else if (frontier_read) begin
       req_valid = 1'b1;
     end

@@ -26,8 +26,8 @@ module akm_frame_pool_chk
   logic take_known;
 
   always_comb begin
-    push_known = held_map.exists(int'(fifo_push_frame)) || bad_map.exists(int'(fifo_push_frame))
-        || queued_map.exists(int'(fifo_push_frame));
+    push_known = held_map.exists(int'(fifo_push_frame)) || bad_map.exists(int'(fifo_push_frame)) ||
+        queued_map.exists(int'(fifo_push_frame));
     take_known = held_map.exists(int'(fifo_frame)) || bad_map.exists(int'(fifo_frame));
   end
 

@@ -9,28 +9,28 @@ module akm_frame_quota
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_quota,
-    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min,
-    input logic [  FRAME_COUNT_W-1:0]                frame_count,
+    input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_quota,
+    input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min,
+    input logic [FRAME_COUNT_W-1:0]                    frame_count,
 
     // Count changes
-    input logic                rebuild_start,
-    input logic                take,
-    input logic [TENANT_W-1:0] take_tenant,
-    input logic                take_return,
-    input logic [TENANT_W-1:0] take_return_tenant,
-    input logic                release_valid,
-    input logic [TENANT_W-1:0] release_tenant,
-    input logic                keep,
-    input logic [TENANT_W-1:0] keep_tenant,
-    input logic                freed,
-    input logic [ENTRY_IDX_W:0] lost,
+    input logic                     rebuild_start,
+    input logic                     take,
+    input logic [     TENANT_W-1:0] take_tenant,
+    input logic                     take_return,
+    input logic [     TENANT_W-1:0] take_return_tenant,
+    input logic                     release_valid,
+    input logic [     TENANT_W-1:0] release_tenant,
+    input logic                     keep,
+    input logic [     TENANT_W-1:0] keep_tenant,
+    input logic                     freed,
+    input logic [    ENTRY_IDX_W:0] lost,
     input logic [FRAME_COUNT_W-1:0] dropped,
 
-    input  logic                                     grant_open,
-    output logic [   NUM_TENANTS-1:0]                avail,
-    output logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
-    output logic [ FRAME_COUNT_W-1:0]                free_frames
+    input  logic                                        grant_open,
+    output logic [  NUM_TENANTS-1:0]                    avail,
+    output logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
+    output logic [FRAME_COUNT_W-1:0]                    free_frames
 );
 
   localparam int unsigned SUM_W = FRAME_COUNT_W + 4;

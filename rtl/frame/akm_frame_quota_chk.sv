@@ -2,18 +2,18 @@
 module akm_frame_quota_chk
   import akm_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_quota,
-    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min,
-    input logic                                      take,
-    input logic [                      TENANT_W-1:0] take_tenant,
-    input logic                                      take_return,
-    input logic [                      TENANT_W-1:0] take_return_tenant,
-    input logic                                      release_valid,
-    input logic [                      TENANT_W-1:0] release_tenant,
-    input logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
-    input logic [                 FRAME_COUNT_W-1:0] free_frames
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_quota,
+    input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min,
+    input logic                                        take,
+    input logic [     TENANT_W-1:0]                    take_tenant,
+    input logic                                        take_return,
+    input logic [     TENANT_W-1:0]                    take_return_tenant,
+    input logic                                        release_valid,
+    input logic [     TENANT_W-1:0]                    release_tenant,
+    input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
+    input logic [FRAME_COUNT_W-1:0]                    free_frames
 );
 
   logic [FRAME_COUNT_W+4:0] unused_sum;

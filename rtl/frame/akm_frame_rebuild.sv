@@ -17,21 +17,21 @@ module akm_frame_rebuild
     input logic [      FRAME_W-1:0] frame_first,
     input logic [FRAME_COUNT_W-1:0] frame_count,
 
-    output logic                   rebuild_start,
-    output logic                   rebuild_done,
-    output logic                   keep,
-    output logic [   TENANT_W-1:0] keep_tenant,
-    output logic [ENTRY_IDX_W:0]   lost,
+    output logic                 rebuild_start,
+    output logic                 rebuild_done,
+    output logic                 keep,
+    output logic [ TENANT_W-1:0] keep_tenant,
+    output logic [ENTRY_IDX_W:0] lost,
 
     // Memory client
-    output logic                  req_valid,
-    input  logic                  req_ready,
-    output akm_frame_req_t        req,
-    input  logic                  answer_valid,
-    input  logic [REBUILD_CTX_W-1:0] answer_ctx,
-    input  logic                  answer_err,
-    input  logic [    DATA_W-1:0] answer_data,
-    input  logic [HBM_LINE_W-1:0] answer_line,
+    output logic                               req_valid,
+    input  logic                               req_ready,
+    output akm_frame_req_t                     req,
+    input  logic                               answer_valid,
+    input  logic           [REBUILD_CTX_W-1:0] answer_ctx,
+    input  logic                               answer_err,
+    input  logic           [       DATA_W-1:0] answer_data,
+    input  logic           [   HBM_LINE_W-1:0] answer_line,
 
     output logic                  fault_valid,
     output logic [HBM_LINE_W-1:0] fault_line
@@ -137,10 +137,10 @@ module akm_frame_rebuild
   endfunction
 
   assign first_line = frame_first[FRAME_W-1:ENTRY_IDX_W];
-  assign last_line = last_frame[FRAME_W-1:ENTRY_IDX_W];
+  assign last_line  = last_frame[FRAME_W-1:ENTRY_IDX_W];
   assign issue_slot = issue_seq[REBUILD_WINDOW_W-1:0];
-  assign head_slot = head_seq[REBUILD_WINDOW_W-1:0];
-  assign scan_left = (issue_line <= (TABLE_LINE_W + 1)'(last_line));
+  assign head_slot  = head_seq[REBUILD_WINDOW_W-1:0];
+  assign scan_left  = (issue_line <= (TABLE_LINE_W + 1)'(last_line));
 
   always_ff @(posedge clk) begin
     last_frame <= FRAME_W'(FRAME_COUNT_W'(frame_first) + frame_count - 1'b1);
@@ -182,9 +182,9 @@ module akm_frame_rebuild
     end
   end
 
-  assign answer_kind = answer_ctx[REBUILD_CTX_W-1:REBUILD_CTX_W-2];
+  assign answer_kind  = answer_ctx[REBUILD_CTX_W-1:REBUILD_CTX_W-2];
   assign answer_check = answer_ctx[CHECK_W-1:0];
-  assign answer_slot = answer_ctx[REBUILD_WINDOW_W-1:0];
+  assign answer_slot  = answer_ctx[REBUILD_WINDOW_W-1:0];
 
   // Expansion: one valid entry of the head slot per cycle into the ring
   always_comb begin
@@ -237,25 +237,25 @@ module akm_frame_rebuild
 
   always_comb begin
     retry_found = 1'b0;
-    retry_slot = '0;
+    retry_slot  = '0;
     for (int slot = REBUILD_WINDOW - 1; slot >= 0; slot--) begin
       if (slot_state[slot] == TABLE_READ) begin
         retry_found = 1'b1;
-        retry_slot = REBUILD_WINDOW_W'(slot);
+        retry_slot  = REBUILD_WINDOW_W'(slot);
       end
     end
 
     req_valid = 1'b0;
     req.write = 1'b0;
-    req.line = table_line_of(frame_table_base, issue_line[TABLE_LINE_W-1:0]);
-    req.ctx = context_of(KIND_TABLE, (ENTRY_IDX_W + 1)'(issue_slot));
-    req.strb = '0;
-    req.data = '0;
+    req.line  = table_line_of(frame_table_base, issue_line[TABLE_LINE_W-1:0]);
+    req.ctx   = context_of(KIND_TABLE, (ENTRY_IDX_W + 1)'(issue_slot));
+    req.strb  = '0;
+    req.data  = '0;
     if (send_clear) begin
       req_valid = 1'b1;
       req.write = 1'b1;
-      req.line = table_line_of(frame_table_base, slot_line[clear_slot]);
-      req.ctx = context_of(KIND_CLEAR, clear_size);
+      req.line  = table_line_of(frame_table_base, slot_line[clear_slot]);
+      req.ctx   = context_of(KIND_CLEAR, clear_size);
       for (int index = 0; index < ENTRIES_PER_TABLE_LINE; index++) begin
         if (slot_orphan[clear_slot][index]) begin
           req.strb[4*index+:4] = 4'hF;
@@ -263,15 +263,15 @@ module akm_frame_rebuild
       end
     end else if (send_remap) begin
       req_valid = 1'b1;
-      req.line = remap_line_of(remap_base, check_page[read_ptr][PAGE_W-1:ENTRY_IDX_W]);
-      req.ctx = context_of(KIND_REMAP, (ENTRY_IDX_W + 1)'(read_ptr));
+      req.line  = remap_line_of(remap_base, check_page[read_ptr][PAGE_W-1:ENTRY_IDX_W]);
+      req.ctx   = context_of(KIND_REMAP, (ENTRY_IDX_W + 1)'(read_ptr));
     end else if (send_retry) begin
       req_valid = 1'b1;
-      req.line = table_line_of(frame_table_base, slot_line[retry_slot]);
-      req.ctx = context_of(KIND_TABLE, (ENTRY_IDX_W + 1)'(retry_slot));
+      req.line  = table_line_of(frame_table_base, slot_line[retry_slot]);
+      req.ctx   = context_of(KIND_TABLE, (ENTRY_IDX_W + 1)'(retry_slot));
     end else if (send_table) begin
       req_valid = 1'b1;
-      req.ctx = context_of(KIND_TABLE, (ENTRY_IDX_W + 1)'(issue_slot));
+      req.ctx   = context_of(KIND_TABLE, (ENTRY_IDX_W + 1)'(issue_slot));
     end
   end
 
@@ -329,7 +329,7 @@ module akm_frame_rebuild
           && (answer_slot == REBUILD_WINDOW_W'(slot))) begin
         for (int index = 0; index < ENTRIES_PER_TABLE_LINE; index++) begin
           slot_tenant[slot][index] <= answer_data[ENTRY_BITS*index+PAGE_W+:TENANT_W];
-          slot_page[slot][index] <= answer_data[ENTRY_BITS*index+:PAGE_W];
+          slot_page[slot][index]   <= answer_data[ENTRY_BITS*index+:PAGE_W];
         end
       end
     end
@@ -344,9 +344,13 @@ module akm_frame_rebuild
         for (int index = 0; index < ENTRIES_PER_TABLE_LINE; index++) begin
           valid_entries[index] = answer_data[ENTRY_BITS*index+ENTRY_BITS-1];
         end
-        slot_todo[slot] <= valid_entries & in_range(slot_line[slot], first_line, last_line,
-                                                     frame_first[ENTRY_IDX_W-1:0],
-                                                     last_frame[ENTRY_IDX_W-1:0]);
+        slot_todo[slot] <= valid_entries & in_range(
+            slot_line[slot],
+            first_line,
+            last_line,
+            frame_first[ENTRY_IDX_W-1:0],
+            last_frame[ENTRY_IDX_W-1:0]
+        );
         slot_orphan[slot] <= '0;
       end else begin
         if (expand && (head_slot == REBUILD_WINDOW_W'(slot))) begin
@@ -421,11 +425,11 @@ module akm_frame_rebuild
       logic pushed;
       pushed = expand && (check_tail == CHECK_W'(check));
       if (pushed) begin
-        check_slot[check] <= head_slot;
-        check_index[check] <= expand_index;
-        check_page[check] <= expand_page;
+        check_slot[check]   <= head_slot;
+        check_index[check]  <= expand_index;
+        check_page[check]   <= expand_page;
         check_leader[check] <= last_leader;
-        check_last[check] <= (expand_rest == '0);
+        check_last[check]   <= (expand_rest == '0);
       end else if (check_answered[check]) begin
         check_err[check] <= answer_err;
         check_in_hbm[check] <= answer_data[ENTRY_BITS*check_page[check][ENTRY_IDX_W-1:0]+FRAME_W];

@@ -3,13 +3,13 @@ module akm_frame_rebuild_chk
   import akm_pkg::*;
   import akm_frame_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [REBUILD_WINDOW_W:0]   issue_seq,
-    input logic [REBUILD_WINDOW_W:0]   head_seq,
-    input logic [CHECK_W:0]            check_count,
-    input logic [CHECK_W:0]            unread_count,
-    input logic                        rebuild_done
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [REBUILD_WINDOW_W:0] issue_seq,
+    input logic [REBUILD_WINDOW_W:0] head_seq,
+    input logic [         CHECK_W:0] check_count,
+    input logic [         CHECK_W:0] unread_count,
+    input logic                      rebuild_done
 );
 
   window_order :

@@ -74,12 +74,17 @@ module tb_frame;
     cycle <= cycle + 1;
     if (cycle > cycle_limit) begin
       $display("ERROR watchdog: test did not finish in %0d cycles", cycle_limit);
-      $display("rebuild slots %p check %0d unread %0d states %p read_ptr %0d head %0d clear %0d writes %0d issue_line %0d",
-               dut.u_rebuild.slot_state, dut.u_rebuild.check_count, dut.u_rebuild.unread_count,
-               dut.u_rebuild.check_state, dut.u_rebuild.read_ptr, dut.u_rebuild.check_head,
-               dut.u_rebuild.clear_pending, dut.u_rebuild.writes_out, dut.u_rebuild.issue_line);
-      $display("mem head %0d conflict %0d busy %h req %0d ready %0d rst %0d", dut.u_mem.head_valid, dut.u_mem.conflict, dut.u_mem.slot_busy, mem.req_valid, mem.req_ready, rst_n);
-      $display("running %0d head_slot %0d todo %h expanded %b expand %0d hed %0d seq %0d/%0d", dut.u_rebuild.running, dut.u_rebuild.head_slot, dut.u_rebuild.slot_todo, dut.u_rebuild.slot_expanded, dut.u_rebuild.expand, dut.u_rebuild.head_empty_done, dut.u_rebuild.issue_seq, dut.u_rebuild.head_seq);
+      $display(
+          "rebuild slots %p check %0d unread %0d states %p read_ptr %0d head %0d clear %0d writes %0d issue_line %0d",
+          dut.u_rebuild.slot_state, dut.u_rebuild.check_count, dut.u_rebuild.unread_count,
+          dut.u_rebuild.check_state, dut.u_rebuild.read_ptr, dut.u_rebuild.check_head,
+          dut.u_rebuild.clear_pending, dut.u_rebuild.writes_out, dut.u_rebuild.issue_line);
+      $display("mem head %0d conflict %0d busy %h req %0d ready %0d rst %0d", dut.u_mem.head_valid,
+               dut.u_mem.conflict, dut.u_mem.slot_busy, mem.req_valid, mem.req_ready, rst_n);
+      $display("running %0d head_slot %0d todo %h expanded %b expand %0d hed %0d seq %0d/%0d",
+               dut.u_rebuild.running, dut.u_rebuild.head_slot, dut.u_rebuild.slot_todo,
+               dut.u_rebuild.slot_expanded, dut.u_rebuild.expand, dut.u_rebuild.head_empty_done,
+               dut.u_rebuild.issue_seq, dut.u_rebuild.head_seq);
       $fatal(1);
     end
   end
@@ -241,15 +246,19 @@ module tb_frame;
         continue;
       end
       if (owner.exists(frame)) begin
-        check(entry == valid_entry(owner[frame], owner_page[frame]),
-              $sformatf("frame %0d entry %h, expected tenant %0d page %h", frame, entry,
-                        owner[frame], owner_page[frame]));
+        check(entry == valid_entry(owner[frame], owner_page[frame]), $sformatf(
+              "frame %0d entry %h, expected tenant %0d page %h",
+              frame,
+              entry,
+              owner[frame],
+              owner_page[frame]
+              ));
       end else begin
         check(!entry[31], $sformatf("free frame %0d has a valid entry %h", frame, entry));
       end
     end
-    check(int'(stat.free_frames) == free_ref,
-          $sformatf("free frames %0d, reference %0d", stat.free_frames, free_ref));
+    check(int'(stat.free_frames) == free_ref, $sformatf(
+          "free frames %0d, reference %0d", stat.free_frames, free_ref));
     check(u_hbm.errors == 0, "memory model reported errors");
   endtask
 
@@ -270,16 +279,28 @@ module tb_frame;
       waited++;
     end
     if (!mig.avail[tenant]) begin
-      check(!may_take(tenant) || free_ref == 0,
-            $sformatf("tenant %0d denied a frame for %0d cycles (held %0d quota %0d min %0d free %0d)",
-                      tenant, TAKE_WAIT, held[tenant], quota[tenant], minimum[tenant], free_ref));
+      check(!may_take(tenant) || free_ref == 0, $sformatf(
+            "tenant %0d denied a frame for %0d cycles (held %0d quota %0d min %0d free %0d)",
+            tenant,
+            TAKE_WAIT,
+            held[tenant],
+            quota[tenant],
+            minimum[tenant],
+            free_ref
+            ));
       return;
     end
-    check(may_take(tenant), $sformatf("avail high for tenant %0d held %0d quota %0d min %0d free %0d",
-                                      tenant, held[tenant], quota[tenant], minimum[tenant], free_ref));
-    mig.take_valid = 1'b1;
+    check(may_take(tenant), $sformatf(
+          "avail high for tenant %0d held %0d quota %0d min %0d free %0d",
+          tenant,
+          held[tenant],
+          quota[tenant],
+          minimum[tenant],
+          free_ref
+          ));
+    mig.take_valid  = 1'b1;
     mig.take_tenant = 4'(tenant);
-    mig.take_page = page;
+    mig.take_page   = page;
     @(negedge clk);
     mig.take_valid = 1'b0;
     held[tenant]++;
@@ -292,9 +313,9 @@ module tb_frame;
       if (waited >= 2000) return;
     end
     frame = int'(mig.take_frame);
-    err = mig.take_err;
-    check(frame >= int'(FIRST) && frame < int'(FIRST) + frame_count,
-          $sformatf("frame %0d outside the usable frames", frame));
+    err   = mig.take_err;
+    check(frame >= int'(FIRST) && frame < int'(FIRST) + frame_count, $sformatf(
+          "frame %0d outside the usable frames", frame));
     check(!owner.exists(frame), $sformatf("frame %0d granted while held", frame));
     check(!bad.exists(frame), $sformatf("frame %0d granted after its write failed", frame));
     granted_total++;
@@ -306,8 +327,8 @@ module tb_frame;
       owner[frame] = 4'(tenant);
       owner_page[frame] = page;
       history[{10'(frame), page}] = tenant;
-      check(entry_of(frame) == valid_entry(tenant, page),
-            $sformatf("frame %0d entry %h after take", frame, entry_of(frame)));
+      check(entry_of(frame) == valid_entry(tenant, page), $sformatf(
+            "frame %0d entry %h after take", frame, entry_of(frame)));
       granted = 1'b1;
     end
   endtask
@@ -316,8 +337,8 @@ module tb_frame;
     int tenant;
     tenant = owner[frame];
     @(negedge clk);
-    mig.free_valid = 1'b1;
-    mig.free_frame = 22'(frame);
+    mig.free_valid  = 1'b1;
+    mig.free_frame  = 22'(frame);
     mig.free_tenant = 4'(tenant);
     @(posedge clk);
     while (!mig.free_ready) begin
@@ -338,7 +359,7 @@ module tb_frame;
     foreach (owner[frame]) begin
       if (tenant < 0 || owner[frame] == tenant) list.push_back(frame);
     end
-    return list.size() == 0 ? -1 : list[$urandom_range(list.size() - 1)];
+    return list.size() == 0 ? -1 : list[$urandom_range(list.size()-1)];
   endfunction
 
   // Lane reports, one per lane per cycle
@@ -382,7 +403,8 @@ module tb_frame;
   end
 
   // Reference CLOCK hand: from a frame, the next victim and the bits it clears
-  function automatic int expected_victim(input int start, input int only_tenant, ref bit cleared[int]);
+  function automatic int expected_victim(input int start, input int only_tenant,
+                                         ref bit cleared[int]);
     for (int step = 0; step < frame_count + 16; step++) begin
       int frame;
       bit [31:0] entry;
@@ -404,14 +426,15 @@ module tb_frame;
   endfunction
 
   // Fill usable frames from the start with pages held by the given tenants
-  function automatic void place_frames(input int count, input int tenants, input int orphan_percent);
+  function automatic void place_frames(input int count, input int tenants,
+                                       input int orphan_percent);
     for (int index = 0; index < count; index++) begin
       int frame;
       int tenant;
       bit [25:0] page;
-      frame = int'(FIRST) + index;
+      frame  = int'(FIRST) + index;
       tenant = index % tenants;
-      page = 26'h100000 + 26'(index * 3);
+      page   = 26'h100000 + 26'(index * 3);
       set_entry(frame, valid_entry(tenant, page));
       if ($urandom_range(99) >= orphan_percent) begin
         set_remap(page, {4'd0, 4'(tenant), 1'b0, 1'b1, 22'(frame)});
@@ -442,7 +465,9 @@ module tb_frame;
     end
     // Fill every tenant to its limit and check the minimums on the way
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-      while (may_take(tenant)) begin
+      while (may_take(
+          tenant
+      )) begin
         take(tenant, 26'($urandom()), frame, granted);
         if (!granted) break;
       end
@@ -475,7 +500,8 @@ module tb_frame;
     u_hbm.clear_counts();
     for (int index = 0; index < 12; index++) begin
       take(1, 26'($urandom()), frame, granted);
-      check(granted && freed_set.exists(frame), $sformatf("frame %0d was not one of those freed", frame));
+      check(granted && freed_set.exists(frame), $sformatf(
+            "frame %0d was not one of those freed", frame));
       freed_set.delete(frame);
     end
     list_reads = 0;
@@ -526,7 +552,7 @@ module tb_frame;
     u_hbm.clear_counts();
     // A stream: 64 accesses per frame, four lanes, 1,024 frames
     for (int frame = 0; frame < 1024; frame++) begin
-      for (int access = 0; access < 16; access++) begin
+      for (int access = 0; access < 16; access ++) begin
         for (int lane = 0; lane < NUM_BANKS; lane++) begin
           lane_queue[lane].push_back(int'(FIRST) + frame);
         end
@@ -535,13 +561,13 @@ module tb_frame;
     end
     while (lane_queue[0].size() != 0) @(negedge clk);
     repeat (600) @(negedge clk);
-    lines = 0;
+    lines  = 0;
     writes = 0;
     foreach (u_hbm.write_count[line]) begin
       lines++;
       writes += u_hbm.write_count[line];
-      check(u_hbm.write_count[line] <= 2, $sformatf("bitmap line %h written %0d times",
-                                                    line, u_hbm.write_count[line]));
+      check(u_hbm.write_count[line] <= 2, $sformatf(
+            "bitmap line %h written %0d times", line, u_hbm.write_count[line]));
     end
     $display("stream of 65,536 reports: %0d writes to %0d bitmap lines", writes, lines);
     for (int frame = int'(FIRST) - 600; frame < int'(FIRST) + 2600; frame++) begin
@@ -567,8 +593,8 @@ module tb_frame;
     foreach (expected[frame]) begin
       if (!bitmap_bit(frame)) missing++;
     end
-    check(missing == 0, $sformatf("%0d of %0d reported frames have no bit in memory", missing,
-                                  expected.size()));
+    check(missing == 0, $sformatf(
+          "%0d of %0d reported frames have no bit in memory", missing, expected.size()));
   endtask
 
   task automatic test_clock();
@@ -580,7 +606,7 @@ module tb_frame;
     configure(200);
     place_frames(160, 4, 0);
     for (int index = 0; index < 160; index += 3) set_bitmap_bit(int'(FIRST) + index, 1'b1);
-    mig.tokens_ok = 16'hFFFF;
+    mig.tokens_ok  = 16'hFFFF;
     mig.quota_wait = '0;
     reset_and_rebuild(3);
     // Tenant 0 is at its minimum and tenant 2 has no tokens
@@ -593,14 +619,15 @@ module tb_frame;
     cfg.cfg.demote_enable = 1'b1;
     mig.demote_ready = 1'b0;
     wait_offer(1);
-    check(int'(mig.demote_frame) == expected_first,
-          $sformatf("first victim %0d, expected %0d", mig.demote_frame, expected_first));
-    check(mig.demote_page == owner_page[expected_first] && int'(mig.demote_tenant) == owner[expected_first],
-          "first victim page or tenant");
+    check(int'(mig.demote_frame) == expected_first, $sformatf(
+          "first victim %0d, expected %0d", mig.demote_frame, expected_first));
+    check(
+        mig.demote_page == owner_page[expected_first] && int'(mig.demote_tenant) == owner[expected_first],
+        "first victim page or tenant");
     accept_offer();
     wait_offer(1);
-    check(int'(mig.demote_frame) == expected_second,
-          $sformatf("second victim %0d, expected %0d", mig.demote_frame, expected_second));
+    check(int'(mig.demote_frame) == expected_second, $sformatf(
+          "second victim %0d, expected %0d", mig.demote_frame, expected_second));
     cfg.cfg.demote_enable = 1'b0;
     repeat (5) @(negedge clk);
     accept_offer();
@@ -609,8 +636,8 @@ module tb_frame;
     for (int index = 0; index < 160; index++) begin
       int frame;
       frame = int'(FIRST) + index;
-      check(bitmap_bit(frame) == ((index % 3 == 0) && !cleared.exists(frame)),
-            $sformatf("accessed bit of frame %0d", frame));
+      check(bitmap_bit(frame) == ((index % 3 == 0) && !cleared.exists(frame)), $sformatf(
+            "accessed bit of frame %0d", frame));
     end
     check(offers.size() == 2, $sformatf("%0d offers", offers.size()));
   endtask
@@ -641,7 +668,7 @@ module tb_frame;
     set_bitmap_bit(int'(FIRST) + 1, 1'b1);
     set_bitmap_bit(int'(FIRST) + 4, 1'b1);
     set_bitmap_bit(int'(FIRST) + 3, 1'b1);
-    mig.tokens_ok = 16'hFFFF;
+    mig.tokens_ok  = 16'hFFFF;
     mig.quota_wait = '0;
     reset_and_rebuild(3);
     set_limits(0, held[0] + 10, 0);
@@ -653,13 +680,14 @@ module tb_frame;
     check(!mig.demote_valid, "offer without a reason");
     mig.quota_wait[1] = 1'b1;
     wait_offer(1);
-    check(int'(mig.demote_frame) == expected && mig.demote_tenant == 4'd1,
-          $sformatf("quota victim %0d tenant %0d, expected %0d", mig.demote_frame,
-                    mig.demote_tenant, expected));
+    check(int'(mig.demote_frame) == expected && mig.demote_tenant == 4'd1, $sformatf(
+          "quota victim %0d tenant %0d, expected %0d", mig.demote_frame, mig.demote_tenant, expected
+          ));
     accept_offer();
     mig.quota_wait[1] = 1'b0;
     repeat (400) @(negedge clk);
-    check(!bitmap_bit(int'(FIRST) + 1) && !bitmap_bit(int'(FIRST) + 4), "tenant 1 bits not cleared");
+    check(!bitmap_bit(int'(FIRST) + 1) && !bitmap_bit(int'(FIRST) + 4),
+          "tenant 1 bits not cleared");
     check(bitmap_bit(int'(FIRST) + 3), "tenant 0 bit cleared by a tenant 1 sweep");
     // Tenant 2 is at its minimum: one revolution, then a drop
     u_hbm.clear_counts();
@@ -669,7 +697,8 @@ module tb_frame;
     check(!mig.demote_valid, "tenant 2 sweep offered a frame");
     check(drops[2] == 1, "tenant 2 candidate not dropped");
     for (int frame = int'(FIRST); frame < int'(FIRST) + frame_count; frame += 16) begin
-      check(u_hbm.read_count.exists(table_line(frame)), $sformatf("line of frame %0d not read", frame));
+      check(u_hbm.read_count.exists(table_line(frame)), $sformatf(
+            "line of frame %0d not read", frame));
     end
     repeat (100) @(negedge clk);
     check(drops[2] == 1 && offers.size() == 1, "extra drops or offers");
@@ -694,7 +723,8 @@ module tb_frame;
       for (int index = 0; index < 3; index++) begin
         take(tenant, 26'h200000 + 26'(tenant * 4 + index), frame, granted);
       end
-      check(held[tenant] == quota[tenant], $sformatf("tenant %0d got %0d frames", tenant, held[tenant]));
+      check(held[tenant] == quota[tenant], $sformatf(
+            "tenant %0d got %0d frames", tenant, held[tenant]));
     end
     check_memory();
   endtask
@@ -720,7 +750,8 @@ module tb_frame;
         free(pick_owned(-1));
       end
     end while (granted);
-    check(free_ref == 0 && owner.size() == 200, $sformatf("%0d frames held at the end", owner.size()));
+    check(free_ref == 0 && owner.size() == 200, $sformatf("%0d frames held at the end", owner.size()
+          ));
     check_memory();
   endtask
 
@@ -738,9 +769,11 @@ module tb_frame;
     repeat (5) @(negedge clk);
     check(faults == 1 && fault_tenant_seen[0] == 5, "FRAME_ERR for the failed take");
     // A failed frontier read is retried
-    u_hbm.fail_reads[table_line(int'(FIRST) + 16)] = 2;
+    u_hbm.fail_reads[table_line(int'(FIRST)+16)] = 2;
     for (int round = 0; round < 6; round++) begin
-      while (may_take(5)) begin
+      while (may_take(
+          5
+      )) begin
         take(5, 26'($urandom()), frame, granted);
         if (!granted && !may_take(5)) break;
       end
@@ -792,9 +825,9 @@ module tb_frame;
       fork
         reset_and_rebuild(0);
         begin
-          mig.take_valid = 1'b1;
+          mig.take_valid  = 1'b1;
           mig.take_tenant = 4'd0;
-          mig.take_page = 26'h5;
+          mig.take_page   = 26'h5;
           check(mig.avail == '0, "avail in the first cycle after reset");
           @(negedge clk);
           mig.take_valid = 1'b0;
@@ -812,8 +845,8 @@ module tb_frame;
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       set_limits(tenant, $urandom_range(40, 1), (tenant % 5 == 0) ? $urandom_range(8) : 0);
     end
-    u_hbm.min_latency = 2;
-    u_hbm.max_latency = 120;
+    u_hbm.min_latency   = 2;
+    u_hbm.max_latency   = 120;
     u_hbm.stall_percent = 30;
     reset_and_rebuild(3);
     mig.tokens_ok = 16'hFFFF;
@@ -845,12 +878,16 @@ module tb_frame;
         forever begin
           @(negedge clk);
           mig.demote_ready = ($urandom_range(9) == 0);
-          mig.tokens_ok[$urandom_range(NUM_TENANTS - 1)] = ($urandom_range(3) != 0);
+          mig.tokens_ok[$urandom_range(NUM_TENANTS-1)] = ($urandom_range(3) != 0);
           if (mig.demote_valid) begin
-            check(history.exists({10'(mig.demote_frame), mig.demote_page})
-                  && history[{10'(mig.demote_frame), mig.demote_page}] == int'(mig.demote_tenant),
-                  $sformatf("victim %0d page %h was never granted to tenant %0d",
-                            mig.demote_frame, mig.demote_page, mig.demote_tenant));
+            check(history.exists({10'(mig.demote_frame), mig.demote_page}
+                  ) && history[{10'(mig.demote_frame), mig.demote_page}] == int'(mig.demote_tenant),
+                  $sformatf(
+                  "victim %0d page %h was never granted to tenant %0d",
+                  mig.demote_frame,
+                  mig.demote_page,
+                  mig.demote_tenant
+                  ));
           end
           if (waiting >= 0 && (mig.quota_drop[waiting] || (mig.demote_valid && mig.demote_ready
               && int'(mig.demote_tenant) == waiting))) begin
@@ -876,8 +913,9 @@ module tb_frame;
       int drop_total;
       drop_total = 0;
       foreach (drops[tenant]) drop_total += drops[tenant];
-      $display("random: %0d grants, %0d bad frames, %0d faults, %0d offers, %0d drops, %0d in flight at most",
-               granted_total, bad.size(), faults, offers.size(), drop_total, u_hbm.max_in_flight);
+      $display(
+          "random: %0d grants, %0d bad frames, %0d faults, %0d offers, %0d drops, %0d in flight at most",
+          granted_total, bad.size(), faults, offers.size(), drop_total, u_hbm.max_in_flight);
       check(offers.size() != 0, "no demotion offer in the whole run");
     end
     check_memory();

@@ -87,7 +87,7 @@ module tb_frame_mem (
       end
     end else begin
       read_count[line] = read_count.exists(line) ? read_count[line] + 1 : 1;
-      entry.rsp.data = failed ? {16{32'hdead_beef}} : peek(line);
+      entry.rsp.data   = failed ? {16{32'hdead_beef}} : peek(line);
     end
     pending.push_back(entry);
     if (pending.size() > max_in_flight) begin
@@ -118,7 +118,7 @@ module tb_frame_mem (
       end
       if (due_index.size() != 0) begin
         int pick;
-        pick = due_index[$urandom_range(due_index.size() - 1)];
+        pick = due_index[$urandom_range(due_index.size()-1)];
         mem.rsp_valid <= 1'b1;
         mem.rsp <= pending[pick].rsp;
         busy.delete(pending[pick].line);

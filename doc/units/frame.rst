@@ -1,0 +1,342 @@
+Frame allocator
+===============
+
+The frame allocator (``akm_frame``) hands HBM frames to the migration engine,
+keeps the per-tenant frame counts, gathers the accessed bitmap and runs the
+CLOCK hand that picks demotion victims. After reset it rebuilds its counts from
+the frame table before it grants anything. Everything it keeps in HBM (frame
+table entries, the free list and the accessed bitmap) goes through its own
+memory source, number 6.
+
+The unit is split into six modules:
+
+.. list-table:: Allocator modules
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``akm_frame_mem``
+     - memory source shared by the other five, one access per line in flight
+   * - ``akm_frame_quota``
+     - per-tenant counts, the free count and ``avail``
+   * - ``akm_frame_pool``
+     - prefetch FIFO, free list, frontier, the writes of takes and frees
+   * - ``akm_frame_bitmap``
+     - write-combining cache of accessed-bitmap lines
+   * - ``akm_frame_hand``
+     - CLOCK hand and quota sweeps
+   * - ``akm_frame_rebuild``
+     - frame-table scan after reset
+
+Memory source
+-------------
+
+The four clients (pool, bitmap, hand, rebuild) take turns into a head
+register. The head leaves for the memory ports once no access to its line is
+in flight, so a request that meets a busy line waits there and everything
+behind it waits too. Each access holds one of 32 slots from issue to answer,
+and the slot number is the memory tag. The slot remembers the client, the
+line and a few bits of client context, so an answer goes straight back to the
+client that asked. Answers are never refused, because the slot was taken at
+issue.
+
+Only HBM is touched. The port is ``hbm_port_of`` of the HBM line address, as
+for every other HBM access.
+
+Grants and counts
+-----------------
+
+``akm_frame_quota`` holds ``held[t]`` for every tenant and the free count,
+which includes frames not yet reached by the frontier. ``avail[t]`` is high
+when all of these hold:
+
+* the prefetch FIFO has a frame, the rebuild is done and no take is in flight,
+* ``held[t] < FRAME_QUOTA[t]``,
+* ``held[t] < FRAME_MIN[t]`` or the free count exceeds the sum of every
+  tenant's unused minimum.
+
+The sum of unused minimums goes through a four-stage adder tree of 24-bit
+adds, so ``avail`` is six cycles behind the counts. To keep every grant exact
+we hold ``avail`` low for seven cycles after any count or limit changes. A
+take is counted in its take cycle, and a failed take is uncounted when its
+``B`` comes back. A free is uncounted in the cycle it is accepted and becomes
+a free frame when its entry write has its ``B``.
+
+Free frames
+-----------
+
+Frames leave through an eight-entry prefetch FIFO. It is refilled from the
+head of the free list, and when the list is empty, from the frontier.
+
+The free list is linked through the frame table. A listed frame's entry has
+``valid`` clear and bits 21:0 naming the next listed frame. We keep the head
+on chip, and its successor when we know it. The head pops into the FIFO once
+its successor is known, otherwise the head's table line is read first. A
+freed frame is pushed on the list only when its link write has its ``B``, and
+pops wait while a free is in flight, so the list in memory is never broken.
+One free is handled at a time, and ``free_ready`` is low while it is.
+
+The frontier is the part of the usable range that the pool has not read since
+the rebuild. It reads one table line at a time and queues every entry of it
+with ``valid`` clear, so 16 frames cost one read. A frame that was kept by the
+rebuild and is freed before the frontier reaches its line is written as an
+all-zero entry and not listed, because the frontier will find it. The choice
+between the two is made when the free's write is accepted, and the write
+waits while a frontier read of the same line is out, so a frame is never both
+listed and found.
+
+A take pops the FIFO in its take cycle and writes the frame's entry
+``{valid, tenant, page}`` with a 4-byte strobe. ``take_done`` (with
+``take_err`` on an error answer) follows the ``B``.
+
+Accessed bitmap
+---------------
+
+The bitmap cache holds eight 64-byte lines in flops (512 frames each). A lane
+report that hits a line sets its bit in the same cycle. A report that misses
+waits in a four-entry queue of its lane. One queued report per cycle is
+placed: in a line that has arrived meanwhile, or in a new line. A new line is
+read from memory, reports gather in it while the read is out, and the two are
+merged when the data returns. The line is written back whole, with every byte
+strobe set, once it has gained no new bit for 255 cycles or when its entry is
+wanted for another line. A line that gained nothing new since its last write
+is not written again, so a stream costs one write per line. In the ``bitmap``
+test a stream of 65,536 reports over 1,024 frames gave 3 writes to its 3
+lines (``make test SUITE=dv/unit/frame TESTS=bitmap``).
+
+We chose the read-modify-write form because bits in memory may be set from
+before a reset, and a whole-line write of only the bits seen on chip would
+clear them.
+
+The hand reads and clears bits in this cache too. It pins the line it is
+working on, so that line is never evicted under it, and a lane report to a bit
+the hand is clearing in the same cycle wins.
+
+A report that finds its lane's queue full is dropped. Under a stream the
+queues never fill, but scattered reports at full rate from all four lanes
+outrun the one line a cycle that can be placed and the two memory accesses
+each new line costs (see the known limits).
+
+CLOCK hand
+----------
+
+While ``DEMOTE_ENABLE`` is set and the free count is below
+``FREE_WATERMARK``, the hand walks the usable frames in order from where it
+last stopped. It reads frame-table lines up to four ahead and evaluates one
+line (16 frames) per cycle once the line and its 16 accessed bits are there.
+Within the line it takes the frames from the hand position onwards and:
+
+* clears the bit of an accessed frame and passes it,
+* skips a free frame,
+* skips a frame whose tenant holds ``FRAME_MIN`` or fewer frames, or whose
+  ``tokens_ok`` is low,
+* offers the first other frame on ``demote_*`` with the page and tenant from
+  its entry.
+
+After an offer is taken the hand restarts its window after the victim. The
+entries it evaluates may be a few hundred cycles old, which only matters for
+frames freed or taken meanwhile. The engine checks the page against the remap
+table before it demotes, so a stale offer is dropped there.
+
+A tenant ``t`` with ``quota_wait[t]`` high and ``held[t]`` at its quota gets a
+sweep of its own, which takes priority over the watermark. It looks only at
+frames whose entry names ``t`` and clears only their bits. It ends at the
+first victim, or after one revolution plus the rest of its first line without
+one, with a ``quota_drop[t]`` pulse. After a victim the tenant is not swept
+again until it frees a frame, its ``quota_wait`` falls or the demotion slot is
+free again. When ``DEMOTE_ENABLE`` is clear, a waiting tenant's candidate is
+dropped at once, because no victim can come. A watermark sweep that finds no
+victim in a revolution rests for 4,095 cycles.
+
+Rebuild
+-------
+
+Right after reset the rebuild scans the frame-table lines of the usable
+frames, up to four lines in flight. The valid entries of the oldest line go,
+one per cycle, into an eight-entry check ring. Each check needs the page's
+remap entry, at ``remap_base << 12 + (page >> 4) * 64``, entry ``page & 15``.
+A check whose remap line equals that of the check before it, while that one's
+read is still out, shares the read. An entry is kept and counted for its
+tenant when the remap entry has ``in_hbm`` set and names this frame, and
+otherwise it is an orphan. When the last check of a line is done, the line's
+orphans are cleared in one write with a strobe on each orphan's four bytes.
+The free count starts at ``FRAME_COUNT`` and loses one per kept frame.
+
+The rebuild does not build a free list. Every frame that is not kept is left
+to the frontier, which reads the table again as frames are needed.
+
+The rate depends on the table. An empty line costs one read, and with four
+reads in flight and 100 cycles of memory latency that is about 0.6 frames per
+cycle, or about 13 ms at 480 MHz for the full 4,124,544 usable frames. A
+valid entry costs at least one cycle, and one remap read unless it shares
+one, so a fully populated table of pages that share no remap line runs at
+about eight frames per 100 cycles. Measured in the unit testbench with 10 to
+60 cycles of memory latency (``make test SUITE=dv/unit/frame``): 600 free
+frames in 481 cycles (``bitmap``), 300 frames with 220 valid entries in 1,261
+and 1,326 cycles (``rebuild``).
+
+Region changes
+--------------
+
+The state on chip is only good for the regions it was built from. When
+``REMAP_BASE``, ``FRAME_TABLE_BASE``, ``BITMAP_BASE``, ``FRAME_FIRST`` or
+``FRAME_COUNT`` changes, the allocator stops taking new memory requests, waits
+until none is in flight, and restarts every part, the rebuild included.
+Gathered bitmap bits that were not written back are lost. Software must not
+change these registers while pages are being migrated.
+
+Errors
+------
+
+Every error answer logs ``FRAME_ERR`` from source 15 with the HBM line
+address ``{frame, line in page}`` in the line field. The tenant field carries
+the tenant of a failed take and is zero otherwise.
+
+.. list-table:: Error answers
+   :header-rows: 1
+
+   * - Access
+     - What follows
+   * - take entry write
+     - ``take_err``, the tenant is uncounted, the frame stays out of use until
+       the next rebuild
+   * - free entry write
+     - the frame stays out of use until the next rebuild and is not counted
+       free
+   * - list link read
+     - the head is still used, the rest of the list is dropped from the free
+       count until the next rebuild
+   * - frontier read, rebuild table read
+     - the read is sent again
+   * - rebuild remap read
+     - the entry is kept and counted, so a later free of it finds its tenant
+       counted
+   * - rebuild orphan clear
+     - the orphans of that line are counted neither free nor held
+   * - bitmap read
+     - the line keeps the bits gathered on chip and is written back whole
+   * - bitmap write
+     - the bits of that write are lost
+   * - hand table read
+     - the hand restarts its window from the line it was evaluating
+
+Sizes
+-----
+
+.. list-table:: Allocator sizes
+   :header-rows: 1
+
+   * - Structure
+     - Size
+   * - memory slots
+     - 32, with a 28-bit line compare each
+   * - prefetch FIFO
+     - 8 frames
+   * - bitmap cache
+     - 8 lines of 512 bits (4,096 bits of flops), 4 miss queues of 4
+   * - hand window
+     - 4 frame-table lines (valid, tenant and page of 16 entries each)
+   * - rebuild window and check ring
+     - 4 frame-table lines, 8 checks
+   * - avail pipeline
+     - 6 stages, held low 7 cycles after a change
+
+Decisions
+---------
+
+The specification leaves these to the unit, or says them loosely:
+
+* Free frames after a rebuild are not linked. The frontier finds them, and a
+  frame kept by the rebuild and freed ahead of the frontier is written as an
+  all-zero entry rather than linked.
+* The hand reads the bitmap through the cache. The specification says lines
+  are written back before the hand reads them, and this gives the hand the
+  same bits without the write and the read.
+* A quota sweep with ``DEMOTE_ENABLE`` clear drops the candidate at once.
+* A failed remap read in the rebuild keeps the frame, and failed frontier and
+  rebuild table reads are retried without limit. A line that always fails
+  therefore stops the rebuild or the frontier, logging a fault for every try.
+* A change of a region register restarts the unit.
+* A failed remap read during the rebuild logs ``FRAME_ERR`` too, although it
+  is neither a frame-table nor a bitmap access.
+
+Tests
+-----
+
+Bound checkers (``rtl/frame/frame_chk.f``) assert that no take goes above its
+tenant's quota or into another tenant's unused minimum, that no frame is
+queued or granted while it is held, queued or failed, that nothing is granted
+before the rebuild is done, that no two accesses to one line are in flight,
+that every handshake holds, that a victim's tenant was above its minimum and
+a quota sweep's victim belongs to its tenant, and that counts never wrap.
+
+The testbench (``dv/unit/frame``) has a sparse HBM with random latency and
+order, backpressure, injected errors and its own check of one access per line
+in flight, a migration-engine model, lane report drivers and a reference model
+of counts, frames, the frame table, the bitmap and the CLOCK hand. Every take
+checks that ``avail`` agrees with the reference, in both directions: a take
+the reference allows must be granted within 3,000 cycles, and ``avail`` may
+never be high for one it refuses.
+
+.. list-table:: Frame allocator tests (``dv/unit/frame``)
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``grant_free``
+     - 500 random takes and frees over 120 frames with quotas and minimums,
+       then every tenant filled to its limit. Frames, entries in memory and the
+       free count are checked.
+   * - ``reuse``
+     - All 40 frames taken, 12 freed, and the next 12 grants are exactly the
+       freed frames.
+   * - ``frontier``
+     - Every usable frame of a range that starts and ends inside a table line
+       is granted once, none outside it, and entries around the range are left
+       alone.
+   * - ``bitmap``
+     - A stream of 65,536 reports writes each bitmap line at most twice, bits
+       already in memory survive, and every bit is exact afterwards. Then
+       2,000 scattered reports, spaced out, all reach memory.
+   * - ``bitmap_burst``
+     - The same scattered reports at full rate on four lanes. Fails (known
+       issue), see below.
+   * - ``clock``
+     - The first two victims of a watermark sweep match the reference hand,
+       skipping a tenant at its minimum and one without tokens, and the bits
+       passed are cleared in memory and no others.
+   * - ``quota_sweep``
+     - A quota sweep demotes the first cold frame of its tenant and clears only
+       that tenant's bits. A tenant at its minimum gets one ``quota_drop``
+       after every table line was read, and no offer.
+   * - ``rebuild``
+     - A table of kept frames, orphans and stale links is rebuilt. Orphans are
+       cleared, and each tenant then gets exactly its headroom.
+   * - ``rebuild_free``
+     - Half the kept frames are freed before the frontier reaches them, and
+       every frame is then granted exactly once.
+   * - ``take_error``
+     - A failed entry write gives ``take_err`` and ``FRAME_ERR`` with the
+       tenant, and the frame is never granted again. A frontier read that
+       fails twice is retried.
+   * - ``reset_traffic``
+     - Reset three times under takes, frees, engine commits and lane reports.
+       A take offered in the first cycle after reset is not granted, and the
+       rebuilt state matches the reference.
+   * - ``random``
+     - Takes, frees, failed entry writes, lane reports, demotion offers taken
+       at random, quota sweeps and changing ``tokens_ok``. Every offer must
+       name a frame and page once granted to its tenant.
+
+Known limits
+------------
+
+* Lane reports are dropped when a lane's miss queue is full, so scattered
+  HBM traffic at full rate loses accessed bits (``bitmap_burst``, 1,890 of 3,036
+  reported frames). The specification wants every access to set its bit.
+* A free whose entry write fails ahead of the frontier leaves the entry as
+  memory has it. If memory took part of the write, the frontier may find the
+  frame free again, and the free count then stays one low until the next
+  rebuild. The same holds for a failed orphan clear.
+* The top does not instantiate the allocator yet, so ``make lint`` and
+  ``make elab`` from ``akm_top`` do not reach it.
