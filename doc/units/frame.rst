@@ -319,10 +319,17 @@ never be high for one it refuses.
      - A failed entry write gives ``take_err`` and ``FRAME_ERR`` with the
        tenant, and the frame is never granted again. A frontier read that
        fails twice is retried.
+   * - ``memory_errors``
+     - Error answers on a rebuild remap read (the orphan is kept), an orphan
+       clear (the line's orphans are lost), a rebuild table read (retried), a
+       hand read (the same victim is found), a bitmap fill (the bit still
+       reaches memory) and a list link read (the rest of the list is dropped).
+       Fault counts and the frame table are checked after each.
    * - ``reset_traffic``
      - Reset three times under takes, frees, engine commits and lane reports.
        A take offered in the first cycle after reset is not granted, and the
-       rebuilt state matches the reference.
+       rebuilt state matches the reference. In every test no output of the
+       unit is active during reset.
    * - ``random``
      - Takes, frees, failed entry writes, lane reports, demotion offers taken
        at random, quota sweeps and changing ``tokens_ok``. Every offer must

@@ -67,6 +67,14 @@ module akm_frame
   logic hand_clear;
   logic [ENTRIES_PER_TABLE_LINE-1:0] hand_clear_mask;
 
+  // Outputs before the reset gate
+  logic req_valid;
+  logic take_done;
+  logic take_err;
+  logic free_ready;
+  logic demote_valid;
+  logic [NUM_TENANTS-1:0] quota_drop;
+
   // Faults
   logic pool_fault;
   logic [TENANT_W-1:0] pool_fault_tenant;
@@ -126,7 +134,7 @@ module akm_frame
       .answer_line(answer_line),
       .answer_err(answer_err),
       .answer_data(answer_data),
-      .mem_req_valid(mem.req_valid),
+      .mem_req_valid(req_valid),
       .mem_req_ready(mem.req_ready),
       .mem_req(mem.req),
       .mem_rsp_valid(mem.rsp_valid),
@@ -192,11 +200,11 @@ module akm_frame
       .take_valid(mig.take_valid),
       .take_tenant(mig.take_tenant),
       .take_page(mig.take_page),
-      .take_done(mig.take_done),
-      .take_err(mig.take_err),
+      .take_done(take_done),
+      .take_err(take_err),
       .take_frame(mig.take_frame),
       .free_valid(mig.free_valid),
-      .free_ready(mig.free_ready),
+      .free_ready(free_ready),
       .free_frame(mig.free_frame),
       .free_tenant(mig.free_tenant),
       .grant_open(grant_open),
@@ -220,7 +228,15 @@ module akm_frame
       .fault_line(pool_fault_line)
   );
 
-  assign mig.avail = avail;
+  // Outputs are quiet in every cycle of reset, including the first, when the
+  // registers behind them still hold their old values
+  assign mig.avail = rst_n ? avail : '0;
+  assign mig.take_done = take_done && rst_n;
+  assign mig.take_err = take_err && rst_n;
+  assign mig.free_ready = free_ready && rst_n;
+  assign mig.demote_valid = demote_valid && rst_n;
+  assign mig.quota_drop = rst_n ? quota_drop : '0;
+  assign mem.req_valid = req_valid && rst_n;
 
   akm_frame_bitmap u_bitmap (
       .clk(clk),
@@ -262,14 +278,14 @@ module akm_frame
       .held(held),
       .release_valid(release_valid),
       .release_tenant(release_tenant),
-      .demote_valid(mig.demote_valid),
+      .demote_valid(demote_valid),
       .demote_ready(mig.demote_ready),
       .demote_frame(mig.demote_frame),
       .demote_page(mig.demote_page),
       .demote_tenant(mig.demote_tenant),
       .quota_wait(mig.quota_wait),
       .tokens_ok(mig.tokens_ok),
-      .quota_drop(mig.quota_drop),
+      .quota_drop(quota_drop),
       .bitmap_want(hand_want),
       .bitmap_line(hand_line),
       .bitmap_chunk(hand_chunk),
@@ -291,10 +307,10 @@ module akm_frame
 
   // Status
   assign stat.free_frames = free_frames;
-  assign stat.rebuild_done = rebuild_done;
+  assign stat.rebuild_done = rebuild_done && rst_n;
 
   // Faults: answers come one per cycle, so at most one unit reports at once
-  assign fault.valid = pool_fault || bitmap_fault || hand_fault || rebuild_fault;
+  assign fault.valid = (pool_fault || bitmap_fault || hand_fault || rebuild_fault) && rst_n;
   assign fault.fault.kind = FLT_FRAME_ERR;
   assign fault.fault.source = FSRC_FRAME;
   assign fault.fault.tenant = pool_fault ? pool_fault_tenant : '0;

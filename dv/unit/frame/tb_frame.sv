@@ -380,6 +380,26 @@ module tb_frame;
     end
   end
 
+  // Nothing leaves the unit while it is in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1) begin
+      check(
+          !mem.req_valid && !mig.free_ready && !mig.demote_valid && mig.avail == '0
+            && !mig.take_done && mig.quota_drop == '0 && !fault.valid && !stat.rebuild_done,
+          $sformatf(
+          "output active in reset: req %0d free_ready %0d demote %0d avail %h done %0d drop %h fault %0d rebuild %0d",
+          mem.req_valid,
+          mig.free_ready,
+          mig.demote_valid,
+          mig.avail,
+          mig.take_done,
+          mig.quota_drop,
+          fault.valid,
+          stat.rebuild_done
+          ));
+    end
+  end
+
   // Faults, demotion offers and quota drops
   always @(posedge clk) begin
     if (rst_n && fault.valid) begin
@@ -755,6 +775,109 @@ module tb_frame;
     check_memory();
   endtask
 
+  // Memory errors on every other kind of access
+  task automatic test_memory_errors();
+    int frame;
+    bit granted;
+    int clear_frame;
+    int lost_line[$];
+    int isolated;
+    bit cleared[int];
+    int expected;
+    int freed[$];
+    configure(160);
+    place_frames(120, 3, 50);
+    // An orphan whose remap read fails is kept by the rebuild
+    isolated = int'(FIRST) + 121;
+    set_entry(isolated, valid_entry(2, 26'h3ff_0000));
+    set_remap(26'h3ff_0000, 32'h0);
+    u_hbm.fail_reads[remap_line(26'h3ff_0000)] = 1;
+    // The clear write of one line fails, and a table read fails twice
+    clear_frame = -1;
+    for (int index = 16; index < 120 && clear_frame < 0; index++) begin
+      bit [31:0] remap;
+      remap = remap_of(entry_of(int'(FIRST) + index) [25:0]);
+      if (!(remap[22] && remap[21:0] == 22'(int'(FIRST) + index)))
+        clear_frame = int'(FIRST) + index;
+    end
+    u_hbm.fail_writes[table_line(clear_frame)]   = 1;
+    u_hbm.fail_reads[table_line(int'(FIRST)+70)] = 2;
+    reset_and_rebuild(3);
+    // Rebuild reference: the kept orphan, and the orphans of the failed line
+    owner[isolated] = 4'd2;
+    owner_page[isolated] = 26'h3ff_0000;
+    held[2]++;
+    free_ref--;
+    for (int index = 0; index < 160; index++) begin
+      int candidate;
+      bit [31:0] entry;
+      candidate = int'(FIRST) + index;
+      entry = entry_of(candidate);
+      if (table_line(
+              candidate
+          ) == table_line(
+              clear_frame
+          ) && entry[31] && !owner.exists(
+              candidate
+          )) begin
+        bad[candidate] = 1'b1;
+        free_ref--;
+      end
+    end
+    check(faults == 4, $sformatf("%0d faults after the rebuild, expected 4", faults));
+    check_memory();
+
+    // A failed hand read restarts the window and finds the same victim
+    mig.tokens_ok = '1;
+    for (int tenant = 0; tenant < 3; tenant++) set_limits(tenant, 200, 0);
+    expected = expected_victim(int'(FIRST), -1, cleared);
+    u_hbm.fail_reads[table_line(expected)] = 1;
+    cfg.cfg.free_watermark = 23'(free_ref + 1);
+    cfg.cfg.demote_enable = 1'b1;
+    wait_offer(1);
+    check(int'(mig.demote_frame) == expected, $sformatf(
+          "victim %0d after a failed read, expected %0d", mig.demote_frame, expected));
+    cfg.cfg.demote_enable = 1'b0;
+    repeat (5) @(negedge clk);
+    accept_offer();
+    check(faults == 5, $sformatf("%0d faults after the hand read", faults));
+
+    // A failed bitmap fill keeps the bits gathered on chip
+    frame = int'(FIRST) + 1000;
+    u_hbm.fail_reads[bitmap_line(frame)] = 1;
+    lane_queue[0].push_back(frame);
+    repeat (600) @(negedge clk);
+    check(bitmap_bit(frame) && faults == 6, "bit after a failed bitmap fill");
+
+    // A failed link read drops the rest of the list
+    set_limits(6, 1000, 0);
+    do begin
+      take(6, 26'h380000 + 26'(owner.size()), frame, granted);
+    end while (granted);
+    // Eight frames fill the prefetch FIFO and three more make a list of
+    // freed[10], freed[9], freed[8], whose link from freed[9] is read
+    repeat (11) begin
+      frame = pick_owned(6);
+      freed.push_back(frame);
+      free(frame);
+    end
+    u_hbm.fail_reads[table_line(freed[9])] = 1;
+    for (int index = 0; index < 8; index++) begin
+      take(6, 26'h3a0000 + 26'(index), frame, granted);
+      check(granted && frame == freed[index], $sformatf("grant %0d from the FIFO", index));
+    end
+    take(6, 26'h3a0010, frame, granted);
+    check(granted && frame == freed[10], "first frame from the list");
+    take(6, 26'h3a0011, frame, granted);
+    check(granted && frame == freed[9], "head after the failed link read");
+    bad[freed[8]] = 1'b1;
+    free_ref--;
+    repeat (200) @(negedge clk);
+    check(mig.avail[6] == 1'b0, "frame granted from a dropped list");
+    check(faults == 7, $sformatf("%0d faults at the end, expected 7", faults));
+    check_memory();
+  endtask
+
   task automatic test_take_error();
     int frame;
     bit granted;
@@ -954,6 +1077,7 @@ module tb_frame;
       "rebuild": test_rebuild();
       "rebuild_free": test_rebuild_free();
       "take_error": test_take_error();
+      "memory_errors": test_memory_errors();
       "reset_traffic": test_reset_traffic();
       "random": test_random();
       default: begin
