@@ -315,6 +315,10 @@ never be high for one it refuses.
    * - ``rebuild_free``
      - Half the kept frames are freed before the frontier reaches them, and
        every frame is then granted exactly once.
+   * - ``region_change``
+     - ``FRAME_COUNT`` shrinks after takes and commits. The unit restarts, the
+       rebuild clears the frames the remap table does not name, and each
+       tenant then gets exactly its headroom.
    * - ``take_error``
      - A failed entry write gives ``take_err`` and ``FRAME_ERR`` with the
        tenant, and the frame is never granted again. A frontier read that

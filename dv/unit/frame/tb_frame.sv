@@ -189,12 +189,18 @@ module tb_frame;
   // Reset and rebuild; the reference expects what the frame table and the
   // remap table in memory say at the end of reset
   task automatic reset_and_rebuild(input int hold_cycles);
-    int kept_total;
     rst_n = 1'b0;
     mig.take_valid = 1'b0;
     mig.free_valid = 1'b0;
     mig.demote_ready = 1'b0;
     repeat (hold_cycles) @(negedge clk);
+    expect_rebuild();
+    rst_n = 1'b1;
+    wait_rebuild();
+  endtask
+
+  function automatic void expect_rebuild();
+    int kept_total;
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       held[tenant] = 0;
     end
@@ -217,9 +223,7 @@ module tb_frame;
       end
     end
     free_ref = frame_count - kept_total;
-    rst_n = 1'b1;
-    wait_rebuild();
-  endtask
+  endfunction
 
   task automatic wait_rebuild();
     int waited;
@@ -749,6 +753,46 @@ module tb_frame;
     check_memory();
   endtask
 
+  // A change of the usable range restarts the unit, which rebuilds from memory
+  task automatic test_region_change();
+    int frame;
+    bit granted;
+    int waited;
+    configure(100);
+    set_limits(1, 50, 0);
+    set_limits(2, 50, 0);
+    reset_and_rebuild(3);
+    for (int index = 0; index < 30; index++) begin
+      bit [25:0] page;
+      page = 26'h10000 + 26'(index);
+      take(1 + index % 2, page, frame, granted);
+      if (granted && index % 3 != 0) set_remap(page, {4'd0, 4'(1 + index % 2), 1'b0, 1'b1, 22'(frame)});
+    end
+    repeat (300) @(negedge clk);
+    // The bitmap gathers reports up to the change
+    for (int index = 0; index < 8; index++) lane_queue[index%NUM_BANKS].push_back(int'(FIRST) + index);
+    repeat (20) @(negedge clk);
+    frame_count = 64;
+    cfg.cfg.frame_count = 23'd64;
+    waited = 0;
+    while (stat.rebuild_done && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(!stat.rebuild_done, "no restart after the range changed");
+    expect_rebuild();
+    avail_early = 0;
+    wait_rebuild();
+    check_memory();
+    // Each tenant gets exactly its headroom in the new range
+    set_limits(1, held[1] + 1, 0);
+    set_limits(2, held[2] + 1, 0);
+    repeat (2) take(1, 26'h20000 + 26'(held[1]), frame, granted);
+    repeat (2) take(2, 26'h21000 + 26'(held[2]), frame, granted);
+    check(held[1] == quota[1] && held[2] == quota[2], "headroom after the restart");
+    check_memory();
+  endtask
+
   // Frames kept by the rebuild and freed before the frontier reaches them
   // must come back exactly once
   task automatic test_rebuild_free();
@@ -1076,6 +1120,7 @@ module tb_frame;
       "quota_sweep": test_quota_sweep();
       "rebuild": test_rebuild();
       "rebuild_free": test_rebuild_free();
+      "region_change": test_region_change();
       "take_error": test_take_error();
       "memory_errors": test_memory_errors();
       "reset_traffic": test_reset_traffic();
