@@ -8,4 +8,5 @@
 -f rtl/mem/mem.f
 -f rtl/ctrl/ctrl.f
 -f rtl/hot/hot.f
+-f rtl/frame/frame.f
 -f rtl/top/top.f

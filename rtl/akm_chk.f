@@ -7,3 +7,4 @@
 -f rtl/mem/mem_chk.f
 -f rtl/ctrl/ctrl_chk.f
 -f rtl/hot/hot_chk.f
+-f rtl/frame/frame_chk.f
