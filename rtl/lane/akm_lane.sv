@@ -1,10 +1,10 @@
 // Lane between one bank and the memory ports.
-// A request translates its page in the translation buffer; on a miss it waits
-// in the miss unit while younger requests to translated pages go on. In the
-// cycle a request moves to the route stage we ask the migration engine about
-// its line, and the stage after that picks the tier, port and address. Memory
-// answers go straight back to the bank, and failed requests answer in the
-// free cycles between them.
+// A request translates its page in the translation buffer, or waits in the
+// miss unit while younger requests go on. In the cycle it moves to the route
+// stage we ask the migration engine about its line, and the route stage picks
+// the tier, port and address, parks a write that must wait for a page copy,
+// or sends a write to both copies of a page. Memory answers go back to the
+// bank, and failed requests answer in the free cycles between them.
 module akm_lane
   import akm_pkg::*;
   import akm_lane_pkg::*;
@@ -31,8 +31,20 @@ module akm_lane
   logic translate_valid;
   akm_lane_req_t translate_req;
   logic translate_leave;
+  logic translate_free;
   logic tlb_hit;
   akm_remap_entry_t tlb_entry;
+
+  logic bank_fire;
+  logic write_room;
+  logic [PARK_COUNT_W-1:0] front_writes;
+  logic [PARK_COUNT_W-1:0] park_count;
+  logic return_valid;
+  logic return_take;
+  akm_lane_req_t return_req;
+  logic park_push;
+  logic park_ready_now;
+  logic wake_last;
 
   logic alloc_valid;
   logic alloc_ready;
@@ -46,6 +58,7 @@ module akm_lane
   akm_remap_entry_t install_entry;
 
   logic route_room;
+  logic route_hold;
   logic route_load;
   logic translate_take;
   akm_lane_req_t route_next_req;
@@ -56,17 +69,33 @@ module akm_lane
   logic route_bias_dev;
   logic route_home_in_hbm;
   logic [FRAME_W-1:0] route_home_frame;
+  logic route_colour;
+  logic route_wait;
+  logic route_both;
+  logic route_to_dest;
+  logic route_tracked;
   logic route_in_hbm;
   logic [FRAME_W-1:0] route_frame;
-  logic route_to_dest;
   logic [FRAME_W-1:0] frame_first;
   logic [FRAME_W:0] frame_end;
+  logic home_bad;
+  logic dest_bad;
   logic frame_bad;
   logic route_fail;
   logic [LINE_IN_PAGE_W-1:0] route_line_in_page;
-  logic [FRAME_W+LINE_IN_PAGE_W-1:0] route_hbm_line;
-  akm_mem_req_t route_mem;
   akm_lane_err_t route_answer;
+
+  logic second_valid;
+  logic second_in_hbm;
+  logic [FRAME_W-1:0] second_frame;
+  logic second_colour;
+  logic second_push;
+
+  logic first_push;
+  logic push_in_hbm;
+  logic [FRAME_W-1:0] push_frame;
+  logic [FRAME_W+LINE_IN_PAGE_W-1:0] push_hbm_line;
+  akm_mem_req_t push_mem;
 
   logic out_push;
   logic out_push_ready;
@@ -78,6 +107,13 @@ module akm_lane
   logic err_pop;
   akm_lane_err_t err_head;
 
+  logic rsp_final;
+  logic rsp_err;
+  logic rsp_tracked;
+  logic [MIG_SLOT_W-1:0] rsp_slot;
+  logic [LINE_IN_PAGE_W-1:0] rsp_line_in_page;
+  logic [1:0] colour_busy;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       running <= 1'b0;
@@ -87,18 +123,27 @@ module akm_lane
   end
 
   // Translate stage
-  assign bank.req_ready = running && (!translate_valid || translate_leave);
+  // Returning parked writes go ahead of the bank. A write from the bank is
+  // only taken while a park place is free for it, so that a write stuck at
+  // the route stage can never keep a parked write from returning.
+  assign translate_free = running && (!translate_valid || translate_leave);
+  assign return_take = return_valid && translate_free;
+  assign write_room = (park_count + front_writes) < PARK_COUNT_W'(LANE_PARK);
+  assign bank.req_ready = translate_free && !return_valid && (!bank.req.write || write_room);
+  assign bank_fire = bank.req_valid && bank.req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       translate_valid <= 1'b0;
-    end else if (bank.req_ready) begin
-      translate_valid <= bank.req_valid;
+    end else if (translate_free) begin
+      translate_valid <= return_valid || bank.req_valid && bank.req_ready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bank.req_valid && bank.req_ready) begin
+    if (return_take) begin
+      translate_req <= return_req;
+    end else if (bank_fire) begin
       translate_req <= bank.req;
     end
   end
@@ -135,14 +180,30 @@ module akm_lane
       .remap(remap)
   );
 
+  // Writes between the bank and the route stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      front_writes <= '0;
+    end else begin
+      front_writes <= front_writes + PARK_COUNT_W'(bank_fire && bank.req.write)
+          + PARK_COUNT_W'(return_take) - PARK_COUNT_W'(route_valid && route_req.write);
+    end
+  end
+
   // Entry to the route stage
-  // Both output queues keep room for whatever is in the route stage now, so
-  // the route stage never stalls and the migration answer is used in the
-  // cycle it arrives. Replays go first.
-  assign route_room = (out_count + OUT_COUNT_W'(route_valid) < OUT_COUNT_W'(LANE_OUT_DEPTH))
+  // Both output queues keep room for whatever is in the route stage or waits
+  // to send the second write, so the route stage never stalls and the
+  // migration answer is used in the cycle it arrives. A write to both places
+  // holds the entry for one cycle, because the route stage then sends its
+  // second write. Replays go first.
+  assign route_room = (out_count + OUT_COUNT_W'(route_valid) + OUT_COUNT_W'(second_valid)
+      < OUT_COUNT_W'(LANE_OUT_DEPTH))
       && (err_count + OUT_COUNT_W'(route_valid) < OUT_COUNT_W'(LANE_OUT_DEPTH));
-  assign replay_take = replay_valid && route_room;
-  assign translate_take = translate_valid && tlb_hit && route_room && !replay_valid;
+  assign route_hold = route_valid && route_req.write && mig.hit && mig.write_both
+      && !mig.write_wait;
+  assign replay_take = replay_valid && route_room && !route_hold;
+  assign translate_take = translate_valid && tlb_hit && route_room && !route_hold
+      && !replay_valid;
   assign route_load = replay_take || translate_take;
   assign translate_leave = translate_take || (alloc_valid && alloc_ready);
   assign route_next_req = replay_take ? replay_req : translate_req;
@@ -155,8 +216,10 @@ module akm_lane
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       route_valid <= 1'b0;
+      wake_last <= 1'b0;
     end else begin
       route_valid <= route_load;
+      wake_last <= mig.wake;
     end
   end
 
@@ -167,50 +230,92 @@ module akm_lane
       route_bias_dev <= replay_take ? replay_entry.bias_dev : tlb_entry.bias_dev;
       route_home_in_hbm <= replay_take ? replay_entry.in_hbm : tlb_entry.in_hbm;
       route_home_frame <= replay_take ? replay_entry.frame : tlb_entry.frame;
+      route_colour <= mig.epoch;
     end
   end
 
   // Route stage
-  // A read of a line already copied by a page operation goes to its
-  // destination. Writes always go to the translated home here.
-  assign route_to_dest = mig.hit && mig.read_dest && !route_req.write;
-  assign route_in_hbm  = route_to_dest ? mig.dest.in_hbm : route_home_in_hbm;
-  assign route_frame   = route_to_dest ? mig.dest.frame : route_home_frame;
+  // A read of a copied line goes to the destination. A write of a line whose
+  // copy is in flight waits in the park, and a write of a copied line goes
+  // to the home and the destination.
+  assign route_wait = route_req.write && mig.hit && mig.write_wait;
+  assign route_both = route_req.write && mig.hit && mig.write_both && !mig.write_wait;
+  assign route_to_dest = !route_req.write && mig.hit && mig.read_dest;
+  assign route_tracked = route_req.write && mig.hit && !mig.write_wait;
+  assign route_in_hbm = route_to_dest ? mig.dest.in_hbm : route_home_in_hbm;
+  assign route_frame = route_to_dest ? mig.dest.frame : route_home_frame;
 
   always_ff @(posedge clk) begin
     frame_first <= cfg.cfg.frame_first;
     frame_end   <= {1'b0, cfg.cfg.frame_first} + cfg.cfg.frame_count;
   end
 
-  assign frame_bad = route_in_hbm
-      && ((route_frame < frame_first) || ({1'b0, route_frame} >= frame_end));
+  // Home and destination are checked side by side to keep one compare deep
+  assign home_bad = route_home_in_hbm
+      && ((route_home_frame < frame_first) || ({1'b0, route_home_frame} >= frame_end));
+  assign dest_bad = mig.dest.in_hbm
+      && ((mig.dest.frame < frame_first) || ({1'b0, mig.dest.frame} >= frame_end));
+  assign frame_bad = route_to_dest ? dest_bad : (home_bad || (route_both && dest_bad));
   assign route_fail = route_walk_err || frame_bad;
 
   assign route_line_in_page = route_req.line[LINE_IN_PAGE_W-1:0];
-  assign route_hbm_line = {route_frame, route_line_in_page};
 
-  always_comb begin
-    route_mem.write = route_req.write;
-    route_mem.tag   = {route_bias_dev, route_req.tag};
-    route_mem.strb  = '1;
-    route_mem.data  = route_req.data;
-    if (route_in_hbm) begin
-      route_mem.port = MEM_PORT_W'(hbm_port_of(route_hbm_line));
-      route_mem.addr = MEM_ADDR_W'({route_hbm_line, LINE_OFFSET_W'(0)});
-    end else begin
-      route_mem.port = MEM_PORT_W'(NUM_HBM_PORTS) + MEM_PORT_W'(ddr_port_of(route_req.line));
-      route_mem.addr = MEM_ADDR_W'({route_req.line, LINE_OFFSET_W'(0)});
-    end
-  end
+  assign park_push = route_valid && route_wait && !route_fail;
+  assign park_ready_now = mig.wake || wake_last;
+  assign first_push = route_valid && !route_fail && !route_wait;
+  assign err_push = route_valid && route_fail;
 
   assign route_answer = '{
           write: route_req.write,
           tag: route_req.tag,
-          bias_dev: !route_walk_err && route_bias_dev
+          bias_dev: !route_walk_err && route_bias_dev,
+          tracked: route_tracked,
+          slot: mig.slot,
+          line_in_page: route_line_in_page
       };
 
-  assign out_push = route_valid && !route_fail;
-  assign err_push = route_valid && route_fail;
+  // Second write of a write to both places
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_valid <= 1'b0;
+    end else if (first_push && route_both) begin
+      second_valid <= 1'b1;
+    end else if (second_push) begin
+      second_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_push && route_both) begin
+      second_in_hbm <= mig.dest.in_hbm;
+      second_frame  <= mig.dest.frame;
+      second_colour <= route_colour;
+    end
+  end
+
+  // The route registers still hold the write, because the route stage was
+  // not loaded behind it
+  assign second_push = second_valid && out_push_ready;
+
+  // Memory request
+  assign out_push = first_push || second_push;
+  assign push_in_hbm = second_valid ? second_in_hbm : route_in_hbm;
+  assign push_frame = second_valid ? second_frame : route_frame;
+  assign push_hbm_line = {push_frame, route_line_in_page};
+
+  always_comb begin
+    push_mem.write = route_req.write;
+    push_mem.tag   = {route_bias_dev, route_req.tag};
+    push_mem.strb  = '1;
+    push_mem.data  = route_req.data;
+    if (push_in_hbm) begin
+      push_mem.port = MEM_PORT_W'(hbm_port_of(push_hbm_line));
+      push_mem.addr = MEM_ADDR_W'({push_hbm_line, LINE_OFFSET_W'(0)});
+    end else begin
+      push_mem.port = MEM_PORT_W'(NUM_HBM_PORTS) + MEM_PORT_W'(ddr_port_of(route_req.line));
+      push_mem.addr = MEM_ADDR_W'({route_req.line, LINE_OFFSET_W'(0)});
+    end
+  end
 
   akm_fifo #(
       .WIDTH($bits(akm_mem_req_t)),
@@ -220,7 +325,7 @@ module akm_lane
       .rst_n(rst_n),
       .push_valid(out_push),
       .push_ready(out_push_ready),
-      .push_data(route_mem),
+      .push_data(push_mem),
       .pop_valid(mem.req_valid),
       .pop_ready(mem.req_ready),
       .pop_data(mem.req),
@@ -242,15 +347,69 @@ module akm_lane
       .count(err_count)
   );
 
+  // Parked writes
+  akm_lane_park u_park (
+      .clk(clk),
+      .rst_n(rst_n),
+      .park_valid(park_push),
+      .park_ready_now(park_ready_now),
+      .park_line(route_req.line),
+      .park_tenant(route_req.tenant),
+      .park_tag(route_req.tag),
+      .park_data(route_req.data),
+      .wake(mig.wake),
+      .return_valid(return_valid),
+      .return_take(return_take),
+      .return_req(return_req),
+      .count(park_count)
+  );
+
+  // Accesses out at memory
+  akm_lane_track u_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issue_valid(first_push),
+      .issue_write(route_req.write),
+      .issue_tag(route_req.tag),
+      .issue_colour(route_colour),
+      .issue_both(route_both),
+      .issue_tracked(route_tracked),
+      .issue_slot(mig.slot),
+      .issue_line_in_page(route_line_in_page),
+      .second_valid(second_push),
+      .second_colour(second_colour),
+      .rsp_valid(mem.rsp_valid),
+      .rsp_write(mem.rsp.write),
+      .rsp_tag(mem.rsp.tag[LANE_TAG_W-1:0]),
+      .rsp_failed(mem.rsp.resp != AXI_RESP_OKAY),
+      .rsp_final(rsp_final),
+      .rsp_err(rsp_err),
+      .rsp_tracked(rsp_tracked),
+      .rsp_slot(rsp_slot),
+      .rsp_line_in_page(rsp_line_in_page),
+      .colour_busy(colour_busy)
+  );
+
+  // Epoch
+  // An access counts from its lookup, so the route stage and a waiting
+  // second write count as busy before they reach the tracker.
+  for (genvar colour = 0; colour < 2; colour++) begin : g_epoch
+    assign mig.epoch_busy[colour] = colour_busy[colour]
+        || (route_valid && (route_colour == 1'(colour)))
+        || (second_valid && (second_colour == 1'(colour)));
+  end
+
   // Reports
+  // The hotness tracker sees one access per request with the page's home
+  // tier, and every HBM frame written or read is marked accessed.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hot.valid <= 1'b0;
       accessed.valid <= 1'b0;
       fault.valid <= 1'b0;
     end else begin
-      hot.valid <= out_push;
-      accessed.valid <= out_push && route_in_hbm;
+      hot.valid <= first_push;
+      accessed.valid <= out_push && push_in_hbm;
       fault.valid <= route_valid && frame_bad && !route_walk_err;
     end
   end
@@ -259,39 +418,50 @@ module akm_lane
     if (route_valid) begin
       hot.page <= page_of(route_req.line);
       hot.tenant <= route_req.tenant;
-      accessed.frame <= route_frame;
+      hot.in_hbm <= route_home_in_hbm;
       fault.fault.kind <= FLT_BAD_FRAME;
       fault.fault.source <= FAULT_SOURCE;
       fault.fault.tenant <= route_req.tenant;
       fault.fault.line <= route_req.line;
     end
+    if (out_push) begin
+      accessed.frame <= push_frame;
+    end
   end
 
-  // Answers to the bank
-  // Memory answers cannot wait, so failed requests use the cycles without one.
-  assign err_pop = err_valid && !mem.rsp_valid;
+  // Answers to the bank and write completions
+  // Memory answers cannot wait, so failed requests use the cycles without
+  // one, including the cycle of the first B of a write to both places.
+  assign err_pop = err_valid && !rsp_final;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank.rsp_valid <= 1'b0;
+      mig.wdone_valid <= 1'b0;
     end else begin
-      bank.rsp_valid <= mem.rsp_valid || err_valid;
+      bank.rsp_valid <= rsp_final || err_valid;
+      mig.wdone_valid <= rsp_final ? (mem.rsp.write && rsp_tracked)
+                                   : (err_valid && err_head.write && err_head.tracked);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mem.rsp_valid) begin
+    if (rsp_final) begin
       bank.rsp.write <= mem.rsp.write;
       bank.rsp.tag <= mem.rsp.tag[LANE_TAG_W-1:0];
-      bank.rsp.err <= (mem.rsp.resp != AXI_RESP_OKAY);
+      bank.rsp.err <= rsp_err;
       bank.rsp.bias_dev <= mem.rsp.tag[LANE_TAG_W];
       bank.rsp.data <= mem.rsp.data;
+      mig.wdone_slot <= rsp_slot;
+      mig.wdone_line_in_page <= rsp_line_in_page;
     end else if (err_valid) begin
       bank.rsp.write <= err_head.write;
       bank.rsp.tag <= err_head.tag;
       bank.rsp.err <= 1'b1;
       bank.rsp.bias_dev <= err_head.bias_dev;
       bank.rsp.data <= '0;
+      mig.wdone_slot <= err_head.slot;
+      mig.wdone_line_in_page <= err_head.line_in_page;
     end
   end
 

@@ -15,11 +15,39 @@ module akm_lane_chk
     input logic          out_push_ready,
     input logic          err_push,
     input logic          err_push_ready,
-    input logic          mig_hit,
-    input logic          mig_write_both,
-    input logic          mig_write_wait,
-    input logic          route_valid
+    input logic          route_valid,
+    input logic          first_push,
+    input logic          err_push_tracked,
+    input logic          route_tracked,
+    input logic [MIG_SLOT_W-1:0] mig_slot,
+    input logic [LINE_IN_PAGE_W-1:0] route_line_in_page,
+    input logic          wdone_valid,
+    input logic [MIG_SLOT_W-1:0] wdone_slot,
+    input logic [LINE_IN_PAGE_W-1:0] wdone_line_in_page,
+    input logic          park_push,
+    input logic [PARK_COUNT_W-1:0] park_count,
+    input logic [PARK_COUNT_W-1:0] front_writes,
+    input logic          second_valid
 );
+
+  // Writes that the migration engine expects a completion for
+  logic [MIG_SLOTS-1:0][LINES_PER_PAGE-1:0] write_open;
+  logic issue_tracked;
+
+  assign issue_tracked = (first_push && route_tracked) || err_push_tracked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_open <= '0;
+    end else begin
+      if (wdone_valid) begin
+        write_open[wdone_slot][wdone_line_in_page] <= 1'b0;
+      end
+      if (issue_tracked) begin
+        write_open[mig_slot][route_line_in_page] <= 1'b1;
+      end
+    end
+  end
 
   // The output queues keep room for the route stage
   out_never_refused :
@@ -54,11 +82,35 @@ module akm_lane_chk
   )))
   else $error("%m: DDR request on port %0d at %h", mem_req.port, mem_req.addr);
 
-  // The migration hit paths for writes are not built
-  no_write_both :
+  // Completions only for writes that hit and did not wait, one per line
+  wdone_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      route_valid && mig_hit |-> !mig_write_both && !mig_write_wait)
-  else $error("%m: migration write_both or write_wait answer, which this lane does not handle");
+      wdone_valid |-> write_open[wdone_slot][wdone_line_in_page])
+  else $error("%m: completion for slot %0d line %0d with no write out", wdone_slot,
+                wdone_line_in_page);
+
+  one_write_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_tracked |-> !write_open[mig_slot][route_line_in_page]
+          || (wdone_valid && (wdone_slot == mig_slot) && (wdone_line_in_page == route_line_in_page)))
+  else $error("%m: second write to slot %0d line %0d", mig_slot, route_line_in_page);
+
+  // Every write in the lane front holds a park place
+  park_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_count + front_writes <= PARK_COUNT_W'(LANE_PARK))
+  else $error("%m: %0d parked and %0d writes on their way exceed the park", park_count,
+                front_writes);
+
+  park_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_push |-> park_count < PARK_COUNT_W'(LANE_PARK))
+  else $error("%m: park with no free place");
+
+  // The second write of a write to both places never shares the stage
+  second_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(second_valid && route_valid))
+  else $error("%m: route stage loaded behind a write to both places");
 
   no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !bank_req_ready)
@@ -99,8 +151,17 @@ bind akm_lane akm_lane_chk u_akm_lane_chk (
     .out_push_ready(out_push_ready),
     .err_push(err_push),
     .err_push_ready(err_push_ready),
-    .mig_hit(mig.hit),
-    .mig_write_both(mig.write_both),
-    .mig_write_wait(mig.write_wait),
-    .route_valid(route_valid)
+    .route_valid(route_valid),
+    .first_push(first_push),
+    .err_push_tracked(err_push && route_tracked),
+    .route_tracked(route_tracked),
+    .mig_slot(mig.slot),
+    .route_line_in_page(route_line_in_page),
+    .wdone_valid(mig.wdone_valid),
+    .wdone_slot(mig.wdone_slot),
+    .wdone_line_in_page(mig.wdone_line_in_page),
+    .park_push(park_push),
+    .park_count(park_count),
+    .front_writes(front_writes),
+    .second_valid(second_valid)
 );

@@ -33,6 +33,19 @@ package akm_lane_pkg;
   localparam int unsigned LANE_REFS_W = $clog2(LANE_PENDING + 2);
   localparam int unsigned LANE_OUT_DEPTH = 3;
 
+  // Parked writes, and every write between the bank and the route stage
+  localparam int unsigned LANE_PARK = 8;
+  localparam int unsigned LANE_PARK_W = $clog2(LANE_PARK);
+  localparam int unsigned PARK_COUNT_W = $clog2(LANE_PARK + 1);
+
+  // Writes out at memory are told apart by the low bits of their bank tag,
+  // which number the bank's write-back buffer entries
+  localparam int unsigned LANE_WRITES = WBB_ENTRIES;
+  localparam int unsigned LANE_WRITE_W = WBB_W;
+
+  // Memory accesses of one lane in flight, two for a write to both places
+  localparam int unsigned LANE_FLIGHT_W = LANE_TAG_W + 1;
+
   typedef logic [ENTRY_KEPT_W-1:0] akm_entry_kept_t;
 
   // A lookup on its way through the remap unit
@@ -71,11 +84,21 @@ package akm_lane_pkg;
     LOOKUP_DONE = 2'd3
   } akm_lookup_state_e;
 
+  // Parked write
+  typedef enum logic [1:0] {
+    PARK_FREE  = 2'd0,
+    PARK_WAIT  = 2'd1,
+    PARK_READY = 2'd2
+  } akm_park_state_e;
+
   // Answer waiting in a lane for a free response cycle
   typedef struct packed {
     logic write;
     logic [LANE_TAG_W-1:0] tag;
     logic bias_dev;
+    logic tracked;
+    logic [MIG_SLOT_W-1:0] slot;
+    logic [LINE_IN_PAGE_W-1:0] line_in_page;
   } akm_lane_err_t;
 
   function automatic logic [REMAP_SET_W-1:0] remap_set_of(input logic [PAGE_W-1:0] page);
@@ -88,6 +111,10 @@ package akm_lane_pkg;
 
   function automatic logic [TABLE_LINE_W-1:0] table_line_of(input logic [PAGE_W-1:0] page);
     return page[PAGE_W-1:ENTRY_IDX_W];
+  endfunction
+
+  function automatic logic [LANE_WRITE_W-1:0] write_index_of(input logic [LANE_TAG_W-1:0] tag);
+    return tag[LANE_WRITE_W-1:0];
   endfunction
 
   function automatic akm_entry_kept_t entry_kept(input akm_remap_entry_t entry);
