@@ -24,6 +24,7 @@ module akm_lane
 );
 
   localparam int unsigned OUT_COUNT_W = $clog2(LANE_OUT_DEPTH + 1);
+  localparam int unsigned ROOM_W = OUT_COUNT_W + 1;
   localparam logic [FAULT_SRC_W-1:0] FAULT_SOURCE = FSRC_LANE0 + FAULT_SRC_W'(BANK_ID);
 
   logic running;
@@ -196,9 +197,9 @@ module akm_lane
   // migration answer is used in the cycle it arrives. A write to both places
   // holds the entry for one cycle, because the route stage then sends its
   // second write. Replays go first.
-  assign route_room = (out_count + OUT_COUNT_W'(route_valid) + OUT_COUNT_W'(second_valid)
-      < OUT_COUNT_W'(LANE_OUT_DEPTH))
-      && (err_count + OUT_COUNT_W'(route_valid) < OUT_COUNT_W'(LANE_OUT_DEPTH));
+  assign route_room = ({1'b0, out_count} + ROOM_W'(route_valid) + ROOM_W'(second_valid)
+      < ROOM_W'(LANE_OUT_DEPTH))
+      && ({1'b0, err_count} + ROOM_W'(route_valid) < ROOM_W'(LANE_OUT_DEPTH));
   assign route_hold = route_valid && route_req.write && mig.hit && mig.write_both
       && !mig.write_wait;
   assign replay_take = replay_valid && route_room && !route_hold;

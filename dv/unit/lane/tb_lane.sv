@@ -1,4 +1,4 @@
-// Lane testbench: one lane and the remap unit over a sparse memory, with a bank model in front
+// Lane testbench: one lane and the remap unit over a sparse memory, with bank and migration engine models
 module tb_lane;
   import akm_pkg::*;
   import tb_mem_pkg::*;
@@ -77,14 +77,6 @@ module tb_lane;
     end
   end
 
-  // No page operation is in flight
-  assign mig_lookup.hit = 1'b0;
-  assign mig_lookup.slot = '0;
-  assign mig_lookup.read_dest = 1'b0;
-  assign mig_lookup.write_both = 1'b0;
-  assign mig_lookup.write_wait = 1'b0;
-  assign mig_lookup.dest = '0;
-
   // Pages of the test with their table entries
   bit [31:0] page_entry[bit [25:0]];
   bit [25:0] pages[$];
@@ -99,9 +91,10 @@ module tb_lane;
   bias_version_t bias_versions[bit [25:0]][$];
   longint tag_cycle[TAGS];
 
-  // Reference data per flat line
+  // Reference data per flat line; a failed write leaves its line unknown
   bit [DATA_W-1:0] line_data[bit [31:0]];
-  int unsigned line_busy[bit [31:0]];
+  bit line_unknown[bit [31:0]];
+  int line_tag_of[bit [31:0]];
 
   // Requests in flight, by bank tag
   bit tag_busy[TAGS];
@@ -109,8 +102,20 @@ module tb_lane;
   bit [31:0] tag_line[TAGS];
   bit [3:0] tag_tenant[TAGS];
   bit [DATA_W-1:0] tag_data[TAGS];
-  bit tag_routed[TAGS];
   int unsigned open_count;
+
+  // What the last lookup of each request promised: the memory accesses still
+  // to come, those out at memory, failure and completion report
+  typedef struct {
+    bit [37:0] addr;
+    int port;
+  } access_t;
+  access_t tag_expect[TAGS][$];
+  int unsigned tag_out[TAGS];
+  bit tag_looked[TAGS];
+  bit tag_fail[TAGS];
+  bit tag_mem_err[TAGS];
+  bit tag_colour[TAGS];
 
   // Traffic controls
   bit traffic_on;
@@ -123,6 +128,7 @@ module tb_lane;
   int unsigned answered;
   int unsigned err_answers;
   int unsigned lookups;
+  int unsigned lookups_mig;
   int unsigned bad_frame_expected;
   int unsigned bad_frame_faults;
   int unsigned hot_expected[string];
@@ -163,15 +169,6 @@ module tb_lane;
     return {line, 6'b0};
   endfunction
 
-  function automatic int expected_port(input bit [31:0] line);
-    bit [31:0] entry;
-    entry = page_entry[line[31:6]];
-    if (entry_in_hbm(entry)) begin
-      return hbm_port(expected_addr(line) [33:0]);
-    end
-    return ddr_port(expected_addr(line));
-  endfunction
-
   function automatic key_t phys_key(input bit [31:0] line);
     if (entry_in_hbm(page_entry[line[31:6]])) begin
       return hbm_key(expected_addr(line) [33:0]);
@@ -208,8 +205,9 @@ module tb_lane;
     return 1'b0;
   endfunction
 
-  function automatic string hot_key(input bit [25:0] page, input bit [3:0] tenant);
-    return $sformatf("%h/%h", page, tenant);
+  function automatic string hot_key(input bit [25:0] page, input bit [3:0] tenant,
+                                    input bit in_hbm);
+    return $sformatf("%h/%h/%0d", page, tenant, in_hbm);
   endfunction
 
   // Build a page: table entry and initial contents at its location
@@ -274,7 +272,8 @@ module tb_lane;
     return page;
   endfunction
 
-  // Bank model: offers one request per cycle, one per line in flight
+  // Bank model: offers one request per cycle, one per line in flight. Fills
+  // use tags below 128 and write-backs the 32 tags from 128, as the bank does.
   always @(posedge clk) begin
     if (!rst_n) begin
       bank.req_valid <= 1'b0;
@@ -290,32 +289,34 @@ module tb_lane;
         tag_line[tag] = bank.req.line;
         tag_tenant[tag] = bank.req.tenant;
         tag_data[tag] = bank.req.data;
-        tag_routed[tag] = 1'b0;
         tag_cycle[tag] = cycle;
-        line_busy[bank.req.line] = 1;
+        tag_expect[tag].delete();
+        tag_out[tag] = 0;
+        tag_looked[tag] = 1'b0;
+        tag_fail[tag] = 1'b0;
+        tag_mem_err[tag] = 1'b0;
+        tag_commit_wait[tag] = 1'b0;
+        line_tag_of[bank.req.line] = tag;
         open_count++;
         issued++;
-        if (walk_fails(bank.req.line[31:6])) begin
-        end else if (frame_fails(bank.req.line[31:6])) begin
-          bad_frame_expected++;
-        end else begin
-          hot_expected[hot_key(bank.req.line[31:6], bank.req.tenant)]++;
-          if (entry_in_hbm(page_entry[bank.req.line[31:6]])) begin
-            frame_expected[page_entry[bank.req.line[31:6]][21:0]]++;
-          end
-        end
         offer = 1'b0;
       end
 
       if (!offer) begin
         bit [31:0] line;
         bit [25:0] page;
+        bit write;
         tag = -1;
+        write = ($urandom_range(99) < write_percent);
         if (traffic_on && (open_count < open_limit) && ($urandom_range(99) < offer_percent)) begin
-          page = pages[$urandom_range(pages.size()-1)];
+          if ((op_slot.num() != 0) && ($urandom_range(99) < flight_percent)) begin
+            page = flight_page();
+          end else begin
+            page = pages[$urandom_range(pages.size()-1)];
+          end
           line = {page, 6'($urandom())};
-          if (!line_busy.exists(line) && !page_quiet.exists(page)) begin
-            for (int slot = 0; slot < TAGS; slot++) begin
+          if (!line_tag_of.exists(line) && !page_quiet.exists(page)) begin
+            for (int slot = write ? 128 : 0; slot < (write ? 160 : 128); slot++) begin
               if (!tag_busy[slot] && (tag < 0)) begin
                 tag = slot;
               end
@@ -324,7 +325,7 @@ module tb_lane;
         end
         if (tag >= 0) begin
           bank.req_valid <= 1'b1;
-          bank.req.write <= ($urandom_range(99) < write_percent);
+          bank.req.write <= write;
           bank.req.line <= line;
           bank.req.tenant <= 4'($urandom());
           bank.req.tag <= LANE_TAG_W'(tag);
@@ -338,107 +339,510 @@ module tb_lane;
     end
   end
 
-  // Answers to the bank
-  always @(posedge clk) begin
-    if (rst_n && bank.rsp_valid) begin
-      int tag;
-      bit [31:0] line;
-      bit expect_err;
+  // Migration engine model: page operations with per-line copy state, the
+  // lookup answers of the contract, commits with shootdowns, and epoch flips
+  // before a demoted frame is freed
+  typedef struct {
+    bit busy;
+    bit [25:0] page;
+    bit [31:0] dest;
+    bit [63:0] copied;
+    bit [63:0] copying;
+    longint due[64];
+    bit committing;
+  } op_t;
 
-      tag  = int'(bank.rsp.tag);
-      line = tag_line[tag];
-      if (!tag_busy[tag]) begin
-        $display("ERROR answer for idle tag %0d", tag);
-        errors++;
-      end else begin
-        expect_err = walk_fails(line[31:6]) || frame_fails(line[31:6]) ||
-            error_key.exists(phys_key(line));
-        if (bank.rsp.write != tag_write[tag]) begin
-          $display("ERROR tag %0d answered write=%0d", tag, bank.rsp.write);
+  typedef enum int {
+    KIND_MISS,
+    KIND_READ_HOME,
+    KIND_READ_DEST,
+    KIND_WRITE_HOME,
+    KIND_WRITE_BOTH,
+    KIND_WRITE_WAIT,
+    KIND_WAIT_COMMIT,
+    KIND_COUNT
+  } answer_kind_e;
+
+  op_t ops[MIG_SLOTS];
+  int op_slot[bit [25:0]];
+  bit [MIG_SLOTS-1:0][63:0] write_open;
+  bit mig_on;
+  int unsigned mig_percent;
+  int unsigned flight_percent;
+  int unsigned copy_percent;
+  int unsigned copy_min;
+  int unsigned copy_max;
+  bit shooting;
+  bit epoch_value;
+  bit flip_wait;
+  bit flip_colour;
+  longint flip_cycle;
+  bit [21:0] frames_to_free[$];
+  bit [21:0] frames_flipping[$];
+  bit frame_free[bit [21:0]];
+  int colour_out[2];
+  longint colour_used[2];
+  int unsigned kind_count[KIND_COUNT];
+  int unsigned ops_started;
+  int unsigned commits;
+  int unsigned flips;
+  int unsigned frames_freed;
+  int unsigned wdones;
+  int unsigned commit_returns;
+  bit tag_commit_wait[TAGS];
+
+  function automatic access_t access_of(input bit [31:0] entry, input bit [31:0] line);
+    access_t access;
+    if (entry_in_hbm(entry)) begin
+      access.addr = {4'b0, entry[21:0], line[5:0], 6'b0};
+      access.port = hbm_port(access.addr[33:0]);
+    end else begin
+      access.addr = {line, 6'b0};
+      access.port = ddr_port(access.addr);
+    end
+    return access;
+  endfunction
+
+  function automatic key_t access_key(input access_t access);
+    return (access.port < NUM_HBM_PORTS) ? hbm_key(access.addr[33:0]) : ddr_key(access.addr);
+  endfunction
+
+  function automatic bit [25:0] flight_page();
+    int index;
+    index = $urandom_range(op_slot.num() - 1);
+    foreach (op_slot[page]) begin
+      if (index == 0) begin
+        return page;
+      end
+      index--;
+    end
+    return pages[0];
+  endfunction
+
+  function automatic bit [21:0] fresh_frame();
+    bit [21:0] frame;
+    do begin
+      frame = FRAME_FIRST + 22'($urandom_range(int'(FRAME_COUNT) - 1));
+    end while (frame_used.exists(
+        frame
+    ));
+    frame_used[frame] = 1'b1;
+    frame_free.delete(frame);
+    return frame;
+  endfunction
+
+  // Start an operation on a page that is not in flight
+  function automatic void start_op();
+    int slot;
+    bit [25:0] page;
+    bit [31:0] home;
+    bit [31:0] dest;
+    slot = -1;
+    for (int index = 0; index < MIG_SLOTS; index++) begin
+      if (!ops[index].busy && (slot < 0)) begin
+        slot = index;
+      end
+    end
+    if (slot < 0) begin
+      return;
+    end
+    page = pages[$urandom_range(pages.size()-1)];
+    if (op_slot.exists(page) || walk_fails(page) || frame_fails(page)) begin
+      return;
+    end
+    home = page_entry[page];
+    dest = '0;
+    dest[23] = home[23];
+    if (entry_in_hbm(home)) begin
+      dest[27:24] = 4'd0;
+    end else begin
+      dest[27:24] = home[27:24];
+      dest[22] = 1'b1;
+      dest[21:0] = fresh_frame();
+    end
+
+    // The destination holds junk until a line is copied
+    for (int index = 0; index < LINES_PER_PAGE; index++) begin
+      bit [DATA_W-1:0] junk;
+      for (int word = 0; word < DATA_W / 32; word++) begin
+        junk[32*word+:32] = $urandom();
+      end
+      store[access_key(access_of(dest, {page, 6'(index)}))] = junk;
+    end
+
+    ops[slot].busy = 1'b1;
+    ops[slot].page = page;
+    ops[slot].dest = dest;
+    ops[slot].copied = '0;
+    ops[slot].copying = '0;
+    ops[slot].committing = 1'b0;
+    op_slot[page] = slot;
+    ops_started++;
+  endfunction
+
+  function automatic bit line_write_busy(input bit [31:0] line);
+    return line_tag_of.exists(line) && tag_write[line_tag_of[line]];
+  endfunction
+
+  // Monitor and engine model. The steps run in this order in every cycle:
+  // epoch check, lookups, memory requests, memory answers, completions, bank
+  // answers, then the engine's own progress.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mig_lookup.hit <= 1'b0;
+      mig_lookup.wake <= 1'b0;
+      mig_lookup.epoch <= epoch_value;
+    end else begin
+      bit wake_next;
+      wake_next = 1'b0;
+
+      // Epoch: an access looked up and not answered keeps its colour busy, and
+      // a colour with nothing out goes quiet within a few cycles
+      for (int colour = 0; colour < 2; colour++) begin
+        if ((colour_out[colour] > 0) && !mig_lookup.epoch_busy[colour]) begin
+          $display("ERROR epoch_busy[%0d] low with %0d accesses of that colour out", colour,
+                   colour_out[colour]);
           errors++;
         end
-        if (bank.rsp.err != expect_err) begin
-          $display("ERROR line %h answered err=%0d, expected %0d", line, bank.rsp.err, expect_err);
+        if ((colour_out[colour] == 0) && (cycle > colour_used[colour] + 4)
+            && mig_lookup.epoch_busy[colour]) begin
+          $display("ERROR epoch_busy[%0d] high with nothing of that colour out", colour);
           errors++;
         end
-        if (!walk_fails(
-                line[31:6]
-            ) && !bias_allowed(
-                line[31:6], tag_cycle[tag], bank.rsp.bias_dev
+      end
+
+      // Lookups, answered from the table as it stands
+      mig_lookup.hit <= 1'b0;
+      if (mig_lookup.valid) begin
+        bit [31:0] line;
+        bit [5:0] lip;
+        int tag;
+        int slot;
+        bit hit;
+        bit read_dest;
+        bit both;
+        bit wait_copy;
+        access_t home;
+        access_t dest;
+        answer_kind_e kind;
+
+        lip  = mig_lookup.line_in_page;
+        line = {mig_lookup.page, lip};
+        lookups_mig++;
+        if (!line_tag_of.exists(line)) begin
+          $display("ERROR lookup of line %h with no request", line);
+          errors++;
+        end else begin
+          tag = line_tag_of[line];
+          hit = op_slot.exists(mig_lookup.page);
+          slot = hit ? op_slot[mig_lookup.page] : 0;
+          read_dest = 1'b0;
+          both = 1'b0;
+          wait_copy = 1'b0;
+          kind = KIND_MISS;
+          if (mig_lookup.write != tag_write[tag]) begin
+            $display("ERROR lookup of line %h with the wrong direction", line);
+            errors++;
+          end
+          if (tag_expect[tag].size() != 0 || tag_out[tag] != 0) begin
+            $display("ERROR line %h looked up again with accesses still out", line);
+            errors++;
+          end
+          if (hit && tag_write[tag]) begin
+            if (ops[slot].copying[lip] || (ops[slot].copied == '1)) begin
+              wait_copy = 1'b1;
+              kind = (ops[slot].copied == '1) ? KIND_WAIT_COMMIT : KIND_WRITE_WAIT;
+            end else if (ops[slot].copied[lip]) begin
+              both = 1'b1;
+              kind = KIND_WRITE_BOTH;
+            end else begin
+              kind = KIND_WRITE_HOME;
+            end
+          end else if (hit) begin
+            read_dest = ops[slot].copied[lip];
+            kind = read_dest ? KIND_READ_DEST : KIND_READ_HOME;
+          end
+          kind_count[kind]++;
+          if (kind == KIND_WAIT_COMMIT) begin
+            tag_commit_wait[tag] = 1'b1;
+          end else if (tag_commit_wait[tag] && !wait_copy) begin
+            commit_returns += int'(!hit);
+            tag_commit_wait[tag] = 1'b0;
+          end
+
+          mig_lookup.hit <= hit;
+          mig_lookup.slot <= MIG_SLOT_W'(slot);
+          mig_lookup.read_dest <= read_dest;
+          mig_lookup.write_both <= both;
+          mig_lookup.write_wait <= wait_copy;
+          mig_lookup.dest <= hit ? ops[slot].dest : $urandom();
+
+          colour_used[epoch_value] = cycle;
+          tag_looked[tag] = 1'b1;
+          tag_expect[tag].delete();
+          tag_fail[tag] = walk_fails(line[31:6]) || frame_fails(line[31:6]);
+          if (hit && tag_write[tag] && !wait_copy) begin
+            if (write_open[slot][lip]) begin
+              $display("ERROR second tracked write to slot %0d line %0d", slot, lip);
+              errors++;
+            end
+            write_open[slot][lip] = 1'b1;
+          end
+          if (!wait_copy) begin
+            if (tag_fail[tag]) begin
+              if (!walk_fails(line[31:6])) begin
+                bad_frame_expected++;
+              end
+            end else begin
+              home = access_of(page_entry[line[31:6]], line);
+              dest = access_of(ops[slot].dest, line);
+              tag_expect[tag].push_back(read_dest ? dest : home);
+              if (both) begin
+                tag_expect[tag].push_back(dest);
+              end
+              foreach (tag_expect[tag][index]) begin
+                if (tag_expect[tag][index].port < NUM_HBM_PORTS) begin
+                  frame_expected[tag_expect[tag][index].addr[33:12]]++;
+                end
+              end
+              tag_colour[tag] = epoch_value;
+              colour_out[epoch_value] += tag_expect[tag].size();
+              hot_expected[hot_key(
+                  line[31:6], tag_tenant[tag], entry_in_hbm(page_entry[line[31:6]])
+              )]++;
+            end
+          end
+        end
+      end
+
+      // Memory requests of the lane
+      while (log_index < request_log.size()) begin
+        request_t request;
+        int tag;
+        int match;
+        bit [31:0] line;
+
+        request = request_log[log_index];
+        log_index++;
+        if (request.source != int'(LANE)) begin
+          continue;
+        end
+        tag  = int'(request.tag[LANE_TAG_W-1:0]);
+        line = tag_line[tag];
+        match = -1;
+        if (tag_busy[tag]) begin
+          foreach (tag_expect[tag][index]) begin
+            if ((tag_expect[tag][index].addr == request.addr)
+                && (tag_expect[tag][index].port == int'(request.port)) && (match < 0)) begin
+              match = index;
+            end
+          end
+        end
+        if (match < 0) begin
+          $display("ERROR line %h (tag %0d) went to port %0d address %h, which no answer asked for",
+                   line, tag, request.port, request.addr);
+          errors++;
+          continue;
+        end
+        tag_expect[tag].delete(match);
+        tag_out[tag]++;
+        if ((request.write != tag_write[tag]) || (request.strb != '1) || !bias_allowed(
+                line[31:6], tag_cycle[tag], request.tag[LANE_TAG_W]
             )) begin
-          $display("ERROR line %h answered bias %0d, table has %0d", line, bank.rsp.bias_dev,
-                   page_entry[line[31:6]][23]);
+          $display("ERROR line %h request fields wrong", line);
           errors++;
         end
-        if (!bank.rsp.err && !tag_write[tag] && (bank.rsp.data != line_data[line])) begin
-          $display("ERROR line %h read wrong data", line);
+        if ((request.port < NUM_HBM_PORTS) && frame_free.exists(request.addr[33:12])) begin
+          $display("ERROR line %h reached frame %h after it was freed", line, request.addr[33:12]);
           errors++;
         end
-        if (!bank.rsp.err && tag_write[tag]) begin
-          line_data[line] = tag_data[tag];
-        end
-        if (!expect_err && !tag_routed[tag]) begin
-          $display("ERROR line %h answered without a memory access", line);
-          errors++;
-        end
-        if (bank.rsp.err) begin
-          err_answers++;
-        end
-        tag_busy[tag] = 1'b0;
-        line_busy.delete(line);
-        open_count--;
-        answered++;
       end
+
+      // Memory answers
+      if (lane_mem.rsp_valid) begin
+        int tag;
+        tag = int'(lane_mem.rsp.tag[LANE_TAG_W-1:0]);
+        if (!tag_busy[tag] || (tag_out[tag] == 0)) begin
+          $display("ERROR memory answer for tag %0d with nothing out", tag);
+          errors++;
+        end else begin
+          tag_out[tag]--;
+          colour_out[tag_colour[tag]]--;
+          colour_used[tag_colour[tag]] = cycle;
+          if (lane_mem.rsp.resp != AXI_RESP_OKAY) begin
+            tag_mem_err[tag] = 1'b1;
+          end
+        end
+      end
+
+      // Write completions
+      if (mig_lookup.wdone_valid) begin
+        int slot;
+        int lip;
+        bit [31:0] line;
+        slot = int'(mig_lookup.wdone_slot);
+        lip  = int'(mig_lookup.wdone_line_in_page);
+        line = {ops[slot].page, 6'(lip)};
+        wdones++;
+        if (!write_open[slot][lip]) begin
+          $display("ERROR completion for slot %0d line %0d with no write", slot, lip);
+          errors++;
+        end else if (!line_tag_of.exists(line)) begin
+          $display("ERROR completion for line %h with no request", line);
+          errors++;
+        end else if ((tag_expect[line_tag_of[line]].size() != 0)
+                     || (tag_out[line_tag_of[line]] != 0)) begin
+          $display("ERROR completion for line %h before all of its B responses", line);
+          errors++;
+        end
+        write_open[slot][lip] = 1'b0;
+      end
+
+      // Answers to the bank
+      if (bank.rsp_valid) begin
+        int tag;
+        bit [31:0] line;
+        bit expect_err;
+
+        tag  = int'(bank.rsp.tag);
+        line = tag_line[tag];
+        if (!tag_busy[tag]) begin
+          $display("ERROR answer for idle tag %0d", tag);
+          errors++;
+        end else begin
+          expect_err = tag_fail[tag] || tag_mem_err[tag];
+          if (!tag_looked[tag]) begin
+            $display("ERROR line %h answered without a migration lookup", line);
+            errors++;
+          end
+          if ((tag_expect[tag].size() != 0) || (tag_out[tag] != 0)) begin
+            $display("ERROR line %h answered with %0d accesses unsent and %0d out", line,
+                     tag_expect[tag].size(), tag_out[tag]);
+            errors++;
+          end
+          if (bank.rsp.write != tag_write[tag]) begin
+            $display("ERROR tag %0d answered write=%0d", tag, bank.rsp.write);
+            errors++;
+          end
+          if (bank.rsp.err != expect_err) begin
+            $display("ERROR line %h answered err=%0d, expected %0d", line, bank.rsp.err,
+                     expect_err);
+            errors++;
+          end
+          if (!walk_fails(
+                  line[31:6]
+              ) && !bias_allowed(
+                  line[31:6], tag_cycle[tag], bank.rsp.bias_dev
+              )) begin
+            $display("ERROR line %h answered bias %0d, table has %0d", line, bank.rsp.bias_dev,
+                     page_entry[line[31:6]][23]);
+            errors++;
+          end
+          if (!bank.rsp.err && !tag_write[tag] && !line_unknown.exists(line)
+              && (bank.rsp.data != line_data[line])) begin
+            $display("ERROR line %h read wrong data", line);
+            errors++;
+          end
+          if (tag_write[tag] && op_slot.exists(line[31:6])
+              && write_open[op_slot[line[31:6]]][line[5:0]]) begin
+            $display("ERROR write of line %h answered without its completion", line);
+            errors++;
+          end
+          if (tag_write[tag] && !bank.rsp.err) begin
+            line_data[line] = tag_data[tag];
+            line_unknown.delete(line);
+          end else if (tag_write[tag]) begin
+            line_unknown[line] = 1'b1;
+          end
+          if (bank.rsp.err) begin
+            err_answers++;
+          end
+          tag_busy[tag] = 1'b0;
+          line_tag_of.delete(line);
+          open_count--;
+          answered++;
+        end
+      end
+
+      // Commit: the shootdown was accepted, so later lookups see the new home
+      if (shooting && mig.shoot_valid && mig.shoot_ready) begin
+        int slot;
+        bit [31:0] old_entry;
+        slot = op_slot[mig.shoot_page];
+        old_entry = page_entry[ops[slot].page];
+        page_entry[ops[slot].page] = ops[slot].dest;
+        if (entry_in_hbm(old_entry)) begin
+          frames_to_free.push_back(old_entry[21:0]);
+        end
+        op_slot.delete(ops[slot].page);
+        ops[slot].busy = 1'b0;
+        mig.shoot_valid <= 1'b0;
+        shooting = 1'b0;
+        wake_next = 1'b1;
+        commits++;
+      end
+
+      // Copies and commits
+      for (int slot = 0; slot < MIG_SLOTS; slot++) begin
+        if (ops[slot].busy && !ops[slot].committing) begin
+          for (int lip = 0; lip < LINES_PER_PAGE; lip++) begin
+            bit [31:0] line;
+            line = {ops[slot].page, 6'(lip)};
+            if (ops[slot].copying[lip] && (ops[slot].due[lip] <= cycle)) begin
+              store[access_key(access_of(ops[slot].dest, line))] =
+                  peek(access_key(access_of(page_entry[ops[slot].page], line)));
+              ops[slot].copying[lip] = 1'b0;
+              ops[slot].copied[lip]  = 1'b1;
+              wake_next = 1'b1;
+            end else if (!ops[slot].copying[lip] && !ops[slot].copied[lip]
+                         && !line_write_busy(line) && ($urandom_range(999) < copy_percent)) begin
+              ops[slot].copying[lip] = 1'b1;
+              ops[slot].due[lip] = cycle + longint'($urandom_range(copy_max, copy_min));
+            end
+          end
+          if ((ops[slot].copied == '1) && (write_open[slot] == '0) && !shooting) begin
+            ops[slot].committing = 1'b1;
+            poke_entry(REMAP_BASE, ops[slot].page, ops[slot].dest);
+            mig.shoot_valid <= 1'b1;
+            mig.shoot_page <= ops[slot].page;
+            shooting = 1'b1;
+          end
+        end
+      end
+
+      // Free demoted frames once the old colour is quiet
+      if (flip_wait && (cycle > flip_cycle + 1) && !mig_lookup.epoch_busy[flip_colour]) begin
+        foreach (frames_flipping[index]) begin
+          frame_free[frames_flipping[index]] = 1'b1;
+          frame_used.delete(frames_flipping[index]);
+          frames_freed++;
+        end
+        frames_flipping.delete();
+        flip_wait = 1'b0;
+      end
+      if (!flip_wait && (frames_to_free.size() != 0)) begin
+        frames_flipping = frames_to_free;
+        frames_to_free.delete();
+        flip_colour = epoch_value;
+        epoch_value = !epoch_value;
+        flip_wait = 1'b1;
+        flip_cycle = cycle;
+        flips++;
+      end
+      mig_lookup.epoch <= epoch_value;
+
+      if (mig_on && ($urandom_range(999) < mig_percent)) begin
+        start_op();
+      end
+      mig_lookup.wake <= wake_next;
     end
   end
 
-  // Memory requests of the lane
-  always @(posedge clk) begin
-    while (log_index < request_log.size()) begin
-      request_t request;
-      int tag;
-      bit [31:0] line;
-
-      request = request_log[log_index];
-      log_index++;
-      if (request.source != int'(LANE)) begin
-        continue;
-      end
-      tag  = int'(request.tag[LANE_TAG_W-1:0]);
-      line = tag_line[tag];
-      if (!tag_busy[tag] || tag_routed[tag]) begin
-        $display("ERROR memory request with tag %0d that is not waiting for memory", tag);
-        errors++;
-        continue;
-      end
-      tag_routed[tag] = 1'b1;
-      if ((request.addr != expected_addr(
-              line
-          )) || (int'(request.port) != expected_port(
-              line
-          ))) begin
-        $display("ERROR line %h went to port %0d address %h, expected port %0d address %h", line,
-                 request.port, request.addr, expected_port(line), expected_addr(line));
-        errors++;
-      end
-      if ((request.write != tag_write[tag]) || (request.strb != '1) || !bias_allowed(
-              line[31:6], tag_cycle[tag], request.tag[LANE_TAG_W]
-          )) begin
-        $display("ERROR line %h request fields wrong", line);
-        errors++;
-      end
-      if (walk_fails(line[31:6]) || frame_fails(line[31:6])) begin
-        $display("ERROR line %h reached memory although its access fails", line);
-        errors++;
-      end
-    end
-  end
-
-  // Reports, faults and lookups
+  // Reports and faults
   always @(posedge clk) begin
     if (rst_n) begin
       if (hot.valid) begin
-        hot_seen[hot_key(hot.page, hot.tenant)]++;
+        hot_seen[hot_key(hot.page, hot.tenant, hot.in_hbm)]++;
       end
       if (accessed.valid) begin
         frame_seen[accessed.frame]++;
@@ -669,9 +1073,13 @@ module tb_lane;
         if (tag_busy[tag]) begin
           line_data[tag_line[tag]] = peek(phys_key(tag_line[tag]));
           tag_busy[tag] = 1'b0;
+          tag_expect[tag].delete();
+          tag_out[tag] = 0;
         end
       end
-      line_busy.delete();
+      line_tag_of.delete();
+      colour_out[0] = 0;
+      colour_out[1] = 0;
       open_count = 0;
       hot_expected.delete();
       hot_seen.delete();
@@ -714,6 +1122,115 @@ module tb_lane;
     $display("random: %0d requests, %0d error answers, %0d lookups", issued, err_answers, lookups);
   endtask
 
+  // Let every operation commit and every freed frame settle
+  task automatic finish_ops(input int unsigned limit);
+    int unsigned waited;
+    bit busy;
+    mig_on = 1'b0;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      busy = shooting || flip_wait || (frames_to_free.size() != 0);
+      for (int slot = 0; slot < MIG_SLOTS; slot++) begin
+        busy |= ops[slot].busy;
+      end
+    end while (busy && (waited < limit));
+    if (busy) begin
+      $display("ERROR page operations still open after %0d cycles", limit);
+      errors++;
+    end
+  endtask
+
+  task automatic check_migration();
+    if (write_open != '0) begin
+      $display("ERROR writes without a completion at the end");
+      errors++;
+    end
+    if ((colour_out[0] != 0) || (colour_out[1] != 0)) begin
+      $display("ERROR accesses still counted out at the end: %0d and %0d", colour_out[0],
+               colour_out[1]);
+      errors++;
+    end
+    $display("answers: miss %0d, read home %0d, read dest %0d, write home %0d, both %0d,",
+             kind_count[KIND_MISS], kind_count[KIND_READ_HOME], kind_count[KIND_READ_DEST],
+             kind_count[KIND_WRITE_HOME], kind_count[KIND_WRITE_BOTH]);
+    $display("  wait for copy %0d, wait for commit %0d; %0d operations, %0d commits,",
+             kind_count[KIND_WRITE_WAIT], kind_count[KIND_WAIT_COMMIT], ops_started, commits);
+    $display("  %0d completions, %0d epoch flips, %0d frames freed", wdones, flips, frames_freed);
+  endtask
+
+  task automatic require(input bit condition, input string what);
+    if (!condition) begin
+      $display("ERROR the test did not reach: %s", what);
+      errors++;
+    end
+  endtask
+
+  task automatic setup_migration(input int page_count);
+    for (int index = 0; index < page_count; index++) begin
+      add_page(fresh_page(), make_entry(index % 2));
+    end
+    mig_on = 1'b1;
+  endtask
+
+  // Every answer kind, with routes, data and completions checked
+  task automatic test_mig_routing();
+    mig_percent = 20;
+    flight_percent = 60;
+    copy_percent = 20;
+    copy_min = 10;
+    copy_max = 80;
+    setup_migration(16);
+    run_traffic(10000);
+    finish_ops(30000);
+    check_migration();
+    for (int kind = 0; kind < KIND_COUNT; kind++) begin
+      answer_kind_e named;
+      named = answer_kind_e'(kind);
+      require(kind_count[kind] != 0, named.name());
+    end
+    require(commits >= 10, "ten commits");
+  endtask
+
+  // Writes park while their line is copied and after the last copy, and
+  // come back through translation after the wake
+  task automatic test_mig_park_wake();
+    write_percent = 70;
+    mig_percent = 30;
+    flight_percent = 85;
+    copy_percent = 8;
+    copy_min = 80;
+    copy_max = 250;
+    setup_migration(6);
+    run_traffic(12000);
+    finish_ops(30000);
+    check_migration();
+    require(kind_count[KIND_WRITE_WAIT] >= 50, "50 writes parked for a copy");
+    require(kind_count[KIND_WAIT_COMMIT] >= 5, "5 writes parked for a commit");
+    require(commit_returns >= 5, "5 parked writes sent to the new home after a commit");
+    require(commits >= 10, "ten commits");
+  endtask
+
+  // Demoted frames are freed only after the old epoch colour is quiet, and
+  // nothing reaches a freed frame
+  task automatic test_mig_epoch();
+    min_latency = 40;
+    max_latency = 200;
+    mig_percent = 40;
+    flight_percent = 50;
+    copy_percent = 30;
+    copy_min = 10;
+    copy_max = 60;
+    setup_migration(12);
+    run_traffic(15000);
+    finish_ops(30000);
+    drain(20000);
+    check_migration();
+    require(flips >= 5, "five epoch flips");
+    require(frames_freed >= 5, "five frames freed");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -730,6 +1247,24 @@ module tb_lane;
     cfg.cfg.remap_base = REMAP_BASE;
     cfg.cfg.frame_first = FRAME_FIRST;
     cfg.cfg.frame_count = FRAME_COUNT;
+    mig_lookup.hit = 1'b0;
+    mig_lookup.slot = '0;
+    mig_lookup.read_dest = 1'b0;
+    mig_lookup.write_both = 1'b0;
+    mig_lookup.write_wait = 1'b0;
+    mig_lookup.dest = '0;
+    mig_lookup.wake = 1'b0;
+    mig_lookup.epoch = 1'b0;
+    epoch_value = 1'b0;
+    mig_on = 1'b0;
+    mig_percent = 0;
+    flight_percent = 0;
+    copy_percent = 20;
+    copy_min = 10;
+    copy_max = 80;
+    shooting = 1'b0;
+    flip_wait = 1'b0;
+    write_open = '0;
     mig.write_valid = 1'b0;
     mig.write_page = '0;
     mig.write_entry = '0;
@@ -755,6 +1290,9 @@ module tb_lane;
       "bias_race": test_bias_race();
       "reset": test_reset();
       "random": test_random();
+      "mig_routing": test_mig_routing();
+      "mig_park_wake": test_mig_park_wake();
+      "mig_epoch": test_mig_epoch();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
