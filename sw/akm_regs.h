@@ -66,15 +66,20 @@ enum akm_fault_type {
   AKM_FLT_BAD_FRAME = 5,
   AKM_FLT_HOST_UNEXPECTED = 6,
   AKM_FLT_COPY_ERR = 7,
-  AKM_FLT_HOST_BIAS = 8
+  AKM_FLT_HOST_BIAS = 8,
+  AKM_FLT_FRAME_ERR = 9
 };
 
-/* Fault sources: ingress port p, bank b, host agent, lane b, remap unit */
+/* Fault sources: ingress port p, bank b, host agent, lane b, remap unit,
+   migration engine, frame allocator */
 #define AKM_FSRC_INGRESS(p)          (0u + (p))
 #define AKM_FSRC_BANK(b)             (4u + (b))
 #define AKM_FSRC_HOST                8u
 #define AKM_FSRC_LANE(b)             (9u + (b))
 #define AKM_FSRC_REMAP               13u
+#define AKM_FSRC_MIG                 14u
+#define AKM_FSRC_FRAME               15u
+#define AKM_NUM_FAULT_SOURCES        16u
 
 /* FLUSH_CMD */
 #define AKM_FLUSH_CMD_START          (1u << 0)
@@ -87,6 +92,11 @@ enum akm_fault_type {
 #define AKM_FLIP_STATUS_DONE         (1u << 1)
 #define AKM_TIER_PROMOTE_ENABLE      (1u << 0)
 #define AKM_TIER_DEMOTE_ENABLE       (1u << 1)
+#define AKM_FLIP_PAGE_MASK           0x03FFFFFFu
+#define AKM_EPOCH_CYCLES_MASK        0x00FFFFFFu
+#define AKM_EPOCH_CYCLES_RESET       65536u
+#define AKM_FREE_WATERMARK_MASK      0x007FFFFFu
+#define AKM_FREE_WATERMARK_RESET     16u
 #define AKM_ALLOC_FREE_FRAMES(v)     ((v) & 0x007FFFFFu)
 #define AKM_ALLOC_REBUILD_DONE       (1u << 31)
 
@@ -114,5 +124,11 @@ enum akm_fault_type {
 #define AKM_WAY_MASK_ALL             0xFFFFu
 #define AKM_MSHR_MASK                0xFFu
 #define AKM_MSHR_MAX_RESET           128u
+#define AKM_HOT_THRESHOLD_MASK       0xFFu
+#define AKM_HOT_THRESHOLD_RESET      64u
+#define AKM_HOT_QUOTA_MASK           0x7FFFu
+#define AKM_HOT_QUOTA_RESET          1024u
+#define AKM_FRAME_QUOTA_MASK         0x007FFFFFu
+#define AKM_TOKEN_MASK               0xFFFFu
 
 #endif /* AKM_REGS_H */

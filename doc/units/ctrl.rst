@@ -3,8 +3,9 @@ Control
 
 Control holds the APB register file and drives the configuration bus to
 every unit. It also gates traffic at start-up, collects faults into the
-fault queue, counts hits and misses per tenant and runs the range flush and
-invalidate engine. The register map is in the interface specification.
+fault queue, counts hits and misses per tenant, counts the tiering events and
+runs the range flush and invalidate engine. The register map is in the
+interface specification.
 
 APB port
 --------
@@ -17,7 +18,7 @@ PSLVERR is returned for an address that is not in the map, including any
 address whose low two bits are not zero. Writes to read-only registers and
 to reserved per-tenant fields are ignored without an error, and reads of
 write-only registers return 0. The whole 64-byte block of each tenant is
-mapped, so offset 0x0C reads 0 like the fields from 0x18 up.
+mapped, so offset 0x0C reads 0.
 
 Start-up
 --------
@@ -31,7 +32,9 @@ four bits.
 Configuration
 -------------
 
-The region registers and the per-tenant tables drive ``cfg`` directly. A way
+The region registers, the tiering registers and the per-tenant tables drive
+``cfg`` directly (TIER_CTRL bit 0 is ``promote_enable`` and bit 1
+``demote_enable``). A way
 mask of zero is sent to the banks as 0xFFFF, while the register reads back
 the value written. ``cfg.flush_lo`` and ``cfg.flush_hi`` carry the range
 latched by the last START, not the FLUSH_LO and FLUSH_HI registers, so that
@@ -41,11 +44,19 @@ lines that way probes act on.
 Fault queue
 -----------
 
-All 14 fault sources may report in one cycle, and every fault enters the
+All 16 fault sources may report in one cycle, and every fault enters the
 16-entry queue in the cycle it is reported, in order of source number. Each
 fault's slot is the queue tail plus the number of lower-numbered sources
 reporting in that cycle, so the queue is a flop array with one write port per
 source. A fault that finds no free entry is dropped and sets FAULT_OVERFLOW.
+The queue is the library module ``akm_fault_queue``, which the host agent
+uses too with a depth of four and a pop that frees its entry in the same
+cycle.
+
+A report of type NONE takes no entry and sets FAULT_OVERFLOW. The host agent
+sends one in the cycle after its own four-entry queue has dropped a report,
+because its fault interface carries nothing else, and the entry at the head
+of its queue goes out a cycle later.
 A write to FAULT_POP removes the head in the same cycle as a push without
 making room for it. FAULT_INFO and FAULT_LINE read 0 when the queue is
 empty, and a pop of an empty queue does nothing. When a drop and a write of
@@ -64,6 +75,23 @@ so it is always exact. An event in cycle t is seen by a read whose setup
 phase is in cycle t+2 or later. A write sets the counter, and events from
 the write's access cycle and the cycle before it are added on top of the
 written value.
+
+Tiering counters and status
+---------------------------
+
+PROMOTIONS and DEMOTIONS of each tenant, DROPPED_CANDIDATES and UNTRACKED
+sit in ``akm_ctrl_tier_counters`` and work like the hit and miss counters.
+The events from ``akm_tier_stat_if`` are registered first, so the hotness
+tracker's and the migration engine's drops of one cycle count 2 and UNTRACKED
+takes the tracker's count of 0 to 7. The sum then goes into the low half
+with its carry into the high half a cycle later. A write sets the counter,
+and events from the write's access cycle and the cycle before land on top of
+it. ALLOC_STATUS shows ``free_frames`` and ``rebuild_done`` one cycle late,
+because both are registered before the read multiplexer.
+
+Bias flips are not built. FLIP_PAGE is an ordinary RW register that nothing
+reads, a write to FLIP_CMD is accepted and has no effect, and FLIP_STATUS
+always reads 0.
 
 Range flush and invalidate
 --------------------------
@@ -95,21 +123,24 @@ Structure                          Size
 =================================  ========================================
 Fault queue                        16 entries of 44 bits
 Hit and miss counters              16 tenants x 2 x 32 bits
+Tiering counters                   16 tenants x 2 x 32 bits, 2 x 32 bits
 Outstanding probe counters         16 bits per bank
 =================================  ========================================
 
 Checks and tests
 ----------------
 
-Bound checkers (``akm_ctrl_chk``, ``akm_ctrl_faults_chk``,
+Bound checkers (``akm_ctrl_chk``, ``akm_fault_queue_chk``,
 ``akm_ctrl_flush_chk``) check PREADY and the probe valid in reset, probe
 handshake stability, the start-up order, that every way mask sent is
-non-zero, that a fault is dropped only when the queue is full, that every
-drop is reported, that line probes stay inside the latched range and go to their
-own bank, and that FLUSH_DONE comes only with no probe outstanding.
+non-zero, that exactly the faults that fit are taken and the dropped ones
+are the newest of their cycle, that every drop is reported, that line probes
+stay inside the latched range and go to their own bank, and that FLUSH_DONE
+comes only with no probe outstanding.
 
-The testbench ``tb_ctrl`` holds a register model, a cycle-level model of the
-fault capture rules above and a counter model, and bank models that stall
+The testbench ``tb_ctrl`` holds a register model typed in from the register
+tables of the specification, a cycle-level model of the fault capture rules
+above, hit, miss and tiering counter models, and bank models that stall
 probes at random and return ``probe_done`` after random delays.
 
 =================  ============================================================
@@ -129,6 +160,13 @@ flush_line         single line, unaligned ends, empty range, 2^17 line
                    ranges, START while busy
 flush_way          one line more than the cache, whole range invalidate
 flush_stall        one bank stalled during a line walk and a way walk
-reset              reset in mid-flush with faults and counters running, a read
-                   in the first cycle after reset
+reset              reset in mid-flush with faults, counters and tiering events
+                   running, a read in the first cycle after reset
+tier_counters      random tiering events with both drop sources in one cycle,
+                   writes, carries into bit 16 and the wrap at 2^32
+tier_regs          ALLOC_STATUS against the allocator's status, FLIP_CMD
+                   without effect, FLIP_STATUS zero, tiering fields in ``cfg``
+faults16           all 16 sources in one cycle, COPY_ERR and FRAME_ERR from
+                   sources 14 and 15, no overflow
+host_overflow      an overflow report alone and beside 15 faults of one cycle
 =================  ============================================================

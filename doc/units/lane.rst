@@ -45,8 +45,8 @@ and tenant, and every HBM access reports its frame on ``accessed``. Failed
 accesses are not reported.
 
 The route stage never stalls. The memory queue and the error queue both keep
-room for whatever is in the route stage, so a request only enters it when both
-queues can take it. Memory answers go straight to the bank one cycle after
+room for whatever is in the route stage or waits to send a second write, so a
+request only enters it when both queues can take it. Memory answers go straight to the bank one cycle after
 they arrive. Failed accesses answer from the error queue in cycles without a
 memory answer, because memory answers can never wait.
 
@@ -73,7 +73,16 @@ per line in flight, so order between different lines is free.
      - full memory requests
    * - Error queue
      - 3
-     - write flag, bank tag and bias
+     - write flag, bank tag, bias and completion
+   * - Park places
+     - 8
+     - write data in an 8 x 512 RAM
+   * - Write records
+     - 32
+     - second B due, error, completion slot and line
+   * - Epoch counters
+     - 2 x 9 bits
+     - one colour bit per bank tag
 
 Remap cache
 -----------
@@ -193,19 +202,77 @@ engine decides what a failed commit means.
 Migration answers
 -----------------
 
-There is no migration engine yet, and the top ties ``hit`` low. The lane
-already sends a read of a copied line (``hit`` and ``read_dest``) to the
-destination entry the answer carries. Writes always go to the translated
-entry. The checker fails on a ``write_both`` or ``write_wait`` answer, because
-neither is handled. When the engine arrives, the lane needs:
+The migration engine answers every lookup in the cycle the request sits in
+the route stage, and the route stage acts on the answer at once:
 
-* a second memory request for ``write_both``, with a tag that tells the two
-  answers apart and one answer back to the bank after both Bs;
-* a place to hold a write that gets ``write_wait`` and a wake-up from the
-  engine, without blocking other requests;
-* agreement with the engine on the requests that are between the route stage
-  and the memory port, because the answer is taken when the request enters the
-  route stage and the request may wait in the memory queue afterwards.
+.. list-table:: Route stage actions
+   :header-rows: 1
+
+   * - Request
+     - Answer
+     - Action
+   * - read
+     - ``hit`` and ``read_dest``
+     - read from ``dest``
+   * - read
+     - anything else
+     - read from the translated entry
+   * - write
+     - ``hit`` and ``write_wait``
+     - park the write
+   * - write
+     - ``hit`` and ``write_both``
+     - write to the translated entry, then to ``dest`` in the next cycle
+   * - write
+     - anything else
+     - write to the translated entry
+
+A write to both places holds the route stage entry for one cycle, so the
+second write never meets another request at the memory queue. If the queue
+is full the second write waits in its own register, and the route stage is
+not loaded while it waits. Both writes carry the bank tag, and the lane keeps
+a record for each write out at memory, indexed by the low five bits of the
+tag (the bank's write-back buffer entry, so they are unique among writes in
+flight). The record notes that a second B is due and the error seen so far.
+The first B only updates the record, and the second answers the bank with
+``err`` set if either failed. The cycle of the first B is free for an answer
+from the error queue.
+
+For every write that hit and did not wait, the record also holds the slot
+and line of the answer, and ``wdone_valid`` pulses with them in the same
+cycle as the answer to the bank. A write that hit and then failed in the
+route stage (a walk error or a bad frame) answers from the error queue, and
+its completion goes out with that answer.
+
+A parked write keeps its line, tenant, tag and data in one of eight park
+places, with the data in an 8 x 512 1R1W RAM. On ``wake`` every parked write
+becomes ready, and the ready ones return one per cycle through a read
+register into the translate stage, ahead of new requests from the bank. The
+translation buffer was already cleared by the commit's shootdown, so a write
+that waited for a commit misses there and is looked up again in the remap
+unit. A write that parks in a cycle with ``wake``, or one cycle after it, is
+ready at once, because its lookup may have been answered before the event
+that woke the lane. A returning write that still finds its line in flight
+parks again.
+
+Every write between the bank and the route stage holds a park place, and the
+lane takes a write from the bank only while a place is free for it
+(``req_ready`` depends on ``req.write``). Reads keep flowing. Reserving the
+place at the route stage instead would let a write that found the park full
+sit in the translate stage, where it would block the parked writes on their
+way back, and nothing would make room.
+
+Every access that leaves the route stage for memory carries the ``epoch`` of
+its lookup cycle in a per-tag bit, and one counter per colour counts the
+accesses out. ``epoch_busy[e]`` is high while the counter of colour ``e`` is
+not zero, and also while the route stage or a waiting second write holds an
+access of that colour, so an access counts from the cycle after its lookup
+until the cycle after its answer. Failed and parked requests take no colour.
+
+The hotness report carries ``in_hbm`` of the translated entry, whatever the
+route, and is sent once per request that goes to memory. Every access to an
+HBM frame is reported on ``accessed``, including the second write of a write
+to both places and a read from a destination frame.
 
 Tests
 -----
@@ -215,6 +282,20 @@ out-of-order answers, random backpressure and SLVERR injection. The model also
 checks the port hash of every request and that no source has two accesses to
 one line in flight. Expected entries come from a reference page table in the
 testbench, and expected routes, ports and data from the address map.
+
+The lane testbench also holds a model of the migration engine. It runs page
+operations (promotions to fresh frames and demotions to the DDR5 home) with
+per-line copy states, answers every lookup from its own table as the
+contract asks, copies a line in memory when its copy completes, and commits
+with a table write and a shootdown once every line is copied and no
+completion is due. After a demotion commits it flips ``epoch`` and frees the
+old frame when the old colour is quiet. The testbench records at every lookup
+which memory accesses the answer calls for and checks each request against
+that list, so a route that no answer asked for fails. It also checks that the
+bank answer comes after every access, that each completion matches a
+tracked write whose Bs are all in, and, in every cycle, that a colour with an
+access out is busy and that a colour with nothing out for four cycles is not.
+No access may reach a frame after it was freed.
 
 .. list-table:: Remap unit tests (``dv/unit/remap``)
    :header-rows: 1
@@ -269,15 +350,31 @@ testbench, and expected routes, ports and data from the address map.
        after reset.
    * - ``random``
      - All of the above at random, with more backpressure.
+   * - ``mig_routing``
+     - Page operations on 16 pages under mixed traffic. Every answer kind
+       (miss, read of the home, read of the destination, write to the home,
+       write to both, wait for a copy, wait for a commit) must occur, with at
+       least ten commits.
+   * - ``mig_park_wake``
+     - Slow copies and 70% writes to six pages, so writes park often. At
+       least 50 writes park for a copy and 5 for a commit, and at least 5
+       writes that waited for a commit reach the new home.
+   * - ``mig_epoch``
+     - Promotions and demotions with memory latency up to 200 cycles. At
+       least five epoch flips and five freed frames, with the frames reused
+       by later promotions.
 
 Known limits
 ------------
 
-* The migration hit paths for writes (``write_both``, ``write_wait``) are not
-  built, as described above.
 * Only one table write is in flight at a time.
-* The testbenches drive the migration lookup answer to ``hit`` = 0, so the
-  ``read_dest`` route is not exercised.
+* Migration answers are checked against the testbench's engine model only.
+  No test runs the lane against the real migration engine, which is not
+  built, and no test injects memory errors on the second write of a write
+  to both places.
+* While all eight park places are held, a write from the bank waits, and
+  the bank's reads behind it in its own queue wait too, until a wake frees a
+  place.
 * An install can be dropped when walks return faster than the install buffer
   drains, and a page can sit in two ways of a set after such a race. Both only
   cost capacity.

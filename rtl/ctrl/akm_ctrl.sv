@@ -1,9 +1,11 @@
 // Control: APB register file, per-tenant configuration, start-up gating,
-// fault queue with interrupt, per-tenant counters and the range flush engine.
+// fault queue with interrupt, per-tenant and tiering counters and the range
+// flush engine.
 // Registers are read in the APB setup phase and presented in the access
 // phase, and writes take effect at the end of the access phase.
 module akm_ctrl
   import akm_pkg::*;
+  import akm_ctrl_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -23,33 +25,10 @@ module akm_ctrl
 
     akm_cfg_if.ctrl cfg,
     akm_bank_stat_if.ctrl stat[NUM_BANKS],
+    akm_tier_stat_if.ctrl tier,
     akm_line_req_if.src probe[NUM_BANKS],
     akm_fault_if.ctrl fault[NUM_FAULT_SOURCES]
 );
-
-  // Register map
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h0004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_REMAP_BASE = 16'h0010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FRAME_TABLE_BASE = 16'h0014;
-  localparam logic [APB_ADDR_W-1:0] ADDR_BITMAP_BASE = 16'h0018;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FRAME_FIRST = 16'h001C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FRAME_COUNT = 16'h0020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_INT_STATUS = 16'h0030;
-  localparam logic [APB_ADDR_W-1:0] ADDR_INT_ENABLE = 16'h0034;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_COUNT = 16'h0040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_INFO = 16'h0044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_LINE = 16'h0048;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_POP = 16'h004C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_LO = 16'h0060;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_HI = 16'h0064;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_CMD = 16'h0068;
-  localparam logic [3:0] TENANT_PAGE = 4'h1;
-  localparam logic [5:0] TENANT_WAY_MASK = 6'h00;
-  localparam logic [5:0] TENANT_MSHR_MIN = 6'h04;
-  localparam logic [5:0] TENANT_MSHR_MAX = 6'h08;
-  localparam logic [5:0] TENANT_HITS = 6'h10;
-  localparam logic [5:0] TENANT_MISSES = 6'h14;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h414B_4D01;
   localparam logic [MSHR_COUNT_W-1:0] RESET_MSHR_MAX = MSHR_COUNT_W'(MSHRS);
@@ -58,6 +37,7 @@ module akm_ctrl
   localparam int unsigned INT_FLUSH_DONE = 1;
   localparam int unsigned INT_OVERFLOW = 2;
   localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1);
+  localparam int unsigned TIER_CTRL_BITS = 2;
 
   // Flattened unit interfaces
   logic [NUM_BANKS-1:0] bank_hit;
@@ -69,7 +49,8 @@ module akm_ctrl
   logic [NUM_BANKS-1:0] probe_ready;
   akm_line_req_t probe_req[NUM_BANKS];
   logic [NUM_FAULT_SOURCES-1:0] fault_valid;
-  akm_fault_t fault_in[NUM_FAULT_SOURCES];
+  logic [NUM_FAULT_SOURCES-1:0] fault_marker;
+  akm_fault_t [NUM_FAULT_SOURCES-1:0] fault_in;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign bank_hit[b] = stat[b].hit;
@@ -82,8 +63,10 @@ module akm_ctrl
     assign probe_ready[b] = probe[b].ready;
   end
 
+  // A report of type NONE stands for one that its source had to drop
   for (genvar i = 0; i < NUM_FAULT_SOURCES; i++) begin : g_fault
-    assign fault_valid[i] = fault[i].valid;
+    assign fault_marker[i] = fault[i].valid && (fault[i].fault.kind == FLT_NONE);
+    assign fault_valid[i] = fault[i].valid && (fault[i].fault.kind != FLT_NONE);
     assign fault_in[i] = fault[i].fault;
   end
 
@@ -135,7 +118,9 @@ module akm_ctrl
           ADDR_ID, ADDR_STATUS, ADDR_REMAP_BASE, ADDR_FRAME_TABLE_BASE, ADDR_BITMAP_BASE,
           ADDR_FRAME_FIRST, ADDR_FRAME_COUNT, ADDR_INT_STATUS, ADDR_INT_ENABLE,
           ADDR_FAULT_COUNT, ADDR_FAULT_INFO, ADDR_FAULT_LINE, ADDR_FAULT_POP, ADDR_FLUSH_LO,
-          ADDR_FLUSH_HI, ADDR_FLUSH_CMD:
+          ADDR_FLUSH_HI, ADDR_FLUSH_CMD, ADDR_FLIP_PAGE, ADDR_FLIP_CMD, ADDR_FLIP_STATUS,
+          ADDR_TIER_CTRL, ADDR_EPOCH_CYCLES, ADDR_FREE_WATERMARK, ADDR_ALLOC_STATUS,
+          ADDR_DROPPED_CANDIDATES, ADDR_UNTRACKED:
           address_mapped = 1'b1;
           default: address_mapped = 1'b0;
         endcase
@@ -171,7 +156,12 @@ module akm_ctrl
   logic [LINE_ADDR_W-1:0] flush_lo;
   logic [LINE_ADDR_W-1:0] flush_hi;
   logic [INT_BITS-1:0] int_enable;
+  logic [PAGE_W-1:0] flip_page;
+  logic [TIER_CTRL_BITS-1:0] tier_ctrl;
+  logic [EPOCH_W-1:0] epoch_cycles;
+  logic [FRAME_COUNT_W-1:0] free_watermark;
 
+  // Bias flips are not built, so FLIP_CMD is accepted and does nothing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       remap_base <= RESET_REMAP_BASE;
@@ -182,6 +172,10 @@ module akm_ctrl
       flush_lo <= '0;
       flush_hi <= '0;
       int_enable <= '0;
+      flip_page <= '0;
+      tier_ctrl <= '0;
+      epoch_cycles <= RESET_EPOCH_CYCLES;
+      free_watermark <= RESET_FREE_WATERMARK;
     end else if (write_strobe) begin
       case (apb_paddr)
         ADDR_REMAP_BASE: remap_base <= apb_pwdata[FRAME_W-1:0];
@@ -192,6 +186,10 @@ module akm_ctrl
         ADDR_FLUSH_LO: flush_lo <= apb_pwdata;
         ADDR_FLUSH_HI: flush_hi <= apb_pwdata;
         ADDR_INT_ENABLE: int_enable <= apb_pwdata[INT_BITS-1:0];
+        ADDR_FLIP_PAGE: flip_page <= apb_pwdata[PAGE_W-1:0];
+        ADDR_TIER_CTRL: tier_ctrl <= apb_pwdata[TIER_CTRL_BITS-1:0];
+        ADDR_EPOCH_CYCLES: epoch_cycles <= apb_pwdata[EPOCH_W-1:0];
+        ADDR_FREE_WATERMARK: free_watermark <= apb_pwdata[FRAME_COUNT_W-1:0];
         default: ;
       endcase
     end
@@ -201,6 +199,14 @@ module akm_ctrl
   logic [NUM_TENANTS-1:0][BANK_WAYS-1:0] way_mask;
   logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_min;
   logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_max;
+  logic [NUM_TENANTS-1:0][HOT_COUNT_W-1:0] hot_threshold;
+  logic [NUM_TENANTS-1:0][HOT_QUOTA_W-1:0] hot_quota;
+  logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_quota;
+  logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min;
+  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] ingress_rate;
+  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] ingress_depth;
+  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] mig_rate;
+  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] mig_depth;
   logic tenant_write;
 
   assign tenant_write = write_strobe && tenant_space;
@@ -210,11 +216,27 @@ module akm_ctrl
       way_mask <= '1;
       mshr_min <= '0;
       mshr_max <= {NUM_TENANTS{RESET_MSHR_MAX}};
+      hot_threshold <= {NUM_TENANTS{RESET_HOT_THRESHOLD}};
+      hot_quota <= {NUM_TENANTS{RESET_HOT_QUOTA}};
+      frame_quota <= '0;
+      frame_min <= '0;
+      ingress_rate <= '0;
+      ingress_depth <= '0;
+      mig_rate <= '0;
+      mig_depth <= '0;
     end else if (tenant_write) begin
       case (tenant_offset)
         TENANT_WAY_MASK: way_mask[tenant_index] <= apb_pwdata[BANK_WAYS-1:0];
         TENANT_MSHR_MIN: mshr_min[tenant_index] <= apb_pwdata[MSHR_COUNT_W-1:0];
         TENANT_MSHR_MAX: mshr_max[tenant_index] <= apb_pwdata[MSHR_COUNT_W-1:0];
+        TENANT_HOT_THRESHOLD: hot_threshold[tenant_index] <= apb_pwdata[HOT_COUNT_W-1:0];
+        TENANT_HOT_QUOTA: hot_quota[tenant_index] <= apb_pwdata[HOT_QUOTA_W-1:0];
+        TENANT_FRAME_QUOTA: frame_quota[tenant_index] <= apb_pwdata[FRAME_COUNT_W-1:0];
+        TENANT_FRAME_MIN: frame_min[tenant_index] <= apb_pwdata[FRAME_COUNT_W-1:0];
+        TENANT_INGRESS_RATE: ingress_rate[tenant_index] <= apb_pwdata[TOKEN_W-1:0];
+        TENANT_INGRESS_DEPTH: ingress_depth[tenant_index] <= apb_pwdata[TOKEN_W-1:0];
+        TENANT_MIG_RATE: mig_rate[tenant_index] <= apb_pwdata[TOKEN_W-1:0];
+        TENANT_MIG_DEPTH: mig_depth[tenant_index] <= apb_pwdata[TOKEN_W-1:0];
         default: ;
       endcase
     end
@@ -239,6 +261,54 @@ module akm_ctrl
       .read_value(counter_value)
   );
 
+  // Tiering counters
+  logic [NUM_COUNTERS-1:0] tier_write;
+  logic [COUNTER_INDEX_W-1:0] tier_read_index;
+  logic [APB_DATA_W-1:0] tier_counter_value;
+
+  always_comb begin
+    tier_write = '0;
+    tier_write[COUNTER_DROPPED] = write_strobe && (apb_paddr == ADDR_DROPPED_CANDIDATES);
+    tier_write[COUNTER_UNTRACKED] = write_strobe && (apb_paddr == ADDR_UNTRACKED);
+    tier_write[PROMOTIONS_FIRST+int'(tenant_index)] = tenant_write
+        && (tenant_offset == TENANT_PROMOTIONS);
+    tier_write[DEMOTIONS_FIRST+int'(tenant_index)] = tenant_write
+        && (tenant_offset == TENANT_DEMOTIONS);
+
+    if (tenant_space) begin
+      tier_read_index = COUNTER_INDEX_W'((tenant_offset == TENANT_DEMOTIONS)
+          ? DEMOTIONS_FIRST : PROMOTIONS_FIRST) + COUNTER_INDEX_W'(tenant_index);
+    end else if (apb_paddr == ADDR_UNTRACKED) begin
+      tier_read_index = COUNTER_INDEX_W'(COUNTER_UNTRACKED);
+    end else begin
+      tier_read_index = COUNTER_INDEX_W'(COUNTER_DROPPED);
+    end
+  end
+
+  akm_ctrl_tier_counters u_tier_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tier(tier),
+      .write_valid(tier_write),
+      .write_value(apb_pwdata),
+      .read_index(tier_read_index),
+      .read_value(tier_counter_value)
+  );
+
+  // Allocator status, registered to keep the read path short
+  logic [FRAME_COUNT_W-1:0] free_frames_q;
+  logic rebuild_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_frames_q  <= '0;
+      rebuild_done_q <= 1'b0;
+    end else begin
+      free_frames_q  <= tier.free_frames;
+      rebuild_done_q <= tier.rebuild_done;
+    end
+  end
+
   // Fault queue
   logic fault_pop;
   logic fault_head_valid;
@@ -248,17 +318,26 @@ module akm_ctrl
 
   assign fault_pop = write_strobe && (apb_paddr == ADDR_FAULT_POP) && fault_head_valid;
 
-  akm_ctrl_faults u_faults (
+  logic queue_overflow;
+
+  akm_fault_queue #(
+      .WIDTH($bits(akm_fault_t)),
+      .INPUTS(NUM_FAULT_SOURCES),
+      .DEPTH(FAULT_DEPTH),
+      .POP_FREES_NOW(1'b0)
+  ) u_faults (
       .clk(clk),
       .rst_n(rst_n),
-      .fault_valid(fault_valid),
-      .fault_in(fault_in),
+      .report_valid(fault_valid),
+      .report(fault_in),
       .pop(fault_pop),
       .head_valid(fault_head_valid),
       .head(fault_head),
       .count(fault_count),
-      .overflow(fault_overflow)
+      .overflow(queue_overflow)
   );
+
+  assign fault_overflow = queue_overflow || (fault_marker != '0);
 
   // Flush engine
   logic flush_start;
@@ -328,6 +407,15 @@ module akm_ctrl
         TENANT_MSHR_MIN: read_data = APB_DATA_W'(mshr_min[tenant_index]);
         TENANT_MSHR_MAX: read_data = APB_DATA_W'(mshr_max[tenant_index]);
         TENANT_HITS, TENANT_MISSES: read_data = counter_value;
+        TENANT_PROMOTIONS, TENANT_DEMOTIONS: read_data = tier_counter_value;
+        TENANT_HOT_THRESHOLD: read_data = APB_DATA_W'(hot_threshold[tenant_index]);
+        TENANT_HOT_QUOTA: read_data = APB_DATA_W'(hot_quota[tenant_index]);
+        TENANT_FRAME_QUOTA: read_data = APB_DATA_W'(frame_quota[tenant_index]);
+        TENANT_FRAME_MIN: read_data = APB_DATA_W'(frame_min[tenant_index]);
+        TENANT_INGRESS_RATE: read_data = APB_DATA_W'(ingress_rate[tenant_index]);
+        TENANT_INGRESS_DEPTH: read_data = APB_DATA_W'(ingress_depth[tenant_index]);
+        TENANT_MIG_RATE: read_data = APB_DATA_W'(mig_rate[tenant_index]);
+        TENANT_MIG_DEPTH: read_data = APB_DATA_W'(mig_depth[tenant_index]);
         default: read_data = '0;
       endcase
     end else begin
@@ -358,6 +446,15 @@ module akm_ctrl
         ADDR_FAULT_LINE: read_data = fault_head_valid ? fault_head.line : '0;
         ADDR_FLUSH_LO: read_data = flush_lo;
         ADDR_FLUSH_HI: read_data = flush_hi;
+        ADDR_FLIP_PAGE: read_data = APB_DATA_W'(flip_page);
+        ADDR_TIER_CTRL: read_data = APB_DATA_W'(tier_ctrl);
+        ADDR_EPOCH_CYCLES: read_data = APB_DATA_W'(epoch_cycles);
+        ADDR_FREE_WATERMARK: read_data = APB_DATA_W'(free_watermark);
+        ADDR_ALLOC_STATUS: begin
+          read_data[FRAME_COUNT_W-1:0] = free_frames_q;
+          read_data[31] = rebuild_done_q;
+        end
+        ADDR_DROPPED_CANDIDATES, ADDR_UNTRACKED: read_data = tier_counter_value;
         default: read_data = '0;
       endcase
     end
@@ -378,6 +475,18 @@ module akm_ctrl
     cfg.cfg.mshr_max = mshr_max;
     cfg.cfg.flush_lo = flush_range_lo;
     cfg.cfg.flush_hi = flush_range_hi;
+    cfg.cfg.promote_enable = tier_ctrl[0];
+    cfg.cfg.demote_enable = tier_ctrl[1];
+    cfg.cfg.epoch_cycles = epoch_cycles;
+    cfg.cfg.free_watermark = free_watermark;
+    cfg.cfg.hot_threshold = hot_threshold;
+    cfg.cfg.hot_quota = hot_quota;
+    cfg.cfg.frame_quota = frame_quota;
+    cfg.cfg.frame_min = frame_min;
+    cfg.cfg.ingress_rate = ingress_rate;
+    cfg.cfg.ingress_depth = ingress_depth;
+    cfg.cfg.mig_rate = mig_rate;
+    cfg.cfg.mig_depth = mig_depth;
   end
 
 endmodule

@@ -1,3 +1,2 @@
-rtl/ctrl/akm_ctrl_faults_chk.sv
 rtl/ctrl/akm_ctrl_flush_chk.sv
 rtl/ctrl/akm_ctrl_chk.sv

@@ -1,14 +1,11 @@
-// Small fault queue that takes several reports per cycle and sends one per cycle.
-// Reports are taken in input order while there is room, and the rest of the
-// cycle's reports are dropped. The head goes out on the next cycle; control
-// always takes it.
+// Host agent's fault reports, up to one per input per cycle, sent to control
+// one per cycle. When the queue drops a report we send control a report of
+// type NONE, which control counts as an overflow, ahead of the next entry.
 module akm_host_fault_queue
   import akm_pkg::*;
 #(
-    parameter  int unsigned INPUTS  = 8,
-    parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned INPUTS = 8,
+    parameter int unsigned DEPTH  = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,73 +17,54 @@ module akm_host_fault_queue
     output akm_fault_t fault
 );
 
-  localparam int unsigned SUM_W = $clog2(DEPTH + INPUTS + 1);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  akm_fault_t entry[DEPTH];
-  logic [INDEX_W-1:0] head;
+  logic head_valid;
+  akm_fault_t head;
   logic [COUNT_W-1:0] count;
+  logic overflow;
+  logic dropped;
   logic pop;
-  logic [SUM_W-1:0] position[INPUTS];
-  logic [INDEX_W-1:0] slot[INPUTS];
-  logic [INPUTS-1:0] taken;
-  logic [COUNT_W-1:0] taken_count;
-  logic [INDEX_W-1:0] next_head;
+  akm_fault_t overflow_report;
 
-  assign pop = (count != '0);
+  // The head leaves in every cycle without an overflow report
+  assign pop = head_valid && !dropped;
 
-  // Offsets count from the head after this cycle's pop and stay below twice
-  // the depth, so one subtraction wraps them
-  function automatic logic [INDEX_W-1:0] wrap_index(input logic [SUM_W-1:0] offset,
-                                                    input logic [INDEX_W-1:0] base);
-    logic [SUM_W:0] sum;
-    sum = (SUM_W + 1)'(base) + (SUM_W + 1)'(offset);
-    if (sum >= (SUM_W + 1)'(DEPTH)) begin
-      sum = sum - (SUM_W + 1)'(DEPTH);
-    end
-    return INDEX_W'(sum);
-  endfunction
+  akm_fault_queue #(
+      .WIDTH($bits(akm_fault_t)),
+      .INPUTS(INPUTS),
+      .DEPTH(DEPTH),
+      .POP_FREES_NOW(1'b1)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .report_valid(report_valid),
+      .report(report),
+      .pop(pop),
+      .head_valid(head_valid),
+      .head(head),
+      .count(count),
+      .overflow(overflow)
+  );
 
-  // Each report lands behind the entries left after this cycle's pop and the
-  // reports ahead of it
   always_comb begin
-    logic [SUM_W-1:0] next_position;
-    next_position = SUM_W'(count) - SUM_W'(pop);
-    taken_count   = '0;
-    for (int i = 0; i < INPUTS; i++) begin
-      position[i] = next_position;
-      slot[i] = wrap_index(position[i], next_head);
-      taken[i] = report_valid[i] && (next_position < SUM_W'(DEPTH));
-      if (report_valid[i]) begin
-        next_position = next_position + 1'b1;
-      end
-      if (taken[i]) begin
-        taken_count = taken_count + 1'b1;
-      end
-    end
+    overflow_report = '0;
+    overflow_report.kind = FLT_NONE;
+    overflow_report.source = FSRC_HOST;
   end
-
-  assign next_head = (pop && (head == INDEX_W'(DEPTH - 1))) ? '0 : head + INDEX_W'(pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head <= '0;
-      count <= '0;
+      dropped <= 1'b0;
       fault_valid <= 1'b0;
       fault <= '0;
     end else begin
-      fault_valid <= pop;
-      if (pop) begin
-        fault <= entry[head];
-        head  <= next_head;
-      end
-      count <= count - COUNT_W'(pop) + taken_count;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < INPUTS; i++) begin
-      if (taken[i]) begin
-        entry[slot[i]] <= report[i];
+      dropped <= overflow;
+      fault_valid <= dropped || head_valid;
+      if (dropped) begin
+        fault <= overflow_report;
+      end else if (head_valid) begin
+        fault <= head;
       end
     end
   end

@@ -1,51 +1,49 @@
-// Checker bound to akm_host_fault_queue.
-module akm_host_fault_queue_chk #(
-    parameter  int unsigned INPUTS  = 8,
+// Checker bound to akm_host_fault_queue
+module akm_host_fault_queue_chk
+  import akm_pkg::*;
+#(
     parameter  int unsigned DEPTH   = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic [INPUTS-1:0] report_valid,
-    input logic [INPUTS-1:0] taken,
+    input logic               clk,
+    input logic               rst_n,
+    input logic               overflow,
+    input logic               head_valid,
     input logic [COUNT_W-1:0] count,
-    input logic fault_valid
+    input logic               fault_valid,
+    input akm_fault_e         fault_kind
 );
+
+  // Every drop is followed by an overflow report
+  drop_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      overflow |=> fault_valid && (fault_kind == FLT_NONE))
+  else $error("%m: a dropped report was not sent on as an overflow");
+
+  overflow_report_only_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_valid && (fault_kind == FLT_NONE) |-> $past(overflow))
+  else $error("%m: overflow report without a drop");
+
+  // Entries keep moving
+  entry_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |=> fault_valid)
+  else $error("%m: entry waiting but nothing sent");
 
   count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= int'(DEPTH))
   else $error("%m: %0d entries in a queue of %0d", count, DEPTH);
 
-  // Only the newest reports of a cycle are dropped: a report is taken only
-  // if every valid report ahead of it was
-  for (genvar j = 1; j < INPUTS; j++) begin : g_order
-    drops_are_newest :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        taken[j] |-> (report_valid[j-1:0] & ~taken[j-1:0]) == '0)
-    else $error("%m: report %0d taken after an earlier one was dropped", j);
-  end
-
-  // Nothing is dropped while there is room
-  no_drop_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) + $countones(
-      report_valid
-  ) <= int'(DEPTH) |-> taken == report_valid)
-  else $error("%m: report dropped with room in the queue");
-
-  one_out_per_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |=> fault_valid)
-  else $error("%m: entry waiting but nothing sent");
-
 endmodule
 
 bind akm_host_fault_queue akm_host_fault_queue_chk #(
-    .INPUTS(INPUTS),
-    .DEPTH (DEPTH)
+    .DEPTH(DEPTH)
 ) u_akm_host_fault_queue_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .report_valid(report_valid),
-    .taken(taken),
+    .overflow(overflow),
+    .head_valid(head_valid),
     .count(count),
-    .fault_valid(fault_valid)
+    .fault_valid(fault_valid),
+    .fault_kind(fault.kind)
 );

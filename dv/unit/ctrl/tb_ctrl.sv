@@ -1,5 +1,5 @@
 // Testbench for control: APB register model, fault queue model, counter
-// model and bank models that take probes with random stalls.
+// models and bank models that take probes with random stalls.
 module tb_ctrl;
   import akm_pkg::*;
 
@@ -19,6 +19,15 @@ module tb_ctrl;
   localparam logic [15:0] ADDR_FLUSH_LO = 16'h0060;
   localparam logic [15:0] ADDR_FLUSH_HI = 16'h0064;
   localparam logic [15:0] ADDR_FLUSH_CMD = 16'h0068;
+  localparam logic [15:0] ADDR_FLIP_PAGE = 16'h0080;
+  localparam logic [15:0] ADDR_FLIP_CMD = 16'h0084;
+  localparam logic [15:0] ADDR_FLIP_STATUS = 16'h0088;
+  localparam logic [15:0] ADDR_TIER_CTRL = 16'h00A0;
+  localparam logic [15:0] ADDR_EPOCH_CYCLES = 16'h00A4;
+  localparam logic [15:0] ADDR_FREE_WATERMARK = 16'h00A8;
+  localparam logic [15:0] ADDR_ALLOC_STATUS = 16'h00AC;
+  localparam logic [15:0] ADDR_DROPPED_CANDIDATES = 16'h00B0;
+  localparam logic [15:0] ADDR_UNTRACKED = 16'h00B4;
   localparam logic [15:0] TENANT_BASE = 16'h1000;
   localparam int unsigned TENANT_STRIDE = 'h40;
   localparam int unsigned LINE_LIMIT = NUM_BANKS * BANK_SETS * BANK_WAYS;
@@ -48,6 +57,7 @@ module tb_ctrl;
   akm_bank_stat_if stat_if[NUM_BANKS] ();
   akm_line_req_if probe_if[NUM_BANKS] ();
   akm_fault_if fault_if[NUM_FAULT_SOURCES] ();
+  akm_tier_stat_if tier_if ();
 
   akm_ctrl u_dut (
       .clk(clk),
@@ -65,6 +75,7 @@ module tb_ctrl;
       .hl_host_ready(hl_host_ready),
       .cfg(cfg_if),
       .stat(stat_if),
+      .tier(tier_if),
       .probe(probe_if),
       .fault(fault_if)
   );
@@ -96,6 +107,28 @@ module tb_ctrl;
     assign fault_if[i].valid = fault_valid_drive[i];
     assign fault_if[i].fault = fault_drive[i];
   end
+
+  // Tiering events and allocator status
+  logic [2:0] untracked_drive;
+  logic hot_dropped_drive;
+  logic mig_dropped_drive;
+  logic promoted_drive;
+  logic [TENANT_W-1:0] promoted_tenant_drive;
+  logic demoted_drive;
+  logic [TENANT_W-1:0] demoted_tenant_drive;
+  logic [FRAME_COUNT_W-1:0] free_frames_drive;
+  logic rebuild_done_drive;
+
+  assign tier_if.untracked = untracked_drive;
+  assign tier_if.hot_dropped = hot_dropped_drive;
+  assign tier_if.hot_ready = 1'b0;
+  assign tier_if.mig_dropped = mig_dropped_drive;
+  assign tier_if.promoted = promoted_drive;
+  assign tier_if.promoted_tenant = promoted_tenant_drive;
+  assign tier_if.demoted = demoted_drive;
+  assign tier_if.demoted_tenant = demoted_tenant_drive;
+  assign tier_if.free_frames = free_frames_drive;
+  assign tier_if.rebuild_done = rebuild_done_drive;
 
   // Clock, cycle count and watchdog
   initial begin
@@ -244,6 +277,8 @@ module tb_ctrl;
     init_done_drive <= '0;
     hl_host_ready <= '0;
     fault_valid_drive <= '0;
+    free_frames_drive <= '0;
+    rebuild_done_drive <= 1'b0;
     for (int b = 0; b < int'(NUM_BANKS); b++) begin
       probe_ready_percent[b] = 100;
     end
@@ -271,12 +306,28 @@ module tb_ctrl;
     rw_regs.push_back('{ADDR_INT_ENABLE, 32'h0000_0007, 32'h0});
     rw_regs.push_back('{ADDR_FLUSH_LO, 32'hFFFF_FFFF, 32'h0});
     rw_regs.push_back('{ADDR_FLUSH_HI, 32'hFFFF_FFFF, 32'h0});
+    rw_regs.push_back('{ADDR_FLIP_PAGE, 32'h03FF_FFFF, 32'h0});
+    rw_regs.push_back('{ADDR_TIER_CTRL, 32'h0000_0003, 32'h0});
+    rw_regs.push_back('{ADDR_EPOCH_CYCLES, 32'h00FF_FFFF, 32'd65536});
+    rw_regs.push_back('{ADDR_FREE_WATERMARK, 32'h007F_FFFF, 32'd16});
+    rw_regs.push_back('{ADDR_DROPPED_CANDIDATES, 32'hFFFF_FFFF, 32'h0});
+    rw_regs.push_back('{ADDR_UNTRACKED, 32'hFFFF_FFFF, 32'h0});
     for (int t = 0; t < int'(NUM_TENANTS); t++) begin
       rw_regs.push_back('{tenant_addr(t, 'h00), 32'h0000_FFFF, 32'h0000_FFFF});
       rw_regs.push_back('{tenant_addr(t, 'h04), 32'h0000_00FF, 32'h0});
       rw_regs.push_back('{tenant_addr(t, 'h08), 32'h0000_00FF, 32'd128});
       rw_regs.push_back('{tenant_addr(t, 'h10), 32'hFFFF_FFFF, 32'h0});
       rw_regs.push_back('{tenant_addr(t, 'h14), 32'hFFFF_FFFF, 32'h0});
+      rw_regs.push_back('{tenant_addr(t, 'h18), 32'hFFFF_FFFF, 32'h0});
+      rw_regs.push_back('{tenant_addr(t, 'h1C), 32'hFFFF_FFFF, 32'h0});
+      rw_regs.push_back('{tenant_addr(t, 'h20), 32'h0000_00FF, 32'd64});
+      rw_regs.push_back('{tenant_addr(t, 'h24), 32'h0000_7FFF, 32'd1024});
+      rw_regs.push_back('{tenant_addr(t, 'h28), 32'h007F_FFFF, 32'h0});
+      rw_regs.push_back('{tenant_addr(t, 'h2C), 32'h007F_FFFF, 32'h0});
+      rw_regs.push_back('{tenant_addr(t, 'h30), 32'h0000_FFFF, 32'h0});
+      rw_regs.push_back('{tenant_addr(t, 'h34), 32'h0000_FFFF, 32'h0});
+      rw_regs.push_back('{tenant_addr(t, 'h38), 32'h0000_FFFF, 32'h0});
+      rw_regs.push_back('{tenant_addr(t, 'h3C), 32'h0000_FFFF, 32'h0});
     end
     model_value.delete();
     foreach (rw_regs[i]) begin
@@ -295,7 +346,9 @@ module tb_ctrl;
       ADDR_ID, ADDR_STATUS, ADDR_REMAP_BASE, ADDR_FRAME_TABLE_BASE, ADDR_BITMAP_BASE,
       ADDR_FRAME_FIRST, ADDR_FRAME_COUNT, ADDR_INT_STATUS, ADDR_INT_ENABLE, ADDR_FAULT_COUNT,
       ADDR_FAULT_INFO, ADDR_FAULT_LINE, ADDR_FAULT_POP, ADDR_FLUSH_LO, ADDR_FLUSH_HI,
-      ADDR_FLUSH_CMD:
+      ADDR_FLUSH_CMD, ADDR_FLIP_PAGE, ADDR_FLIP_CMD, ADDR_FLIP_STATUS, ADDR_TIER_CTRL,
+      ADDR_EPOCH_CYCLES, ADDR_FREE_WATERMARK, ADDR_ALLOC_STATUS, ADDR_DROPPED_CANDIDATES,
+      ADDR_UNTRACKED:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -327,7 +380,28 @@ module tb_ctrl;
               "%s: cfg mshr_min of tenant %0d", when, t));
       require(32'(cfg.mshr_max[t]) == model_value[tenant_addr(t, 'h08)], $sformatf(
               "%s: cfg mshr_max of tenant %0d", when, t));
+      require(32'(cfg.hot_threshold[t]) == model_value[tenant_addr(t, 'h20)], $sformatf(
+              "%s: cfg hot_threshold of tenant %0d", when, t));
+      require(32'(cfg.hot_quota[t]) == model_value[tenant_addr(t, 'h24)], $sformatf(
+              "%s: cfg hot_quota of tenant %0d", when, t));
+      require(32'(cfg.frame_quota[t]) == model_value[tenant_addr(t, 'h28)], $sformatf(
+              "%s: cfg frame_quota of tenant %0d", when, t));
+      require(32'(cfg.frame_min[t]) == model_value[tenant_addr(t, 'h2C)], $sformatf(
+              "%s: cfg frame_min of tenant %0d", when, t));
+      require(32'(cfg.ingress_rate[t]) == model_value[tenant_addr(t, 'h30)], $sformatf(
+              "%s: cfg ingress_rate of tenant %0d", when, t));
+      require(32'(cfg.ingress_depth[t]) == model_value[tenant_addr(t, 'h34)], $sformatf(
+              "%s: cfg ingress_depth of tenant %0d", when, t));
+      require(32'(cfg.mig_rate[t]) == model_value[tenant_addr(t, 'h38)], $sformatf(
+              "%s: cfg mig_rate of tenant %0d", when, t));
+      require(32'(cfg.mig_depth[t]) == model_value[tenant_addr(t, 'h3C)], $sformatf(
+              "%s: cfg mig_depth of tenant %0d", when, t));
     end
+    require(cfg.promote_enable == model_value[ADDR_TIER_CTRL][0], {when, ": cfg promote_enable"});
+    require(cfg.demote_enable == model_value[ADDR_TIER_CTRL][1], {when, ": cfg demote_enable"});
+    require(32'(cfg.epoch_cycles) == model_value[ADDR_EPOCH_CYCLES], {when, ": cfg epoch_cycles"});
+    require(32'(cfg.free_watermark) == model_value[ADDR_FREE_WATERMARK], {
+            when, ": cfg free_watermark"});
   endtask
 
   task automatic check_reset_values(input string when);
@@ -338,13 +412,13 @@ module tb_ctrl;
     expect_read(ADDR_FAULT_LINE, 32'h0, {when, ": FAULT_LINE"});
     expect_read(ADDR_FAULT_POP, 32'h0, {when, ": FAULT_POP"});
     expect_read(ADDR_FLUSH_CMD, 32'h0, {when, ": FLUSH_CMD"});
+    expect_read(ADDR_FLIP_CMD, 32'h0, {when, ": FLIP_CMD"});
+    expect_read(ADDR_FLIP_STATUS, 32'h0, {when, ": FLIP_STATUS"});
+    expect_read(ADDR_ALLOC_STATUS, 32'h0, {when, ": ALLOC_STATUS"});
     build_register_model();
     check_all_rw(when);
     for (int t = 0; t < int'(NUM_TENANTS); t++) begin
       expect_read(tenant_addr(t, 'h0C), 32'h0, {when, ": reserved tenant field"});
-      for (int offset = 'h18; offset < 'h40; offset += 4) begin
-        expect_read(tenant_addr(t, offset), 32'h0, {when, ": reserved tenant field"});
-      end
     end
     check_cfg(when);
     require(irq == 1'b0, {when, ": irq"});
@@ -378,14 +452,17 @@ module tb_ctrl;
         // Read-only and reserved fields ignore writes
         logic [15:0] addr;
         case ($urandom_range(
-            5
+            8
         ))
           0: addr = ADDR_ID;
           1: addr = ADDR_STATUS;
           2: addr = ADDR_FAULT_COUNT;
           3: addr = ADDR_FAULT_INFO;
           4: addr = ADDR_FAULT_LINE;
-          default: addr = tenant_addr($urandom_range(15), 'h18 + 4 * $urandom_range(9));
+          5: addr = ADDR_FLIP_STATUS;
+          6: addr = ADDR_ALLOC_STATUS;
+          7: addr = ADDR_FLIP_CMD;
+          default: addr = tenant_addr($urandom_range(15), 'h0C);
         endcase
         apb_write(addr, $urandom);
       end else begin
@@ -394,7 +471,7 @@ module tb_ctrl;
         do begin
           addr = 16'($urandom);
           if ($urandom_range(1) == 0) begin
-            addr = 16'($urandom_range('h70)) | 16'($urandom_range(3));
+            addr = 16'($urandom_range('hC0)) | 16'($urandom_range(3));
           end
         end while (is_mapped(
             addr
@@ -407,8 +484,10 @@ module tb_ctrl;
     check_all_rw("after random accesses");
     expect_read(ADDR_ID, 32'h414B_4D01, "ID after writes");
     expect_read(ADDR_STATUS, 32'h0, "STATUS after writes");
+    expect_read(ADDR_FLIP_STATUS, 32'h0, "FLIP_STATUS after writes");
+    expect_read(ADDR_ALLOC_STATUS, 32'h0, "ALLOC_STATUS after writes");
     for (int t = 0; t < int'(NUM_TENANTS); t++) begin
-      expect_read(tenant_addr(t, 'h18 + 4 * $urandom_range(9)), 32'h0, "reserved tenant field");
+      expect_read(tenant_addr(t, 'h0C), 32'h0, "reserved tenant field");
     end
   endtask
 
@@ -468,10 +547,17 @@ module tb_ctrl;
   bit model_overflow;
   int unsigned faults_sent;
   int unsigned faults_dropped;
+  int unsigned markers_seen;
+  bit marker_next[NUM_FAULT_SOURCES];
 
   function automatic akm_fault_t random_fault(int unsigned source);
     akm_fault_t f;
-    f.kind   = akm_fault_e'($urandom_range(8, 1));
+    f.kind   = akm_fault_e'($urandom_range(9, 1));
+    if (tier_kinds && (source == FSRC_MIG)) begin
+      f.kind = FLT_COPY_ERR;
+    end else if (tier_kinds && (source == FSRC_FRAME)) begin
+      f.kind = FLT_FRAME_ERR;
+    end
     f.source = FAULT_SRC_W'(source);
     f.tenant = TENANT_W'($urandom_range(15));
     f.line   = $urandom;
@@ -500,7 +586,11 @@ module tb_ctrl;
       end
       taken = 0;
       for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
-        if (fault_valid_drive[i]) begin
+        if (fault_valid_drive[i] && (fault_drive[i].kind == FLT_NONE)) begin
+          // A source's report of a fault it had to drop
+          dropped = 1'b1;
+          markers_seen++;
+        end else if (fault_valid_drive[i]) begin
           if (size_before + taken < FAULT_DEPTH) begin
             model_queue.push_back(fault_drive[i]);
             taken++;
@@ -525,8 +615,11 @@ module tb_ctrl;
         bit send;
         send = (fault_traffic || fault_burst != 0) && fault_source_mask[i] &&
             ($urandom_range(99) < fault_percent);
-        fault_valid_drive[i] <= send;
-        if (send) begin
+        fault_valid_drive[i] <= send || marker_next[i];
+        if (marker_next[i]) begin
+          fault_drive[i] <= '{kind: FLT_NONE, source: FAULT_SRC_W'(i), tenant: '0, line: '0};
+          marker_next[i] = 1'b0;
+        end else if (send) begin
           fault_drive[i] <= random_fault(i);
           faults_sent++;
         end
@@ -684,6 +777,184 @@ module tb_ctrl;
       apb_write(ADDR_INT_STATUS, 32'h4);
     end
     require(overflow_clear_collision, "no drop landed in the cycle of a clear");
+  endtask
+
+  // Tiering counter model: every event driven is counted once, two drops in
+  // one cycle count two
+  bit tier_traffic;
+  bit tier_kinds;
+  int unsigned tier_percent;
+  logic [31:0] model_tier[2 * NUM_TENANTS + 2];
+  int unsigned double_drops;
+
+  function automatic logic [15:0] tier_counter_addr(int unsigned index);
+    if (index < NUM_TENANTS) begin
+      return tenant_addr(index, 'h18);
+    end else if (index < 2 * NUM_TENANTS) begin
+      return tenant_addr(index - NUM_TENANTS, 'h1C);
+    end else if (index == 2 * NUM_TENANTS) begin
+      return ADDR_DROPPED_CANDIDATES;
+    end
+    return ADDR_UNTRACKED;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (model_tier[index]) begin
+        model_tier[index] = '0;
+      end
+      untracked_drive <= '0;
+      hot_dropped_drive <= 1'b0;
+      mig_dropped_drive <= 1'b0;
+      promoted_drive <= 1'b0;
+      demoted_drive <= 1'b0;
+      promoted_tenant_drive <= '0;
+      demoted_tenant_drive <= '0;
+    end else begin
+      if (promoted_drive) begin
+        model_tier[promoted_tenant_drive]++;
+      end
+      if (demoted_drive) begin
+        model_tier[NUM_TENANTS+demoted_tenant_drive]++;
+      end
+      model_tier[2*NUM_TENANTS] += 32'(hot_dropped_drive) + 32'(mig_dropped_drive);
+      model_tier[2*NUM_TENANTS+1] += 32'(untracked_drive);
+      if (hot_dropped_drive && mig_dropped_drive) begin
+        double_drops++;
+      end
+
+      promoted_drive <= tier_traffic && ($urandom_range(99) < tier_percent);
+      demoted_drive <= tier_traffic && ($urandom_range(99) < tier_percent);
+      promoted_tenant_drive <= TENANT_W'($urandom);
+      demoted_tenant_drive <= TENANT_W'($urandom);
+      hot_dropped_drive <= tier_traffic && ($urandom_range(99) < tier_percent);
+      mig_dropped_drive <= tier_traffic && ($urandom_range(99) < tier_percent);
+      untracked_drive <= tier_traffic && ($urandom_range(99) < tier_percent) ? 3'($urandom) : '0;
+    end
+  end
+
+  task automatic check_tier_counters(input string when);
+    for (int index = 0; index < 2 * int'(NUM_TENANTS) + 2; index++) begin
+      expect_read(tier_counter_addr(index), model_tier[index], $sformatf(
+                  "%s: tiering counter %0d", when, index));
+    end
+  endtask
+
+  task automatic settle_tier();
+    tier_traffic = 1'b0;
+    run(6);
+  endtask
+
+  task automatic test_tier_counters();
+    // Events at random, with both drop sources often in the same cycle
+    tier_percent = 60;
+    tier_traffic = 1'b1;
+    run(3000);
+    settle_tier();
+    require(double_drops > 100, "too few cycles with two drops");
+    check_tier_counters("after random events");
+
+    // A write sets the value, and later events count on top of it
+    for (int index = 0; index < 2 * int'(NUM_TENANTS) + 2; index++) begin
+      logic [31:0] value;
+      value = $urandom;
+      apb_write(tier_counter_addr(index), value);
+      model_tier[index] = value;
+    end
+    check_tier_counters("after writes");
+    tier_traffic = 1'b1;
+    run(500);
+    settle_tier();
+    check_tier_counters("after writes and events");
+
+    // Carries between the halves and the wrap at 2^32
+    for (int index = 0; index < 2 * int'(NUM_TENANTS) + 2; index++) begin
+      logic [31:0] value;
+      value = ($urandom_range(1) == 0) ? 32'hFFFF_FFF0 : 32'h0000_FFF8;
+      apb_write(tier_counter_addr(index), value);
+      model_tier[index] = value;
+    end
+    tier_percent = 90;
+    tier_traffic = 1'b1;
+    run(400);
+    settle_tier();
+    check_tier_counters("across carries and the wrap");
+    $display("tier_counters: %0d cycles with two drops", double_drops);
+  endtask
+
+  // Status and the bias flip registers, which have no flip engine behind them
+  task automatic test_tier_regs();
+    build_register_model();
+    for (int round = 0; round < 20; round++) begin
+      logic [22:0] frames;
+      logic done;
+      frames = 23'($urandom);
+      done = 1'($urandom);
+      free_frames_drive <= frames;
+      rebuild_done_drive <= done;
+      run(3);
+      expect_read(ADDR_ALLOC_STATUS, {done, 8'b0, frames}, "ALLOC_STATUS");
+    end
+    apb_write(ADDR_FLIP_PAGE, 32'hFFFF_FFFF);
+    model_value[ADDR_FLIP_PAGE] = 32'h03FF_FFFF;
+    apb_write(ADDR_FLIP_CMD, 32'h3);
+    run(20);
+    expect_read(ADDR_FLIP_STATUS, 32'h0, "FLIP_STATUS after a START");
+    expect_read(ADDR_FLIP_CMD, 32'h0, "FLIP_CMD reads zero");
+    expect_read(ADDR_FLIP_PAGE, 32'h03FF_FFFF, "FLIP_PAGE after a START");
+    apb_write(ADDR_TIER_CTRL, 32'hFFFF_FFFF);
+    model_value[ADDR_TIER_CTRL] = 32'h3;
+    apb_write(ADDR_EPOCH_CYCLES, 32'hFFFF_FFFF);
+    model_value[ADDR_EPOCH_CYCLES] = 32'h00FF_FFFF;
+    apb_write(ADDR_FREE_WATERMARK, 32'hFFFF_FFFF);
+    model_value[ADDR_FREE_WATERMARK] = 32'h007F_FFFF;
+    check_all_rw("after tiering writes");
+    check_cfg("after tiering writes");
+  endtask
+
+  // All 16 sources in one cycle, the migration engine and frame allocator
+  // with their own fault types
+  task automatic test_faults16();
+    tier_kinds = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      fault_source_mask = '1;
+      fault_percent = 100;
+      fault_burst = 1;
+      settle_faults();
+      require(model_queue.size() == NUM_FAULT_SOURCES, "sixteen faults of one cycle not queued");
+      for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
+        require(int'(model_queue[i].source) == i, "model queue out of source order");
+      end
+      require(model_queue[15].kind == FLT_FRAME_ERR, "no FRAME_ERR from source 15");
+      check_and_empty_queue($sformatf("sixteen sources, round %0d", round));
+      expect_read(ADDR_INT_STATUS, 32'h0, "no overflow from exactly sixteen faults");
+    end
+  endtask
+
+  // A source's report of a dropped fault sets FAULT_OVERFLOW and takes no entry
+  task automatic test_host_overflow();
+    apb_write(ADDR_INT_ENABLE, 32'h4);
+    marker_next[FSRC_HOST] = 1'b1;
+    settle_faults();
+    require(model_overflow, "model saw no overflow");
+    expect_read(ADDR_FAULT_COUNT, 32'h0, "FAULT_COUNT after an overflow report");
+    expect_read(ADDR_INT_STATUS, 32'h4, "INT_STATUS after an overflow report");
+    require(irq == 1'b1, "no interrupt for an overflow report");
+    apb_write(ADDR_INT_STATUS, 32'h4);
+    model_overflow = 1'b0;
+    run(2);
+    require(irq == 1'b0, "interrupt after the clear");
+
+    // With every other source reporting in the same cycle
+    fault_source_mask = '1;
+    fault_source_mask[FSRC_HOST] = 1'b0;
+    fault_percent = 100;
+    fault_burst = 1;
+    marker_next[FSRC_HOST] = 1'b1;
+    settle_faults();
+    require(model_queue.size() == NUM_FAULT_SOURCES - 1, "faults lost beside an overflow report");
+    check_and_empty_queue("beside an overflow report");
+    require(markers_seen == 2, "overflow reports not seen");
   endtask
 
   // Counter model: every event driven is counted once
@@ -1068,6 +1339,10 @@ module tb_ctrl;
     fault_source_mask = '1;
     fault_percent = 5;
     fault_traffic = 1'b1;
+    tier_percent = 30;
+    tier_traffic = 1'b1;
+    apb_write(ADDR_TIER_CTRL, 32'h3);
+    apb_write(tenant_addr(9, 'h28), 32'h1234);
     apb_write(ADDR_FLUSH_LO, 0);
     apb_write(ADDR_FLUSH_HI, 32'hFFFF_FFFF);
     apb_write(ADDR_FLUSH_CMD, 32'h1);
@@ -1075,12 +1350,14 @@ module tb_ctrl;
     require(irq == 1'b1, "no interrupt before the reset");
     counter_traffic = 1'b0;
     fault_traffic   = 1'b0;
+    tier_traffic    = 1'b0;
     apply_reset(3);
     apb_read(ADDR_ID, rdata);
     require(rdata == 32'h414B_4D01, "ID read in the first cycle after reset");
     expect_read(ADDR_STATUS, 32'h0, "STATUS after reset in mid-flush");
     check_reset_values("after reset in mid-flush");
     check_counters("after reset");
+    check_tier_counters("after reset");
     run_flush(6, 17, 1'b0, "flush after reset");
   endtask
 
@@ -1093,6 +1370,9 @@ module tb_ctrl;
     apb_paddr = '0;
     apb_pwdata = '0;
     cycle_limit = 300000;
+    tier_traffic = 1'b0;
+    tier_kinds = 1'b0;
+    tier_percent = 0;
     set_defaults();
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "regs_reset";
@@ -1111,6 +1391,10 @@ module tb_ctrl;
       "flush_way": test_flush_way();
       "flush_stall": test_flush_stall();
       "reset": test_reset();
+      "tier_counters": test_tier_counters();
+      "tier_regs": test_tier_regs();
+      "faults16": test_faults16();
+      "host_overflow": test_host_overflow();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

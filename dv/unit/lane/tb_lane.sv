@@ -116,6 +116,7 @@ module tb_lane;
   bit tag_fail[TAGS];
   bit tag_mem_err[TAGS];
   bit tag_colour[TAGS];
+  bit tag_both[TAGS];
 
   // Traffic controls
   bit traffic_on;
@@ -388,6 +389,8 @@ module tb_lane;
   int unsigned flips;
   int unsigned frames_freed;
   int unsigned wdones;
+  int unsigned dest_error_percent;
+  int unsigned both_errors;
   int unsigned commit_returns;
   bit tag_commit_wait[TAGS];
 
@@ -468,6 +471,9 @@ module tb_lane;
         junk[32*word+:32] = $urandom();
       end
       store[access_key(access_of(dest, {page, 6'(index)}))] = junk;
+      if (entry_in_hbm(dest) && ($urandom_range(99) < dest_error_percent)) begin
+        write_error_key[access_key(access_of(dest, {page, 6'(index)}))] = 1'b1;
+      end
     end
 
     ops[slot].busy = 1'b1;
@@ -579,6 +585,7 @@ module tb_lane;
 
           colour_used[epoch_value] = cycle;
           tag_looked[tag] = 1'b1;
+          tag_both[tag] = both;
           tag_expect[tag].delete();
           tag_fail[tag] = walk_fails(line[31:6]) || frame_fails(line[31:6]);
           if (hit && tag_write[tag] && !wait_copy) begin
@@ -756,6 +763,7 @@ module tb_lane;
           end
           if (bank.rsp.err) begin
             err_answers++;
+            both_errors += int'(tag_both[tag]);
           end
           tag_busy[tag] = 1'b0;
           line_tag_of.delete(line);
@@ -1181,6 +1189,7 @@ module tb_lane;
     copy_percent = 20;
     copy_min = 10;
     copy_max = 80;
+    dest_error_percent = 3;
     setup_migration(16);
     run_traffic(10000);
     finish_ops(30000);
@@ -1191,6 +1200,8 @@ module tb_lane;
       require(kind_count[kind] != 0, named.name());
     end
     require(commits >= 10, "ten commits");
+    require(both_errors != 0, "a write to both places whose second write failed");
+    $display("  %0d writes to both places answered with an error", both_errors);
   endtask
 
   // Writes park while their line is copied and after the last copy, and
@@ -1257,6 +1268,8 @@ module tb_lane;
     mig_lookup.epoch = 1'b0;
     epoch_value = 1'b0;
     mig_on = 1'b0;
+    dest_error_percent = 0;
+    both_errors = 0;
     mig_percent = 0;
     flight_percent = 0;
     copy_percent = 20;
