@@ -13,7 +13,7 @@ module akm_ctrl_tier_counters
     akm_tier_stat_if.ctrl tier,
 
     input logic [NUM_COUNTERS-1:0] write_valid,
-    input logic [APB_DATA_W-1:0] write_value,
+    input logic [  APB_DATA_W-1:0] write_value,
 
     input  logic [COUNTER_INDEX_W-1:0] read_index,
     output logic [     APB_DATA_W-1:0] read_value
@@ -38,7 +38,7 @@ module akm_ctrl_tier_counters
         delta_q[DEMOTIONS_FIRST+t] <= DELTA_W'(tier.demoted
                                               && (tier.demoted_tenant == TENANT_W'(t)));
       end
-      delta_q[COUNTER_DROPPED] <= DELTA_W'(tier.hot_dropped) + DELTA_W'(tier.mig_dropped);
+      delta_q[COUNTER_DROPPED]   <= DELTA_W'(tier.hot_dropped) + DELTA_W'(tier.mig_dropped);
       delta_q[COUNTER_UNTRACKED] <= DELTA_W'(tier.untracked);
     end
   end

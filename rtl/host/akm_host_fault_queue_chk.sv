@@ -5,13 +5,13 @@ module akm_host_fault_queue_chk
     parameter  int unsigned DEPTH   = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               overflow,
-    input logic               head_valid,
-    input logic [COUNT_W-1:0] count,
-    input logic               fault_valid,
-    input akm_fault_e         fault_kind
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     overflow,
+    input logic                     head_valid,
+    input logic       [COUNT_W-1:0] count,
+    input logic                     fault_valid,
+    input akm_fault_e               fault_kind
 );
 
   // Every drop is followed by an overflow report
@@ -22,7 +22,9 @@ module akm_host_fault_queue_chk
 
   overflow_report_only_after_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fault_valid && (fault_kind == FLT_NONE) |-> $past(overflow))
+      fault_valid && (fault_kind == FLT_NONE) |-> $past(
+      overflow
+  ))
   else $error("%m: overflow report without a drop");
 
   // Entries keep moving

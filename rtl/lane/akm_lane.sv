@@ -203,8 +203,7 @@ module akm_lane
   assign route_hold = route_valid && route_req.write && mig.hit && mig.write_both
       && !mig.write_wait;
   assign replay_take = replay_valid && route_room && !route_hold;
-  assign translate_take = translate_valid && tlb_hit && route_room && !route_hold
-      && !replay_valid;
+  assign translate_take = translate_valid && tlb_hit && route_room && !route_hold && !replay_valid;
   assign route_load = replay_take || translate_take;
   assign translate_leave = translate_take || (alloc_valid && alloc_ready);
   assign route_next_req = replay_take ? replay_req : translate_req;
@@ -217,10 +216,10 @@ module akm_lane
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       route_valid <= 1'b0;
-      wake_last <= 1'b0;
+      wake_last   <= 1'b0;
     end else begin
       route_valid <= route_load;
-      wake_last <= mig.wake;
+      wake_last   <= mig.wake;
     end
   end
 
@@ -437,7 +436,7 @@ module akm_lane
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank.rsp_valid <= 1'b0;
+      bank.rsp_valid  <= 1'b0;
       mig.wdone_valid <= 1'b0;
     end else begin
       bank.rsp_valid <= rsp_final || err_valid;

@@ -3,31 +3,31 @@ module akm_lane_chk
   import akm_pkg::*;
   import akm_lane_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          bank_req_valid,
-    input logic          bank_req_ready,
-    input akm_lane_req_t bank_req,
-    input logic          mem_req_valid,
-    input logic          mem_req_ready,
-    input akm_mem_req_t  mem_req,
-    input logic          out_push,
-    input logic          out_push_ready,
-    input logic          err_push,
-    input logic          err_push_ready,
-    input logic          route_valid,
-    input logic          first_push,
-    input logic          err_push_tracked,
-    input logic          route_tracked,
-    input logic [MIG_SLOT_W-1:0] mig_slot,
-    input logic [LINE_IN_PAGE_W-1:0] route_line_in_page,
-    input logic          wdone_valid,
-    input logic [MIG_SLOT_W-1:0] wdone_slot,
-    input logic [LINE_IN_PAGE_W-1:0] wdone_line_in_page,
-    input logic          park_push,
-    input logic [PARK_COUNT_W-1:0] park_count,
-    input logic [PARK_COUNT_W-1:0] front_writes,
-    input logic          second_valid
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               bank_req_valid,
+    input logic                               bank_req_ready,
+    input akm_lane_req_t                      bank_req,
+    input logic                               mem_req_valid,
+    input logic                               mem_req_ready,
+    input akm_mem_req_t                       mem_req,
+    input logic                               out_push,
+    input logic                               out_push_ready,
+    input logic                               err_push,
+    input logic                               err_push_ready,
+    input logic                               route_valid,
+    input logic                               first_push,
+    input logic                               err_push_tracked,
+    input logic                               route_tracked,
+    input logic          [    MIG_SLOT_W-1:0] mig_slot,
+    input logic          [LINE_IN_PAGE_W-1:0] route_line_in_page,
+    input logic                               wdone_valid,
+    input logic          [    MIG_SLOT_W-1:0] wdone_slot,
+    input logic          [LINE_IN_PAGE_W-1:0] wdone_line_in_page,
+    input logic                               park_push,
+    input logic          [  PARK_COUNT_W-1:0] park_count,
+    input logic          [  PARK_COUNT_W-1:0] front_writes,
+    input logic                               second_valid
 );
 
   // Writes that the migration engine expects a completion for
@@ -86,8 +86,10 @@ module akm_lane_chk
   wdone_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
       wdone_valid |-> write_open[wdone_slot][wdone_line_in_page])
-  else $error("%m: completion for slot %0d line %0d with no write out", wdone_slot,
-                wdone_line_in_page);
+  else
+    $error(
+        "%m: completion for slot %0d line %0d with no write out", wdone_slot, wdone_line_in_page
+    );
 
   one_write_per_line :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,8 +101,8 @@ module akm_lane_chk
   park_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       park_count + front_writes <= PARK_COUNT_W'(LANE_PARK))
-  else $error("%m: %0d parked and %0d writes on their way exceed the park", park_count,
-                front_writes);
+  else
+    $error("%m: %0d parked and %0d writes on their way exceed the park", park_count, front_writes);
 
   park_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -46,11 +46,11 @@ module akm_lane_park
 
   // Slot choice
   always_comb begin
-    free_found = 1'b0;
-    free_index = '0;
+    free_found  = 1'b0;
+    free_index  = '0;
     ready_found = 1'b0;
     ready_index = '0;
-    used_count = '0;
+    used_count  = '0;
     for (int index = LANE_PARK - 1; index >= 0; index--) begin
       if (slot_state[index] == PARK_FREE) begin
         free_found = 1'b1;

@@ -57,7 +57,7 @@ module akm_lane_track
   logic rsp_second;
 
   assign issue_index = write_index_of(issue_tag);
-  assign rsp_index   = write_index_of(rsp_tag);
+  assign rsp_index = write_index_of(rsp_tag);
 
   // Answer of the first of two writes is absorbed
   assign rsp_second = rsp_write && write_second[rsp_index];

@@ -29,8 +29,13 @@ module akm_fault_queue_chk #(
   // Exactly as many reports are taken as fit, and the dropped ones are the
   // newest of the cycle
   take_all_that_fit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $countones(taken) == (($countones(report_valid) < room) ? $countones(report_valid) : room))
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      taken
+  ) == (($countones(
+      report_valid
+  ) < room) ? $countones(
+      report_valid
+  ) : room))
   else $error("%m: reports taken do not match those made and the free entries");
 
   for (genvar j = 1; j < INPUTS; j++) begin : g_order
@@ -41,14 +46,19 @@ module akm_fault_queue_chk #(
   end
 
   overflow_on_drop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      overflow == ((report_valid & ~taken) != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) overflow == ((report_valid & ~taken) != '0))
   else $error("%m: overflow does not match the drops");
 
   count_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##1 $past(rst_n) |-> int'(count) == int'($past(count)) + $countones($past(taken))
-          - ($past(pop_fire) ? 1 : 0))
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(
+      rst_n
+  ) |-> int'(count) == int'($past(
+      count
+  )) + $countones(
+      $past(taken)
+  ) - ($past(
+      pop_fire
+  ) ? 1 : 0))
   else $error("%m: count does not follow takes and pops");
 
 endmodule

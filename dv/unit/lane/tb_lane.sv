@@ -297,6 +297,7 @@ module tb_lane;
         tag_fail[tag] = 1'b0;
         tag_mem_err[tag] = 1'b0;
         tag_commit_wait[tag] = 1'b0;
+        tag_waiting[tag] = 1'b0;
         line_tag_of[bank.req.line] = tag;
         open_count++;
         issued++;
@@ -307,7 +308,7 @@ module tb_lane;
         bit [31:0] line;
         bit [25:0] page;
         bit write;
-        tag = -1;
+        tag   = -1;
         write = ($urandom_range(99) < write_percent);
         if (traffic_on && (open_count < open_limit) && ($urandom_range(99) < offer_percent)) begin
           if ((op_slot.num() != 0) && ($urandom_range(99) < flight_percent)) begin
@@ -390,6 +391,19 @@ module tb_lane;
   int unsigned frames_freed;
   int unsigned wdones;
   int unsigned dest_error_percent;
+
+  // Early wakes: the engine may pulse wake in the cycle before its table
+  // shows the copy as done, and then stays quiet for a while, so a write
+  // that misses such a wake is not rescued by the next one
+  localparam int unsigned WAKE_DEADLINE = 400;
+  localparam int unsigned QUIET_CYCLES = 500;
+  int unsigned early_wake_percent;
+  longint quiet_until;
+  int ack_slot[$];
+  int ack_line[$];
+  bit tag_waiting[TAGS];
+  longint tag_deadline[TAGS];
+  int unsigned early_wakes;
   int unsigned both_errors;
   int unsigned commit_returns;
   bit tag_commit_wait[TAGS];
@@ -495,8 +509,8 @@ module tb_lane;
   // answers, then the engine's own progress.
   always @(posedge clk) begin
     if (!rst_n) begin
-      mig_lookup.hit <= 1'b0;
-      mig_lookup.wake <= 1'b0;
+      mig_lookup.hit   <= 1'b0;
+      mig_lookup.wake  <= 1'b0;
       mig_lookup.epoch <= epoch_value;
     end else begin
       bit wake_next;
@@ -569,6 +583,8 @@ module tb_lane;
             kind = read_dest ? KIND_READ_DEST : KIND_READ_HOME;
           end
           kind_count[kind]++;
+          tag_waiting[tag]  = wait_copy;
+          tag_deadline[tag] = (wait_copy && mig_lookup.wake) ? cycle + WAKE_DEADLINE : 0;
           if (kind == KIND_WAIT_COMMIT) begin
             tag_commit_wait[tag] = 1'b1;
           end else if (tag_commit_wait[tag] && !wait_copy) begin
@@ -622,6 +638,21 @@ module tb_lane;
         end
       end
 
+      // Every write parked before or in a wake cycle comes back for a new
+      // lookup soon after
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (tag_waiting[tag] && mig_lookup.wake && (tag_deadline[tag] == 0)) begin
+          tag_deadline[tag] = cycle + WAKE_DEADLINE;
+        end
+        if (tag_waiting[tag] && (tag_deadline[tag] != 0) && (cycle > tag_deadline[tag])) begin
+          $display("ERROR parked write of line %h not looked up again %0d cycles after a wake",
+                   tag_line[tag], WAKE_DEADLINE);
+          errors++;
+          tag_deadline[tag] = 0;
+          tag_waiting[tag]  = 1'b0;
+        end
+      end
+
       // Memory requests of the lane
       while (log_index < request_log.size()) begin
         request_t request;
@@ -634,8 +665,8 @@ module tb_lane;
         if (request.source != int'(LANE)) begin
           continue;
         end
-        tag  = int'(request.tag[LANE_TAG_W-1:0]);
-        line = tag_line[tag];
+        tag   = int'(request.tag[LANE_TAG_W-1:0]);
+        line  = tag_line[tag];
         match = -1;
         if (tag_busy[tag]) begin
           foreach (tag_expect[tag][index]) begin
@@ -745,13 +776,15 @@ module tb_lane;
                      page_entry[line[31:6]][23]);
             errors++;
           end
-          if (!bank.rsp.err && !tag_write[tag] && !line_unknown.exists(line)
-              && (bank.rsp.data != line_data[line])) begin
+          if (!bank.rsp.err && !tag_write[tag] && !line_unknown.exists(
+                  line
+              ) && (bank.rsp.data != line_data[line])) begin
             $display("ERROR line %h read wrong data", line);
             errors++;
           end
-          if (tag_write[tag] && op_slot.exists(line[31:6])
-              && write_open[op_slot[line[31:6]]][line[5:0]]) begin
+          if (tag_write[tag] && op_slot.exists(
+                  line[31:6]
+              ) && write_open[op_slot[line[31:6]]][line[5:0]]) begin
             $display("ERROR write of line %h answered without its completion", line);
             errors++;
           end
@@ -785,9 +818,23 @@ module tb_lane;
         op_slot.delete(ops[slot].page);
         ops[slot].busy = 1'b0;
         mig.shoot_valid <= 1'b0;
-        shooting = 1'b0;
+        shooting  = 1'b0;
         wake_next = 1'b1;
         commits++;
+      end
+
+      // Copies acknowledged after an early wake
+      while (ack_slot.size() != 0) begin
+        int slot;
+        int lip;
+        bit [31:0] line;
+        slot = ack_slot.pop_front();
+        lip = ack_line.pop_front();
+        line = {ops[slot].page, 6'(lip)};
+        store[access_key(access_of(ops[slot].dest, line))] =
+            peek(access_key(access_of(page_entry[ops[slot].page], line)));
+        ops[slot].copying[lip] = 1'b0;
+        ops[slot].copied[lip] = 1'b1;
       end
 
       // Copies and commits
@@ -796,23 +843,35 @@ module tb_lane;
           for (int lip = 0; lip < LINES_PER_PAGE; lip++) begin
             bit [31:0] line;
             line = {ops[slot].page, 6'(lip)};
-            if (ops[slot].copying[lip] && (ops[slot].due[lip] <= cycle)) begin
-              store[access_key(access_of(ops[slot].dest, line))] =
-                  peek(access_key(access_of(page_entry[ops[slot].page], line)));
-              ops[slot].copying[lip] = 1'b0;
-              ops[slot].copied[lip]  = 1'b1;
+            if (ops[slot].copying[lip] && (ops[slot].due[lip] <= cycle)
+                && (cycle >= quiet_until)) begin
               wake_next = 1'b1;
-            end else if (!ops[slot].copying[lip] && !ops[slot].copied[lip]
-                         && !line_write_busy(line) && ($urandom_range(999) < copy_percent)) begin
+              if ((early_wakes < 10) && ($urandom_range(99) < early_wake_percent)) begin
+                ack_slot.push_back(slot);
+                ack_line.push_back(lip);
+                quiet_until = cycle + QUIET_CYCLES;
+                early_wakes++;
+              end else begin
+                store[access_key(access_of(ops[slot].dest, line))] =
+                    peek(access_key(access_of(page_entry[ops[slot].page], line)));
+                ops[slot].copying[lip] = 1'b0;
+                ops[slot].copied[lip] = 1'b1;
+              end
+            end else if (!ops[slot].copying[lip] && !ops[slot].copied[lip] && !line_write_busy(
+                    line
+                ) && ($urandom_range(
+                    999
+                ) < copy_percent)) begin
               ops[slot].copying[lip] = 1'b1;
               ops[slot].due[lip] = cycle + longint'($urandom_range(copy_max, copy_min));
             end
           end
-          if ((ops[slot].copied == '1) && (write_open[slot] == '0) && !shooting) begin
+          if ((ops[slot].copied == '1) && (write_open[slot] == '0) && !shooting
+              && (cycle >= quiet_until)) begin
             ops[slot].committing = 1'b1;
             poke_entry(REMAP_BASE, ops[slot].page, ops[slot].dest);
             mig.shoot_valid <= 1'b1;
-            mig.shoot_page <= ops[slot].page;
+            mig.shoot_page  <= ops[slot].page;
             shooting = 1'b1;
           end
         end
@@ -833,8 +892,8 @@ module tb_lane;
         frames_to_free.delete();
         flip_colour = epoch_value;
         epoch_value = !epoch_value;
-        flip_wait = 1'b1;
-        flip_cycle = cycle;
+        flip_wait   = 1'b1;
+        flip_cycle  = cycle;
         flips++;
       end
       mig_lookup.epoch <= epoch_value;
@@ -1213,6 +1272,7 @@ module tb_lane;
     copy_percent = 8;
     copy_min = 80;
     copy_max = 250;
+    early_wake_percent = 2;
     setup_migration(6);
     run_traffic(12000);
     finish_ops(30000);
@@ -1220,6 +1280,8 @@ module tb_lane;
     require(kind_count[KIND_WRITE_WAIT] >= 50, "50 writes parked for a copy");
     require(kind_count[KIND_WAIT_COMMIT] >= 5, "5 writes parked for a commit");
     require(commit_returns >= 5, "5 parked writes sent to the new home after a commit");
+    require(early_wakes == 10, "ten early wakes");
+    $display("  %0d early wakes", early_wakes);
     require(commits >= 10, "ten commits");
   endtask
 
@@ -1269,6 +1331,9 @@ module tb_lane;
     epoch_value = 1'b0;
     mig_on = 1'b0;
     dest_error_percent = 0;
+    early_wake_percent = 0;
+    quiet_until = 0;
+    early_wakes = 0;
     both_errors = 0;
     mig_percent = 0;
     flight_percent = 0;
