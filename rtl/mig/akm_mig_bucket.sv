@@ -1,0 +1,92 @@
+// Migration token buckets, one per tenant.
+// A bucket counts whole tokens with an 8-bit fraction, gains RATE / 256
+// tokens every cycle and stops at its depth. The fraction's carry is added one
+// cycle late, so no add in one stage is wider than the token count.
+module akm_mig_bucket
+  import akm_pkg::*;
+  import akm_mig_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_TENANTS-1:0][TOKEN_W-1:0] rate,
+    input logic [NUM_TENANTS-1:0][TOKEN_W-1:0] depth,
+
+    input logic                charge_valid,
+    input logic [TENANT_W-1:0] charge_tenant,
+    input logic                refund_valid,
+    input logic [TENANT_W-1:0] refund_tenant,
+
+    output logic [NUM_TENANTS-1:0] tokens_ok
+);
+
+  localparam int unsigned FRACTION_W = 8;
+  localparam int unsigned SUM_W = TOKEN_W + 2;
+  localparam logic [TOKEN_W-1:0] MIN_DEPTH = TOKEN_W'(PAGE_TOKENS);
+  localparam logic signed [SUM_W-1:0] PAGE = SUM_W'(PAGE_TOKENS);
+
+  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] tokens;
+  logic [NUM_TENANTS-1:0][FRACTION_W-1:0] fraction;
+  logic [NUM_TENANTS-1:0] carry;
+  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] rate_seen;
+  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] depth_seen;
+
+  for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_tenant
+    logic [TOKEN_W-1:0] full;
+    logic [FRACTION_W:0] fraction_sum;
+    logic signed [SUM_W-1:0] delta;
+    logic signed [SUM_W-1:0] sum;
+    logic charged;
+    logic refunded;
+    logic rewritten;
+
+    assign full = (depth[tenant] < MIN_DEPTH) ? MIN_DEPTH : depth[tenant];
+    assign charged = charge_valid && (charge_tenant == TENANT_W'(tenant));
+    assign refunded = refund_valid && (refund_tenant == TENANT_W'(tenant));
+    assign rewritten = (rate[tenant] != rate_seen[tenant]) || (depth[tenant] != depth_seen[tenant]);
+    assign fraction_sum = {1'b0, fraction[tenant]} + {1'b0, rate[tenant][FRACTION_W-1:0]};
+
+    always_comb begin
+      delta = SUM_W'(rate[tenant][TOKEN_W-1:FRACTION_W]) + SUM_W'(carry[tenant]);
+      if (charged) begin
+        delta = delta - PAGE;
+      end
+      if (refunded) begin
+        delta = delta + PAGE;
+      end
+      sum = $signed({2'b00, tokens[tenant]}) + delta;
+    end
+
+    // A zero rate means unregulated, and the bucket stays full
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        tokens[tenant] <= '0;
+        fraction[tenant] <= '0;
+        carry[tenant] <= 1'b0;
+        rate_seen[tenant] <= '0;
+        depth_seen[tenant] <= '0;
+        tokens_ok[tenant] <= 1'b0;
+      end else begin
+        rate_seen[tenant]  <= rate[tenant];
+        depth_seen[tenant] <= depth[tenant];
+        if (rewritten || (rate[tenant] == '0)) begin
+          tokens[tenant] <= full;
+          fraction[tenant] <= '0;
+          carry[tenant] <= 1'b0;
+          tokens_ok[tenant] <= 1'b1;
+        end else if (sum >= $signed({2'b00, full})) begin
+          tokens[tenant] <= full;
+          fraction[tenant] <= '0;
+          carry[tenant] <= 1'b0;
+          tokens_ok[tenant] <= 1'b1;
+        end else begin
+          tokens[tenant] <= (sum < 0) ? '0 : sum[TOKEN_W-1:0];
+          fraction[tenant] <= fraction_sum[FRACTION_W-1:0];
+          carry[tenant] <= fraction_sum[FRACTION_W];
+          tokens_ok[tenant] <= (sum >= PAGE);
+        end
+      end
+    end
+  end
+
+endmodule

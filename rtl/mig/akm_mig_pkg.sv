@@ -1,0 +1,45 @@
+// Slot states and memory tags of the migration engine
+package akm_mig_pkg;
+  import akm_pkg::*;
+
+  // Slots 0 to 5 promote, slot 6 demotes; the flip slot is not built
+  localparam int unsigned OPS = MIG_FLIP_SLOT;
+  localparam int unsigned PROMOTE_SLOTS = MIG_DEMOTE_SLOT;
+  localparam int unsigned BUFFER_W = $clog2(MIG_COPY_BUFFERS);
+  localparam int unsigned TENANT_CAP = 4;
+  localparam int unsigned PAGE_TOKENS = LINES_PER_PAGE;
+
+  // Copy reads and writes in flight per slot: every buffer and every line
+  localparam int unsigned OUTSTANDING_W = $clog2(MIG_COPY_BUFFERS + LINES_PER_PAGE + 1);
+
+  // Memory tag: the slot on top, then the line for a write, or a kind bit
+  // and the buffer for a read
+  localparam int unsigned TAG_SLOT_LSB = MEM_TAG_W - MIG_SLOT_W;
+  localparam int unsigned TAG_TABLE_BIT = TAG_SLOT_LSB - 1;
+  localparam int unsigned TAG_BUFFER_LSB = 1;
+
+  typedef enum logic [3:0] {
+    SLOT_IDLE = 4'd0,
+    SLOT_CHECK = 4'd1,
+    SLOT_READ = 4'd2,
+    SLOT_TAKE = 4'd3,
+    SLOT_TAKE_WAIT = 4'd4,
+    SLOT_COPY = 4'd5,
+    SLOT_COMMIT = 4'd6,
+    SLOT_COMMIT_WAIT = 4'd7,
+    SLOT_SHOOT = 4'd8,
+    SLOT_DROP = 4'd9,
+    SLOT_ABORT = 4'd10,
+    SLOT_DRAIN_WAIT = 4'd11,
+    SLOT_DRAINING = 4'd12,
+    SLOT_FREE = 4'd13
+  } akm_mig_state_e;
+
+  // What a slot leaving through SLOT_DROP still owes
+  typedef struct packed {
+    logic report;
+    logic count;
+    logic refund;
+  } akm_mig_drop_t;
+
+endpackage
