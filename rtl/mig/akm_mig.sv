@@ -478,7 +478,7 @@ module akm_mig
     end
   end
 
-  assign cand.pop_valid = promote_take || quota_drop_head;
+  assign cand.pop_valid = (promote_take || quota_drop_head) && rst_n;
   assign cand.pop_tenant = quota_drop_head ? quota_drop_tenant : pick_tenant;
   assign charge_valid = demote_take || promote_take;
   assign charge_tenant = alloc_tenant;
@@ -597,10 +597,10 @@ module akm_mig
     end
   end
 
-  assign shootdown.write_valid = commit_sending;
+  assign shootdown.write_valid = commit_sending && rst_n;
   assign shootdown.write_page  = slot_page[commit_slot];
   assign shootdown.write_entry = slot_dest[commit_slot];
-  assign shootdown.shoot_valid = shoot_busy;
+  assign shootdown.shoot_valid = shoot_busy && rst_n;
   assign shootdown.shoot_page  = slot_page[shoot_slot];
 
   // Drops, refunds and faults, one of each per cycle

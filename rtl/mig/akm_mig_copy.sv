@@ -105,6 +105,7 @@ module akm_mig_copy
   logic [BANK_W-1:0] second_bank;
 
   logic push_valid;
+  logic queue_valid;
   // Only the checker reads it, because a grant is made only with room
   // verilator lint_off UNUSEDSIGNAL
   logic push_ready;
@@ -297,11 +298,14 @@ module akm_mig_copy
       .push_valid(push_valid),
       .push_ready(push_ready),
       .push_data(push_req),
-      .pop_valid(mem.req_valid),
+      .pop_valid(queue_valid),
       .pop_ready(mem.req_ready),
       .pop_data(mem.req),
       .count(queue_count)
   );
+
+  // The queue's count is unknown until the first reset edge
+  assign mem.req_valid = queue_valid && rst_n;
 
   // Copy buffers of all slots
   akm_ram_1r1w #(

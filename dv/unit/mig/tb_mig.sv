@@ -1,0 +1,1643 @@
+// Migration engine testbench: lanes, banks, tracker, allocator, remap port and memory as models
+module tb_mig;
+  import akm_pkg::*;
+
+  localparam bit [21:0] REMAP_BASE = 22'h00400;
+  localparam bit [21:0] FIRST_FRAME = 22'h02000;
+  localparam int FRAMES = 96;
+  localparam int LANES = NUM_BANKS;
+
+  // Memory line key: bit 32 set for DDR5 (flat line), clear for HBM (HBM line)
+  typedef bit [32:0] key_t;
+
+  typedef struct {
+    akm_mem_req_t req;
+    longint due;
+    key_t key;
+  } mem_pending_t;
+
+  typedef struct {
+    bit write;
+    bit [31:0] line;
+    bit [DATA_W-1:0] data;
+    longint ready_at;
+    int state;
+    bit hit;
+    bit [2:0] slot;
+    bit proceed;
+    int colour;
+    int parts;
+    bit slow_dest;
+  } access_t;
+
+  typedef struct {
+    int id;
+    key_t key;
+    bit write;
+    longint due;
+    bit [21:0] frame;
+    bit to_frame;
+  } lane_op_t;
+
+  localparam int WAITING = 0;
+  localparam int LOOKED_UP = 1;
+  localparam int PARKED = 2;
+  localparam int ROUTED = 3;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  longint cycle_limit;
+  string test_name;
+  int errors;
+
+  akm_cfg_if cfg ();
+  akm_mig_lookup_if lookup[NUM_BANKS] ();
+  akm_shootdown_if shootdown ();
+  akm_wbb_query_if wbb[NUM_BANKS] ();
+  akm_candidate_if cand ();
+  akm_frame_if frame ();
+  akm_mem_if mem ();
+  akm_tier_stat_if stat ();
+  akm_fault_if fault ();
+
+  // Lane and bank ports as arrays, so that loops can index them
+  logic lk_valid[LANES];
+  logic [PAGE_W-1:0] lk_page[LANES];
+  logic [LINE_IN_PAGE_W-1:0] lk_line[LANES];
+  logic lk_write[LANES];
+  logic lk_wdone_valid[LANES];
+  logic [MIG_SLOT_W-1:0] lk_wdone_slot[LANES];
+  logic [LINE_IN_PAGE_W-1:0] lk_wdone_line[LANES];
+  logic [1:0] lk_epoch_busy[LANES];
+  logic an_hit[LANES];
+  logic [MIG_SLOT_W-1:0] an_slot[LANES];
+  logic an_read_dest[LANES];
+  logic an_write_both[LANES];
+  logic an_write_wait[LANES];
+  akm_remap_entry_t an_dest[LANES];
+  logic an_wake[LANES];
+  logic an_epoch[LANES];
+  logic wq_valid[LANES];
+  logic [LINE_ADDR_W-1:0] wq_line[LANES];
+  logic wq_busy[LANES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign lookup[lane].valid = lk_valid[lane];
+    assign lookup[lane].page = lk_page[lane];
+    assign lookup[lane].line_in_page = lk_line[lane];
+    assign lookup[lane].write = lk_write[lane];
+    assign lookup[lane].wdone_valid = lk_wdone_valid[lane];
+    assign lookup[lane].wdone_slot = lk_wdone_slot[lane];
+    assign lookup[lane].wdone_line_in_page = lk_wdone_line[lane];
+    assign lookup[lane].epoch_busy = lk_epoch_busy[lane];
+    assign an_hit[lane] = lookup[lane].hit;
+    assign an_slot[lane] = lookup[lane].slot;
+    assign an_read_dest[lane] = lookup[lane].read_dest;
+    assign an_write_both[lane] = lookup[lane].write_both;
+    assign an_write_wait[lane] = lookup[lane].write_wait;
+    assign an_dest[lane] = lookup[lane].dest;
+    assign an_wake[lane] = lookup[lane].wake;
+    assign an_epoch[lane] = lookup[lane].epoch;
+    assign wq_valid[lane] = wbb[lane].valid;
+    assign wq_line[lane] = wbb[lane].line;
+    assign wbb[lane].busy = wq_busy[lane];
+  end
+
+  akm_mig dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .lookup(lookup),
+      .shootdown(shootdown),
+      .wbb(wbb),
+      .cand(cand),
+      .frame(frame),
+      .mem(mem),
+      .stat(stat),
+      .fault(fault)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > cycle_limit) begin
+      $display("ERROR watchdog: no result after %0d cycles", cycle_limit);
+      $fatal(1);
+    end
+  end
+
+  // ---------------------------------------------------------------- memory
+  bit [DATA_W-1:0] store[key_t];
+  bit read_error_key[key_t];
+  bit write_error_key[key_t];
+  int unsigned min_latency = 20;
+  int unsigned max_latency = 80;
+  int unsigned stall_percent = 10;
+
+  function automatic key_t ddr_key(input bit [31:0] line);
+    return {1'b1, line};
+  endfunction
+
+  function automatic key_t hbm_key(input bit [21:0] frame_number, input bit [5:0] index);
+    return {1'b0, 4'b0, frame_number, index};
+  endfunction
+
+  function automatic key_t home_key(input akm_remap_entry_t entry, input bit [31:0] line);
+    return entry.in_hbm ? hbm_key(entry.frame, line[5:0]) : ddr_key(line);
+  endfunction
+
+  function automatic bit [DATA_W-1:0] peek(input key_t key);
+    return store.exists(key) ? store[key] : '0;
+  endfunction
+
+  function automatic key_t table_key(input bit [25:0] page);
+    bit [33:0] addr;
+    addr = (34'(REMAP_BASE) << 12) + (34'(page) << 2);
+    return {1'b0, 4'b0, addr[33:6]};
+  endfunction
+
+  function automatic akm_remap_entry_t table_entry(input bit [25:0] page);
+    bit [DATA_W-1:0] line;
+    line = peek(table_key(page));
+    return line[32*page[3:0]+:32];
+  endfunction
+
+  function automatic void set_table_entry(input bit [25:0] page, input akm_remap_entry_t entry);
+    bit [DATA_W-1:0] line;
+    line = peek(table_key(page));
+    line[32*page[3:0]+:32] = entry;
+    store[table_key(page)] = line;
+  endfunction
+
+  function automatic bit [DATA_W-1:0] random_data();
+    bit [DATA_W-1:0] data;
+    for (int word = 0; word < DATA_W / 32; word++) begin
+      data[32*word+:32] = $urandom();
+    end
+    return data;
+  endfunction
+
+  // The engine's own memory source
+  mem_pending_t mem_pending[$];
+  bit mem_busy[key_t];
+  int unsigned copy_reads;
+  int unsigned copy_writes;
+  int unsigned table_reads;
+  bit [DATA_W-1:0] hbm_written[key_t];
+
+  function automatic void mem_accept(input akm_mem_req_t req);
+    mem_pending_t entry;
+    bit hbm;
+    hbm = (req.port < NUM_HBM_PORTS);
+    if (req.port >= NUM_MEM_PORTS) begin
+      $display("ERROR mem: port %0d out of range", req.port);
+      errors++;
+    end
+    if (req.addr[5:0] != 0 || (req.write && req.strb != '1)) begin
+      $display("ERROR mem: request %h not a whole aligned line", req.addr);
+      errors++;
+    end
+    if (hbm) begin
+      bit [27:0] hbm_line;
+      hbm_line = req.addr[33:6];
+      if (req.addr[37:34] != 0 || int'(hbm_line[1:0] ^ hbm_line[7:6]) != int'(req.port)) begin
+        $display("ERROR mem: HBM address %h on port %0d", req.addr, req.port);
+        errors++;
+      end
+      entry.key = {1'b0, 4'b0, hbm_line};
+    end else begin
+      bit [31:0] line;
+      line = req.addr[37:6];
+      if (4 + int'(line[0] ^ line[6] ^ line[12]) != int'(req.port)) begin
+        $display("ERROR mem: DDR address %h on port %0d", req.addr, req.port);
+        errors++;
+      end
+      entry.key = ddr_key(line);
+    end
+    if (mem_busy.exists(entry.key)) begin
+      $display("ERROR mem: second access to line %h while one is in flight", entry.key);
+      errors++;
+    end
+    mem_busy[entry.key] = 1'b1;
+    entry.req = req;
+    entry.due = cycle + longint'($urandom_range(max_latency, min_latency));
+    mem_pending.push_back(entry);
+    if (!req.write && hbm && req.addr[33:12] >= REMAP_BASE &&
+        req.addr[33:12] < REMAP_BASE + 22'h10000) begin
+      table_reads++;
+    end else if (req.write) begin
+      copy_writes++;
+    end else begin
+      copy_reads++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (mem.req_valid === 1'b1) begin
+        $display("ERROR mem: request while in reset");
+        errors++;
+      end
+      mem_pending.delete();
+      mem_busy.delete();
+      mem.req_ready <= 1'b0;
+      mem.rsp_valid <= 1'b0;
+    end else begin
+      int pick;
+      if (mem.req_valid && mem.req_ready) begin
+        mem_accept(mem.req);
+      end
+      pick = -1;
+      foreach (mem_pending[index]) begin
+        if (pick < 0 && mem_pending[index].due <= cycle) begin
+          pick = index;
+        end
+      end
+      if (pick >= 0) begin
+        mem_pending_t entry;
+        akm_mem_rsp_t rsp;
+        entry = mem_pending[pick];
+        mem_pending.delete(pick);
+        mem_busy.delete(entry.key);
+        rsp.write = entry.req.write;
+        rsp.tag = entry.req.tag;
+        rsp.data = '0;
+        rsp.resp = AXI_RESP_OKAY;
+        if (entry.req.write) begin
+          if (write_error_key.exists(entry.key)) begin
+            rsp.resp = AXI_RESP_SLVERR;
+          end else begin
+            store[entry.key] = entry.req.data;
+            if (!entry.key[32]) begin
+              hbm_written[entry.key] = entry.req.data;
+            end
+          end
+        end else if (read_error_key.exists(entry.key)) begin
+          rsp.resp = AXI_RESP_SLVERR;
+        end else begin
+          rsp.data = peek(entry.key);
+        end
+        mem.rsp_valid <= 1'b1;
+        mem.rsp <= rsp;
+      end else begin
+        mem.rsp_valid <= 1'b0;
+      end
+      mem.req_ready <= ($urandom_range(99) >= stall_percent);
+    end
+  end
+
+  // ------------------------------------------------------- pages and homes
+  akm_remap_entry_t home[bit [25:0]];
+  akm_remap_entry_t home_before[bit [25:0]];
+  longint home_since[bit [25:0]];
+  bit [DATA_W-1:0] ref_data[bit [31:0]];
+  bit [DATA_W-1:0] done_data[bit [31:0]];
+  bit [25:0] pages[$];
+
+  function automatic akm_remap_entry_t home_of(input bit [25:0] page);
+    return home.exists(page) ? home[page] : '0;
+  endfunction
+
+  // The entry a lane translates with in a lookup cycle: a commit's shootdown
+  // applies to lookups after its cycle
+  function automatic akm_remap_entry_t home_at(input bit [25:0] page, input longint when);
+    if (home_since.exists(page) && when < home_since[page]) begin
+      return home_before[page];
+    end
+    return home_of(page);
+  endfunction
+
+  function automatic void init_page(input bit [25:0] page, input bit in_hbm,
+                                    input bit [21:0] frame_number, input bit [3:0] tenant,
+                                    input bit bias);
+    akm_remap_entry_t entry;
+    entry = '0;
+    entry.bias_dev = bias;
+    if (in_hbm) begin
+      entry.in_hbm = 1'b1;
+      entry.frame = frame_number;
+      entry.tenant = tenant;
+    end
+    set_table_entry(page, entry);
+    home[page] = entry;
+    for (int index = 0; index < LINES_PER_PAGE; index++) begin
+      bit [31:0] line;
+      line = {page, 6'(index)};
+      ref_data[line] = random_data();
+      done_data[line] = ref_data[line];
+      store[home_key(entry, line)] = ref_data[line];
+    end
+    pages.push_back(page);
+  endfunction
+
+  // ----------------------------------------------------------------- lanes
+  access_t accesses[int];
+  int lane_list[LANES][$];
+  int line_owner[bit [31:0]];
+  bit wbb_held[bit [31:0]];
+  lane_op_t lane_ops[$];
+  int lookup_id[LANES];
+  int answer_id[LANES];
+  int wdone_queue[LANES][$];
+  int colour_count[2];
+  int frame_inflight[bit [21:0]];
+  int next_id;
+  int unsigned lane_min_latency = 20;
+  int unsigned lane_max_latency = 80;
+  int unsigned slow_dest_latency = 0;
+  bit wake_seen;
+  int unsigned answers_source;
+  int unsigned answers_both;
+  int unsigned answers_wait;
+  int unsigned answers_dest;
+  int unsigned lane_reads_checked;
+  int unsigned wbb_busy_answers;
+
+  function automatic bit [25:0] page_of_line(input bit [31:0] line);
+    return line[31:6];
+  endfunction
+
+  // A bank keeps one access per line in flight
+  function automatic int create_access(input bit [31:0] line, input bit write,
+                                       input int unsigned stall);
+    access_t access;
+    int id;
+    if (line_owner.exists(line)) begin
+      return -1;
+    end
+    id = next_id++;
+    access.write = write;
+    access.line = line;
+    access.data = write ? random_data() : '0;
+    access.ready_at = cycle + longint'(stall);
+    access.state = WAITING;
+    access.hit = 1'b0;
+    access.slot = '0;
+    access.proceed = 1'b0;
+    access.colour = -1;
+    access.parts = 0;
+    access.slow_dest = 1'b0;
+    accesses[id] = access;
+    lane_list[bank_of(line)].push_back(id);
+    line_owner[line] = id;
+    if (write) begin
+      ref_data[line] = access.data;
+      wbb_held[line] = 1'b1;
+    end
+    return id;
+  endfunction
+
+  function automatic void add_op(input int id, input key_t key, input bit write,
+                                 input longint latency);
+    lane_op_t op;
+    op.id = id;
+    op.key = key;
+    op.write = write;
+    op.due = cycle + latency;
+    op.to_frame = !key[32];
+    op.frame = key[27:6];
+    if (op.to_frame) begin
+      frame_inflight[op.frame] = frame_inflight.exists(op.frame) ? frame_inflight[op.frame] + 1 : 1;
+    end
+    lane_ops.push_back(op);
+    accesses[id].parts++;
+  endfunction
+
+  function automatic void complete_access(input int id);
+    access_t access;
+    int lane;
+    access = accesses[id];
+    lane = bank_of(access.line);
+    if (access.colour >= 0) begin
+      colour_count[access.colour]--;
+    end
+    if (access.write) begin
+      done_data[access.line] = access.data;
+      wbb_held.delete(access.line);
+      if (access.hit && access.proceed) begin
+        wdone_queue[lane].push_back(id);
+        return;
+      end
+    end
+    line_owner.delete(access.line);
+    accesses.delete(id);
+  endfunction
+
+  // Route an answered lookup the way a lane does
+  function automatic void route(input int id, input bit hit, input bit [2:0] slot,
+                                input bit read_dest, input bit write_both, input bit write_wait,
+                                input akm_remap_entry_t dest, input akm_remap_entry_t translated);
+    access_t access;
+    longint latency;
+    access = accesses[id];
+    latency = longint'($urandom_range(lane_max_latency, lane_min_latency));
+    accesses[id].hit = hit;
+    accesses[id].slot = slot;
+    if (!access.write) begin
+      if (hit && read_dest) begin
+        answers_dest++;
+        add_op(id, home_key(dest, access.line), 1'b0, latency);
+      end else begin
+        add_op(id, home_key(translated, access.line), 1'b0, latency);
+      end
+      accesses[id].state = ROUTED;
+      return;
+    end
+    if (hit && write_wait) begin
+      answers_wait++;
+      accesses[id].state = PARKED;
+      lane_list[bank_of(access.line)].push_back(id);
+      if (access.colour >= 0) begin
+        colour_count[access.colour]--;
+        accesses[id].colour = -1;
+      end
+      return;
+    end
+    accesses[id].proceed = hit;
+    accesses[id].state = ROUTED;
+    add_op(id, home_key(translated, access.line), 1'b1, latency);
+    if (hit && write_both) begin
+      answers_both++;
+      add_op(id, home_key(dest, access.line), 1'b1,
+             (slow_dest_latency != 0) ? longint'(slow_dest_latency) : latency);
+      slow_dest_latency = 0;
+    end else if (hit) begin
+      answers_source++;
+    end
+  endfunction
+
+  function automatic void execute_op(input lane_op_t op);
+    access_t access;
+    access = accesses[op.id];
+    if (op.to_frame) begin
+      frame_inflight[op.frame]--;
+    end
+    if (op.write) begin
+      store[op.key] = access.data;
+    end else begin
+      lane_reads_checked++;
+      if (peek(op.key) !== ref_data[access.line]) begin
+        $display("ERROR lane read of line %h from %h at %0d returned stale data", access.line,
+                 op.key, cycle);
+        errors++;
+      end
+    end
+    accesses[op.id].parts--;
+    if (accesses[op.id].parts == 0) begin
+      complete_access(op.id);
+    end
+  endfunction
+
+  bit [1:0] epoch_busy_drive;
+  akm_remap_entry_t lookup_home[LANES];
+  longint lookup_cycle[LANES];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lk_valid[lane] <= 1'b0;
+        lk_page[lane] <= '0;
+        lk_line[lane] <= '0;
+        lk_write[lane] <= 1'b0;
+        lk_wdone_valid[lane] <= 1'b0;
+        lk_wdone_slot[lane] <= '0;
+        lk_wdone_line[lane] <= '0;
+        lk_epoch_busy[lane] <= '0;
+      end
+    end else begin
+      bit wake_now;
+      bit epoch_now;
+      wake_now = an_wake[0];
+      epoch_now = an_epoch[0];
+      for (int lane = 1; lane < LANES; lane++) begin
+        if (an_wake[lane] !== wake_now || an_epoch[lane] !== epoch_now) begin
+          $display("ERROR lanes see different wake or epoch values");
+          errors++;
+        end
+      end
+
+      for (int lane = 0; lane < LANES; lane++) begin
+        // Answer of the lookup two edges back
+        if (answer_id[lane] >= 0) begin
+          route(answer_id[lane], an_hit[lane], an_slot[lane], an_read_dest[lane],
+                an_write_both[lane], an_write_wait[lane], an_dest[lane],
+                lookup_home[lane]);
+        end
+        answer_id[lane] = -1;
+        // Colour of the lookup one edge back
+        if (lookup_id[lane] >= 0) begin
+          accesses[lookup_id[lane]].colour = int'(epoch_now);
+          lookup_home[lane] = home_at(page_of_line(accesses[lookup_id[lane]].line),
+                                      lookup_cycle[lane]);
+          colour_count[int'(epoch_now)]++;
+          answer_id[lane] = lookup_id[lane];
+        end
+        lookup_id[lane] = -1;
+      end
+
+      // Parked writes go back through translation after a wake
+      if (wake_now) begin
+        wake_seen = 1'b1;
+        foreach (accesses[id]) begin
+          if (accesses[id].state == PARKED) begin
+            accesses[id].state = WAITING;
+            accesses[id].ready_at = cycle + longint'($urandom_range(6, 1));
+          end
+        end
+      end
+
+      // Memory operations of the lanes
+      for (int index = lane_ops.size() - 1; index >= 0; index--) begin
+        if (lane_ops[index].due <= cycle) begin
+          lane_op_t op;
+          op = lane_ops[index];
+          lane_ops.delete(index);
+          execute_op(op);
+        end
+      end
+
+      for (int lane = 0; lane < LANES; lane++) begin
+        int chosen;
+        chosen = -1;
+        foreach (lane_list[lane][index]) begin
+          int id;
+          id = lane_list[lane][index];
+          if (chosen < 0 && accesses.exists(id) && accesses[id].state == WAITING &&
+              accesses[id].ready_at <= cycle) begin
+            chosen = index;
+          end
+        end
+        lk_valid[lane] <= 1'b0;
+        if (chosen >= 0) begin
+          int id;
+          id = lane_list[lane][chosen];
+          lane_list[lane].delete(chosen);
+          lookup_id[lane] = id;
+          accesses[id].state = LOOKED_UP;
+          lookup_cycle[lane] = cycle + 1;
+          lk_valid[lane] <= 1'b1;
+          lk_page[lane] <= page_of_line(accesses[id].line);
+          lk_line[lane] <= accesses[id].line[5:0];
+          lk_write[lane] <= accesses[id].write;
+        end
+        lk_wdone_valid[lane] <= 1'b0;
+        if (wdone_queue[lane].size() != 0) begin
+          int id;
+          id = wdone_queue[lane].pop_front();
+          lk_wdone_valid[lane] <= 1'b1;
+          lk_wdone_slot[lane] <= accesses[id].slot;
+          lk_wdone_line[lane] <= accesses[id].line[5:0];
+          line_owner.delete(accesses[id].line);
+          accesses.delete(id);
+        end
+        lk_epoch_busy[lane] <= {colour_count[1] != 0, colour_count[0] != 0};
+      end
+    end
+  end
+
+  // Banks answer write-back buffer queries
+  always @(posedge clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bit busy;
+      busy = rst_n && wq_valid[bank] && wbb_held.exists(wq_line[bank]);
+      if (rst_n && wq_valid[bank] && bank_of(wq_line[bank]) != 2'(bank)) begin
+        $display("ERROR query of line %h at bank %0d", wq_line[bank], bank);
+        errors++;
+      end
+      if (busy) begin
+        wbb_busy_answers++;
+      end
+      wq_busy[bank] <= busy;
+    end
+  end
+
+  // ------------------------------------------------------ candidate queues
+  bit [25:0] cand_queue[NUM_TENANTS][$];
+  // Candidates popped and not yet committed, dropped or aborted
+  int popped[bit [29:0]];
+  longint pop_cycle[NUM_TENANTS][$];
+  int unsigned pops;
+  int unsigned drops_reported;
+  int unsigned dropped_count;
+  bit [25:0] dropped_pages[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        cand_queue[tenant].delete();
+      end
+    end else begin
+      if (cand.pop_valid) begin
+        int tenant;
+        tenant = int'(cand.pop_tenant);
+        if (cand_queue[tenant].size() == 0) begin
+          $display("ERROR pop of tenant %0d with an empty queue", tenant);
+          errors++;
+        end else begin
+          bit [29:0] key;
+          key = {4'(tenant), cand_queue[tenant].pop_front()};
+          popped[key] = popped.exists(key) ? popped[key] + 1 : 1;
+          pop_cycle[tenant].push_back(cycle);
+          pops++;
+        end
+      end
+      if (cand.drop_valid) begin
+        if (!resolve({cand.drop_tenant, cand.drop_page})) begin
+          $display("ERROR drop of page %h tenant %0d that was not popped", cand.drop_page,
+                   cand.drop_tenant);
+          errors++;
+        end
+        dropped_pages.push_back(cand.drop_page);
+        drops_reported++;
+      end
+      if (stat.mig_dropped) begin
+        dropped_count++;
+      end
+    end
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      cand.head_valid[tenant] <= rst_n && (cand_queue[tenant].size() != 0);
+      cand.head_page[tenant] <= (cand_queue[tenant].size() != 0) ? cand_queue[tenant][0] : '0;
+    end
+  end
+
+  function automatic bit resolve(input bit [29:0] key);
+    if (!popped.exists(key)) begin
+      return 1'b0;
+    end
+    popped[key]--;
+    if (popped[key] == 0) begin
+      popped.delete(key);
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void push_candidate(input int tenant, input bit [25:0] page);
+    cand_queue[tenant].push_back(page);
+  endfunction
+
+  // ------------------------------------------------------- frame allocator
+  bit [21:0] free_list[$];
+  int held[NUM_TENANTS];
+  int quota[NUM_TENANTS];
+  int owner_tenant[bit [21:0]];
+  bit [25:0] owner_page[bit [21:0]];
+  bit take_pending;
+  longint take_due;
+  bit [21:0] take_frame_next;
+  bit take_err_next;
+  int unsigned take_latency_min = 5;
+  int unsigned take_latency_max = 40;
+  bit take_fail_once;
+  int unsigned frees;
+  int unsigned free_ready_percent = 70;
+  bit [21:0] demote_frames[$];
+  bit [25:0] demote_pages[$];
+  int demote_tenants[$];
+  int unsigned demotes_taken;
+  bit quota_drop_enable;
+  int quota_wait_cycles[NUM_TENANTS];
+  int unsigned quota_drops_sent;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_pending = 1'b0;
+      frame.take_done <= 1'b0;
+      frame.take_err <= 1'b0;
+      frame.take_frame <= '0;
+      frame.free_ready <= 1'b0;
+      frame.demote_valid <= 1'b0;
+      frame.avail <= '0;
+      frame.quota_drop <= '0;
+    end else begin
+      frame.take_done <= 1'b0;
+      frame.take_err <= 1'b0;
+      if (frame.take_valid) begin
+        int tenant;
+        tenant = int'(frame.take_tenant);
+        if (!frame.avail[tenant] || take_pending || free_list.size() == 0) begin
+          $display("ERROR take for tenant %0d without a frame available", tenant);
+          errors++;
+        end else begin
+          take_pending = 1'b1;
+          take_due = cycle + longint'($urandom_range(take_latency_max, take_latency_min));
+          take_frame_next = free_list.pop_front();
+          take_err_next = take_fail_once;
+          take_fail_once = 1'b0;
+          held[tenant]++;
+          owner_tenant[take_frame_next] = tenant;
+          owner_page[take_frame_next] = frame.take_page;
+        end
+      end
+      if (take_pending && take_due <= cycle) begin
+        take_pending = 1'b0;
+        frame.take_done <= 1'b1;
+        frame.take_err <= take_err_next;
+        frame.take_frame <= take_frame_next;
+        if (take_err_next) begin
+          held[owner_tenant[take_frame_next]]--;
+          owner_tenant.delete(take_frame_next);
+        end
+      end
+
+      if (frame.free_valid && frame.free_ready) begin
+        bit [21:0] number;
+        number = frame.free_frame;
+        if (!owner_tenant.exists(number) || owner_tenant[number] != int'(frame.free_tenant)) begin
+          $display("ERROR free of frame %h for tenant %0d that does not hold it", number,
+                   frame.free_tenant);
+          errors++;
+        end else begin
+          held[owner_tenant[number]]--;
+          owner_tenant.delete(number);
+        end
+        if (frame_inflight.exists(number) && frame_inflight[number] != 0) begin
+          $display("ERROR frame %h freed with %0d lane accesses still routed to it", number,
+                   frame_inflight[number]);
+          errors++;
+        end
+        free_list.push_back(number);
+        frees++;
+      end
+      frame.free_ready <= ($urandom_range(99) < free_ready_percent);
+
+      if (frame.demote_valid && frame.demote_ready) begin
+        void'(demote_frames.pop_front());
+        void'(demote_pages.pop_front());
+        void'(demote_tenants.pop_front());
+        demotes_taken++;
+      end
+      frame.demote_valid <= 1'b0;
+      if (demote_frames.size() != 0 && !(frame.demote_valid && frame.demote_ready)) begin
+        frame.demote_valid <= 1'b1;
+        frame.demote_frame <= demote_frames[0];
+        frame.demote_page <= demote_pages[0];
+        frame.demote_tenant <= 4'(demote_tenants[0]);
+      end
+
+      frame.quota_drop <= '0;
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        frame.avail[tenant] <= !take_pending && !frame.take_valid && (free_list.size() != 0) &&
+            (held[tenant] < quota[tenant]);
+        if (frame.quota_wait[tenant] && held[tenant] >= quota[tenant]) begin
+          quota_wait_cycles[tenant]++;
+        end else begin
+          quota_wait_cycles[tenant] = 0;
+        end
+        if (quota_drop_enable && quota_wait_cycles[tenant] == 50) begin
+          frame.quota_drop[tenant] <= 1'b1;
+          quota_drops_sent++;
+          quota_wait_cycles[tenant] = 0;
+        end
+      end
+    end
+  end
+
+  function automatic void offer_demotion(input bit [21:0] number, input bit [25:0] page,
+                                         input int tenant);
+    demote_frames.push_back(number);
+    demote_pages.push_back(page);
+    demote_tenants.push_back(tenant);
+  endfunction
+
+  // ----------------------------------------------- table writes, shootdown
+  bit write_pending;
+  longint write_due;
+  bit [25:0] write_page_held;
+  akm_remap_entry_t write_entry_held;
+  bit table_write_fail_once;
+  bit write_fail_now;
+  akm_remap_entry_t written[bit [25:0]];
+  int unsigned table_write_latency_min = 20;
+  int unsigned table_write_latency_max = 60;
+  int unsigned promotions_seen[NUM_TENANTS];
+  int unsigned demotions_seen[NUM_TENANTS];
+  int unsigned promoted_pulses[NUM_TENANTS];
+  int unsigned demoted_pulses[NUM_TENANTS];
+  longint commit_cycle[bit [25:0]];
+  int unsigned commits;
+
+  function automatic void check_entry(input bit [25:0] page, input akm_remap_entry_t entry);
+    akm_remap_entry_t old;
+    old = table_entry(page);
+    if (entry.reserved != 0 || entry.bias_dev != old.bias_dev) begin
+      $display("ERROR table write of page %h: %h does not keep bias of %h", page, entry, old);
+      errors++;
+    end
+    if (old.in_hbm) begin
+      if (entry.in_hbm || entry.frame != 0 || entry.tenant != 0) begin
+        $display("ERROR demotion of page %h writes %h", page, entry);
+        errors++;
+      end
+    end else if (!entry.in_hbm || !owner_tenant.exists(entry.frame) ||
+                 owner_page[entry.frame] != page ||
+                 owner_tenant[entry.frame] != int'(entry.tenant)) begin
+      $display("ERROR promotion of page %h writes %h, not a frame taken for it", page, entry);
+      errors++;
+    end
+  endfunction
+
+  // Every line at the new home holds the last completed write
+  function automatic void check_new_home(input bit [25:0] page, input akm_remap_entry_t entry);
+    for (int index = 0; index < LINES_PER_PAGE; index++) begin
+      bit [31:0] line;
+      line = {page, 6'(index)};
+      if (peek(home_key(entry, line)) !== done_data[line]) begin
+        $display("ERROR commit of page %h: line %0d at the new home is not the page's data",
+                 page, index);
+        errors++;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_pending = 1'b0;
+      shootdown.write_ready <= 1'b0;
+      shootdown.write_done <= 1'b0;
+      shootdown.write_err <= 1'b0;
+      shootdown.shoot_ready <= 1'b0;
+    end else begin
+      shootdown.write_done <= 1'b0;
+      shootdown.write_err <= 1'b0;
+      if (shootdown.write_valid && shootdown.write_ready) begin
+        check_entry(shootdown.write_page, shootdown.write_entry);
+        write_pending = 1'b1;
+        write_page_held = shootdown.write_page;
+        write_entry_held = shootdown.write_entry;
+        write_due = cycle + longint'($urandom_range(table_write_latency_max,
+                                                    table_write_latency_min));
+        write_fail_now = table_write_fail_once;
+        table_write_fail_once = 1'b0;
+      end
+      if (write_pending && write_due <= cycle) begin
+        write_pending = 1'b0;
+        shootdown.write_done <= 1'b1;
+        shootdown.write_err <= write_fail_now;
+        if (!write_fail_now) begin
+          set_table_entry(write_page_held, write_entry_held);
+          written[write_page_held] = write_entry_held;
+        end
+      end
+      shootdown.write_ready <= !write_pending && ($urandom_range(3) != 0);
+
+      if (shootdown.shoot_valid && shootdown.shoot_ready) begin
+        bit [25:0] page;
+        page = shootdown.shoot_page;
+        if (!written.exists(page)) begin
+          $display("ERROR shootdown of page %h without a completed table write", page);
+          errors++;
+        end else begin
+          check_new_home(page, written[page]);
+          if (written[page].in_hbm) begin
+            promotions_seen[written[page].tenant]++;
+            if (!resolve({written[page].tenant, page})) begin
+              $display("ERROR promotion of page %h for tenant %0d that was not popped", page,
+                       written[page].tenant);
+              errors++;
+            end
+          end else begin
+            demotions_seen[owner_tenant.exists(home_of(page).frame) ?
+                owner_tenant[home_of(page).frame] : 0]++;
+          end
+          home_before[page] = home_of(page);
+          home_since[page] = cycle + 1;
+          home[page] = written[page];
+          written.delete(page);
+          commit_cycle[page] = cycle;
+          commits++;
+        end
+      end
+      shootdown.shoot_ready <= ($urandom_range(4) != 0);
+
+      if (stat.promoted) begin
+        promoted_pulses[stat.promoted_tenant]++;
+      end
+      if (stat.demoted) begin
+        demoted_pulses[stat.demoted_tenant]++;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------- faults
+  int unsigned faults;
+  bit [31:0] fault_lines[$];
+
+  always @(posedge clk) begin
+    if (rst_n && fault.valid) begin
+      if (fault.fault.kind != FLT_COPY_ERR || fault.fault.source != FSRC_MIG ||
+          fault.fault.line[5:0] != 0) begin
+        $display("ERROR fault %p is not a COPY_ERR from the engine at a page's first line",
+                 fault.fault);
+        errors++;
+      end
+      fault_lines.push_back(fault.fault.line);
+      void'(resolve({fault.fault.tenant, fault.fault.line[31:6]}));
+      faults++;
+    end
+  end
+
+  // ---------------------------------------------------------------- traffic
+  bit traffic_on;
+  int unsigned traffic_percent = 30;
+  int unsigned write_percent = 50;
+  int unsigned stall_max = 20;
+  bit [25:0] traffic_pages[$];
+
+  always @(posedge clk) begin
+    if (rst_n && traffic_on && traffic_pages.size() != 0 &&
+        $urandom_range(99) < traffic_percent) begin
+      bit [31:0] line;
+      line = {traffic_pages[$urandom_range(traffic_pages.size() - 1)], 6'($urandom())};
+      void'(create_access(line, $urandom_range(99) < write_percent, $urandom_range(stall_max)));
+    end
+  end
+
+  // ------------------------------------------------------------ test steps
+  int unsigned expect_faults;
+  int expect_drops;
+  bit expect_commit = 1'b1;
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic bit engine_idle();
+    return (dut.slot_busy == '0) && (accesses.size() == 0) && (mem_pending.size() == 0) &&
+        (demote_frames.size() == 0) && !write_pending && !take_pending;
+  endfunction
+
+  function automatic bit queues_empty();
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      if (cand_queue[tenant].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_idle(input int limit);
+    int waited;
+    traffic_on = 1'b0;
+    waited = 0;
+    while (!(engine_idle() && queues_empty()) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      $display("ERROR not idle after %0d cycles: %0d accesses, slots %b, queues %0d", limit,
+               accesses.size(), dut.slot_busy, !queues_empty());
+      errors++;
+    end
+    wait_cycles(10);
+  endtask
+
+  task automatic wait_commit(input bit [25:0] page, input int limit);
+    int waited;
+    waited = 0;
+    while (!commit_cycle.exists(page) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!commit_cycle.exists(page)) begin
+      $display("ERROR page %h not committed within %0d cycles", page, limit);
+      errors++;
+    end
+  endtask
+
+  function automatic bit [21:0] take_any_free_frame();
+    return free_list.pop_front();
+  endfunction
+
+  function automatic bit [25:0] fresh_page();
+    bit [25:0] page;
+    do begin
+      page = 26'($urandom_range(26'h3ffff, 26'h100));
+    end while (home.exists(page));
+    return page;
+  endfunction
+
+  function automatic bit [25:0] ddr_page();
+    bit [25:0] page;
+    page = fresh_page();
+    init_page(page, 1'b0, '0, 0, $urandom_range(1));
+    return page;
+  endfunction
+
+  function automatic bit [25:0] hbm_page(input int tenant);
+    bit [25:0] page;
+    bit [21:0] number;
+    page = fresh_page();
+    number = free_list.pop_front();
+    owner_tenant[number] = tenant;
+    owner_page[number] = page;
+    held[tenant]++;
+    init_page(page, 1'b1, number, 4'(tenant), $urandom_range(1));
+    return page;
+  endfunction
+
+  function automatic bit [21:0] dest_frame_next();
+    return free_list[0];
+  endfunction
+
+  // Final state: every page holds its data at its home, and the table says so
+  task automatic check_final();
+    foreach (home[page]) begin
+      akm_remap_entry_t entry;
+      entry = table_entry(page);
+      if (entry.in_hbm != home[page].in_hbm || (entry.in_hbm && entry.frame != home[page].frame)) begin
+        $display("ERROR page %h: table entry %h, lanes route to %h", page, entry, home[page]);
+        errors++;
+      end
+      for (int index = 0; index < LINES_PER_PAGE; index++) begin
+        bit [31:0] line;
+        line = {page, 6'(index)};
+        if (peek(home_key(home[page], line)) !== ref_data[line]) begin
+          $display("ERROR page %h line %0d: home %h holds stale data", page, index,
+                   home_key(home[page], line));
+          errors++;
+        end
+      end
+    end
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      if (promoted_pulses[tenant] != promotions_seen[tenant] ||
+          demoted_pulses[tenant] != demotions_seen[tenant]) begin
+        $display("ERROR tenant %0d: %0d/%0d promotion pulses/commits, %0d/%0d demotion", tenant,
+                 promoted_pulses[tenant], promotions_seen[tenant], demoted_pulses[tenant],
+                 demotions_seen[tenant]);
+        errors++;
+      end
+    end
+    foreach (popped[key]) begin
+      $display("ERROR candidate page %h of tenant %0d was popped and never finished", key[25:0],
+               key[29:26]);
+      errors++;
+    end
+    if (faults != expect_faults) begin
+      $display("ERROR %0d faults, expected %0d", faults, expect_faults);
+      errors++;
+    end
+    if (expect_drops >= 0 && dropped_count != expect_drops) begin
+      $display("ERROR %0d dropped candidates counted, expected %0d", dropped_count, expect_drops);
+      errors++;
+    end
+    if (lane_reads_checked == 0 && traffic_pages.size() != 0) begin
+      $display("ERROR no lane read was checked");
+      errors++;
+    end
+  endtask
+
+  // ------------------------------------------------------------------ tests
+  task automatic test_promote_basic();
+    bit [25:0] page;
+    page = ddr_page();
+    traffic_pages.push_back(page);
+    traffic_on = 1'b1;
+    write_percent = 30;
+    push_candidate(0, page);
+    wait_commit(page, 6000);
+    wait_idle(20000);
+    if (!home[page].in_hbm || promotions_seen[0] != 1) begin
+      $display("ERROR page %h was not promoted", page);
+      errors++;
+    end
+    expect_drops = 0;
+  endtask
+
+  task automatic test_demote_basic();
+    bit [25:0] page;
+    bit [21:0] number;
+    page = hbm_page(2);
+    number = home[page].frame;
+    traffic_pages.push_back(page);
+    traffic_on = 1'b1;
+    offer_demotion(number, page, 2);
+    wait_commit(page, 6000);
+    wait_idle(20000);
+    if (home[page].in_hbm || demotions_seen[2] != 1 || frees != 1 || owner_tenant.exists(number))
+    begin
+      $display("ERROR page %h was not demoted with its frame returned (%0d frees)", page, frees);
+      errors++;
+    end
+    expect_drops = 0;
+  endtask
+
+  task automatic test_promote_latency();
+    bit [25:0] page;
+    longint start;
+    min_latency = 100;
+    max_latency = 100;
+    stall_percent = 0;
+    take_latency_min = 102;
+    take_latency_max = 102;
+    table_write_latency_min = 104;
+    table_write_latency_max = 104;
+    page = ddr_page();
+    wait_cycles(5);
+    push_candidate(1, page);
+    start = cycle;
+    wait_commit(page, 6000);
+    if (commit_cycle.exists(page)) begin
+      $display("promotion latency: %0d cycles from candidate to remap commit",
+               commit_cycle[page] - start);
+      if (commit_cycle[page] - start > 1500) begin
+        $display("ERROR promotion latency above 1,500 cycles");
+        errors++;
+      end
+    end
+    wait_idle(20000);
+    expect_drops = 0;
+  endtask
+
+  task automatic test_copy_under_writes();
+    bit [25:0] page[2];
+    for (int index = 0; index < 2; index++) begin
+      page[index] = ddr_page();
+      traffic_pages.push_back(page[index]);
+    end
+    traffic_percent = 70;
+    write_percent = 70;
+    stall_max = 4;
+    lane_min_latency = 10;
+    lane_max_latency = 120;
+    traffic_on = 1'b1;
+    push_candidate(3, page[0]);
+    push_candidate(5, page[1]);
+    wait_commit(page[0], 40000);
+    wait_commit(page[1], 40000);
+    wait_idle(20000);
+    $display("answers: %0d to source, %0d to both, %0d waited, %0d reads from the destination",
+             answers_source, answers_both, answers_wait, answers_dest);
+    if (answers_source == 0 || answers_both == 0 || answers_wait == 0 || answers_dest == 0) begin
+      $display("ERROR writes did not meet uncopied, copied and in-flight lines");
+      errors++;
+    end
+    expect_drops = 0;
+  endtask
+
+  task automatic test_mig_wb_stall();
+    bit [25:0] page;
+    bit [31:0] line;
+    page = ddr_page();
+    traffic_pages.push_back(page);
+    line = {page, 6'd0};
+    // The write sits in its bank's buffer, not yet translated, when the copy starts
+    void'(create_access(line, 1'b1, 900));
+    void'(create_access({page, 6'd17}, 1'b1, 600));
+    push_candidate(6, page);
+    write_percent = 0;
+    traffic_on = 1'b1;
+    wait_commit(page, 10000);
+    wait_idle(20000);
+    if (wbb_busy_answers == 0) begin
+      $display("ERROR no copy read met a write held in a bank buffer");
+      errors++;
+    end
+    if (commit_cycle.exists(page) && done_data[line] != ref_data[line]) begin
+      $display("ERROR stalled write did not complete");
+      errors++;
+    end
+    expect_drops = 0;
+  endtask
+
+  task automatic test_mig_abort_drain();
+    bit [25:0] page;
+    bit [21:0] number;
+    int copied;
+    page = ddr_page();
+    number = dest_frame_next();
+    min_latency = 60;
+    max_latency = 60;
+    push_candidate(7, page);
+    // Wait for a few copied lines, then send a write to a copied line whose
+    // destination write is slow, then fail the copy of an uncopied line
+    copied = 0;
+    while (copied < 4) begin
+      @(posedge clk);
+      copied = 0;
+      for (int index = 0; index < LINES_PER_PAGE; index++) begin
+        if (hbm_written.exists(hbm_key(number, 6'(index)))) begin
+          copied++;
+        end
+      end
+    end
+    wait_cycles(4);
+    for (int index = 0; index < LINES_PER_PAGE; index++) begin
+      if (hbm_written.exists(hbm_key(number, 6'(index))) && index != 63) begin
+        slow_dest_latency = 1500;
+        void'(create_access({page, 6'(index)}, 1'b1, 0));
+        break;
+      end
+    end
+    read_error_key[ddr_key({page, 6'd63})] = 1'b1;
+    expect_faults = 1;
+    expect_commit = 1'b0;
+    wait_cycles(2000);
+    read_error_key.delete(ddr_key({page, 6'd63}));
+    wait_idle(20000);
+    if (home[page].in_hbm || frees != 1 || faults != 1 || answers_both == 0) begin
+      $display("ERROR abort: home %h, %0d frees, %0d faults, %0d writes to both", home[page],
+               frees, faults, answers_both);
+      errors++;
+    end
+    expect_drops = 0;
+  endtask
+
+  task automatic test_copy_error(input bit on_write);
+    bit [25:0] page;
+    bit [21:0] number;
+    key_t key;
+    page = ddr_page();
+    traffic_pages.push_back(page);
+    traffic_on = 1'b1;
+    number = dest_frame_next();
+    key = on_write ? hbm_key(number, 6'd9) : ddr_key({page, 6'd9});
+    if (on_write) begin
+      write_error_key[key] = 1'b1;
+    end else begin
+      read_error_key[key] = 1'b1;
+    end
+    push_candidate(8, page);
+    wait_idle(20000);
+    read_error_key.delete(key);
+    write_error_key.delete(key);
+    if (home[page].in_hbm || faults != 1 || fault_lines[0] != {page, 6'b0} || frees != 1) begin
+      $display("ERROR copy error: home %h, %0d faults, %0d frees", home[page], faults, frees);
+      errors++;
+    end
+    // The page promotes once the memory is healthy again
+    push_candidate(8, page);
+    traffic_on = 1'b1;
+    wait_commit(page, 10000);
+    wait_idle(20000);
+    expect_faults = 1;
+    expect_drops = 0;
+  endtask
+
+  task automatic test_tokens();
+    bit [25:0] page;
+    longint first;
+    cfg.cfg.mig_rate[3] = 16'd64;
+    cfg.cfg.mig_depth[3] = 16'd0;
+    wait_cycles(4);
+    for (int index = 0; index < 4; index++) begin
+      page = ddr_page();
+      push_candidate(3, page);
+    end
+    // An unregulated tenant is not held back meanwhile
+    page = ddr_page();
+    push_candidate(9, page);
+    wait_idle(30000);
+    if (pop_cycle[3].size() != 4 || pop_cycle[9].size() != 1) begin
+      $display("ERROR tokens: %0d and %0d starts", pop_cycle[3].size(), pop_cycle[9].size());
+      errors++;
+    end else begin
+      first = pop_cycle[3][0];
+      for (int index = 1; index < 4; index++) begin
+        longint gap;
+        gap = pop_cycle[3][index] - first;
+        // A full bucket of 64 pays the first page; each later one needs
+        // 64 tokens at 64 per 256 cycles
+        if (gap < longint'(256 * index) - 2 || gap > longint'(256 * index) + 300) begin
+          $display("ERROR start %0d of a 64-per-256 tenant came %0d cycles after the first",
+                   index, gap);
+          errors++;
+        end
+      end
+      $display("tokens: starts at +%0d, +%0d, +%0d cycles", pop_cycle[3][1] - first,
+               pop_cycle[3][2] - first, pop_cycle[3][3] - first);
+      if (pop_cycle[9][0] - first > 200) begin
+        $display("ERROR unregulated tenant waited %0d cycles", pop_cycle[9][0] - first);
+        errors++;
+      end
+    end
+    expect_drops = 0;
+  endtask
+
+  // Operations in flight per tenant and in total, seen from the ports
+  int inflight_max[NUM_TENANTS];
+  int promotions_max;
+  bit demotion_beside_six;
+
+  task automatic test_round_robin_caps();
+    bit [25:0] page;
+    bit [25:0] victim;
+    int first_tenants[$];
+    victim = hbm_page(12);
+    take_latency_min = 300;
+    take_latency_max = 300;
+    min_latency = 150;
+    max_latency = 200;
+    for (int round = 0; round < 2; round++) begin
+      for (int tenant = 0; tenant < 3; tenant++) begin
+        for (int index = 0; index < 4; index++) begin
+          page = ddr_page();
+          push_candidate(tenant, page);
+        end
+      end
+      while (!queues_empty()) begin
+        int per_tenant[NUM_TENANTS];
+        int promotions;
+        @(posedge clk);
+        promotions = 0;
+        foreach (popped[key]) begin
+          per_tenant[key[29:26]] += popped[key];
+          promotions += popped[key];
+        end
+        for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+          if (per_tenant[tenant] > inflight_max[tenant]) begin
+            inflight_max[tenant] = per_tenant[tenant];
+          end
+        end
+        if (promotions > promotions_max) begin
+          promotions_max = promotions;
+        end
+        if (promotions == 6 && demote_frames.size() == 0 && demotes_taken == 0) begin
+          offer_demotion(home[victim].frame, victim, 12);
+        end
+        if (promotions == 6 && demotes_taken != 0) begin
+          demotion_beside_six = 1'b1;
+        end
+        if (first_tenants.size() < 3 && cand.pop_valid) begin
+          first_tenants.push_back(int'(cand.pop_tenant));
+        end
+      end
+      wait_idle(40000);
+    end
+    $display("caps: at most %0d, %0d, %0d per tenant, %0d promotions at once",
+             inflight_max[0], inflight_max[1], inflight_max[2], promotions_max);
+    if (inflight_max[0] > 4 || inflight_max[1] > 4 || inflight_max[2] > 4 ||
+        promotions_max > 6 || promotions_max < 5) begin
+      $display("ERROR slot caps broken");
+      errors++;
+    end
+    if (!demotion_beside_six || demotions_seen[12] != 1) begin
+      $display("ERROR the demotion slot was not free beside six promotions");
+      errors++;
+    end
+    if (first_tenants.size() != 3 || first_tenants[0] == first_tenants[1] ||
+        first_tenants[1] == first_tenants[2] || first_tenants[0] == first_tenants[2]) begin
+      $display("ERROR the first three starts were not from three tenants: %p", first_tenants);
+      errors++;
+    end
+    expect_drops = 0;
+  endtask
+
+  task automatic test_quota_drop();
+    bit [25:0] page[3];
+    quota[4] = 1;
+    quota_drop_enable = 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      page[index] = ddr_page();
+      push_candidate(4, page[index]);
+    end
+    wait_idle(30000);
+    $display("quota: %0d promoted, %0d dropped, %0d quota drops sent",
+             promotions_seen[4], dropped_count, quota_drops_sent);
+    if (promotions_seen[4] != 1 || dropped_count != 2 || quota_drops_sent != 2 ||
+        drops_reported != 2) begin
+      $display("ERROR tenant at quota: expected one promotion and two dropped candidates");
+      errors++;
+    end
+    expect_drops = 2;
+  endtask
+
+  task automatic test_demote_while_promote_queued();
+    bit [25:0] page;
+    bit [21:0] number;
+    page = hbm_page(1);
+    number = home[page].frame;
+    traffic_pages.push_back(page);
+    traffic_on = 1'b1;
+    offer_demotion(number, page, 1);
+    push_candidate(1, page);
+    wait_cycles(3000);
+    wait_idle(30000);
+    // The candidate meets the demotion in flight and is dropped, or starts
+    // after the demotion's commit and promotes the page back
+    if (demotions_seen[1] != 1) begin
+      $display("ERROR the demotion did not commit");
+      errors++;
+    end
+    if (promotions_seen[1] + dropped_count != 1) begin
+      $display("ERROR candidate neither dropped nor promoted once (%0d, %0d)",
+               promotions_seen[1], dropped_count);
+      errors++;
+    end
+    // And the other order: the page is queued for promotion while in DDR5,
+    // is promoted, and a demotion of its old frame is refused
+    expect_drops = -1;
+  endtask
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    wait_cycles($urandom_range(4, 2));
+    // Memory outlives the reset; the lanes, banks and queues start empty
+    accesses.delete();
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_list[lane].delete();
+      wdone_queue[lane].delete();
+      lookup_id[lane] = -1;
+      answer_id[lane] = -1;
+    end
+    lane_ops.delete();
+    line_owner.delete();
+    wbb_held.delete();
+    frame_inflight.delete();
+    colour_count = '{0, 0};
+    popped.delete();
+    demote_frames.delete();
+    demote_pages.delete();
+    demote_tenants.delete();
+    written.delete();
+    // Homes come from the table, and the allocator rebuilds its frames
+    free_list.delete();
+    owner_tenant.delete();
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      held[tenant] = 0;
+    end
+    foreach (home[page]) begin
+      home[page] = table_entry(page);
+      for (int index = 0; index < LINES_PER_PAGE; index++) begin
+        bit [31:0] line;
+        line = {page, 6'(index)};
+        ref_data[line] = peek(home_key(home[page], line));
+        done_data[line] = ref_data[line];
+      end
+      if (home[page].in_hbm) begin
+        owner_tenant[home[page].frame] = home[page].tenant;
+        owner_page[home[page].frame] = page;
+        held[home[page].tenant]++;
+      end
+    end
+    for (int index = 0; index < FRAMES; index++) begin
+      if (!owner_tenant.exists(FIRST_FRAME + 22'(index))) begin
+        free_list.push_back(FIRST_FRAME + 22'(index));
+      end
+    end
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic run_random(input int length, input int candidate_percent);
+    longint stop;
+    stop = cycle + longint'(length);
+    traffic_on = 1'b1;
+    while (cycle < stop) begin
+      @(posedge clk);
+      if ($urandom_range(999) < candidate_percent) begin
+        bit [25:0] page;
+        int tenant;
+        page = pages[$urandom_range(pages.size() - 1)];
+        tenant = $urandom_range(NUM_TENANTS - 1);
+        if (cand_queue[tenant].size() < CANDIDATES_PER_TENANT) begin
+          push_candidate(tenant, page);
+        end
+      end
+      if ($urandom_range(999) < candidate_percent / 2 && demote_frames.size() == 0) begin
+        bit [25:0] page;
+        page = pages[$urandom_range(pages.size() - 1)];
+        if (home[page].in_hbm && owner_tenant.exists(home[page].frame)) begin
+          offer_demotion(home[page].frame, page, owner_tenant[home[page].frame]);
+        end
+      end
+    end
+  endtask
+
+  task automatic test_reset();
+    for (int index = 0; index < 12; index++) begin
+      void'(ddr_page());
+    end
+    for (int index = 0; index < 4; index++) begin
+      void'(hbm_page(index));
+    end
+    traffic_pages = pages;
+    for (int round = 0; round < 3; round++) begin
+      run_random(1500 + $urandom_range(1500), 40);
+      traffic_on = 1'b0;
+      wait_cycles(300);
+      apply_reset();
+      // A lookup, a candidate and a demotion offer in the first cycle after reset
+      void'(create_access({pages[0], 6'd5}, 1'b1, 0));
+      push_candidate(2, pages[1]);
+      run_random(3000, 40);
+      wait_idle(40000);
+    end
+    expect_drops = -1;
+  endtask
+
+  task automatic test_random();
+    min_latency = 5;
+    max_latency = 150;
+    stall_percent = 30;
+    traffic_percent = 50;
+    lane_max_latency = 150;
+    free_ready_percent = 40;
+    for (int index = 0; index < 24; index++) begin
+      void'(ddr_page());
+    end
+    for (int index = 0; index < 8; index++) begin
+      void'(hbm_page($urandom_range(NUM_TENANTS - 1)));
+    end
+    traffic_pages = pages;
+    for (int round = 0; round < 4; round++) begin
+      run_random(5000, 60);
+      if (round == 1) begin
+        read_error_key[ddr_key({pages[$urandom_range(23)], 6'($urandom())})] = 1'b1;
+        table_write_fail_once = 1'b1;
+        take_fail_once = 1'b1;
+      end
+      if (round == 2) begin
+        read_error_key.delete();
+      end
+    end
+    wait_idle(60000);
+    expect_faults = faults;
+    expect_drops = -1;
+    $display("random: %0d commits, %0d drops, %0d faults, %0d lane reads checked", commits,
+             dropped_count, faults, lane_reads_checked);
+    if (commits < 10) begin
+      $display("ERROR only %0d commits in the random run", commits);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    errors = 0;
+    next_id = 0;
+    cycle_limit = 400000;
+    expect_faults = 0;
+    expect_drops = 0;
+    traffic_on = 1'b0;
+    void'($value$plusargs("CYCLE_LIMIT=%d", cycle_limit));
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "random";
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      lookup_id[lane] = -1;
+      answer_id[lane] = -1;
+    end
+    colour_count = '{0, 0};
+    for (int index = 0; index < FRAMES; index++) begin
+      free_list.push_back(FIRST_FRAME + 22'(index));
+    end
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      quota[tenant] = FRAMES;
+      held[tenant] = 0;
+    end
+
+    cfg.cfg = '0;
+    cfg.cfg.traffic_enable = 1'b1;
+    cfg.cfg.remap_base = REMAP_BASE;
+    cfg.cfg.frame_first = FIRST_FRAME;
+    cfg.cfg.frame_count = 23'(FRAMES);
+    cfg.cfg.promote_enable = 1'b1;
+    cfg.cfg.demote_enable = 1'b1;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    case (test_name)
+      "promote_basic": test_promote_basic();
+      "demote_basic": test_demote_basic();
+      "promote_latency": test_promote_latency();
+      "copy_under_writes": test_copy_under_writes();
+      "mig_wb_stall": test_mig_wb_stall();
+      "mig_abort_drain": test_mig_abort_drain();
+      "copy_read_error": test_copy_error(1'b0);
+      "copy_write_error": test_copy_error(1'b1);
+      "tokens": test_tokens();
+      "round_robin_caps": test_round_robin_caps();
+      "quota_drop": test_quota_drop();
+      "demote_while_promote_queued": test_demote_while_promote_queued();
+      "reset": test_reset();
+      "random": test_random();
+      default: begin
+        $display("ERROR unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+
+    wait_cycles(20);
+    check_final();
+    if (commits == 0 && expect_commit) begin
+      $display("ERROR no page operation committed");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("%s finished after %0d cycles, %0d commits, %0d copy reads, %0d copy writes",
+               test_name, cycle, commits, copy_reads, copy_writes);
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED %s with %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule
