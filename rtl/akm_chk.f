@@ -6,3 +6,5 @@
 -f rtl/lane/lane_chk.f
 -f rtl/mem/mem_chk.f
 -f rtl/ctrl/ctrl_chk.f
+-f rtl/hot/hot_chk.f
+-f rtl/frame/frame_chk.f
