@@ -9,4 +9,5 @@
 -f rtl/ctrl/ctrl.f
 -f rtl/hot/hot.f
 -f rtl/frame/frame.f
+-f rtl/mig/mig.f
 -f rtl/top/top.f

@@ -8,3 +8,4 @@
 -f rtl/ctrl/ctrl_chk.f
 -f rtl/hot/hot_chk.f
 -f rtl/frame/frame_chk.f
+-f rtl/mig/mig_chk.f

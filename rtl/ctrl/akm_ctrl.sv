@@ -139,7 +139,7 @@ module akm_ctrl
       host_ready_seen <= '0;
       traffic_enable_q <= 1'b0;
     end else begin
-      init_done_q <= &bank_init_done;
+      init_done_q <= (&bank_init_done) && tier.hot_ready;
       host_ready_seen <= host_ready_seen | hl_host_ready;
       traffic_enable_q <= init_done_q && (&host_ready_seen);
     end

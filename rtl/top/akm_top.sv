@@ -1,7 +1,5 @@
-// Akimiski-TMC top level: device ports, host link, four banks and the memory side.
-// The tiering units are not built yet, so the lanes' hotness and accessed-bit
-// reports end here unused, the in-flight page lookup always misses, and the
-// migration and frame-allocator memory sources issue nothing.
+// Akimiski-TMC top level: device ports, host link, four banks, the memory side
+// and the tiering units.
 
 module akm_top
   import akm_pkg::*;
@@ -176,6 +174,10 @@ module akm_top
   akm_shootdown_if shootdown ();
   akm_bank_stat_if bank_stat[NUM_BANKS] ();
   akm_fault_if faults[NUM_FAULT_SOURCES] ();
+  akm_wbb_query_if wbb_query[NUM_BANKS] ();
+  akm_candidate_if candidates ();
+  akm_frame_if frame_bus ();
+  akm_tier_stat_if tier_stat ();
 
   // Device ingress
   for (genvar port = 0; port < NUM_DEV_PORTS; port++) begin : g_ingress
@@ -259,6 +261,7 @@ module akm_top
         .dev_rsp(dev_rsp[bank]),
         .host(host_bank[bank]),
         .lane(lane_bus[bank]),
+        .wbb(wbb_query[bank]),
         .stat(bank_stat[bank]),
         .fault(faults[FSRC_BANK0+bank])
     );
@@ -277,14 +280,6 @@ module akm_top
         .mem(mem_src[bank]),
         .fault(faults[FSRC_LANE0+bank])
     );
-
-    // No page operation can be in flight without the migration engine
-    assign mig_lookup[bank].hit = 1'b0;
-    assign mig_lookup[bank].slot = '0;
-    assign mig_lookup[bank].read_dest = 1'b0;
-    assign mig_lookup[bank].write_both = 1'b0;
-    assign mig_lookup[bank].write_wait = 1'b0;
-    assign mig_lookup[bank].dest = '0;
   end
 
   // Host link
@@ -335,18 +330,40 @@ module akm_top
       .fault(faults[FSRC_REMAP])
   );
 
-  // Table writes and shootdowns come from the migration engine
-  assign shootdown.write_valid = 1'b0;
-  assign shootdown.write_page = '0;
-  assign shootdown.write_entry = '0;
-  assign shootdown.shoot_valid = 1'b0;
-  assign shootdown.shoot_page = '0;
+  // Tiering: hotness tracker, migration engine and frame allocator
+  akm_hot u_hot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg_bus),
+      .report(hot_report),
+      .cand(candidates),
+      .stat(tier_stat)
+  );
 
-  // Migration engine and frame allocator sources
-  assign mem_src[MSRC_MIGRATION].req_valid = 1'b0;
-  assign mem_src[MSRC_MIGRATION].req = '0;
-  assign mem_src[MSRC_FRAME_ALLOC].req_valid = 1'b0;
-  assign mem_src[MSRC_FRAME_ALLOC].req = '0;
+  akm_mig u_mig (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg_bus),
+      .lookup(mig_lookup),
+      .shootdown(shootdown),
+      .wbb(wbb_query),
+      .cand(candidates),
+      .frame(frame_bus),
+      .mem(mem_src[MSRC_MIGRATION]),
+      .stat(tier_stat),
+      .fault(faults[FSRC_MIG])
+  );
+
+  akm_frame u_frame (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg_bus),
+      .accessed(accessed),
+      .mig(frame_bus),
+      .mem(mem_src[MSRC_FRAME_ALLOC]),
+      .stat(tier_stat),
+      .fault(faults[FSRC_FRAME])
+  );
 
   akm_mem_ports u_mem_ports (
       .clk(clk),
@@ -429,6 +446,7 @@ module akm_top
       .hl_host_ready(hl_host_ready),
       .cfg(cfg_bus),
       .stat(bank_stat),
+      .tier(tier_stat),
       .probe(probe_req),
       .fault(faults)
   );

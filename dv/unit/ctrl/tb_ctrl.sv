@@ -121,7 +121,7 @@ module tb_ctrl;
 
   assign tier_if.untracked = untracked_drive;
   assign tier_if.hot_dropped = hot_dropped_drive;
-  assign tier_if.hot_ready = 1'b0;
+  assign tier_if.hot_ready = 1'b1;
   assign tier_if.mig_dropped = mig_dropped_drive;
   assign tier_if.promoted = promoted_drive;
   assign tier_if.promoted_tenant = promoted_tenant_drive;
