@@ -28,8 +28,9 @@ software flushes the range before a planned reset.
 While ``rst_n`` is low, no AXI ``READY`` or ``VALID`` is high on any port, no
 host-link message is sent and no credit is given. After ``rst_n`` rises, each
 bank clears its tag and snoop-filter arrays, one set per cycle. This takes
-about 1,030 cycles in the full build. When every bank is done, ``hl_link_up``
-rises on both host ports.
+about 1,030 cycles in the full build, and the hotness tracker clears its
+table in 512 cycles alongside. When every bank and the tracker are done,
+``hl_link_up`` rises on both host ports.
 
 The host answers by resetting its own credit counters for the link, making sure
 it holds no line of the range, and raising ``hl_host_ready``. A host that still
