@@ -118,7 +118,10 @@ Checks outside the data
   the line's own host port.
 * Memory accesses are single aligned lines on the port the hash names, IDs
   are unique among outstanding accesses, ``RREADY`` and ``BREADY`` stay
-  high, and no memory line ever has two accesses in flight. A ``W`` beat may
+  high, and no memory line has a write in flight together with any other
+  access. Two reads of one line may overlap, because they leave no order to
+  the memory and the ports do not show which unit made each (a bank fill and
+  a copy read, or a walk and the migration engine's entry read). A ``W`` beat may
   come before, with or after its ``AW``, and the memory models match beats
   to ``AW`` in order.
 * Valid signals hold with stable payload until taken, nothing is valid or
@@ -413,8 +416,10 @@ Limits of the environment
 * While an invalidate runs, reads of the traffic lines in its range are not
   checked, because such a line may drop back to memory at any moment.
 * The memory models return read data when they answer, which is exact only
-  because the block keeps one access per memory line in flight, and that rule
-  is checked.
+  because no write to a memory line is in flight with another access of the
+  line, and that rule is checked. The specification's one exception, a copy
+  read left in memory by an aborted operation meeting a lane write, is not
+  modeled, because no test writes to a page whose operation aborts.
 * Bias flips and the ingress token buckets are not tested at the top level.
   Only ``mig_data_random`` with ``+MIG_RATE`` regulates migration, and its
   budget check counts committed operations, so an operation that started and

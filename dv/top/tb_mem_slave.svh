@@ -6,6 +6,7 @@ class tb_sparse_mem;
   bit read_error[longint unsigned];
   bit write_error[longint unsigned];
   int unsigned busy[longint unsigned];
+  int unsigned write_busy[longint unsigned];
   int unsigned reads_of[longint unsigned];
   int unsigned writes_of[longint unsigned];
   cycle_t read_at[longint unsigned];
@@ -134,6 +135,7 @@ class tb_tier_watch;
   // leaves open whether the tenant still holds them, so the quota check leaves them out
   bit released[longint unsigned];
 
+  bit trace;
   tb_remap_event_t remap_events[$];
   tb_frame_event_t frame_events[$];
   int unsigned promotions[NUM_TENANTS];
@@ -248,6 +250,7 @@ class tb_tier_watch;
     event_item.old_entry = old_entry;
     event_item.new_entry = new_entry;
     remap_events.push_back(event_item);
+    if (trace) $display("tiers %0d: %s", now, text);
     tb_log::check(new_entry[31:28] == 0, {text, ": reserved bits set"});
     tb_log::check(old_entry[REMAP_BIAS] == new_entry[REMAP_BIAS], {text, ": bias changed"});
 
@@ -295,6 +298,7 @@ class tb_tier_watch;
     event_item.old_entry = old_entry;
     event_item.new_entry = new_entry;
     frame_events.push_back(event_item);
+    if (trace) $display("tiers %0d: %s", now, text);
     tb_log::check(usable(frame), {text, ": frame outside the usable frames"});
     if (page_of_frame.exists(frame)) begin
       tb_log::check(new_entry[FRAME_VALID] && new_entry[PAGE_W-1:0] == page_of_frame[frame],
@@ -436,11 +440,11 @@ class tb_mem_slave;
 
   // In-flight accesses are lost with a reset; memory contents stay
   function void reset();
-    foreach (write_wait[i]) release_line(write_wait[i].line);
-    foreach (read_list[i]) release_line(read_list[i].line);
-    foreach (write_list[i]) release_line(write_list[i].line);
-    if (read_head != null) release_line(read_head.line);
-    if (write_head != null) release_line(write_head.line);
+    foreach (write_wait[i]) release_line(write_wait[i].line, 1);
+    foreach (read_list[i]) release_line(read_list[i].line, 0);
+    foreach (write_list[i]) release_line(write_list[i].line, 1);
+    if (read_head != null) release_line(read_head.line, 0);
+    if (write_head != null) release_line(write_head.line, 1);
     write_wait.delete();
     early_data.delete();
     read_list.delete();
@@ -452,8 +456,9 @@ class tb_mem_slave;
     cycles_out_of_reset = 0;
   endfunction
 
-  function void release_line(longint unsigned line);
+  function void release_line(longint unsigned line, bit is_write);
     if (mem.busy.exists(line) && mem.busy[line] > 0) mem.busy[line]--;
+    if (is_write && mem.write_busy.exists(line) && mem.write_busy[line] > 0) mem.write_busy[line]--;
   endfunction
 
   function cycle_t due_time(cycle_t now);
@@ -491,11 +496,17 @@ class tb_mem_slave;
       tb_log::error($sformatf("%s %s: DDR line %h belongs to another port", name, kind, line));
       ok = 0;
     end
-    if (mem.busy.exists(line) && mem.busy[line] > 0) begin
-      tb_log::error(
-          $sformatf(
-          "%s %s: second access to memory line %h while one is in flight", name, kind, line));
+
+    // Two reads of one line may overlap, since they leave no order to the memory and the
+    // ports do not show which unit made each; a write may not meet any other access
+    if (kind == "write" ? mem.busy.exists(line) && mem.busy[line] > 0 :
+        mem.write_busy.exists(line) && mem.write_busy[line] > 0) begin
+      tb_log::error($sformatf(
+                    "%s %s: access to memory line %h while a %s is in flight", name, kind, line,
+                    kind == "write" ? "read or write" : "write"));
       ok = 0;
+    end else if (mem.busy.exists(line) && mem.busy[line] > 0) begin
+      tb_log::count("mem_read_overlap");
     end
     return ok;
   endfunction
@@ -537,6 +548,8 @@ class tb_mem_slave;
       end
       write_ids[access.id]  = 1;
       mem.busy[access.line] = mem.busy.exists(access.line) ? mem.busy[access.line] + 1 : 1;
+      mem.write_busy[access.line] = mem.write_busy.exists(access.line) ?
+          mem.write_busy[access.line] + 1 : 1;
       write_wait.push_back(access);
       if (early_data.size() > 0) begin
         tb_mem_access early = early_data.pop_front();
@@ -570,12 +583,12 @@ class tb_mem_slave;
 
     // Responses taken
     if (vif.rvalid && vif.rready && read_head != null) begin
-      release_line(read_head.line);
+      release_line(read_head.line, 0);
       read_ids.delete(read_head.id);
       read_head = null;
     end
     if (vif.bvalid && vif.bready && write_head != null) begin
-      release_line(write_head.line);
+      release_line(write_head.line, 1);
       write_ids.delete(write_head.id);
       write_head = null;
     end

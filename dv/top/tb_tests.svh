@@ -53,6 +53,7 @@ class tb_tests;
   task run(string name);
     arm_selfcheck();
     env.host.trace = $test$plusargs("TRACE_HOST");
+    env.ctx.tiers.trace = $test$plusargs("TRACE_TIERS");
     case (name)
       "apb_smoke": apb_smoke();
       "apb_tiering": apb_tiering();
@@ -722,7 +723,9 @@ class tb_tests;
                       $sformatf("line %h of an HBM page was accessed in DDR", line));
         if (j == 0) begin
           tb_log::check(env.ctx.hbm.reads_of.exists(frame_line), $sformatf(
-                        "frame line %h of page %h never read", frame_line, pages[i]));
+                        "frame line %h of page %h never read (written %0d times)", frame_line,
+                        pages[i], env.ctx.hbm.writes_of.exists(frame_line) ?
+                        env.ctx.hbm.writes_of[frame_line] : 0));
         end
       end
     end

@@ -270,7 +270,8 @@ class tb_tier_tests extends tb_tests;
                   "promotion took %0d cycles from the threshold to the commit, limit %0d",
                   commit_at - cross_at, PROMOTION_LIMIT));
 
-    // Tables, counters and data
+    // Tables, counters and data, once the commit's own write has its answer
+    env.wait_memory_quiet(200);
     frame = entry[FRAME_W-1:0];
     tb_log::check(entry == remap_word(tenant, 0, 1, frame), $sformatf(
                   "remap entry after the promotion %h, want tenant %0d in HBM", entry, tenant));
