@@ -291,7 +291,8 @@ prints every host-link message.
    * - ``dev_bias``
      - device-biased pages from remap entries written into the HBM model,
        half of them in HBM frames; no snoop for them, exact data, and HBM
-       pages never touch DDR5
+       pages never touch DDR5; line 0 of each HBM page is flushed and read
+       again, and that read must reach the frame
      - page bias, remap
    * - ``reset_mid_traffic``
      - four resets in mid-traffic; every device port has a request waiting
@@ -585,5 +586,80 @@ Each self-check was run once on the same build and failed as it must:
 checker's ``ar_held`` error, and the block's own ingress checker as well). No
 self-check exercises the whole-line rule alone, that is a line whose every
 byte is allowed but whose mix of writes is not.
+
+Results on the integrated top
+-----------------------------
+
+The table above predates the tiering units. The results below come from one
+``make test SUITE=dv/top BUILD=build/top JOBS=2`` on the tiering testbench
+branch with main at 838c6b3 merged (the top with the hotness tracker,
+migration engine and frame allocator wired in). ``dev_bias`` was run again
+alone after its line 0 check was made to flush and read the line first,
+because the earlier check assumed that a line a full write had allocated
+would still be read from memory. With that rerun, 20 runs pass and 15 are known-issue
+failures.
+
+.. list-table:: Top-level results with the tiering units
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Result
+     - What failed
+   * - every test of the first table except those below
+     - all
+     - pass
+     -
+   * - ``apb_tiering``
+     - 1
+     - pass
+     -
+   * - ``mig_promote_latency``
+     - 1
+     - fail
+     - four-byte strobe on frame table writes only; the promotion took 870
+       cycles against the limit of 1,500
+   * - ``mig_data_random``
+     - 1, 3
+     - fail
+     - four-byte strobe only; 8 promotions and 4 demotions each, data,
+       tables and counters right
+   * - ``mig_data_random``
+     - 2
+     - fail
+     - copy-buffer RAM assertion of the migration engine at the first clock
+       edge, in reset
+   * - ``mig_dirty_evict_copy``, ``mig_demote_queued``, ``mig_remap_race``,
+       ``mig_wb_stall``, ``mig_copy_error``, ``mig_reset``,
+       ``mig_frame_min``
+     - 1
+     - fail
+     - four-byte strobe on frame table writes only; every cover point of the
+       test was reached
+   * - ``mig_quota_burst``
+     - 1
+     - fail
+     - four-byte strobe, and a second demotion of the tenant's frames with no
+       candidate waiting
+   * - ``rand_coherence``, ``reset_mid_traffic``
+     - 2
+     - fail
+     - the same copy-buffer RAM assertion at the first clock edge, in reset;
+       the initial state is random, and main's own build passes these seeds
+   * - ``flush_under_traffic``
+     - 1
+     - fail
+     - a device read after an invalidate returns five bytes older than a
+       completed full-line WrLine, next to later device writes; main fails
+       the same way since the tiering units joined the top
+
+The strobe failure is a disagreement between the frame allocator and the
+specification, which allows a partial ``WSTRB`` only for remap table entry
+writes. Each failing test is listed in ``dv/known_issues.txt``. A read that fails
+the whole-line check now prints the line it returned, the settled line and
+every write it was judged against. The
+``frame_copy`` self-check was run once on ``mig_promote_latency``
+(``+SELFCHECK_AT=5``) and failed as it must, in the backdoor compare of the
+frame and in the read-back.
 
 .. include:: units/bank_tb.rst

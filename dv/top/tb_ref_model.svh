@@ -176,6 +176,7 @@ class tb_ref_model;
         tb_log::error($sformatf(
                       "%s line %h issued %0d returned %0d: %s", who, read.line, read.issue, now, why
                       ));
+        if (mismatches <= 4) describe_read(read, data);
       end else begin
         // A read issued after every write had completed settles the line
         foreach (state.recs[i]) if (state.recs[i].done >= read.issue) all_before = 0;
@@ -188,6 +189,18 @@ class tb_ref_model;
     end
     tidy(state);
     return ok;
+  endfunction
+
+  // The writes a failed read was judged against, for the log
+  function void describe_read(tb_read_rec read, line_data_t data);
+    $display("  returned %h", data);
+    $display("  settled  %h", read.base);
+    foreach (read.recs[i]) begin
+      $display("  write %0d: issued %0d done %0d stream %0d burst %0d beat %0d %s mask %h data %h",
+               i, read.recs[i].issue, read.recs[i].done, read.recs[i].stream, read.recs[i].burst,
+               read.recs[i].beat, read.required[i] ? "required" : "optional", read.recs[i].mask,
+               read.recs[i].data);
+    end
   endfunction
 
   // Per byte, the value of the settled line or of any write the read may see

@@ -710,12 +710,15 @@ class tb_tests;
     env.sweep(host_only.lines);
     require_cover("snoop_inv");
 
-    // HBM pages must be served from their frames and never from DDR
+    // HBM pages must be served from their frames and never from DDR. Line 0 is flushed and read
+    // again first, because a line that a full write allocated may never have left the bank.
     foreach (pages[i]) begin
       logic [31:0] entry = env.ctx.hbm.peek_word(
           (longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * pages[i]
       );
       if (!entry[22]) continue;
+      env.flush(line_t'(pages[i] * LINES_PER_PAGE), line_t'(pages[i] * LINES_PER_PAGE), 0);
+      check_line(line_t'(pages[i] * LINES_PER_PAGE));
       for (int j = 0; j < LINES_PER_PAGE; j++) begin
         line_t line = line_t'(pages[i] * LINES_PER_PAGE + j);
         longint unsigned frame_line = {entry[FRAME_W-1:0], 6'(j)};
