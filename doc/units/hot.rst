@@ -152,8 +152,8 @@ Reports and drops that arrive before are ignored and not counted.
 ``stat.untracked`` gives the number of UNTRACKED events of a cycle. Up to
 four come from full lane queues and four from the update stages, so a
 cycle can have eight. The output passes up to seven and carries the rest to
-the next cycle. ``stat.hot_dropped`` is a single pulse, so the tracker keeps
-a 16-bit backlog of dropped candidates and passes one per cycle.
+the next cycle. ``stat.hot_dropped`` gives the number of candidates dropped
+for a full share in the cycle, at most four.
 
 Decisions taken here
 --------------------
@@ -276,7 +276,7 @@ expectations taken from the stimulus alone, as listed below.
        back candidates, first often and then rarely so that shares fill.
    * - ``dropped_burst``
      - Four candidates are dropped in every cycle for 25,000 cycles, and
-       DROPPED_CANDIDATES must count them all. This fails (see below).
+       DROPPED_CANDIDATES must count them all.
    * - ``drop_burst``
      - The engine pops the 64 candidates of one set in 64 cycles and gives
        each back the cycle after, once without and once with sweeps running.
@@ -291,11 +291,6 @@ a page never sits in two ways, and that the drop queues never overflow.
 Known limits
 ------------
 
-* ``stat.hot_dropped`` is one pulse per cycle, and the tracker can drop up
-  to four candidates per cycle. The 16-bit backlog saturates after about
-  22,000 cycles of four drops per cycle, and DROPPED_CANDIDATES then
-  undercounts (``dropped_burst``, listed as a known issue). A count on
-  ``akm_tier_stat_if``, like ``untracked``, would remove the limit.
 * The drop channel has no ready, so a drop that finds its queue full would
   be lost. We rely on this bound instead. The candidates of a sub-table's
   pages are made only by that sub-table, at most 72 can wait (64 queued and

@@ -85,8 +85,6 @@ module akm_hot
   logic [HOT_PENDING_W:0] untracked_total;
   logic [2:0] untracked_out;
   logic [DROP_COUNT_W-1:0] dropped;
-  logic [HOT_DROP_BACKLOG_W-1:0] dropped_pending;
-  logic [HOT_DROP_BACKLOG_W:0] dropped_total;
 
   // Clear one set per cycle after reset
   always_ff @(posedge clk) begin
@@ -298,15 +296,12 @@ module akm_hot
   end
 
   assign untracked_total = (HOT_PENDING_W + 1)'(untracked_pending) + (HOT_PENDING_W + 1)'(lost);
-  assign dropped_total = (HOT_DROP_BACKLOG_W + 1)'(dropped_pending)
-      + (HOT_DROP_BACKLOG_W + 1)'(dropped);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       untracked_pending <= '0;
       untracked_out <= '0;
-      dropped_pending <= '0;
-      stat.hot_dropped <= 1'b0;
+      stat.hot_dropped <= '0;
     end else begin
       if (untracked_total > (HOT_PENDING_W + 1)'(MAX_UNTRACKED)) begin
         untracked_out <= MAX_UNTRACKED;
@@ -316,15 +311,7 @@ module akm_hot
         untracked_pending <= '0;
       end
 
-      // One DROPPED_CANDIDATES pulse per cycle, from a saturating backlog
-      stat.hot_dropped <= (dropped_total != '0);
-      if (dropped_total == '0) begin
-        dropped_pending <= '0;
-      end else if (dropped_total > (HOT_DROP_BACKLOG_W + 1)'({HOT_DROP_BACKLOG_W{1'b1}})) begin
-        dropped_pending <= '1;
-      end else begin
-        dropped_pending <= HOT_DROP_BACKLOG_W'(dropped_total - 1'b1);
-      end
+      stat.hot_dropped <= 3'(dropped);
     end
   end
 

@@ -19,8 +19,7 @@ module akm_hot_chk
     input logic [          TENANT_W-1:0]                                  pop_tenant,
     input logic                                                           sweep_active,
     input logic                                                           sweep_queued,
-    input logic [     HOT_PENDING_W-1:0]                                  untracked_pending,
-    input logic [HOT_DROP_BACKLOG_W-1:0]                                  dropped_pending
+    input logic [     HOT_PENDING_W-1:0]                                  untracked_pending
 );
 
   localparam int unsigned TOTAL_W = $clog2(CANDIDATE_DEPTH + 1) + 1;
@@ -93,10 +92,6 @@ module akm_hot_chk
   assert property (@(posedge clk) disable iff (!rst_n) untracked_pending < HOT_PENDING_W'(64))
   else $error("%m: UNTRACKED backlog %0d", untracked_pending);
 
-  dropped_backlog :
-  assert property (@(posedge clk) disable iff (!rst_n) dropped_pending != '1)
-  else $error("%m: DROPPED_CANDIDATES backlog saturated");
-
   cover_sweep_queued :
   cover property (@(posedge clk) disable iff (!rst_n) sweep_queued);
 
@@ -125,6 +120,5 @@ bind akm_hot akm_hot_chk u_akm_hot_chk (
     .pop_tenant(cand.pop_tenant),
     .sweep_active(sweep_active),
     .sweep_queued(sweep_queued),
-    .untracked_pending(untracked_pending),
-    .dropped_pending(dropped_pending)
+    .untracked_pending(untracked_pending)
 );

@@ -23,7 +23,6 @@ package akm_hot_pkg;
 
   // Event counts waiting for the control counters
   localparam int unsigned HOT_PENDING_W = 8;
-  localparam int unsigned HOT_DROP_BACKLOG_W = 16;
   // verilator lint_on UNUSEDPARAM
 
   typedef struct packed {

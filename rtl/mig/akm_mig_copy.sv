@@ -307,7 +307,8 @@ module akm_mig_copy
   // The queue's count is unknown until the first reset edge
   assign mem.req_valid = queue_valid && rst_n;
 
-  // Copy buffers of all slots
+  // Copy buffers of all slots. The read enable is gated in reset because
+  // the stage register holds its power-up value until the first reset edge.
   akm_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(RAM_DEPTH)
@@ -316,7 +317,7 @@ module akm_mig_copy
       .we(rsp_valid && !rsp.write && !rsp_table && (rsp.resp == AXI_RESP_OKAY)),
       .waddr(RAM_ADDR_W'({rsp_slot, rsp.tag[TAG_BUFFER_LSB+:BUFFER_W]})),
       .wdata(rsp.data),
-      .re(first.valid && (first.kind == KIND_WRITE)),
+      .re(rst_n && first.valid && (first.kind == KIND_WRITE)),
       .raddr(RAM_ADDR_W'({first.slot, first.buffer})),
       .rdata(ram_rdata)
   );

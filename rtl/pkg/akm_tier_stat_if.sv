@@ -4,7 +4,7 @@ interface akm_tier_stat_if;
 
   // Hotness tracker
   logic [2:0] untracked;
-  logic hot_dropped;
+  logic [2:0] hot_dropped;
   logic hot_ready;
 
   // Migration engine

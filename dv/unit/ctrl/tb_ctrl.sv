@@ -110,7 +110,7 @@ module tb_ctrl;
 
   // Tiering events and allocator status
   logic [2:0] untracked_drive;
-  logic hot_dropped_drive;
+  logic [2:0] hot_dropped_drive;
   logic mig_dropped_drive;
   logic promoted_drive;
   logic [TENANT_W-1:0] promoted_tenant_drive;
@@ -804,7 +804,7 @@ module tb_ctrl;
         model_tier[index] = '0;
       end
       untracked_drive <= '0;
-      hot_dropped_drive <= 1'b0;
+      hot_dropped_drive <= '0;
       mig_dropped_drive <= 1'b0;
       promoted_drive <= 1'b0;
       demoted_drive <= 1'b0;
@@ -819,7 +819,7 @@ module tb_ctrl;
       end
       model_tier[2*NUM_TENANTS] += 32'(hot_dropped_drive) + 32'(mig_dropped_drive);
       model_tier[2*NUM_TENANTS+1] += 32'(untracked_drive);
-      if (hot_dropped_drive && mig_dropped_drive) begin
+      if ((hot_dropped_drive != '0) && mig_dropped_drive) begin
         double_drops++;
       end
 
@@ -827,7 +827,7 @@ module tb_ctrl;
       demoted_drive <= tier_traffic && ($urandom_range(99) < tier_percent);
       promoted_tenant_drive <= TENANT_W'($urandom);
       demoted_tenant_drive <= TENANT_W'($urandom);
-      hot_dropped_drive <= tier_traffic && ($urandom_range(99) < tier_percent);
+      hot_dropped_drive <= tier_traffic && ($urandom_range(99) < tier_percent) ? 3'($urandom_range(4, 1)) : '0;
       mig_dropped_drive <= tier_traffic && ($urandom_range(99) < tier_percent);
       untracked_drive <= tier_traffic && ($urandom_range(99) < tier_percent) ? 3'($urandom) : '0;
     end

@@ -186,9 +186,7 @@ module tb_hot;
   always @(posedge clk) begin
     if (rst_n) begin
       untracked_seen += stat.untracked;
-      if (stat.hot_dropped) begin
-        dropped_seen++;
-      end
+      dropped_seen += stat.hot_dropped;
     end
   end
 

@@ -800,9 +800,7 @@ task automatic test_dropped_burst();
     end
     @(posedge clk);
   end
-  while (dut.dropped_pending != '0) begin
-    @(posedge clk);
-  end
+  repeat (4) @(posedge clk);
 endtask
 
 // The engine gives back 64 candidates of one set in 64 cycles, first with
