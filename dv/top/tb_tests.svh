@@ -695,17 +695,21 @@ class tb_tests;
       logic [31:0] entry = env.ctx.hbm.peek_word(
           (longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * pages[i]
       );
+      int unsigned frame_accesses = 0;
       if (!entry[22]) continue;
+      // A line first written whole is allocated without a fill and may stay
+      // in the bank, so only the page as a whole must have reached its frame
       for (int j = 0; j < LINES_PER_PAGE; j++) begin
         line_t line = line_t'(pages[i] * LINES_PER_PAGE + j);
         longint unsigned frame_line = {entry[FRAME_W-1:0], 6'(j)};
         tb_log::check(!env.ctx.ddr.reads_of.exists(line) && !env.ctx.ddr.writes_of.exists(line),
                       $sformatf("line %h of an HBM page was accessed in DDR", line));
-        if (j == 0) begin
-          tb_log::check(env.ctx.hbm.reads_of.exists(frame_line), $sformatf(
-                        "frame line %h of page %h never read", frame_line, pages[i]));
+        if (env.ctx.hbm.reads_of.exists(frame_line) || env.ctx.hbm.writes_of.exists(frame_line)) begin
+          frame_accesses++;
         end
       end
+      tb_log::check(frame_accesses != 0, $sformatf(
+                    "frame %h of page %h never accessed", entry[FRAME_W-1:0], pages[i]));
     end
     expect_no_faults();
   endtask
