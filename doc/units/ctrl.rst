@@ -54,9 +54,9 @@ uses too with a depth of four and a pop that frees its entry in the same
 cycle.
 
 A report of type NONE takes no entry and sets FAULT_OVERFLOW. The host agent
-sends one in the cycle after its own four-entry queue has dropped a report,
+sends one two cycles after its own four-entry queue has dropped a report,
 because its fault interface carries nothing else, and the entry at the head
-of its queue goes out a cycle later.
+of its queue goes out a cycle later than it would have.
 A write to FAULT_POP removes the head in the same cycle as a push without
 making room for it. FAULT_INFO and FAULT_LINE read 0 when the queue is
 empty, and a pop of an empty queue does nothing. When a drop and a write of
@@ -168,5 +168,9 @@ tier_regs          ALLOC_STATUS against the allocator's status, FLIP_CMD
                    without effect, FLIP_STATUS zero, tiering fields in ``cfg``
 faults16           all 16 sources in one cycle, COPY_ERR and FRAME_ERR from
                    sources 14 and 15, no overflow
-host_overflow      an overflow report alone and beside 15 faults of one cycle
+host_overflow      an overflow report alone and beside 15 faults of one cycle,
+                   then the host agent's queue in front of source 8 taking 5
+                   to 8 reports in one cycle (the first four are queued in
+                   order and FAULT_OVERFLOW is set) and exactly four (no
+                   overflow)
 =================  ============================================================

@@ -14,16 +14,17 @@ module akm_host_fault_queue_chk
     input akm_fault_e               fault_kind
 );
 
-  // Every drop is followed by an overflow report
+  // Every drop is followed by an overflow report two cycles later, one to
+  // register the drop and one for the output register
   drop_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      overflow |=> fault_valid && (fault_kind == FLT_NONE))
+      overflow |-> ##2 fault_valid && (fault_kind == FLT_NONE))
   else $error("%m: a dropped report was not sent on as an overflow");
 
   overflow_report_only_after_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
       fault_valid && (fault_kind == FLT_NONE) |-> $past(
-      overflow
+      overflow, 2
   ))
   else $error("%m: overflow report without a drop");
 

@@ -103,9 +103,39 @@ module tb_ctrl;
     assign probe_req_seen[b] = probe_if[b].req;
   end
 
+  // The host agent's own fault queue can stand in for source 8
+  localparam int unsigned HOST_INPUTS = 8;
+  localparam int unsigned HOST_DEPTH = 4;
+  bit host_queue_on;
+  logic [HOST_INPUTS-1:0] host_report_valid;
+  akm_fault_t [HOST_INPUTS-1:0] host_report;
+  logic host_fault_valid;
+  akm_fault_t host_fault;
+  logic [NUM_FAULT_SOURCES-1:0] fault_valid_seen;
+  akm_fault_t fault_seen[NUM_FAULT_SOURCES];
+
+  akm_host_fault_queue #(
+      .INPUTS(HOST_INPUTS),
+      .DEPTH (HOST_DEPTH)
+  ) u_host_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .report_valid(host_report_valid),
+      .report(host_report),
+      .fault_valid(host_fault_valid),
+      .fault(host_fault)
+  );
+
   for (genvar i = 0; i < NUM_FAULT_SOURCES; i++) begin : g_fault_wires
-    assign fault_if[i].valid = fault_valid_drive[i];
-    assign fault_if[i].fault = fault_drive[i];
+    if (i == FSRC_HOST) begin : g_host
+      assign fault_valid_seen[i] = host_queue_on ? host_fault_valid : fault_valid_drive[i];
+      assign fault_seen[i] = host_queue_on ? host_fault : fault_drive[i];
+    end else begin : g_other
+      assign fault_valid_seen[i] = fault_valid_drive[i];
+      assign fault_seen[i] = fault_drive[i];
+    end
+    assign fault_if[i].valid = fault_valid_seen[i];
+    assign fault_if[i].fault = fault_seen[i];
   end
 
   // Tiering events and allocator status
@@ -277,6 +307,8 @@ module tb_ctrl;
     init_done_drive <= '0;
     hl_host_ready <= '0;
     fault_valid_drive <= '0;
+    host_queue_on = 1'b0;
+    host_report_valid <= '0;
     free_frames_drive <= '0;
     rebuild_done_drive <= 1'b0;
     for (int b = 0; b < int'(NUM_BANKS); b++) begin
@@ -586,13 +618,13 @@ module tb_ctrl;
       end
       taken = 0;
       for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
-        if (fault_valid_drive[i] && (fault_drive[i].kind == FLT_NONE)) begin
+        if (fault_valid_seen[i] && (fault_seen[i].kind == FLT_NONE)) begin
           // A source's report of a fault it had to drop
           dropped = 1'b1;
           markers_seen++;
-        end else if (fault_valid_drive[i]) begin
+        end else if (fault_valid_seen[i]) begin
           if (size_before + taken < FAULT_DEPTH) begin
-            model_queue.push_back(fault_drive[i]);
+            model_queue.push_back(fault_seen[i]);
             taken++;
           end else begin
             dropped = 1'b1;
@@ -955,6 +987,52 @@ module tb_ctrl;
     require(model_queue.size() == NUM_FAULT_SOURCES - 1, "faults lost beside an overflow report");
     check_and_empty_queue("beside an overflow report");
     require(markers_seen == 2, "overflow reports not seen");
+    apb_write(ADDR_INT_STATUS, 32'h4);
+    model_overflow = 1'b0;
+
+    // The host agent's queue in front: eight reports in one cycle keep the
+    // first four, drop the newest four and report the drop
+    host_queue_on = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      akm_fault_t sent[HOST_INPUTS];
+      int unsigned count;
+      count = HOST_DEPTH + 1 + round;
+      @(posedge clk);
+      for (int i = 0; i < int'(HOST_INPUTS); i++) begin
+        sent[i] = random_fault(FSRC_HOST);
+        sent[i].kind = FLT_HOST_UNEXPECTED;
+        host_report[i] <= sent[i];
+        host_report_valid[i] <= (i < int'(count));
+      end
+      @(posedge clk);
+      host_report_valid <= '0;
+      run(12);
+      require(model_overflow, $sformatf("no overflow after %0d host reports", count));
+      require(model_queue.size() == HOST_DEPTH, $sformatf(
+              "%0d host faults queued, expected %0d", model_queue.size(), HOST_DEPTH));
+      for (int i = 0; i < int'(HOST_DEPTH) && i < model_queue.size(); i++) begin
+        require(model_queue[i] == sent[i], $sformatf("host fault %0d out of order", i));
+      end
+      check_and_empty_queue($sformatf("after %0d host reports", count));
+      expect_read(ADDR_INT_STATUS, 32'h4, "INT_STATUS after host drops");
+      apb_write(ADDR_INT_STATUS, 32'h4);
+      model_overflow = 1'b0;
+    end
+
+    // Four fit without a drop
+    @(posedge clk);
+    for (int i = 0; i < int'(HOST_INPUTS); i++) begin
+      host_report[i] <= random_fault(FSRC_HOST);
+      host_report_valid[i] <= (i < int'(HOST_DEPTH));
+    end
+    @(posedge clk);
+    host_report_valid <= '0;
+    run(12);
+    require(!model_overflow, "overflow from four host reports");
+    require(model_queue.size() == HOST_DEPTH, "four host reports not all queued");
+    check_and_empty_queue("after four host reports");
+    expect_read(ADDR_INT_STATUS, 32'h0, "INT_STATUS after four host reports");
+    host_queue_on = 1'b0;
   endtask
 
   // Counter model: every event driven is counted once
