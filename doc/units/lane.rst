@@ -354,15 +354,25 @@ No access may reach a frame after it was freed.
      - Page operations on 16 pages under mixed traffic. Every answer kind
        (miss, read of the home, read of the destination, write to the home,
        write to both, wait for a copy, wait for a commit) must occur, with at
-       least ten commits.
+       least ten commits. 3% of destination lines fail writes, and at least
+       one write to both places must answer with an error.
    * - ``mig_park_wake``
      - Slow copies and 70% writes to six pages, so writes park often. At
        least 50 writes park for a copy and 5 for a commit, and at least 5
-       writes that waited for a commit reach the new home.
+       writes that waited for a commit reach the new home. Ten wakes come
+       one cycle before the engine's table shows the copy done, each
+       followed by 500 cycles without another wake, and every write parked
+       up to a wake must be looked up again within 400 cycles.
    * - ``mig_epoch``
      - Promotions and demotions with memory latency up to 200 cycles. At
        least five epoch flips and five freed frames, with the frames reused
        by later promotions.
+   * - ``mig_reset``
+     - Reset four times with page operations, parked writes and writes to
+       both places in flight, with requests offered in the first cycle after
+       reset. A page whose shootdown was sent counts as committed, and every
+       other operation is dropped. At least one write must be parked at a
+       reset.
 
 Known limits
 ------------
@@ -370,8 +380,7 @@ Known limits
 * Only one table write is in flight at a time.
 * Migration answers are checked against the testbench's engine model only.
   No test runs the lane against the real migration engine, which is not
-  built, and no test injects memory errors on the second write of a write
-  to both places.
+  built.
 * While all eight park places are held, a write from the bank waits, and
   the bank's reads behind it in its own queue wait too, until a wake frees a
   place.

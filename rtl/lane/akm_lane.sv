@@ -125,8 +125,8 @@ module akm_lane
 
   // Translate stage
   // Returning parked writes go ahead of the bank. A write from the bank is
-  // only taken while a park place is free for it, so that a write stuck at
-  // the route stage can never keep a parked write from returning.
+  // only taken while a park place is free for it, so that a write held here
+  // for want of a place can never keep a parked write from returning.
   assign translate_free = running && (!translate_valid || translate_leave);
   assign return_take = return_valid && translate_free;
   assign write_room = (park_count + front_writes) < PARK_COUNT_W'(LANE_PARK);
@@ -137,7 +137,7 @@ module akm_lane
     if (!rst_n) begin
       translate_valid <= 1'b0;
     end else if (translate_free) begin
-      translate_valid <= return_valid || bank.req_valid && bank.req_ready;
+      translate_valid <= return_valid || bank_fire;
     end
   end
 

@@ -580,6 +580,7 @@ module tb_ctrl;
   int unsigned faults_sent;
   int unsigned faults_dropped;
   int unsigned markers_seen;
+  bit tier_kinds;
   bit marker_next[NUM_FAULT_SOURCES];
 
   function automatic akm_fault_t random_fault(int unsigned source);
@@ -814,7 +815,6 @@ module tb_ctrl;
   // Tiering counter model: every event driven is counted once, two drops in
   // one cycle count two
   bit tier_traffic;
-  bit tier_kinds;
   int unsigned tier_percent;
   logic [31:0] model_tier[2 * NUM_TENANTS + 2];
   int unsigned double_drops;

@@ -273,6 +273,74 @@ module tb_lane;
     return page;
   endfunction
 
+  // Migration engine model: page operations with per-line copy state, the
+  // lookup answers of the contract, commits with shootdowns, and epoch flips
+  // before a demoted frame is freed
+  typedef struct {
+    bit busy;
+    bit [25:0] page;
+    bit [31:0] dest;
+    bit [63:0] copied;
+    bit [63:0] copying;
+    longint due[64];
+    bit committing;
+  } op_t;
+
+  typedef enum int {
+    KIND_MISS,
+    KIND_READ_HOME,
+    KIND_READ_DEST,
+    KIND_WRITE_HOME,
+    KIND_WRITE_BOTH,
+    KIND_WRITE_WAIT,
+    KIND_WAIT_COMMIT,
+    KIND_COUNT
+  } answer_kind_e;
+
+  op_t ops[MIG_SLOTS];
+  int op_slot[bit [25:0]];
+  bit [MIG_SLOTS-1:0][63:0] write_open;
+  bit mig_on;
+  int unsigned mig_percent;
+  int unsigned flight_percent;
+  int unsigned copy_percent;
+  int unsigned copy_min;
+  int unsigned copy_max;
+  bit shooting;
+  bit epoch_value;
+  bit flip_wait;
+  bit flip_colour;
+  longint flip_cycle;
+  bit [21:0] frames_to_free[$];
+  bit [21:0] frames_flipping[$];
+  bit frame_free[bit [21:0]];
+  int colour_out[2];
+  longint colour_used[2];
+  int unsigned kind_count[KIND_COUNT];
+  int unsigned ops_started;
+  int unsigned commits;
+  int unsigned flips;
+  int unsigned frames_freed;
+  int unsigned wdones;
+  int unsigned dest_error_percent;
+
+  // Early wakes: the engine may pulse wake in the cycle before its table
+  // shows the copy as done, and then stays quiet for a while, so a write
+  // that misses such a wake is not rescued by the next one
+  localparam int unsigned WAKE_DEADLINE = 400;
+  localparam int unsigned QUIET_CYCLES = 500;
+  int unsigned early_wake_percent;
+  longint quiet_until;
+  int ack_slot[$];
+  int ack_line[$];
+  bit tag_waiting[TAGS];
+  longint tag_deadline[TAGS];
+  int unsigned early_wakes;
+  int unsigned parked_at_reset;
+  int unsigned both_errors;
+  int unsigned commit_returns;
+  bit tag_commit_wait[TAGS];
+
   // Bank model: offers one request per cycle, one per line in flight. Fills
   // use tags below 128 and write-backs the 32 tags from 128, as the bank does.
   always @(posedge clk) begin
@@ -340,73 +408,6 @@ module tb_lane;
       end
     end
   end
-
-  // Migration engine model: page operations with per-line copy state, the
-  // lookup answers of the contract, commits with shootdowns, and epoch flips
-  // before a demoted frame is freed
-  typedef struct {
-    bit busy;
-    bit [25:0] page;
-    bit [31:0] dest;
-    bit [63:0] copied;
-    bit [63:0] copying;
-    longint due[64];
-    bit committing;
-  } op_t;
-
-  typedef enum int {
-    KIND_MISS,
-    KIND_READ_HOME,
-    KIND_READ_DEST,
-    KIND_WRITE_HOME,
-    KIND_WRITE_BOTH,
-    KIND_WRITE_WAIT,
-    KIND_WAIT_COMMIT,
-    KIND_COUNT
-  } answer_kind_e;
-
-  op_t ops[MIG_SLOTS];
-  int op_slot[bit [25:0]];
-  bit [MIG_SLOTS-1:0][63:0] write_open;
-  bit mig_on;
-  int unsigned mig_percent;
-  int unsigned flight_percent;
-  int unsigned copy_percent;
-  int unsigned copy_min;
-  int unsigned copy_max;
-  bit shooting;
-  bit epoch_value;
-  bit flip_wait;
-  bit flip_colour;
-  longint flip_cycle;
-  bit [21:0] frames_to_free[$];
-  bit [21:0] frames_flipping[$];
-  bit frame_free[bit [21:0]];
-  int colour_out[2];
-  longint colour_used[2];
-  int unsigned kind_count[KIND_COUNT];
-  int unsigned ops_started;
-  int unsigned commits;
-  int unsigned flips;
-  int unsigned frames_freed;
-  int unsigned wdones;
-  int unsigned dest_error_percent;
-
-  // Early wakes: the engine may pulse wake in the cycle before its table
-  // shows the copy as done, and then stays quiet for a while, so a write
-  // that misses such a wake is not rescued by the next one
-  localparam int unsigned WAKE_DEADLINE = 400;
-  localparam int unsigned QUIET_CYCLES = 500;
-  int unsigned early_wake_percent;
-  longint quiet_until;
-  int ack_slot[$];
-  int ack_line[$];
-  bit tag_waiting[TAGS];
-  longint tag_deadline[TAGS];
-  int unsigned early_wakes;
-  int unsigned both_errors;
-  int unsigned commit_returns;
-  bit tag_commit_wait[TAGS];
 
   function automatic access_t access_of(input bit [31:0] entry, input bit [31:0] line);
     access_t access;
@@ -1125,6 +1126,61 @@ module tb_lane;
     $display("bias_race: %0d requests, 400 bias flips, %0d lookups", issued, lookups);
   endtask
 
+  // Reset the lane, the remap unit and the engine model under traffic. A
+  // shootdown already sent commits its page, because the table holds the new
+  // entry; every other operation is dropped and its page stays at its home.
+  // Writes in flight may or may not have landed, so take memory as it is.
+  task automatic reset_under_traffic();
+    rst_n <= 1'b0;
+    repeat ($urandom_range(3, 1)) @(posedge clk);
+    mig.shoot_valid <= 1'b0;
+    for (int slot = 0; slot < MIG_SLOTS; slot++) begin
+      if (ops[slot].busy && ops[slot].committing) begin
+        page_entry[ops[slot].page] = ops[slot].dest;
+        commits++;
+      end
+      ops[slot].busy = 1'b0;
+    end
+    op_slot.delete();
+    shooting   = 1'b0;
+    write_open = '0;
+    ack_slot.delete();
+    ack_line.delete();
+    quiet_until = 0;
+    foreach (frames_flipping[index]) begin
+      frames_to_free.push_back(frames_flipping[index]);
+    end
+    frames_flipping.delete();
+    foreach (frames_to_free[index]) begin
+      frame_free[frames_to_free[index]] = 1'b1;
+      frame_used.delete(frames_to_free[index]);
+    end
+    frames_to_free.delete();
+    flip_wait = 1'b0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (tag_busy[tag]) begin
+        line_data[tag_line[tag]] = peek(phys_key(tag_line[tag]));
+        line_unknown.delete(tag_line[tag]);
+        tag_busy[tag] = 1'b0;
+        tag_expect[tag].delete();
+        tag_out[tag] = 0;
+      end
+      tag_waiting[tag] = 1'b0;
+    end
+    line_tag_of.delete();
+    colour_out[0] = 0;
+    colour_out[1] = 0;
+    open_count = 0;
+    hot_expected.delete();
+    hot_seen.delete();
+    frame_expected.delete();
+    frame_seen.delete();
+    bad_frame_expected = 0;
+    bad_frame_faults = 0;
+    log_index = request_log.size();
+    rst_n <= 1'b1;
+  endtask
+
   task automatic test_reset();
     for (int index = 0; index < 20; index++) begin
       add_page(fresh_page(), make_entry(index % 2));
@@ -1132,30 +1188,7 @@ module tb_lane;
     for (int round = 0; round < 4; round++) begin
       traffic_on = 1'b1;
       repeat ($urandom_range(3000, 500)) @(posedge clk);
-
-      // Writes in flight may or may not have landed, so take memory as it is
-      rst_n <= 1'b0;
-      repeat ($urandom_range(3, 1)) @(posedge clk);
-      for (int tag = 0; tag < TAGS; tag++) begin
-        if (tag_busy[tag]) begin
-          line_data[tag_line[tag]] = peek(phys_key(tag_line[tag]));
-          tag_busy[tag] = 1'b0;
-          tag_expect[tag].delete();
-          tag_out[tag] = 0;
-        end
-      end
-      line_tag_of.delete();
-      colour_out[0] = 0;
-      colour_out[1] = 0;
-      open_count = 0;
-      hot_expected.delete();
-      hot_seen.delete();
-      frame_expected.delete();
-      frame_seen.delete();
-      bad_frame_expected = 0;
-      bad_frame_faults = 0;
-      log_index = request_log.size();
-      rst_n <= 1'b1;
+      reset_under_traffic();
 
       // The bank offers a request in the first cycle after reset
       repeat ($urandom_range(2000, 500)) @(posedge clk);
@@ -1163,6 +1196,33 @@ module tb_lane;
       check_reports();
     end
     $display("reset: %0d requests answered across four resets", answered);
+  endtask
+
+  // Reset with page operations, parked writes and writes to both places in
+  // flight, then traffic again from the first cycle
+  task automatic test_mig_reset();
+    write_percent = 60;
+    mig_percent = 30;
+    flight_percent = 70;
+    copy_percent = 20;
+    copy_min = 20;
+    copy_max = 150;
+    setup_migration(10);
+    for (int round = 0; round < 4; round++) begin
+      traffic_on = 1'b1;
+      repeat ($urandom_range(3000, 800)) @(posedge clk);
+      foreach (tag_waiting[tag]) begin
+        parked_at_reset += int'(tag_busy[tag] && tag_waiting[tag]);
+      end
+      reset_under_traffic();
+      repeat ($urandom_range(2000, 500)) @(posedge clk);
+    end
+    drain(20000);
+    finish_ops(30000);
+    check_migration();
+    require(commits >= 5, "five commits");
+    require(parked_at_reset != 0, "a parked write at a reset");
+    $display("mig_reset: %0d writes parked at the four resets", parked_at_reset);
   endtask
 
   task automatic test_random();
@@ -1334,6 +1394,7 @@ module tb_lane;
     early_wake_percent = 0;
     quiet_until = 0;
     early_wakes = 0;
+    parked_at_reset = 0;
     both_errors = 0;
     mig_percent = 0;
     flight_percent = 0;
@@ -1371,6 +1432,7 @@ module tb_lane;
       "mig_routing": test_mig_routing();
       "mig_park_wake": test_mig_park_wake();
       "mig_epoch": test_mig_epoch();
+      "mig_reset": test_mig_reset();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
