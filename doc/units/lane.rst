@@ -28,27 +28,28 @@ pending request waits in a small 1R1W RAM.
 
 In the cycle a request moves to the route stage we present its page, line and
 direction to the migration engine, whose answer arrives with the request. The
-route stage then decides:
+route stage then decides, for a page that is not in flight:
 
 * A walk error or an in-HBM frame outside ``frame_first`` ..
   ``frame_first + frame_count - 1`` fails the access. A bad frame also logs
-  ``FLT_BAD_FRAME`` with the request's line and tenant.
+  ``FLT_BAD_FRAME`` with the request's line and tenant. The destination entry
+  of a migration answer is checked the same way when it is used.
 * An in-HBM entry goes to HBM byte address ``{frame, line_in_page, 6'b0}`` on
   port ``hbm_port_of({frame, line_in_page})``.
 * Any other entry goes to the page's DDR5 home, byte address ``line << 6`` on
   port ``NUM_HBM_PORTS + ddr_port_of(line)``.
 
+Pages in flight are covered under Migration answers below.
+
 Requests are single full lines (``strb`` all ones). The memory tag is
 ``{bias_dev, bank tag}``, so the answer brings the page's bias back without a
-table. Every access that goes to memory is reported on ``hot`` with its page
-and tenant, and every HBM access reports its frame on ``accessed``. Failed
-accesses are not reported.
+table. Failed accesses are not reported on ``hot`` or ``accessed``.
 
 The route stage never stalls. The memory queue and the error queue both keep
 room for whatever is in the route stage or waits to send a second write, so a
-request only enters it when both queues can take it. Memory answers go straight to the bank one cycle after
-they arrive. Failed accesses answer from the error queue in cycles without a
-memory answer, because memory answers can never wait.
+request only enters it when both queues can take it. Memory answers go to the
+bank one cycle after they arrive. Failed accesses answer from the error queue
+in cycles without a memory answer, because memory answers can never wait.
 
 Nothing in the lane keeps requests in order. The bank has at most one access
 per line in flight, so order between different lines is free.
