@@ -28,27 +28,28 @@ pending request waits in a small 1R1W RAM.
 
 In the cycle a request moves to the route stage we present its page, line and
 direction to the migration engine, whose answer arrives with the request. The
-route stage then decides:
+route stage then decides, for a page that is not in flight:
 
 * A walk error or an in-HBM frame outside ``frame_first`` ..
   ``frame_first + frame_count - 1`` fails the access. A bad frame also logs
-  ``FLT_BAD_FRAME`` with the request's line and tenant.
+  ``FLT_BAD_FRAME`` with the request's line and tenant. The destination entry
+  of a migration answer is checked the same way when it is used.
 * An in-HBM entry goes to HBM byte address ``{frame, line_in_page, 6'b0}`` on
   port ``hbm_port_of({frame, line_in_page})``.
 * Any other entry goes to the page's DDR5 home, byte address ``line << 6`` on
   port ``NUM_HBM_PORTS + ddr_port_of(line)``.
 
+Pages in flight are covered under Migration answers below.
+
 Requests are single full lines (``strb`` all ones). The memory tag is
 ``{bias_dev, bank tag}``, so the answer brings the page's bias back without a
-table. Every access that goes to memory is reported on ``hot`` with its page
-and tenant, and every HBM access reports its frame on ``accessed``. Failed
-accesses are not reported.
+table. Failed accesses are not reported on ``hot`` or ``accessed``.
 
 The route stage never stalls. The memory queue and the error queue both keep
 room for whatever is in the route stage or waits to send a second write, so a
-request only enters it when both queues can take it. Memory answers go straight to the bank one cycle after
-they arrive. Failed accesses answer from the error queue in cycles without a
-memory answer, because memory answers can never wait.
+request only enters it when both queues can take it. Memory answers go to the
+bank one cycle after they arrive. Failed accesses answer from the error queue
+in cycles without a memory answer, because memory answers can never wait.
 
 Nothing in the lane keeps requests in order. The bank has at most one access
 per line in flight, so order between different lines is free.
@@ -354,15 +355,25 @@ No access may reach a frame after it was freed.
      - Page operations on 16 pages under mixed traffic. Every answer kind
        (miss, read of the home, read of the destination, write to the home,
        write to both, wait for a copy, wait for a commit) must occur, with at
-       least ten commits.
+       least ten commits. 3% of destination lines fail writes, and at least
+       one write to both places must answer with an error.
    * - ``mig_park_wake``
      - Slow copies and 70% writes to six pages, so writes park often. At
        least 50 writes park for a copy and 5 for a commit, and at least 5
-       writes that waited for a commit reach the new home.
+       writes that waited for a commit reach the new home. Ten wakes come
+       one cycle before the engine's table shows the copy done, each
+       followed by 500 cycles without another wake, and every write parked
+       up to a wake must be looked up again within 400 cycles.
    * - ``mig_epoch``
      - Promotions and demotions with memory latency up to 200 cycles. At
        least five epoch flips and five freed frames, with the frames reused
        by later promotions.
+   * - ``mig_reset``
+     - Reset four times with page operations, parked writes and writes to
+       both places in flight, with requests offered in the first cycle after
+       reset. A page whose shootdown was sent counts as committed, and every
+       other operation is dropped. At least one write must be parked at a
+       reset.
 
 Known limits
 ------------
@@ -370,8 +381,7 @@ Known limits
 * Only one table write is in flight at a time.
 * Migration answers are checked against the testbench's engine model only.
   No test runs the lane against the real migration engine, which is not
-  built, and no test injects memory errors on the second write of a write
-  to both places.
+  built.
 * While all eight park places are held, a write from the bank waits, and
   the bank's reads behind it in its own queue wait too, until a wake frees a
   place.
