@@ -820,7 +820,7 @@ task automatic test_drop_burst();
 
   for (int round = 0; round < 2; round++) begin
     if (round == 1) begin
-      cfg.cfg.epoch_cycles = EPOCH_W'(500);
+      cfg.cfg.epoch_cycles = EPOCH_W'(50);
     end
 
     // Four candidates per tenant, all in one set
@@ -860,6 +860,10 @@ task automatic test_drop_burst();
     cand.pop_valid  <= 1'b0;
     cand.drop_valid <= 1'b0;
     wait_quiet(200);
+  end
+  if (sweep_ops == 0) begin
+    $display("ERROR test setup: no sweep ran during the second burst");
+    errors++;
   end
   cfg.cfg.epoch_cycles = '0;
   wait_quiet(8 * HOT_SETS_PER_SUB + 100);
