@@ -351,3 +351,10 @@ Known limits
   rebuild. The same holds for a failed orphan clear.
 * The top does not instantiate the allocator yet, so ``make lint`` and
   ``make elab`` from ``akm_top`` do not reach it.
+* The unit has not been synthesized or timed. The adds of the unused-minimum
+  tree grow to 27 bits, a little over the 24-bit guide, and the hand's
+  evaluation (bitmap line select, 16-bit slice, tenant flags, first victim)
+  is the longest path we expect.
+* A take costs the round trip of its entry write, about 100 cycles with
+  100-cycle memory, which the promotion budget of the microarchitecture does
+  not list separately.
