@@ -122,6 +122,16 @@ id_exhaust         all 128 IDs of a channel outstanding at 300 to 400 cycles
 reset              six resets in mid-traffic, requests in the first cycle after
 =================  ============================================================
 
+Synthesis at the reduced size (``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_mem_ports_pnr``) gives 787,738 standard cells, of which
+115,743 are flip-flops, and 108 fakeregfile_64x64 macros (the six read data
+RAMs). The worst setup slack before placement is 38.33 ps at the slow corner
+and 656.32 ps at the fast corner. The worst path runs from a read ready list
+count through the answer matching to the read tag RAM of port 4. Most of the
+flops are the per-source request queues, whose write entries hold 623 bits
+each (7 sources x 6 ports x 2 entries), so the unit is far above the size at
+which full layout runs are kept.
+
 Results from ``make test SUITE=dv/unit/mem`` (60-cycle memory, 4,000 cycles
 each, after a 500-cycle warm-up). The specification allows one AR, one AW
 and one W per cycle per port.

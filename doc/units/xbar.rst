@@ -82,17 +82,25 @@ The figure comes from the ``xbar_throughput`` test in ``dv/unit/ingress``
 Synthesis at the reduced size (``make pnr PNR_TARGET=synth
 PNR_UNITS=akm_req_xbar_pnr``) gives these figures. The earlier design held
 every request, with its 576 data bits, in flops in every queue and output
-register.
+register. Flip-flops are counted from the cell list of the synthesis report,
+and the slack is the estimate before placement.
 
 =============================  ==============  ==============
 Figure                         Earlier design  This design
 =============================  ==============  ==============
-Standard cells                 275,128         RESULT_CELLS
-Flip-flops                     52,700          RESULT_FLOPS
-Macros (fakeregfile_64x64)     0               RESULT_MACROS
-Worst setup slack, WC (ps)     532.74          RESULT_WC
-Worst setup slack, BC (ps)     665.97          RESULT_BC
+Standard cells                 275,128         73,737
+Flip-flops                     52,700          11,632
+Macros (fakeregfile_64x64)     0               36
+Worst setup slack, WC (ps)     532.74          270.20
+Worst setup slack, BC (ps)     665.97          668.63
 =============================  ==============  ==============
+
+The worst setup path after synthesis starts at a bank's ``ready``, runs
+through that bank's load decision, a port's buffer read arbiter and the
+bank's own arbiter, and ends at the port's free-slot vector. The crossbar is
+still above the 40,000 cells to which full layout runs are kept. Most of the
+remaining flops are the host queues, which keep 576 data bits for every
+host request (4,608 flops), and the output registers.
 
 Checks
 ------
