@@ -137,7 +137,8 @@ The block copies INGRESS_RATE and INGRESS_DEPTH into registers and compares
 them with the configuration every cycle. A new value of either refills the
 bucket in the next cycle, and so does reset. A write that leaves both values
 unchanged is not seen, because the configuration carries no write strobe, so
-such a write does not refill the bucket (known issue).
+such a write does not refill the bucket. This differs from the register
+specification, which refills the bucket on every write of either register.
 
 Sizes
 -----
