@@ -7,4 +7,5 @@
 -f rtl/lane/lane.f
 -f rtl/mem/mem.f
 -f rtl/ctrl/ctrl.f
+-f rtl/mig/mig.f
 -f rtl/top/top.f

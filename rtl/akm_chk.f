@@ -6,3 +6,4 @@
 -f rtl/lane/lane_chk.f
 -f rtl/mem/mem_chk.f
 -f rtl/ctrl/ctrl_chk.f
+-f rtl/mig/mig_chk.f

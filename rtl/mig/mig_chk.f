@@ -1,0 +1,3 @@
+rtl/mig/akm_mig_slot_chk.sv
+rtl/mig/akm_mig_lookup_chk.sv
+rtl/mig/akm_mig_chk.sv

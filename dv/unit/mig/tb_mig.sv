@@ -1323,56 +1323,93 @@ module tb_mig;
   int promotions_max;
   bit demotion_beside_six;
 
+  task automatic watch_inflight(output int per_tenant[NUM_TENANTS], output int promotions);
+    per_tenant = '{default: 0};
+    promotions = 0;
+    foreach (popped[key]) begin
+      per_tenant[key[29:26]] += popped[key];
+      promotions += popped[key];
+    end
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      if (per_tenant[tenant] > inflight_max[tenant]) begin
+        inflight_max[tenant] = per_tenant[tenant];
+      end
+    end
+    if (promotions > promotions_max) begin
+      promotions_max = promotions;
+    end
+  endtask
+
   task automatic test_round_robin_caps();
     bit [25:0] page;
     bit [25:0] victim;
     int first_tenants[$];
+    int per_tenant[NUM_TENANTS];
+    int promotions;
+    int pushed;
+    bit other_started_beside_four;
     victim = hbm_page(12);
+
+    // One tenant with a long burst stops at four operations, and another
+    // tenant still starts beside it
+    take_latency_min = 5;
+    take_latency_max = 10;
+    min_latency = 250;
+    max_latency = 300;
+    pushed = 0;
+    while (pushed < 10 || !queues_empty()) begin
+      @(posedge clk);
+      if (pushed < 10 && cand_queue[0].size() < CANDIDATES_PER_TENANT) begin
+        page = ddr_page();
+        push_candidate(0, page);
+        pushed++;
+      end
+      watch_inflight(per_tenant, promotions);
+      if (per_tenant[0] == 4 && cand_queue[1].size() == 0 && pop_cycle[1].size() == 0) begin
+        page = ddr_page();
+        push_candidate(1, page);
+      end
+      if (per_tenant[0] == 4 && cand.pop_valid && cand.pop_tenant == 4'd1) begin
+        other_started_beside_four = 1'b1;
+      end
+    end
+    wait_idle(60000);
+    if (inflight_max[0] != 4 || !other_started_beside_four) begin
+      $display("ERROR tenant cap: at most %0d operations of one tenant, other tenant %s",
+               inflight_max[0], other_started_beside_four ? "started" : "did not start");
+      errors++;
+    end
+
+    // Three tenants share the six promotion slots in turn, and the
+    // demotion slot stays free for the CLOCK hand
     take_latency_min = 300;
     take_latency_max = 300;
     min_latency = 150;
     max_latency = 200;
-    for (int round = 0; round < 2; round++) begin
-      for (int tenant = 0; tenant < 3; tenant++) begin
-        for (int index = 0; index < 4; index++) begin
-          page = ddr_page();
-          push_candidate(tenant, page);
-        end
+    for (int tenant = 0; tenant < 3; tenant++) begin
+      for (int index = 0; index < 4; index++) begin
+        page = ddr_page();
+        push_candidate(tenant + 4, page);
       end
-      while (!queues_empty()) begin
-        int per_tenant[NUM_TENANTS];
-        int promotions;
-        @(posedge clk);
-        promotions = 0;
-        foreach (popped[key]) begin
-          per_tenant[key[29:26]] += popped[key];
-          promotions += popped[key];
-        end
-        for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-          if (per_tenant[tenant] > inflight_max[tenant]) begin
-            inflight_max[tenant] = per_tenant[tenant];
-          end
-        end
-        if (promotions > promotions_max) begin
-          promotions_max = promotions;
-        end
-        if (promotions == 6 && demote_frames.size() == 0 && demotes_taken == 0) begin
-          offer_demotion(home[victim].frame, victim, 12);
-        end
-        if (promotions == 6 && demotes_taken != 0) begin
-          demotion_beside_six = 1'b1;
-        end
-        if (first_tenants.size() < 3 && cand.pop_valid) begin
-          first_tenants.push_back(int'(cand.pop_tenant));
-        end
-      end
-      wait_idle(40000);
     end
-    $display("caps: at most %0d, %0d, %0d per tenant, %0d promotions at once",
-             inflight_max[0], inflight_max[1], inflight_max[2], promotions_max);
-    if (inflight_max[0] > 4 || inflight_max[1] > 4 || inflight_max[2] > 4 ||
-        promotions_max > 6 || promotions_max < 5) begin
-      $display("ERROR slot caps broken");
+    while (!queues_empty()) begin
+      @(posedge clk);
+      watch_inflight(per_tenant, promotions);
+      if (promotions == 6 && demote_frames.size() == 0 && demotes_taken == 0) begin
+        offer_demotion(home[victim].frame, victim, 12);
+      end
+      if (promotions == 6 && demotes_taken != 0) begin
+        demotion_beside_six = 1'b1;
+      end
+      if (first_tenants.size() < 3 && cand.pop_valid) begin
+        first_tenants.push_back(int'(cand.pop_tenant));
+      end
+    end
+    wait_idle(60000);
+    $display("caps: at most %0d of one tenant alone, %0d, %0d, %0d of three, %0d promotions",
+             inflight_max[0], inflight_max[4], inflight_max[5], inflight_max[6], promotions_max);
+    if (promotions_max != 6) begin
+      $display("ERROR %0d promotions at once, expected a limit of six", promotions_max);
       errors++;
     end
     if (!demotion_beside_six || demotions_seen[12] != 1) begin

@@ -1,0 +1,354 @@
+Migration engine
+================
+
+The migration engine (``akm_mig``) moves pages between their DDR5 home and HBM
+frames while traffic runs. It takes promotions from the hotness tracker's
+candidate queue and demotions from the frame allocator's CLOCK hand, copies
+the page line by line through its own memory source, and commits the new
+remap entry through the remap unit. While a page is in flight, every lane asks
+the engine where each access to the page must go, and the engine answers from
+the page's line bitmaps.
+
+Seven slots run page operations. Slots 0 to 5 promote and slot 6 demotes.
+Slot 7, the flip slot, is not instantiated, because bias flips are not part of
+this unit yet. A demotion never uses a promotion slot.
+
+Operation
+---------
+
+A slot walks the following steps. Each step is one state of
+``akm_mig_slot``.
+
+.. list-table:: Slot states
+   :header-rows: 1
+
+   * - State
+     - What the slot does
+   * - check
+     - one cycle; drops the operation if another busy slot holds the page
+   * - read
+     - reads the page's table line and takes the entry
+   * - take
+     - promotion only: waits for the frame port and a frame for its tenant
+   * - take wait
+     - promotion only: waits for ``take_done``
+   * - copy
+     - visible to the lanes; copies the 64 lines
+   * - commit, commit wait
+     - table write through the remap unit, then its ``write_done``
+   * - shoot
+     - shootdown; the slot leaves the table in the cycle it is accepted
+   * - drop
+     - reports a dropped candidate, refunds tokens where owed
+   * - abort
+     - waits for its own copy traffic and lane writes, reports ``COPY_ERR``
+   * - drain wait, draining, free
+     - waits for an epoch flip and drain, then returns the frame
+
+A promotion starts when its tenant's head candidate can start: promotion
+enabled, a promotion slot free, the tenant below four operations, its bucket
+holding 64 tokens, ``frame.avail`` high for it, and no other promotion of the
+same tenant still waiting for its frame. The last rule means that the frame
+offered to a tenant is still free for it when the take is made. Eligibility
+is computed per tenant into flops, and a round-robin pointer picks among the
+eligible tenants. The pick pops the candidate and charges 64 tokens in the
+same cycle. Because eligibility is one cycle old, no operation starts in the
+cycle after a start.
+
+The slot then reads the table line ``page >> 4`` (64 bytes at
+``(remap_base << 12) + (page >> 4) * 64`` on ``hbm_port_of`` of that HBM line)
+and takes entry ``page[3:0]``. A page that is already in HBM is dropped,
+counted, reported on the drop channel and its tokens refunded. Otherwise the
+slot waits at the frame port (one take in flight for the whole engine) until
+``avail`` of its tenant is high, takes the frame, and starts the copy when
+``take_done`` returns. A ``take_err`` drops the candidate (counted, reported,
+tokens kept).
+
+A demotion offered on ``frame.demote_*`` is accepted when demotion is
+enabled, slot 6 is idle, the frame's tenant holds 64 tokens and is below its
+cap. The 64 tokens are charged at acceptance. If the page is in flight in
+another slot, or its entry does not name the offered frame in HBM, the
+demotion is dropped without a count or a report and the tokens are refunded.
+Otherwise the page is copied from the frame to its DDR5 home.
+
+Lookups
+-------
+
+Each lane's lookup is compared with the page of every visible slot in the
+lookup cycle (``akm_mig_lookup``), and the answer is registered, so it reaches
+the lane in the next cycle and describes the bitmaps as they stood in the
+lookup cycle. A slot is visible from the cycle after ``take_done`` (promotion)
+or after the table read (demotion) until its shootdown is accepted. Lookups of
+the shootdown cycle still see the slot, and lookups of the cycle in which an
+error is acted on still see an aborting slot. The memory answer is registered
+before we act on it, so that is the cycle after the answer arrives.
+
+.. list-table:: Lookup answers for a slot in flight
+   :header-rows: 1
+
+   * - Access
+     - Line state in the lookup cycle
+     - Answer
+   * - read
+     - copied
+     - ``read_dest``
+   * - read
+     - anything else
+     - source (``hit`` only)
+   * - write
+     - copy in flight, or every line copied
+     - ``write_wait``
+   * - write
+     - copied
+     - ``write_both``
+   * - write
+     - not copied
+     - source (``hit`` only)
+
+``dest`` is ``{tenant, bias, in_hbm = 1, frame}`` for a promotion and
+``{0, bias, 0, 0}`` for a demotion, the bias taken from the table read. A
+write that hit and did not wait sets the line's lane-write bit at the end of
+its lookup cycle, and ``wdone`` clears it. If both happen to one line in one
+cycle, the set wins.
+
+``wake`` pulses two cycles after a copy write is acknowledged, a copy read is
+held back, a shootdown is accepted or a slot aborts. The state change is seen
+by lookups from the cycle after the event, and the answers of lookups that
+saw the old state have reached their lanes by the wake cycle, so a write
+parked on the old state is always woken after it was parked.
+
+Copy
+----
+
+Each slot picks its next line with a find-first over the lines that are not
+copied, not in flight, free of lane writes and not held back, and keeps it in
+a register. The shared issue logic (``akm_mig_copy``) grants one request per
+cycle, table reads first, then copy writes (round robin over slots), then
+copy reads (round robin). A read is granted only if no write of the same line
+was looked up in the same cycle, so a write and a copy read of one line never
+both proceed. The grant marks the line copy-in-flight and takes a buffer. In
+the next cycle the engine queries the line's bank (``wbb[bank_of(line)]``),
+and one cycle later the answer arrives. If the bank's write-back buffer holds
+the line, the mark is cleared, the buffer freed, the line held back and a
+wake sent. Otherwise the read goes into a four-entry request queue.
+
+Every grant reaches the queue exactly two cycles later, and a grant is made
+only when the queue has room for it and for the grants still in the pipeline,
+so the queue never refuses a push. Read data is written into the copy buffer
+RAM (``akm_ram_1r1w``, 112 x 512 bits, 16 buffers per slot). A buffer is held
+from the read grant until its write has been read out of the RAM into the
+queue. A line counts as copied when its destination write returns OKAY.
+
+The copy-in-flight mark is set in the grant cycle, one cycle before the bank
+query, so any write looked up from the cycle after the grant is parked, and
+a write looked up in the grant cycle blocks the grant. A write that was
+looked up earlier either set the lane-write bit (and the line is not copied
+until its ``wdone``) or missed because the slot was not visible yet, in which
+case the bank still holds it and the query holds the copy back.
+
+Memory tags are ``{slot, line}`` for a copy write, ``{slot, 0, buffer, 0}``
+for a copy read and ``{slot, 1, 0}`` for a table read. At most one table read
+is in flight, so the engine never has two accesses to one table line in
+flight, and a slot never has two accesses to one data line in flight. Reads
+of the source and writes of the destination are different memory lines.
+
+Progress of a held-back line
+----------------------------
+
+A held-back line is retried only under one of two rules, and this is what
+keeps a parked lane write and the copy from chasing each other forever:
+
+* If a write to the line was parked on the copy-in-flight mark, the line is
+  held until a ``wdone`` of that line arrives.
+* Otherwise the line is held for 32 cycles.
+
+In the first case the parked write is woken by the wake we send with the
+hold. While the line is held, no copy of it is in flight and not every line
+is copied, so the woken write cannot be parked again. It goes to the source
+with its lane-write bit set, and the line is not copied before its
+``wdone``. After that, the bank no longer holds the write. In the second
+case no write of the line was parked by us. The write the bank holds has
+either passed its lookup before the slot was visible, so it finishes on its
+own, or it will be looked up later and then either sets the lane-write bit or
+is parked in a later copy window, which is the first case. Each bank write of
+the line can therefore cost at most two held-back reads, and the copy of the
+line starts once the bank stops writing the line. A bank that writes one line
+without pause can delay that line's copy for as long as it keeps doing so,
+because the specification lets such writes reach the source first.
+
+Commit and abort
+----------------
+
+A slot commits when all lines are copied, no lane-write bit is set and none
+of its copy traffic is outstanding. Every write looked up after the last copy
+waits, so a stream of writes cannot hold the commit off. The table write goes
+to the remap unit (one in flight), and after ``write_done`` the shootdown is
+sent. In the cycle the shootdown is accepted the slot leaves the table, a wake
+is sent, and ``stat.promoted`` or ``stat.demoted`` pulses with the tenant in
+the next cycle. A promotion is then done. A demotion waits for the epoch
+drain and returns its frame on ``frame.free_*``, and the allocator clears the
+frame-table entry.
+
+A copy read or write error, a table read error or a table write error aborts
+the slot: it is invisible from the next cycle, a wake is sent and one
+``COPY_ERR`` fault is reported (source 14, the page's first line, the
+tenant). The slot waits until its reads and writes have answered, its buffers
+are free and its lane-write bits are clear. A promotion that holds a frame
+then returns it after the epoch drain. A promotion aborted by a table read
+error holds no frame and reports its candidate on the drop channel without a
+count. A demotion frees nothing, and its page stays in the frame.
+
+Epoch drain
+-----------
+
+When any slot waits to free a frame and no drain is running, the engine flips
+``lookup.epoch`` and moves every waiting slot to draining. Slots that start to
+wait later wait for the next flip. The engine ignores ``epoch_busy`` for four
+cycles after the flip, and then waits until ``epoch_busy`` of the old colour
+is low in every lane. The slot was invisible before the flip, so every access
+routed to its frame was coloured with the old epoch.
+
+Token buckets
+-------------
+
+``akm_mig_bucket`` keeps one bucket per tenant as whole tokens and an 8-bit
+fraction. Every cycle the fraction gains ``RATE[7:0]`` and the tokens gain
+``RATE[15:8]`` plus the fraction's carry of the previous cycle, so the bucket
+gains RATE tokens every 256 cycles, spread evenly. The bucket stops at DEPTH
+(below 64 acts as 64) and drops the fraction there. A start charges 64, a
+refund adds 64, and both use the same adder. A change of either register's
+value, seen as a difference from the value of the previous cycle, fills the
+bucket, as does reset. A rate of zero keeps the bucket full. ``tokens_ok``
+is a flop of ``tokens >= 64``.
+
+Ports settled here
+------------------
+
+These points were open in the interface specification and are settled by this
+design.
+
+* A promotion that has popped its candidate waits at the frame port while
+  ``avail`` of its tenant is low. ``quota_wait[t]`` is high while tenant
+  ``t``'s head candidate could start except for ``avail``, or while a
+  promotion of ``t`` waits at the frame port with ``avail[t]`` low.
+* A ``quota_drop[t]`` pulse is kept until acted on. It drops the waiting
+  promotion of ``t`` if there is one, else ``t``'s head candidate, and only
+  while ``quota_wait[t]`` is still high. Otherwise it is ignored.
+* Tokens are charged when the candidate is popped or the demotion accepted,
+  and refunded for drops decided by the in-flight check or the table read.
+  They are kept after a take error and after an abort.
+* A candidate dropped because its page is in HBM, in flight, or because of a
+  take error or ``quota_drop`` is counted in ``mig_dropped`` and reported on
+  the drop channel. A promotion aborted on its table read is reported on the
+  drop channel only. A dropped demotion is neither counted nor reported.
+* A demotion is charged to the frame's tenant and counts toward that tenant's
+  four operations.
+* The engine reads a table line while the remap unit may write another entry
+  of the same line. The write's strobe covers only the other page's entry, so
+  the order does not matter.
+* Every request and handshake valid of the engine is low while ``rst_n`` is
+  low, including the first cycle, before any flop has been reset.
+* A write of a bucket register that leaves its value unchanged does not
+  refill the bucket, because the engine sees values, not writes.
+
+Structures and sizes
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Size
+     - Notes
+   * - Slots
+     - 7
+     - 0 to 5 promote, 6 demotes
+   * - Line bitmaps per slot
+     - 64 bits each
+     - copied, copy in flight, lane write, parked, held (two kinds)
+   * - Copy buffers
+     - 16 per slot
+     - one RAM of 112 x 512 bits behind ``akm_ram_1r1w``
+   * - Request queue
+     - 4
+     - full memory requests, flops
+   * - Table reads in flight
+     - 1
+     -
+   * - Frame takes in flight
+     - 1
+     -
+   * - Table writes and shootdowns in flight
+     - 1 each
+     -
+   * - Token buckets
+     - 16
+     - 16-bit tokens, 8-bit fraction
+
+Every wide compare sits in its own stage: the page compares of the lookups
+feed only the registered answers and the slots' bitmap updates, the line
+pick of each slot is registered before the grant, and the copy addresses are
+formed in the stage after the grant. The widest adds are the 22-bit table
+line address and the 18-bit bucket sum.
+
+Tests
+-----
+
+The testbench (``dv/unit/mig``) surrounds the engine with models written from
+the interface specification. Four lanes look pages up, follow every answer
+(park and retry on wake, write to both, report ``wdone``, colour accesses with
+the epoch), and check every read against a reference of each line's last
+write, whatever migration is under way. Banks keep one access per line in
+flight and answer write-back buffer queries for writes that have not had
+their answer. The tracker keeps four candidates per tenant. The allocator
+hands out frames within quotas, checks every free against the lane accesses
+still routed to the frame, offers demotions and sends ``quota_drop`` after 50
+cycles of ``quota_wait`` at quota. The remap port checks every table write
+against the frame taken for the page and checks at every shootdown that the
+new home holds the page's data. The memory model has random latency,
+backpressure and error injection, checks port hashes and that the engine
+never has two accesses to one line in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``promote_basic``
+     - one promotion under lane reads and writes
+   * - ``demote_basic``
+     - one demotion; the frame comes back after the drain
+   * - ``promote_latency``
+     - 100-cycle memory, frame take and table write, idle lanes; prints the
+       cycles from the candidate to the shootdown, at most 1,500
+   * - ``copy_under_writes``
+     - two promotions under 70% writes; writes meet uncopied, copied and
+       in-flight lines
+   * - ``mig_wb_stall``
+     - writes held in a bank buffer for 600 and 900 cycles when the copy
+       starts; at least one copy read is held back
+   * - ``mig_abort_drain``
+     - a write to both whose destination part takes 1,500 cycles, then a
+       copy read error; the frame is freed only after the write
+   * - ``copy_read_error``, ``copy_write_error``
+     - one fault with the page's first line; frame returned; the page
+       promotes once the memory is healthy
+   * - ``tokens``
+     - at 64 tokens per 256 cycles a tenant's four starts are 256 cycles
+       apart; an unregulated tenant is not held back
+   * - ``round_robin_caps``
+     - one tenant reaches four operations and another starts beside it;
+       three tenants start in turn, six promotions at most, a demotion
+       starts beside six promotions
+   * - ``quota_drop``
+     - a tenant with a quota of one frame: one promotion, two dropped
+       candidates
+   * - ``demote_while_promote_queued``
+     - a demotion and a promotion candidate of the same page together; the
+       candidate is dropped or promotes after the demotion's commit
+   * - ``reset``
+     - three resets in mid-operation, the table and frames rebuilt from
+       memory, a lookup and a candidate in the first cycle after reset
+   * - ``random``
+     - candidates, demotions, lane traffic, read errors, a table write error
+       and a take error at random
