@@ -235,8 +235,9 @@ design.
   promotion of ``t`` if there is one, else ``t``'s head candidate, and only
   while ``quota_wait[t]`` is still high. Otherwise it is ignored.
 * Tokens are charged when the candidate is popped or the demotion accepted,
-  and refunded for drops decided by the in-flight check or the table read.
-  They are kept after a take error and after an abort.
+  and refunded for drops decided by the in-flight check, the table read or a
+  ``quota_drop`` of a promotion waiting at the frame port. They are kept after
+  a take error and after an abort.
 * A candidate dropped because its page is in HBM, in flight, or because of a
   take error or ``quota_drop`` is counted in ``mig_dropped`` and reported on
   the drop channel. A promotion aborted on its table read is reported on the
@@ -290,6 +291,54 @@ feed only the registered answers and the slots' bitmap updates, the line
 pick of each slot is registered before the grant, and the copy addresses are
 formed in the stage after the grant. The widest adds are the 22-bit table
 line address and the 18-bit bucket sum.
+
+Proof
+-----
+
+``formal/mig_commit`` runs SymbiYosys on two slots (``akm_mig_slot`` with
+four lines and two buffers) and the lookup (``akm_mig_lookup``, two lanes).
+Every input is free. Assumptions keep the neighbours honest: one grant and
+one memory answer per cycle, answers only for requests in flight, ``wdone``
+only for a lane write that proceeded, and a bank's one access per line. The
+harness keeps its own record of lane writes in flight and of writes that went
+to the source only, and asserts:
+
+* ``commit_after_copy``: a slot in commit, commit wait or shoot has every
+  line copied and no lane write in flight;
+* ``read_dest_copied``: a read is sent to the destination only if its line
+  was copied in the lookup cycle;
+* ``write_both_copied`` and ``write_source_uncopied``: a write that hit goes
+  to both only for a copied line, and to the source only for a line that is
+  neither copied nor being copied, so it never goes to the destination alone;
+* ``copy_after_source_writes`` and ``copy_read_not_raced``: a copy read is
+  granted only when no write to the source of its line is in flight or
+  looked up in the same cycle;
+* ``no_write_lost``: no line is copied while a write that went only to its
+  source is still in flight;
+* ``hit_matches``: the answer's hit is the table as of the lookup cycle.
+
+The proof is bounded (``mode bmc``, depth 24, engine ``abc bmc3``). The
+shortest path from reset to a shootdown is 22 cycles, found by running the
+same harness in cover mode (``commit_reached``), so the bound covers at least
+one whole operation but not two in a row. The same properties run as
+concurrent SVA in ``akm_mig_slot_chk`` and ``akm_mig_lookup_chk`` in every
+simulation.
+
+Known limits
+------------
+
+* Bias flips and their slot are not built.
+* The proof is bounded at depth 24, which covers one operation from reset.
+* A bank that writes one line without pause can hold that line's copy off,
+  as described above.
+* The promotion latency of ``promote_latency`` (918 cycles with seed 4,
+  ``make test SUITE=dv/unit/mig TESTS=promote_latency``) starts at the
+  candidate queue, so it leaves out the tracker's path from the threshold
+  crossing to its queue. The frame take and the table write are models that
+  answer after 102 and 104 cycles.
+* The testbench reads the slots' busy bits through a hierarchical name to
+  know when the engine is idle at the end of a test. Expected values come
+  only from the models.
 
 Tests
 -----

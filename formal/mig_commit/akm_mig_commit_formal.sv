@@ -33,11 +33,11 @@ module akm_mig_commit_formal
 
     input logic [1:0]       lookup_valid,
     input logic [1:0][25:0] lookup_page,
-    input logic [1:0][1:0]  lookup_line,
+    input logic [1:0][ 1:0] lookup_line,
     input logic [1:0]       lookup_write,
     input logic [1:0]       wdone_valid,
     input logic [1:0]       wdone_slot,
-    input logic [1:0][1:0]  wdone_line,
+    input logic [1:0][ 1:0] wdone_line,
 
     input logic [1:0] commit_grant,
     input logic [1:0] commit_done,
@@ -259,7 +259,7 @@ module akm_mig_commit_formal
       query_first <= '0;
       query_second <= '0;
     end else begin
-      query_first <= issue_grant & issue_req;
+      query_first  <= issue_grant & issue_req;
       query_second <= query_first;
       for (int index = 0; index < int'(SLOTS); index++) begin
         query_line_first[index] <= issue_line[index];
@@ -324,10 +324,10 @@ module akm_mig_commit_formal
       if (!rst_n) begin
         seen_write[lane] <= 1'b0;
       end
-      seen_write[lane] <= lookup_write[lane];
+      seen_write[lane]  <= lookup_write[lane];
       seen_copied[lane] <= 1'b0;
-      seen_busy[lane] <= 1'b0;
-      seen_slot[lane] <= '0;
+      seen_busy[lane]   <= 1'b0;
+      seen_slot[lane]   <= '0;
       for (int index = 0; index < int'(SLOTS); index++) begin
         if (rst_n && lookup_valid[lane] && visible[index] &&
             (lookup_page[lane] == page[index])) begin
@@ -405,6 +405,13 @@ module akm_mig_commit_formal
                  !(write_seen[index][1] && (lookup_line[1] == issue_line[index]))));
         no_write_lost : assert ((source_only[index] & copied[index]) == '0);
       end
+    end
+  end
+
+  // Reach of the bound: a commit is seen within the proof depth
+  always_comb begin
+    if (rst_n) begin
+      commit_reached : cover ((state[0] == SLOT_SHOOT) || (state[1] == SLOT_SHOOT));
     end
   end
 

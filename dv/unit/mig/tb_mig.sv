@@ -265,9 +265,9 @@ module tb_mig;
         mem_pending.delete(pick);
         mem_busy.delete(entry.key);
         rsp.write = entry.req.write;
-        rsp.tag = entry.req.tag;
-        rsp.data = '0;
-        rsp.resp = AXI_RESP_OKAY;
+        rsp.tag   = entry.req.tag;
+        rsp.data  = '0;
+        rsp.resp  = AXI_RESP_OKAY;
         if (entry.req.write) begin
           if (write_error_key.exists(entry.key)) begin
             rsp.resp = AXI_RESP_SLVERR;
@@ -320,7 +320,7 @@ module tb_mig;
     entry.bias_dev = bias;
     if (in_hbm) begin
       entry.in_hbm = 1'b1;
-      entry.frame = frame_number;
+      entry.frame  = frame_number;
       entry.tenant = tenant;
     end
     set_table_entry(page, entry);
@@ -412,7 +412,7 @@ module tb_mig;
     access_t access;
     int lane;
     access = accesses[id];
-    lane = bank_of(access.line);
+    lane   = bank_of(access.line);
     if (access.colour >= 0) begin
       colour_count[access.colour]--;
     end
@@ -433,7 +433,7 @@ module tb_mig;
                                 input bit read_dest, input bit write_both, input bit write_wait,
                                 input akm_remap_entry_t dest, input akm_remap_entry_t translated);
     access_t access;
-    longint latency;
+    longint  latency;
     access = accesses[id];
     latency = longint'($urandom_range(lane_max_latency, lane_min_latency));
     accesses[id].hit = hit;
@@ -459,7 +459,7 @@ module tb_mig;
       return;
     end
     accesses[id].proceed = hit;
-    accesses[id].state = ROUTED;
+    accesses[id].state   = ROUTED;
     add_op(id, home_key(translated, access.line), 1'b1, latency);
     if (hit && write_both) begin
       answers_both++;
@@ -512,7 +512,7 @@ module tb_mig;
     end else begin
       bit wake_now;
       bit epoch_now;
-      wake_now = an_wake[0];
+      wake_now  = an_wake[0];
       epoch_now = an_epoch[0];
       for (int lane = 1; lane < LANES; lane++) begin
         if (an_wake[lane] !== wake_now || an_epoch[lane] !== epoch_now) begin
@@ -525,15 +525,14 @@ module tb_mig;
         // Answer of the lookup two edges back
         if (answer_id[lane] >= 0) begin
           route(answer_id[lane], an_hit[lane], an_slot[lane], an_read_dest[lane],
-                an_write_both[lane], an_write_wait[lane], an_dest[lane],
-                lookup_home[lane]);
+                an_write_both[lane], an_write_wait[lane], an_dest[lane], lookup_home[lane]);
         end
         answer_id[lane] = -1;
         // Colour of the lookup one edge back
         if (lookup_id[lane] >= 0) begin
           accesses[lookup_id[lane]].colour = int'(epoch_now);
-          lookup_home[lane] = home_at(page_of_line(accesses[lookup_id[lane]].line),
-                                      lookup_cycle[lane]);
+          lookup_home[lane] =
+              home_at(page_of_line(accesses[lookup_id[lane]].line), lookup_cycle[lane]);
           colour_count[int'(epoch_now)]++;
           answer_id[lane] = lookup_id[lane];
         end
@@ -567,8 +566,9 @@ module tb_mig;
         foreach (lane_list[lane][index]) begin
           int id;
           id = lane_list[lane][index];
-          if (chosen < 0 && accesses.exists(id) && accesses[id].state == WAITING &&
-              accesses[id].ready_at <= cycle) begin
+          if (chosen < 0 && accesses.exists(
+                  id
+              ) && accesses[id].state == WAITING && accesses[id].ready_at <= cycle) begin
             chosen = index;
           end
         end
@@ -581,8 +581,8 @@ module tb_mig;
           accesses[id].state = LOOKED_UP;
           lookup_cycle[lane] = cycle + 1;
           lk_valid[lane] <= 1'b1;
-          lk_page[lane] <= page_of_line(accesses[id].line);
-          lk_line[lane] <= accesses[id].line[5:0];
+          lk_page[lane]  <= page_of_line(accesses[id].line);
+          lk_line[lane]  <= accesses[id].line[5:0];
           lk_write[lane] <= accesses[id].write;
         end
         lk_wdone_valid[lane] <= 1'b0;
@@ -590,8 +590,8 @@ module tb_mig;
           int id;
           id = wdone_queue[lane].pop_front();
           lk_wdone_valid[lane] <= 1'b1;
-          lk_wdone_slot[lane] <= accesses[id].slot;
-          lk_wdone_line[lane] <= accesses[id].line[5:0];
+          lk_wdone_slot[lane]  <= accesses[id].slot;
+          lk_wdone_line[lane]  <= accesses[id].line[5:0];
           line_owner.delete(accesses[id].line);
           accesses.delete(id);
         end
@@ -661,7 +661,7 @@ module tb_mig;
     end
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       cand.head_valid[tenant] <= rst_n && (cand_queue[tenant].size() != 0);
-      cand.head_page[tenant] <= (cand_queue[tenant].size() != 0) ? cand_queue[tenant][0] : '0;
+      cand.head_page[tenant]  <= (cand_queue[tenant].size() != 0) ? cand_queue[tenant][0] : '0;
     end
   end
 
@@ -715,7 +715,7 @@ module tb_mig;
       frame.quota_drop <= '0;
     end else begin
       frame.take_done <= 1'b0;
-      frame.take_err <= 1'b0;
+      frame.take_err  <= 1'b0;
       if (frame.take_valid) begin
         int tenant;
         tenant = int'(frame.take_tenant);
@@ -730,13 +730,13 @@ module tb_mig;
           take_fail_once = 1'b0;
           held[tenant]++;
           owner_tenant[take_frame_next] = tenant;
-          owner_page[take_frame_next] = frame.take_page;
+          owner_page[take_frame_next]   = frame.take_page;
         end
       end
       if (take_pending && take_due <= cycle) begin
         take_pending = 1'b0;
-        frame.take_done <= 1'b1;
-        frame.take_err <= take_err_next;
+        frame.take_done  <= 1'b1;
+        frame.take_err   <= take_err_next;
         frame.take_frame <= take_frame_next;
         if (take_err_next) begin
           held[owner_tenant[take_frame_next]]--;
@@ -773,9 +773,9 @@ module tb_mig;
       end
       frame.demote_valid <= 1'b0;
       if (demote_frames.size() != 0 && !(frame.demote_valid && frame.demote_ready)) begin
-        frame.demote_valid <= 1'b1;
-        frame.demote_frame <= demote_frames[0];
-        frame.demote_page <= demote_pages[0];
+        frame.demote_valid  <= 1'b1;
+        frame.demote_frame  <= demote_frames[0];
+        frame.demote_page   <= demote_pages[0];
         frame.demote_tenant <= 4'(demote_tenants[0]);
       end
 
@@ -833,9 +833,10 @@ module tb_mig;
         $display("ERROR demotion of page %h writes %h", page, entry);
         errors++;
       end
-    end else if (!entry.in_hbm || !owner_tenant.exists(entry.frame) ||
-                 owner_page[entry.frame] != page ||
-                 owner_tenant[entry.frame] != int'(entry.tenant)) begin
+    end else if (!entry.in_hbm || !owner_tenant.exists(
+            entry.frame
+        ) || owner_page[entry.frame] != page ||
+            owner_tenant[entry.frame] != int'(entry.tenant)) begin
       $display("ERROR promotion of page %h writes %h, not a frame taken for it", page, entry);
       errors++;
     end
@@ -847,8 +848,8 @@ module tb_mig;
       bit [31:0] line;
       line = {page, 6'(index)};
       if (peek(home_key(entry, line)) !== done_data[line]) begin
-        $display("ERROR commit of page %h: line %0d at the new home is not the page's data",
-                 page, index);
+        $display("ERROR commit of page %h: line %0d at the new home is not the page's data", page,
+                 index);
         errors++;
       end
     end
@@ -858,26 +859,26 @@ module tb_mig;
     if (!rst_n) begin
       write_pending = 1'b0;
       shootdown.write_ready <= 1'b0;
-      shootdown.write_done <= 1'b0;
-      shootdown.write_err <= 1'b0;
+      shootdown.write_done  <= 1'b0;
+      shootdown.write_err   <= 1'b0;
       shootdown.shoot_ready <= 1'b0;
     end else begin
       shootdown.write_done <= 1'b0;
-      shootdown.write_err <= 1'b0;
+      shootdown.write_err  <= 1'b0;
       if (shootdown.write_valid && shootdown.write_ready) begin
         check_entry(shootdown.write_page, shootdown.write_entry);
         write_pending = 1'b1;
         write_page_held = shootdown.write_page;
         write_entry_held = shootdown.write_entry;
-        write_due = cycle + longint'($urandom_range(table_write_latency_max,
-                                                    table_write_latency_min));
+        write_due = cycle +
+            longint'($urandom_range(table_write_latency_max, table_write_latency_min));
         write_fail_now = table_write_fail_once;
         table_write_fail_once = 1'b0;
       end
       if (write_pending && write_due <= cycle) begin
         write_pending = 1'b0;
         shootdown.write_done <= 1'b1;
-        shootdown.write_err <= write_fail_now;
+        shootdown.write_err  <= write_fail_now;
         if (!write_fail_now) begin
           set_table_entry(write_page_held, write_entry_held);
           written[write_page_held] = write_entry_held;
@@ -901,8 +902,8 @@ module tb_mig;
               errors++;
             end
           end else begin
-            demotions_seen[owner_tenant.exists(home_of(page).frame) ?
-                owner_tenant[home_of(page).frame] : 0]++;
+            demotions_seen[
+                owner_tenant.exists(home_of(page).frame)?owner_tenant[home_of(page).frame] : 0]++;
           end
           home_before[page] = home_of(page);
           home_since[page] = cycle + 1;
@@ -949,10 +950,11 @@ module tb_mig;
   bit [25:0] traffic_pages[$];
 
   always @(posedge clk) begin
-    if (rst_n && traffic_on && traffic_pages.size() != 0 &&
-        $urandom_range(99) < traffic_percent) begin
+    if (rst_n && traffic_on && traffic_pages.size() != 0 && $urandom_range(
+            99
+        ) < traffic_percent) begin
       bit [31:0] line;
-      line = {traffic_pages[$urandom_range(traffic_pages.size() - 1)], 6'($urandom())};
+      line = {traffic_pages[$urandom_range(traffic_pages.size()-1)], 6'($urandom())};
       void'(create_access(line, $urandom_range(99) < write_percent, $urandom_range(stall_max)));
     end
   end
@@ -999,7 +1001,9 @@ module tb_mig;
   task automatic wait_commit(input bit [25:0] page, input int limit);
     int waited;
     waited = 0;
-    while (!commit_cycle.exists(page) && waited < limit) begin
+    while (!commit_cycle.exists(
+        page
+    ) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -1017,7 +1021,9 @@ module tb_mig;
     bit [25:0] page;
     do begin
       page = 26'($urandom_range(26'h3ffff, 26'h100));
-    end while (home.exists(page));
+    end while (home.exists(
+        page
+    ));
     return page;
   endfunction
 
@@ -1057,8 +1063,8 @@ module tb_mig;
         bit [31:0] line;
         line = {page, 6'(index)};
         if (peek(home_key(home[page], line)) !== ref_data[line]) begin
-          $display("ERROR page %h line %0d: home %h holds stale data", page, index,
-                   home_key(home[page], line));
+          $display("ERROR page %h line %0d: home %h holds stale data", page, index, home_key(
+                   home[page], line));
           errors++;
         end
       end
@@ -1111,15 +1117,16 @@ module tb_mig;
   task automatic test_demote_basic();
     bit [25:0] page;
     bit [21:0] number;
-    page = hbm_page(2);
+    page   = hbm_page(2);
     number = home[page].frame;
     traffic_pages.push_back(page);
     traffic_on = 1'b1;
     offer_demotion(number, page, 2);
     wait_commit(page, 6000);
     wait_idle(20000);
-    if (home[page].in_hbm || demotions_seen[2] != 1 || frees != 1 || owner_tenant.exists(number))
-    begin
+    if (home[page].in_hbm || demotions_seen[2] != 1 || frees != 1 || owner_tenant.exists(
+            number
+        )) begin
       $display("ERROR page %h was not demoted with its frame returned (%0d frees)", page, frees);
       errors++;
     end
@@ -1275,13 +1282,13 @@ module tb_mig;
     wait_commit(page, 10000);
     wait_idle(20000);
     expect_faults = 1;
-    expect_drops = 0;
+    expect_drops  = 0;
   endtask
 
   task automatic test_tokens();
     bit [25:0] page;
     longint first;
-    cfg.cfg.mig_rate[3] = 16'd64;
+    cfg.cfg.mig_rate[3]  = 16'd64;
     cfg.cfg.mig_depth[3] = 16'd0;
     wait_cycles(4);
     for (int index = 0; index < 4; index++) begin
@@ -1303,8 +1310,8 @@ module tb_mig;
         // A full bucket of 64 pays the first page; each later one needs
         // 64 tokens at 64 per 256 cycles
         if (gap < longint'(256 * index) - 2 || gap > longint'(256 * index) + 300) begin
-          $display("ERROR start %0d of a 64-per-256 tenant came %0d cycles after the first",
-                   index, gap);
+          $display("ERROR start %0d of a 64-per-256 tenant came %0d cycles after the first", index,
+                   gap);
           errors++;
         end
       end
@@ -1433,8 +1440,8 @@ module tb_mig;
       push_candidate(4, page[index]);
     end
     wait_idle(30000);
-    $display("quota: %0d promoted, %0d dropped, %0d quota drops sent",
-             promotions_seen[4], dropped_count, quota_drops_sent);
+    $display("quota: %0d promoted, %0d dropped, %0d quota drops sent", promotions_seen[4],
+             dropped_count, quota_drops_sent);
     if (promotions_seen[4] != 1 || dropped_count != 2 || quota_drops_sent != 2 ||
         drops_reported != 2) begin
       $display("ERROR tenant at quota: expected one promotion and two dropped candidates");
@@ -1446,7 +1453,7 @@ module tb_mig;
   task automatic test_demote_while_promote_queued();
     bit [25:0] page;
     bit [21:0] number;
-    page = hbm_page(1);
+    page   = hbm_page(1);
     number = home[page].frame;
     traffic_pages.push_back(page);
     traffic_on = 1'b1;
@@ -1461,8 +1468,8 @@ module tb_mig;
       errors++;
     end
     if (promotions_seen[1] + dropped_count != 1) begin
-      $display("ERROR candidate neither dropped nor promoted once (%0d, %0d)",
-               promotions_seen[1], dropped_count);
+      $display("ERROR candidate neither dropped nor promoted once (%0d, %0d)", promotions_seen[1],
+               dropped_count);
       errors++;
     end
     // And the other order: the page is queued for promotion while in DDR5,
@@ -1507,7 +1514,7 @@ module tb_mig;
       end
       if (home[page].in_hbm) begin
         owner_tenant[home[page].frame] = home[page].tenant;
-        owner_page[home[page].frame] = page;
+        owner_page[home[page].frame]   = page;
         held[home[page].tenant]++;
       end
     end
@@ -1528,7 +1535,7 @@ module tb_mig;
       if ($urandom_range(999) < candidate_percent) begin
         bit [25:0] page;
         int tenant;
-        page = pages[$urandom_range(pages.size() - 1)];
+        page   = pages[$urandom_range(pages.size()-1)];
         tenant = $urandom_range(NUM_TENANTS - 1);
         if (cand_queue[tenant].size() < CANDIDATES_PER_TENANT) begin
           push_candidate(tenant, page);
@@ -1536,7 +1543,7 @@ module tb_mig;
       end
       if ($urandom_range(999) < candidate_percent / 2 && demote_frames.size() == 0) begin
         bit [25:0] page;
-        page = pages[$urandom_range(pages.size() - 1)];
+        page = pages[$urandom_range(pages.size()-1)];
         if (home[page].in_hbm && owner_tenant.exists(home[page].frame)) begin
           offer_demotion(home[page].frame, page, owner_tenant[home[page].frame]);
         end
@@ -1593,7 +1600,7 @@ module tb_mig;
     end
     wait_idle(60000);
     expect_faults = faults;
-    expect_drops = -1;
+    expect_drops  = -1;
     $display("random: %0d commits, %0d drops, %0d faults, %0d lane reads checked", commits,
              dropped_count, faults, lane_reads_checked);
     if (commits < 10) begin
@@ -1625,7 +1632,7 @@ module tb_mig;
     end
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       quota[tenant] = FRAMES;
-      held[tenant] = 0;
+      held[tenant]  = 0;
     end
 
     cfg.cfg = '0;
