@@ -200,8 +200,11 @@ prints every host-link message.
    * - ``mig_data_random``
      - random host and device traffic over 96 lines of eight pages that share
        bank sets, two ways per tenant, threshold 4, two frames per tenant, 32
-       frames with a watermark of 28, so pages promote and are demoted by the
-       CLOCK hand all the time; at rest, tables, counters and ALLOC_STATUS;
+       frames with a watermark of 28; the traffic moves through four phases
+       of four pages each, so frames of the last phase go cold and pages
+       promote and are demoted by the CLOCK hand again and again (at least 12
+       promotions and 6 demotions); at rest, tables, counters and
+       ALLOC_STATUS;
        with ``+MIG_RATE=<r>`` every tenant's bucket gets that rate and a depth
        of 64, and the lines of its committed operations must stay within
        ``64 + r * n / 256``
@@ -590,14 +593,12 @@ byte is allowed but whose mix of writes is not.
 Results on the integrated top
 -----------------------------
 
-The table above predates the tiering units. The results below come from one
+The table above predates the tiering units. The results below come from
 ``make test SUITE=dv/top BUILD=build/top JOBS=2`` on the tiering testbench
-branch with main at 838c6b3 merged (the top with the hotness tracker,
-migration engine and frame allocator wired in). ``dev_bias`` was run again
-alone after its line 0 check was made to flush and read the line first,
-because the earlier check assumed that a line a full write had allocated
-would still be read from memory. With that rerun, 20 runs pass and 15 are known-issue
-failures.
+branch with main at 16eeed3 merged (the top with the hotness tracker,
+migration engine and frame allocator wired in). ``mig_data_random`` was run
+again alone after its traffic was split into phases (see the test table). 22
+runs pass and 13 are known-issue failures.
 
 .. list-table:: Top-level results with the tiering units
    :header-rows: 1
@@ -606,7 +607,7 @@ failures.
      - Seed
      - Result
      - What failed
-   * - every test of the first table except those below
+   * - every test of the first table except ``flush_under_traffic``
      - all
      - pass
      -
@@ -619,33 +620,24 @@ failures.
      - fail
      - four-byte strobe on frame table writes only; the promotion took 870
        cycles against the limit of 1,500
-   * - ``mig_data_random``
-     - 1, 3
-     - fail
-     - four-byte strobe only; 8 promotions and 4 demotions each, data,
-       tables and counters right
-   * - ``mig_data_random``
-     - 2
-     - fail
-     - copy-buffer RAM assertion of the migration engine at the first clock
-       edge, in reset
    * - ``mig_dirty_evict_copy``, ``mig_demote_queued``, ``mig_remap_race``,
-       ``mig_wb_stall``, ``mig_copy_error``, ``mig_reset``,
-       ``mig_frame_min``
+       ``mig_wb_stall``, ``mig_copy_error``, ``mig_reset``, ``mig_frame_min``
      - 1
      - fail
-     - four-byte strobe on frame table writes only; every cover point of the
-       test was reached
+     - four-byte strobe on frame table writes only; data, tables and
+       counters right, and every cover point the test requires was reached
+   * - ``mig_data_random``
+     - 1, 2, 3
+     - fail
+     - four-byte strobe; data, tables, counters and the migration budget
+       right, but each seed gave 8 promotions and 4 demotions, short of the
+       12 and 6 the test asks for, because a page crosses again only after a
+       sweep has halved its counter
    * - ``mig_quota_burst``
      - 1
      - fail
      - four-byte strobe, and a second demotion of the tenant's frames with no
        candidate waiting
-   * - ``rand_coherence``, ``reset_mid_traffic``
-     - 2
-     - fail
-     - the same copy-buffer RAM assertion at the first clock edge, in reset;
-       the initial state is random, and main's own build passes these seeds
    * - ``flush_under_traffic``
      - 1
      - fail
@@ -655,11 +647,10 @@ failures.
 
 The strobe failure is a disagreement between the frame allocator and the
 specification, which allows a partial ``WSTRB`` only for remap table entry
-writes. Each failing test is listed in ``dv/known_issues.txt``. A read that fails
-the whole-line check now prints the line it returned, the settled line and
-every write it was judged against. The
-``frame_copy`` self-check was run once on ``mig_promote_latency``
-(``+SELFCHECK_AT=5``) and failed as it must, in the backdoor compare of the
-frame and in the read-back.
+writes. Each failing test is listed in ``dv/known_issues.txt``. A read that
+fails the whole-line check now prints the line it returned, the settled line
+and every write it was judged against. The ``frame_copy`` self-check was run
+once on ``mig_promote_latency`` (``+SELFCHECK_AT=5``) and failed as it must,
+in the backdoor compare of the frame and in the read-back.
 
 .. include:: units/bank_tb.rst

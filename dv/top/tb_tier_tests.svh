@@ -296,6 +296,8 @@ class tb_tier_tests extends tb_tests;
     cycle_t budget_start;
     longint unsigned base;
     longint unsigned pages[$];
+    line_t page_set[8][$];
+    line_t all_lines[$];
     tb_fault_t faults[$];
     logic [APB_DATA_W-1:0] status;
     if (!$value$plusargs("CYCLES=%d", run_cycles)) run_cycles = 20000;
@@ -309,11 +311,11 @@ class tb_tier_tests extends tb_tests;
       used_groups[page/ENTRIES_PER_TABLE_LINE] = 1;
       while (taken.size() < 12) taken[pick(LINES_PER_PAGE)] = 1;
       foreach (taken[i]) begin
-        env.dev_set.lines.push_back(page_line(page, i));
+        page_set[k].push_back(page_line(page, i));
+        all_lines.push_back(page_line(page, i));
         env.preload(page_line(page, i), random_line());
       end
     end
-    env.host_set.lines = env.dev_set.lines;
 
     foreach (env.dev[p]) begin
       env.dev[p].random_tenant = 0;
@@ -327,14 +329,24 @@ class tb_tier_tests extends tb_tests;
     end
     tier_config(4, 2, TIER_PROMOTE | TIER_DEMOTE, frames - 4, 2048);
     budget_start = env.now;
-    env.random_traffic(1);
-    env.cycles(run_cycles);
+
+    // Four phases, each on four of the pages, so that frames of the last phase go cold
+    for (int phase = 0; phase < 4; phase++) begin
+      env.dev_set.lines.delete();
+      for (int k = 0; k < 4; k++) begin
+        line_t chosen[$] = page_set[(2*phase+k)%8];
+        foreach (chosen[i]) env.dev_set.lines.push_back(chosen[i]);
+      end
+      env.host_set.lines = env.dev_set.lines;
+      env.random_traffic(1);
+      env.cycles(run_cycles / 4);
+    end
 
     // Let every operation finish, then check data, tables and counters at rest
     env.drain();
     env.apb.write(REG_TIER_CTRL, 0);
     env.wait_memory_quiet(3000);
-    env.sweep(env.dev_set.lines);
+    env.sweep(all_lines);
     env.wait_memory_quiet(1000);
     env.ctx.tiers.check_at_rest("end of mig_data_random");
     check_migration_counters();
@@ -345,8 +357,8 @@ class tb_tier_tests extends tb_tests;
     $display("mig_data_random: %0d promotions, %0d demotions, %0d pages in HBM at the end",
              tb_log::seen("mig_promote_commit"), tb_log::seen("mig_demote_commit"),
              env.ctx.tiers.frame_of_page.size());
-    require_cover("mig_promote_commit", 4);
-    require_cover("mig_demote_commit", 2);
+    require_cover("mig_promote_commit", 12);
+    require_cover("mig_demote_commit", 6);
 
     // With a migration bucket, no tenant moves more than DEPTH + RATE * n / 256 lines
     if (rate != 0) begin
