@@ -189,7 +189,8 @@ index.
      - always 0, 6 and INCR
    * - ``wdata``, ``rdata``, ``wstrb``
      - 512, 64
-     - ``wstrb`` is all ones except for remap table entry writes
+     - ``wstrb`` is all ones except for remap-table and frame-table entry
+       writes, which strobe the entry's four bytes
    * - ``wlast``, ``rlast``
      - 1
      - ``wlast`` is always 1

@@ -164,6 +164,11 @@ class tb_tier_watch;
     return line >= remap_first && line < remap_first + (REMAP_TABLE_FRAMES << LINE_IN_PAGE_W);
   endfunction
 
+  function bit in_frame_table(longint unsigned line);
+    longint unsigned frame_first = frame_table_base << LINE_IN_PAGE_W;
+    return line >= frame_first && line < frame_first + (FRAME_TABLE_FRAMES << LINE_IN_PAGE_W);
+  endfunction
+
   function longint unsigned remap_line(longint unsigned page);
     return (remap_base << LINE_IN_PAGE_W) + page / ENTRIES_PER_TABLE_LINE;
   endfunction
@@ -633,8 +638,9 @@ class tb_mem_slave;
 
   function void write_data(tb_mem_access access, line_data_t data, line_mask_t strb, cycle_t now);
     access.has_data = 1;
-    tb_log::check(strb == '1 || is_hbm && watch != null && watch.in_remap_table(access.line),
-                  $sformatf("%s: write of line %h with strobe %h outside the remap table", name,
+    tb_log::check(strb == '1 || is_hbm && watch != null
+                  && (watch.in_remap_table(access.line) || watch.in_frame_table(access.line)),
+                  $sformatf("%s: write of line %h with strobe %h outside the entry tables", name,
                             access.line, strb));
     if (mem.write_error.exists(access.line)) begin
       access.resp = AXI_RESP_SLVERR;
