@@ -25,23 +25,23 @@ A slot walks the following steps. Each step is one state of
    * - State
      - What the slot does
    * - check
-     - one cycle; drops the operation if another busy slot holds the page
+     - drops the operation after one cycle if another busy slot holds the page
    * - read
      - reads the page's table line and takes the entry
    * - take
-     - promotion only: waits for the frame port and a frame for its tenant
+     - waits for the frame port and a frame for its tenant (promotions only)
    * - take wait
-     - promotion only: waits for ``take_done``
+     - waits for ``take_done`` (promotions only)
    * - copy
-     - visible to the lanes; copies the 64 lines
+     - copies the 64 lines while the lanes see the slot
    * - commit, commit wait
      - table write through the remap unit, then its ``write_done``
    * - shoot
-     - shootdown; the slot leaves the table in the cycle it is accepted
+     - sends the shootdown and leaves the table in the cycle it is accepted
    * - drop
-     - reports a dropped candidate, refunds tokens where owed
+     - reports a dropped candidate and refunds tokens where owed
    * - abort
-     - waits for its own copy traffic and lane writes, reports ``COPY_ERR``
+     - reports ``COPY_ERR`` and waits for its own copy traffic and lane writes
    * - drain wait, draining, free
      - waits for an epoch flip and drain, then returns the frame
 
@@ -317,8 +317,9 @@ to the source only, and asserts:
   source is still in flight;
 * ``hit_matches``: the answer's hit is the table as of the lookup cycle.
 
-The proof is bounded (``mode bmc``, depth 24, engine ``abc bmc3``). The
-shortest path from reset to a shootdown is 22 cycles, found by running the
+The proof is bounded (``mode bmc``, depth 24, engine ``abc bmc3``) and
+passes in about 6 minutes on a loaded machine, run with ``sby`` on
+``formal/mig_commit/mig_commit.sby``. The shortest path from reset to a shootdown is 22 cycles, found by running the
 same harness in cover mode (``commit_reached``), so the bound covers at least
 one whole operation but not two in a row. The same properties run as
 concurrent SVA in ``akm_mig_slot_chk`` and ``akm_mig_lookup_chk`` in every
@@ -366,38 +367,39 @@ never has two accesses to one line in flight.
    * - ``promote_basic``
      - one promotion under lane reads and writes
    * - ``demote_basic``
-     - one demotion; the frame comes back after the drain
+     - one demotion, with the frame returned after the drain
    * - ``promote_latency``
-     - 100-cycle memory, frame take and table write, idle lanes; prints the
-       cycles from the candidate to the shootdown, at most 1,500
+     - prints the cycles from the candidate to the shootdown with 100-cycle
+       memory, frame take and table write and idle lanes, at most 1,500
    * - ``copy_under_writes``
-     - two promotions under 70% writes; writes meet uncopied, copied and
+     - two promotions under 70% writes, which meet uncopied, copied and
        in-flight lines
    * - ``mig_wb_stall``
      - writes held in a bank buffer for 600 and 900 cycles when the copy
-       starts; at least one copy read is held back
+       starts, with at least one copy read held back
    * - ``mig_abort_drain``
      - a write to both whose destination part takes 1,500 cycles, then a
-       copy read error; the frame is freed only after the write
+       copy read error, and the frame is freed only after the write
    * - ``copy_read_error``, ``copy_write_error``
-     - one fault with the page's first line; frame returned; the page
-       promotes once the memory is healthy
+     - one fault with the page's first line and the frame returned, then the
+       page promotes once the memory is healthy
    * - ``tokens``
      - at 64 tokens per 256 cycles a tenant's four starts are 256 cycles
-       apart; an unregulated tenant is not held back
+       apart, and an unregulated tenant is not held back
    * - ``round_robin_caps``
-     - one tenant reaches four operations and another starts beside it;
-       three tenants start in turn, six promotions at most, a demotion
+     - one tenant reaches four operations and another starts beside it, three
+       tenants start in turn, at most six promotions run, and a demotion
        starts beside six promotions
    * - ``quota_drop``
-     - a tenant with a quota of one frame: one promotion, two dropped
+     - a tenant with a quota of one frame gets one promotion and two dropped
        candidates
    * - ``demote_while_promote_queued``
-     - a demotion and a promotion candidate of the same page together; the
-       candidate is dropped or promotes after the demotion's commit
+     - a demotion and a promotion candidate of the same page together, where
+       the candidate is dropped or promotes after the demotion's commit
    * - ``reset``
-     - three resets in mid-operation, the table and frames rebuilt from
-       memory, a lookup and a candidate in the first cycle after reset
+     - three resets in mid-operation, with homes and frames rebuilt from the
+       table in memory, and a write lookup and a candidate head in the first
+       cycle after each reset
    * - ``random``
      - candidates, demotions, lane traffic, read errors, a table write error
        and a take error at random
