@@ -403,3 +403,7 @@ never has two accesses to one line in flight.
    * - ``random``
      - candidates, demotions, lane traffic, read errors, a table write error
        and a take error at random
+
+All 19 runs of ``tests.txt`` pass with the bound checkers on
+(``make test SUITE=dv/unit/mig``). The build of this testbench takes about
+15 minutes on a loaded machine, and the runs take a few seconds.

@@ -357,6 +357,7 @@ module tb_mig;
   int unsigned answers_dest;
   int unsigned lane_reads_checked;
   int unsigned wbb_busy_answers;
+  int unsigned first_cycle_lookups;
 
   function automatic bit [25:0] page_of_line(input bit [31:0] line);
     return line[31:6];
@@ -960,7 +961,8 @@ module tb_mig;
   end
 
   // ------------------------------------------------------------ test steps
-  int unsigned expect_faults;
+  // Faults expected, or -1 for at least one
+  int expect_faults;
   int expect_drops;
   bit expect_commit = 1'b1;
 
@@ -1083,7 +1085,7 @@ module tb_mig;
                key[29:26]);
       errors++;
     end
-    if (faults != expect_faults) begin
+    if ((expect_faults >= 0) ? (faults != expect_faults) : (faults == 0)) begin
       $display("ERROR %0d faults, expected %0d", faults, expect_faults);
       errors++;
     end
@@ -1477,6 +1479,30 @@ module tb_mig;
     expect_drops = -1;
   endtask
 
+  // A write lookup and a candidate head in the first cycle after reset
+  task automatic first_cycle_traffic();
+    int id;
+    int lane;
+    bit [31:0] line;
+    line = {pages[0], 6'd5};
+    id   = create_access(line, 1'b1, 0);
+    if (id >= 0) begin
+      lane = bank_of(line);
+      lane_list[lane] = {};
+      lookup_id[lane] = id;
+      lookup_cycle[lane] = cycle;
+      accesses[id].state = LOOKED_UP;
+      lk_valid[lane] = 1'b1;
+      lk_page[lane] = pages[0];
+      lk_line[lane] = 6'd5;
+      lk_write[lane] = 1'b1;
+      first_cycle_lookups++;
+    end
+    push_candidate(2, pages[1]);
+    cand.head_valid[2] = 1'b1;
+    cand.head_page[2]  = pages[1];
+  endtask
+
   task automatic apply_reset();
     rst_n <= 1'b0;
     wait_cycles($urandom_range(4, 2));
@@ -1523,7 +1549,11 @@ module tb_mig;
         free_list.push_back(FIRST_FRAME + 22'(index));
       end
     end
-    rst_n <= 1'b1;
+    // Reset ends at a falling edge, so that the first cycle out of reset can
+    // carry a lookup and a candidate
+    @(negedge clk);
+    rst_n = 1'b1;
+    first_cycle_traffic();
   endtask
 
   task automatic run_random(input int length, input int candidate_percent);
@@ -1564,11 +1594,12 @@ module tb_mig;
       traffic_on = 1'b0;
       wait_cycles(300);
       apply_reset();
-      // A lookup, a candidate and a demotion offer in the first cycle after reset
-      void'(create_access({pages[0], 6'd5}, 1'b1, 0));
-      push_candidate(2, pages[1]);
       run_random(3000, 40);
       wait_idle(40000);
+    end
+    if (first_cycle_lookups != 3) begin
+      $display("ERROR %0d of three resets had a lookup in their first cycle", first_cycle_lookups);
+      errors++;
     end
     expect_drops = -1;
   endtask
@@ -1599,7 +1630,8 @@ module tb_mig;
       end
     end
     wait_idle(60000);
-    expect_faults = faults;
+    // The failed table write always aborts a commit, so at least one fault
+    expect_faults = -1;
     expect_drops  = -1;
     $display("random: %0d commits, %0d drops, %0d faults, %0d lane reads checked", commits,
              dropped_count, faults, lane_reads_checked);
