@@ -322,8 +322,10 @@ passes in about 6 minutes on a loaded machine, run with ``sby`` on
 ``formal/mig_commit/mig_commit.sby``. The shortest path from reset to a shootdown is 22 cycles, found by running the
 same harness in cover mode (``commit_reached``), so the bound covers at least
 one whole operation but not two in a row. The same properties run as
-concurrent SVA in ``akm_mig_slot_chk`` and ``akm_mig_lookup_chk`` in every
-simulation.
+concurrent SVA in ``akm_mig_slot_chk`` (``commit_after_copy``,
+``issue_without_lane_write``, ``no_write_lost``) and ``akm_mig_lookup_chk``
+(``hit_matches``, ``read_dest_copied``, ``write_both_copied``,
+``write_source_uncopied``) in every simulation.
 
 Known limits
 ------------

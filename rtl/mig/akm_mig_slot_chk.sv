@@ -22,6 +22,10 @@ module akm_mig_slot_chk
     input logic           [       LINE_W-1:0]             issue_line,
     input logic           [        LANES-1:0]             lane_write_seen,
     input logic           [        LANES-1:0][LINE_W-1:0] lane_line,
+    input logic           [        LANES-1:0]             lane_write_proceed,
+    input logic           [        LANES-1:0]             wdone_valid,
+    input logic           [        LANES-1:0][LINE_W-1:0] wdone_line,
+    input logic                                           alloc,
     input logic                                           write_rsp_valid,
     input logic           [       LINE_W-1:0]             write_rsp_line,
     input logic                                           visible
@@ -37,6 +41,31 @@ module akm_mig_slot_chk
       end
     end
   end
+
+  // Lane writes that went to the source only and have not finished
+  logic [LINES-1:0] source_only;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ((state == SLOT_IDLE) && alloc)) begin
+      source_only <= '0;
+    end else begin
+      for (int lane = 0; lane < int'(LANES); lane++) begin
+        if (wdone_valid[lane]) begin
+          source_only[wdone_line[lane]] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < int'(LANES); lane++) begin
+        if (lane_write_proceed[lane] && !copied[lane_line[lane]]) begin
+          source_only[lane_line[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // No line is copied while a write that reached only its source is in flight
+  no_write_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) (source_only & copied) == '0)
+  else $error("%m: lines %h copied with a source-only write in flight", source_only & copied);
 
   // Commit only once every line is copied and every lane write has drained
   commit_after_copy :
@@ -100,6 +129,10 @@ bind akm_mig_slot akm_mig_slot_chk #(
     .issue_line(issue_line),
     .lane_write_seen(lane_write_seen),
     .lane_line(lane_line),
+    .lane_write_proceed(lane_write_proceed),
+    .wdone_valid(wdone_valid),
+    .wdone_line(wdone_line),
+    .alloc(alloc),
     .write_rsp_valid(write_rsp_valid),
     .write_rsp_line(write_rsp_line),
     .visible(visible)
