@@ -342,10 +342,16 @@ Known limits
 ------------
 
 * Partial writes, fills and replays take two pipeline slots.
-* The S3 decision is still the longest path: the tracker and buffer
-  corrections (32-bit compares against the previous decision) feed the
-  decision, whose buffer claim also feeds the buffer's issue choice in the
-  same cycle. No stage has been through synthesis yet.
+* Setup is not met. After synthesis at the reduced size the worst slack at
+  the slow corner is -1,176.49 ps (``make pnr PNR_TARGET=synth
+  PNR_UNITS=akm_bank_pnr``, before placement, data paths only). The worst
+  path runs from the S1 register through the grant room check in S0, the
+  round-robin search over the 132 trackers for a fill to retry, the tracker
+  read and the set check, and back into the trackers' in-pipeline flags.
+  Behind it are the running sum of unused MSHR reservations (16 adders in a
+  chain), the search for a buffer entry to write back and the lane request
+  it feeds, the fill read search, and the buffer's victim compare in S2,
+  which starts from the way masks at the bank's configuration port.
 
 Open problems
 -------------

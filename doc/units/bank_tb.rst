@@ -289,53 +289,33 @@ every event of one line.
 Results
 -------
 
-The table gives the result of every test against the bank as last run with
-``make test SUITE=dv/unit/bank``, which built the testbench with the bank
-from the working tree and ran all 32 lines of ``tests.txt``: 29 passed and
-3 failed.
+The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
+bank from the working tree and ran all 35 lines of ``tests.txt``. All 35
+passed.
 
 .. list-table::
    :header-rows: 1
 
    * - Test and seed
      - Result
-     - What was seen
-   * - rand_dev 1, 2, 3, 4
+   * - rand_dev 1, 2, 3, 4 and rand_mixed 5, 6, 7, 8
      - pass
-     -
-   * - rand_mixed 5, 6, 7, 8
+   * - same_line 9, 10, replay_order_goack 11, mshr_exhaust 12
      - pass
-     -
-   * - same_line 9, 10
+   * - wbb_hit 13, wbb_full 14, fill_error 15, wb_error 16
      - pass
-     -
-   * - replay_order_goack 11, mshr_exhaust 12, wbb_hit 13, wbb_full 14
+   * - sf_evict 17, host_rdown_dirty 18, host_wrline_partial 19
      - pass
-     -
-   * - fill_error 15, wb_error 16, sf_evict 17, host_rdown_dirty 18
+   * - probe_flush 20, way_mask 21, reset_mid 22, 23
      - pass
-     -
-   * - host_wrline_partial 19, probe_flush 20, way_mask 21
+   * - host_unexpected 24, dev_bias 25, 26, crossings 27
      - pass
-     -
-   * - reset_mid 22, 23
-     - fail
-     - after each of the five resets the offered request is taken at the
-       edge before ``init_done`` is first seen high, though ``req.ready``
-       must stay low until ``init_done``; every other check of the test
-       passes, including quiet outputs in reset and the read-back
-   * - host_unexpected 24, dev_bias 25, 26, crossings 27, m1_sf_alloc 28
+   * - m1_sf_alloc 28, m2_clean_snoop_wb 29, m3_replay_fill_order 30
      - pass
-     -
-   * - m2_clean_snoop_wb 29
-     - fail
-     - a device partial write to a host-listed line whose write-back is
-       offered to the lane but refused sends no snoop and waits until the
-       lane takes the write-back and its B returns; data is exact once it
-       completes
-   * - m3_replay_fill_order 30, probe_inv 31, probe_way 32
+   * - probe_inv 31, probe_way 32
      - pass
-     -
+   * - wbb_query 33, wb_error_order 34, replay_reserve 35
+     - pass
 
 Limits
 ------
