@@ -91,6 +91,17 @@ Run times are wall clock on a shared, heavily loaded machine, measured by
      - bounded, depth 12
      - pass
      - 219 s
+   * - ``mig_commit/bmc``
+     - ``akm_mig_slot`` and ``akm_mig_lookup``, two slots, four lines, two
+       lanes
+     - bounded, depth 24
+     - pass
+     - 375 s
+
+The ``mig_commit`` row was measured by running ``sby`` on its file alone,
+not by a whole ``make formal`` run. A cover run of the same harness first
+reaches a shootdown at step 22, so depth 24 covers one whole operation from
+reset but not two in a row.
 
 FIFO
 ----
@@ -260,8 +271,14 @@ space reserved by the snoop and not the rx data credits.
 Not covered
 -----------
 
-The copied-bitmap and commit logic of the migration engine is not proved,
-because that unit has no RTL yet. The memory port ID proof runs at 4 IDs only.
+The copied-bitmap and commit logic of the migration engine is proved only to
+depth 24, which is one operation from reset, so a second operation in the
+same slot is not covered. The properties are those of
+``formal/mig_commit/akm_mig_commit_formal.sv`` (commit only with every line
+copied and lane writes drained, destination reads only for copied lines,
+writes never to the destination alone, no copy read overlapping a source
+write), and each is also a concurrent assertion in the slot and lookup
+checkers. The memory port ID proof runs at 4 IDs only.
 At 8 IDs the induction step did not finish within ten minutes, so that task
 was left out. The ingress write tracker is only bounded,
 with the source limits above. The host agent is proved unit by unit with its

@@ -330,8 +330,9 @@ class tb_tier_tests extends tb_tests;
     tier_config(4, 2, TIER_PROMOTE | TIER_DEMOTE, frames - 4, 2048);
     budget_start = env.now;
 
-    // Four phases, each on four of the pages, so that frames of the last phase go cold
-    for (int phase = 0; phase < 4; phase++) begin
+    // Eight phases, each on four of the pages, so that frames of the last phase go cold.
+    // Two rounds over the pages, because a page crosses again only after sweeps.
+    for (int phase = 0; phase < 8; phase++) begin
       env.dev_set.lines.delete();
       for (int k = 0; k < 4; k++) begin
         line_t chosen[$] = page_set[(2*phase+k)%8];
@@ -339,7 +340,7 @@ class tb_tier_tests extends tb_tests;
       end
       env.host_set.lines = env.dev_set.lines;
       env.random_traffic(1);
-      env.cycles(run_cycles / 4);
+      env.cycles(run_cycles / 8);
     end
 
     // Let every operation finish, then check data, tables and counters at rest

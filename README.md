@@ -5,16 +5,19 @@ AI inference card. It is the home agent for a 256 GiB flat range of device
 memory that both the host and the accelerator read and write. Four 512-bit AXI4
 accelerator ports and a two-port credited host link feed four cache banks, and
 below the banks every 4 KiB page lives either at its DDR5 home or in an HBM
-frame. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
+frame. Hot pages are promoted into HBM and cold ones demoted back while traffic
+runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 
 ```
- s_axi[0..3] -> ingress x4 -+                                      +-> hbm_axi[0..3]
-                            +-> request -> bank x4 -> lane x4 -> memory
- hl[0..1] <-> host agent ---+   crossbar    |   ^       |        ports
-                   ^                        |   |       v          +-> ddr_axi[0..1]
-                   +--- grants, snoops -----+   |   remap cache
-                                                |   and walker
- apb <-> control ------- probes, config --------+
+ s_axi[0..3] -> ingress x4 -> token buckets -+                     +-> hbm_axi[0..3]
+                                             +-> request -> bank x4 -> lane x4 -> memory
+ hl[0..1] <-> host agent --------------------+   crossbar    |   ^     |  ^  |   ports
+                   ^                                         |   |     |  |  |     +-> ddr_axi[0..1]
+                   +-------- grants, snoops -----------------+   |     v  |  +--> hotness tracker
+                                                                 |  remap cache       |
+ apb <-> control ---------- probes, config ----------------------+  and walker        v
+                                                                    ^           migration <-> frame
+                                                                    +-- commits -- engine    allocator
 ```
 
 ## Features
@@ -22,11 +25,13 @@ frame. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 - Four AXI4 slave ports with 512-bit data, every burst type and size, tenant
   from `AxUSER`, per-ID ordering of `R` and `B` through a reorder buffer of
   four per-bank arrays, DECERR past 256 GiB.
-- A request crossbar with a queue for every (port, bank) pair and round-robin
-  arbitration per bank over the four ports, the host agent and the probe
-  source.
-- Four 1 MiB, 16-way banks with a six-stage tag and data pipeline, MESI state,
-  a dirty bit and the allocating tenant per line, per-tenant way masks with
+- Per-tenant ingress token buckets shared by the four ports, so one tenant's
+  budget is the same whichever port it uses.
+- A request crossbar with a header queue for every (port, bank) pair, write
+  data held once per port, and round-robin arbitration per bank over the four
+  ports, the host agent and the probe source.
+- Four 1 MiB, 16-way banks with a tag and data pipeline, MESI state, a dirty
+  bit and the allocating tenant per line, per-tenant way masks with
   pseudo-LRU, 128 MSHRs per bank with per-tenant minimums and limits, a
   32-entry write-back buffer, and a replay queue that keeps per-line order.
 - A 16K-entry, 16-way snoop-filter slice beside each bank (64K entries in
@@ -34,16 +39,27 @@ frame. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 - A two-port host link agent with credits on every channel, separate room for
   snoop answers and GoAck, and unexpected-message detection.
 - Four bank lanes with 16-entry translation buffers, a shared 4,096-entry 8-way
-  remap cache in four sub-banks and a merging table walker.
+  remap cache in four sub-banks and a merging table walker. The lanes route
+  accesses to pages in flight by the migration engine's line bitmaps, park
+  writes that must wait for a copy, and write to both copies of a copied line.
+- A hotness tracker with a 16K-entry, 8-way table of 8-bit counters in four
+  sub-tables, per-lane merge buffers and a cross-lane combiner, per-tenant
+  entry quotas and thresholds, an epoch halving sweep and a 64-entry candidate
+  queue with four places per tenant.
+- A migration engine with six promotion slots and one demotion slot, 16 copy
+  buffers per operation, per-line copied, copy-in-flight and lane-write
+  bitmaps, per-tenant migration token buckets and slot caps, and a commit
+  through the remap table with a shootdown of every cached translation.
+- A frame allocator with per-tenant frame quotas and minimums, a free list
+  linked through the frame table in HBM, an accessed-bit cache, a CLOCK hand
+  for demotions and a rebuild from the frame table after reset.
 - Four HBM and two DDR5 AXI4 master ports with unique IDs, out-of-order
   return and per-source queues.
-- An APB register file with per-tenant way masks, MSHR limits and hit and miss
-  counters, a 16-entry fault queue with an interrupt, and range flush and
-  invalidate.
+- An APB register file with per-tenant configuration and hit, miss, promotion
+  and demotion counters, a 16-entry fault queue with an interrupt, and range
+  flush and invalidate.
 
-The hotness tracker, the migration engine, the frame allocator, bias flips and
-the ingress token buckets are specified in `doc/interface.rst` but not built
-yet (see the known issues).
+Bias flips are not built (see the known issues).
 
 ## Repository
 
@@ -51,9 +67,10 @@ yet (see the known issues).
 | --- | --- |
 | `rtl/` | RTL, one module per file, with `.f` file lists (`rtl/akm.f` design, `rtl/akm_chk.f` bound checkers) |
 | `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/top`), the mutant table and the known-issues list of tests |
-| `doc/` | specification (`interface.rst`), microarchitecture, design review, protocol models, verification plan |
-| `model/` | Murphi models of the host-link protocol and the bank pipeline |
-| `syn/` | layout configuration and constraints for the OpenROAD flow on ASAP7 |
+| `doc/` | specification (`interface.rst`), microarchitecture, design review, protocol models, formal proofs, verification plan, layout |
+| `model/` | Murphi models of the host-link protocol, the bank pipeline and page migration |
+| `formal/` | SymbiYosys proofs |
+| `syn/` | layout configuration, constraints and unit wrappers for the OpenROAD flow on ASAP7 |
 | `sw/` | register header for software |
 | `scripts/` | short scripts behind the make targets |
 
@@ -69,7 +86,7 @@ missing and calls it. The tools are Verilator 5.052, slang, Yosys with
 | `make lint` | Verilator `-Wall` and slang on the default and the reduced build |
 | `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make model` | the two Murphi models with rumur (outside CI) |
+| `make model` | the three Murphi models with rumur (outside CI) |
 | `make mutants` | the drawn mutants of the units listed in `dv/mutants/enabled_units.txt`, each on a copy against its test |
 | `make formal` | SymbiYosys proofs at small sizes (outside CI) |
 | `make coverage` | line and branch coverage of the RTL over every test (outside CI) |
@@ -77,91 +94,83 @@ missing and calls it. The tools are Verilator 5.052, slang, Yosys with
 | `make synth` | synthesis and timing of the full-size design (outside CI) |
 
 `make formal`, `make coverage`, `make model`, `make pnr` and `make synth` are
-not part of `make ci` yet, because not every unit of the block exists.
+not part of `make ci` yet, because bias flips are not built and not every
+check passes (see the known issues).
 
 ## Measured results
 
 Every figure below was measured in simulation or by the named tool in this
-repository, by the make target named beside it. Targets of the requirements
-that need units not built yet are listed as not measured.
+repository, by the make target named beside it.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| top-level tests, random host and device coherence traffic and directed crossings | all pass | 22 of 23 pass; `apb_tiering` fails (known issue 2) | `make test SUITE=dv/top` |
-| unit and top-level tests | all pass | 169 passed, 0 failed, 1 listed known issue | `make test` |
-| all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.656 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
+| all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.654 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
+| promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 870 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
+| promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 918 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
 | remap cache hit rate, second pass over 2,048 pages | at least 90% | 98.05% (seed 1), 98.63% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
 | message model, rumur | under five minutes | 558,964 states, 22 s, no error, liveness proved | `make model` |
-| bank pipeline model, rumur | under five minutes | 11,237,216 states, 225 s, no error | `make model` |
-| SymbiYosys proofs | every proof passes | 7 of 7 tasks pass (five full proofs, two bounded at depth 12) | `make formal` |
-| isolation of a victim tenant | 95% of solo hit rate, miss latency within 15% | not measured | needs the ingress token buckets |
-| promotion latency | within 1,500 cycles | not measured | needs the migration engine |
-| migration bandwidth per tenant | within 5% of its budget | not measured | needs the migration engine |
+| bank pipeline model, rumur | under five minutes | 11,237,216 states, 225 to 287 s, no error | `make model` |
+| migration model, rumur | under five minutes | 2,511,504 states, 105 s, no error, liveness proved | `make model` |
+| SymbiYosys proofs | every proof passes | 8 of 8 tasks pass (five full proofs, three bounded) | `make formal` and `sby` on `formal/mig_commit` |
+| isolation of a victim tenant | 95% of solo hit rate, miss latency within 15% | not measured | no test yet |
+| migration bandwidth per tenant | within 5% of its budget over 200,000 cycles | not measured | no test yet |
 
 The model figures come from `doc/protocol_models.rst`, the proofs from
 `doc/formal.rst`, the coverage run from `doc/coverage.rst` and the layout runs
-from `doc/layout.rst`.
+from `doc/layout.rst`. The test counts of the last `make ci` run are in
+`doc/verification.rst`.
 
 ## Known issues
 
 Features not built yet, failing tests and unmet checks, one line each with
 its reason.
 
-1. The hotness tracker, the migration engine (promotion, demotion, copied
-   bitmaps, commit), the frame allocator, bias flips and the per-tenant
-   ingress and migration token buckets are not built. The lanes' hotness and
-   accessed-bit reports end unused at the top, and the in-flight page lookup
-   always misses.
-2. The tiering registers of the register map are not implemented: the global
-   ones (0x080 to 0x0B4) answer PSLVERR and the per-tenant ones read zero, so
-   `top/apb_tiering` fails (listed in `dv/known_issues.txt`).
-3. A host request to a device-biased page is served as if the page were
-   host-biased, without the bias flip that the specification requires, and
-   `HOST_BIAS` is never raised.
-4. Isolation gap in the bank: requests that wait for an MSHR (tenant at its
+1. Bias flips are not built. A host request to a device-biased page is served
+   as if the page were host-biased, `HOST_BIAS` is never raised, FLIP_CMD has
+   no effect and FLIP_STATUS reads zero. The migration engine keeps slot 7 for
+   flips but does not instantiate it.
+2. The isolation and migration-bandwidth targets are not measured. The
+   migration token buckets, slot caps and ingress buckets are built and
+   tested in their units, but no top-level test measures either target yet.
+3. Isolation gap in the bank: requests that wait for an MSHR (tenant at its
    limit or shared pool empty) occupy replay entries, so one tenant with more
    than about 32 such requests to one bank holds the bank's input for every
-   tenant until its own fills return. No test covers it. The fix needs a
-   per-tenant hold signal from the bank to the crossbar.
-5. The bank's mutants are not in `make mutants` yet: M003 and M022 survive
-   every bank test (no test catches a changed round-robin pointer for
-   write-back error reports, or a miscount of requests in flight against the
-   replay reserve for probes). M001 and M013 are waived as equivalent in
-   `dv/mutants/waived.txt`.
-6. `make coverage` has not passed end to end. Its one run, on an earlier tree,
-   measured 99.4% of lines and 97.5% of branches, but 14 top-level runs that
-   failed at the time left no data and three test-plan cover points were not
-   reached (`doc/coverage.rst`). Verilator puts no coverage point on package
-   functions or on `akm_top`, so those are not measured.
-7. Layout and timing (`doc/layout.rst`): no unit layout has finished. The
-   control unit's layout stopped in detailed routing. After synthesis at the
-   reduced size (`make pnr PNR_TARGET=synth`), `akm_bank` misses setup at the
-   slow corner by 1,182 ps (a 68-cell path from the S1 register through the
-   MSHR file twice in one cycle), `akm_mem_ports` is refused by the flow
-   because its 4,192-bit response register array is inferred as a memory, and
-   `akm_remap` and `akm_req_xbar` have cell counts only. `akm_ctrl`,
-   `akm_ingress`, `akm_lane` and `akm_host_agent` meet setup after synthesis.
-   The full-size `make synth` has not finished, and the gate-level checks (a
-   top-level test on the netlist, reset from X in Icarus) have not been run.
-8. The SymbiYosys proof of the copied-bitmap and commit logic is not written,
-   because the migration engine does not exist. The host credit proof is
-   bounded at depth 12 for its per-entry checks, the write-tracking proof is
-   bounded at depth 12 with two IDs, and the memory ID proof covers 4 IDs.
-9. Device partial-line writes take two bank pipeline slots, because the data
-   RAM has no byte mask and the write is a read followed by a write. Full-line
-   writes and reads take one.
-10. The host agent keeps its own 4-entry fault queue, which drops its newest
-    fault when full without setting FAULT_OVERFLOW.
-11. The lanes do not handle the migration engine's `write_both` and
-    `write_wait` answers yet, send one remap table write at a time, and log
-    walk faults with tenant 0.
-12. `make ci` takes longer than the ten minutes it aims at: one `.ci/run` on
-    this machine took about 30 minutes (tests about 11, elab about 8, mutants
-    about 9, read from the times the steps were seen to start),
-    mostly in the top-level build, the whole-design `make elab` and the
-    rebuilds for each mutant. Simulating with `--threads 2` changed the result of `apb_smoke`,
+   tenant until its own fills return. No test covers it.
+4. `top/flush_under_traffic` fails since the tiering units joined the top: a
+   device read after an invalidate returns bytes older than a full-line host
+   WrLine that completed before it (listed in `dv/known_issues.txt`).
+5. `top/mig_quota_burst` fails: after the quota-mode CLOCK hand's demotion has
+   let a waiting candidate take its frame, a second frame of the same tenant
+   is demoted with no candidate waiting.
+6. `top/mig_data_random` has not reached its own cover goals (12 promotions
+   and 6 demotions per seed).
+7. The accessed-bit cache drops lane reports that find their lane's queue
+   full, so scattered HBM accesses at the full lane rate can leave bits unset
+   (`unit/frame/bitmap_burst`). A lost bit only makes a hot frame look cold to
+   the CLOCK hand.
+8. A bank that writes one line back without pause can hold off that line's
+   copy, because a copy read waits while the bank's write-back buffer holds a
+   write of the line. The migration model proves only that completion can
+   always be reached.
+9. The ingress and migration buckets refill on a change of the rate or depth
+   register, so a write of the same value does not refill them as the
+   specification says.
+10. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
+    depth 24, one operation from reset. The host credit proof is bounded at
+    depth 12 for its per-entry checks, the write-tracking proof is bounded at
+    depth 12 with two IDs, and the memory ID proof covers 4 IDs.
+11. Device partial-line writes take two bank pipeline slots, because the data
+    RAM has no byte mask and the write is a read followed by a write.
+12. `make coverage` has not passed end to end (`doc/coverage.rst`), and the
+    tiering units have never been measured by it.
+13. Layout and timing (`doc/layout.rst`): no unit layout has finished, the
+    full-size `make synth` has not finished, and the gate-level checks have
+    not been run.
+14. `make ci` takes longer than the half hour it aims at, mostly in the
+    top-level build, the whole-design `make elab` and the rebuilds for each
+    mutant. Simulating with `--threads 2` changed the result of `apb_smoke`,
     so all builds are single-threaded until that race is understood.
-13. Design-review findings 4 to 8 and 11 to 16, and cases b to e of the second
-    review, concern units that are not built. Their rules are in the
-    specification and their tests are named in `doc/design_review.rst`.
+15. Design-review findings 5, 6 and c (bias flips) have no test, and the
+    isolation and bandwidth rows have no top-level test yet
+    (`doc/design_review.rst`).
