@@ -1067,8 +1067,9 @@ entry after the commit.
 
 A failed remap-table write leaves the entry unchanged. A copy read or write
 error, or an error on the remap entry read or write, aborts the operation and logs ``COPY_ERR`` from source 14 with the page's
-first line and the tenant. The page stays at its source, and the destination
-receives no new access from the cycle of the abort. The tokens are not
+first line and the tenant. The page stays at its source, and no access is
+routed to the destination from the cycle of the abort. Accesses that were
+already issued to it, by the lanes or by the engine, may still reach it. The tokens are not
 returned. A promotion's frame, and a demoted frame after its commit, is
 returned to the free list only after every access already routed to it has
 completed.

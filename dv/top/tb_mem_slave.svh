@@ -364,6 +364,17 @@ class tb_tier_watch;
     return NEVER;
   endfunction
 
+  // First frame table write that clears the frame's entry at or after a cycle
+  function cycle_t frame_free_at(longint unsigned frame, cycle_t since);
+    foreach (frame_events[i]) begin
+      if (frame_events[i].at >= since && frame_events[i].frame == frame
+          && !frame_events[i].new_entry[FRAME_VALID]) begin
+        return frame_events[i].at;
+      end
+    end
+    return NEVER;
+  endfunction
+
   // First frame table write naming the page as valid at or after a cycle
   function cycle_t frame_take_at(longint unsigned page, cycle_t since,
                                  output longint unsigned frame);

@@ -179,14 +179,17 @@ class tb_tier_tests extends tb_tests;
                   "frame %h entry %h still valid after the aborted promotion", frame, entry));
   endfunction
 
-  // No access to the frame's lines after a cycle
-  function void check_frame_untouched(longint unsigned frame, cycle_t since, string when);
+  // No access to the frame's lines after it was freed. Accesses issued before
+  // the abort may still land between the abort and the free.
+  function void check_frame_untouched(longint unsigned frame, cycle_t aborted, string when);
+    cycle_t since = env.ctx.tiers.frame_free_at(frame, aborted);
+    tb_log::check(since != NEVER, $sformatf("%s: frame %h never freed after the abort", when, frame));
     for (int i = 0; i < LINES_PER_PAGE; i++) begin
       longint unsigned line = (frame << LINE_IN_PAGE_W) + i;
       bit late_read = env.ctx.hbm.read_at.exists(line) && env.ctx.hbm.read_at[line] > since;
       bit late_write = env.ctx.hbm.write_at.exists(line) && env.ctx.hbm.write_at[line] > since;
       tb_log::check(!late_read && !late_write, $sformatf(
-                    "%s: frame %h line %0d accessed after the abort was reported", when, frame, i
+                    "%s: frame %h line %0d accessed after the frame was freed", when, frame, i
                     ));
     end
   endfunction
