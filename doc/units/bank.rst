@@ -60,9 +60,32 @@ op can move, and S3 gives it the set written one cycle earlier as its base.
 
 Trackers and replay entries allocated in S3 are visible in the flops one cycle
 later, so ``akm_bank_fwd`` registers the S2 compares and adds the previous
-decision's tracker, replay entry and new buffer entry to them. A buffer entry
-found in S2 is checked again in S3, since its B may have freed it in between.
+decision's tracker, replay entry and new buffer entry to them. A line has at
+most one tracker and one replay chain tail, so S2 encodes the tracker and tail
+it found with an OR of the indices and registers the index. S3 then only
+checks that the entry is still valid and takes the previous decision's entry
+instead when it was made for the same line. A buffer entry found in S2 is
+checked again in S3, since its B may have freed it in between.
 ``akm_bank_pipe`` only connects the stages and holds the stage registers.
+
+The round-robin searches over the trackers and the buffer are made a cycle
+ahead of their use, from the flops alone, and registered as candidates. This
+covers the fills that are ready to go back into S0 (132 trackers), the fill
+reads for the lane and the buffer entries to write back. When a candidate is
+used, the entry is checked again against the flops of that cycle, and the
+search skips the candidates offered in that cycle, so an entry taken now is
+not offered again next cycle. S0 learns late whether the grant queue has room
+for a host op, so the tracker search keeps two candidates, one of any source
+and one that is not a host request. A candidate that went stale costs one
+cycle. The replay queue still picks in S0 from its 36 entries, because its
+order rules are the ones the pipeline model checks. The number of free replay
+entries is a counter updated on every insert and release, so the admission
+check needs no count over the entries.
+
+The bank keeps its own copy of the way masks, MSHR minimums and limits and
+the flush range in flops, so the victim choice and the quota check start from
+a register. A register write reaches the pipeline one cycle later than it
+reaches the bank's port.
 
 Data array
 ----------
@@ -303,7 +326,11 @@ answers, that no never-refused queue overflows and no fault is dropped, the
 single-port use of the data sub-banks, and the valid/ready rules on the
 grant, snoop and lane channels. ``akm_wb_buffer_chk`` checks that the buffer
 holds at most one entry per line and that ``busy`` matches the buffer as it
-was in the query cycle.
+was in the query cycle. ``akm_bank_fwd_chk`` checks that the S2 matches are
+one-hot and that the tracker and chain tail found through the registered
+indices are the ones the full match vectors, corrected in S3, would give.
+``akm_replay_queue_chk`` checks the free-entry counter against the valid
+bits.
 
 ``dv/unit/bank_smoke`` runs one bank against a lane memory and a host
 stand-in. The constrained-random bank testbench is separate
@@ -342,16 +369,15 @@ Known limits
 ------------
 
 * Partial writes, fills and replays take two pipeline slots.
-* Setup is not met. After synthesis at the reduced size the worst slack at
-  the slow corner is -1,176.49 ps (``make pnr PNR_TARGET=synth
-  PNR_UNITS=akm_bank_pnr``, before placement, data paths only). The worst
-  path runs from the S1 register through the grant room check in S0, the
-  round-robin search over the 132 trackers for a fill to retry, the tracker
-  read and the set check, and back into the trackers' in-pipeline flags.
-  Behind it are the running sum of unused MSHR reservations (16 adders in a
-  chain), the search for a buffer entry to write back and the lane request
-  it feeds, the fill read search, and the buffer's victim compare in S2,
-  which starts from the way masks at the bank's configuration port.
+* Setup is not met yet. After synthesis at the reduced size the worst slack
+  at the slow corner is -67.62 ps (``make pnr PNR_TARGET=synth
+  PNR_UNITS=akm_bank_pnr``, before placement, data paths only), down from
+  -1,176.49 ps before the searches moved a cycle ahead. The failing path runs
+  from the S3 op's tenant through the MSHR quota check, the decision, a
+  buffer release and the resource event into the wake-up of the replay
+  entries. ``req.ready`` misses its output budget by 18.63 ps. The quota check
+  is the next to move into S2, with S3 only correcting it for the previous
+  decision's take and release.
 
 Open problems
 -------------

@@ -317,6 +317,12 @@ passed.
    * - wbb_query 33, wb_error_order 34, replay_reserve 35
      - pass
 
+The ``wb_error`` and ``crossings`` tests wait for the write-back they count
+to reach the lane before they check it. The testbench cannot see a write-back
+that is still in the buffer, and the buffer chooses the entry to issue a
+cycle ahead, so a write-back can reach the lane a cycle after the request
+that caused it.
+
 Limits
 ------
 

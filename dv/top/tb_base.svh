@@ -12,7 +12,7 @@ localparam int unsigned ERRORS_PER_KIND = 4;
 
 // Limits of the whole-line check in the reference model
 localparam int unsigned MODEL_RECS_MAX = 128;
-localparam int unsigned MODEL_SEARCH_MAX = 50000;
+localparam int unsigned MODEL_SEARCH_MAX = 2000000;
 
 // Host stores form one ordered stream of writes
 localparam longint HOST_STORE_STREAM = 64'h1_0000_0000;

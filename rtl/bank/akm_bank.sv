@@ -79,16 +79,35 @@ module akm_bank
   logic grant_queue_ready;
   logic lane_queue_ready;
 
+  // The pipeline's configuration is taken into flops here, because the victim
+  // choice and the MSHR quota would otherwise start from the control unit's
+  // registers on the far side of the crossbar. A write takes effect one cycle
+  // later. The copies load in every cycle, reset included, so they are known
+  // from the first reset edge on.
+  logic [NUM_TENANTS-1:0][BANK_WAYS-1:0] way_mask;
+  logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_min;
+  logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_max;
+  logic [LINE_ADDR_W-1:0] flush_lo;
+  logic [LINE_ADDR_W-1:0] flush_hi;
+
+  always_ff @(posedge clk) begin
+    way_mask <= cfg.cfg.way_mask;
+    mshr_min <= cfg.cfg.mshr_min;
+    mshr_max <= cfg.cfg.mshr_max;
+    flush_lo <= cfg.cfg.flush_lo;
+    flush_hi <= cfg.cfg.flush_hi;
+  end
+
   akm_bank_pipe #(
       .BANK_ID(BANK_ID)
   ) u_pipe (
       .clk(clk),
       .rst_n(rst_n),
-      .way_mask(cfg.cfg.way_mask),
-      .mshr_min(cfg.cfg.mshr_min),
-      .mshr_max(cfg.cfg.mshr_max),
-      .flush_lo(cfg.cfg.flush_lo),
-      .flush_hi(cfg.cfg.flush_hi),
+      .way_mask(way_mask),
+      .mshr_min(mshr_min),
+      .mshr_max(mshr_max),
+      .flush_lo(flush_lo),
+      .flush_hi(flush_hi),
       .init_done(init_done),
       .req_valid(req.valid),
       .req_ready(req.ready),

@@ -51,8 +51,14 @@ module akm_bank_fwd
     output logic                   wbb_ok      [3]
 );
 
-  logic [TRACKERS-1:0] trk_match_q;
-  logic [REPLAY_ENTRIES-1:0] rq_match_q;
+  logic s2_trk_hit;
+  logic [TRACKER_W-1:0] s2_trk_idx;
+  logic s2_tail_hit;
+  logic [REPLAY_W-1:0] s2_tail_idx;
+  logic trk_hit_q;
+  logic [TRACKER_W-1:0] trk_idx_q;
+  logic tail_hit_q;
+  logic [REPLAY_W-1:0] tail_idx_q;
   logic wbb_hit_q[3];
   logic [WBB_W-1:0] wbb_idx_q[3];
 
@@ -66,22 +72,44 @@ module akm_bank_fwd
   logic [WBB_W-1:0] last_claim_idx;
   logic [LINE_ADDR_W-1:0] last_claim_line;
 
-  logic [TRACKERS-1:0] trk_match;
-  logic [REPLAY_ENTRIES-1:0] rq_match;
+  logic last_trk_hit;
+  logic last_rq_hit;
   logic [LINE_ADDR_W-1:0] wbb_line[3];
+
+  // S2 results are encoded before they are registered. A line has at most one
+  // tracker and one chain tail, so the matches are one-hot and an OR of the
+  // indices encodes them without a priority chain.
+  always_comb begin
+    s2_trk_hit = 1'b0;
+    s2_trk_idx = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (s2_trk_match[i]) begin
+        s2_trk_hit = 1'b1;
+        s2_trk_idx = s2_trk_idx | TRACKER_W'(i);
+      end
+    end
+    s2_tail_hit = 1'b0;
+    s2_tail_idx = '0;
+    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
+      if (s2_rq_match[i] && !rq_has_next[i]) begin
+        s2_tail_hit = 1'b1;
+        s2_tail_idx = s2_tail_idx | REPLAY_W'(i);
+      end
+    end
+  end
 
   // S2 results and the last decision
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      trk_match_q <= '0;
-      rq_match_q <= '0;
+      trk_hit_q <= 1'b0;
+      tail_hit_q <= 1'b0;
       wbb_hit_q <= '{default: 1'b0};
       last_trk_valid <= 1'b0;
       last_rq_valid <= 1'b0;
       last_claim_valid <= 1'b0;
     end else begin
-      trk_match_q <= s2_trk_match;
-      rq_match_q <= s2_rq_match;
+      trk_hit_q <= s2_trk_hit;
+      tail_hit_q <= s2_tail_hit;
       wbb_hit_q <= s2_wbb_hit;
       last_trk_valid <= trk_alloc_valid;
       last_rq_valid <= rq_insert_valid;
@@ -91,6 +119,8 @@ module akm_bank_fwd
 
   always_ff @(posedge clk) begin
     wbb_idx_q <= s2_wbb_idx;
+    trk_idx_q <= s2_trk_idx;
+    tail_idx_q <= s2_tail_idx;
     last_trk_idx <= trk_alloc_idx;
     last_trk_line <= trk_alloc_line;
     last_rq_idx <= rq_insert_idx;
@@ -99,37 +129,17 @@ module akm_bank_fwd
     last_claim_line <= claim_line;
   end
 
-  // Trackers
-  always_comb begin
-    trk_match = trk_match_q & trk_valid;
-    if (last_trk_valid && last_trk_line == line) begin
-      trk_match[last_trk_idx] = 1'b1;
-    end
-    trk_hit = 1'b0;
-    trk_idx = '0;
-    for (int i = 0; i < TRACKERS; i++) begin
-      if (trk_match[i]) begin
-        trk_hit = 1'b1;
-        trk_idx = TRACKER_W'(i);
-      end
-    end
-  end
+  // Trackers. The one found in S2 may have been freed by the last decision,
+  // and a tracker that decision took for this line was not there to be found.
+  assign last_trk_hit = last_trk_valid && last_trk_line == line;
+  assign trk_hit = last_trk_hit || (trk_hit_q && trk_valid[trk_idx_q]);
+  assign trk_idx = last_trk_hit ? last_trk_idx : trk_idx_q;
 
-  // Replay entries
-  always_comb begin
-    rq_match = rq_match_q & rq_valid;
-    if (last_rq_valid && last_rq_line == line) begin
-      rq_match[last_rq_idx] = 1'b1;
-    end
-    tail_valid = 1'b0;
-    tail_idx   = '0;
-    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      if (rq_match[i] && !rq_has_next[i]) begin
-        tail_valid = 1'b1;
-        tail_idx   = REPLAY_W'(i);
-      end
-    end
-  end
+  // Replay entries: the tail of the line's chain. An entry the last decision
+  // inserted for this line is the new tail, and a tail it released is gone.
+  assign last_rq_hit = last_rq_valid && last_rq_line == line;
+  assign tail_valid = last_rq_hit || (tail_hit_q && rq_valid[tail_idx_q] && !rq_has_next[tail_idx_q]);
+  assign tail_idx = last_rq_hit ? last_rq_idx : tail_idx_q;
 
   // Write-back buffer
   assign wbb_line[0] = line;

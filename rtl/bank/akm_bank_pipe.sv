@@ -483,9 +483,20 @@ module akm_bank_pipe
   assign wbb_lookup_line[1] = is_way_probe_op(s2.ctl.op) ? lookup.probe_line : lookup.victim_line;
   assign wbb_lookup_line[2] = lookup.sf_victim_line;
 
-  // A fill from the write-back buffer reads it here
-  assign s2_wbb_read = s2.valid && s2.fill && trk_entry[s2.trk].from_wbb;
-  assign s2_wbb_idx = trk_entry[s2.trk].wbb_idx;
+  // A fill from the write-back buffer reads it in S2. Its tracker is looked up
+  // in S1, which is safe because a fill's tracker keeps its buffer entry until
+  // the fill decides.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_wbb_read <= 1'b0;
+    end else begin
+      s2_wbb_read <= s1.valid && s1.fill && trk_entry[s1.trk].from_wbb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_wbb_idx <= trk_entry[s1.trk].wbb_idx;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -28,7 +28,12 @@ module akm_bank_pipe_chk
     input logic wbb_free_any,
 
     input logic           after_same_set,
-    input akm_pipe_kind_e s3_kind
+    input akm_pipe_kind_e s3_kind,
+
+    input logic                 s2_fill,
+    input logic [TRACKER_W-1:0] s2_trk,
+    input logic                 s2_wbb_read,
+    input logic [    WBB_W-1:0] s2_wbb_idx
 );
 
   logic [BANK_WAYS-1:0] bank_exclusive_listed;
@@ -125,6 +130,13 @@ module akm_bank_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n) after_same_set |-> s3_kind == PIPE_GOACK)
   else $error("%m: op decided right behind another op of its set");
 
+  // The buffer read looked up in S1 still matches the fill's tracker in S2
+  fill_buffer_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_wbb_read == (s2_fill && trk_entry[s2_trk].from_wbb) &&
+      (!s2_wbb_read || s2_wbb_idx == trk_entry[s2_trk].wbb_idx))
+  else $error("%m: fill's buffer entry changed between S1 and S2");
+
 endmodule
 
 bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
@@ -149,5 +161,9 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .claim_new(claim.allocate),
     .wbb_free_any(wbb_free_any),
     .after_same_set(s3_after_same_set),
-    .s3_kind(s3.kind)
+    .s3_kind(s3.kind),
+    .s2_fill(s2.valid && s2.fill),
+    .s2_trk(s2.trk),
+    .s2_wbb_read(s2_wbb_read),
+    .s2_wbb_idx(s2_wbb_idx)
 );

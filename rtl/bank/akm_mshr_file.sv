@@ -80,6 +80,7 @@ module akm_mshr_file
 
   logic [MSHR_COUNT_W-1:0] reserved_count;
   logic [MSHR_COUNT_W-1:0] reserved_now;
+  logic [MSHR_COUNT_W+TENANT_W-1:0] reserved_total;
   logic reserve_taken;
   logic reserve_given;
 
@@ -98,7 +99,22 @@ module akm_mshr_file
   logic [TRACKERS-1:0] in_pipe;
   logic [TRACKERS-1:0] blocked;
   logic [TRACKERS-1:0] retry_ready;
+  logic [TRACKERS-1:0] retry_local;
   logic [TRACKER_W-1:0] retry_pointer;
+  logic candidate_any_valid;
+  logic [TRACKER_W-1:0] candidate_any_idx;
+  logic candidate_local_valid;
+  logic [TRACKER_W-1:0] candidate_local_idx;
+  logic next_any_valid;
+  logic [TRACKER_W-1:0] next_any_idx;
+  logic next_local_valid;
+  logic [TRACKER_W-1:0] next_local_idx;
+  logic [TRACKER_W-1:0] offer_idx;
+  logic offer_valid;
+  logic fill_candidate_valid;
+  logic [TRACKER_W-1:0] fill_candidate_idx;
+  logic fill_next_valid;
+  logic [TRACKER_W-1:0] fill_next_idx;
 
   // Line compare
   always_comb begin
@@ -143,16 +159,24 @@ module akm_mshr_file
     if (!rst_n) begin
       reserved_count <= '0;
     end else begin
-      logic [MSHR_COUNT_W+TENANT_W-1:0] total;
-      total = '0;
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (mshr_min[t] > tenant_count[t]) begin
-          total = total + (MSHR_COUNT_W + TENANT_W)'(mshr_min[t] - tenant_count[t]);
-        end
-      end
-      reserved_count <= (total > (MSHR_COUNT_W + TENANT_W)'(MSHRS)) ? MSHR_COUNT_W'(MSHRS) :
-          MSHR_COUNT_W'(total);
+      reserved_count <= (reserved_total > (MSHR_COUNT_W + TENANT_W)'(MSHRS)) ?
+          MSHR_COUNT_W'(MSHRS) : MSHR_COUNT_W'(reserved_total);
     end
+  end
+
+  // Unused reservations summed as a balanced tree, since a running sum over
+  // 16 tenants would chain 16 adders in one cycle
+  always_comb begin
+    logic [MSHR_COUNT_W+TENANT_W-1:0] level[2*NUM_TENANTS];
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      level[NUM_TENANTS+t] = (mshr_min[t] > tenant_count[t]) ?
+          (MSHR_COUNT_W + TENANT_W)'(mshr_min[t] - tenant_count[t]) : '0;
+    end
+    for (int n = NUM_TENANTS - 1; n >= 1; n--) begin
+      level[n] = level[2*n] + level[2*n+1];
+    end
+    level[0] = '0;
+    reserved_total = level[1];
   end
 
   // A take below the minimum uses up one reserved MSHR, a release that
@@ -279,36 +303,95 @@ module akm_mshr_file
     end
   end
 
+  // Retry candidates are searched a cycle ahead, over the flops, and checked
+  // again when S0 uses them. We keep one candidate of any source and one that
+  // is not a host request, because S0 only knows late whether the grant queue
+  // has room. The search skips the entries offered this cycle, so a candidate
+  // taken now is not offered again next cycle.
+  function automatic logic [TRACKERS-1:0] onehot(input logic valid_bit,
+                                                 input logic [TRACKER_W-1:0] index);
+    logic [TRACKERS-1:0] result;
+    result = '0;
+    if (valid_bit) begin
+      result[index] = 1'b1;
+    end
+    return result;
+  endfunction
+
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       retry_ready[i] = valid[i] && entry[i].kind == TRK_FILL && !in_pipe[i] && !blocked[i] &&
-          (entry[i].data_arrived || entry[i].from_wbb) &&
-          (retry_allow_host || entry[i].src != SRC_HOST);
+          (entry[i].data_arrived || entry[i].from_wbb);
+      retry_local[i] = retry_ready[i] && entry[i].src != SRC_HOST;
     end
   end
 
   always_comb begin
-    logic upper_found;
-    logic lower_found;
-    logic [TRACKER_W-1:0] upper_idx;
-    logic [TRACKER_W-1:0] lower_idx;
-    upper_found = 1'b0;
-    lower_found = 1'b0;
-    upper_idx   = '0;
-    lower_idx   = '0;
+    logic [TRACKERS-1:0] offered;
+    logic [TRACKERS-1:0] any_ready;
+    logic [TRACKERS-1:0] local_ready;
+    logic upper_any;
+    logic upper_local;
+    logic [TRACKER_W-1:0] upper_any_idx;
+    logic [TRACKER_W-1:0] upper_local_idx;
+    offered = onehot(candidate_any_valid, candidate_any_idx) |
+        onehot(candidate_local_valid, candidate_local_idx);
+    any_ready = retry_ready & ~offered;
+    local_ready = retry_local & ~offered;
+    upper_any = 1'b0;
+    upper_local = 1'b0;
+    upper_any_idx = '0;
+    upper_local_idx = '0;
+    next_any_valid = 1'b0;
+    next_local_valid = 1'b0;
+    next_any_idx = '0;
+    next_local_idx = '0;
     for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (retry_ready[i]) begin
-        lower_found = 1'b1;
-        lower_idx   = TRACKER_W'(i);
+      if (any_ready[i]) begin
+        next_any_valid = 1'b1;
+        next_any_idx   = TRACKER_W'(i);
         if (TRACKER_W'(i) >= retry_pointer) begin
-          upper_found = 1'b1;
-          upper_idx   = TRACKER_W'(i);
+          upper_any = 1'b1;
+          upper_any_idx = TRACKER_W'(i);
+        end
+      end
+      if (local_ready[i]) begin
+        next_local_valid = 1'b1;
+        next_local_idx   = TRACKER_W'(i);
+        if (TRACKER_W'(i) >= retry_pointer) begin
+          upper_local = 1'b1;
+          upper_local_idx = TRACKER_W'(i);
         end
       end
     end
-    retry_valid = lower_found && retry_allow;
-    retry_idx   = upper_found ? upper_idx : lower_idx;
+    if (upper_any) begin
+      next_any_idx = upper_any_idx;
+    end
+    if (upper_local) begin
+      next_local_idx = upper_local_idx;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      candidate_any_valid <= 1'b0;
+      candidate_any_idx <= '0;
+      candidate_local_valid <= 1'b0;
+      candidate_local_idx <= '0;
+    end else begin
+      candidate_any_valid <= next_any_valid;
+      candidate_any_idx <= next_any_idx;
+      candidate_local_valid <= next_local_valid;
+      candidate_local_idx <= next_local_idx;
+    end
+  end
+
+  // S0 offers the candidate that the grant room allows, if it is still ready
+  assign offer_valid = retry_allow_host ? candidate_any_valid : candidate_local_valid;
+  assign offer_idx = retry_allow_host ? candidate_any_idx : candidate_local_idx;
+  assign retry_valid = offer_valid && retry_allow && retry_ready[offer_idx] &&
+      (retry_allow_host || entry[offer_idx].src != SRC_HOST);
+  assign retry_idx = offer_idx;
 
   // Lane reads and snoops waiting to go, round-robin by index
   always_comb begin
@@ -318,28 +401,43 @@ module akm_mshr_file
     end
   end
 
+  // The fill read is chosen a cycle ahead too, skipping the one offered now
   always_comb begin
+    logic [TRACKERS-1:0] fill_search;
     logic upper_found;
-    logic lower_found;
     logic [TRACKER_W-1:0] upper_idx;
-    logic [TRACKER_W-1:0] lower_idx;
+    fill_search = fill_pending & ~onehot(fill_candidate_valid, fill_candidate_idx);
     upper_found = 1'b0;
-    lower_found = 1'b0;
-    upper_idx   = '0;
-    lower_idx   = '0;
+    upper_idx = '0;
+    fill_next_valid = 1'b0;
+    fill_next_idx = '0;
     for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (fill_pending[i]) begin
-        lower_found = 1'b1;
-        lower_idx   = TRACKER_W'(i);
+      if (fill_search[i]) begin
+        fill_next_valid = 1'b1;
+        fill_next_idx   = TRACKER_W'(i);
         if (TRACKER_W'(i) >= fill_pointer) begin
           upper_found = 1'b1;
           upper_idx   = TRACKER_W'(i);
         end
       end
     end
-    fill_req_valid = lower_found;
-    fill_req_idx   = upper_found ? upper_idx : lower_idx;
+    if (upper_found) begin
+      fill_next_idx = upper_idx;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_candidate_valid <= 1'b0;
+      fill_candidate_idx   <= '0;
+    end else begin
+      fill_candidate_valid <= fill_next_valid;
+      fill_candidate_idx   <= fill_next_idx;
+    end
+  end
+
+  assign fill_req_valid = fill_candidate_valid && fill_pending[fill_candidate_idx];
+  assign fill_req_idx   = fill_candidate_idx;
 
   always_comb begin
     logic upper_found;

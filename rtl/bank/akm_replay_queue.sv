@@ -75,15 +75,24 @@ module akm_replay_queue
   end
 
   always_comb begin
-    free_any   = 1'b0;
-    free_idx   = '0;
-    free_count = '0;
+    free_any = 1'b0;
+    free_idx = '0;
     for (int i = REPLAY_ENTRIES - 1; i >= 0; i--) begin
       if (!valid[i]) begin
-        free_any   = 1'b1;
-        free_idx   = REPLAY_W'(i);
-        free_count = free_count + 1'b1;
+        free_any = 1'b1;
+        free_idx = REPLAY_W'(i);
       end
+    end
+  end
+
+  // Free entries counted as they come and go, which S0 reads for admission
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count <= REPLAY_COUNT_W'(REPLAY_ENTRIES);
+    end else if (insert_valid && !release_valid) begin
+      free_count <= free_count - 1'b1;
+    end else if (release_valid && !insert_valid) begin
+      free_count <= free_count + 1'b1;
     end
   end
 

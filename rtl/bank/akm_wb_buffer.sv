@@ -72,6 +72,10 @@ module akm_wb_buffer
   logic [WBB_ENTRIES-1:0] fault_wait;
   logic [WBB_ENTRIES-1:0] issuable;
   logic [WBB_W-1:0] issue_pointer;
+  logic issue_candidate_valid;
+  logic [WBB_W-1:0] issue_candidate_idx;
+  logic issue_next_valid;
+  logic [WBB_W-1:0] issue_next_idx;
   logic [WBB_W-1:0] fault_pointer;
   logic [WBB_W-1:0] fault_idx;
   logic [WBB_ENTRIES-1:0] acked_next;
@@ -185,38 +189,57 @@ module akm_wb_buffer
   end
 
   // Issue to the lane. An entry claimed in this very cycle stays back, since
-  // its data is about to be replaced.
+  // its data is about to be replaced. The entry to issue is chosen a cycle
+  // ahead from the flops, skipping the one offered now, and checked again
+  // against this cycle's claim, so the claim only meets a five-bit compare.
   always_comb begin
     for (int i = 0; i < WBB_ENTRIES; i++) begin
-      issuable[i] = valid[i] && has_data[i] && !hold[i] && !issued[i] &&
-          !(claim.valid && claim.idx == WBB_W'(i));
+      issuable[i] = valid[i] && has_data[i] && !hold[i] && !issued[i];
     end
   end
 
   always_comb begin
+    logic [WBB_ENTRIES-1:0] search;
     logic upper_found;
-    logic lower_found;
     logic [WBB_W-1:0] upper_idx;
-    logic [WBB_W-1:0] lower_idx;
+    search = issuable;
+    if (issue_candidate_valid) begin
+      search[issue_candidate_idx] = 1'b0;
+    end
     upper_found = 1'b0;
-    lower_found = 1'b0;
-    upper_idx   = '0;
-    lower_idx   = '0;
+    upper_idx = '0;
+    issue_next_valid = 1'b0;
+    issue_next_idx = '0;
     for (int i = WBB_ENTRIES - 1; i >= 0; i--) begin
-      if (issuable[i]) begin
-        lower_found = 1'b1;
-        lower_idx   = WBB_W'(i);
+      if (search[i]) begin
+        issue_next_valid = 1'b1;
+        issue_next_idx   = WBB_W'(i);
         if (WBB_W'(i) >= issue_pointer) begin
           upper_found = 1'b1;
           upper_idx   = WBB_W'(i);
         end
       end
     end
-    issue_valid = lower_found && !pipe_read_valid;
-    issue_idx   = upper_found ? upper_idx : lower_idx;
+    if (upper_found) begin
+      issue_next_idx = upper_idx;
+    end
   end
 
-  assign issue_line   = line[issue_idx];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_candidate_valid <= 1'b0;
+      issue_candidate_idx   <= '0;
+    end else begin
+      issue_candidate_valid <= issue_next_valid;
+      issue_candidate_idx   <= issue_next_idx;
+    end
+  end
+
+  assign issue_idx = issue_candidate_idx;
+  assign issue_valid = issue_candidate_valid && issuable[issue_idx] &&
+      !(claim.valid && claim.idx == issue_idx) && !pipe_read_valid;
+
+  assign issue_line = line[issue_idx];
   assign issue_tenant = tenant[issue_idx];
 
   always_ff @(posedge clk) begin

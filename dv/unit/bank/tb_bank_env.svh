@@ -265,7 +265,7 @@ class tb_env;
     wb_err_step.delete();
     wb_err_line.delete();
     wb_err_pointer = 0;
-    stray_goacks = 0;
+    stray_goacks   = 0;
     directed_left -= query_q.size();
     foreach (query_sent[i]) if (query_sent[i].directed) directed_left--;
     query_q.delete();
@@ -564,7 +564,8 @@ class tb_env;
       end
     end
     if (reported < 0) begin
-      tb_log::error($sformatf("WB_ERR for line %08h, which has no failed write-back waiting", line));
+      tb_log::error($sformatf("WB_ERR for line %08h, which has no failed write-back waiting", line
+                    ));
       return;
     end
     if (reported != expected) begin
@@ -909,6 +910,14 @@ class tb_env;
       end
       tick();
     end
+  endtask
+
+  // The testbench cannot see a write-back while it is still in the bank's buffer, so a test
+  // that counts write-backs waits for this one to reach the lane first
+  task automatic wait_write_back(line_t line, int unsigned count, int unsigned limit = 1000);
+    longint unsigned start;
+    start = cycle;
+    while (lane.writes_of(line) < count && cycle - start < limit) tick();
   endtask
 
   task automatic wait_idle(string what, int unsigned limit = 100000);

@@ -413,6 +413,7 @@ class tb_base_tests extends tb_env;
     lane.fail_writes[first] = 1;
     dev_write(op, 0, second, FULL_BE, random_data(), 5);
     wait_op(op);
+    wait_write_back(first, 1);
     wait_idle("eviction");
     if (lane.writes_of(first) != 1) tb_log::error("evicted dirty line was not written back once");
     model.set_value(first, lane.read_mem(first));

@@ -285,6 +285,7 @@ class tb_host_tests extends tb_base_tests;
       lane.hold_reads = 1'b0;
       wait_op(device);
       wait_host(line);
+      if (k % 2 == 1 && kind == OP_H_RDOWN) wait_write_back(line, 1);
       wait_idle("device miss crossing");
       if (lane.reads_of(line) != 1) begin
         tb_log::error($sformatf(
