@@ -88,7 +88,11 @@ Host stores are model writes at the cycle they happen, because the host holds
 the line exclusive and a snoop returns them. A host load reads its own copy of
 a line it holds in S, E or M and is checked against the model like a read
 issued and completed in that cycle. After a reset or an invalidate, a byte may
-hold any value it has ever held, because dirty bank lines are lost.
+hold any value it has ever held, because dirty bank lines are lost. A write
+still in flight when an invalidate of its line ends keeps its record, because
+it can still land after a later write. It may also have reached the line
+before the invalidate dropped it, so no read requires it, and a left-out
+record of this kind does not take the writes ordered after it out too.
 
 Checks outside the data
 -----------------------
@@ -213,6 +217,11 @@ prints every host-link message.
        traffic; quiet lines of the range are compared in memory after each
        flush
      - range flush and invalidate
+   * - ``model_invalidate_in_flight``
+     - the reference model alone: a write in flight when an invalidate ends
+       lands after a later host write, lies under a later partial write, or
+       is dropped with the line, and values that no order gives are refused
+     - reference model
 
 Cover points
 ============

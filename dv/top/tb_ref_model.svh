@@ -13,6 +13,8 @@ class tb_write_rec;
   longint order;
   longint burst;
   int beat;
+  // In flight when an invalidate of its line ended, so it may have been dropped with the line
+  bit droppable;
 
   function new(line_t line, line_mask_t mask, line_data_t data, cycle_t issue, longint stream,
                longint order, longint burst, int beat);
@@ -149,7 +151,9 @@ class tb_ref_model;
     read.base  = state.base;
     read.extra = state.extra;
     read.skip  = state.in_doubt;
-    foreach (state.recs[i]) read.add(state.recs[i], state.recs[i].done < now);
+    foreach (state.recs[i]) begin
+      read.add(state.recs[i], state.recs[i].done < now && !state.recs[i].droppable);
+    end
     state.reads.push_back(read);
     return read;
   endfunction
@@ -209,6 +213,7 @@ class tb_ref_model;
     line_mask_t rec_ok[$];
     tb_rec_set_t after[$];
     tb_rec_set_t closure[$];
+    tb_rec_set_t leave[$];
     tb_rec_set_t all = '0;
     tb_rec_set_t needed = '0;
     tb_rec_set_t pending[$];
@@ -258,6 +263,12 @@ class tb_ref_model;
       closure.push_back(reach | (tb_rec_set_t'(1) << i));
     end
 
+    // A write left out is not applied yet, and neither is anything after it. A droppable write
+    // may instead have been dropped, which leaves the writes after it in place.
+    foreach (read.recs[i]) begin
+      leave.push_back(read.recs[i].droppable ? (tb_rec_set_t'(1) << i) : closure[i]);
+    end
+
     // Quick pass: leave out every stuck write that has no stuck follower, until none is left
     begin
       tb_rec_set_t left_out = '0;
@@ -272,7 +283,7 @@ class tb_ref_model;
           break;
         end
         for (int i = 0; i < n; i++) begin
-          if (kept[i] && !peeled[i] && (after[i] & kept & ~peeled) == '0) dropped |= closure[i];
+          if (kept[i] && !peeled[i] && (after[i] & kept & ~peeled) == '0) dropped |= leave[i];
         end
         if ((dropped & needed) != '0) break;
         left_out |= dropped;
@@ -303,7 +314,7 @@ class tb_ref_model;
       // Any working choice leaves out a stuck write with no stuck follower, so branch on those
       for (int i = 0; i < n; i++) begin
         if (!kept[i] || peeled[i] || (after[i] & kept & ~peeled) != '0) continue;
-        if ((closure[i] & needed) == '0) pending.push_back(left_out | closure[i]);
+        if ((leave[i] & needed) == '0) pending.push_back(left_out | leave[i]);
       end
     end
     why = $sformatf(
@@ -349,13 +360,16 @@ class tb_ref_model;
     state.unchecked = 1;
   endfunction
 
-  // Bytes each write may still show once every write has completed
+  // Bytes each write may still show once every write has completed. A droppable write hides
+  // nothing, because it may be gone.
   function void live_masks(tb_line_state state, ref line_mask_t live[$]);
     live.delete();
     foreach (state.recs[i]) begin
       line_mask_t hidden = '0;
       foreach (state.recs[k]) begin
-        if (k != i && state.recs[i].overtaken_by(state.recs[k])) hidden |= state.recs[k].mask;
+        if (k != i && !state.recs[k].droppable && state.recs[i].overtaken_by(state.recs[k])) begin
+          hidden |= state.recs[k].mask;
+        end
       end
       live.push_back(state.recs[i].mask & ~hidden);
     end
@@ -372,6 +386,7 @@ class tb_ref_model;
       line_mask_t decided = '0;
       bit single = 1;
       live_masks(state, live);
+      foreach (state.recs[i]) if (state.recs[i].droppable && live[i] != '0) single = 0;
       for (int b = 0; b < LINE_BYTES; b++) begin
         foreach (state.recs[i]) begin
           if (!live[i][b]) continue;
@@ -401,9 +416,8 @@ class tb_ref_model;
           continue;
         end
         foreach (state.recs[k]) begin
-          if (k != i && state.recs[k].done != NEVER && state.recs[i].overtaken_by(
-                  state.recs[k]
-              )) begin
+          if (k != i && state.recs[k].done != NEVER && !state.recs[k].droppable
+              && state.recs[i].overtaken_by(state.recs[k])) begin
             hidden |= state.recs[k].mask;
           end
         end
@@ -413,14 +427,22 @@ class tb_ref_model;
     end
   endfunction
 
-  // After a reset or an invalidate a line may hold any value it ever held
-  function void forget(line_t line);
+  // After a reset or an invalidate a line may hold any value it ever held. After an invalidate,
+  // a write still in flight may yet land after later writes, so it stays.
+  function void forget(line_t line, bit keep_in_flight = 0);
     tb_line_state state = state_of(line);
+    tb_write_rec in_flight[$];
     if (!track_history) begin
       state.unchecked = 1;
       return;
     end
-    state.recs.delete();
+    foreach (state.recs[i]) begin
+      if (keep_in_flight && state.recs[i].done == NEVER) begin
+        state.recs[i].droppable = 1;
+        in_flight.push_back(state.recs[i]);
+      end
+    end
+    state.recs = in_flight;
     state.extra.delete();
     if (state.seen.size() == 0) return;
     for (int b = 0; b < LINE_BYTES; b++) begin
@@ -443,7 +465,7 @@ class tb_ref_model;
   function void end_doubt(line_t line);
     tb_line_state state = state_of(line);
     state.in_doubt = 0;
-    forget(line);
+    forget(line, 1);
   endfunction
 
   // Reads in flight are lost with a reset

@@ -71,6 +71,7 @@ class tb_tests;
       "decerr": decerr();
       "throughput": throughput();
       "flush_under_traffic": flush_under_traffic();
+      "model_invalidate_in_flight": model_invalidate_in_flight();
       default: tb_log::error($sformatf("unknown test '%s'", name));
     endcase
   endtask
@@ -1024,5 +1025,68 @@ class tb_tests;
     env.drain();
     env.sweep(quiet);
     env.sweep(env.dev_set.lines);
+  endtask
+
+  // Reference model alone: a write in flight when an invalidate of its line ends may land after
+  // a later write, or may have been dropped with the line
+  task model_invalidate_in_flight();
+    tb_ref_model model = new();
+    line_t line = 'h100;
+    line_data_t old_value = random_line();
+    line_data_t slow_value = random_line();
+    line_data_t host_value = random_line();
+    line_data_t part_value = random_line();
+    line_data_t never_value = ~slow_value;
+    line_mask_t low_half = {{(LINE_BYTES / 2) {1'b0}}, {(LINE_BYTES / 2) {1'b1}}};
+    line_data_t low_bytes = {{(DATA_W / 2) {1'b0}}, {(DATA_W / 2) {1'b1}}};
+    tb_write_rec slow;
+    tb_write_rec host;
+    tb_write_rec part;
+    tb_read_rec read;
+    string why;
+    model.track_history = 1;
+
+    // Slow device write, then a host write that completes first
+    model.preload(line, old_value);
+    model.doubt(line);
+    slow = model.write_begin(line, '1, slow_value, 10, 1, 1, -1, 0);
+    model.end_doubt(line);
+    host = model.write_begin(line, '1, host_value, 14, -1, 0, -1, 0);
+    model.write_end(host, 20);
+    model.write_end(slow, 22);
+    read = model.read_begin(line, 30);
+    tb_log::check(model.read_matches(read, slow_value, why), {
+                  "slow write landing last is refused: ", why});
+    tb_log::check(model.read_matches(read, host_value, why), {
+                  "host write landing last is refused: ", why});
+    tb_log::check(!model.read_matches(read, old_value, why),
+                  "line before the completed host write is accepted");
+    tb_log::check(!model.read_matches(read, never_value, why), "value never written is accepted");
+    void'(model.read_end(read, 31, slow_value, 0, ""));
+
+    // A partial write after both keeps the slow write below it
+    part = model.write_begin(line, low_half, part_value, 40, 2, 1, -1, 0);
+    model.write_end(part, 44);
+    read = model.read_begin(line, 50);
+    tb_log::check(model.read_matches(read, (part_value & low_bytes) | (slow_value & ~low_bytes), why),
+                  {"partial write over the slow write is refused: ", why});
+    tb_log::check(!model.read_matches(read, (part_value & low_bytes) | (old_value & ~low_bytes), why),
+                  "partial write over the old line is accepted");
+    void'(model.read_end(read, 51, part_value, 0, ""));
+
+    // The slow write may also have been dropped with the line
+    line = 'h200;
+    model.preload(line, old_value);
+    model.doubt(line);
+    slow = model.write_begin(line, '1, slow_value, 60, 1, 2, -1, 0);
+    model.end_doubt(line);
+    model.write_end(slow, 64);
+    read = model.read_begin(line, 70);
+    tb_log::check(model.read_matches(read, old_value, why), {
+                  "dropped slow write is refused: ", why});
+    tb_log::check(model.read_matches(read, slow_value, why), {
+                  "landed slow write is refused: ", why});
+    tb_log::check(!model.read_matches(read, never_value, why), "value never written is accepted");
+    void'(model.read_end(read, 71, old_value, 0, ""));
   endtask
 endclass
