@@ -5,7 +5,9 @@ The architecture was reviewed before any RTL was written. The reviewers had no p
 
 Tests marked "not built yet" are planned and carry the name they will have,
 because the units they need do not exist yet. The README's known-issues list
-says which of the named tests fail today.
+says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
+``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
+and ``tb_top`` tests in ``dv/top``.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +37,7 @@ says which of the named tests fail today.
      - A write-back of X waits behind a busy DDR5 port when a promotion of its page starts. The copy read overtakes the write and HBM receives old data.
      - Data corruption
      - The write-back buffer keeps every write until its B returns, and a copy read waits while the bank of its line holds a write to that line.
-     - Not built yet (``mig_wb_stall``)
+     - ``tb_mig: mig_wb_stall``, ``tb_top: mig_wb_stall``, migration model (``make model``)
    * - 5
      - A host RdShared to a device-biased page holds its line while it waits for the bias flip it started. The flip's drain probe for that line replays behind it forever. Device misses that wait for the flip block probes the same way.
      - Deadlock
@@ -50,12 +52,12 @@ says which of the named tests fail today.
      - One tenant with a tiny migration budget, or at its frame quota, fills all eight page-operation slots. Demotions and flips cannot start and the other tenants move nothing.
      - Deadlock, isolation
      - Each tenant has a slot cap, one slot is kept for demotions and one for flips, and at most four candidates per tenant are queued. Operations start round-robin among eligible tenants, and a promotion starts only with its frame and a whole page of tokens reserved.
-     - Not built yet (``mig_bandwidth``)
+     - ``tb_mig: round_robin_caps``, ``tb_mig: tokens``, ``tb_top: mig_data_random`` seed 3 (budget check); the bandwidth target itself is not measured yet
    * - 8
      - A tenant at its frame quota has a candidate waiting, so the CLOCK hand demotes cold frames of other tenants, even below their minimums, and the waiting tenant gains nothing.
      - Isolation
      - A sweep started by a quota demotes only that tenant's frames and drops the candidate after one revolution without a victim. Every sweep skips tenants at or below their minimum.
-     - Not built yet (``quota_exhaust``)
+     - ``tb_frame: quota_sweep``, ``tb_mig: quota_drop``, ``tb_top: mig_quota_burst`` (fails, see the README), ``tb_top: mig_frame_min``
    * - 9
      - All-hit reads return from four banks to random ports. A reorder buffer with one write port takes one line per cycle, so colliding returns stall and throughput tops out near 2.7 lines per cycle.
      - Target missed
@@ -70,32 +72,32 @@ says which of the named tests fail today.
      - A stream sends four reports of one page per cycle into a hotness sub-table that can do one read-modify-write per cycle, and the halving sweep never gets a slot.
      - Cannot be built
      - Each lane merges reports into (page, count) pairs, a combiner merges equal pages across lanes, the sub-tables are 1R1W with a same-set bypass, and the sweep owns one slot in every eight cycles.
-     - Not built yet (``hot_stream``)
+     - ``tb_hot: counting``, ``tb_hot: sweep_load``, ``tb_hot: overflow``
    * - 12
      - With 16 copy buffers per operation each held until the write's B, copying one page takes about 880 cycles and a promotion about 1,135 cycles, well above the figure the plan gave.
      - Budget wrong
      - A copy buffer is freed once its write data has been sent. Four waves of 16 copies then take about 440 cycles and a promotion about 800 cycles.
-     - Not built yet (``mig_latency``)
+     - ``tb_top: mig_promote_latency`` (870 cycles), ``tb_mig: promote_latency`` (918 cycles)
    * - 13
      - The error table could be read as freeing the source frame when a demotion's copy fails.
      - Frame leak, data loss
      - Only a promotion's destination frame is freed on an abort.
-     - Not built yet (copy error during a demotion)
+     - ``tb_mig: random`` (read errors during demotions), ``tb_top: mig_copy_error``
    * - 14
      - A reset between the remap table write and the frame table write of a commit leaves a page pointing at a frame that does not record it.
      - Data corruption after reset
      - The frame table entry is written before the copy and cleared after the commit, and the frame allocator rebuilds its lists from the frame table after reset.
-     - Not built yet (reset during a commit)
+     - ``tb_mig: reset``, ``tb_frame: rebuild``, ``tb_top: mig_reset``
    * - 15
      - A tenant at its hotness quota misses in a set that holds none of its own entries.
      - Undefined behaviour
      - The page is not tracked and the miss is counted.
-     - Not built yet (hotness quota test)
+     - ``tb_hot: quota``
    * - 16
      - A steady stream of writes to a page under promotion keeps uncopied lines dirty, so the commit never happens.
      - Livelock
      - Once every line is copied, new writes to the page wait for the commit.
-     - Not built yet (write stream during a promotion)
+     - ``tb_mig: copy_under_writes``, migration model (``make model``)
    * - a
      - A reset clears the snoop filter while the host still holds a line modified. A device write then takes the line without a snoop, and the host's later DirtyEvict is dropped.
      - Data corruption, ownership
@@ -105,7 +107,7 @@ says which of the named tests fail today.
      - An aborted promotion frees its frame while reads and writes routed to it are outstanding, so a late write can land in a frame already granted to another tenant.
      - Data corruption, isolation
      - On abort, routing to the destination stops at once, and the frame is freed only after every access already routed to it has completed.
-     - Not built yet (``mig_abort_drain``)
+     - ``tb_mig: mig_abort_drain``, ``tb_top: mig_copy_error``
    * - c
      - A bias flip hangs because a miss to the page finds no room in the replay queue to park.
      - Deadlock
@@ -115,12 +117,12 @@ says which of the named tests fail today.
      - A page whose candidate was dropped stays hot, so its counter never falls below the threshold and it is never queued again.
      - Lost promotion
      - When a candidate is dropped and its page stays in DDR5, the page's counter is set to half the threshold.
-     - Not built yet (``hot_requeue``)
+     - ``tb_hot: share_full``, ``tb_hot: drop_burst``
    * - e
      - Demotions take no migration tokens, so a tenant can move twice its budget.
      - Target missed
      - A demotion reserves a page of tokens from its tenant's bucket before it starts, and the CLOCK hand skips tenants that lack them.
-     - Not built yet (``mig_bandwidth``)
+     - ``tb_mig: tokens`` (demotions charge their tenant), ``tb_frame: clock`` (the hand skips tenants without tokens)
    * - M1
      - Two host RdOwn misses to lines of one snoop filter set decide before either fill returns. Both see a free way because the entry was only written at grant, so the set overflows and one host line is untracked.
      - Ownership
@@ -136,3 +138,23 @@ says which of the named tests fail today.
      - Data corruption
      - A replay entry keeps its place, and still counts as pending for its line, from its re-issue until it decides again.
      - Pipeline model (``make model``), ``tb_bank: m3_replay_fill_order``
+   * - M4
+     - A write's lookup in cycle *c* answers ``write_wait`` in *c* + 1, while in cycle *c* the operation aborts (or commits) and pulses ``wake`` with nothing parked yet. The write then parks and no wake ever comes.
+     - Deadlock
+     - ``wake`` pulses in the cycle after its event, and a write whose ``write_wait`` answer arrives in a wake cycle, or the cycle after one, goes back through translation at once.
+     - Migration model (``make model``), ``tb_lane: mig_park_wake``
+   * - M5
+     - A fill of a copied line is in the lane's route stage with ``read_dest`` when the promotion aborts and flips the epoch. If the lane counts an access only once it leaves the route stage, the old colour reads as drained and the frame is freed before the fill reads it.
+     - Data corruption, isolation
+     - ``epoch_busy`` counts an access from its lookup, the route stage included, and the engine ignores ``epoch_busy`` for a few cycles after a flip.
+     - Migration model (``make model``), ``tb_lane: mig_epoch``
+   * - M6
+     - A promotion aborts while one of its own copy writes to the frame is still in memory. No lane access is in flight, so the drain ends at once and the frame is freed under the copy write.
+     - Data corruption, isolation
+     - A frame is freed only after the lanes' old colour has drained and every copy read and write of the operation has been answered.
+     - Migration model (``make model``), ``tb_mig: mig_abort_drain``, ``tb_top: mig_copy_error``
+   * - M7
+     - A copy read is still in memory when its operation aborts, and a lane write to the same source line no longer hits the page and is issued beside it.
+     - Order rule only, no data loss
+     - The copy read's data is dropped, so either order is allowed, and the specification (Memory ports) states this exception.
+     - Migration model (``make model``)
