@@ -82,7 +82,7 @@ and ``tb_top`` tests in ``dv/top``.
      - The error table could be read as freeing the source frame when a demotion's copy fails.
      - Frame leak, data loss
      - Only a promotion's destination frame is freed on an abort.
-     - ``tb_mig: random`` (read errors during demotions), ``tb_top: mig_copy_error``
+     - ``tb_top: mig_copy_error``; ``tb_mig: random`` injects read errors while demotions run but does not report whether one hit a demotion
    * - 14
      - A reset between the remap table write and the frame table write of a commit leaves a page pointing at a frame that does not record it.
      - Data corruption after reset
