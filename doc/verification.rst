@@ -653,4 +653,13 @@ and every write it was judged against. The ``frame_copy`` self-check was run
 once on ``mig_promote_latency`` (``+SELFCHECK_AT=5``) and failed as it must,
 in the backdoor compare of the frame and in the read-back.
 
+After the frame allocator's quota sweep was fixed (a sweep could start in
+the cycle after its tenant's victim was taken and offer a second victim),
+four of these tests were run again with ``make test SUITE=dv/top
+TESTS="mig_quota_burst mig_data_random mig_promote_latency mig_frame_min"``.
+``mig_quota_burst``, ``mig_promote_latency`` (870 cycles) and
+``mig_frame_min`` pass. ``mig_data_random`` still fails on its cover goals
+alone, with 8 promotions and 4 demotions on every seed, and no strobe error.
+The other tests of the table were not run again.
+
 .. include:: units/bank_tb.rst

@@ -144,7 +144,9 @@ frames whose entry names ``t`` and clears only their bits. It ends at the
 first victim, or after one revolution plus the rest of its first line without
 one, with a ``quota_drop[t]`` pulse. After a victim the tenant is not swept
 again until it frees a frame, its ``quota_wait`` falls or the demotion slot is
-free again. When ``DEMOTE_ENABLE`` is clear, a waiting tenant's candidate is
+free again. This holds from the cycle after the victim is taken, when the
+engine's ``quota_wait`` is still high, and no sweep of any kind starts while
+an offer waits to be taken. When ``DEMOTE_ENABLE`` is clear, a waiting tenant's candidate is
 dropped at once, because no victim can come. A watermark sweep that finds no
 victim in a revolution rests for 4,095 cycles.
 
@@ -267,8 +269,9 @@ Bound checkers (``rtl/frame/frame_chk.f``) assert that no take goes above its
 tenant's quota or into another tenant's unused minimum, that no frame is
 queued or granted while it is held, queued or failed, that nothing is granted
 before the rebuild is done, that no two accesses to one line are in flight,
-that every handshake holds, that a victim's tenant was above its minimum and
-a quota sweep's victim belongs to its tenant, and that counts never wrap.
+that every handshake holds, that a victim's tenant was above its minimum,
+that a quota sweep's victim belongs to its tenant and that no quota sweep runs
+while its tenant's victim is on its way out, and that counts never wrap.
 
 The testbench (``dv/unit/frame``) has a sparse HBM with random latency and
 order, backpressure, injected errors and its own check of one access per line
@@ -309,6 +312,11 @@ never be high for one it refuses.
      - A quota sweep demotes the first cold frame of its tenant and clears only
        that tenant's bits. A tenant at its minimum gets one ``quota_drop``
        after every table line was read, and no offer.
+   * - ``quota_victim_wait``
+     - The quota victim is taken and held in a busy demotion slot while the
+       candidate keeps waiting. No second offer or drop comes in 3,000
+       cycles, nor after the victim's frame is freed and the candidate takes
+       a frame.
    * - ``rebuild``
      - A table of kept frames, orphans and stale links is rebuilt. Orphans are
        cleared, and each tenant then gets exactly its headroom.
@@ -349,6 +357,11 @@ Known limits
   memory has it. If memory took part of the write, the frontier may find the
   frame free again, and the free count then stays one low until the next
   rebuild. The same holds for a failed orphan clear.
+* An offer stays valid after its sweep stops, because the handshake must
+  hold its payload until it is taken. If a quota sweep's tenant stops waiting
+  (its quota is raised, promotion is disabled or a frame of its own comes
+  back) while the offer waits for the demotion slot, the frame is still
+  demoted. No test covers this case.
 * The top does not instantiate the allocator yet, so ``make lint`` and
   ``make elab`` from ``akm_top`` do not reach it.
 * The unit has not been synthesized or timed. The adds of the unused-minimum

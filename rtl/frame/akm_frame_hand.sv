@@ -78,6 +78,7 @@ module akm_frame_hand
   logic [REST_W-1:0] rest;
   logic [COOL_W-1:0] cool;
   logic [NUM_TENANTS-1:0] waiting_free;
+  logic [NUM_TENANTS-1:0] waiting_free_next;
 
   // Registered per-tenant and global conditions
   logic [NUM_TENANTS-1:0] tenant_ok;
@@ -138,7 +139,7 @@ module akm_frame_hand
       tenant_ok[tenant] <= (held[tenant] > frame_min[tenant]) && tokens_ok[tenant]
           && (!quota_mode || (quota_tenant == TENANT_W'(tenant)));
       quota_ask[tenant] <= quota_wait[tenant] && (held[tenant] >= frame_quota[tenant])
-          && !waiting_free[tenant];
+          && !waiting_free_next[tenant];
     end
   end
 
@@ -154,9 +155,10 @@ module akm_frame_hand
   // With demotion off no victim can come, so a waiting candidate is dropped
   // at once rather than left to wait for good
   assign drop_now = !active && rebuild_done && (cool == '0) && (quota_ask != '0) && !demote_enable;
-  assign start_quota = !active && rebuild_done && (cool == '0) && (quota_ask != '0)
-      && demote_enable;
-  assign start_watermark = !active && rebuild_done && (rest == '0) && (quota_ask == '0) && low_free;
+  assign start_quota = !active && !demote_valid && rebuild_done && (cool == '0)
+      && (quota_ask != '0) && demote_enable;
+  assign start_watermark = !active && !demote_valid && rebuild_done && (rest == '0)
+      && (quota_ask == '0) && low_free;
 
   // Line evaluation
   always_comb begin
@@ -271,19 +273,26 @@ module akm_frame_hand
     end
   end
 
-  // Tenants whose quota victim is on its way out
+  // Tenants whose quota victim is on its way out. quota_ask is registered
+  // from the next value, so that no sweep starts in the cycle after a victim
+  // is taken and finds a second victim of the same tenant.
+  always_comb begin
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      waiting_free_next[tenant] = waiting_free[tenant];
+      if (offer_taken && quota_mode && (demote_tenant == TENANT_W'(tenant))) begin
+        waiting_free_next[tenant] = 1'b1;
+      end else if (!quota_wait[tenant] || (release_valid && (release_tenant == TENANT_W'(tenant)))
+          || (demote_ready && !demote_valid)) begin
+        waiting_free_next[tenant] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting_free <= '0;
     end else begin
-      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-        if (offer_taken && quota_mode && (demote_tenant == TENANT_W'(tenant))) begin
-          waiting_free[tenant] <= 1'b1;
-        end else if (!quota_wait[tenant] || (release_valid && (release_tenant == TENANT_W'(tenant)))
-            || (demote_ready && !demote_valid)) begin
-          waiting_free[tenant] <= 1'b0;
-        end
-      end
+      waiting_free <= waiting_free_next;
     end
   end
 

@@ -11,8 +11,10 @@ module akm_frame_hand_chk
     input logic [     TENANT_W-1:0]                    demote_tenant,
     input logic [  NUM_TENANTS-1:0]                    quota_wait,
     input logic [  NUM_TENANTS-1:0]                    quota_drop,
+    input logic                                        active,
     input logic                                        quota_mode,
     input logic [     TENANT_W-1:0]                    quota_tenant,
+    input logic [  NUM_TENANTS-1:0]                    waiting_free,
     input logic                                        take_victim,
     input logic [     TENANT_W-1:0]                    victim_tenant,
     input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
@@ -67,6 +69,12 @@ module akm_frame_hand_chk
         demote_tenant
     );
 
+  // After a victim its tenant is not swept again until the victim is out of the way
+  quota_sweep_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && quota_mode |-> !waiting_free[quota_tenant])
+  else $error("%m: quota sweep for tenant %0d while its victim is on its way out", quota_tenant);
+
   drop_for_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) (quota_drop & ~$past(quota_wait)) == '0)
   else $error("%m: quota_drop %h for tenants not waiting", quota_drop);
@@ -87,8 +95,10 @@ bind akm_frame_hand akm_frame_hand_chk u_akm_frame_hand_chk (
     .demote_tenant(demote_tenant),
     .quota_wait(quota_wait),
     .quota_drop(quota_drop),
+    .active(active),
     .quota_mode(quota_mode),
     .quota_tenant(quota_tenant),
+    .waiting_free(waiting_free),
     .take_victim(take_victim),
     .victim_tenant(slot_tenant[head_slot][victim]),
     .held(held),

@@ -728,6 +728,59 @@ module tb_frame;
     check(drops[2] == 1 && offers.size() == 1, "extra drops or offers");
   endtask
 
+  // The engine holds the quota victim in its demotion slot, and the candidate
+  // keeps waiting until the victim's frame comes back
+  task automatic test_quota_victim_wait();
+    bit cleared[int];
+    int victim;
+    int frame;
+    bit granted;
+    int extra_offers;
+    configure(200);
+    place_frames(150, 3, 0);
+    mig.tokens_ok  = 16'hFFFF;
+    mig.quota_wait = '0;
+    reset_and_rebuild(3);
+    set_limits(0, held[0] + 10, 0);
+    set_limits(1, held[1], 0);
+    set_limits(2, held[2] + 10, 0);
+    cfg.cfg.demote_enable = 1'b1;
+    victim = expected_victim(int'(FIRST), 1, cleared);
+    mig.quota_wait[1] = 1'b1;
+    wait_offer(1);
+    check(int'(mig.demote_frame) == victim && mig.demote_tenant == 4'd1, $sformatf(
+          "quota victim %0d tenant %0d, expected %0d", mig.demote_frame, mig.demote_tenant, victim
+          ));
+    accept_offer();
+
+    // Demotion slot busy, candidate still waiting
+    extra_offers = 0;
+    repeat (3000) begin
+      @(negedge clk);
+      if (mig.demote_valid) extra_offers++;
+    end
+    check(extra_offers == 0 && drops[1] == 0, $sformatf(
+          "tenant 1 swept again while its victim was out: offer valid %0d cycles, %0d drops",
+          extra_offers,
+          drops[1]
+          ));
+
+    // The victim's frame returns, and the candidate takes a frame
+    free(victim);
+    repeat (10) @(negedge clk);
+    mig.quota_wait[1] = 1'b0;
+    take(1, 26'h2abcde, frame, granted);
+    check(granted, "candidate got no frame after the victim was freed");
+    repeat (1000) @(negedge clk);
+    check(offers.size() == 1 && !mig.demote_valid && drops[1] == 0, $sformatf(
+          "%0d offers taken, offer valid %0d, %0d drops after the candidate took its frame",
+          offers.size(),
+          mig.demote_valid,
+          drops[1]
+          ));
+    check_memory();
+  endtask
+
   task automatic test_rebuild();
     int frame;
     bit granted;
@@ -1118,6 +1171,7 @@ module tb_frame;
       "bitmap_burst": test_bitmap(1'b1);
       "clock": test_clock();
       "quota_sweep": test_quota_sweep();
+      "quota_victim_wait": test_quota_victim_wait();
       "rebuild": test_rebuild();
       "rebuild_free": test_rebuild_free();
       "region_change": test_region_change();
