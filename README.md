@@ -137,9 +137,10 @@ its reason.
    limit or shared pool empty) occupy replay entries, so one tenant with more
    than about 32 such requests to one bank holds the bank's input for every
    tenant until its own fills return. No test covers it.
-4. `top/mig_quota_burst` fails: after the quota-mode CLOCK hand's demotion has
-   let a waiting candidate take its frame, a second frame of the same tenant
-   is demoted with no candidate waiting.
+4. A quota-mode demotion offer that waits for the busy demotion slot stays
+   valid when its tenant stops waiting (quota raised, promotion disabled, or
+   a frame of its own returned), and that frame is still demoted. No test
+   covers it.
 5. `top/mig_data_random` has not reached its own cover goals (12 promotions
    and 6 demotions per seed).
 6. The accessed-bit cache drops lane reports that find their lane's queue
