@@ -1,24 +1,17 @@
 // Lint waivers for Verilator. Every waiver carries its reason on the line above.
 `verilator_config
 
-// The package defines every size once, including those of the tiering units
-// (hotness table, candidate queue, migration slots) that are not built yet
+// The package defines every size and encoding once. A few (line bytes,
+// EXOKAY, the HBM frame and hotness entry totals) are read only by the testbench
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/akm_pkg.sv"
 
 // Hash and field functions read only the address bits they hash
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/akm_pkg.sv" -match "*function variable*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/akm_lane_pkg.sv" -match "*function variable*"
 
-// Hotness reports, accessed-bit reports, the in-flight page lookup and the
-// table-write answers end at the top until the tiering units exist
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/akm_hot_report_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/akm_accessed_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/akm_mig_lookup_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/akm_shootdown_if.sv"
-
-// The frame table and bitmap bases are read only by the frame allocator,
-// which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/akm_cfg_if.sv" -match "*'cfg'[664:621]*"
+// The lane routes a read on the destination's frame and in_hbm alone. Its
+// tenant, bias and reserved bits belong to the remap entry the engine commits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/akm_mig_lookup_if.sv" -match "*'dest'[31:23]*"
 
 // The lane routes on frame, in_hbm and bias; the entry's tenant and reserved
 // bits are for the migration engine and the frame allocator
