@@ -30,8 +30,9 @@ model:
 # Layout of each unit at the reduced size, outside CI
 # (PNR_TARGET=synth stops after synthesis and its timing estimate)
 PNR_TARGET ?= finish
-PNR_UNITS ?= akm_ctrl_pnr akm_ingress_pnr akm_lane_pnr akm_host_agent_pnr \
-  akm_remap_pnr akm_req_xbar_pnr akm_bank_pnr akm_mem_ports_pnr
+PNR_UNITS ?= akm_ctrl_pnr akm_ingress_pnr akm_ingress_regulator_pnr akm_lane_pnr \
+  akm_host_agent_pnr akm_remap_pnr akm_hot_pnr akm_mig_pnr akm_frame_pnr \
+  akm_req_xbar_pnr akm_bank_pnr akm_mem_ports_pnr
 pnr:
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \

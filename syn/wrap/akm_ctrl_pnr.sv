@@ -4,28 +4,32 @@ module akm_ctrl_pnr
   import akm_pkg::*;
   import akm_pnr_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           apb_psel,
-    input  logic                                           apb_penable,
-    input  logic                                           apb_pwrite,
-    input  logic                   [       APB_ADDR_W-1:0] apb_paddr,
-    input  logic                   [       APB_DATA_W-1:0] apb_pwdata,
-    output logic                   [       APB_DATA_W-1:0] apb_prdata,
-    output logic                                           apb_pready,
-    output logic                                           apb_pslverr,
-    output logic                                           irq,
-    output logic                   [   NUM_HOST_PORTS-1:0] hl_link_up,
-    input  logic                   [   NUM_HOST_PORTS-1:0] hl_host_ready,
-    output akm_cfg_t                                       cfg,
-    input  akm_bank_stat_forward_t [        NUM_BANKS-1:0] stat_forward,
-    output akm_line_req_forward_t  [        NUM_BANKS-1:0] probe_forward,
-    input  logic                   [        NUM_BANKS-1:0] probe_ready,
-    input  akm_fault_forward_t     [NUM_FAULT_SOURCES-1:0] fault_forward
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            apb_psel,
+    input  logic                                            apb_penable,
+    input  logic                                            apb_pwrite,
+    input  logic                    [       APB_ADDR_W-1:0] apb_paddr,
+    input  logic                    [       APB_DATA_W-1:0] apb_pwdata,
+    output logic                    [       APB_DATA_W-1:0] apb_prdata,
+    output logic                                            apb_pready,
+    output logic                                            apb_pslverr,
+    output logic                                            irq,
+    output logic                    [   NUM_HOST_PORTS-1:0] hl_link_up,
+    input  logic                    [   NUM_HOST_PORTS-1:0] hl_host_ready,
+    output akm_cfg_t                                        cfg,
+    input  akm_bank_stat_forward_t  [        NUM_BANKS-1:0] stat_forward,
+    input  akm_hot_stat_forward_t                           hot_stat_forward,
+    input  akm_mig_stat_forward_t                           mig_stat_forward,
+    input  akm_frame_stat_forward_t                         frame_stat_forward,
+    output akm_line_req_forward_t   [        NUM_BANKS-1:0] probe_forward,
+    input  logic                    [        NUM_BANKS-1:0] probe_ready,
+    input  akm_fault_forward_t      [NUM_FAULT_SOURCES-1:0] fault_forward
 );
 
   akm_cfg_if cfg_if ();
   akm_bank_stat_if stat_if[NUM_BANKS] ();
+  akm_tier_stat_if tier_if ();
   akm_line_req_if probe_if[NUM_BANKS] ();
   akm_fault_if fault_if[NUM_FAULT_SOURCES] ();
 
@@ -43,6 +47,18 @@ module akm_ctrl_pnr
     assign probe_forward[bank].req = probe_if[bank].req;
     assign probe_if[bank].ready = probe_ready[bank];
   end
+
+  // Tiering units
+  assign tier_if.untracked = hot_stat_forward.untracked;
+  assign tier_if.hot_dropped = hot_stat_forward.hot_dropped;
+  assign tier_if.hot_ready = hot_stat_forward.hot_ready;
+  assign tier_if.promoted = mig_stat_forward.promoted;
+  assign tier_if.promoted_tenant = mig_stat_forward.promoted_tenant;
+  assign tier_if.demoted = mig_stat_forward.demoted;
+  assign tier_if.demoted_tenant = mig_stat_forward.demoted_tenant;
+  assign tier_if.mig_dropped = mig_stat_forward.mig_dropped;
+  assign tier_if.free_frames = frame_stat_forward.free_frames;
+  assign tier_if.rebuild_done = frame_stat_forward.rebuild_done;
 
   // Fault sources
   for (genvar source = 0; source < NUM_FAULT_SOURCES; source++) begin : g_fault
@@ -66,6 +82,7 @@ module akm_ctrl_pnr
       .hl_host_ready(hl_host_ready),
       .cfg          (cfg_if),
       .stat         (stat_if),
+      .tier         (tier_if),
       .probe        (probe_if),
       .fault        (fault_if)
   );

@@ -44,6 +44,8 @@ module akm_lane_pnr
   assign mig_if.write_both = mig_backward.write_both;
   assign mig_if.write_wait = mig_backward.write_wait;
   assign mig_if.dest = mig_backward.dest;
+  assign mig_if.wake = mig_backward.wake;
+  assign mig_if.epoch = mig_backward.epoch;
   assign mem_if.req_ready = mem_backward.req_ready;
   assign mem_if.rsp_valid = mem_backward.rsp_valid;
   assign mem_if.rsp = mem_backward.rsp;
@@ -58,9 +60,14 @@ module akm_lane_pnr
   assign mig_forward.page = mig_if.page;
   assign mig_forward.line_in_page = mig_if.line_in_page;
   assign mig_forward.write = mig_if.write;
+  assign mig_forward.wdone_valid = mig_if.wdone_valid;
+  assign mig_forward.wdone_slot = mig_if.wdone_slot;
+  assign mig_forward.wdone_line_in_page = mig_if.wdone_line_in_page;
+  assign mig_forward.epoch_busy = mig_if.epoch_busy;
   assign hot_forward.valid = hot_if.valid;
   assign hot_forward.page = hot_if.page;
   assign hot_forward.tenant = hot_if.tenant;
+  assign hot_forward.in_hbm = hot_if.in_hbm;
   assign accessed_forward.valid = accessed_if.valid;
   assign accessed_forward.frame = accessed_if.frame;
   assign mem_forward.req_valid = mem_if.req_valid;

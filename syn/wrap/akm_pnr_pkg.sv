@@ -90,6 +90,10 @@ package akm_pnr_pkg;
     logic [PAGE_W-1:0] page;
     logic [LINE_IN_PAGE_W-1:0] line_in_page;
     logic write;
+    logic wdone_valid;
+    logic [MIG_SLOT_W-1:0] wdone_slot;
+    logic [LINE_IN_PAGE_W-1:0] wdone_line_in_page;
+    logic [1:0] epoch_busy;
   } akm_mig_lookup_forward_t;
 
   typedef struct packed {
@@ -99,6 +103,8 @@ package akm_pnr_pkg;
     logic write_both;
     logic write_wait;
     akm_remap_entry_t dest;
+    logic wake;
+    logic epoch;
   } akm_mig_lookup_backward_t;
 
   // Lane reports
@@ -106,6 +112,7 @@ package akm_pnr_pkg;
     logic valid;
     logic [PAGE_W-1:0] page;
     logic [TENANT_W-1:0] tenant;
+    logic in_hbm;
   } akm_hot_report_forward_t;
 
   typedef struct packed {
@@ -128,5 +135,71 @@ package akm_pnr_pkg;
     logic write_err;
     logic shoot_ready;
   } akm_shootdown_backward_t;
+
+  // Hotness tracker to migration engine, and back
+  typedef struct packed {
+    logic [NUM_TENANTS-1:0] head_valid;
+    logic [NUM_TENANTS-1:0][PAGE_W-1:0] head_page;
+  } akm_candidate_forward_t;
+
+  typedef struct packed {
+    logic pop_valid;
+    logic [TENANT_W-1:0] pop_tenant;
+    logic drop_valid;
+    logic [TENANT_W-1:0] drop_tenant;
+    logic [PAGE_W-1:0] drop_page;
+  } akm_candidate_backward_t;
+
+  // Migration engine to bank write-back buffer, and back
+  typedef struct packed {
+    logic valid;
+    logic [LINE_ADDR_W-1:0] line;
+  } akm_wbb_query_forward_t;
+
+  // Migration engine to frame allocator, and back
+  typedef struct packed {
+    logic take_valid;
+    logic [TENANT_W-1:0] take_tenant;
+    logic [PAGE_W-1:0] take_page;
+    logic free_valid;
+    logic [FRAME_W-1:0] free_frame;
+    logic [TENANT_W-1:0] free_tenant;
+    logic demote_ready;
+    logic [NUM_TENANTS-1:0] quota_wait;
+    logic [NUM_TENANTS-1:0] tokens_ok;
+  } akm_frame_forward_t;
+
+  typedef struct packed {
+    logic [NUM_TENANTS-1:0] avail;
+    logic take_done;
+    logic take_err;
+    logic [FRAME_W-1:0] take_frame;
+    logic free_ready;
+    logic demote_valid;
+    logic [FRAME_W-1:0] demote_frame;
+    logic [PAGE_W-1:0] demote_page;
+    logic [TENANT_W-1:0] demote_tenant;
+    logic [NUM_TENANTS-1:0] quota_drop;
+  } akm_frame_backward_t;
+
+  // Tiering statistics to control, one struct per source
+  typedef struct packed {
+    logic [2:0] untracked;
+    logic [2:0] hot_dropped;
+    logic hot_ready;
+  } akm_hot_stat_forward_t;
+
+  typedef struct packed {
+    logic promoted;
+    logic [TENANT_W-1:0] promoted_tenant;
+    logic demoted;
+    logic [TENANT_W-1:0] demoted_tenant;
+    logic mig_dropped;
+  } akm_mig_stat_forward_t;
+
+  typedef struct packed {
+    logic [FRAME_COUNT_W-1:0] free_frames;
+    logic rebuild_done;
+  } akm_frame_stat_forward_t;
 
 endpackage

@@ -4,3 +4,5 @@
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/akm_cfg_if.sv"
+// Each tiering unit drives only its own fields of the statistics interface
+lint_off -rule UNUSEDSIGNAL -file "*/akm_tier_stat_if.sv"
