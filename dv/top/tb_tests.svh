@@ -73,12 +73,8 @@ class tb_tests;
       "decerr": decerr();
       "throughput": throughput();
       "flush_under_traffic": flush_under_traffic();
-<<<<<<< HEAD
-      default: run_other(name);
-=======
       "model_invalidate_in_flight": model_invalidate_in_flight();
-      default: tb_log::error($sformatf("unknown test '%s'", name));
->>>>>>> d1a2d9b8078c2f164560ea369f300f76c2ff5377
+      default: run_other(name);
     endcase
   endtask
 
