@@ -203,12 +203,12 @@ prints every host-link message.
      - migration latency target
    * - ``mig_data_random``
      - random host and device traffic over 96 lines of eight pages that share
-       bank sets, two ways per tenant, threshold 4, two frames per tenant, 32
-       frames with a watermark of 28; the traffic moves through four phases
-       of four pages each, so frames of the last phase go cold and pages
-       promote and are demoted by the CLOCK hand again and again (at least 12
-       promotions and 6 demotions); at rest, tables, counters and
-       ALLOC_STATUS;
+       bank sets, two ways per tenant, threshold 32, two frames per tenant,
+       32 frames with a watermark of 28; the traffic moves through eight
+       phases of four pages each in two rounds, so frames of the last phase
+       go cold and pages promote and are demoted by the CLOCK hand again and
+       again (at least 12 promotions and 6 demotions); at rest, tables,
+       counters and ALLOC_STATUS;
        with ``+MIG_RATE=<r>`` every tenant's bucket gets that rate and a depth
        of 64, and the lines of its committed operations must stay within
        ``64 + r * n / 256``
@@ -670,5 +670,16 @@ TESTS="mig_quota_burst mig_data_random mig_promote_latency mig_frame_min"``.
 ``mig_frame_min`` pass. ``mig_data_random`` still fails on its cover goals
 alone, with 8 promotions and 4 demotions on every seed, and no strobe error.
 The other tests of the table were not run again.
+
+Those 8 promotions all came in the first round of phases. A page's counter
+saturates while the page is in use and stays above a threshold of 4 through
+its 20,000 quiet cycles, because a sweep of the whole table takes about 4,100
+cycles, so epochs of 2,048 cycles merge and the page is halved only four or
+five times (one page went from 149 to 9). The tracker then rightly counts no
+second crossing, and no candidate reached the engine after cycle 31,000. The
+test now uses a threshold of 32, which three halvings pass under. With that
+change ``make test SUITE=dv/top TESTS="mig_data_random mig_quota_burst
+mig_promote_latency"`` passes all five runs, and ``mig_data_random`` gives 18
+promotions with 15, 14 and 14 demotions on seeds 1, 2 and 3.
 
 .. include:: units/bank_tb.rst

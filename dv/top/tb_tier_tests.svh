@@ -330,11 +330,16 @@ class tb_tier_tests extends tb_tests;
       env.set_all_tenants(TREG_MIG_RATE, rate);
       env.set_all_tenants(TREG_MIG_DEPTH, 64);
     end
-    tier_config(4, 2, TIER_PROMOTE | TIER_DEMOTE, frames - 4, 2048);
+    // A page crosses again only once sweeps have halved its counter below the threshold. Its
+    // counter saturates while it is in use, and a sweep of the whole table takes about 4,100
+    // cycles, so epochs of 2,048 cycles merge and a page resting for 20,000 cycles is halved
+    // only four or five times. A threshold of 4 left every counter above it, so no page crossed
+    // in the second round. At 32, three halvings are enough.
+    tier_config(32, 2, TIER_PROMOTE | TIER_DEMOTE, frames - 4, 2048);
     budget_start = env.now;
 
     // Eight phases, each on four of the pages, so that frames of the last phase go cold.
-    // Two rounds over the pages, because a page crosses again only after sweeps.
+    // Two rounds over the pages, and every page rests two phases between its turns.
     for (int phase = 0; phase < 8; phase++) begin
       env.dev_set.lines.delete();
       for (int k = 0; k < 4; k++) begin

@@ -141,34 +141,32 @@ its reason.
    valid when its tenant stops waiting (quota raised, promotion disabled, or
    a frame of its own returned), and that frame is still demoted. No test
    covers it.
-5. `top/mig_data_random` has not reached its own cover goals (12 promotions
-   and 6 demotions per seed).
-6. The accessed-bit cache drops lane reports that find their lane's queue
+5. The accessed-bit cache drops lane reports that find their lane's queue
    full, so scattered HBM accesses at the full lane rate can leave bits unset
    (`unit/frame/bitmap_burst`). A lost bit only makes a hot frame look cold to
    the CLOCK hand.
-7. A bank that writes one line back without pause can hold off that line's
+6. A bank that writes one line back without pause can hold off that line's
    copy, because a copy read waits while the bank's write-back buffer holds a
    write of the line. The migration model proves only that completion can
    always be reached.
-8. The ingress and migration buckets refill on a change of the rate or depth
+7. The ingress and migration buckets refill on a change of the rate or depth
    register, so a write of the same value does not refill them as the
    specification says.
-9. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
-    depth 24, one operation from reset. The host credit proof is bounded at
-    depth 12 for its per-entry checks, the write-tracking proof is bounded at
-    depth 12 with two IDs, and the memory ID proof covers 4 IDs.
-10. Device partial-line writes take two bank pipeline slots, because the data
-    RAM has no byte mask and the write is a read followed by a write.
-11. `make coverage` has not passed end to end (`doc/coverage.rst`), and the
+8. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
+   depth 24, one operation from reset. The host credit proof is bounded at
+   depth 12 for its per-entry checks, the write-tracking proof is bounded at
+   depth 12 with two IDs, and the memory ID proof covers 4 IDs.
+9. Device partial-line writes take two bank pipeline slots, because the data
+   RAM has no byte mask and the write is a read followed by a write.
+10. `make coverage` has not passed end to end (`doc/coverage.rst`), and the
     tiering units have never been measured by it.
-12. Layout and timing (`doc/layout.rst`): no unit layout has finished, the
+11. Layout and timing (`doc/layout.rst`): no unit layout has finished, the
     full-size `make synth` has not finished, and the gate-level checks have
     not been run.
-13. `make ci` takes longer than the half hour it aims at, mostly in the
+12. `make ci` takes longer than the half hour it aims at, mostly in the
     top-level build, the whole-design `make elab` and the rebuilds for each
     mutant. Simulating with `--threads 2` changed the result of `apb_smoke`,
     so all builds are single-threaded until that race is understood.
-14. Design-review findings 5, 6 and c (bias flips) have no test, and the
+13. Design-review findings 5, 6 and c (bias flips) have no test, and the
     isolation and bandwidth rows have no top-level test yet
     (`doc/design_review.rst`).
