@@ -105,48 +105,77 @@ produce the figure.
 
    * - Unit
      - Standard cells
+     - Flip-flops
      - Macros
      - Setup slack WC
      - Setup slack BC
      - Result
-   * - ``akm_ctrl``
-     - 27,605
+   * - ``akm_ingress_regulator``
+     - 14,600
+     - 980
      - 0
-     - 205.09
-     - 729.57
+     - 80.19
+     - 449.97
      - pass
+   * - ``akm_ctrl``
+     - 68,214
+     - 6,383
+     - 0
+     - -123.36
+     - 573.70
+     - fail, setup at WC
    * - ``akm_ingress`` (port 0)
      - 45,636
+     - \-
      - 32
      - 390.85
      - 726.41
      - pass
+   * - ``akm_mig``
+     - 73,241
+     - 8,613
+     - 16
+     - -341.25
+     - 460.47
+     - fail, setup at WC
    * - ``akm_lane`` (lane 0)
-     - 49,882
+     - 79,449
+     - 15,910
      - 0
-     - 273.36
-     - 763.05
+     - 221.77
+     - 608.28
      - pass
+   * - ``akm_hot``
+     - 90,119
+     - 11,616
+     - 16
+     - -708.66
+     - 304.70
+     - fail, setup at WC
    * - ``akm_host_agent``
      - 110,178
+     - \-
      - 106
      - 178.20
      - 907.47
      - pass
    * - ``akm_remap``
      - 165,194
+     - \-
      - 0
      - \-
      - \-
      - cells only, see below
    * - ``akm_req_xbar``
      - 275,128
+     - \-
      - 0
      - \-
      - \-
      - cells only, see below
    * - ``akm_bank`` (bank 0)
      - 286,697
+     - \-
      - 75
      - -1,182.30
      - 157.90
@@ -156,7 +185,22 @@ produce the figure.
      - \-
      - \-
      - \-
+     - \-
      - fail, refused by the flow
+   * - ``akm_frame``
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - not finished, see below
+
+The rows of ``akm_ingress_regulator``, ``akm_ctrl``, ``akm_mig``,
+``akm_lane``, ``akm_hot`` and ``akm_frame`` were measured after the tiering
+units joined the top level, with ``make pnr PNR_TARGET=synth
+PNR_UNITS=<wrapper>`` for one wrapper at a time. The other rows come from
+earlier runs on an older tree and were not repeated. Those runs did not count
+flip-flops.
 
 The remap and crossbar runs finished before the port clock got its latency,
 so their timing estimates belong to older constraints and are left out. Their
@@ -172,6 +216,33 @@ The worst path of ``akm_bank`` after synthesis starts at ``s1[77]`` in
 through ``akm_bank_pick``, a chain of 35 gates in ``akm_mshr_file``, back
 through ``akm_bank_pipe`` and ``akm_bank_pick`` and into the MSHR file again,
 68 cells deep with an arrival of 3,195 ps.
+
+The worst path of ``akm_hot`` starts at the configuration input ``cfg[1776]``
+and ends at ``write_data[218]`` of subtable 3. It runs through the entry
+quota check in ``akm_hot_quota`` (26 cells), the allocation logic of
+subtable 1, the accept of the candidate queue in ``akm_hot_cand`` and the
+write data of subtable 3, with an arrival of 2,723 ps. The quota grant and
+the candidate accept are both settled in the cycle of the table update, so
+the tracker needs another register stage on this path.
+
+The worst path of ``akm_mig`` starts at the page input of lane 3's in-flight
+lookup and ends at ``issue_line[2]`` of slot 3. It runs through the page
+compare in ``akm_mig_lookup``, slot 4, the copy scheduler in ``akm_mig_copy``
+and the issue logic of slot 3, with an arrival of 2,367 ps. A lookup from
+a lane thus reaches the copy issue in the cycle it arrives.
+
+The worst path of ``akm_ctrl`` starts at the fault input of ingress port 0
+(a bit of its fault kind) and ends at ``count[3]`` of the fault queue
+``u_faults``. It runs through 50 cells of the queue's ranking and counting of
+16 reports in one cycle, with an arrival of 2,148 ps. The unit grew from
+27,605 to 68,214 cells since its earlier run, which met setup at WC by
+205 ps.
+
+The ``akm_frame`` run was stopped after 17 minutes in which Yosys was still
+mapping ``akm_frame_bitmap`` with ABC, so it has no figures. That module
+keeps eight 512-bit bitmap lines in flops and sets and clears their bits from
+the four lanes, the hand and the fill data in one cycle. Why its mapping
+takes this long has not been looked into yet.
 
 .. list-table:: After layout, measured by ``make pnr``
    :header-rows: 1
@@ -203,6 +274,12 @@ beside other work. ``akm_ingress`` is slightly over that size, and its layout wa
 queued behind the control unit's but never started. ``akm_lane``, ``akm_host_agent``,
 ``akm_remap``, ``akm_req_xbar`` and ``akm_bank`` have synthesis figures
 only. ``akm_mem_ports`` has no figures until its array is fixed.
+
+No layout was run after the tiering units joined, because the build machine
+was shared with other builds at the time. ``akm_ingress_regulator`` is small
+enough for a full layout, but it, ``akm_hot`` and ``akm_mig`` have synthesis
+figures only, and ``akm_frame`` has none. The control unit's layout predates
+its tiering ports.
 
 The full-size synthesis (``make synth``) was started once and had not left
 Yosys when the run was stopped, so there are no full-size figures.

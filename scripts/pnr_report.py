@@ -25,25 +25,27 @@ def load_json(name):
 
 
 def synth_cells():
-    """Standard cells and macros of the whole hierarchy from the Yosys statistics."""
+    """Standard cells, macros and flip-flops of the whole hierarchy from the Yosys statistics."""
     path = reports / "synth_stat.txt"
     if not path.is_file():
         missing.append(str(path))
-        return None, None
+        return None, None, None
     text = path.read_text()
     # The last section holds the totals: the design hierarchy, or the only module
     last = text[text.rfind("=== "):]
-    cells = macros = 0
+    cells = macros = flops = 0
     for match in re.finditer(r"^\s*(\d+)\s+\S+\s+(\S+)\s*$", last, re.M):
         count, name = int(match.group(1)), match.group(2)
         if re.search(r"_ASAP7_75t_[RLS]+$", name):
             cells += count
+            if re.match(r"(ASYNC_)?S?DFF", name):
+                flops += count
         elif name.startswith("fake"):
             macros += count
     if cells == 0:
         missing.append(f"cell counts in {path}")
-        return None, None
-    return cells, macros
+        return None, None, None
+    return cells, macros, flops
 
 
 def corner_slack():
@@ -72,9 +74,10 @@ def corner_slack():
 
 
 failed = []
-cells, macros = synth_cells()
+cells, macros, flops = synth_cells()
 slack = corner_slack()
 print(f"synth_stdcells: {cells}")
+print(f"synth_flops: {flops}")
 print(f"synth_macros: {macros}")
 
 if args.stage == "finish":

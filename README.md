@@ -140,8 +140,14 @@ its reason.
    slow corner by 1,182 ps (a 68-cell path from the S1 register through the
    MSHR file twice in one cycle), `akm_mem_ports` is refused by the flow
    because its 4,192-bit response register array is inferred as a memory, and
-   `akm_remap` and `akm_req_xbar` have cell counts only. `akm_ctrl`,
-   `akm_ingress`, `akm_lane` and `akm_host_agent` meet setup after synthesis.
+   `akm_remap` and `akm_req_xbar` have cell counts only. `akm_hot` misses
+   setup at the slow corner by 709 ps (the quota grant and the candidate
+   accept settle in the update cycle) and `akm_mig` by 341 ps (a lane's
+   lookup reaches the copy issue in the same cycle). `akm_ctrl` misses by
+   123 ps from its fault inputs into the 16-input fault queue. The
+   `akm_frame` synthesis did not finish. `akm_ingress`,
+   `akm_ingress_regulator`, `akm_lane` and `akm_host_agent` meet setup after
+   synthesis.
    The full-size `make synth` has not finished, and the gate-level checks (a
    top-level test on the netlist, reset from X in Icarus) have not been run.
 8. The SymbiYosys proof of the copied-bitmap and commit logic is not written,
