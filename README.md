@@ -160,9 +160,18 @@ its reason.
    RAM has no byte mask and the write is a read followed by a write.
 10. `make coverage` has not passed end to end (`doc/coverage.rst`), and the
     tiering units have never been measured by it.
-11. Layout and timing (`doc/layout.rst`): no unit layout has finished, the
-    full-size `make synth` has not finished, and the gate-level checks have
-    not been run.
+11. Layout and timing (`doc/layout.rst`, all from `make pnr
+    PNR_TARGET=synth` at the reduced size, before placement): `akm_bank`
+    misses setup at the slow corner by 67.62 ps after its searches moved a
+    cycle ahead (from 1,176.49 ps), `akm_hot` by 708.66 ps (quota grant and
+    candidate accept in the update cycle), `akm_mig` by 341.25 ps (a lane
+    lookup at the port reaching the copy issue in one cycle) and `akm_ctrl` by
+    123.36 ps (16 fault inputs ranked in one cycle). `akm_frame` synthesis did
+    not finish. `akm_mem_ports` is now accepted by the flow but holds 787,738
+    cells, far too many to lay out, because its per-source write queues hold
+    full 623-bit entries. `akm_req_xbar` fell from 275,128 to 73,737 cells.
+    No unit layout has finished, the full-size `make synth` has not finished,
+    and the gate-level checks have not been run.
 12. `make ci` takes longer than the half hour it aims at, mostly in the
     top-level build, the whole-design `make elab` and the rebuilds for each
     mutant. Simulating with `--threads 2` changed the result of `apb_smoke`,
