@@ -167,26 +167,26 @@ produce the figure.
      - \-
      - cells only, see below
    * - ``akm_req_xbar``
-     - 275,128
-     - \-
-     - 0
-     - \-
-     - \-
-     - cells only, see below
+     - 73,737
+     - 11,632
+     - 36
+     - 270.20
+     - 668.63
+     - pass
    * - ``akm_bank`` (bank 0)
-     - 286,697
+     - 289,708
      - \-
      - 75
-     - -1,182.30
-     - 157.90
+     - -67.62
+     - \-
      - fail, setup at WC
    * - ``akm_mem_ports``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - fail, refused by the flow
+     - 787,738
+     - 115,743
+     - 108
+     - 38.33
+     - 656.32
+     - pass, far too large to lay out
    * - ``akm_frame``
      - \-
      - \-
@@ -206,16 +206,24 @@ The remap and crossbar runs finished before the port clock got its latency,
 so their timing estimates belong to older constraints and are left out. Their
 cell counts do not depend on the constraints.
 
-The flow refuses ``akm_mem_ports`` because Yosys infers the response
-register array ``rsp_q`` (8 entries of 524 bits, 4,192 bits) as a memory
-over the 4,096-bit limit. The array must be split into registers or placed
-behind a RAM wrapper.
+``akm_mem_ports`` keeps one answer register per source, so the flow no longer
+infers its answers as one memory over the 4,096-bit limit. It is now accepted
+but holds 787,738 cells, mostly the per-(source, port) request queues whose
+write entries carry 623 bits each. Keeping write data once per source, as the
+crossbar does, is the next step. The crossbar now queues request headers only
+and keeps write data once per port in a 1R1W buffer, which took it from
+275,128 to 73,737 cells (11,632 flip-flops, down from 52,700). These three rows
+were measured in this round with the same make target. The bank figure is
+from the synthesis run after its searches moved a cycle ahead, which took its
+worst slack from -1,176.49 ps to -67.62 ps. The remaining path runs from the
+S3 tenant through the MSHR quota check, the decision, a buffer release and the
+resource event into the replay queue's wake-up, and ``req.ready`` misses its
+output budget by 18.63 ps.
 
-The worst path of ``akm_bank`` after synthesis starts at ``s1[77]`` in
-``akm_bank_pipe`` and ends at ``in_pipe[88]`` in ``akm_mshr_file``. It runs
-through ``akm_bank_pick``, a chain of 35 gates in ``akm_mshr_file``, back
-through ``akm_bank_pipe`` and ``akm_bank_pick`` and into the MSHR file again,
-68 cells deep with an arrival of 3,195 ps.
+Before its searches moved a cycle ahead, the worst path of ``akm_bank``
+after synthesis started at ``s1[77]`` in ``akm_bank_pipe`` and ended at
+``in_pipe[88]`` in ``akm_mshr_file``, 68 cells deep with an arrival of
+3,195 ps, through the round-robin tracker search and back into the MSHR file.
 
 The worst path of ``akm_hot`` starts at the configuration input ``cfg[1776]``
 and ends at ``write_data[218]`` of subtable 3. It runs through the entry
@@ -272,8 +280,8 @@ Only units under about 40,000 cells are laid out in full, because larger
 ones take hours to route and more memory than the build machines can spare
 beside other work. ``akm_ingress`` is slightly over that size, and its layout was
 queued behind the control unit's but never started. ``akm_lane``, ``akm_host_agent``,
-``akm_remap``, ``akm_req_xbar`` and ``akm_bank`` have synthesis figures
-only. ``akm_mem_ports`` has no figures until its array is fixed.
+``akm_remap``, ``akm_req_xbar``, ``akm_mem_ports`` and ``akm_bank`` have
+synthesis figures only.
 
 No layout was run after the tiering units joined, because the build machine
 was shared with other builds at the time. ``akm_ingress_regulator`` is small
