@@ -411,6 +411,94 @@ and the run must then fail. These runs are not in ``tests.txt``.
      - HBM write number ``n`` into a usable frame lands with one bit changed
      - the backdoor compare of the frame and the read-back of the page
 
+Mutants
+=======
+
+``make mutants`` takes every row of ``dv/mutants/mutants.tsv`` whose unit is
+listed in ``dv/mutants/enabled_units.txt``, applies its one-line fault to a
+copy of ``rtl`` and ``dv`` under ``build/mutants`` and runs the row's suite on
+the copy. A row is killed when a test of the suite fails, and a cycle
+watchdog counts. A build error or a runner timeout is no kill. A survivor
+needs a new test or an eqy proof in ``dv/mutants/equivalent/<id>.eqy``, which
+the runner starts with the repository as gold and the mutated copy as gate.
+At most two rows may be waived in ``dv/mutants/waived.txt``.
+
+The rows of the hotness tracker, the frame allocator and the migration engine
+were drawn with one call per unit, four rows each and half of them control,
+for example ``scripts/mutants.py draw 4 --units hot --seed akimiski-hot``
+(seeds ``akimiski-frame`` and ``akimiski-mig`` for the other two). Their
+results come from ``scripts/mutants.py run`` on this tree. Row M031 left the
+table because its file, ``akm_ctrl_faults.sv``, was deleted.
+
+.. list-table:: Tiering unit mutants
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Result
+   * - M032
+     - ``akm_hot.sv:139``
+     - ``&&`` to ``||`` in the sub-table queue select
+     - killed, ``no_write_while_clearing`` assertion in every test
+   * - M033
+     - ``akm_hot_sub.sv:463``
+     - ``&&`` to ``||`` in the table write of an update
+     - killed by ``quota`` (a refused page got a counter)
+   * - M034
+     - ``akm_hot.sv:152``
+     - overflow flag without the inversion
+     - killed, UNTRACKED mismatch in every test
+   * - M035
+     - ``akm_hot_sub.sv:428``
+     - ``&&`` to ``||`` in the threshold crossing
+     - killed by ``threshold``, ``counting`` and the others
+   * - M036
+     - ``akm_frame_hand.sv:222``
+     - demotion offer valid out of reset
+     - killed, ``victim_in_range`` assertion in every test
+   * - M037
+     - ``akm_frame_bitmap.sv:166``
+     - ``&&`` to ``||`` in the hand's ready
+     - killed by ``quota_sweep`` (wrong victim)
+   * - M038
+     - ``akm_frame_bitmap.sv:199``
+     - victims only among pinned lines
+     - killed by ``bitmap`` (bits missing in memory)
+   * - M039
+     - ``akm_frame_bitmap.sv:341``
+     - quiet counter cleared to all ones
+     - killed by ``bitmap`` (a line written 154 times)
+   * - M040
+     - ``akm_mig_slot.sv:263``
+     - promotion check of ``in_hbm`` taken for demotions
+     - killed by ``demote_basic`` and ``demote_while_promote_queued``
+   * - M041
+     - ``akm_mig_slot.sv:476``
+     - copy buffer left ready after its write
+     - killed, ``buffers_disjoint`` assertion in every test
+   * - M042
+     - ``akm_mig_lookup.sv:106``
+     - lookup slot numbers reset to all ones
+     - survived all 19 ``mig`` tests, proved equivalent by eqy
+   * - M043
+     - ``akm_mig.sv:667``
+     - promotion count pulse high in reset
+     - killed, a promotion pulse with no commit in every test
+
+M042 only changes what the slot numbers hold while the hit flags are zero,
+because both are reset in the same branch and loaded together after it. A lane
+uses the slot number only for a write that hit, so no test can tell the two
+apart. ``M042.eqy`` compares the lookup with its slot output masked by the
+hit flag, from the state that one reset cycle leaves, and the runner repeats
+the proof whenever the row survives. Two planted faults that do change the
+lookup (hit flags reset to one, slot numbers inverted) fail the same proof.
+
+The four migration engine rows are slow. Each one rebuilds the engine's
+testbench, which takes about 17 minutes here, so ``scripts/mutants.py run
+--units mig --jobs 2`` took 49 minutes for the baseline and the four rows.
+This share alone is past the half hour that CI aims at.
+
 Limits of the environment
 =========================
 

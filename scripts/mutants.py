@@ -25,6 +25,7 @@ MUTANT_DIR = REPO / "dv" / "mutants"
 TABLE = MUTANT_DIR / "mutants.tsv"
 ENABLED = MUTANT_DIR / "enabled_units.txt"
 WAIVED = MUTANT_DIR / "waived.txt"
+EQUIVALENT = MUTANT_DIR / "equivalent"
 COLUMNS = ["id", "file", "line", "old", "new", "class", "unit", "test"]
 NOT_UNITS = {"pkg", "lib", "lint"}
 MAX_WAIVED = 2
@@ -327,6 +328,28 @@ def run_mutant(row, root):
     return "survived"
 
 
+def prove_equivalent(row, root):
+    """Runs the row's eqy proof, with gold the repository and gate the mutated copy."""
+    config = EQUIVALENT / f"{row['id']}.eqy"
+    work = root / row["id"] / "eqy"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    (work / "gold").symlink_to(REPO)
+    (work / "gate").symlink_to(root / row["id"])
+    shutil.copy(config, work / config.name)
+    command = ["eqy", "-f", "-j", "1", config.name]
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True,
+                                stdin=subprocess.DEVNULL)
+    except FileNotFoundError:
+        return "survived, eqy not found on PATH"
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return "equivalent (eqy)"
+    return f"survived, eqy proof failed (log {os.path.relpath(work / 'eqy.log', REPO)})"
+
+
 def run(args):
     rows = read_table()
     if not TABLE.is_file():
@@ -358,8 +381,14 @@ def run(args):
                 futures[row["id"]] = pool.submit(run_mutant, row, root)
         for key, future in futures.items():
             results[key] = future.result()
+        proofs = {}
+        for row in selected:
+            if results[row["id"]] == "survived" and (EQUIVALENT / f"{row['id']}.eqy").is_file():
+                proofs[row["id"]] = pool.submit(prove_equivalent, row, root)
+        for key, future in proofs.items():
+            results[key] = future.result()
 
-    killed = survived = not_run = 0
+    killed = survived = equivalent = not_run = 0
     bad = []
     print(f"{'id':6} {'unit':8} {'class':7} {'where':36} result")
     for row in selected:
@@ -368,12 +397,14 @@ def run(args):
         note = ""
         if result == "killed":
             killed += 1
-        elif result == "survived":
+        elif result == "equivalent (eqy)":
+            equivalent += 1
+        elif result.startswith("survived"):
             survived += 1
             if row["id"] in waived:
                 note = f" (waived: {waived[row['id']]})"
             else:
-                bad.append(f"{row['id']} survived {row['test']}")
+                bad.append(f"{row['id']} {result} on {row['test']}")
         else:
             not_run += 1
             bad.append(f"{row['id']} not run: {result}")
@@ -387,7 +418,8 @@ def run(args):
         print(f"{disabled} rows belong to units not yet enabled")
     for line in bad:
         print(f"ERROR {line}")
-    print(f"mutants: {killed} killed, {survived} survived, {not_run} not run")
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {survived} survived, "
+          f"{not_run} not run")
     return 1 if bad else 0
 
 

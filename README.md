@@ -165,3 +165,8 @@ its reason.
 13. Design-review findings 4 to 8 and 11 to 16, and cases b to e of the second
     review, concern units that are not built. Their rules are in the
     specification and their tests are named in `doc/design_review.rst`.
+14. `make mutants` is far past the half hour that CI aims at once the
+    migration engine's rows run. Every mutant rebuilds its suite, and the
+    engine's testbench takes about 17 minutes to build here, so its baseline
+    and four rows took 49 minutes with two workers. The other enabled units
+    took 38 minutes with one worker (20 rows, all killed).
