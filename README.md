@@ -87,7 +87,7 @@ missing and calls it. The tools are Verilator 5.052, slang, Yosys with
 | `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make model` | the three Murphi models with rumur (outside CI) |
-| `make mutants` | the drawn mutants of the units listed in `dv/mutants/enabled_units.txt`, each on a copy against its test |
+| `make mutants` | the drawn mutants of the units listed in `dv/mutants/enabled_units.txt`, each on a copy against its test; a survivor with a proof in `dv/mutants/equivalent` must pass it with eqy |
 | `make formal` | SymbiYosys proofs at small sizes (outside CI) |
 | `make coverage` | line and branch coverage of the RTL over every test (outside CI) |
 | `make pnr PNR_UNITS="..."` | unit layout at the reduced size (outside CI) |
@@ -174,8 +174,10 @@ its reason.
     and the gate-level checks have not been run.
 12. `make ci` takes longer than the half hour it aims at, mostly in the
     top-level build, the whole-design `make elab` and the rebuilds for each
-    mutant. Simulating with `--threads 2` changed the result of `apb_smoke`,
-    so all builds are single-threaded until that race is understood.
+    mutant. Each of the four migration-engine mutants rebuilds that unit's
+    testbench, which takes about 17 minutes on a loaded machine. Simulating
+    with `--threads 2` changed the result of `apb_smoke`, so all builds are
+    single-threaded until that race is understood.
 13. Design-review findings 5, 6 and c (bias flips) have no test, and the
     isolation and bandwidth rows have no top-level test yet
     (`doc/design_review.rst`).
