@@ -113,7 +113,7 @@ repository, by the make target named beside it.
 | message model, rumur | under five minutes | 558,964 states, 22 s, no error, liveness proved | `make model` |
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 225 to 287 s, no error | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 105 s, no error, liveness proved | `make model` |
-| SymbiYosys proofs | every proof passes | 8 of 8 tasks pass (five full proofs, three bounded) | `make formal` and `sby` on `formal/mig_commit` |
+| SymbiYosys proofs | every proof passes | 7 of 7 tasks in the last whole `make formal` run (five full proofs, two bounded), and the `mig_commit` task bounded at depth 24, run alone | `make formal`, and `sby` on `formal/mig_commit/mig_commit.sby` |
 | isolation of a victim tenant | 95% of solo hit rate, miss latency within 15% | not measured | no test yet |
 | migration bandwidth per tenant | within 5% of its budget over 200,000 cycles | not measured | no test yet |
 
