@@ -211,7 +211,7 @@ Frame allocator and migration engine
 Control
 -------
 
-``akm_tier_stat_if`` carries event pulses into the counters of control
+``akm_tier_stat_if`` carries event counts into the counters of control
 (UNTRACKED, DROPPED_CANDIDATES, PROMOTIONS, DEMOTIONS) and the allocator's
 free count and REBUILD_DONE. The configuration fields of the tiering
 registers travel in ``akm_cfg_t`` like the others.
