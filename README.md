@@ -105,6 +105,7 @@ repository, by the make target named beside it.
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | unit and top-level tests, the top-level tiering tests included | all pass | 271 passed, 0 failed, 1 listed known issue (`unit/frame/bitmap_burst`) | `make test` |
+| mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 38 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in about 35 minutes | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.654 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 870 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
