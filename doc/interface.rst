@@ -862,7 +862,12 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
      - migration engine (source 14)
    * - HOST_BIAS
      - 8
-     - reserved for host requests to device-biased pages
+     - bank (source 4 to 7), a host request found its page device-biased and
+       asked for a flip to host bias
+   * - FLIP_ERR
+     - 10
+     - migration engine (source 14), memory error on a flip's table read or
+       write; the bias is unchanged
    * - FRAME_ERR
      - 9
      - frame allocator (source 15), memory error on a frame-table or bitmap
@@ -920,12 +925,14 @@ allocator and bias flips.
      - FLIP_CMD
      - WO
      -
-     - [0] START, [1] TO_DEVICE (1 device bias, 0 host bias)
+     - [0] START, [1] TO_DEVICE (1 device bias, 0 host bias), [7:4] TENANT
+       whose migration bucket pays for the flip
    * - 0x088
      - FLIP_STATUS
      - RO
      - 0
-     - [0] BUSY, [1] DONE (cleared by the next START)
+     - [0] BUSY, [1] DONE, [2] ERROR (DONE and ERROR cleared by the next
+       START)
    * - 0x0A0
      - TIER_CTRL
      - RW
@@ -1119,9 +1126,33 @@ and a frame whose entry could not be written is never handed out.
 Bias flips
 ----------
 
-A flip is a page operation. From the cycle it starts, every host request,
-device miss and device upgrade to the page waits, parked in room reserved for
-it before it took an MSHR or a line hold, until the commit wakes it. Requests
-that passed their lookup before the flip retire first. The flip then drains
-the side that loses the page, line by line, writes the new bias into the remap
-table and invalidates cached translations.
+A flip is a page operation in slot 7, one at a time. It starts once no
+promotion or demotion holds the page and its tenant's migration bucket holds
+64 tokens, which it is charged. A software flip is charged to FLIP_CMD.TENANT
+and a flip asked for by a host request to the request's tenant. Writing
+FLIP_CMD with START while FLIP_STATUS.BUSY is set is ignored. A flip of a page
+that already has the wanted bias ends without touching memory, and a flip
+asked for while one of the same page is queued or running is merged into it.
+While a flip holds the page, no promotion or demotion of the page starts.
+
+From the cycle a flip starts until it ends, every RdShared, RdOwn and WrLine
+from the host, every device read or write that misses and every device write
+to a line held shared, to that page, waits. Device hits on lines held
+exclusive or modified, host evictions and flushes do not wait. Requests that
+reached their bank before the flip started retire first. The flip then drains
+the side that loses the page, line by line. To device bias it back-invalidates
+every line the host holds (``BISnpInv``) and keeps dirty data. To host bias
+nothing leaves the device side, because the block is the home of both. Then it
+writes the new bias into the remap table, waits for the write's ``B`` and
+invalidates every cached translation of the page, and the waiting requests go
+on under the new bias.
+
+A host request to a device-biased page logs ``HOST_BIAS`` with its tenant and
+line, starts a flip to host bias charged to its tenant, and is answered once
+the flip has ended. A memory error on the flip's table read or write logs
+``FLIP_ERR``, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
+software flip. A host request whose flip failed asks again.
+
+Device-biased pages never get snoop-filter entries, so no snoop is
+ever sent for them. A range flush and a flip use one probe engine and run one
+at a time, in the order they were started.

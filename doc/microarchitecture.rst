@@ -208,6 +208,65 @@ Frame allocator and migration engine
 * ``tokens_ok[t]`` is high while tenant ``t``'s migration bucket holds 64
   tokens. The hand skips the frames of other tenants.
 
+Bias flips
+----------
+
+A flip runs in the migration engine's slot 7, one flip at a time. It is asked
+for by FLIP_CMD or by a bank whose host request found its page device-biased.
+The engine starts it once no other operation holds the page and the tenant's
+migration bucket holds a page of tokens, which are charged at the start like
+those of a promotion. A flip asked for while the same page is already queued or
+running is merged into that flip.
+
+The flip reads the page's remap entry and raises the fence, ``akm_flip_if``
+to every bank, with the page. If the entry already has the wanted bias the
+flip ends at once. Otherwise control's probe engine sends one probe per line
+of the page (``OP_PRB_FLIP_DEV`` or ``OP_PRB_FLIP_HOST`` through
+``akm_flip_ctrl_if``), the engine writes the entry with the new bias through
+the remap unit, waits for its ``B``, and shoots the page down. The fence drops
+and ``wake`` pulses in the cycle the shootdown is accepted. A flip whose table
+read or write fails logs ``FLIP_ERR``, leaves the bias as it was and still
+drops the fence with a wake.
+
+The bank keeps the page's bias beside each line's state, with a bit that says
+whether it is known. A fill brings it from the lane, a flip probe that finds
+the line sets it, and a full-line write that allocates without a fill leaves it
+unknown. A host request learns the bias from the hit line when it is known. On
+a miss it learns it from its fill, and when the fill comes from the write-back
+buffer the lane answers a ``bias_only`` request that never reaches memory. A
+host request that hits a line of unknown bias first moves the line to the
+write-back buffer, as a RdOwn of a dirty line does, and then runs as a miss.
+
+In the bank these ops park while the fence names their page:
+
+* every RdShared, RdOwn and WrLine from the host,
+* a device read or write that misses,
+* a device write to a line held shared.
+
+Device hits on lines held E or M, host evictions and probes do not park, so
+the drain can take back what the host holds. A parked op that came from the
+crossbar or the replay queue waits in its replay entry, which it held before
+it took anything. A host request that learns from its fill that the page is
+device-biased frees its filter slot, asks for the flip, logs ``HOST_BIAS`` and
+parks in its tracker, which stops counting as a transaction on the line and
+keeps its MSHR. When woken, the tracker sends the request into the pipeline
+again as a new op once the replay queue has room for it, and is freed. A
+host request that finds the bias device on a hit asks for the flip, logs
+``HOST_BIAS`` and parks in its replay entry. Each bank holds one flip request
+at a time. A request that finds the register full parks without one and asks
+again after the next wake. Every wake releases every parked op of the bank,
+and an op that parks in the cycle of a wake is released with it.
+
+A flip probe waits like any other op for a transaction on its line that is
+not parked, so requests that passed their lookup before the fence retire
+first. ``OP_PRB_FLIP_DEV`` back-invalidates a host copy that the snoop filter
+lists, with the dirty data going to the write-back buffer, removes the entry,
+and marks a bank copy device-biased. ``OP_PRB_FLIP_HOST`` marks a bank copy
+host-biased. The bank is the home for both sides, so a device-biased line in
+the bank needs nothing more before the host may see it. Control's probe
+engine serves flips and range flushes one at a time, so a flip waits behind a
+running flush.
+
 Control
 -------
 

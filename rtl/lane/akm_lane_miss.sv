@@ -316,6 +316,7 @@ module akm_lane_miss
   assign replay_valid = held_valid && (lookup_state[held_lookup] == LOOKUP_DONE);
   assign replay_req = '{
           write: held_write,
+          bias_only: 1'b0,
           line: held_line,
           tenant: held_tenant,
           tag: held_tag,

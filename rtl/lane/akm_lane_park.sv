@@ -140,6 +140,7 @@ module akm_lane_park
   assign return_valid = held_valid;
   assign return_req = '{
           write: 1'b1,
+          bias_only: 1'b0,
           line: held_line,
           tenant: held_tenant,
           tag: held_tag,

@@ -164,7 +164,9 @@ package akm_pkg;
     OP_PRB_FLUSH_LINE = 4'd7,
     OP_PRB_INV_LINE = 4'd8,
     OP_PRB_FLUSH_WAY = 4'd9,
-    OP_PRB_INV_WAY = 4'd10
+    OP_PRB_INV_WAY = 4'd10,
+    OP_PRB_FLIP_HOST = 4'd11,
+    OP_PRB_FLIP_DEV = 4'd12
   } akm_op_e;
 
   // One line access on its way into a bank
@@ -271,8 +273,11 @@ package akm_pkg;
   } akm_snoop_done_t;
 
   // Bank and lane
+  // A bias_only read is translated and answered with its page's bias, and
+  // never reaches memory
   typedef struct packed {
     logic write;
+    logic bias_only;
     logic [LINE_ADDR_W-1:0] line;
     logic [TENANT_W-1:0] tenant;
     logic [LANE_TAG_W-1:0] tag;
@@ -344,7 +349,8 @@ package akm_pkg;
     FLT_HOST_UNEXPECTED = 4'd6,
     FLT_COPY_ERR = 4'd7,
     FLT_HOST_BIAS = 4'd8,
-    FLT_FRAME_ERR = 4'd9
+    FLT_FRAME_ERR = 4'd9,
+    FLT_FLIP_ERR = 4'd10
   } akm_fault_e;
 
   localparam logic [FAULT_SRC_W-1:0] FSRC_INGRESS0 = 4'd0;

@@ -16,3 +16,5 @@ rtl/pkg/akm_candidate_if.sv
 rtl/pkg/akm_frame_if.sv
 rtl/pkg/akm_wbb_query_if.sv
 rtl/pkg/akm_tier_stat_if.sv
+rtl/pkg/akm_flip_if.sv
+rtl/pkg/akm_flip_ctrl_if.sv
