@@ -580,6 +580,10 @@ Crossings
        if the host later drops the clean line.
    * - device requests to one line from several ports
      - ordered by their arrival at the bank, which is free
+   * - host request to a device-biased page against device requests to the
+       same line
+     - The host request waits for its flip, and device requests that reach
+       the line meanwhile are served first. Either order is allowed.
 
 Unexpected messages
 -------------------
@@ -1153,6 +1157,8 @@ the flip has ended. A memory error on the flip's table read or write logs
 ``FLIP_ERR``, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
 software flip. A host request whose flip failed asks again.
 
-Device-biased pages never get snoop-filter entries, so no snoop is
-ever sent for them. A range flush and a flip use one probe engine and run one
-at a time, in the order they were started.
+Device-biased pages never get snoop-filter entries, so no snoop is ever sent
+for them. A range flush and a flip use one probe engine and run one at a time,
+in the order they were started. A FLUSH_CMD START written while a flip drains
+a page is kept, with FLUSH_BUSY set, and runs when the drain has finished, and
+when both start in one cycle the flip drains first.
