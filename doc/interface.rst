@@ -1134,9 +1134,11 @@ A flip is a page operation in slot 7, one at a time. It starts once no
 promotion or demotion holds the page and its tenant's migration bucket holds
 64 tokens, which it is charged. A software flip is charged to FLIP_CMD.TENANT
 and a flip asked for by a host request to the request's tenant. Writing
-FLIP_CMD with START while FLIP_STATUS.BUSY is set is ignored. A flip of a page
-that already has the wanted bias ends without touching memory, and a flip
-asked for while one of the same page is queued or running is merged into it.
+FLIP_CMD with START while FLIP_STATUS.BUSY is set is ignored. FLIP_STATUS
+tracks software flips only. A flip of a page that already has the wanted bias
+ends without touching memory, and a flip asked for while one of the same page
+and direction is running is merged into it. A flip in the other direction
+waits and runs after it.
 While a flip holds the page, no promotion or demotion of the page starts.
 
 From the cycle a flip starts until it ends, every RdShared, RdOwn and WrLine
