@@ -1156,7 +1156,7 @@ on under the new bias.
 A host request to a device-biased page logs ``HOST_BIAS`` with its tenant and
 line, starts a flip to host bias charged to its tenant, and is answered once
 the flip has ended. A memory error on the flip's table read or write logs
-``FLIP_ERR``, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
+``FLIP_ERR`` with the flip's tenant and the first line of the page, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
 software flip. A host request whose flip failed asks again.
 
 Device-biased pages never get snoop-filter entries, so no snoop is ever sent
