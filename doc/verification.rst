@@ -335,6 +335,171 @@ prints every host-link message.
        is dropped with the line, and values that no order gives are refused
      - reference model
 
+Tenant targets
+--------------
+
+Two tests measure the requirements' isolation and migration-bandwidth
+targets. Each prints its figures and fails when a figure misses its target.
+Their classes are in ``tb_iso_tests.svh``.
+
+``iso_victim`` runs a victim tenant alone and then beside an aggressor in one
+run, with no reset between the two phases. The victim's lines stay cached
+from one phase to the next, so the shared phase starts from the same warm
+state that the solo phase ended in. The memory models answer every access in
+exactly 100 cycles and never hold ``READY`` low.
+
+.. list-table:: ``iso_victim`` configuration
+   :header-rows: 1
+
+   * - Setting
+     - Victim (tenant 3, port 0)
+     - Aggressor (tenant 9, ports 1 to 3)
+   * - WAY_MASK
+     - 0x000F
+     - 0xFFF0 (every tenant but the victim)
+   * - MSHR_MIN, MSHR_MAX
+     - 16, 128
+     - 0, 96 (``+AGGRESSOR_MSHR_MAX``)
+   * - INGRESS_RATE, INGRESS_DEPTH
+     - 0 (unregulated)
+     - 256 (one line per cycle), 64 (``+AGGRESSOR_RATE``)
+   * - working set
+     - 128 pages (512 KiB), preloaded
+     - 4,096 further pages (16 MiB), so nearly every access misses
+   * - traffic
+     - single-line reads, eight open at a time, each on its own ID, and 3%
+       full-line writes on IDs of their own; lines drawn uniformly
+     - single-line reads and full-line writes offered every cycle on all
+       three ports, up to 32 of each open per port (``+AGGRESSOR_WRITES``
+       sets the write chance, 100% by default)
+
+The victim's pages are random except for their low six page-number bits,
+which pick the 16 sets of every bank that a page's lines fall in. Two pages
+share each of 52 such groups and six pages share each of four groups, so one
+sixteenth of the victim's sets hold six of its lines for four ways. This gives
+the victim capacity misses in both phases, which the latency figure needs.
+
+The run first reads every victim line once (compulsory misses), then runs
+the victim alone for 10,000 cycles, measures it alone for 40,000 cycles
+(``+CYCLES``), turns the aggressor on, waits 10,000 cycles (``+WARM``) and
+measures again for 40,000 cycles. For each phase the test takes:
+
+* the hit rate, from the change of the victim's HITS and MISSES registers
+  over the phase,
+* the latency of every victim read queued in the phase, from the cycle the
+  testbench queues it at port 0 to its ``R`` beat, and
+* the miss latency, the mean over the reads slower than 100 cycles. No read
+  that goes to memory can be faster, because the memory alone takes 100
+  cycles, and each read has its own ID, so no hit waits for an older miss in
+  ID order.
+
+The targets are ``shared hit rate / solo hit rate >= 0.95`` and ``shared miss
+latency / solo miss latency <= 1.15``. The test also prints the mean latency
+of the fast reads, the DDR5 and HBM reads of each phase, and how often the
+remap table lines that hold the victim's entries were read.
+
+``mig_bandwidth`` gives four tenants different migration budgets and keeps
+more promotion candidates coming than any budget allows. Each tenant reads
+on its own port, eight reads open, eight untouched lines of one page after
+another (lines 0, 9, 18 and so on), so every page is filled eight times from
+DDR5 and crosses a threshold of 4. Promotion is on and demotion is off.
+There are 4,096 usable frames, every tenant has a frame quota of 1,024 and a
+hotness quota of 4,096, and the epoch sweep is off. The memory models have
+their default random latency and backpressure. By default a tenant's pages
+follow one another, so 16 of them share each remap table line, and
+``+PAGE_STRIDE=16`` puts each page on a table line of its own.
+
+.. list-table:: ``mig_bandwidth`` tenants
+   :header-rows: 1
+
+   * - Tenant
+     - Port
+     - MIG_RATE
+     - MIG_DEPTH
+     - Budget over 200,000 cycles
+   * - 1
+     - 0
+     - 8
+     - 64
+     - 6,250 lines
+   * - 6
+     - 1
+     - 16
+     - 64
+     - 12,500 lines
+   * - 11
+     - 2
+     - 32
+     - 128
+     - 25,000 lines
+   * - 14
+     - 3
+     - 48
+     - 256
+     - 37,500 lines
+
+The budget is the bucket's refill over the window, ``MIG_RATE * 200,000 /
+256`` lines. The window opens 20,000 cycles after promotion is turned on, once
+every bucket has spent its starting depth, so the depth is left out. A page
+operation takes its 64 tokens when it starts, and the testbench sees the start
+as the frame table write that hands the page its frame (the engine writes it
+before the copy, right after it reads the remap entry). The measured traffic
+is 64 lines for every such write of the tenant in the window, and it must lie
+within 5% of the budget. The promotions committed in the window, from the
+remap table writes, must lie within 5% as well. At the end the tables must
+agree at rest, PROMOTIONS must match the commits and no fault may be logged.
+
+.. list-table:: Tenant target results (seed 1)
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make command
+   * - victim hit rate with the aggressor, over its solo hit rate
+     - at least 0.95
+     - 0.9988 (0.9369 over 0.9380)
+     - ``make test SUITE=dv/top TESTS=iso_victim``
+   * - victim mean miss latency with the aggressor, over its solo figure
+     - at most 1.15
+     - 4.46 (620.3 cycles over 139.1), fails
+     - ``make test SUITE=dv/top TESTS=iso_victim``
+   * - migration traffic started, over the budget, tenants 1, 6, 11 and 14
+     - 0.95 to 1.05
+     - 1.0035, 0.9933, 1.0010, 0.9984
+     - ``make test SUITE=dv/top TESTS=mig_bandwidth``
+   * - migration traffic committed, over the budget, same tenants
+     - 0.95 to 1.05
+     - 0.9933, 0.9933, 0.9984, 0.9984
+     - ``make test SUITE=dv/top TESTS=mig_bandwidth``
+
+Both tests fail on seed 1 and are listed in ``dv/known_issues.txt``.
+
+``mig_bandwidth`` meets its figures, but the HBM model logs 115 accesses to a
+remap table line while a write of that line is in flight (44 reads that
+arrive during a write, 71 writes that arrive during another access). Each
+write is a promotion's commit, and the other access reads the same table
+line for a neighboring page of the same tenant, by a walk or by the engine's
+own entry read (the ports do not show which). The specification allows no
+such overlap. With ``+PAGE_STRIDE=16`` the same run passes with no such
+error, and its figures are 1.0035, 0.9933, 1.0010 and 1.0001 started and
+1.0035, 0.9984, 0.9984 and 1.0001 committed.
+
+``iso_victim`` keeps the victim's hit rate, and its hits stay fast (17.1
+cycles alone, 18.4 shared, the mean of reads up to 100 cycles), but its
+misses take 4.5 times as long. In the same run the unit checker of the
+write tracker of ingress ports 1 and 3 stops the simulation about 20,000
+cycles after the aggressor starts (``b_not_idle``: the ``B`` channel is idle
+while a finished burst waits). The figures above come from the same binary
+run with ``+verilator+error+limit+1000000``, so that the run goes on past the
+assertion. With the aggressor's writes off (``+AGGRESSOR_WRITES=0``) the
+assertion does not fire and the rise is 2.81 (390.4 cycles), and with
+INGRESS_RATE 128 it is 2.45 (340.5 cycles). Raising the aggressor's
+MSHR_MAX to 128 changed nothing, so the aggressor never reached its MSHR
+limit. Victim hits are not held up, so the delay is not the bank-input gap
+of the README's known issues, where waiting requests hold the bank's input
+for every tenant.
+
 Cover points
 ============
 

@@ -14,6 +14,7 @@ localparam real ISO_MISS_LATENCY_RISE = 1.15;
 // Migration bandwidth target
 localparam real MIG_BUDGET_TOLERANCE = 0.05;
 localparam longint unsigned MIG_WINDOW = 200000;
+localparam longint unsigned STREAM_PAGES = 65536;
 
 // Victim reads seen in one phase
 class tb_iso_phase;
@@ -28,6 +29,10 @@ class tb_iso_phase;
   longint unsigned accept_sum;
   longint unsigned hits;
   longint unsigned misses;
+  longint unsigned ddr_reads;
+  longint unsigned ddr_writes;
+  longint unsigned hbm_reads;
+  longint unsigned victim_walks;
 
   function new(string name);
     this.name = name;
@@ -56,11 +61,17 @@ class tb_iso_phase;
     return slow_reads == 0 ? 0.0 : real'(slow_sum) / real'(slow_reads);
   endfunction
 
+  function real mean_fast_latency();
+    return reads == slow_reads ? 0.0 : real'(latency_sum - slow_sum) / real'(reads - slow_reads);
+  endfunction
+
   function void show();
     $display(
-        "iso_victim %s: cycles %0d..%0d, HITS %0d MISSES %0d, hit_rate=%0.4f, reads %0d, writes %0d, mean read latency %0.1f (from AR accept %0.1f), slow reads %0d, mean_miss_latency=%0.1f",
+        "iso_victim %s: cycles %0d..%0d, HITS %0d MISSES %0d, hit_rate=%0.4f, reads %0d, writes %0d, mean read latency %0.1f (from AR accept %0.1f), fast reads %0d with mean latency %0.1f, slow reads %0d, mean_miss_latency=%0.1f, DDR5 reads %0d writes %0d, HBM reads %0d, reads of the victim's remap table lines %0d",
         name, first, last, hits, misses, hit_rate(), reads, writes, mean_latency(),
-        reads == 0 ? 0.0 : real'(accept_sum) / real'(reads), slow_reads, mean_miss_latency());
+        reads == 0 ? 0.0 : real'(accept_sum) / real'(reads), reads - slow_reads,
+        mean_fast_latency(), slow_reads, mean_miss_latency(), ddr_reads, ddr_writes, hbm_reads,
+        victim_walks);
   endfunction
 endclass
 
@@ -76,6 +87,7 @@ class tb_iso_tests extends tb_tier_tests;
   tb_iso_phase victim_phase_of[longint];
   tb_iso_phase victim_phase;
   bit victim_stop;
+  bit victim_id_busy[int];
 
   // Page streams of the bandwidth test run until this is set
   bit stream_stop;
@@ -124,22 +136,28 @@ class tb_iso_tests extends tb_tier_tests;
       end
       victim_queued.delete(txn.uid);
       victim_phase_of.delete(txn.uid);
+      victim_id_busy.delete(int'(txn.id));
       victim_open.delete(i);
     end
     if (victim_stop) return;
 
-    // Reads keep a fixed number open; writes are a few percent on top
+    // Reads keep a fixed number open, each on its own ID so that no hit waits for an older miss
+    // in ID order; writes are a few percent on top
     while (reads_open < victim_reads_max) begin
       line_t line = victim_lines[pick(victim_lines.size())];
       tb_axi_txn txn;
+      int id = 0;
       if (chance(victim_write_percent) && writes_open < 4) begin
-        txn = port.write_line(line, random_line(), '1, AXI_ID_W'(8 + pick(4)),
-                              AXI_USER_W'(victim_tenant));
+        id = victim_reads_max;
+        while (victim_id_busy.exists(id)) id++;
+        txn = port.write_line(line, random_line(), '1, AXI_ID_W'(id), AXI_USER_W'(victim_tenant));
         writes_open++;
       end else begin
-        txn = port.read_line(line, AXI_ID_W'(pick(8)), AXI_USER_W'(victim_tenant));
+        while (victim_id_busy.exists(id)) id++;
+        txn = port.read_line(line, AXI_ID_W'(id), AXI_USER_W'(victim_tenant));
         reads_open++;
       end
+      victim_id_busy[id] = 1;
       victim_queued[txn.uid] = env.now;
       victim_phase_of[txn.uid] = victim_phase;
       victim_open.push_back(txn);
@@ -154,17 +172,49 @@ class tb_iso_tests extends tb_tier_tests;
   endtask
 
   // A measured phase of the victim, with the tenant counters read around it
+  // Reads of the remap table lines that hold the victim's entries, as the HBM model counts them
+  function longint unsigned victim_table_reads();
+    bit seen[longint unsigned];
+    longint unsigned total = 0;
+    foreach (victim_lines[i]) begin
+      longint unsigned table_line = env.ctx.tiers.remap_line(page_of(victim_lines[i]));
+      if (seen.exists(table_line)) continue;
+      seen[table_line] = 1;
+      if (env.ctx.hbm.reads_of.exists(table_line)) total += env.ctx.hbm.reads_of[table_line];
+    end
+    return total;
+  endfunction
+
   task victim_measure(tb_iso_phase phase, int unsigned length);
     longint unsigned hits_before;
     longint unsigned misses_before;
     longint unsigned hits_after;
     longint unsigned misses_after;
+    longint unsigned ddr_reads = 0;
+    longint unsigned ddr_writes = 0;
+    longint unsigned hbm_reads = 0;
+    longint unsigned walks = victim_table_reads();
+    foreach (env.ddr[p]) begin
+      ddr_reads -= env.ddr[p].reads;
+      ddr_writes -= env.ddr[p].writes;
+    end
+    foreach (env.hbm[p]) hbm_reads -= env.hbm[p].reads;
     read_hits(victim_tenant, hits_before, misses_before);
+    $display("iso_victim: %s phase from cycle %0d", phase.name, env.now);
     phase.first  = env.now;
     victim_phase = phase;
     env.cycles(length);
     victim_phase = null;
     phase.last = env.now;
+    foreach (env.ddr[p]) begin
+      ddr_reads += env.ddr[p].reads;
+      ddr_writes += env.ddr[p].writes;
+    end
+    foreach (env.hbm[p]) hbm_reads += env.hbm[p].reads;
+    phase.ddr_reads = ddr_reads;
+    phase.ddr_writes = ddr_writes;
+    phase.hbm_reads = hbm_reads;
+    phase.victim_walks = victim_table_reads() - walks;
     read_hits(victim_tenant, hits_after, misses_after);
     phase.hits   = hits_after - hits_before;
     phase.misses = misses_after - misses_before;
@@ -174,6 +224,9 @@ class tb_iso_tests extends tb_tier_tests;
   task iso_victim();
     int unsigned aggressor = 9;
     int unsigned aggressor_rate = 256;
+    int unsigned aggressor_writes = 100;
+    int unsigned aggressor_mshr_max = 96;
+    int unsigned aggressor_pages = 4096;
     int unsigned warm_cycles;
     int unsigned phase_cycles;
     longint unsigned pages[$];
@@ -185,6 +238,9 @@ class tb_iso_tests extends tb_tier_tests;
     if (!$value$plusargs("CYCLES=%d", phase_cycles)) phase_cycles = 40000;
     if (!$value$plusargs("WARM=%d", warm_cycles)) warm_cycles = 10000;
     void'($value$plusargs("AGGRESSOR_RATE=%d", aggressor_rate));
+    void'($value$plusargs("AGGRESSOR_WRITES=%d", aggressor_writes));
+    void'($value$plusargs("AGGRESSOR_MSHR_MAX=%d", aggressor_mshr_max));
+    void'($value$plusargs("AGGRESSOR_PAGES=%d", aggressor_pages));
     victim_tenant = 3;
     victim_reads_max = 8;
     victim_write_percent = 3;
@@ -207,8 +263,10 @@ class tb_iso_tests extends tb_tier_tests;
     foreach (pages[i]) page_lines(pages[i], 0, LINES_PER_PAGE, victim_lines);
     foreach (victim_lines[i]) env.preload(victim_lines[i], random_line());
 
-    // Aggressor lines over 4,096 further pages, 16 MiB, so nearly every access misses
-    for (int i = 0; i < 4096; i++) page_lines(fresh_page(), 0, LINES_PER_PAGE, aggressor_set.lines);
+    // Aggressor lines over 4,096 further pages by default, 16 MiB, so nearly every access misses
+    for (int i = 0; i < aggressor_pages; i++) begin
+      page_lines(fresh_page(), 0, LINES_PER_PAGE, aggressor_set.lines);
+    end
 
     env.set_memory_latency(100, 100, 100, 1);
     env.start();
@@ -218,13 +276,13 @@ class tb_iso_tests extends tb_tier_tests;
     env.set_all_tenants(TREG_WAY_MASK, 32'hFFF0);
     env.set_tenant(victim_tenant, TREG_WAY_MASK, 32'h000F);
     env.set_tenant(victim_tenant, ISO_TREG_MSHR_MIN, 16);
-    env.set_tenant(aggressor, ISO_TREG_MSHR_MAX, 96);
+    env.set_tenant(aggressor, ISO_TREG_MSHR_MAX, aggressor_mshr_max);
     env.set_tenant(aggressor, ISO_TREG_INGRESS_RATE, aggressor_rate);
     env.set_tenant(aggressor, ISO_TREG_INGRESS_DEPTH, 64);
     $display(
-        "iso_victim: victim tenant %0d on port 0 (ways 0x000F, MSHR_MIN 16, %0d reads open, %0d%% writes, %0d lines), aggressor tenant %0d on ports 1 to 3 (ways 0xFFF0, MSHR_MAX 96, INGRESS_RATE %0d, %0d lines), 100-cycle memory",
+        "iso_victim: victim tenant %0d on port 0 (ways 0x000F, MSHR_MIN 16, %0d reads open, %0d%% writes, %0d lines), aggressor tenant %0d on ports 1 to 3 (ways 0xFFF0, MSHR_MAX %0d, INGRESS_RATE %0d, write chance %0d%%, %0d lines), 100-cycle memory",
         victim_tenant, victim_reads_max, victim_write_percent, victim_lines.size(), aggressor,
-        aggressor_rate, aggressor_set.lines.size());
+        aggressor_mshr_max, aggressor_rate, aggressor_writes, aggressor_set.lines.size());
 
     for (int p = 1; p < NUM_DEV_PORTS; p++) begin
       env.dev[p].addr_set = aggressor_set;
@@ -234,7 +292,7 @@ class tb_iso_tests extends tb_tier_tests;
       env.dev[p].full_writes = 1;
       env.dev[p].stray_strobes = 0;
       env.dev[p].read_percent = 100;
-      env.dev[p].write_percent = 100;
+      env.dev[p].write_percent = aggressor_writes;
       env.dev[p].max_reads = 32;
       env.dev[p].max_writes = 32;
       env.dev[p].id_count = 16;
@@ -249,6 +307,7 @@ class tb_iso_tests extends tb_tier_tests;
         env.cycles(warm_cycles);
         victim_measure(solo, phase_cycles);
         for (int p = 1; p < NUM_DEV_PORTS; p++) env.dev[p].enabled = 1;
+        $display("iso_victim: aggressor on from cycle %0d", env.now);
         env.cycles(warm_cycles);
         victim_measure(shared, phase_cycles);
         victim_stop = 1;
@@ -286,7 +345,8 @@ class tb_iso_tests extends tb_tier_tests;
   // Migration bandwidth
 
   // Each port reads eight fresh lines of a fresh page after another, so that every page crosses
-  task page_stream(int port, int unsigned tenant, longint unsigned first_page);
+  task page_stream(int port, int unsigned tenant, longint unsigned first_page,
+                   int unsigned stride);
     longint unsigned page = first_page;
     int unsigned index = 0;
     tb_axi_txn open[$];
@@ -300,7 +360,7 @@ class tb_iso_tests extends tb_tier_tests;
         index++;
         if (index == 8) begin
           index = 0;
-          page++;
+          page += stride;
         end
       end
     end
@@ -312,18 +372,23 @@ class tb_iso_tests extends tb_tier_tests;
     int unsigned depths[NUM_DEV_PORTS] = '{64, 64, 128, 256};
     longint unsigned frames = 4096;
     int unsigned warm_cycles = 20000;
+    int unsigned stride = 1;
+    longint unsigned stream_base;
     longint unsigned first_pages[NUM_DEV_PORTS];
     cycle_t window_start;
     cycle_t window_end;
     tb_fault_t faults[$];
 
-    // Each tenant streams through its own range of 16,384 pages
+    // Each tenant streams through its own range of 65,536 pages, by default page after page, so
+    // that 16 pages share each remap table line
+    void'($value$plusargs("PAGE_STRIDE=%d", stride));
+    stream_base = (fresh_page() % ((64'd1 << PAGE_W) - 5 * STREAM_PAGES)) & ~(STREAM_PAGES - 1);
     foreach (first_pages[p]) begin
-      first_pages[p] = (fresh_page() % ((64'd1 << PAGE_W) - 16384)) & ~64'hFFF;
-      for (longint unsigned g = first_pages[p] / ENTRIES_PER_TABLE_LINE;
-           g < (first_pages[p] + 16384) / ENTRIES_PER_TABLE_LINE; g++) begin
-        used_groups[g] = 1;
-      end
+      first_pages[p] = stream_base + p * (STREAM_PAGES + 1000);
+    end
+    for (longint unsigned g = stream_base / ENTRIES_PER_TABLE_LINE;
+         g < (stream_base + 5 * STREAM_PAGES) / ENTRIES_PER_TABLE_LINE; g++) begin
+      used_groups[g] = 1;
     end
 
     env.start_tiered(RESET_FRAME_FIRST, frames);
@@ -337,10 +402,10 @@ class tb_iso_tests extends tb_tier_tests;
 
     stream_stop = 0;
     fork
-      page_stream(0, tenants[0], first_pages[0]);
-      page_stream(1, tenants[1], first_pages[1]);
-      page_stream(2, tenants[2], first_pages[2]);
-      page_stream(3, tenants[3], first_pages[3]);
+      page_stream(0, tenants[0], first_pages[0], stride);
+      page_stream(1, tenants[1], first_pages[1], stride);
+      page_stream(2, tenants[2], first_pages[2], stride);
+      page_stream(3, tenants[3], first_pages[3], stride);
       begin
         env.cycles(1000);
         env.apb.write(REG_TIER_CTRL, TIER_PROMOTE);
