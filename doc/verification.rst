@@ -487,18 +487,32 @@ error, and its figures are 1.0035, 0.9933, 1.0010 and 1.0001 started and
 
 ``iso_victim`` keeps the victim's hit rate, and its hits stay fast (17.1
 cycles alone, 18.4 shared, the mean of reads up to 100 cycles), but its
-misses take 4.5 times as long. In the same run the unit checker of the
-write tracker of ingress ports 1 and 3 stops the simulation about 20,000
-cycles after the aggressor starts (``b_not_idle``: the ``B`` channel is idle
-while a finished burst waits). The figures above come from the same binary
-run with ``+verilator+error+limit+1000000``, so that the run goes on past the
-assertion. With the aggressor's writes off (``+AGGRESSOR_WRITES=0``) the
-assertion does not fire and the rise is 2.81 (390.4 cycles), and with
-INGRESS_RATE 128 it is 2.45 (340.5 cycles). Raising the aggressor's
-MSHR_MAX to 128 changed nothing, so the aggressor never reached its MSHR
-limit. Victim hits are not held up, so the delay is not the bank-input gap
-of the README's known issues, where waiting requests hold the bank's input
-for every tenant.
+misses take 4.5 times as long. The victim's own translations are never
+walked again (no read of its remap table lines in either phase), so the
+delay comes from sharing the miss path with the aggressor's misses, not from
+its own. The rise follows the number of pages the aggressor touches. With
+the aggressor's writes off (``+AGGRESSOR_WRITES=0``) it is 2.81 (390.4
+cycles) over 4,096 aggressor pages and 1.42 (197.4 cycles) over 2,048 pages
+(``+AGGRESSOR_PAGES=2048``), while the aggressor's DDR5 reads rise from 7,017
+to 18,843 in the phase. With INGRESS_RATE 128 and writes on it is 2.45 (340.5
+cycles). Raising the aggressor's MSHR_MAX to 128 changed nothing, so the
+aggressor never reached its MSHR limit. Victim hits are not held up, so the
+delay is not the bank-input gap of the README's known issues, where waiting
+requests hold the bank's input for every tenant. The specification gives no
+per-tenant share of the remap cache, the lanes or the walker, so no register
+setting isolates a victim there.
+
+In the same run the write tracker checkers of all three aggressor ports fire
+from about 1,000 cycles after the aggressor starts: ``b_not_idle`` (the
+``B`` channel is idle while a finished burst waits) and ``b_within_bound``
+(a finished burst waited up to 856 cycles for its ``B``), and during the
+final drain ``b_in_order`` (a ``B`` for ID 10 before the last beat of its
+oldest burst) on ports 1 and 3. The first of these stops ``make test``. The
+figures above come from the same binary run with
+``+verilator+error+limit+1000000``, so that the run goes on past the
+assertions. None of them fires with the aggressor's writes off or at
+INGRESS_RATE 128. The scoreboard found no wrong data in any of these runs,
+but the aggressor rarely reads back a line it wrote.
 
 Cover points
 ============
