@@ -473,7 +473,12 @@ agree at rest, PROMOTIONS must match the commits and no fault may be logged.
      - 0.9933, 0.9933, 0.9984, 0.9984
      - ``make test SUITE=dv/top TESTS=mig_bandwidth``
 
-Both tests fail on seed 1 and are listed in ``dv/known_issues.txt``.
+Both tests fail on seed 1 and are listed in ``dv/known_issues.txt``. Seed 2
+was run once from the same build, outside ``tests.txt``. ``iso_victim`` kept
+0.9972 of the solo hit rate with a miss latency rise of 4.23 (587.1 cycles over
+138.6), and ``mig_bandwidth`` gave started ratios of 1.0035, 0.9933, 1.0010 and
+1.0001 and committed ratios of 0.9933, 0.9933, 0.9984 and 0.9984, with 131 of
+the remap table line overlaps described below.
 
 ``mig_bandwidth`` meets its figures, but the HBM model logs 115 accesses to a
 remap table line while a write of that line is in flight (44 reads that

@@ -119,8 +119,8 @@ class tb_iso_tests extends tb_tier_tests;
   // One cycle of the victim: retire finished accesses into the phase, then keep its reads going
   function void victim_step();
     tb_axi_master port = env.dev[0];
-    int unsigned reads_open = 0;
-    int unsigned writes_open = 0;
+    int unsigned  reads_open = 0;
+    int unsigned  writes_open = 0;
     for (int i = victim_open.size() - 1; i >= 0; i--) begin
       tb_axi_txn txn = victim_open[i];
       if (!txn.done) begin
@@ -132,7 +132,8 @@ class tb_iso_tests extends tb_tier_tests;
       if (victim_phase_of[txn.uid] != null) begin
         tb_iso_phase phase = victim_phase_of[txn.uid];
         if (txn.write) phase.writes++;
-        else phase.add_read(txn.finish - victim_queued[txn.uid], txn.finish - txn.issue, slow_limit);
+        else
+          phase.add_read(txn.finish - victim_queued[txn.uid], txn.finish - txn.issue, slow_limit);
       end
       victim_queued.delete(txn.uid);
       victim_phase_of.delete(txn.uid);
@@ -171,7 +172,6 @@ class tb_iso_tests extends tb_tier_tests;
     end
   endtask
 
-  // A measured phase of the victim, with the tenant counters read around it
   // Reads of the remap table lines that hold the victim's entries, as the HBM model counts them
   function longint unsigned victim_table_reads();
     bit seen[longint unsigned];
@@ -185,6 +185,7 @@ class tb_iso_tests extends tb_tier_tests;
     return total;
   endfunction
 
+  // A measured phase of the victim, with the tenant counters read around it
   task victim_measure(tb_iso_phase phase, int unsigned length);
     longint unsigned hits_before;
     longint unsigned misses_before;
@@ -205,7 +206,7 @@ class tb_iso_tests extends tb_tier_tests;
     victim_phase = phase;
     env.cycles(length);
     victim_phase = null;
-    phase.last = env.now;
+    phase.last   = env.now;
     foreach (env.ddr[p]) begin
       ddr_reads += env.ddr[p].reads;
       ddr_writes += env.ddr[p].writes;
@@ -255,7 +256,9 @@ class tb_iso_tests extends tb_tier_tests;
         longint unsigned page;
         do begin
           page = (fresh_page() & ~64'h3F) | longint'(group);
-        end while (used_groups.exists(page / ENTRIES_PER_TABLE_LINE));
+        end while (used_groups.exists(
+            page / ENTRIES_PER_TABLE_LINE
+        ));
         pages.push_back(page);
         used_groups[page/ENTRIES_PER_TABLE_LINE] = 1;
       end
@@ -324,29 +327,39 @@ class tb_iso_tests extends tb_tier_tests;
     if (solo.hits + solo.misses == 0 || solo.slow_reads < 100 || shared.slow_reads == 0) begin
       tb_log::error($sformatf(
                     "iso_victim: too little to measure (solo accesses %0d, slow reads %0d solo %0d shared)",
-                    solo.hits + solo.misses, solo.slow_reads, shared.slow_reads));
+                    solo.hits + solo.misses,
+                    solo.slow_reads,
+                    shared.slow_reads
+                    ));
       return;
     end
     hit_ratio = shared.hit_rate() / solo.hit_rate();
     latency_ratio = shared.mean_miss_latency() / solo.mean_miss_latency();
-    $display("iso_victim hit_rate_kept=%0.4f (target at least %0.2f) miss_latency_rise=%0.4f (target at most %0.2f)",
-             hit_ratio, ISO_HIT_RATE_KEPT, latency_ratio, ISO_MISS_LATENCY_RISE);
+    $display(
+        "iso_victim hit_rate_kept=%0.4f (target at least %0.2f) miss_latency_rise=%0.4f (target at most %0.2f)",
+        hit_ratio, ISO_HIT_RATE_KEPT, latency_ratio, ISO_MISS_LATENCY_RISE);
     tb_log::check(hit_ratio >= ISO_HIT_RATE_KEPT, $sformatf(
                   "victim hit rate %0.4f with the aggressor is %0.4f of its solo %0.4f, below %0.2f",
-                  shared.hit_rate(), hit_ratio, solo.hit_rate(), ISO_HIT_RATE_KEPT));
+                  shared.hit_rate(),
+                  hit_ratio,
+                  solo.hit_rate(),
+                  ISO_HIT_RATE_KEPT
+                  ));
     tb_log::check(latency_ratio <= ISO_MISS_LATENCY_RISE, $sformatf(
                   "victim mean miss latency %0.1f with the aggressor is %0.4f of its solo %0.1f, above %0.2f",
-                  shared.mean_miss_latency(), latency_ratio, solo.mean_miss_latency(),
-                  ISO_MISS_LATENCY_RISE));
+                  shared.mean_miss_latency(),
+                  latency_ratio,
+                  solo.mean_miss_latency(),
+                  ISO_MISS_LATENCY_RISE
+                  ));
     expect_no_faults();
   endtask
 
   // -------------------------------------------------------------------------
   // Migration bandwidth
 
-  // Each port reads eight fresh lines of a fresh page after another, so that every page crosses
-  task page_stream(int port, int unsigned tenant, longint unsigned first_page,
-                   int unsigned stride);
+  // Eight untouched lines of one page after another, so every page crosses the threshold
+  task page_stream(int port, int unsigned tenant, longint unsigned first_page, int unsigned stride);
     longint unsigned page = first_page;
     int unsigned index = 0;
     tb_axi_txn open[$];
@@ -355,8 +368,8 @@ class tb_iso_tests extends tb_tier_tests;
       for (int i = open.size() - 1; i >= 0; i--) if (open[i].done) open.delete(i);
       while (!stream_stop && open.size() < 8) begin
         // Lines 0, 9, 18 and so on, two in every bank
-        open.push_back(env.dev[port].read_line(page_line(page, 9 * index), AXI_ID_W'(pick(8)),
-                                               AXI_USER_W'(tenant)));
+        open.push_back(env.dev[port].read_line(
+                       page_line(page, 9 * index), AXI_ID_W'(pick(8)), AXI_USER_W'(tenant)));
         index++;
         if (index == 8) begin
           index = 0;
@@ -386,8 +399,11 @@ class tb_iso_tests extends tb_tier_tests;
     foreach (first_pages[p]) begin
       first_pages[p] = stream_base + p * (STREAM_PAGES + 1000);
     end
-    for (longint unsigned g = stream_base / ENTRIES_PER_TABLE_LINE;
-         g < (stream_base + 5 * STREAM_PAGES) / ENTRIES_PER_TABLE_LINE; g++) begin
+    for (
+        longint unsigned g = stream_base / ENTRIES_PER_TABLE_LINE;
+        g < (stream_base + 5 * STREAM_PAGES) / ENTRIES_PER_TABLE_LINE;
+        g++
+    ) begin
       used_groups[g] = 1;
     end
 
@@ -412,13 +428,14 @@ class tb_iso_tests extends tb_tier_tests;
         env.cycles(warm_cycles);
         window_start = env.now;
         env.cycles(MIG_WINDOW);
-        window_end = env.now;
+        window_end  = env.now;
         stream_stop = 1;
       end
     join
 
-    // Per tenant: operations started (frame taken, the tokens are charged at the start) and
-    // commits, both in the window
+    // Per tenant, operations started and commits in the window. The tokens are charged at the
+    // start, and the frame table write that hands over the frame is the first sign of it at the
+    // ports.
     foreach (tenants[p]) begin
       int unsigned tenant = tenants[p];
       longint unsigned starts = 0;
@@ -429,8 +446,7 @@ class tb_iso_tests extends tb_tier_tests;
       foreach (env.ctx.tiers.frame_events[i]) begin
         tb_frame_event_t item = env.ctx.tiers.frame_events[i];
         if (item.at >= window_start && item.at < window_end && item.new_entry[FRAME_VALID]
-            && item.new_entry[29:26] == tenant
-            && (!item.old_entry[FRAME_VALID] || item.old_entry != item.new_entry)) begin
+            && !item.old_entry[FRAME_VALID] && item.new_entry[29:26] == tenant) begin
           starts++;
         end
       end
@@ -445,16 +461,26 @@ class tb_iso_tests extends tb_tier_tests;
       commit_ratio = real'(64 * commits) / budget;
       $display(
           "mig_bandwidth tenant %0d: MIG_RATE %0d MIG_DEPTH %0d, budget=%0.0f lines in %0d cycles, measured=%0d lines started (ratio=%0.4f), %0d lines committed (ratio %0.4f)",
-          tenant, rates[p], depths[p], budget, window_end - window_start, 64 * starts,
-          start_ratio, 64 * commits, commit_ratio);
-      tb_log::check(start_ratio >= 1.0 - MIG_BUDGET_TOLERANCE
-                    && start_ratio <= 1.0 + MIG_BUDGET_TOLERANCE, $sformatf(
-                    "tenant %0d started %0d lines of migration, %0.4f of its budget %0.0f",
-                    tenant, 64 * starts, start_ratio, budget));
-      tb_log::check(commit_ratio >= 1.0 - MIG_BUDGET_TOLERANCE
-                    && commit_ratio <= 1.0 + MIG_BUDGET_TOLERANCE, $sformatf(
-                    "tenant %0d committed %0d lines of migration, %0.4f of its budget %0.0f",
-                    tenant, 64 * commits, commit_ratio, budget));
+          tenant, rates[p], depths[p], budget, window_end - window_start, 64 * starts, start_ratio,
+          64 * commits, commit_ratio);
+      tb_log::check(
+          start_ratio >= 1.0 - MIG_BUDGET_TOLERANCE && start_ratio <= 1.0 + MIG_BUDGET_TOLERANCE,
+          $sformatf(
+          "tenant %0d started %0d lines of migration, %0.4f of its budget %0.0f",
+          tenant,
+          64 * starts,
+          start_ratio,
+          budget
+          ));
+      tb_log::check(
+          commit_ratio >= 1.0 - MIG_BUDGET_TOLERANCE && commit_ratio <= 1.0 + MIG_BUDGET_TOLERANCE,
+          $sformatf(
+          "tenant %0d committed %0d lines of migration, %0.4f of its budget %0.0f",
+          tenant,
+          64 * commits,
+          commit_ratio,
+          budget
+          ));
     end
 
     // At rest, tables and counters
@@ -464,9 +490,13 @@ class tb_iso_tests extends tb_tier_tests;
     check_migration_counters();
     env.read_faults(faults);
     foreach (faults[i]) begin
-      tb_log::error($sformatf("unexpected fault %s source %0d tenant %0d line %h",
-                              faults[i].kind.name(), faults[i].source, faults[i].tenant,
-                              faults[i].line));
+      tb_log::error($sformatf(
+                    "unexpected fault %s source %0d tenant %0d line %h",
+                    faults[i].kind.name(),
+                    faults[i].source,
+                    faults[i].tenant,
+                    faults[i].line
+                    ));
     end
   endtask
 endclass
