@@ -482,20 +482,31 @@ the remap table line overlaps described below.
 
 ``mig_bandwidth`` meets its figures, but the HBM model logs 115 accesses to a
 remap table line while a write of that line is in flight (44 reads that
-arrive during a write, 71 writes that arrive during another access). Each
-write is a promotion's commit, and the other access reads the same table
-line for a neighboring page of the same tenant, by a walk or by the engine's
-own entry read (the ports do not show which). The specification allows no
-such overlap. With ``+PAGE_STRIDE=16`` the same run passes with no such
+arrive during a write, 71 writes that arrive during another access). A run
+with ``+TRACE_TIERS`` shows that the writes are promotion commits, and the
+other access reads the same table line for another page of that line, by a
+walk or by the engine's entry read (the ports do not show which). The
+specification allows no such overlap. With ``+PAGE_STRIDE=16`` the same run passes with no such
 error, and its figures are 1.0035, 0.9933, 1.0010 and 1.0001 started and
 1.0035, 0.9984, 0.9984 and 1.0001 committed.
+
+``mig_table_line`` reproduces the overlap in a few thousand cycles. Sixteen
+pages of one remap table line, four for each of tenants 2 to 5, are each
+filled eight times at once with a threshold of 8, so all sixteen cross, find a
+place in their tenant's queue and promote. The test then checks that all
+sixteen reached HBM, the tables at rest, PROMOTIONS, a read-back of four of
+the pages from their frames and an empty fault queue. On seed 1 (``make test
+SUITE=dv/top TESTS=mig_table_line``) every page promotes and every check of
+data, tables and counters passes, but the HBM model logs a promotion's
+commit write to the table line while a read of it is in flight, and 250
+cycles later a read of the line while another commit write is in flight.
 
 ``iso_victim`` keeps the victim's hit rate, and its hits stay fast (17.1
 cycles alone, 18.4 shared, the mean of reads up to 100 cycles), but its
 misses take 4.5 times as long. The victim's own translations are never
-walked again (no read of its remap table lines in either phase), so the
+walked again (at most six reads of its remap table lines in a phase), so the
 delay comes from sharing the miss path with the aggressor's misses, not from
-its own. The rise follows the number of pages the aggressor touches. With
+its own. The rise grows with the number of pages the aggressor touches. With
 the aggressor's writes off (``+AGGRESSOR_WRITES=0``) it is 2.81 (390.4
 cycles) over 4,096 aggressor pages and 1.42 (197.4 cycles) over 2,048 pages
 (``+AGGRESSOR_PAGES=2048``), while the aggressor's DDR5 reads rise from 7,017
@@ -503,9 +514,11 @@ to 18,843 in the phase. With INGRESS_RATE 128 and writes on it is 2.45 (340.5
 cycles). Raising the aggressor's MSHR_MAX to 128 changed nothing, so the
 aggressor never reached its MSHR limit. Victim hits are not held up, so the
 delay is not the bank-input gap of the README's known issues, where waiting
-requests hold the bank's input for every tenant. The specification gives no
-per-tenant share of the remap cache, the lanes or the walker, so no register
-setting isolates a victim there.
+requests hold the bank's input for every tenant. The rise falls as the
+aggressor's DDR5 reads rise, so it does not come from memory load, and it
+points at the translation path that all tenants share (lane buffers, remap
+cache and walker). The specification gives no per-tenant share of any of
+them, so no register setting can isolate a victim there.
 
 In the same run the write tracker checkers of all three aggressor ports fire
 from about 1,000 cycles after the aggressor starts: ``b_not_idle`` (the

@@ -100,6 +100,7 @@ class tb_iso_tests extends tb_tier_tests;
     case (name)
       "iso_victim": iso_victim();
       "mig_bandwidth": mig_bandwidth();
+      "mig_table_line": mig_table_line();
       default: super.run_other(name);
     endcase
   endtask
@@ -498,5 +499,50 @@ class tb_iso_tests extends tb_tier_tests;
                     faults[i].line
                     ));
     end
+  endtask
+
+  // Sixteen pages of one remap table line, four for each of four tenants, cross together, so
+  // their entry reads, walks and commits meet on one table line
+  task mig_table_line();
+    int unsigned tenants[4] = '{2, 3, 4, 5};
+    longint unsigned first_page = fresh_page() & ~longint'(ENTRIES_PER_TABLE_LINE - 1);
+    line_t lines[4][$];
+    cycle_t start;
+    int unsigned waited = 0;
+    for (int k = 0; k < ENTRIES_PER_TABLE_LINE; k++) begin
+      preload_page(first_page + k);
+      page_lines(first_page + k, 0, 8, lines[k%4]);
+    end
+
+    env.start_tiered(RESET_FRAME_FIRST, TEST_FRAMES);
+    directed_mode();
+    tier_config(8, 8, TIER_PROMOTE, 0, 0);
+    start = env.now;
+    fork
+      env.sweep(lines[0], tenants[0]);
+      env.sweep(lines[1], tenants[1]);
+      env.sweep(lines[2], tenants[2]);
+      env.sweep(lines[3], tenants[3]);
+    join
+
+    // Every page crosses once and has a place in its tenant's queue, so every page promotes
+    while (env.ctx.tiers.frame_of_page.size() < ENTRIES_PER_TABLE_LINE && waited < 30000) begin
+      env.cycles(100);
+      waited += 100;
+    end
+    $display(
+        "mig_table_line: %0d of %0d pages of table line %h in HBM %0d cycles after the first fill",
+        env.ctx.tiers.frame_of_page.size(), ENTRIES_PER_TABLE_LINE, env.ctx.tiers.remap_line(
+        first_page), env.now - start);
+    tb_log::check(
+        env.ctx.tiers.frame_of_page.size() == ENTRIES_PER_TABLE_LINE, $sformatf(
+        "%0d of %0d pages promoted", env.ctx.tiers.frame_of_page.size(), ENTRIES_PER_TABLE_LINE));
+    env.wait_memory_quiet(500);
+    env.apb.write(REG_TIER_CTRL, 0);
+    env.ctx.tiers.check_at_rest("end of mig_table_line");
+    check_migration_counters();
+    for (int k = 0; k < ENTRIES_PER_TABLE_LINE; k += 5)
+      read_page_back(first_page + k, tenants[k%4]);
+    expect_no_faults();
   endtask
 endclass
