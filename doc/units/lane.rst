@@ -200,6 +200,12 @@ accesses in flight. ``write_done`` pulses with the B, and ``write_err`` is set
 when the B is not OKAY. No fault is logged for it, because the migration
 engine decides what a failed commit means.
 
+The remap checker follows every table access at the unit's memory port from
+request to answer and fails when a read and a write of one line are out
+together. It sees only this unit's accesses. The migration engine reads the
+table on its own memory source, so it has to keep those reads apart from the
+commits and flips that it writes through here.
+
 Migration answers
 -----------------
 
@@ -321,6 +327,14 @@ No access may reach a frame after it was freed.
    * - ``table_write``
      - Table writes under lookup traffic change exactly the entry's four bytes,
        and a failed write reports ``write_err`` and changes nothing.
+   * - ``table_line_race``
+     - 48 fresh table lines. On each, three table writes of random pages of
+       the line go out back to back while every lane looks up pages of the
+       same line, then every page of the line is looked up once more. The
+       memory model fails any second access to a line in flight, every answer
+       is checked against the reference table, and the test fails unless a
+       write was held behind a walk read and a walk behind a write at least
+       once.
    * - ``random``
      - Lookups, shootdowns, table writes and failing lines at random.
    * - ``reset``

@@ -9,7 +9,12 @@ module akm_remap_chk
     input akm_remap_lookup_t [REMAP_SUBBANKS-1:0] hit,
     input logic [NUM_BANKS-1:0][$clog2(REMAP_LANE_FIFO_DEPTH+1)-1:0] queue_count,
     input logic [NUM_BANKS-1:0] head_pop,
-    input logic [NUM_BANKS-1:0] head_valid
+    input logic [NUM_BANKS-1:0] head_valid,
+    input logic mem_req_valid,
+    input logic mem_req_ready,
+    input akm_mem_req_t mem_req,
+    input logic mem_rsp_valid,
+    input akm_mem_rsp_t mem_rsp
 );
 
   // Equal sub-bank latency gives each lane one hit per cycle at most
@@ -35,6 +40,75 @@ module akm_remap_chk
     else $error("%m: lane %0d queue popped while empty", lane);
   end
 
+  // Table accesses in flight, one read per walk and one write
+  // The memory never orders two accesses to one line, so a read and a write
+  // of one table line must never be out together.
+  localparam int unsigned MEM_LINE_W = MEM_ADDR_W - LINE_OFFSET_W;
+
+  logic mem_take;
+  logic [MEM_LINE_W-1:0] take_line;
+  logic [WALK_W-1:0] take_walk;
+  logic [WALK_W-1:0] answer_walk;
+  logic [WALKS-1:0] read_open;
+  logic [WALKS-1:0][MEM_LINE_W-1:0] read_line;
+  logic write_open;
+  logic [MEM_LINE_W-1:0] write_line;
+  logic take_meets_read;
+  logic take_meets_write;
+
+  assign mem_take = mem_req_valid && mem_req_ready;
+  assign take_line = mem_req.addr[MEM_ADDR_W-1:LINE_OFFSET_W];
+  assign take_walk = mem_req.tag[WALK_W-1:0];
+  assign answer_walk = mem_rsp.tag[WALK_W-1:0];
+
+  always_comb begin
+    take_meets_read = 1'b0;
+    for (int walk = 0; walk < WALKS; walk++) begin
+      if (read_open[walk] && (read_line[walk] == take_line)) begin
+        take_meets_read = 1'b1;
+      end
+    end
+  end
+
+  assign take_meets_write = write_open && (write_line == take_line);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_open  <= '0;
+      write_open <= 1'b0;
+      read_line  <= '0;
+      write_line <= '0;
+    end else begin
+      if (mem_rsp_valid && mem_rsp.write) begin
+        write_open <= 1'b0;
+      end else if (mem_rsp_valid) begin
+        read_open[answer_walk] <= 1'b0;
+      end
+      if (mem_take && mem_req.write) begin
+        write_open <= 1'b1;
+        write_line <= take_line;
+      end else if (mem_take) begin
+        read_open[take_walk] <= 1'b1;
+        read_line[take_walk] <= take_line;
+      end
+    end
+  end
+
+  table_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_take && mem_req.write |-> !write_open && !take_meets_read)
+  else $error("%m: table write of line %h meets an access in flight", take_line);
+
+  table_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_take && !mem_req.write |-> !read_open[take_walk] && !take_meets_write)
+  else $error("%m: table read of line %h meets an access in flight", take_line);
+
+  table_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_rsp_valid |-> (mem_rsp.write ? write_open : read_open[answer_walk]))
+  else $error("%m: table answer with tag %h matches nothing in flight", mem_rsp.tag);
+
 endmodule
 
 bind akm_remap akm_remap_chk u_akm_remap_chk (
@@ -44,5 +118,10 @@ bind akm_remap akm_remap_chk u_akm_remap_chk (
     .hit(hit),
     .queue_count(queue_count),
     .head_pop(head_pop),
-    .head_valid(head_valid)
+    .head_valid(head_valid),
+    .mem_req_valid(mem.req_valid),
+    .mem_req_ready(mem.req_ready),
+    .mem_req(mem.req),
+    .mem_rsp_valid(mem.rsp_valid),
+    .mem_rsp(mem.rsp)
 );

@@ -1,6 +1,7 @@
 // Remap unit testbench: four lanes of lookups against a reference page table
 module tb_remap;
   import akm_pkg::*;
+  import akm_lane_pkg::*;
   import tb_mem_pkg::*;
 
   localparam int unsigned SLOTS = 1 << REMAP_TAG_W;
@@ -268,6 +269,24 @@ module tb_remap;
       write_dones++;
       write_done_seen = 1'b1;
       write_err_seen  = mig.write_err;
+    end
+  end
+
+  // Waits on one table line, counted to show that a test reaches them
+  int unsigned write_wait_cycles;
+  int unsigned walk_wait_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_walker.write_held && dut.u_walker.write_blocked) begin
+        write_wait_cycles++;
+      end
+      for (int walk = 0; walk < WALKS; walk++) begin
+        if ((dut.u_walker.walk_state[walk] == WALK_SEND) && dut.u_walker.write_busy
+            && (dut.u_walker.walk_line[walk] == dut.u_walker.write_line)) begin
+          walk_wait_cycles++;
+        end
+      end
     end
   end
 
@@ -591,6 +610,64 @@ module tb_remap;
     end
   endtask
 
+  // Table writes and walks of one table line back to back. Every round uses a
+  // fresh line, so the first lookups of it walk.
+  task automatic test_table_line_race();
+    bit [25:0] base_page;
+    bit [25:0] pages[$];
+    bit failed;
+    int unsigned writes_before;
+
+    min_latency = 20;
+    max_latency = 90;
+    set_limits(SLOTS);
+    writes_before = write_dones;
+    for (int round = 0; round < 48; round++) begin
+      base_page = random_page() & ~26'hF;
+      for (int index = 0; index < 16; index++) begin
+        define_page(base_page + 26'(index), random_entry());
+      end
+
+      fork
+        begin
+          repeat ($urandom_range(24)) @(posedge clk);
+          for (int count = 0; count < 3; count++) begin
+            table_write(base_page + 26'($urandom_range(15)), random_entry(), failed);
+          end
+        end
+        begin
+          for (int step = 0; step < 8; step++) begin
+            for (int lane = 0; lane < NUM_BANKS; lane++) begin
+              lane_list[lane].push_back(base_page + 26'($urandom_range(15)));
+            end
+            repeat ($urandom_range(30)) @(posedge clk);
+          end
+        end
+      join
+      wait_idle(20000);
+
+      // Settled: every page of the line answers its newest entry
+      pages = {};
+      for (int index = 0; index < 16; index++) begin
+        pages.push_back(base_page + 26'(index));
+      end
+      shuffle_into_lanes(pages);
+      wait_idle(20000);
+    end
+
+    $display("table_line_race: %0d table writes, %0d cycles of a write held behind a walk read,",
+             write_dones - writes_before, write_wait_cycles);
+    $display("table_line_race: %0d cycles of a walk held behind a table write", walk_wait_cycles);
+    if (write_dones - writes_before != 48 * 3) begin
+      $display("ERROR %0d write_done pulses for %0d writes", write_dones - writes_before, 48 * 3);
+      errors++;
+    end
+    if ((write_wait_cycles == 0) || (walk_wait_cycles == 0)) begin
+      $display("ERROR the rounds never held a write behind a read or a walk behind a write");
+      errors++;
+    end
+  endtask
+
   task automatic run_random(input int unsigned length);
     bit [25:0] page;
     bit failed;
@@ -668,6 +745,8 @@ module tb_remap;
     rst_n = 1'b0;
     cycle = 0;
     errors = 0;
+    write_wait_cycles = 0;
+    walk_wait_cycles = 0;
     cycle_limit = 400000;
     fast_limit = 20;
     random_pages = 1'b0;
@@ -703,6 +782,7 @@ module tb_remap;
       "shootdown_race": test_shootdown_race();
       "walk_error": test_walk_error();
       "table_write": test_table_write();
+      "table_line_race": test_table_line_race();
       "random": test_random();
       "reset": test_reset();
       default: begin
