@@ -12,9 +12,12 @@ module akm_remap_chk
     input logic [NUM_BANKS-1:0] head_valid,
     input logic mem_req_valid,
     input logic mem_req_ready,
-    input akm_mem_req_t mem_req,
+    input logic mem_req_write,
+    input logic [MEM_ADDR_W-LINE_OFFSET_W-1:0] mem_req_line,
+    input logic [WALK_W-1:0] mem_req_walk,
     input logic mem_rsp_valid,
-    input akm_mem_rsp_t mem_rsp
+    input logic mem_rsp_write,
+    input logic [WALK_W-1:0] mem_rsp_walk
 );
 
   // Equal sub-bank latency gives each lane one hit per cycle at most
@@ -46,9 +49,6 @@ module akm_remap_chk
   localparam int unsigned MEM_LINE_W = MEM_ADDR_W - LINE_OFFSET_W;
 
   logic mem_take;
-  logic [MEM_LINE_W-1:0] take_line;
-  logic [WALK_W-1:0] take_walk;
-  logic [WALK_W-1:0] answer_walk;
   logic [WALKS-1:0] read_open;
   logic [WALKS-1:0][MEM_LINE_W-1:0] read_line;
   logic write_open;
@@ -57,20 +57,17 @@ module akm_remap_chk
   logic take_meets_write;
 
   assign mem_take = mem_req_valid && mem_req_ready;
-  assign take_line = mem_req.addr[MEM_ADDR_W-1:LINE_OFFSET_W];
-  assign take_walk = mem_req.tag[WALK_W-1:0];
-  assign answer_walk = mem_rsp.tag[WALK_W-1:0];
 
   always_comb begin
     take_meets_read = 1'b0;
     for (int walk = 0; walk < WALKS; walk++) begin
-      if (read_open[walk] && (read_line[walk] == take_line)) begin
+      if (read_open[walk] && (read_line[walk] == mem_req_line)) begin
         take_meets_read = 1'b1;
       end
     end
   end
 
-  assign take_meets_write = write_open && (write_line == take_line);
+  assign take_meets_write = write_open && (write_line == mem_req_line);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -79,35 +76,35 @@ module akm_remap_chk
       read_line  <= '0;
       write_line <= '0;
     end else begin
-      if (mem_rsp_valid && mem_rsp.write) begin
+      if (mem_rsp_valid && mem_rsp_write) begin
         write_open <= 1'b0;
       end else if (mem_rsp_valid) begin
-        read_open[answer_walk] <= 1'b0;
+        read_open[mem_rsp_walk] <= 1'b0;
       end
-      if (mem_take && mem_req.write) begin
+      if (mem_take && mem_req_write) begin
         write_open <= 1'b1;
-        write_line <= take_line;
+        write_line <= mem_req_line;
       end else if (mem_take) begin
-        read_open[take_walk] <= 1'b1;
-        read_line[take_walk] <= take_line;
+        read_open[mem_req_walk] <= 1'b1;
+        read_line[mem_req_walk] <= mem_req_line;
       end
     end
   end
 
   table_write_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_take && mem_req.write |-> !write_open && !take_meets_read)
-  else $error("%m: table write of line %h meets an access in flight", take_line);
+      mem_take && mem_req_write |-> !write_open && !take_meets_read)
+  else $error("%m: table write of line %h meets an access in flight", mem_req_line);
 
   table_read_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_take && !mem_req.write |-> !read_open[take_walk] && !take_meets_write)
-  else $error("%m: table read of line %h meets an access in flight", take_line);
+      mem_take && !mem_req_write |-> !read_open[mem_req_walk] && !take_meets_write)
+  else $error("%m: table read of line %h meets an access in flight", mem_req_line);
 
   table_answer_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_rsp_valid |-> (mem_rsp.write ? write_open : read_open[answer_walk]))
-  else $error("%m: table answer with tag %h matches nothing in flight", mem_rsp.tag);
+      mem_rsp_valid |-> (mem_rsp_write ? write_open : read_open[mem_rsp_walk]))
+  else $error("%m: table answer for walk %0d matches nothing in flight", mem_rsp_walk);
 
 endmodule
 
@@ -121,7 +118,10 @@ bind akm_remap akm_remap_chk u_akm_remap_chk (
     .head_valid(head_valid),
     .mem_req_valid(mem.req_valid),
     .mem_req_ready(mem.req_ready),
-    .mem_req(mem.req),
+    .mem_req_write(mem.req.write),
+    .mem_req_line(mem.req.addr[akm_pkg::MEM_ADDR_W-1:akm_pkg::LINE_OFFSET_W]),
+    .mem_req_walk(mem.req.tag[akm_lane_pkg::WALK_W-1:0]),
     .mem_rsp_valid(mem.rsp_valid),
-    .mem_rsp(mem.rsp)
+    .mem_rsp_write(mem.rsp.write),
+    .mem_rsp_walk(mem.rsp.tag[akm_lane_pkg::WALK_W-1:0])
 );
