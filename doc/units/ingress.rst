@@ -165,6 +165,18 @@ reserved twice, that bank returns land only in waiting slots, that an array
 is never read and written at one slot in the same cycle, and that R beats and
 B responses leave in request order per ID.
 
+The write tracker's checker lists every burst under its ID from AW to B and
+asserts that a B goes only to the oldest burst of its ID, only after the last
+line of that burst was acknowledged by its bank, and with the worst response
+of its lines. A finished burst must get its B within WR_SLOTS + 2 cycles with
+BREADY high, because the round-robin pick serves at most 31 other finished
+heads before it and the B queue holds two. Completions are matched to bursts
+by slot and ID, never by a short burst number. A burst held up by a slow bank
+acknowledgement can outlive hundreds of later bursts of other IDs on its port
+(over 700 in the write stream test below), so an 8-bit number would wrap and
+mark the slow burst done early. That is what made the checker fire falsely
+under a full-rate write stream.
+
 The regulator's checker asserts that a tenant's grants never exceed the
 whole tokens left after the previous cycle's grants, that a bucket never
 holds more than its depth, that unregulated tenants are never charged or
@@ -203,4 +215,27 @@ random                 random tenants per request, rates, depths, demand and
                        ready, with the configuration rewritten 10 times
 reset_midtraffic       five resets under random traffic, with requests in the
                        first cycle after each
+=====================  ======================================================
+
+Write stream tests
+------------------
+
+The testbench in ``dv/unit/ingress/wstream`` runs the four ports against the
+regulator, the crossbar and the bank models for 40,000 cycles with 85% writes,
+all single-beat full-line bursts on random IDs. Most pages belong to tenant 9,
+whose bucket is set to INGRESS_RATE 256 and depth 64, so the bucket holds
+requests back in most cycles. A delay stage between the banks and the ports
+holds 1% or 2% of write acknowledgements for 800 to 1,600 cycles, so some
+bursts stay open while hundreds of others finish around them. The testbench
+follows every burst from AW through its line requests and bank
+acknowledgements using only the port pins and the bank returns, and fails a B
+that arrives before the last acknowledgement of the oldest burst of its ID.
+The masters check data, response and per-ID order as in the main testbench.
+
+=====================  ======================================================
+Test                   What it checks
+=====================  ======================================================
+write_stream           64 IDs, 2% slow acknowledgements, and some burst stays
+                       open across at least 300 later bursts of its port
+write_stream_few_ids   the same with 8 IDs and 1% slow acknowledgements
 =====================  ======================================================

@@ -26,23 +26,27 @@ module akm_wtrack_sva
   localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
   localparam int unsigned WAIT_LIMIT = WR_SLOTS + OUT_DEPTH + 1;
 
-  // Serial numbers wrap, and far fewer bursts than this are ever live
-  localparam int unsigned SERIAL_W = 8;
-  localparam int unsigned SERIALS = 1 << SERIAL_W;
+  typedef struct packed {
+    logic [WR_SLOT_W-1:0] slot;
+    logic done;
+    logic [1:0] resp;
+  } burst_t;
 
-  // Every burst gets a serial number at its AW. A slot may be handed out
-  // again while the B of its last burst still waits in the output queue, so
-  // completion and response are kept per burst, not per slot. The head of
+  // Bursts wait under their ID from AW to B. A slot may be handed out again
+  // while the B of its last burst still waits in the output queue, so a
+  // finished slot marks the one burst listed on it that is not yet done.
+  // We match on the slot and not on a wrapping burst number, because a burst
+  // with a slow bank acknowledgement can outlive any number of later bursts
+  // of other IDs and a reused number would mark it done early. The head of
   // every ID is kept in flops so that no combinational block reads a queue.
-  // A burst is seen as done one cycle after its last beat, which is still
-  // no later than the earliest B the tracker can send.
+  // A burst is seen as done one cycle after its last beat, which is still no
+  // later than the earliest B the tracker can send.
   int unsigned owed[WR_SLOTS];
   logic [1:0] resp[WR_SLOTS];
-  logic [SERIAL_W-1:0] slot_serial[WR_SLOTS];
-  logic [SERIAL_W-1:0] next_serial;
-  logic [SERIALS-1:0] burst_done;
-  logic [1:0] burst_resp[SERIALS];
-  logic [SERIAL_W-1:0] bursts[NUM_IDS][$];
+  logic [AXI_ID_W-1:0] slot_id[WR_SLOTS];
+  logic [WR_SLOTS-1:0] slot_finished;
+  logic [WR_SLOTS-1:0] finish_unmatched;
+  burst_t bursts[NUM_IDS][$];
   logic [NUM_IDS-1:0] listed;
   logic [NUM_IDS-1:0] head_done;
   logic [1:0] head_resp[NUM_IDS];
@@ -84,6 +88,7 @@ module akm_wtrack_sva
 
   always_ff @(posedge clk) begin
     logic [1:0] final_resp;
+    logic matched;
 
     if (!rst_n) begin
       for (int i = 0; i < int'(NUM_IDS); i++) begin
@@ -93,12 +98,28 @@ module akm_wtrack_sva
       for (int w = 0; w < int'(WR_SLOTS); w++) begin
         owed[w] <= 0;
       end
-      burst_done <= '0;
-      next_serial <= '0;
+      slot_finished <= '0;
+      finish_unmatched <= '0;
       listed <= '0;
       head_done <= '0;
       due_before <= '0;
     end else begin
+      // Bursts whose last beat came in last cycle
+      for (int w = 0; w < int'(WR_SLOTS); w++) begin
+        matched = 1'b0;
+        if (slot_finished[w]) begin
+          foreach (bursts[slot_id[w]][k]) begin
+            if (!matched && !bursts[slot_id[w]][k].done
+                && (bursts[slot_id[w]][k].slot == WR_SLOT_W'(w))) begin
+              bursts[slot_id[w]][k].done = 1'b1;
+              bursts[slot_id[w]][k].resp = resp[w];
+              matched = 1'b1;
+            end
+          end
+        end
+        finish_unmatched[w] <= slot_finished[w] && !matched;
+      end
+
       // Beats in, and a burst is done with its last beat
       for (int w = 0; w < int'(WR_SLOTS); w++) begin
         final_resp = resp[w];
@@ -106,10 +127,9 @@ module akm_wtrack_sva
           final_resp = AXI_RESP_SLVERR;
         end
         resp[w] <= final_resp;
+        slot_finished[w] <= (owed[w] != 0) && (owed[w] <= done_beats[w]);
         if ((owed[w] != 0) && (owed[w] <= done_beats[w])) begin
           owed[w] <= 0;
-          burst_done[slot_serial[w]] <= 1'b1;
-          burst_resp[slot_serial[w]] <= final_resp;
         end else if (owed[w] != 0) begin
           owed[w] <= owed[w] - done_beats[w];
         end
@@ -132,16 +152,14 @@ module akm_wtrack_sva
       if (alloc) begin
         owed[free_slot] <= int'(alloc_beats);
         resp[free_slot] <= alloc_decerr ? AXI_RESP_DECERR : AXI_RESP_OKAY;
-        slot_serial[free_slot] <= next_serial;
-        burst_done[next_serial] <= 1'b0;
-        bursts[alloc_id].push_back(next_serial);
-        next_serial <= next_serial + 1'b1;
+        slot_id[free_slot] <= alloc_id;
+        bursts[alloc_id].push_back('{slot: free_slot, done: 1'b0, resp: AXI_RESP_OKAY});
       end
 
       for (int i = 0; i < int'(NUM_IDS); i++) begin
         listed[i] <= (bursts[i].size() != 0);
-        head_done[i] <= (bursts[i].size() != 0) && burst_done[bursts[i][0]];
-        head_resp[i] <= (bursts[i].size() != 0) ? burst_resp[bursts[i][0]] : AXI_RESP_OKAY;
+        head_done[i] <= (bursts[i].size() != 0) && bursts[i][0].done;
+        head_resp[i] <= (bursts[i].size() != 0) ? bursts[i][0].resp : AXI_RESP_OKAY;
       end
     end
   end
@@ -150,6 +168,10 @@ module akm_wtrack_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc |-> free_slot_valid && owed[free_slot] == 0)
   else $error("%m: slot %0d handed out with %0d beats still owed", free_slot, owed[free_slot]);
+
+  finish_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_unmatched == '0)
+  else $error("%m: a slot finished a burst that is not listed under its ID");
 
   b_has_burst :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> listed[b_id])
