@@ -11,15 +11,10 @@ module tb_wstream;
   localparam logic [TOKEN_W-1:0] DEPTH = TOKEN_W'(64);
   localparam int unsigned HEAVY_PERCENT = 75;
 
-  // A burst must live across this many later write bursts of its own port,
-  // past the 256 that an 8-bit burst number would tell apart
-  localparam int unsigned SPAN_TARGET = 300;
-
   typedef struct {
     int unsigned beats;
     int unsigned requests;
     int unsigned acks;
-    longint unsigned serial;
   } burst_record_t;
 
   logic clk;
@@ -31,6 +26,8 @@ module tb_wstream;
   int unsigned slow_percent;
   int unsigned slow_min;
   int unsigned slow_max;
+  longint unsigned span_target;
+  bit expect_slots_full;
 
   // Flat AXI4 ports, as at the top level
   logic [NUM_DEV_PORTS-1:0][AXI_ID_W-1:0] awid;
@@ -237,6 +234,7 @@ module tb_wstream;
   longint unsigned longest_span;
   longint unsigned held_cycles;
   longint unsigned write_bursts;
+  longint unsigned slots_full_cycles;
 
   for (genvar p = 0; p < NUM_DEV_PORTS; p++) begin : g_monitor
     burst_record_t records[longint unsigned];
@@ -265,15 +263,13 @@ module tb_wstream;
         if (port_req[p].valid && !regulated_req[p].valid) begin
           held_cycles++;
         end
+        if (!g_port[p].u_ingress.wslot_free_any) begin
+          slots_full_cycles++;
+        end
 
         // Address in
         if (awvalid[p] && awready[p]) begin
-          records[next_serial] = '{
-              beats: int'(awlen[p]) + 1,
-              requests: 0,
-              acks: 0,
-              serial: next_serial
-          };
+          records[next_serial] = '{beats: int'(awlen[p]) + 1, requests: 0, acks: 0};
           open_by_id[awid[p]].push_back(next_serial);
           next_serial++;
           write_bursts++;
@@ -392,10 +388,19 @@ module tb_wstream;
     slow_min = 800;
     slow_max = 1600;
     case (name)
-      "write_stream": id_count = 64;
+      // Some burst must outlive the 256 later bursts of its port that an
+      // 8-bit burst number can tell apart
+      "write_stream": begin
+        id_count = 64;
+        span_target = 300;
+        expect_slots_full = 0;
+      end
+      // A slow burst holds its ID, so its followers soon take every slot
       "write_stream_few_ids": begin
         id_count = 8;
         slow_percent = 1;
+        span_target = 0;
+        expect_slots_full = 1;
       end
       default: $fatal(1, "unknown test %s", name);
     endcase
@@ -439,8 +444,12 @@ module tb_wstream;
     $display("%0d write bursts, %0d slow acknowledgements, %0d request cycles held by the buckets",
              write_bursts, slow_acks(), held_cycles);
     $display("longest burst life: %0d later write bursts on its port", longest_span);
-    if (longest_span < longint'(SPAN_TARGET)) begin
-      fail($sformatf("no burst stayed open across %0d later bursts", SPAN_TARGET));
+    $display("write slots full in %0d port cycles", slots_full_cycles);
+    if (longest_span < span_target) begin
+      fail($sformatf("no burst stayed open across %0d later bursts", span_target));
+    end
+    if (expect_slots_full && slots_full_cycles == 0) begin
+      fail("the write slots never filled");
     end
     if (held_cycles == 0) begin
       fail("the token buckets never held a request");
