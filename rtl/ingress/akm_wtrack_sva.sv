@@ -86,6 +86,8 @@ module akm_wtrack_sva
     end
   end
 
+  // The burst lists are marked in place, like a testbench model
+  // verilator lint_off BLKSEQ
   always_ff @(posedge clk) begin
     logic [1:0] final_resp;
     logic matched;
@@ -163,6 +165,7 @@ module akm_wtrack_sva
       end
     end
   end
+  // verilator lint_on BLKSEQ
 
   alloc_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
