@@ -223,10 +223,10 @@ Write stream tests
 The testbench in ``dv/unit/ingress/wstream`` runs the four ports against the
 regulator, the crossbar and the bank models for 40,000 cycles with 85% writes,
 all single-beat full-line bursts on random IDs. Most pages belong to tenant 9,
-whose bucket is set to INGRESS_RATE 256 and depth 64, so the bucket holds
-requests back in most cycles. A delay stage between the banks and the ports
-holds 1% or 2% of write acknowledgements for 800 to 1,600 cycles, so some
-bursts stay open while hundreds of others finish around them. The testbench
+whose bucket is set to INGRESS_RATE 256 and depth 64, so the bucket often
+holds requests back. A delay stage between the banks and the ports holds 1% or
+2% of write acknowledgements for 800 to 1,600 cycles, so some bursts stay open
+while hundreds of others finish around them. The testbench
 follows every burst from AW through its line requests and bank
 acknowledgements using only the port pins and the bank returns, and fails a B
 that arrives before the last acknowledgement of the oldest burst of its ID.
@@ -237,5 +237,6 @@ Test                   What it checks
 =====================  ======================================================
 write_stream           64 IDs, 2% slow acknowledgements, and some burst stays
                        open across at least 300 later bursts of its port
-write_stream_few_ids   the same with 8 IDs and 1% slow acknowledgements
+write_stream_few_ids   8 IDs and 1% slow acknowledgements, so a slow burst's
+                       followers take every write slot and AW backs up
 =====================  ======================================================
