@@ -17,7 +17,8 @@ module akm_bank
           akm_lane_if.bank      lane,
           akm_wbb_query_if.bank wbb,
           akm_bank_stat_if.bank stat,
-          akm_fault_if.src      fault
+          akm_fault_if.src      fault,
+          akm_flip_if.bank      flip
 );
 
   localparam int unsigned GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
@@ -47,6 +48,7 @@ module akm_bank
   logic [MSHR_W-1:0] fill_req_idx;
   logic [LINE_ADDR_W-1:0] fill_req_line;
   logic [TENANT_W-1:0] fill_req_tenant;
+  logic fill_req_bias_only;
   logic fill_req_take;
   logic wb_issue_valid;
   logic [WBB_W-1:0] wb_issue_idx;
@@ -129,6 +131,7 @@ module akm_bank
       .fill_req_idx(fill_req_idx),
       .fill_req_line(fill_req_line),
       .fill_req_tenant(fill_req_tenant),
+      .fill_req_bias_only(fill_req_bias_only),
       .fill_req_take(fill_req_take),
       .wb_issue_valid(wb_issue_valid),
       .wb_issue_idx(wb_issue_idx),
@@ -154,7 +157,14 @@ module akm_bank
       .wb_fault_take(wb_fault_take),
       .wbb_query_valid(wbb.valid),
       .wbb_query_line(wbb.line),
-      .wbb_query_busy(wbb.busy)
+      .wbb_query_busy(wbb.busy),
+      .fence_valid(flip.fence_valid),
+      .fence_page(flip.fence_page),
+      .flip_wake(flip.wake),
+      .flip_req_valid(flip.req_valid),
+      .flip_req_ready(flip.req_ready),
+      .flip_req_page(flip.req_page),
+      .flip_req_tenant(flip.req_tenant)
   );
 
   // GoAck and snoop results, never refused
@@ -257,6 +267,7 @@ module akm_bank
       lane_push_data.tag = wb_lane_tag(wb_pending_idx);
       lane_push_data.data = wbb_read_data;
     end else begin
+      lane_push_data.bias_only = fill_req_bias_only;
       lane_push_data.line = fill_req_line;
       lane_push_data.tenant = fill_req_tenant;
       lane_push_data.tag = fill_lane_tag(fill_req_idx);

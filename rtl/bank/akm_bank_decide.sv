@@ -43,6 +43,11 @@ module akm_bank_decide
     input logic       data_busy,
     input logic [1:0] data_busy_group,
 
+    // Bias flips: the fence named this op's page in S2, and the bank's flip
+    // request register is taken
+    input logic fenced,
+    input logic flip_req_busy,
+
     output logic done,
     output logic wait_now,
     output akm_wait_e wait_kind,
@@ -76,6 +81,9 @@ module akm_bank_decide
 
     output akm_data_action_t action,
 
+    output logic flip_ask,
+    output logic park_trk,
+
     output logic stat_hit,
     output logic stat_miss,
     output logic probe_done_now,
@@ -103,6 +111,11 @@ module akm_bank_decide
   logic fill_ready;
 
   logic port_conflict;
+  logic host_access;
+  logic hit_bias_known;
+  logic hit_bias_dev;
+  logic fence_park;
+  logic flip_dev;
 
   assign way_probe = is_way_probe_op(op.ctl.op);
   assign line_tag = bank_tag_of(op.ctl.line);
@@ -120,6 +133,24 @@ module akm_bank_decide
   assign probe_line = lookup.probe_line;
 
   assign trk = trk_entry[trk_idx];
+  assign host_access = is_host_access_op(op.ctl.op);
+  assign hit_bias_known = hit && tag_cur.way[hit_way].bias_known;
+  assign hit_bias_dev = hit && tag_cur.way[hit_way].bias_dev;
+  assign flip_dev = op.ctl.op == OP_PRB_FLIP_DEV;
+
+  // Ops that wait while a flip holds their page. Device hits on E or M lines
+  // go on, so the drain can finish.
+  always_comb begin
+    fence_park = 1'b0;
+    if (fenced && !op.fill) begin
+      case (op.ctl.op)
+        OP_H_RDSHARED, OP_H_RDOWN, OP_H_WRLINE: fence_park = 1'b1;
+        OP_DEV_RD: fence_park = !hit;
+        OP_DEV_WR: fence_park = !hit || tag_cur.way[hit_way].state == MESI_S;
+        default: fence_park = 1'b0;
+      endcase
+    end
+  end
   assign trk_hold_idx = trk_idx;
 
   assign pin_idx = wbb_idx[0];
@@ -198,6 +229,8 @@ module akm_bank_decide
     fault.tenant = op.ctl.tenant;
     fault.line = op.ctl.line;
     probe_done_now = 1'b0;
+    flip_ask = 1'b0;
+    park_trk = 1'b0;
     new_trk = '0;
     new_trk.op = op.ctl.op;
     new_trk.src = op.ctl.src;
@@ -266,8 +299,8 @@ module akm_bank_decide
               end else begin
                 trk_update_entry.need_fill = 1'b1;
               end
-            end else if (trk.kind == TRK_SNOOP && op.snoop_dirty && sf_hit && sf_state == HOST_E &&
-                         !hit) begin
+            end else if (trk.kind == TRK_SNOOP && trk.op != OP_PRB_FLIP_DEV && op.snoop_dirty &&
+                         sf_hit && sf_state == HOST_E && !hit) begin
               // Dirty data for a write's snoop of a host owner. The tracker
               // installs it as a modified line and the write, waiting on this
               // tracker, then hits. No buffer entry is needed, so a write-back
@@ -282,6 +315,7 @@ module akm_bank_decide
               sf_new.way[sf_way].lock = 1'b1;
             end else begin
               trk_free_valid = 1'b1;
+              probe_done_now = trk.op == OP_PRB_FLIP_DEV;
               if (op.snoop_dirty && trk.wbb_valid) begin
                 action.wbb_write = 1'b1;
                 action.wbb_idx   = trk.wbb_idx;
@@ -299,7 +333,7 @@ module akm_bank_decide
         end
 
         default: begin
-          if (!op.replay && !op.fill && !is_probe_op(op.ctl.op)) begin
+          if (!op.replay && !op.fill && !op.reissue && !is_probe_op(op.ctl.op)) begin
             stat_hit  = hit;
             stat_miss = !hit;
           end
@@ -339,11 +373,16 @@ module akm_bank_decide
             wait_now  = 1'b1;
             wait_kind = WAIT_PREVIOUS;
 
-          end else if (!op.replay && !op.fill && tail_valid) begin
+          end else if (!op.replay && !op.fill && tail_valid && !is_flip_probe_op(op.ctl.op)) begin
             wait_now = 1'b1;
             wait_kind = WAIT_PREVIOUS;
             wait_prev_valid = 1'b1;
             wait_prev_idx = tail_idx;
+
+          end else if (fence_park) begin
+            // Parked in the replay entry until the flip's wake
+            wait_now  = 1'b1;
+            wait_kind = WAIT_FLIP;
 
           end else if (port_conflict) begin
             // Comes straight back, keeping its tracker if it has one
@@ -361,9 +400,10 @@ module akm_bank_decide
 
           end else if (trk_hit) begin
             // Fill of our own miss
-            if (trk.fill_err && !trk.from_wbb) begin
+            if (trk.fill_err && (!trk.from_wbb || trk.bias_only)) begin
               done = 1'b1;
               trk_free_valid = 1'b1;
+              unpin_valid = trk.from_wbb;
               action.err = 1'b1;
               fault_valid = 1'b1;
               fault.kind = FLT_FILL_ERR;
@@ -378,6 +418,26 @@ module akm_bank_decide
                   action.grant_op = DRSP_GO_ERR;
                 end
               endcase
+            end else if (host_access && trk.bias_dev) begin
+              // Device-biased page: the tracker gives up its filter slot and
+              // pin and keeps the request until the flip's wake
+              done = 1'b1;
+              park_trk = 1'b1;
+              trk_update_valid = 1'b1;
+              trk_update_entry.kind = TRK_PARKED;
+              trk_update_entry.from_wbb = 1'b0;
+              trk_update_entry.need_fill = 1'b0;
+              trk_update_entry.data_arrived = 1'b0;
+              trk_update_entry.bias_only = 1'b0;
+              trk_update_entry.bias_valid = 1'b0;
+              trk_update_entry.woken = 1'b0;
+              unpin_valid = trk.from_wbb;
+              if (sf_hit) begin
+                sf_new.way[sf_way].lock = 1'b0;
+              end
+              flip_ask = !flip_req_busy;
+              fault_valid = flip_ask;
+              fault.kind = FLT_HOST_BIAS;
             end else if (op.ctl.op == OP_H_RDSHARED || op.ctl.op == OP_H_RDOWN) begin
               done = 1'b1;
               trk_hold_valid = 1'b1;
@@ -396,6 +456,9 @@ module akm_bank_decide
               end
               tag_new.way[victim_way].tag = line_tag;
               tag_new.way[victim_way].tenant = op.ctl.tenant;
+              // Snoop data comes from a host copy, so its page is host-biased
+              tag_new.way[victim_way].bias_known = trk.bias_valid || trk.from_payload;
+              tag_new.way[victim_way].bias_dev = trk.bias_dev && !trk.from_payload;
               if (op.ctl.op == OP_DEV_RD) begin
                 if (sf_hit && sf_state == HOST_S) begin
                   tag_new.way[victim_way].state = MESI_S;
@@ -428,6 +491,32 @@ module akm_bank_decide
             end else begin
               wait_now = 1'b1;
             end
+
+          end else if (host_access && hit && !hit_bias_known) begin
+            // Bias unknown: the line leaves the bank, a dirty one through
+            // the buffer, and the request comes back as a miss to learn it
+            wait_now = 1'b1;
+            if (!tag_cur.way[hit_way].dirty) begin
+              wait_ready = 1'b1;
+              tag_new.way[hit_way] = '0;
+            end else if (wbb_ok[0]) begin
+              wait_ready = 1'b1;
+              tag_new.way[hit_way] = '0;
+              claim = claim_at(0, op.ctl.line, tag_cur.way[hit_way].tenant);
+              action.data_read = 1'b1;
+              action.way = hit_way;
+              action.wbb_write = 1'b1;
+              action.wbb_from_ram = 1'b1;
+              action.wbb_idx = claim.idx;
+            end
+
+          end else if (host_access && hit_bias_dev) begin
+            // Device-biased page: ask for a flip to host bias and park
+            wait_now = 1'b1;
+            wait_kind = WAIT_FLIP;
+            flip_ask = !flip_req_busy;
+            fault_valid = flip_ask;
+            fault.kind = FLT_HOST_BIAS;
 
           end else begin
             case (op.ctl.op)
@@ -488,20 +577,21 @@ module akm_bank_decide
                   action.wr_rsp = op.ctl.op == OP_DEV_WR;
                   action.grant = op.ctl.op == OP_H_WRLINE;
                   action.grant_op = DRSP_CMP;
-                end else if (&be) begin
-                  // Full line: allocate without a fill
+                end else if (&be && op.ctl.op == OP_DEV_WR) begin
+                  // Full line: allocate without a fill. Its bias stays
+                  // unknown.
                   if (!victim_dirty || wbb_ok[1]) begin
                     done = 1'b1;
                     tag_new.way[victim_way].tag = line_tag;
                     tag_new.way[victim_way].state = MESI_M;
                     tag_new.way[victim_way].dirty = 1'b1;
                     tag_new.way[victim_way].tenant = op.ctl.tenant;
+                    tag_new.way[victim_way].bias_known = 1'b0;
+                    tag_new.way[victim_way].bias_dev = 1'b0;
                     tag_new.plru = plru_touch(tag_cur.plru, victim_way);
                     action.way = victim_way;
                     action.data_write = 1'b1;
-                    action.wr_rsp = op.ctl.op == OP_DEV_WR;
-                    action.grant = op.ctl.op == OP_H_WRLINE;
-                    action.grant_op = DRSP_CMP;
+                    action.wr_rsp = 1'b1;
                     if (victim_dirty) begin
                       claim = claim_at(1, victim_line, tag_cur.way[victim_way].tenant);
                       action.data_read = 1'b1;
@@ -647,19 +737,60 @@ module akm_bank_decide
                 end
               end
 
+              // A flip probe marks the bank copy with the new bias. To device
+              // bias, a host copy is back-invalidated first by a tracker of
+              // its own, and the probe is done when that snoop is.
+              OP_PRB_FLIP_HOST, OP_PRB_FLIP_DEV: begin
+                if (flip_dev && sf_hit && sf_state != HOST_NONE) begin
+                  if (special_free_any && snoop_room && (sf_state != HOST_E || wbb_ok[0])) begin
+                    done = 1'b1;
+                    trk_alloc_valid = 1'b1;
+                    trk_alloc_idx = special_free_idx;
+                    new_trk.kind = TRK_SNOOP;
+                    new_trk.tenant = sf_cur.way[sf_way].tenant;
+                    new_trk.snoop_op = DSNP_INV;
+                    new_trk.need_snoop = 1'b1;
+                    sf_new.way[sf_way].lock = 1'b1;
+                    if (sf_state == HOST_E) begin
+                      claim = claim_at(0, op.ctl.line, sf_cur.way[sf_way].tenant);
+                      new_trk.wbb_valid = 1'b1;
+                      new_trk.wbb_idx = claim.idx;
+                    end
+                  end else begin
+                    wait_now = 1'b1;
+                  end
+                end else begin
+                  done = 1'b1;
+                  probe_done_now = 1'b1;
+                end
+                if (done && hit) begin
+                  tag_new.way[hit_way].bias_known = 1'b1;
+                  tag_new.way[hit_way].bias_dev = flip_dev;
+                end
+              end
+
               default: begin
                 done = 1'b1;
               end
             endcase
           end
 
-          // New fill tracker: it keeps the request and its payload
+          // New fill tracker: it keeps the request and its payload. A host
+          // request always asks the lane, for the data or, when the data is
+          // in the buffer or the line is written whole, for the bias alone.
           if (trk_alloc_valid && new_trk.kind == TRK_FILL) begin
             new_trk.from_wbb = wbb_hit[0];
             new_trk.wbb_idx = wbb_idx[0];
-            new_trk.need_fill = !wbb_hit[0];
+            new_trk.need_fill = !wbb_hit[0] || host_access;
+            new_trk.bias_only = host_access && (wbb_hit[0] || (op.ctl.op == OP_H_WRLINE && &be));
             pin_valid = wbb_hit[0];
             payload_save = 1'b1;
+          end
+
+          // A parked host request that went again frees its tracker here
+          if (op.reissue) begin
+            trk_free_valid = 1'b1;
+            trk_free_idx = op.trk;
           end
         end
       endcase

@@ -20,6 +20,7 @@ module akm_bank_pick
     input  logic                         retry_valid,
     input  logic         [TRACKER_W-1:0] retry_idx,
     input  akm_req_ctl_t                 retry_ctl,
+    input  logic                         retry_reissue,
     output logic                         retry_allow,
     output logic                         retry_take,
 
@@ -56,6 +57,8 @@ module akm_bank_pick
   logic [2:0] host_inflight;
   logic [1:0] new_inflight;
   logic admit;
+  logic admit_request;
+  logic retry_go;
   logic new_room;
   logic snoop_set_busy;
   logic retry_set_busy;
@@ -82,14 +85,17 @@ module akm_bank_pick
       GRANT_SUM_W'(GRANT_DEPTH);
   assign new_inflight = 2'(new_stages[0]) + 2'(new_stages[1]) + 2'(new_stages[2]);
 
-  // Probes may use the reserved replay entries
+  // Probes may use the reserved replay entries. A parked host request that
+  // goes again is admitted like a new request.
   always_comb begin
     logic [REPLAY_COUNT_W:0] needed;
     needed = (REPLAY_COUNT_W + 1)'(new_inflight);
-    if (!is_probe_op(req.op)) begin
-      needed = needed + (REPLAY_COUNT_W + 1)'(REPLAY_PROBE_RESERVE);
-    end
     admit = (REPLAY_COUNT_W + 1)'(replay_free_count) > needed;
+    admit_request = (REPLAY_COUNT_W + 1)'(replay_free_count) >
+        needed + (REPLAY_COUNT_W + 1)'(REPLAY_PROBE_RESERVE);
+    if (!is_probe_op(req.op)) begin
+      admit = admit_request;
+    end
   end
 
   assign snoop_set_busy = set_busy(bank_set_of(snoop_done.line));
@@ -101,8 +107,9 @@ module akm_bank_pick
   assign take_goack = init_done && goack_valid;
   assign take_snoop = init_done && !goack_valid && snoop_done_valid && !snoop_set_busy;
   assign retry_allow = init_done && !goack_valid && !snoop_done_valid && !slot_block;
-  assign retry_take = retry_valid && !retry_set_busy;
-  assign replay_allow = retry_allow && !retry_valid;
+  assign retry_go = retry_valid && (!retry_reissue || admit_request);
+  assign retry_take = retry_go && !retry_set_busy;
+  assign replay_allow = retry_allow && !retry_go;
   assign replay_take = replay_valid && !replay_set_busy;
   assign new_room = admit && (grant_room || !is_host_src(req.src));
   assign req_ready = replay_allow && !replay_valid && !new_set_busy && new_room;
@@ -129,7 +136,8 @@ module akm_bank_pick
       s0.valid = 1'b1;
       s0.kind = PIPE_REQUEST;
       s0.ctl = retry_ctl;
-      s0.fill = 1'b1;
+      s0.fill = !retry_reissue;
+      s0.reissue = retry_reissue;
       s0.trk = retry_idx;
       s0.writer = 1'b1;
       s0.host = is_host_src(retry_ctl.src);

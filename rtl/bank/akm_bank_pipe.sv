@@ -44,6 +44,7 @@ module akm_bank_pipe
     output logic [     MSHR_W-1:0] fill_req_idx,
     output logic [LINE_ADDR_W-1:0] fill_req_line,
     output logic [   TENANT_W-1:0] fill_req_tenant,
+    output logic                   fill_req_bias_only,
     input  logic                   fill_req_take,
 
     output logic                   wb_issue_valid,
@@ -76,7 +77,15 @@ module akm_bank_pipe
 
     input  logic                   wbb_query_valid,
     input  logic [LINE_ADDR_W-1:0] wbb_query_line,
-    output logic                   wbb_query_busy
+    output logic                   wbb_query_busy,
+
+    input  logic                fence_valid,
+    input  logic [  PAGE_W-1:0] fence_page,
+    input  logic                flip_wake,
+    output logic                flip_req_valid,
+    input  logic                flip_req_ready,
+    output logic [  PAGE_W-1:0] flip_req_page,
+    output logic [TENANT_W-1:0] flip_req_tenant
 );
 
   akm_pipe_op_t s0;
@@ -140,6 +149,7 @@ module akm_bank_pipe
   logic retry_allow;
   logic retry_valid;
   logic [TRACKER_W-1:0] retry_idx;
+  logic retry_reissue;
   logic retry_take;
   logic [TRACKER_W-1:0] fill_req_trk;
   logic fill_rsp_valid;
@@ -209,6 +219,11 @@ module akm_bank_pipe
 
   logic grant_room;
 
+  // Bias flips
+  logic s3_fenced_q;
+  logic flip_ask;
+  logic park_trk;
+
   // Data stages
   logic data_busy;
   logic [1:0] data_busy_group;
@@ -267,13 +282,14 @@ module akm_bank_pipe
       .payload_we(payload_save),
       .payload_waddr(payload_idx),
       .payload_wdata(s3_payload),
-      .payload_re(rst_n && s2.valid && s2.fill),
+      .payload_re(rst_n && s2.valid && (s2.fill || s2.reissue)),
       .payload_raddr(s2.trk[MSHR_W-1:0]),
       .payload_rdata(fill_payload),
       .retry_allow(retry_allow),
       .retry_allow_host(grant_room),
       .retry_valid(retry_valid),
       .retry_idx(retry_idx),
+      .retry_reissue(retry_reissue),
       .retry_take(retry_take),
       .retry_back_valid(s3.valid && s3.fill),
       .retry_back_idx(s3.trk),
@@ -286,6 +302,8 @@ module akm_bank_pipe
       .fill_rsp_idx(fill_rsp_idx),
       .fill_rsp_err(lane_rsp.err),
       .fill_rsp_data(lane_rsp.data),
+      .fill_rsp_bias_dev(lane_rsp.bias_dev),
+      .flip_wake(flip_wake),
       .data_re(rst_n && s2.valid && s2.fill),
       .data_raddr(s2.trk[MSHR_W-1:0]),
       .data_rdata(fill_buffer_data),
@@ -299,6 +317,7 @@ module akm_bank_pipe
   assign fill_req_idx = fill_req_trk[MSHR_W-1:0];
   assign fill_req_line = trk_entry[fill_req_trk].line;
   assign fill_req_tenant = trk_entry[fill_req_trk].tenant;
+  assign fill_req_bias_only = trk_entry[fill_req_trk].bias_only;
   assign snoop_req.opcode = trk_entry[snoop_trk_idx].snoop_op;
   assign snoop_req.line = trk_entry[snoop_trk_idx].line;
 
@@ -329,9 +348,10 @@ module akm_bank_pipe
       .requeue_ready(wait_ready),
       .release_valid(rq_release_valid),
       .release_idx(s3.rq_idx),
-      .trk_event_valid(trk_free_valid),
+      .trk_event_valid(trk_free_valid || park_trk),
       .trk_event_idx(trk_free_idx),
       .resource_event(resource_event),
+      .flip_wake(flip_wake),
       .pick_allow(rq_pick_allow),
       .pick_allow_host(grant_room),
       .pick_valid(rq_pick_valid),
@@ -413,6 +433,7 @@ module akm_bank_pipe
         trk_entry[retry_idx].tenant,
         trk_entry[retry_idx].tag
       }),
+      .retry_reissue(retry_reissue),
       .retry_allow(retry_allow),
       .retry_take(retry_take),
       .replay_valid(rq_pick_valid),
@@ -506,7 +527,9 @@ module akm_bank_pipe
       s3_fill_from_wbb_q <= 1'b0;
       s3_fill_from_payload_q <= 1'b0;
       s3_after_same_set <= 1'b0;
+      s3_fenced_q <= 1'b0;
     end else begin
+      s3_fenced_q <= fence_valid && page_of(s2.ctl.line) == fence_page;
       s3 <= s2;
       s3_after_same_set <= s2.valid && s3.valid && s2.set == s3.set;
       s3_fill_arrived_q <= trk_entry[s2.trk].data_arrived;
@@ -528,7 +551,7 @@ module akm_bank_pipe
   //--------------------------------------------------------------------------
 
   always_comb begin
-    if (s3.fill) begin
+    if (s3.fill || s3.reissue) begin
       s3_payload = fill_payload;
     end else if (s3.replay) begin
       s3_payload = rq_payload;
@@ -562,7 +585,7 @@ module akm_bank_pipe
       .trk_alloc_valid(trk_alloc_valid),
       .trk_alloc_idx(trk_alloc_idx),
       .trk_alloc_line(trk_alloc_entry.line),
-      .rq_insert_valid(rq_insert_valid),
+      .rq_insert_valid(rq_insert_valid && !is_flip_probe_op(s3.ctl.op)),
       .rq_insert_idx(rq_free_idx),
       .claim_alloc_valid(claim.valid && claim.allocate),
       .claim_idx(claim.idx),
@@ -612,6 +635,8 @@ module akm_bank_pipe
       .wbb_free_idx(wbb_free_idx),
       .data_busy(data_busy),
       .data_busy_group(data_busy_group),
+      .fenced(s3_fenced_q),
+      .flip_req_busy(flip_req_valid),
       .done(done),
       .wait_now(wait_now),
       .wait_kind(wait_kind),
@@ -640,6 +665,8 @@ module akm_bank_pipe
       .release_valid(wbb_release_valid),
       .release_idx(wbb_release_idx),
       .action(action),
+      .flip_ask(flip_ask),
+      .park_trk(park_trk),
       .stat_hit(stat_hit),
       .stat_miss(stat_miss),
       .probe_done_now(probe_done_now),
@@ -648,6 +675,21 @@ module akm_bank_pipe
   );
 
   assign stat_tenant = s3.ctl.tenant;
+
+  // Flip request, held until the migration engine takes it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flip_req_valid  <= 1'b0;
+      flip_req_page   <= '0;
+      flip_req_tenant <= '0;
+    end else if (flip_ask) begin
+      flip_req_valid  <= 1'b1;
+      flip_req_page   <= page_of(s3.ctl.line);
+      flip_req_tenant <= s3.ctl.tenant;
+    end else if (flip_req_ready) begin
+      flip_req_valid <= 1'b0;
+    end
+  end
   assign rq_insert_valid = s3.valid && s3.kind == PIPE_REQUEST && wait_now && !s3.replay &&
       !s3.fill;
   assign rq_requeue_valid = s3.valid && s3.kind == PIPE_REQUEST && wait_now && s3.replay;

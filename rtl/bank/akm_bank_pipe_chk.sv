@@ -33,7 +33,26 @@ module akm_bank_pipe_chk
     input logic                 s2_fill,
     input logic [TRACKER_W-1:0] s2_trk,
     input logic                 s2_wbb_read,
-    input logic [    WBB_W-1:0] s2_wbb_idx
+    input logic [    WBB_W-1:0] s2_wbb_idx,
+
+    // Page bias and parking
+    input logic                           sf_grant,
+    input logic                           grant_from_fill,
+    input akm_trk_entry_t                 grant_trk,
+    input akm_tag_entry_t                 grant_hit_entry,
+    input logic                           park_replay,
+    input logic                           park_trk,
+    input logic                           park_sf_hit,
+    input logic                           park_sf_lock,
+    input logic                           park_from_wbb,
+    input logic                           unpin_valid,
+    input logic                           pin_valid,
+    input logic                           claim_any,
+    input logic                           fill_req_valid,
+    input logic           [TRACKER_W-1:0] fill_req_trk,
+    input logic                           snoop_req_valid,
+    input logic           [TRACKER_W-1:0] snoop_req_trk,
+    input logic                           flip_wake
 );
 
   logic [BANK_WAYS-1:0] bank_exclusive_listed;
@@ -77,7 +96,7 @@ module akm_bank_pipe_chk
   always_comb begin
     alloc_line_busy = 1'b0;
     for (int i = 0; i < TRACKERS; i++) begin
-      if (trk_valid[i] && trk_entry[i].line == trk_alloc_line) begin
+      if (trk_valid[i] && trk_entry[i].kind != TRK_PARKED && trk_entry[i].line == trk_alloc_line) begin
         alloc_line_busy = 1'b1;
       end
     end
@@ -125,6 +144,49 @@ module akm_bank_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n) claim_valid && claim_new |-> wbb_free_any)
   else $error("%m: write-back buffer claim with no free entry");
 
+  // A grant that lists the host in the snoop filter needs a known host bias
+  host_listed_only_on_host_bias :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_grant |-> (grant_from_fill ? grant_trk.bias_valid && !grant_trk.bias_dev :
+                    grant_hit_entry.bias_known && !grant_hit_entry.bias_dev))
+  else $error("%m: snoop-filter entry for a request whose page is not known host-biased");
+
+  // Parked ops hold nothing on their line
+  replay_park_holds_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_replay |-> !trk_alloc_valid && !claim_any && !pin_valid)
+  else $error("%m: op parked in the replay queue took a tracker or buffer entry");
+
+  tracker_park_holds_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_trk |-> !(park_sf_hit && park_sf_lock) && unpin_valid == park_from_wbb &&
+      !pin_valid && !claim_any)
+  else $error("%m: parked tracker kept its filter lock or buffer pin");
+
+  parked_tracker_never_fills :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_req_valid |-> trk_entry[fill_req_trk].kind != TRK_PARKED)
+  else $error("%m: parked tracker issued to the lane");
+
+  parked_tracker_never_snoops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snoop_req_valid |-> trk_entry[snoop_req_trk].kind != TRK_PARKED)
+  else $error("%m: parked tracker sent a snoop");
+
+  // Every tracker parked in the cycle of a wake may go in the next one
+  logic [TRACKERS-1:0] trk_parked;
+
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      trk_parked[i] = trk_valid[i] && trk_entry[i].kind == TRK_PARKED && !trk_entry[i].woken;
+    end
+  end
+
+  parked_tracker_released_by_wake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flip_wake |=> (trk_parked & $past(trk_parked)) == '0)
+  else $error("%m: parked tracker not released by the wake");
+
   // Only a GoAck may follow an op of its own set directly
   same_set_only_goack :
   assert property (@(posedge clk) disable iff (!rst_n) after_same_set |-> s3_kind == PIPE_GOACK)
@@ -165,5 +227,23 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .s2_fill(s2.valid && s2.fill),
     .s2_trk(s2.trk),
     .s2_wbb_read(s2_wbb_read),
-    .s2_wbb_idx(s2_wbb_idx)
+    .s2_wbb_idx(s2_wbb_idx),
+    .sf_grant(s3.valid && action.grant &&
+              (action.grant_op == DRSP_GO_S || action.grant_op == DRSP_GO_E)),
+    .grant_from_fill(action.rsp_from_fill),
+    .grant_trk(trk_entry[s3.trk]),
+    .grant_hit_entry(s3_tag_base.way[s3_lookup.hit_way]),
+    .park_replay(s3.valid && wait_now && wait_kind == WAIT_FLIP),
+    .park_trk(park_trk),
+    .park_sf_hit(s3_lookup.sf_hit),
+    .park_sf_lock(sf_new.way[s3_lookup.sf_way].lock),
+    .park_from_wbb(trk_entry[s3.trk].from_wbb),
+    .unpin_valid(unpin_valid),
+    .pin_valid(pin_valid),
+    .claim_any(claim.valid),
+    .fill_req_valid(fill_req_valid),
+    .fill_req_trk(fill_req_trk),
+    .snoop_req_valid(snoop_req_valid),
+    .snoop_req_trk(snoop_trk_idx),
+    .flip_wake(flip_wake)
 );

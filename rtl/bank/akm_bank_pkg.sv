@@ -41,6 +41,8 @@ package akm_bank_pkg;
     logic [BANK_TAG_W-1:0] tag;
     akm_mesi_e state;
     logic dirty;
+    logic bias_known;
+    logic bias_dev;
     logic [TENANT_W-1:0] tenant;
   } akm_tag_entry_t;
 
@@ -69,17 +71,22 @@ package akm_bank_pkg;
     PIPE_SNOOP_DONE = 2'd2
   } akm_pipe_kind_e;
 
-  typedef enum logic [1:0] {
-    TRK_FILL = 2'd0,
-    TRK_GO_HOLD = 2'd1,
-    TRK_SNOOP = 2'd2,
-    TRK_SF_EVICT = 2'd3
+  // A parked tracker holds a host request whose fill found its page
+  // device-biased. It keeps its MSHR and payload but no longer counts as a
+  // transaction on its line.
+  typedef enum logic [2:0] {
+    TRK_FILL = 3'd0,
+    TRK_GO_HOLD = 3'd1,
+    TRK_SNOOP = 3'd2,
+    TRK_SF_EVICT = 3'd3,
+    TRK_PARKED = 3'd4
   } akm_trk_kind_e;
 
   typedef enum logic [1:0] {
     WAIT_TRACKER  = 2'd0,
     WAIT_RESOURCE = 2'd1,
-    WAIT_PREVIOUS = 2'd2
+    WAIT_PREVIOUS = 2'd2,
+    WAIT_FLIP     = 2'd3
   } akm_wait_e;
 
   typedef enum logic [1:0] {
@@ -122,6 +129,10 @@ package akm_bank_pkg;
     logic need_snoop;
     logic data_arrived;
     logic fill_err;
+    logic bias_only;
+    logic bias_valid;
+    logic bias_dev;
+    logic woken;
     logic [SF_TAG_W-1:0] reserve_tag;
   } akm_trk_entry_t;
 
@@ -131,6 +142,7 @@ package akm_bank_pkg;
     akm_pipe_kind_e kind;
     akm_req_ctl_t ctl;
     logic replay;
+    logic reissue;
     logic [REPLAY_W-1:0] rq_idx;
     logic [TRACKER_W-1:0] trk;
     logic fill;
@@ -217,7 +229,17 @@ package akm_bank_pkg;
 
   function automatic logic is_probe_op(input akm_op_e op);
     return op == OP_PRB_FLUSH_LINE || op == OP_PRB_INV_LINE ||
-        op == OP_PRB_FLUSH_WAY || op == OP_PRB_INV_WAY;
+        op == OP_PRB_FLUSH_WAY || op == OP_PRB_INV_WAY ||
+        op == OP_PRB_FLIP_HOST || op == OP_PRB_FLIP_DEV;
+  endfunction
+
+  function automatic logic is_flip_probe_op(input akm_op_e op);
+    return op == OP_PRB_FLIP_HOST || op == OP_PRB_FLIP_DEV;
+  endfunction
+
+  // Host requests that need the page's bias before they are answered
+  function automatic logic is_host_access_op(input akm_op_e op);
+    return op == OP_H_RDSHARED || op == OP_H_RDOWN || op == OP_H_WRLINE;
   endfunction
 
   function automatic logic is_way_probe_op(input akm_op_e op);

@@ -51,6 +51,7 @@ module akm_mshr_file
     input  logic                 retry_allow_host,
     output logic                 retry_valid,
     output logic [TRACKER_W-1:0] retry_idx,
+    output logic                 retry_reissue,
     input  logic                 retry_take,
     input  logic                 retry_back_valid,
     input  logic [TRACKER_W-1:0] retry_back_idx,
@@ -65,6 +66,10 @@ module akm_mshr_file
     input logic [TRACKER_W-1:0] fill_rsp_idx,
     input logic                 fill_rsp_err,
     input logic [   DATA_W-1:0] fill_rsp_data,
+    input logic                 fill_rsp_bias_dev,
+
+    // End of a bias flip: every parked tracker may go again
+    input logic flip_wake,
 
     input  logic              data_re,
     input  logic [MSHR_W-1:0] data_raddr,
@@ -119,7 +124,7 @@ module akm_mshr_file
   // Line compare
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
-      lookup_match[i] = valid[i] && entry[i].line == lookup_line;
+      lookup_match[i] = valid[i] && entry[i].kind != TRK_PARKED && entry[i].line == lookup_line;
     end
   end
 
@@ -264,12 +269,25 @@ module akm_mshr_file
       if (fill_rsp_valid) begin
         entry[fill_rsp_idx].data_arrived <= 1'b1;
         entry[fill_rsp_idx].fill_err <= fill_rsp_err;
+        entry[fill_rsp_idx].bias_valid <= 1'b1;
+        entry[fill_rsp_idx].bias_dev <= fill_rsp_bias_dev;
+      end
+      if (flip_wake) begin
+        for (int i = 0; i < TRACKERS; i++) begin
+          if (entry[i].kind == TRK_PARKED) begin
+            entry[i].woken <= 1'b1;
+          end
+        end
       end
       if (hold_valid) begin
         entry[hold_idx].kind <= TRK_GO_HOLD;
       end
       if (update_valid) begin
         entry[update_idx] <= update_entry;
+        // A tracker parked in the cycle of a wake goes with that wake
+        if (update_entry.kind == TRK_PARKED && flip_wake) begin
+          entry[update_idx].woken <= 1'b1;
+        end
       end
       if (alloc_valid) begin
         entry[alloc_idx] <= alloc_entry;
@@ -296,6 +314,9 @@ module akm_mshr_file
         in_pipe[retry_back_idx] <= 1'b0;
         blocked[retry_back_idx] <= !retry_back_ready && !resource_event;
       end
+      if (update_valid && update_entry.kind == TRK_PARKED) begin
+        blocked[update_idx] <= 1'b0;
+      end
       if (alloc_valid) begin
         in_pipe[alloc_idx] <= 1'b0;
         blocked[alloc_idx] <= 1'b0;
@@ -320,8 +341,10 @@ module akm_mshr_file
 
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
-      retry_ready[i] = valid[i] && entry[i].kind == TRK_FILL && !in_pipe[i] && !blocked[i] &&
-          (entry[i].data_arrived || entry[i].from_wbb);
+      retry_ready[i] = valid[i] && !in_pipe[i] && !blocked[i] &&
+          ((entry[i].kind == TRK_FILL &&
+            (entry[i].data_arrived || (entry[i].from_wbb && !entry[i].bias_only))) ||
+           (entry[i].kind == TRK_PARKED && entry[i].woken));
       retry_local[i] = retry_ready[i] && entry[i].src != SRC_HOST;
     end
   end
@@ -392,6 +415,7 @@ module akm_mshr_file
   assign retry_valid = offer_valid && retry_allow && retry_ready[offer_idx] &&
       (retry_allow_host || entry[offer_idx].src != SRC_HOST);
   assign retry_idx = offer_idx;
+  assign retry_reissue = entry[offer_idx].kind == TRK_PARKED;
 
   // Lane reads and snoops waiting to go, round-robin by index
   always_comb begin

@@ -42,6 +42,7 @@ module akm_replay_queue
     input logic                 trk_event_valid,
     input logic [TRACKER_W-1:0] trk_event_idx,
     input logic                 resource_event,
+    input logic                 flip_wake,
 
     input  logic                         pick_allow,
     input  logic                         pick_allow_host,
@@ -67,10 +68,11 @@ module akm_replay_queue
   logic insert_woken;
   logic requeue_woken;
 
-  // Line compare
+  // Line compare. A flip probe never joins or ends a chain, because a chain
+  // whose head is parked waits for the end of the flip that sent the probe.
   always_comb begin
     for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      lookup_match[i] = valid[i] && ctl[i].line == lookup_line;
+      lookup_match[i] = valid[i] && !is_flip_probe_op(ctl[i].op) && ctl[i].line == lookup_line;
     end
   end
 
@@ -99,7 +101,8 @@ module akm_replay_queue
   // Wake-up events
   function automatic logic event_hits(input akm_wait_e kind, input logic [TRACKER_W-1:0] trk);
     return (kind == WAIT_RESOURCE && resource_event) ||
-        (kind == WAIT_TRACKER && trk_event_valid && trk_event_idx == trk);
+        (kind == WAIT_TRACKER && trk_event_valid && trk_event_idx == trk) ||
+        (kind == WAIT_FLIP && flip_wake);
   endfunction
 
   always_comb begin

@@ -17,6 +17,7 @@ module tb_bank;
   akm_wbb_query_if wbb_if ();
   akm_bank_stat_if stat_if ();
   akm_fault_if fault_if ();
+  akm_flip_if flip_if ();
 
   // Testbench drives
   assign cfg_if.cfg = bus.cfg;
@@ -33,6 +34,10 @@ module tb_bank;
   assign lane_if.rsp = bus.lane_rsp;
   assign wbb_if.valid = bus.wbb_query_valid;
   assign wbb_if.line = bus.wbb_query_line;
+  assign flip_if.fence_valid = bus.fence_valid;
+  assign flip_if.fence_page = bus.fence_page;
+  assign flip_if.wake = bus.flip_wake;
+  assign flip_if.req_ready = bus.flip_req_ready;
   assign bus.lane_req_valid_now = lane_if.req_valid;
   assign bus.lane_req_write_now = lane_if.req.write;
   assign bus.snoop_valid_now = host_if.snoop_valid;
@@ -50,7 +55,8 @@ module tb_bank;
       .lane(lane_if),
       .wbb(wbb_if),
       .stat(stat_if),
-      .fault(fault_if)
+      .fault(fault_if),
+      .flip(flip_if)
   );
 
   // Channel monitor
@@ -82,6 +88,9 @@ module tb_bank;
     bus.m_fault_valid <= fault_if.valid;
     bus.m_fault <= fault_if.fault;
     bus.m_wbb_busy <= wbb_if.busy;
+    bus.m_flip_req_fire <= flip_if.req_valid && flip_if.req_ready;
+    bus.m_flip_req_page <= flip_if.req_page;
+    bus.m_flip_req_tenant <= flip_if.req_tenant;
   end
 
   // Handshake rules on the bank's own outputs
@@ -130,6 +139,7 @@ module tb_bank;
         stat_if.init_done,
         fault_if.valid,
         wbb_if.busy,
+        flip_if.req_valid,
         req_if.ready
       }
   ))

@@ -20,6 +20,10 @@ interface tb_bank_bus_if (
   akm_lane_rsp_t lane_rsp;
   logic wbb_query_valid;
   logic [LINE_ADDR_W-1:0] wbb_query_line;
+  logic fence_valid;
+  logic [PAGE_W-1:0] fence_page;
+  logic flip_wake;
+  logic flip_req_ready;
 
   // The bank's outputs as they stand now, for backpressure and crossing sequences
   logic lane_req_valid_now;
@@ -54,4 +58,7 @@ interface tb_bank_bus_if (
   logic m_fault_valid;
   akm_fault_t m_fault;
   logic m_wbb_busy;
+  logic m_flip_req_fire;
+  logic [PAGE_W-1:0] m_flip_req_page;
+  logic [TENANT_W-1:0] m_flip_req_tenant;
 endinterface

@@ -1,5 +1,12 @@
 // Environment: the crossbar, device ports, host agent and lane around one bank, with the checks
 
+// One bias flip for the migration engine model
+class flip_job;
+  logic [PAGE_W-1:0] page;
+  bit to_dev;
+  bit from_bank;
+endclass
+
 class tb_env;
   virtual tb_bank_bus_if bus;
   int unsigned bank_id;
@@ -77,6 +84,33 @@ class tb_env;
   int unsigned grant_ready_pct;
   int unsigned snoop_ready_pct;
 
+  // Migration engine model for bias flips. It takes the bank's flip requests while
+  // flip_auto is set, raises the fence, waits fence_delay cycles, sends one flip probe
+  // per line of the page in this bank, waits for them, writes the bias into the lane
+  // model, waits table_delay cycles and drops the fence with a wake.
+  typedef enum int {
+    FLIP_IDLE,
+    FLIP_FENCE,
+    FLIP_DRAIN,
+    FLIP_TABLE
+  } flip_state_e;
+  bit flip_auto;
+  bit flip_hold;
+  flip_job flip_jobs[$];
+  flip_job flip_now;
+  flip_state_e flip_state;
+  int unsigned flip_wait;
+  int unsigned fence_delay;
+  int unsigned table_delay;
+  bank_op flip_probes[$];
+  int unsigned flip_done_base;
+  int unsigned flips_done;
+  int unsigned flip_requests;
+  int unsigned host_bias_faults;
+  line_t host_bias_lines[$];
+  longint unsigned fence_up_cycle;
+  longint unsigned wake_cycle;
+
   function new(virtual tb_bank_bus_if bus, int unsigned bank_id);
     this.bus = bus;
     this.bank_id = bank_id;
@@ -84,6 +118,8 @@ class tb_env;
     lane = new(bank_id);
     host = new(model, bank_id);
     cycle_limit = 400000;
+    fence_delay = 4;
+    table_delay = 20;
     dev_pct = 70;
     write_pct = 50;
     full_pct = 30;
@@ -147,6 +183,7 @@ class tb_env;
       if (bus.m_lane_fire) observe_lane(bus.m_lane_req);
       observe_stat();
       observe_fault();
+      observe_flip_request();
       check_limits();
       if (query_sent.size() >= 2) check_query(query_sent.pop_front());
     end
@@ -266,6 +303,10 @@ class tb_env;
     wb_err_line.delete();
     wb_err_pointer = 0;
     stray_goacks   = 0;
+    flip_jobs.delete();
+    flip_now = null;
+    flip_state = FLIP_IDLE;
+    flip_probes.delete();
     directed_left -= query_q.size();
     foreach (query_sent[i]) if (query_sent[i].directed) directed_left--;
     query_q.delete();
@@ -288,6 +329,10 @@ class tb_env;
     bus.lane_rsp = '0;
     bus.wbb_query_valid = 1'b0;
     bus.wbb_query_line = '0;
+    bus.fence_valid = 1'b0;
+    bus.fence_page = '0;
+    bus.flip_wake = 1'b0;
+    bus.flip_req_ready = 1'b0;
   endfunction
 
   function void observe_request();
@@ -531,6 +576,13 @@ class tb_env;
         host_unexpected_faults++;
         unexpected_lines.push_back(fault.line);
       end
+      FLT_HOST_BIAS: begin
+        host_bias_faults++;
+        host_bias_lines.push_back(fault.line);
+        if (!lane.device_biased(fault.line)) begin
+          tb_log::error($sformatf("HOST_BIAS for line %08h of a host-biased page", fault.line));
+        end
+      end
       default:
       tb_log::error($sformatf("bank raised fault %s (line %08h)", fault.kind.name(), fault.line));
     endcase
@@ -621,10 +673,112 @@ class tb_env;
     end
   endfunction
 
+  function void observe_flip_request();
+    flip_job job;
+    if (!bus.m_flip_req_fire) return;
+    flip_requests++;
+    tb_log::count("bank flip requests");
+    if (!lane.device_pages.exists(bus.m_flip_req_page)) begin
+      tb_log::error($sformatf("bank asked to flip page %07h, which is host-biased",
+                              bus.m_flip_req_page));
+    end
+    job = new();
+    job.page = bus.m_flip_req_page;
+    job.to_dev = 1'b0;
+    job.from_bank = 1'b1;
+    flip_jobs.push_back(job);
+  endfunction
+
+  function void start_flip(logic [PAGE_W-1:0] page, bit to_dev);
+    flip_job job;
+    job = new();
+    job.page = page;
+    job.to_dev = to_dev;
+    flip_jobs.push_back(job);
+  endfunction
+
+  function bit flip_busy();
+    return flip_state != FLIP_IDLE || flip_jobs.size() != 0;
+  endfunction
+
+  function bit fenced(line_t line);
+    return flip_state != FLIP_IDLE && flip_now != null && page_of(line) == flip_now.page;
+  endfunction
+
+  // Lines of a page that belong to this bank
+  function void page_lines(logic [PAGE_W-1:0] page, ref line_t lines[$]);
+    line_t line;
+    lines.delete();
+    for (int i = 0; i < LINES_PER_PAGE; i++) begin
+      line = {page, i[LINE_IN_PAGE_W-1:0]};
+      if (bank_of(line) == bank_id[BANK_W-1:0]) lines.push_back(line);
+    end
+  endfunction
+
+  function void drive_flip();
+    line_t lines[$];
+    bit all_done;
+    bus.flip_wake = 1'b0;
+    bus.flip_req_ready = flip_auto && chance(70);
+    case (flip_state)
+      FLIP_IDLE: begin
+        if (flip_jobs.size() != 0 && !flip_hold) begin
+          flip_now = flip_jobs.pop_front();
+          flip_state = FLIP_FENCE;
+          flip_wait = fence_delay;
+          fence_up_cycle = cycle;
+          tb_log::info($sformatf("flip of page %07h to %s bias starts", flip_now.page,
+                                 flip_now.to_dev ? "device" : "host"));
+        end
+      end
+      FLIP_FENCE: begin
+        if (flip_wait != 0) begin
+          flip_wait--;
+        end else begin
+          page_lines(flip_now.page, lines);
+          flip_probes.delete();
+          foreach (lines[i]) begin
+            flip_probes.push_back(
+                try_probe(flip_now.to_dev ? OP_PRB_FLIP_DEV : OP_PRB_FLIP_HOST, lines[i]));
+          end
+          tb_log::count("flip probes", lines.size());
+          flip_done_base = probe_done_seen;
+          flip_state = FLIP_DRAIN;
+        end
+      end
+      FLIP_DRAIN: begin
+        // Other probes may be in flight, so the count is taken from the start of this flip
+        all_done = probe_done_seen - flip_done_base >= flip_probes.size();
+        foreach (flip_probes[i]) if (!flip_probes[i].accepted) all_done = 1'b0;
+        if (all_done) begin
+          if (flip_now.to_dev) lane.device_pages[flip_now.page] = 1'b1;
+          else if (lane.device_pages.exists(flip_now.page)) lane.device_pages.delete(flip_now.page);
+          flip_state = FLIP_TABLE;
+          flip_wait  = table_delay;
+        end
+      end
+      default: begin
+        if (flip_wait != 0) begin
+          flip_wait--;
+        end else begin
+          bus.flip_wake = 1'b1;
+          flip_state = FLIP_IDLE;
+          flips_done++;
+          wake_cycle = cycle;
+          tb_log::count("flips done");
+        end
+      end
+    endcase
+    bus.fence_valid = flip_state != FLIP_IDLE;
+    bus.fence_page = flip_now != null ? flip_now.page : '0;
+  endfunction
+
   function void drive();
     akm_lane_rsp_t rsp;
     akm_snoop_done_t done;
     line_t line;
+
+    drive_flip();
 
     bus.cfg = cfg;
     if (presented == null && issue_q.size() != 0) presented = issue_q.pop_front();
@@ -808,7 +962,7 @@ class tb_env;
   endfunction
 
   function bit idle();
-    return issue_q.size() == 0 && presented == null && dev_out == 0 && host.idle() &&
+    return issue_q.size() == 0 && presented == null && dev_out == 0 && host.idle() && !flip_busy() &&
         lane.outstanding.size() == 0 && probe_done_seen == probes_accepted &&
         model.pending_count() == 0;
   endfunction
@@ -1032,6 +1186,10 @@ class tb_env;
                     lane.failures[i].write ? "write" : "fill",
                     lane.failures[i].line
                     ));
+    end
+    if (host_bias_faults != flip_requests) begin
+      tb_log::error($sformatf(
+                    "%0d HOST_BIAS faults but %0d flip requests", host_bias_faults, flip_requests));
     end
     if (host_unexpected_faults != expected_host_unexpected) begin
       tb_log::error($sformatf(

@@ -184,7 +184,7 @@ package tb_bank_pkg;
 
     function bit is_probe();
       return op == OP_PRB_FLUSH_LINE || op == OP_PRB_INV_LINE || op == OP_PRB_FLUSH_WAY ||
-          op == OP_PRB_INV_WAY;
+          op == OP_PRB_INV_WAY || op == OP_PRB_FLIP_HOST || op == OP_PRB_FLIP_DEV;
     endfunction
 
     function bit is_way_probe();
@@ -393,6 +393,7 @@ package tb_bank_pkg;
 
   class lane_access;
     bit write;
+    bit bias_only;
     line_t line;
     tenant_t tenant;
     logic [LANE_TAG_W-1:0] tag;
@@ -449,6 +450,8 @@ package tb_bank_pkg;
     int unsigned total_writes;
     int unsigned total_err_fills;
     int unsigned total_err_writes;
+    int unsigned total_bias_reads;
+    int unsigned bias_reads_seen[line_t];
 
     function new(int unsigned bank_id);
       this.bank_id = bank_id;
@@ -479,6 +482,10 @@ package tb_bank_pkg;
 
     function bit device_biased(line_t line);
       return device_pages.exists(page_of(line));
+    endfunction
+
+    function int unsigned bias_reads_of(line_t line);
+      return bias_reads_seen.exists(line) ? bias_reads_seen[line] : 0;
     endfunction
 
     // Memory keeps its contents over a reset, and the accesses in flight are lost
@@ -520,8 +527,9 @@ package tb_bank_pkg;
                       )
                       ));
       end
+      // A bias read never reaches memory, so it may meet a write of its line
       foreach (outstanding[i]) begin
-        if (outstanding[i].line == req.line) begin
+        if (outstanding[i].line == req.line && !req.bias_only && !outstanding[i].bias_only) begin
           tb_log::error($sformatf(
                         "lane %s of line %08h while a %s of it is in flight since cycle %0d",
                         req.write ? "write" : "read",
@@ -534,8 +542,10 @@ package tb_bank_pkg;
           tb_log::error($sformatf("lane tag %0d reused while in flight", req.tag));
         end
       end
+      if (req.bias_only && req.write) tb_log::error($sformatf("bias-only write of line %08h", req.line));
       access = new();
       access.write = req.write;
+      access.bias_only = req.bias_only;
       access.line = req.line;
       access.tenant = req.tenant;
       access.tag = req.tag;
@@ -545,7 +555,7 @@ package tb_bank_pkg;
       outstanding.push_back(access);
       tb_log::trace(req.line, $sformatf(
                     "lane %s tag %0d tenant %0d data %0128h",
-                    req.write ? "write" : "read",
+                    req.write ? "write" : (req.bias_only ? "bias read" : "read"),
                     req.tag,
                     req.tenant,
                     req.data
@@ -556,6 +566,10 @@ package tb_bank_pkg;
         total_writes++;
         writes_out++;
         if (writes_out > writes_peak) writes_peak = writes_out;
+      end else if (req.bias_only) begin
+        bias_reads_seen[req.line] = bias_reads_of(req.line) + 1;
+        total_bias_reads++;
+        tb_log::count("lane bias reads");
       end else begin
         reads_seen[req.line] = reads_of(req.line) + 1;
         total_fills++;
@@ -594,6 +608,9 @@ package tb_bank_pkg;
         end
         writes_done[access.line] = writes_done_of(access.line) + 1;
         writes_out--;
+        rsp.data = random_data();
+      end else if (access.bias_only) begin
+        err = 1'b0;
         rsp.data = random_data();
       end else begin
         err = (fail_fill.exists(access.line) && fail_fill[access.line]) ||
@@ -1073,6 +1090,7 @@ package tb_bank_pkg;
   `include "tb_bank_tests.svh"
   `include "tb_bank_tests_host.svh"
   `include "tb_bank_tests_buffer.svh"
+  `include "tb_bank_tests_flip.svh"
   `include "tb_bank_tests_order.svh"
 
 endpackage

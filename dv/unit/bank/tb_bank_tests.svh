@@ -487,7 +487,8 @@ class tb_base_tests extends tb_env;
 
     for (int round = 0; round < 4; round++) begin
       line = bank_line(530 + round, 1);
-      dev_write(op, 0, line, FULL_BE, random_data());
+      // A fill gives the bank copy a known bias, so the host request can use it
+      dev_read(op, 0, line);
       wait_op(op);
       dev_write(op, 1, line, random_be(), random_data());
       wait_op(op);

@@ -385,7 +385,8 @@ class tb_host_tests extends tb_base_tests;
       held = round % 2 == 0;
       dropped = (round / 2) % 2 == 1;
       device_write = round >= 4;
-      dev_write(op, 0, line, FULL_BE, random_data());
+      // A fill gives the bank copy a known bias, so the host request can use it
+      dev_read(op, 0, line);
       wait_op(op);
       dev_write(op, 1, line, random_be(), random_data());
       wait_op(op);

@@ -1,0 +1,352 @@
+// Page bias and bias flips: host requests to device-biased pages, parking under the fence,
+// flip probes and a flip with the replay queue full
+
+class tb_flip_tests extends tb_buffer_tests;
+
+  function new(virtual tb_bank_bus_if bus, int unsigned bank_id);
+    super.new(bus, bank_id);
+  endfunction
+
+  virtual task automatic run_test();
+    case (test_name)
+      "flip_host_hit": test_flip_host_hit();
+      "flip_host_miss": test_flip_host_miss();
+      "flip_host_wbb": test_flip_host_wbb();
+      "flip_park": test_flip_park();
+      "flip_probes": test_flip_probes();
+      "flip_park_full": test_flip_park_full();
+      default: super.run_test();
+    endcase
+  endtask
+
+  // A page away from the other tests' lines, and its lines in this bank
+  function logic [PAGE_W-1:0] test_page(int unsigned index);
+    return PAGE_W'(32'h4_1000 + 32'h101 * index + $urandom_range(15) * 32'h1_0000);
+  endfunction
+
+  function void expect_true(bit condition, string what);
+    if (!condition) tb_log::error(what);
+  endfunction
+
+  task automatic wait_flips_done(int unsigned limit = 20000);
+    longint unsigned start;
+    start = cycle;
+    while (flip_busy()) begin
+      if (cycle - start > limit) begin
+        tb_log::error($sformatf("flip still running after %0d cycles", limit));
+        dump_state();
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // Host requests that hit bank copies of a device-biased page: the bank asks for the flip,
+  // and after the wake the requests hit the copies that the flip marked host-biased
+  task automatic test_flip_host_hit();
+    logic [PAGE_W-1:0] page;
+    line_t lines[$];
+    bank_op op;
+    int unsigned reads_before[2];
+    wait_init();
+    flip_auto = 1'b1;
+    page = test_page(0);
+    page_lines(page, lines);
+    lane.device_pages[page] = 1'b1;
+
+    dev_read(op, 0, lines[0]);
+    wait_op(op);
+    dev_write(op, 1, lines[1], random_be(), random_data());
+    wait_op(op);
+    reads_before[0] = lane.reads_of(lines[0]);
+    reads_before[1] = lane.reads_of(lines[1]);
+
+    void'(host.request(OP_H_RDSHARED, lines[0], 4));
+    void'(host.request(OP_H_RDOWN, lines[1], 5));
+    wait_host(lines[0]);
+    wait_host(lines[1]);
+    wait_flips_done();
+
+    expect_true(host_bias_faults != 0, "no HOST_BIAS for host hits on a device-biased page");
+    expect_true(flips_done != 0, "no flip ran");
+    expect_true(!lane.device_pages.exists(page), "page is still device-biased");
+    for (int i = 0; i < 2; i++) begin
+      if (lane.reads_of(lines[i]) != reads_before[i]) begin
+        tb_log::error($sformatf("line %08h was read from memory again after its flip", lines[i]));
+      end
+    end
+  endtask
+
+  // Host misses to a device-biased page park in their trackers and go again after the wake.
+  // Fills return while the fence waits, so every request learns device bias first.
+  task automatic test_flip_host_miss();
+    logic [PAGE_W-1:0] page;
+    line_t lines[$];
+    wait_init();
+    flip_auto = 1'b1;
+    fence_delay = 300;
+    lane.lat_min = 30;
+    lane.lat_max = 30;
+    page = test_page(1);
+    page_lines(page, lines);
+    lane.device_pages[page] = 1'b1;
+
+    void'(host.request(OP_H_RDSHARED, lines[0], 4));
+    void'(host.request(OP_H_RDOWN, lines[1], 5));
+    void'(host.request(OP_H_WRLINE, lines[2], 4, random_be(), random_data()));
+    void'(host.request(OP_H_WRLINE, lines[3], 5, FULL_BE, random_data()));
+    for (int i = 0; i < 4; i++) wait_host(lines[i]);
+    wait_flips_done();
+
+    expect_true(host_bias_faults != 0, "no HOST_BIAS for host misses to a device-biased page");
+    for (int i = 0; i < 3; i++) begin
+      if (lane.reads_of(lines[i]) != 2) begin
+        tb_log::error($sformatf("line %08h: %0d memory reads, expected one before and one after the flip",
+                                lines[i], lane.reads_of(lines[i])));
+      end
+    end
+    if (lane.reads_of(lines[3]) != 0 || lane.bias_reads_of(lines[3]) != 2) begin
+      tb_log::error($sformatf("full-line WrLine %08h: %0d memory reads and %0d bias reads, expected 0 and 2",
+                              lines[3], lane.reads_of(lines[3]), lane.bias_reads_of(lines[3])));
+    end
+
+    // A device read of the WrLine lines sees the host's data
+    for (int i = 2; i < 4; i++) begin
+      bank_op op;
+      dev_read(op, i, lines[i]);
+      wait_op(op);
+    end
+  endtask
+
+  // Misses filled from the write-back buffer learn the bias from a bias-only lane read, and
+  // a host hit on a line of unknown bias moves the line out and runs as a miss
+  task automatic test_flip_host_wbb();
+    logic [PAGE_W-1:0] page;
+    line_t lines[$];
+    line_t host_line;
+    line_t clean_line;
+    bank_op op;
+    bank_op flush;
+    int unsigned faults_before;
+    wait_init();
+    flip_auto = 1'b1;
+    page = test_page(2);
+    page_lines(page, lines);
+    lane.device_pages[page] = 1'b1;
+
+    // Device-biased page, data held in the buffer by a write-back that has no B yet
+    lane.hold_writes = 1'b1;
+    dev_write(op, 0, lines[0], FULL_BE, random_data());
+    wait_op(op);
+    flush = try_probe(OP_PRB_FLUSH_LINE, lines[0]);
+    wait_accepted(flush);
+    wait_write_back(lines[0], 1);
+    void'(host.request(OP_H_RDSHARED, lines[0], 4));
+    wait_host(lines[0]);
+    wait_flips_done();
+    if (lane.reads_of(lines[0]) != 0 || lane.bias_reads_of(lines[0]) != 2) begin
+      tb_log::error($sformatf("buffered line %08h: %0d memory reads and %0d bias reads, expected 0 and 2",
+                              lines[0], lane.reads_of(lines[0]), lane.bias_reads_of(lines[0])));
+    end
+    expect_true(host_bias_faults != 0, "no HOST_BIAS for a buffered line of a device-biased page");
+    lane.hold_writes = 1'b0;
+    wait_probes();
+
+    // Host-biased page: a dirty line of unknown bias leaves through the buffer
+    faults_before = host_bias_faults;
+    host_line = bank_line(700, 5);
+    dev_write(op, 0, host_line, FULL_BE, random_data());
+    wait_op(op);
+    void'(host.request(OP_H_RDSHARED, host_line, 4));
+    wait_host(host_line);
+    wait_write_back(host_line, 1);
+    expect_true(lane.writes_of(host_line) == 1,
+                $sformatf("dirty line %08h of unknown bias was not written back", host_line));
+    expect_true(lane.bias_reads_of(host_line) == 1 && lane.reads_of(host_line) == 0,
+                $sformatf("line %08h: %0d bias reads and %0d memory reads, expected 1 and 0",
+                          host_line, lane.bias_reads_of(host_line), lane.reads_of(host_line)));
+
+    // A clean line of unknown bias (filled from the buffer) is dropped and read again
+    clean_line = bank_line(701, 5);
+    lane.hold_writes = 1'b1;
+    dev_write(op, 0, clean_line, FULL_BE, random_data());
+    wait_op(op);
+    flush = try_probe(OP_PRB_FLUSH_LINE, clean_line);
+    wait_accepted(flush);
+    wait_write_back(clean_line, 1);
+    dev_read(op, 1, clean_line);
+    wait_op(op);
+    lane.hold_writes = 1'b0;
+    wait_probes();
+    void'(host.request(OP_H_RDOWN, clean_line, 5));
+    wait_host(clean_line);
+    expect_true(lane.reads_of(clean_line) == 1,
+                $sformatf("clean line %08h of unknown bias: %0d memory reads, expected 1",
+                          clean_line, lane.reads_of(clean_line)));
+    expect_true(host_bias_faults == faults_before, "HOST_BIAS on a host-biased page");
+  endtask
+
+  // Under the fence, device misses and writes to shared lines wait for the wake, and device
+  // hits on exclusive or modified lines go on
+  task automatic test_flip_park();
+    logic [PAGE_W-1:0] page;
+    line_t lines[$];
+    bank_op op;
+    bank_op parked[$];
+    bank_op passing[$];
+    wait_init();
+    page = test_page(3);
+    page_lines(page, lines);
+
+    // lines[0] shared with the host, lines[1] exclusive, lines[2] modified
+    dev_read(op, 0, lines[0]);
+    wait_op(op);
+    void'(host.request(OP_H_RDSHARED, lines[0], 4));
+    wait_host(lines[0]);
+    dev_read(op, 1, lines[1]);
+    wait_op(op);
+    dev_write(op, 2, lines[2], random_be(), random_data());
+    wait_op(op);
+
+    fence_delay = 300;
+    start_flip(page, 1'b1);
+    tick(3);
+    dev_write(op, 0, lines[0], random_be(), random_data());
+    parked.push_back(op);
+    dev_read(op, 1, lines[3]);
+    parked.push_back(op);
+    dev_write(op, 2, lines[4], random_be(), random_data());
+    parked.push_back(op);
+    dev_write(op, 3, lines[5], FULL_BE, random_data());
+    parked.push_back(op);
+    dev_read(op, 0, lines[1]);
+    passing.push_back(op);
+    dev_write(op, 1, lines[1], random_be(), random_data());
+    passing.push_back(op);
+    dev_read(op, 2, lines[2]);
+    passing.push_back(op);
+    dev_write(op, 3, lines[2], FULL_BE, random_data());
+    passing.push_back(op);
+    tick(150);
+
+    expect_true(fenced(lines[0]), "fence dropped before the test checked the parked requests");
+    foreach (passing[i]) begin
+      expect_true(passing[i].answered, $sformatf("hit under the fence not answered: %s",
+                                                 passing[i].describe()));
+    end
+    foreach (parked[i]) begin
+      expect_true(!parked[i].answered, $sformatf("request answered under the fence: %s",
+                                                 parked[i].describe()));
+    end
+    foreach (parked[i]) wait_op(parked[i]);
+    foreach (parked[i]) begin
+      expect_true(parked[i].answer_cycle > wake_cycle,
+                  $sformatf("parked request answered before the wake: %s", parked[i].describe()));
+    end
+    wait_flips_done();
+    expect_true(host.state_of(lines[0]) == HOST_I, "host kept its copy through a flip to device");
+    expect_true(lane.device_pages.exists(page), "page did not become device-biased");
+  endtask
+
+  // Flip probes: to device bias a dirty host copy is snooped back and written back, and a
+  // bank copy is marked device-biased; back to host bias the copy is marked host-biased
+  task automatic test_flip_probes();
+    logic [PAGE_W-1:0] page;
+    line_t lines[$];
+    bank_op op;
+    int unsigned reads_before;
+    int unsigned done_before;
+    wait_init();
+    page = test_page(4);
+    page_lines(page, lines);
+
+    void'(host.request(OP_H_RDOWN, lines[0], 4));
+    wait_host(lines[0]);
+    host.modify(lines[0]);
+    void'(host.request(OP_H_RDSHARED, lines[2], 5));
+    wait_host(lines[2]);
+    dev_read(op, 0, lines[1]);
+    wait_op(op);
+
+    done_before = probe_done_seen;
+    start_flip(page, 1'b1);
+    wait_flips_done();
+    expect_true(probe_done_seen - done_before == lines.size(),
+                $sformatf("%0d probe_done pulses for %0d flip probes", probe_done_seen - done_before,
+                          lines.size()));
+    expect_true(host.state_of(lines[0]) == HOST_I && host.state_of(lines[2]) == HOST_I,
+                "host copies survived a flip to device");
+    expect_true(host.inv_seen.exists(lines[0]) && host.inv_seen.exists(lines[2]),
+                "flip to device sent no BISnpInv");
+    wait_write_back(lines[0], 1);
+    expect_true(lane.writes_of(lines[0]) == 1, "dirty host data was not written back");
+    dev_read(op, 1, lines[0]);
+    wait_op(op);
+
+    // The bank copy of lines[1] now says device: a host hit asks for the flip back
+    flip_auto = 1'b1;
+    reads_before = lane.reads_of(lines[1]);
+    void'(host.request(OP_H_RDSHARED, lines[1], 4));
+    wait_host(lines[1]);
+    wait_flips_done();
+    expect_true(host_bias_faults == 1, $sformatf("%0d HOST_BIAS faults, expected 1", host_bias_faults));
+    expect_true(lane.reads_of(lines[1]) == reads_before,
+                "host request after the flip back did not hit the bank copy");
+    expect_true(!lane.device_pages.exists(page), "page did not go back to host bias");
+  endtask
+
+  // Device misses to two lines hold MSHRs, reads of one of them fill the replay queue, and a
+  // host request to the page starts a flip whose probes must still get in
+  task automatic test_flip_park_full();
+    logic [PAGE_W-1:0] page;
+    line_t lines[$];
+    bank_op op;
+    bank_op reads[$];
+    bank_op head;
+    int unsigned stalled;
+    wait_init();
+    flip_auto = 1'b1;
+    fence_delay = 20;
+    page = test_page(5);
+    page_lines(page, lines);
+    lane.device_pages[page] = 1'b1;
+
+    dev_read(op, 0, lines[0]);
+    wait_op(op);
+    lane.hold_reads = 1'b1;
+    dev_read(op, 1, lines[1]);
+    reads.push_back(op);
+    dev_read(op, 2, lines[2]);
+    reads.push_back(op);
+    tick(20);
+
+    void'(host.request(OP_H_RDSHARED, lines[0], 4));
+    while (!fenced(lines[0])) tick();
+    for (int i = 0; i < 40; i++) begin
+      dev_read(op, i % NUM_DEV_PORTS, lines[1]);
+      reads.push_back(op);
+    end
+
+    // The queue is full once one request waits at the port for many cycles
+    stalled = 0;
+    head = null;
+    for (int i = 0; i < 2000 && stalled < 40; i++) begin
+      tick();
+      if (presented != null && presented == head) begin
+        stalled++;
+      end else begin
+        head = presented;
+        stalled = 0;
+      end
+    end
+    expect_true(stalled == 40, "the replay queue never filled up");
+
+    tick(300);
+    lane.hold_reads = 1'b0;
+    foreach (reads[i]) wait_op(reads[i]);
+    wait_host(lines[0]);
+    wait_flips_done();
+    expect_true(flips_done != 0, "no flip ran");
+  endtask
+
+endclass
