@@ -143,14 +143,40 @@ from the filled line, and merged writes are applied in arrival order.
    * - wait
      - woken by
    * - tracker
-     - that tracker being freed
+     - that tracker being freed or parked
    * - resource
      - any tracker freed, any buffer entry freed or written
    * - previous
      - the entry before it issuing or leaving
+   * - flip
+     - the next ``flip.wake``, or the wake of the cycle it parks in
    * - ready
      - nothing, it may issue at once (sub-bank conflict, buffered fill data
        now written)
+
+.. list-table:: Tracker kinds
+   :header-rows: 1
+
+   * - kind
+     - holds
+     - freed by
+   * - fill
+     - a miss and its payload until its data is in
+     - the pass that installs or answers
+   * - GO hold
+     - a host line granted GO_S or GO_E
+     - the GoAck
+   * - snoop
+     - a BISnpData or BISnpInv for a device request, a WrLine or a
+       ``OP_PRB_FLIP_DEV`` probe
+     - the snoop result
+   * - filter eviction
+     - a BISnpInv of a filter victim, kept for the request that evicted it
+     - the snoop result
+   * - parked
+     - a host request whose fill found its page device-biased, with its
+       payload and MSHR, not matched by any lookup
+     - its own new pass after the wake
 
 MSHRs, buffer and queues
 ------------------------
@@ -267,8 +293,8 @@ points were left to the bank:
   FLT_HOST_UNEXPECTED.
 * A fill error answers SLVERR (device) or GO_ERR (host) to the request that
   owns the fill. Requests merged behind it replay and miss again.
-* Page bias from the lane is not used. Every page is served as host-biased
-  (the bias flip is not built yet).
+* A host request learns its page's bias before the filter lists the host
+  (see page bias below), so a device-biased page never gets a filter entry.
 
 Faults
 ------
@@ -292,6 +318,10 @@ Every fault of a bank carries source ``4 + BANK_ID``.
        host listed as S, or dirty snoop data arrives for a snoop that had no
        buffer entry
      - of the message
+   * - HOST_BIAS
+     - a host request finds its page device-biased and writes the flip
+       request register
+     - of the request
 
 The fault port takes one report per cycle and has no ready. All pipeline
 faults, FILL_ERR included, come from the S3 decision, which decides one op
@@ -314,6 +344,99 @@ of a dirty line claims a buffer entry and marks it, and ``stat.probe_done``
 pulses when that entry's B returns. Every other probe reports when it passes
 S3. A second flush of a line whose buffer entry is still marked waits.
 
+Page bias and flips
+-------------------
+
+Every tag entry keeps two bits beside its state, ``bias_known`` and
+``bias_dev``. Device requests never look at them. A host RdShared, RdOwn or
+WrLine uses the bias only when it is known and host.
+
+.. list-table:: Where the bias bits come from
+   :header-rows: 1
+
+   * - event
+     - bias bits of the installed or touched line
+   * - fill answered by the lane
+     - known, as the answer's ``bias_dev``
+   * - fill from a dirty host snoop answer
+     - known host, because the host held the line
+   * - device fill from the write-back buffer
+     - unknown
+   * - full-line device write that allocates
+     - unknown
+   * - ``OP_PRB_FLIP_DEV`` or ``OP_PRB_FLIP_HOST`` hitting the line
+     - known, device or host
+
+Every miss of a host request asks the lane. A fill from memory brings the
+bias with the data. A fill from the write-back buffer, and a full-line WrLine
+(which needs no data), sends a ``bias_only`` read with the tracker's lane tag
+instead, and the tracker waits for its answer as well as for the buffer data.
+An error on that answer is handled like a fill error (GO_ERR and
+FILL_ERR). A host request that hits a line of unknown bias invalidates it,
+moving it to the buffer first when it is dirty, and comes straight back as a
+miss. For example, a host RdShared of a line that a device wrote whole
+writes the line back and gets its GO_S from the buffer after a ``bias_only``
+read.
+
+The migration engine raises the fence on ``akm_flip_if`` (port ``flip``).
+S2 compares the op's page against ``fence_page`` and registers the match,
+so an op decided one cycle after the fence rises is parked, and one decided
+in the cycle after it drops is not. A parked op waits in its replay entry
+with the flip wait. These park:
+
+* host RdShared, RdOwn and WrLine,
+* device reads that miss, and device writes that miss or hit a line held S.
+
+A fill, a host eviction, a probe and a device hit on an E or M line never
+park. An op that meets a transaction in flight on its line waits for that
+tracker first and decides again when it is freed, so requests behind a miss
+that started before the fence drain with it.
+
+A host request whose hit line is known device-biased parks in its replay
+entry. A host request whose fill says device turns its tracker into a parked
+tracker. It unlocks its filter way, drops its buffer pin, wakes the requests
+that waited on the tracker and keeps the request and payload. After the wake
+the tracker offers the request to S0 as a new op, admitted like a request
+from ``req``, and that op frees the tracker in S3. Both kinds ask for a
+flip when the bank's request register is empty, and then raise HOST_BIAS. A
+request that finds the register taken parks without asking and asks again
+after its next pass.
+
+.. list-table:: Flip port (``akm_flip_if.bank``)
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``fence_valid``, ``fence_page``
+     - in
+     - page under a flip; ops decided from the next cycle on park
+   * - ``wake``
+     - in
+     - one-cycle pulse that releases every parked op of the bank
+   * - ``req_valid``, ``req_page``, ``req_tenant``
+     - out
+     - flip to host bias asked for by a host request, held until
+       ``req_ready``
+   * - ``req_ready``
+     - in
+     - the engine takes the request
+
+Flip probes arrive on the probe source and may use the replay entries kept
+for probes. They stay out of the per-line chains, because a chain whose head
+is parked waits for the wake of the flip that sent the probe. A flip probe
+waits for an unparked tracker on its line like any other op. An
+``OP_PRB_FLIP_DEV`` whose line the filter lists takes an eviction tracker
+and sends BISnpInv, with a buffer entry claimed when the host holds the line
+exclusive. Its ``stat.probe_done`` pulses when the snoop result frees the
+tracker, after dirty data has gone to the buffer and the filter entry has
+been removed. Every other flip probe reports as it passes S3. Both kinds set
+the bias bits of a bank copy.
+
+A host request parked in its tracker no longer holds its place on the line.
+A device write that reaches the bank while it is parked is applied first,
+and the host request is served after it when it goes again.
+
 Checks and tests
 ----------------
 
@@ -330,7 +453,11 @@ was in the query cycle. ``akm_bank_fwd_chk`` checks that the S2 matches are
 one-hot and that the tracker and chain tail found through the registered
 indices are the ones the full match vectors, corrected in S3, would give.
 ``akm_replay_queue_chk`` checks the free-entry counter against the valid
-bits.
+bits, and that every entry parked in the cycle of a wake is ready in the next
+cycle. ``akm_bank_pipe_chk`` also checks that a GO_S or GO_E, which lists
+the host in the filter, is only given with a known host bias, that a parked
+tracker never issues a fill or a snoop and is released by the next wake, and
+that a parked op holds no tracker, filter lock, buffer claim or pin.
 
 ``dv/unit/bank_smoke`` runs one bank against a lane memory and a host
 stand-in. The constrained-random bank testbench is separate
@@ -365,6 +492,41 @@ stand-in. The constrained-random bank testbench is separate
        while a stray GoAck arrives every cycle, each fault reported exactly
        once
 
+The flip tests run in ``dv/unit/bank``, where a model of the migration
+engine takes the bank's flip requests, raises the fence, sends one flip
+probe per line of the page in the bank, writes the new bias into the lane
+model and pulses the wake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``flip_host_hit``
+     - host RdShared and RdOwn hitting device-biased bank copies, a flip
+       asked for by the bank, and hits without a memory read after it
+   * - ``flip_host_miss``
+     - host RdShared, RdOwn and partial and full-line WrLine misses to a
+       device-biased page parked in their trackers, two memory reads (or two
+       ``bias_only`` reads) each
+   * - ``flip_host_wbb``
+     - a miss filled from the write-back buffer on a device-biased page,
+       and host hits on dirty and clean lines of unknown bias
+   * - ``flip_park``
+     - device misses, a full-line write miss and a write to a shared line
+       parked under the fence until the wake, device hits on E and M lines
+       answered under it, and the host's shared copy snooped away
+   * - ``flip_probes``
+     - a flip to device bias with a dirty host copy written back, and the
+       flip back asked for by a host hit on the bank copy it marked
+   * - ``flip_park_full``
+     - fills held while reads of one line fill the replay queue, a host hit
+       that starts a flip, and every request completing once the fills
+       return
+   * - ``flip_park_overflow``
+     - more fenced device misses than the replay queue holds (known to fail,
+       see open problems)
+
 Known limits
 ------------
 
@@ -381,6 +543,16 @@ Known limits
 
 Open problems
 -------------
+
+A flip can deadlock behind its own parked requests. The crossbar keeps the
+request it picked until the bank takes it. When more device misses to the
+page under the fence arrive than the replay queue holds, they all park, the
+next one waits at the crossbar output for room, and the flip probes wait
+behind it, so the wake never comes. ``flip_park_overflow`` shows it with 40
+reads of two lines. The bank cannot store every request of a fenced page, so
+we think the crossbar must let a probe past a held request of another source,
+for example by not loading a non-probe request while the bank has no room
+for one.
 
 A tenant can hold ``req.ready`` low for every source of a bank. A request that
 waits for an MSHR (its tenant is at MSHR_MAX, or the shared pool is empty)

@@ -379,11 +379,6 @@ module akm_bank_decide
             wait_prev_valid = 1'b1;
             wait_prev_idx = tail_idx;
 
-          end else if (fence_park) begin
-            // Parked in the replay entry until the flip's wake
-            wait_now  = 1'b1;
-            wait_kind = WAIT_FLIP;
-
           end else if (port_conflict) begin
             // Comes straight back, keeping its tracker if it has one
             wait_now   = 1'b1;
@@ -397,6 +392,13 @@ module akm_bank_decide
             end else begin
               wait_kind = WAIT_TRACKER;
             end
+
+          end else if (fence_park) begin
+            // Parked in the replay entry until the flip's wake. An op that
+            // meets a transaction on its line waits for it first, so reads
+            // behind a miss that started before the fence drain with it.
+            wait_now  = 1'b1;
+            wait_kind = WAIT_FLIP;
 
           end else if (trk_hit) begin
             // Fill of our own miss

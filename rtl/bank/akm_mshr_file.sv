@@ -225,10 +225,12 @@ module akm_mshr_file
       snoops_out   <= '0;
     end else begin
       logic [SNOOP_COUNT_W-1:0] snoops_next;
-      if (alloc_tenant_pool) begin
+      // A parked request that goes again frees its tracker in the cycle it may
+      // take a new one, so a take and a release of one tenant cancel
+      if (alloc_tenant_pool && !(free_tenant_pool && free_tenant == alloc_entry.tenant)) begin
         tenant_count[alloc_entry.tenant] <= tenant_count[alloc_entry.tenant] + 1'b1;
       end
-      if (free_tenant_pool) begin
+      if (free_tenant_pool && !(alloc_tenant_pool && free_tenant == alloc_entry.tenant)) begin
         tenant_count[free_tenant] <= tenant_count[free_tenant] - 1'b1;
       end
       if (alloc_tenant_pool && !free_tenant_pool) begin

@@ -15,6 +15,7 @@ class tb_flip_tests extends tb_buffer_tests;
       "flip_park": test_flip_park();
       "flip_probes": test_flip_probes();
       "flip_park_full": test_flip_park_full();
+      "flip_park_overflow": test_flip_park_overflow();
       default: super.run_test();
     endcase
   endtask
@@ -347,6 +348,29 @@ class tb_flip_tests extends tb_buffer_tests;
     wait_host(lines[0]);
     wait_flips_done();
     expect_true(flips_done != 0, "no flip ran");
+  endtask
+
+  // More device misses to a fenced page than the replay queue holds, on lines with no
+  // transaction in flight. They all park, the request at the port then waits for room, and
+  // the flip probes queue behind it at the port.
+  task automatic test_flip_park_overflow();
+    logic [PAGE_W-1:0] page;
+    line_t lines[$];
+    bank_op op;
+    bank_op reads[$];
+    wait_init();
+    cycle_limit = 30000;
+    page = test_page(6);
+    page_lines(page, lines);
+    fence_delay = 100;
+    start_flip(page, 1'b1);
+    while (!fenced(lines[0])) tick();
+    for (int i = 0; i < 40; i++) begin
+      dev_read(op, i % NUM_DEV_PORTS, lines[i % 2]);
+      reads.push_back(op);
+    end
+    foreach (reads[i]) wait_op(reads[i], 10000);
+    wait_flips_done();
   endtask
 
 endclass
