@@ -767,7 +767,7 @@ module akm_bank_decide
                 end
                 if (done && hit) begin
                   tag_new.way[hit_way].bias_known = 1'b1;
-                  tag_new.way[hit_way].bias_dev = flip_dev;
+                  tag_new.way[hit_way].bias_dev   = flip_dev;
                 end
               end
 
@@ -792,7 +792,7 @@ module akm_bank_decide
           // A parked host request that went again frees its tracker here
           if (op.reissue) begin
             trk_free_valid = 1'b1;
-            trk_free_idx = op.trk;
+            trk_free_idx   = op.trk;
           end
         end
       endcase

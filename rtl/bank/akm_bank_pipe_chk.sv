@@ -36,23 +36,25 @@ module akm_bank_pipe_chk
     input logic [    WBB_W-1:0] s2_wbb_idx,
 
     // Page bias and parking
-    input logic                           sf_grant,
-    input logic                           grant_from_fill,
-    input akm_trk_entry_t                 grant_trk,
-    input akm_tag_entry_t                 grant_hit_entry,
-    input logic                           park_replay,
-    input logic                           park_trk,
-    input logic                           park_sf_hit,
-    input logic                           park_sf_lock,
-    input logic                           park_from_wbb,
-    input logic                           unpin_valid,
-    input logic                           pin_valid,
-    input logic                           claim_any,
-    input logic                           fill_req_valid,
-    input logic           [TRACKER_W-1:0] fill_req_trk,
-    input logic                           snoop_req_valid,
-    input logic           [TRACKER_W-1:0] snoop_req_trk,
-    input logic                           flip_wake
+    input logic                 sf_grant,
+    input logic                 grant_from_fill,
+    input logic                 grant_trk_bias_valid,
+    input logic                 grant_trk_bias_dev,
+    input logic                 grant_hit_bias_known,
+    input logic                 grant_hit_bias_dev,
+    input logic                 park_replay,
+    input logic                 park_trk,
+    input logic                 park_sf_hit,
+    input logic                 park_sf_lock,
+    input logic                 park_from_wbb,
+    input logic                 unpin_valid,
+    input logic                 pin_valid,
+    input logic                 claim_any,
+    input logic                 fill_req_valid,
+    input logic [TRACKER_W-1:0] fill_req_trk,
+    input logic                 snoop_req_valid,
+    input logic [TRACKER_W-1:0] snoop_req_trk,
+    input logic                 flip_wake
 );
 
   logic [BANK_WAYS-1:0] bank_exclusive_listed;
@@ -147,8 +149,8 @@ module akm_bank_pipe_chk
   // A grant that lists the host in the snoop filter needs a known host bias
   host_listed_only_on_host_bias :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sf_grant |-> (grant_from_fill ? grant_trk.bias_valid && !grant_trk.bias_dev :
-                    grant_hit_entry.bias_known && !grant_hit_entry.bias_dev))
+      sf_grant |-> (grant_from_fill ? grant_trk_bias_valid && !grant_trk_bias_dev :
+                    grant_hit_bias_known && !grant_hit_bias_dev))
   else $error("%m: snoop-filter entry for a request whose page is not known host-biased");
 
   // Parked ops hold nothing on their line
@@ -183,8 +185,9 @@ module akm_bank_pipe_chk
   end
 
   parked_tracker_released_by_wake :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flip_wake |=> (trk_parked & $past(trk_parked)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) flip_wake |=> (trk_parked & $past(
+      trk_parked
+  )) == '0)
   else $error("%m: parked tracker not released by the wake");
 
   // Only a GoAck may follow an op of its own set directly
@@ -231,8 +234,10 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .sf_grant(s3.valid && action.grant &&
               (action.grant_op == DRSP_GO_S || action.grant_op == DRSP_GO_E)),
     .grant_from_fill(action.rsp_from_fill),
-    .grant_trk(trk_entry[s3.trk]),
-    .grant_hit_entry(s3_tag_base.way[s3_lookup.hit_way]),
+    .grant_trk_bias_valid(trk_entry[s3.trk].bias_valid),
+    .grant_trk_bias_dev(trk_entry[s3.trk].bias_dev),
+    .grant_hit_bias_known(s3_tag_base.way[s3_lookup.hit_way].bias_known),
+    .grant_hit_bias_dev(s3_tag_base.way[s3_lookup.hit_way].bias_dev),
     .park_replay(s3.valid && wait_now && wait_kind == WAIT_FLIP),
     .park_trk(park_trk),
     .park_sf_hit(s3_lookup.sf_hit),

@@ -3,15 +3,15 @@ module akm_replay_queue_chk
   import akm_pkg::*;
   import akm_bank_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [REPLAY_ENTRIES-1:0] valid,
-    input logic [REPLAY_COUNT_W-1:0] free_count,
-    input logic                      release_valid,
-    input logic [      REPLAY_W-1:0] release_idx,
-    input akm_rq_state_e             state      [REPLAY_ENTRIES],
-    input akm_wait_e                 wait_kind  [REPLAY_ENTRIES],
-    input logic                      flip_wake
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic          [REPLAY_ENTRIES-1:0] valid,
+    input logic          [REPLAY_COUNT_W-1:0] free_count,
+    input logic                               release_valid,
+    input logic          [      REPLAY_W-1:0] release_idx,
+    input akm_rq_state_e                      state        [REPLAY_ENTRIES],
+    input akm_wait_e                          wait_kind    [REPLAY_ENTRIES],
+    input logic                               flip_wake
 );
 
   logic [REPLAY_ENTRIES-1:0] parked;
@@ -24,8 +24,7 @@ module akm_replay_queue_chk
 
   // Every entry parked in the cycle of a wake is ready in the next one
   parked_released_by_wake :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flip_wake |=> (parked & $past(parked)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) flip_wake |=> (parked & $past(parked)) == '0)
   else $error("%m: parked replay entry not released by the wake");
 
   free_count_exact :

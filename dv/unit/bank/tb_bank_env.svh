@@ -304,7 +304,7 @@ class tb_env;
     wb_err_pointer = 0;
     stray_goacks   = 0;
     flip_jobs.delete();
-    flip_now = null;
+    flip_now   = null;
     flip_state = FLIP_IDLE;
     flip_probes.delete();
     directed_left -= query_q.size();
@@ -679,8 +679,8 @@ class tb_env;
     flip_requests++;
     tb_log::count("bank flip requests");
     if (!lane.device_pages.exists(bus.m_flip_req_page)) begin
-      tb_log::error($sformatf("bank asked to flip page %07h, which is host-biased",
-                              bus.m_flip_req_page));
+      tb_log::error($sformatf(
+                    "bank asked to flip page %07h, which is host-biased", bus.m_flip_req_page));
     end
     job = new();
     job.page = bus.m_flip_req_page;
@@ -727,8 +727,11 @@ class tb_env;
           flip_state = FLIP_FENCE;
           flip_wait = fence_delay;
           fence_up_cycle = cycle;
-          tb_log::info($sformatf("flip of page %07h to %s bias starts", flip_now.page,
-                                 flip_now.to_dev ? "device" : "host"));
+          tb_log::info($sformatf(
+                       "flip of page %07h to %s bias starts",
+                       flip_now.page,
+                       flip_now.to_dev ? "device" : "host"
+                       ));
         end
       end
       FLIP_FENCE: begin
@@ -738,8 +741,8 @@ class tb_env;
           page_lines(flip_now.page, lines);
           flip_probes.delete();
           foreach (lines[i]) begin
-            flip_probes.push_back(
-                try_probe(flip_now.to_dev ? OP_PRB_FLIP_DEV : OP_PRB_FLIP_HOST, lines[i]));
+            flip_probes.push_back(try_probe(
+                                  flip_now.to_dev ? OP_PRB_FLIP_DEV : OP_PRB_FLIP_HOST, lines[i]));
           end
           tb_log::count("flip probes", lines.size());
           flip_done_base = probe_done_seen;
@@ -770,7 +773,7 @@ class tb_env;
       end
     endcase
     bus.fence_valid = flip_state != FLIP_IDLE;
-    bus.fence_page = flip_now != null ? flip_now.page : '0;
+    bus.fence_page  = flip_now != null ? flip_now.page : '0;
   endfunction
 
   function void drive();

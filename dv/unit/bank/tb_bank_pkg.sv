@@ -542,7 +542,8 @@ package tb_bank_pkg;
           tb_log::error($sformatf("lane tag %0d reused while in flight", req.tag));
         end
       end
-      if (req.bias_only && req.write) tb_log::error($sformatf("bias-only write of line %08h", req.line));
+      if (req.bias_only && req.write)
+        tb_log::error($sformatf("bias-only write of line %08h", req.line));
       access = new();
       access.write = req.write;
       access.bias_only = req.bias_only;

@@ -102,13 +102,26 @@ class tb_flip_tests extends tb_buffer_tests;
     expect_true(host_bias_faults != 0, "no HOST_BIAS for host misses to a device-biased page");
     for (int i = 0; i < 3; i++) begin
       if (lane.reads_of(lines[i]) != 2) begin
-        tb_log::error($sformatf("line %08h: %0d memory reads, expected one before and one after the flip",
-                                lines[i], lane.reads_of(lines[i])));
+        tb_log::error($sformatf(
+                      "line %08h: %0d memory reads, expected one before and one after the flip",
+                      lines[i],
+                      lane.reads_of(
+                          lines[i]
+                      )
+                      ));
       end
     end
     if (lane.reads_of(lines[3]) != 0 || lane.bias_reads_of(lines[3]) != 2) begin
-      tb_log::error($sformatf("full-line WrLine %08h: %0d memory reads and %0d bias reads, expected 0 and 2",
-                              lines[3], lane.reads_of(lines[3]), lane.bias_reads_of(lines[3])));
+      tb_log::error($sformatf(
+                    "full-line WrLine %08h: %0d memory reads and %0d bias reads, expected 0 and 2",
+                    lines[3],
+                    lane.reads_of(
+                        lines[3]
+                    ),
+                    lane.bias_reads_of(
+                        lines[3]
+                    )
+                    ));
     end
 
     // A device read of the WrLine lines sees the host's data
@@ -146,8 +159,16 @@ class tb_flip_tests extends tb_buffer_tests;
     wait_host(lines[0]);
     wait_flips_done();
     if (lane.reads_of(lines[0]) != 0 || lane.bias_reads_of(lines[0]) != 2) begin
-      tb_log::error($sformatf("buffered line %08h: %0d memory reads and %0d bias reads, expected 0 and 2",
-                              lines[0], lane.reads_of(lines[0]), lane.bias_reads_of(lines[0])));
+      tb_log::error($sformatf(
+                    "buffered line %08h: %0d memory reads and %0d bias reads, expected 0 and 2",
+                    lines[0],
+                    lane.reads_of(
+                        lines[0]
+                    ),
+                    lane.bias_reads_of(
+                        lines[0]
+                    )
+                    ));
     end
     expect_true(host_bias_faults != 0, "no HOST_BIAS for a buffered line of a device-biased page");
     lane.hold_writes = 1'b0;
@@ -161,11 +182,18 @@ class tb_flip_tests extends tb_buffer_tests;
     void'(host.request(OP_H_RDSHARED, host_line, 4));
     wait_host(host_line);
     wait_write_back(host_line, 1);
-    expect_true(lane.writes_of(host_line) == 1,
-                $sformatf("dirty line %08h of unknown bias was not written back", host_line));
-    expect_true(lane.bias_reads_of(host_line) == 1 && lane.reads_of(host_line) == 0,
-                $sformatf("line %08h: %0d bias reads and %0d memory reads, expected 1 and 0",
-                          host_line, lane.bias_reads_of(host_line), lane.reads_of(host_line)));
+    expect_true(lane.writes_of(host_line) == 1, $sformatf(
+                "dirty line %08h of unknown bias was not written back", host_line));
+    expect_true(lane.bias_reads_of(host_line) == 1 && lane.reads_of(host_line) == 0, $sformatf(
+                "line %08h: %0d bias reads and %0d memory reads, expected 1 and 0",
+                host_line,
+                lane.bias_reads_of(
+                    host_line
+                ),
+                lane.reads_of(
+                    host_line
+                )
+                ));
 
     // A clean line of unknown bias (filled from the buffer) is dropped and read again
     clean_line = bank_line(701, 5);
@@ -181,9 +209,13 @@ class tb_flip_tests extends tb_buffer_tests;
     wait_probes();
     void'(host.request(OP_H_RDOWN, clean_line, 5));
     wait_host(clean_line);
-    expect_true(lane.reads_of(clean_line) == 1,
-                $sformatf("clean line %08h of unknown bias: %0d memory reads, expected 1",
-                          clean_line, lane.reads_of(clean_line)));
+    expect_true(lane.reads_of(clean_line) == 1, $sformatf(
+                "clean line %08h of unknown bias: %0d memory reads, expected 1",
+                clean_line,
+                lane.reads_of(
+                    clean_line
+                )
+                ));
     expect_true(host_bias_faults == faults_before, "HOST_BIAS on a host-biased page");
   endtask
 
@@ -232,17 +264,17 @@ class tb_flip_tests extends tb_buffer_tests;
 
     expect_true(fenced(lines[0]), "fence dropped before the test checked the parked requests");
     foreach (passing[i]) begin
-      expect_true(passing[i].answered, $sformatf("hit under the fence not answered: %s",
-                                                 passing[i].describe()));
+      expect_true(passing[i].answered, $sformatf(
+                  "hit under the fence not answered: %s", passing[i].describe()));
     end
     foreach (parked[i]) begin
-      expect_true(!parked[i].answered, $sformatf("request answered under the fence: %s",
-                                                 parked[i].describe()));
+      expect_true(!parked[i].answered, $sformatf(
+                  "request answered under the fence: %s", parked[i].describe()));
     end
     foreach (parked[i]) wait_op(parked[i]);
     foreach (parked[i]) begin
-      expect_true(parked[i].answer_cycle > wake_cycle,
-                  $sformatf("parked request answered before the wake: %s", parked[i].describe()));
+      expect_true(parked[i].answer_cycle > wake_cycle, $sformatf(
+                  "parked request answered before the wake: %s", parked[i].describe()));
     end
     wait_flips_done();
     expect_true(host.state_of(lines[0]) == HOST_I, "host kept its copy through a flip to device");
@@ -272,9 +304,9 @@ class tb_flip_tests extends tb_buffer_tests;
     done_before = probe_done_seen;
     start_flip(page, 1'b1);
     wait_flips_done();
-    expect_true(probe_done_seen - done_before == lines.size(),
-                $sformatf("%0d probe_done pulses for %0d flip probes", probe_done_seen - done_before,
-                          lines.size()));
+    expect_true(
+        probe_done_seen - done_before == lines.size(), $sformatf(
+        "%0d probe_done pulses for %0d flip probes", probe_done_seen - done_before, lines.size()));
     expect_true(host.state_of(lines[0]) == HOST_I && host.state_of(lines[2]) == HOST_I,
                 "host copies survived a flip to device");
     expect_true(host.inv_seen.exists(lines[0]) && host.inv_seen.exists(lines[2]),
@@ -290,7 +322,8 @@ class tb_flip_tests extends tb_buffer_tests;
     void'(host.request(OP_H_RDSHARED, lines[1], 4));
     wait_host(lines[1]);
     wait_flips_done();
-    expect_true(host_bias_faults == 1, $sformatf("%0d HOST_BIAS faults, expected 1", host_bias_faults));
+    expect_true(host_bias_faults == 1, $sformatf(
+                "%0d HOST_BIAS faults, expected 1", host_bias_faults));
     expect_true(lane.reads_of(lines[1]) == reads_before,
                 "host request after the flip back did not hit the bank copy");
     expect_true(!lane.device_pages.exists(page), "page did not go back to host bias");
@@ -366,7 +399,7 @@ class tb_flip_tests extends tb_buffer_tests;
     start_flip(page, 1'b1);
     while (!fenced(lines[0])) tick();
     for (int i = 0; i < 40; i++) begin
-      dev_read(op, i % NUM_DEV_PORTS, lines[i % 2]);
+      dev_read(op, i % NUM_DEV_PORTS, lines[i%2]);
       reads.push_back(op);
     end
     foreach (reads[i]) wait_op(reads[i], 10000);

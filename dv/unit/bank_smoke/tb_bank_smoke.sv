@@ -21,6 +21,13 @@ module tb_bank_smoke;
   akm_wbb_query_if wbb ();
   akm_bank_stat_if stat ();
   akm_fault_if fault ();
+  akm_flip_if flip ();
+
+  // No bias flips here
+  assign flip.fence_valid = 1'b0;
+  assign flip.fence_page = '0;
+  assign flip.wake = 1'b0;
+  assign flip.req_ready = 1'b1;
 
   akm_bank #(
       .BANK_ID(0)
@@ -34,7 +41,8 @@ module tb_bank_smoke;
       .lane(lane),
       .wbb(wbb),
       .stat(stat),
-      .fault(fault)
+      .fault(fault),
+      .flip(flip)
   );
 
   // Clock, reset and watchdog
