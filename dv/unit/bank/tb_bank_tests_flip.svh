@@ -16,6 +16,7 @@ class tb_flip_tests extends tb_buffer_tests;
       "flip_probes": test_flip_probes();
       "flip_park_full": test_flip_park_full();
       "flip_park_overflow": test_flip_park_overflow();
+      "flip_random": test_flip_random();
       default: super.run_test();
     endcase
   endtask
@@ -404,6 +405,58 @@ class tb_flip_tests extends tb_buffer_tests;
     end
     foreach (reads[i]) wait_op(reads[i], 10000);
     wait_flips_done();
+  endtask
+
+  // Random device and host traffic on a few pages while flips run both ways, some started
+  // by software and the rest asked for by host requests. Device and host use different
+  // lines of each page; +PAGES, +OPS
+  task automatic test_flip_random();
+    logic [PAGE_W-1:0] pages[$];
+    line_t lines[$];
+    int unsigned page_count;
+    int unsigned software_flips;
+    page_count = arg("PAGES", 4);
+    for (int p = 0; p < page_count; p++) begin
+      pages.push_back(test_page(16 + p));
+      page_lines(pages[p], lines);
+      for (int i = 0; i < lines.size(); i++) begin
+        if (i % 2 == 0) dev_lines.push_back(lines[i]);
+        else host.lines.push_back(lines[i]);
+      end
+      if (p % 2 == 0) lane.device_pages[pages[p]] = 1'b1;
+    end
+    flip_auto = 1'b1;
+    fence_delay = 8;
+    lane.lat_min = 4;
+    lane.lat_max = 80;
+    lane.ready_pct = 85;
+    host.req_pct = 20;
+    host.mod_pct = 10;
+    host.drop_pct = 2;
+    wait_init();
+
+    dev_ops_target = arg("OPS", 4000);
+    dev_active = 1'b1;
+    host_active = 1'b1;
+    software_flips = 0;
+    while (dev_ops_issued < dev_ops_target) begin
+      tick($urandom_range(600, 200));
+      if (!flip_busy()) begin
+        start_flip(pages[pick(pages.size())], chance(50));
+        software_flips++;
+      end
+    end
+    dev_active  = 1'b0;
+    host_active = 1'b0;
+    wait_flips_done(50000);
+    tb_log::info($sformatf(
+                 "%0d software flips, %0d flips asked for by the bank, %0d flips done",
+                 software_flips,
+                 flip_requests,
+                 flips_done
+                 ));
+    expect_true(flip_requests != 0, "no host request asked for a flip");
+    expect_true(tb_log::seen("snoop BISnpInv") != 0, "no flip to device found a host copy");
   endtask
 
 endclass
