@@ -369,7 +369,7 @@ WrLine uses the bias only when it is known and host.
 
 Every miss of a host request asks the lane. A fill from memory brings the
 bias with the data. A fill from the write-back buffer, and a full-line WrLine
-(which needs no data), sends a ``bias_only`` read with the tracker's lane tag
+(which needs no data), send a ``bias_only`` read with the tracker's lane tag
 instead, and the tracker waits for its answer as well as for the buffer data.
 An error on that answer is handled like a fill error (GO_ERR and
 FILL_ERR). A host request that hits a line of unknown bias invalidates it,
@@ -382,7 +382,8 @@ The migration engine raises the fence on ``akm_flip_if`` (port ``flip``).
 S2 compares the op's page against ``fence_page`` and registers the match,
 so an op decided one cycle after the fence rises is parked, and one decided
 in the cycle after it drops is not. A parked op waits in its replay entry
-with the flip wait. These park:
+with the flip wait, and an op that parks in the cycle of a wake is released
+by that wake. These park:
 
 * host RdShared, RdOwn and WrLine,
 * device reads that miss, and device writes that miss or hit a line held S.
@@ -410,7 +411,7 @@ after its next pass.
      - meaning
    * - ``fence_valid``, ``fence_page``
      - in
-     - page under a flip; ops decided from the next cycle on park
+     - the page under a flip (ops decided from the next cycle on park)
    * - ``wake``
      - in
      - one-cycle pulse that releases every parked op of the bank
@@ -540,6 +541,9 @@ Known limits
   entries. ``req.ready`` misses its output budget by 18.63 ps. The quota check
   is the next to move into S2, with S3 only correcting it for the previous
   decision's take and release.
+* These figures predate the page bias and flip logic, which adds the fence
+  match to S2, the bias checks and tracker parking to the S3 decision and
+  the bias bits to the tag RAM. The bank has not been synthesized since.
 
 Open problems
 -------------

@@ -54,7 +54,10 @@ module akm_bank_pipe_chk
     input logic [TRACKER_W-1:0] fill_req_trk,
     input logic                 snoop_req_valid,
     input logic [TRACKER_W-1:0] snoop_req_trk,
-    input logic                 flip_wake
+    input logic                 flip_wake,
+    input logic                 retry_valid,
+    input logic [TRACKER_W-1:0] retry_idx,
+    input logic                 retry_reissue
 );
 
   logic [BANK_WAYS-1:0] bank_exclusive_listed;
@@ -175,6 +178,12 @@ module akm_bank_pipe_chk
       snoop_req_valid |-> trk_entry[snoop_req_trk].kind != TRK_PARKED)
   else $error("%m: parked tracker sent a snoop");
 
+  // The registered kind of the retry candidate is the kind of its tracker
+  retry_kind_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_valid |-> retry_reissue == (trk_entry[retry_idx].kind == TRK_PARKED))
+  else $error("%m: retry candidate %0d offered with a stale kind", retry_idx);
+
   // Every tracker parked in the cycle of a wake may go in the next one
   logic [TRACKERS-1:0] trk_parked;
 
@@ -250,5 +259,8 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .fill_req_trk(fill_req_trk),
     .snoop_req_valid(snoop_req_valid),
     .snoop_req_trk(snoop_trk_idx),
-    .flip_wake(flip_wake)
+    .flip_wake(flip_wake),
+    .retry_valid(retry_valid),
+    .retry_idx(retry_idx),
+    .retry_reissue(retry_reissue)
 );

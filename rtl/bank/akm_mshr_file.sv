@@ -112,6 +112,8 @@ module akm_mshr_file
   logic [TRACKER_W-1:0] candidate_local_idx;
   logic next_any_valid;
   logic [TRACKER_W-1:0] next_any_idx;
+  logic next_any_reissue;
+  logic candidate_any_reissue;
   logic next_local_valid;
   logic [TRACKER_W-1:0] next_local_idx;
   logic [TRACKER_W-1:0] offer_idx;
@@ -359,6 +361,8 @@ module akm_mshr_file
     logic upper_local;
     logic [TRACKER_W-1:0] upper_any_idx;
     logic [TRACKER_W-1:0] upper_local_idx;
+    logic upper_any_reissue;
+    logic lower_any_reissue;
     offered = onehot(candidate_any_valid, candidate_any_idx) |
         onehot(candidate_local_valid, candidate_local_idx);
     any_ready = retry_ready & ~offered;
@@ -367,6 +371,8 @@ module akm_mshr_file
     upper_local = 1'b0;
     upper_any_idx = '0;
     upper_local_idx = '0;
+    upper_any_reissue = 1'b0;
+    lower_any_reissue = 1'b0;
     next_any_valid = 1'b0;
     next_local_valid = 1'b0;
     next_any_idx = '0;
@@ -374,10 +380,12 @@ module akm_mshr_file
     for (int i = TRACKERS - 1; i >= 0; i--) begin
       if (any_ready[i]) begin
         next_any_valid = 1'b1;
-        next_any_idx   = TRACKER_W'(i);
+        next_any_idx = TRACKER_W'(i);
+        lower_any_reissue = entry[i].kind == TRK_PARKED;
         if (TRACKER_W'(i) >= retry_pointer) begin
           upper_any = 1'b1;
           upper_any_idx = TRACKER_W'(i);
+          upper_any_reissue = entry[i].kind == TRK_PARKED;
         end
       end
       if (local_ready[i]) begin
@@ -389,8 +397,10 @@ module akm_mshr_file
         end
       end
     end
+    next_any_reissue = lower_any_reissue;
     if (upper_any) begin
       next_any_idx = upper_any_idx;
+      next_any_reissue = upper_any_reissue;
     end
     if (upper_local) begin
       next_local_idx = upper_local_idx;
@@ -401,11 +411,13 @@ module akm_mshr_file
     if (!rst_n) begin
       candidate_any_valid <= 1'b0;
       candidate_any_idx <= '0;
+      candidate_any_reissue <= 1'b0;
       candidate_local_valid <= 1'b0;
       candidate_local_idx <= '0;
     end else begin
       candidate_any_valid <= next_any_valid;
       candidate_any_idx <= next_any_idx;
+      candidate_any_reissue <= next_any_reissue;
       candidate_local_valid <= next_local_valid;
       candidate_local_idx <= next_local_idx;
     end
@@ -417,7 +429,11 @@ module akm_mshr_file
   assign retry_valid = offer_valid && retry_allow && retry_ready[offer_idx] &&
       (retry_allow_host || entry[offer_idx].src != SRC_HOST);
   assign retry_idx = offer_idx;
-  assign retry_reissue = entry[offer_idx].kind == TRK_PARKED;
+
+  // A candidate keeps its kind while it stays ready: a fill only parks after
+  // its own pass, and a parked tracker is only freed by its own. Parked
+  // trackers hold host requests, so the local candidate is never one.
+  assign retry_reissue = retry_allow_host && candidate_any_reissue;
 
   // Lane reads and snoops waiting to go, round-robin by index
   always_comb begin
