@@ -524,6 +524,13 @@ model and pulses the wake.
      - fills held while reads of one line fill the replay queue, a host hit
        that starts a flip, and every request completing once the fills
        return
+   * - ``flip_random``
+     - device and host traffic on different lines of a few pages while
+       software flips run both ways and host requests ask for more, checked
+       against the reference model
+   * - ``flip_reset``
+     - resets a few cycles into a flip under traffic, then a read-back of
+       every line
    * - ``flip_park_overflow``
      - more fenced device misses than the replay queue holds (known to fail,
        see open problems)

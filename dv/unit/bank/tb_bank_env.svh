@@ -303,6 +303,14 @@ class tb_env;
     wb_err_line.delete();
     wb_err_pointer = 0;
     stray_goacks   = 0;
+    // A request can be lost with the register in reset after its HOST_BIAS went out
+    if (flip_requests > host_bias_faults || host_bias_faults > flip_requests + 1) begin
+      tb_log::error(
+          $sformatf(
+          "at reset: %0d HOST_BIAS faults but %0d flip requests", host_bias_faults, flip_requests));
+    end
+    host_bias_faults = 0;
+    flip_requests = 0;
     flip_jobs.delete();
     flip_now   = null;
     flip_state = FLIP_IDLE;

@@ -17,6 +17,7 @@ class tb_flip_tests extends tb_buffer_tests;
       "flip_park_full": test_flip_park_full();
       "flip_park_overflow": test_flip_park_overflow();
       "flip_random": test_flip_random();
+      "flip_reset": test_flip_reset();
       default: super.run_test();
     endcase
   endtask
@@ -410,12 +411,8 @@ class tb_flip_tests extends tb_buffer_tests;
   // Random device and host traffic on a few pages while flips run both ways, some started
   // by software and the rest asked for by host requests. Device and host use different
   // lines of each page; +PAGES, +OPS
-  task automatic test_flip_random();
-    logic [PAGE_W-1:0] pages[$];
+  function void setup_flip_pages(int unsigned page_count, ref logic [PAGE_W-1:0] pages[$]);
     line_t lines[$];
-    int unsigned page_count;
-    int unsigned software_flips;
-    page_count = arg("PAGES", 4);
     for (int p = 0; p < page_count; p++) begin
       pages.push_back(test_page(16 + p));
       page_lines(pages[p], lines);
@@ -433,12 +430,36 @@ class tb_flip_tests extends tb_buffer_tests;
     host.req_pct = 20;
     host.mod_pct = 10;
     host.drop_pct = 2;
-    wait_init();
+  endfunction
 
+  // Traffic for about the given number of cycles, with a software flip whenever none runs
+  task automatic flip_traffic(ref logic [PAGE_W-1:0] pages[$], input int unsigned cycles,
+                              inout int unsigned software_flips);
+    longint unsigned start;
+    start = cycle;
+    dev_ops_target = '1;
+    dev_active = 1'b1;
+    host_active = 1'b1;
+    while (cycle - start < cycles) begin
+      tick($urandom_range(600, 200));
+      if (!flip_busy()) begin
+        start_flip(pages[pick(pages.size())], chance(50));
+        software_flips++;
+      end
+    end
+    dev_active  = 1'b0;
+    host_active = 1'b0;
+  endtask
+
+  task automatic test_flip_random();
+    logic [PAGE_W-1:0] pages[$];
+    int unsigned software_flips;
+    setup_flip_pages(arg("PAGES", 4), pages);
+    wait_init();
+    software_flips = 0;
     dev_ops_target = arg("OPS", 4000);
     dev_active = 1'b1;
     host_active = 1'b1;
-    software_flips = 0;
     while (dev_ops_issued < dev_ops_target) begin
       tick($urandom_range(600, 200));
       if (!flip_busy()) begin
@@ -457,6 +478,35 @@ class tb_flip_tests extends tb_buffer_tests;
                  ));
     expect_true(flip_requests != 0, "no host request asked for a flip");
     expect_true(tb_log::seen("snoop BISnpInv") != 0, "no flip to device found a host copy");
+  endtask
+
+  // Resets in the middle of flips and parked requests, then a read-back of every line
+  task automatic test_flip_reset();
+    logic [PAGE_W-1:0] pages[$];
+    int unsigned software_flips;
+    int unsigned mid_flip;
+    setup_flip_pages(4, pages);
+    wait_init();
+    software_flips = 0;
+    mid_flip = 0;
+    for (int round = 0; round < arg("RESETS", 4); round++) begin
+      flip_traffic(pages, $urandom_range(3000, 800), software_flips);
+
+      // Reset a few cycles into a flip, under traffic
+      dev_active  = 1'b1;
+      host_active = 1'b1;
+      if (!flip_busy()) start_flip(pages[pick(pages.size())], chance(50));
+      tick($urandom_range(60, 2));
+      if (flip_state != FLIP_IDLE) mid_flip++;
+      do_reset($urandom_range(2, 16));
+      dev_active  = 1'b0;
+      host_active = 1'b0;
+      wait_init();
+      readback();
+      wait_idle("after reset");
+    end
+    tb_log::info($sformatf("%0d of %0d resets during a flip", mid_flip, arg("RESETS", 4)));
+    tb_log::count("resets during a flip", mid_flip);
   endtask
 
 endclass
