@@ -9,9 +9,9 @@ remap entry through the remap unit. While a page is in flight, every lane asks
 the engine where each access to the page must go, and the engine answers from
 the page's line bitmaps.
 
-Seven slots run page operations. Slots 0 to 5 promote and slot 6 demotes.
-Slot 7, the flip slot, is not instantiated, because bias flips are not part of
-this unit yet. A demotion never uses a promotion slot.
+Eight slots run page operations. Slots 0 to 5 promote and slot 6 demotes.
+Slot 7 (``akm_mig_flip``) flips a page's bias, one page at a time. A demotion
+never uses a promotion slot.
 
 Operation
 ---------
@@ -221,6 +221,69 @@ value, seen as a difference from the value of the previous cycle, fills the
 bucket, as does reset. A rate of zero keeps the bucket full. ``tokens_ok``
 is a flop of ``tokens >= 64``.
 
+Bias flips
+----------
+
+The flip slot takes requests from the four banks (``flip[b].req_*``, always
+to host bias) and from control (``flip_ctrl.cmd_*``). While the slot is free
+it takes one of them round robin, with control as the fifth requester. While
+a flip is waiting or running, a request for the same page and the same
+direction is taken at once and merged into it, so it gets no flip of its own.
+The merge window closes when the flip reaches its shootdown or its last
+cycle, and a request that comes later starts a new flip, which normally finds
+the bias already set. Any other request is held off until the slot is free.
+
+A flip starts when no copy slot holds its page and its tenant's bucket holds
+64 tokens. The 64 tokens are charged at the start through the bucket's one
+charge port, and are never refunded, even when the flip finds nothing to do.
+The hold check is a registered compare of the flip's page against every busy
+slot, so it is trusted from the second cycle after the request was taken. A
+start blocks every promotion and demotion in its own cycle and, like any
+start, in the next cycle. From the cycle after the start until the flip
+ends, no promotion or demotion of the page starts: a candidate head with
+that page is not eligible and stays in its queue, and a CLOCK-hand offer of
+that page is not accepted. A promotion or demotion that holds the page first
+makes the flip wait, so each side waits for the other and both complete.
+
+.. list-table:: Flip states
+   :header-rows: 1
+
+   * - State
+     - What the flip slot does
+   * - idle
+     - takes a request
+   * - wait
+     - waits until the page is free and the tokens are there, then charges
+       them
+   * - read
+     - reads the page's table line, as the copy slots do, with tag slot 7
+   * - drain, draining
+     - asks control to drain the page (``drain_*``) and waits for
+       ``drain_done``
+   * - commit, commit wait
+     - writes the entry it read with the new bias, then waits for
+       ``write_done``
+   * - shoot
+     - sends the shootdown
+   * - fault
+     - reports ``FLIP_ERR`` (source 14, the page's first line, the tenant)
+   * - end
+     - one cycle that ends a flip without a shootdown
+
+The fence (``fence_valid``, ``fence_page``) is up in every bank from the
+cycle after the start. It drops, and ``wake`` pulses for one cycle, in the
+cycle the shootdown is accepted, or in the end cycle when the flip found its
+bias already set or failed. A table read or write error goes through the
+fault state and then the end cycle, and leaves the bias as it was. A flip
+with a software request in it pulses ``cmd_done`` with the wake, and
+``cmd_err`` with it when the flip failed. The lanes never see the flip slot in
+their lookups, because a flip does not change where a line lives.
+
+The flip's table write and shootdown share the commit port with the copy
+slots, and its fault shares the fault register. In each arbiter the flip slot
+has the lowest priority. ``stat.promoted`` and ``stat.demoted`` never count a
+flip.
+
 Ports settled here
 ------------------
 
@@ -251,6 +314,13 @@ design.
   low, including the first cycle, before any flop has been reset.
 * A write of a bucket register that leaves its value unchanged does not
   refill the bucket, because the engine sees values, not writes.
+* A bank request for a page that a promotion or demotion holds is taken into
+  the flip slot, which then waits for the page. Other flip requests wait
+  behind it.
+* A flip and a promotion or demotion never start in the same cycle, and the
+  flip goes first.
+* A FLIP_CMD is merged only into a flip that has no software request yet, so
+  every ``cmd_done`` answers exactly one command.
 
 Structures and sizes
 --------------------
@@ -262,8 +332,8 @@ Structures and sizes
      - Size
      - Notes
    * - Slots
-     - 7
-     - 0 to 5 promote, 6 demotes
+     - 8
+     - 0 to 5 promote, 6 demotes, 7 flips
    * - Line bitmaps per slot
      - 64 bits each
      - copied, copy in flight, lane write, parked, held (two kinds)
@@ -330,7 +400,8 @@ concurrent SVA in ``akm_mig_slot_chk`` (``commit_after_copy``,
 Known limits
 ------------
 
-* Bias flips and their slot are not built.
+* One flip runs at a time, and a flip waiting for a page held by a copy
+  keeps every other flip waiting.
 * The proof is bounded at depth 24, which covers one operation from reset.
 * A bank that writes one line without pause can hold that line's copy off,
   as described above.
@@ -360,6 +431,25 @@ against the frame taken for the page and checks at every shootdown that the
 new home holds the page's data. The memory model has random latency,
 backpressure and error injection, checks port hashes and that the engine
 never has two accesses to one line in flight.
+
+For flips, each bank model holds a flip request until it is taken and
+checks that all four banks see the same fence and wake. The control model
+sends FLIP_CMD and answers each drain after a random latency. A flip model
+keeps the running flip and the requests merged into it, and flags a request
+taken for another page or direction while a flip runs. At every wake it
+checks the outcome from the table in memory: the wanted bias after a
+success, with a drain and a table write exactly when the bias changed, the
+old bias after a ``FLIP_ERR``, and ``cmd_done`` and ``cmd_err`` for the
+software requests. A flip's table write must be the entry as read with only
+the bias changed, after ``drain_done``, and its shootdown must come with the
+wake. No lane lookup may hit slot 7.
+
+``akm_mig_flip_chk`` is bound to the engine in every simulation. It asserts
+that the fence is up exactly from the cycle after a start until the wake,
+that a wake ends a started flip, that no copy slot holds the flipped page and
+no promotion or demotion of it starts, that the flip writes the table only
+after its drain is done, and that a start comes with its own charge of the
+flip's tenant and no other start.
 
 .. list-table::
    :header-rows: 1
@@ -405,6 +495,35 @@ never has two accesses to one line in flight.
    * - ``random``
      - candidates, demotions, lane traffic, read errors, a table write error
        and a take error at random
+   * - ``flip_soft``
+     - software flips to device and back to host, of a DDR5 page and an HBM
+       page under lane traffic
+   * - ``flip_unchanged``
+     - a software flip and a bank flip that find the bias already set, with
+       one table read each, no drain and no table write
+   * - ``flip_merge``
+     - two bank requests of one page together, a third and a software flip
+       while it is fenced, all merged into one flip, and a request for another
+       page that waits for the slot
+   * - ``flip_promote``
+     - a flip and a promotion of one page asked for together, a flip asked
+       for during a promotion's copy, a promotion asked for during a flip,
+       and a flip beside a demotion of its page, where both operations
+       complete and the table holds the new tier and the new bias
+   * - ``flip_table_error``
+     - a table read error and a table write error each give one
+       ``FLIP_ERR`` and ``cmd_err`` and keep the bias, and the flip succeeds
+       afterwards
+   * - ``flip_tokens``
+     - at 64 tokens per 256 cycles a tenant's second flip and then its
+       promotion each start about 256 cycles after the previous start
+   * - ``flip_reset``
+     - resets while draining, with the table write out and just after a
+       flip's end, with a bank flip request in the first cycle after each
+       reset
+   * - ``flip_random``
+     - software and bank flips of random pages and directions among
+       candidates, demotions, lane traffic and a table write error
 
 All 19 runs of ``tests.txt`` pass with the bound checkers on
 (``make test SUITE=dv/unit/mig``). The build of this testbench takes about

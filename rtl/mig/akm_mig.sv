@@ -1,9 +1,10 @@
 // Migration engine: promotions from the candidate queue, demotions from the
-// CLOCK hand, and the lanes' view of pages in flight.
-// Seven slots run page operations (six promote, one demotes) and share one
-// memory source, the table-write and shootdown port and the frame port.
-// A new operation starts at most every other cycle, so the per-tenant
-// eligibility kept in flops always includes the previous start.
+// CLOCK hand, bias flips, and the lanes' view of pages in flight.
+// Seven slots copy pages (six promote, one demotes) and the eighth flips a
+// page's bias. They share one memory source, the table-write and shootdown
+// port and the frame port. A new operation starts at most every other cycle,
+// so the per-tenant eligibility kept in flops always includes the previous
+// start.
 module akm_mig
   import akm_pkg::*;
   import akm_mig_pkg::*;
@@ -18,7 +19,9 @@ module akm_mig
     akm_frame_if.mig frame,
     akm_mem_if.src mem,
     akm_tier_stat_if.mig stat,
-    akm_fault_if.src fault
+    akm_fault_if.src fault,
+    akm_flip_if.mig flip[NUM_BANKS],
+    akm_flip_ctrl_if.mig flip_ctrl
 );
 
   localparam int unsigned EPOCH_SETTLE = 4;
@@ -48,6 +51,14 @@ module akm_mig
   logic [NUM_BANKS-1:0] wbb_valid;
   logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] wbb_line;
   logic [NUM_BANKS-1:0] wbb_busy;
+  logic [NUM_BANKS-1:0] flip_req_valid;
+  logic [NUM_BANKS-1:0][PAGE_W-1:0] flip_req_page;
+  logic [NUM_BANKS-1:0][TENANT_W-1:0] flip_req_tenant;
+  logic [NUM_BANKS-1:0] flip_req_ready;
+  logic fence_valid;
+  logic flip_wake;
+  logic flip_hold;
+  logic [PAGE_W-1:0] flip_page;
   logic wake_delay;
   logic wake;
   logic epoch;
@@ -72,6 +83,13 @@ module akm_mig
     assign wbb[lane].valid = wbb_valid[lane];
     assign wbb[lane].line = wbb_line[lane];
     assign wbb_busy[lane] = wbb[lane].busy;
+    assign flip[lane].fence_valid = fence_valid;
+    assign flip[lane].fence_page = flip_page;
+    assign flip[lane].wake = flip_wake;
+    assign flip_req_valid[lane] = flip[lane].req_valid;
+    assign flip_req_page[lane] = flip[lane].req_page;
+    assign flip_req_tenant[lane] = flip[lane].req_tenant;
+    assign flip[lane].req_ready = flip_req_ready[lane];
   end
 
   // Slot signals
@@ -93,9 +111,9 @@ module akm_mig
   logic [TENANT_W-1:0] alloc_tenant;
   logic [FRAME_W-1:0] alloc_frame;
 
-  logic [OPS-1:0] table_req;
-  logic [OPS-1:0] table_grant;
-  logic [OPS-1:0] table_rsp_valid;
+  logic [MIG_SLOTS-1:0] table_req;
+  logic [MIG_SLOTS-1:0] table_grant;
+  logic [MIG_SLOTS-1:0] table_rsp_valid;
   logic [OPS-1:0] take_req;
   logic [OPS-1:0] take_grant;
   logic [OPS-1:0] take_refused;
@@ -122,18 +140,18 @@ module akm_mig
   logic [OPS-1:0][NUM_BANKS-1:0] write_proceed;
   logic [OPS-1:0][NUM_BANKS-1:0] write_park;
   logic [OPS-1:0][NUM_BANKS-1:0] slot_wdone;
-  logic [OPS-1:0] commit_req;
-  logic [OPS-1:0] commit_grant;
-  logic [OPS-1:0] commit_done;
-  logic [OPS-1:0] shoot_req;
-  logic [OPS-1:0] shoot_grant;
+  logic [MIG_SLOTS-1:0] commit_req;
+  logic [MIG_SLOTS-1:0] commit_grant;
+  logic [MIG_SLOTS-1:0] commit_done;
+  logic [MIG_SLOTS-1:0] shoot_req;
+  logic [MIG_SLOTS-1:0] shoot_grant;
   logic [OPS-1:0] drop_req;
   akm_mig_drop_t [OPS-1:0] slot_drop;
   logic [OPS-1:0] drop_grant;
-  logic [OPS-1:0] fault_req;
-  logic [OPS-1:0] fault_grant;
+  logic [MIG_SLOTS-1:0] fault_req;
+  logic [MIG_SLOTS-1:0] fault_grant;
   logic [OPS-1:0] drain_req;
-  logic [OPS-1:0] flip;
+  logic [OPS-1:0] epoch_flip;
   logic drain_done;
   logic [OPS-1:0] free_req;
   logic [OPS-1:0] free_grant;
@@ -210,7 +228,7 @@ module akm_mig
         .fault_req(fault_req[index]),
         .fault_grant(fault_grant[index]),
         .drain_req(drain_req[index]),
-        .flip(flip[index]),
+        .flip(epoch_flip[index]),
         .drain_done(drain_done),
         .free_req(free_req[index]),
         .free_grant(free_grant[index]),
@@ -240,6 +258,19 @@ module akm_mig
     end
   end
 
+  // Every slot's page, tenant and table entry, the flip slot on top
+  logic [MIG_SLOTS-1:0][PAGE_W-1:0] all_page;
+  logic [MIG_SLOTS-1:0][TENANT_W-1:0] all_tenant;
+  akm_remap_entry_t [MIG_SLOTS-1:0] all_dest;
+  logic [MIG_SLOTS-1:0] all_demote;
+  logic [TENANT_W-1:0] flip_tenant;
+  akm_remap_entry_t flip_dest;
+
+  assign all_page   = {flip_page, slot_page};
+  assign all_tenant = {flip_tenant, slot_tenant};
+  assign all_dest   = {flip_dest, slot_dest};
+  assign all_demote = {1'b0, slot_demote};
+
   akm_mig_lookup u_lookup (
       .clk(clk),
       .rst_n(rst_n),
@@ -267,9 +298,9 @@ module akm_mig
       .clk(clk),
       .rst_n(rst_n),
       .remap_base(cfg.cfg.remap_base),
-      .slot_page(slot_page),
-      .slot_frame(slot_frame),
-      .slot_demote(slot_demote),
+      .slot_page(all_page),
+      .slot_frame({FRAME_W'(0), slot_frame}),
+      .slot_demote({1'b0, slot_demote}),
       .table_req(table_req),
       .table_grant(table_grant),
       .issue_req(issue_req),
@@ -318,6 +349,55 @@ module akm_mig
 
   assign frame.tokens_ok = tokens_ok;
 
+  // Bias flips
+  logic flip_start;
+  logic alloc_last;
+
+  akm_mig_flip u_flip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bank_req_valid(flip_req_valid),
+      .bank_req_page(flip_req_page),
+      .bank_req_tenant(flip_req_tenant),
+      .bank_req_ready(flip_req_ready),
+      .cmd_valid(flip_ctrl.cmd_valid),
+      .cmd_page(flip_ctrl.cmd_page),
+      .cmd_to_device(flip_ctrl.cmd_to_device),
+      .cmd_tenant(flip_ctrl.cmd_tenant),
+      .cmd_ready(flip_ctrl.cmd_ready),
+      .cmd_done(flip_ctrl.cmd_done),
+      .cmd_err(flip_ctrl.cmd_err),
+      .slot_busy(slot_busy),
+      .slot_page(slot_page),
+      .alloc_last(alloc_last),
+      .tokens_ok(tokens_ok),
+      .start(flip_start),
+      .hold(flip_hold),
+      .page(flip_page),
+      .tenant(flip_tenant),
+      .dest(flip_dest),
+      .table_req(table_req[MIG_FLIP_SLOT]),
+      .table_grant(table_grant[MIG_FLIP_SLOT]),
+      .table_rsp_valid(table_rsp_valid[MIG_FLIP_SLOT]),
+      .table_rsp_err(rsp_err),
+      .table_rsp_entry(rsp_entry),
+      .drain_valid(flip_ctrl.drain_valid),
+      .drain_ready(flip_ctrl.drain_ready),
+      .drain_page(flip_ctrl.drain_page),
+      .drain_to_device(flip_ctrl.drain_to_device),
+      .drain_done(flip_ctrl.drain_done),
+      .commit_req(commit_req[MIG_FLIP_SLOT]),
+      .commit_grant(commit_grant[MIG_FLIP_SLOT]),
+      .commit_done(commit_done[MIG_FLIP_SLOT]),
+      .commit_err(shootdown.write_err),
+      .shoot_req(shoot_req[MIG_FLIP_SLOT]),
+      .shoot_grant(shoot_grant[MIG_FLIP_SLOT]),
+      .fault_req(fault_req[MIG_FLIP_SLOT]),
+      .fault_grant(fault_grant[MIG_FLIP_SLOT]),
+      .fence_valid(fence_valid),
+      .wake(flip_wake)
+  );
+
   // Per-tenant state of the slots, kept in flops
   logic [NUM_TENANTS-1:0] under_cap;
   logic [NUM_TENANTS-1:0] taking;
@@ -325,7 +405,6 @@ module akm_mig
   logic [NUM_TENANTS-1:0] frame_wait;
   logic promote_slot_free;
   logic [MIG_SLOT_W-1:0] promote_slot;
-  logic alloc_last;
 
   always_comb begin
     promote_slot_free = 1'b0;
@@ -367,10 +446,11 @@ module akm_mig
           end
         end
         // One promotion per tenant waits for its frame at a time, so a frame
-        // offered to the tenant is still free for it when the take is made
+        // offered to the tenant is still free for it when the take is made.
+        // A head whose page is under a flip stays queued until the flip ends.
         head_ready = cand.head_valid[tenant] && cfg.cfg.promote_enable &&
             (count < COUNT_W'(TENANT_CAP)) && tokens_ok[tenant] && !before_frame &&
-            promote_slot_free;
+            promote_slot_free && !(flip_hold && (cand.head_page[tenant] == flip_page));
         under_cap[tenant] <= (count < COUNT_W'(TENANT_CAP));
         taking[tenant] <= waits_frame;
         eligible[tenant] <= head_ready && frame.avail[tenant];
@@ -412,9 +492,11 @@ module akm_mig
     pick_tenant = upper_found ? upper : lower;
   end
 
-  // Demotions and promotions start in different cycles, never back to back
+  // Flips, demotions and promotions start in different cycles, never back to
+  // back, and a flip goes first
   assign frame.demote_ready = cfg.cfg.demote_enable && !slot_busy[MIG_DEMOTE_SLOT] &&
-      !alloc_last && tokens_ok[frame.demote_tenant] && under_cap[frame.demote_tenant];
+      !alloc_last && !flip_start && tokens_ok[frame.demote_tenant] &&
+      under_cap[frame.demote_tenant] && !(flip_hold && (frame.demote_page == flip_page));
   assign demote_take = frame.demote_valid && frame.demote_ready;
 
   // Candidates the allocator gave up on
@@ -462,8 +544,8 @@ module akm_mig
     end
   end
 
-  assign promote_take = pick_any && promote_slot_free && !alloc_last && !demote_take &&
-      !quota_drop_head;
+  assign promote_take = pick_any && promote_slot_free && !alloc_last && !flip_start &&
+      !demote_take && !quota_drop_head;
 
   always_comb begin
     alloc = '0;
@@ -480,15 +562,15 @@ module akm_mig
 
   assign cand.pop_valid = (promote_take || quota_drop_head) && rst_n;
   assign cand.pop_tenant = quota_drop_head ? quota_drop_tenant : pick_tenant;
-  assign charge_valid = demote_take || promote_take;
-  assign charge_tenant = alloc_tenant;
+  assign charge_valid = flip_start || demote_take || promote_take;
+  assign charge_tenant = flip_start ? flip_tenant : alloc_tenant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alloc_last   <= 1'b0;
       pick_pointer <= '0;
     end else begin
-      alloc_last <= demote_take || promote_take || quota_drop_head;
+      alloc_last <= flip_start || demote_take || promote_take || quota_drop_head;
       if (promote_take) begin
         pick_pointer <= pick_tenant + 1'b1;
       end
@@ -552,7 +634,7 @@ module akm_mig
     commit_index = '0;
     shoot_any = 1'b0;
     shoot_index = '0;
-    for (int index = int'(OPS) - 1; index >= 0; index--) begin
+    for (int index = int'(MIG_SLOTS) - 1; index >= 0; index--) begin
       if (commit_req[index]) begin
         commit_any   = 1'b1;
         commit_index = MIG_SLOT_W'(index);
@@ -598,10 +680,10 @@ module akm_mig
   end
 
   assign shootdown.write_valid = commit_sending && rst_n;
-  assign shootdown.write_page  = slot_page[commit_slot];
-  assign shootdown.write_entry = slot_dest[commit_slot];
+  assign shootdown.write_page  = all_page[commit_slot];
+  assign shootdown.write_entry = all_dest[commit_slot];
   assign shootdown.shoot_valid = shoot_busy && rst_n;
-  assign shootdown.shoot_page  = slot_page[shoot_slot];
+  assign shootdown.shoot_page  = all_page[shoot_slot];
 
   // Drops, refunds and faults, one of each per cycle
   logic drop_any;
@@ -619,6 +701,8 @@ module akm_mig
         drop_any   = 1'b1;
         drop_index = MIG_SLOT_W'(index);
       end
+    end
+    for (int index = int'(MIG_SLOTS) - 1; index >= 0; index--) begin
       if (fault_req[index]) begin
         fault_any   = 1'b1;
         fault_index = MIG_SLOT_W'(index);
@@ -654,10 +738,10 @@ module akm_mig
         stat.mig_dropped <= drop_any && slot_drop[drop_index].count;
       end
       fault.valid <= fault_any;
-      fault.fault.kind <= FLT_COPY_ERR;
+      fault.fault.kind <= (fault_index == MIG_SLOT_W'(MIG_FLIP_SLOT)) ? FLT_FLIP_ERR : FLT_COPY_ERR;
       fault.fault.source <= FSRC_MIG;
-      fault.fault.tenant <= slot_tenant[fault_index];
-      fault.fault.line <= {slot_page[fault_index], LINE_IN_PAGE_W'(0)};
+      fault.fault.tenant <= all_tenant[fault_index];
+      fault.fault.line <= {all_page[fault_index], LINE_IN_PAGE_W'(0)};
     end
   end
 
@@ -669,10 +753,11 @@ module akm_mig
       stat.demoted <= 1'b0;
       stat.demoted_tenant <= '0;
     end else begin
-      stat.promoted <= shoot_busy && shootdown.shoot_ready && !slot_demote[shoot_slot];
-      stat.promoted_tenant <= slot_tenant[shoot_slot];
-      stat.demoted <= shoot_busy && shootdown.shoot_ready && slot_demote[shoot_slot];
-      stat.demoted_tenant <= slot_tenant[shoot_slot];
+      stat.promoted <= shoot_busy && shootdown.shoot_ready && !all_demote[shoot_slot] &&
+          (shoot_slot != MIG_SLOT_W'(MIG_FLIP_SLOT));
+      stat.promoted_tenant <= all_tenant[shoot_slot];
+      stat.demoted <= shoot_busy && shootdown.shoot_ready && all_demote[shoot_slot];
+      stat.demoted_tenant <= all_tenant[shoot_slot];
     end
   end
 
@@ -688,7 +773,7 @@ module akm_mig
     end
   end
 
-  assign flip = (epoch_state == EPOCH_IDLE) ? drain_req : '0;
+  assign epoch_flip = (epoch_state == EPOCH_IDLE) ? drain_req : '0;
   assign drain_done = (epoch_state == EPOCH_WAITING) && !old_busy;
 
   always_ff @(posedge clk) begin

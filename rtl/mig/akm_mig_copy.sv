@@ -13,12 +13,12 @@ module akm_mig_copy
 
     input logic [FRAME_W-1:0] remap_base,
 
-    input logic [OPS-1:0][ PAGE_W-1:0] slot_page,
-    input logic [OPS-1:0][FRAME_W-1:0] slot_frame,
-    input logic [OPS-1:0]              slot_demote,
+    input logic [MIG_SLOTS-1:0][ PAGE_W-1:0] slot_page,
+    input logic [MIG_SLOTS-1:0][FRAME_W-1:0] slot_frame,
+    input logic [MIG_SLOTS-1:0]              slot_demote,
 
-    input  logic [OPS-1:0] table_req,
-    output logic [OPS-1:0] table_grant,
+    input  logic [MIG_SLOTS-1:0] table_req,
+    output logic [MIG_SLOTS-1:0] table_grant,
 
     input  logic [OPS-1:0]                     issue_req,
     input  logic [OPS-1:0][LINE_IN_PAGE_W-1:0] issue_line,
@@ -35,7 +35,7 @@ module akm_mig_copy
     input  logic [OPS-1:0][      BUFFER_W-1:0] write_buffer,
     output logic [OPS-1:0]                     write_grant,
 
-    output logic             [           OPS-1:0] table_rsp_valid,
+    output logic             [     MIG_SLOTS-1:0] table_rsp_valid,
     output logic             [           OPS-1:0] read_rsp_valid,
     output logic             [           OPS-1:0] write_rsp_valid,
     output logic                                  rsp_err,
@@ -124,7 +124,7 @@ module akm_mig_copy
   always_comb begin
     table_any   = 1'b0;
     table_index = '0;
-    for (int index = int'(OPS) - 1; index >= 0; index--) begin
+    for (int index = int'(MIG_SLOTS) - 1; index >= 0; index--) begin
       if (table_req[index]) begin
         table_any   = 1'b1;
         table_index = MIG_SLOT_W'(index);
@@ -343,16 +343,18 @@ module akm_mig_copy
   assign rsp_buffer = rsp.tag[TAG_BUFFER_LSB+:BUFFER_W];
   assign rsp_line = rsp.tag[LINE_IN_PAGE_W-1:0];
 
+  // Only table reads carry the flip slot's number
   always_comb begin
     logic [ENTRY_W-1:0] entry_index;
     table_rsp_valid = '0;
-    read_rsp_valid = '0;
-    write_rsp_valid = '0;
     table_rsp_valid[rsp_slot] = rsp_valid && rsp_table;
-    read_rsp_valid[rsp_slot] = rsp_valid && !rsp.write && !rsp_table;
-    write_rsp_valid[rsp_slot] = rsp_valid && rsp.write;
+    for (int index = 0; index < int'(OPS); index++) begin
+      read_rsp_valid[index] = rsp_valid && !rsp.write && !rsp_table &&
+          (rsp_slot == MIG_SLOT_W'(index));
+      write_rsp_valid[index] = rsp_valid && rsp.write && (rsp_slot == MIG_SLOT_W'(index));
+    end
     entry_index = slot_page[rsp_slot][ENTRY_W-1:0];
-    rsp_entry = rsp.data[32*entry_index+:32];
+    rsp_entry   = rsp.data[32*entry_index+:32];
   end
 
 endmodule

@@ -2,7 +2,7 @@
 package akm_mig_pkg;
   import akm_pkg::*;
 
-  // Slots 0 to 5 promote, slot 6 demotes; the flip slot is not built
+  // Slots 0 to 5 promote, slot 6 demotes, and slot 7 (akm_mig_flip) flips
   localparam int unsigned OPS = MIG_FLIP_SLOT;
   localparam int unsigned PROMOTE_SLOTS = MIG_DEMOTE_SLOT;
   localparam int unsigned BUFFER_W = $clog2(MIG_COPY_BUFFERS);
@@ -34,6 +34,19 @@ package akm_mig_pkg;
     SLOT_DRAINING = 4'd12,
     SLOT_FREE = 4'd13
   } akm_mig_state_e;
+
+  typedef enum logic [3:0] {
+    FLIP_IDLE = 4'd0,
+    FLIP_WAIT = 4'd1,
+    FLIP_READ = 4'd2,
+    FLIP_DRAIN = 4'd3,
+    FLIP_DRAINING = 4'd4,
+    FLIP_COMMIT = 4'd5,
+    FLIP_COMMIT_WAIT = 4'd6,
+    FLIP_SHOOT = 4'd7,
+    FLIP_FAULT = 4'd8,
+    FLIP_END = 4'd9
+  } akm_flip_state_e;
 
   // What a slot leaving through SLOT_DROP still owes
   typedef struct packed {

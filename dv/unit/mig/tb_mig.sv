@@ -60,6 +60,8 @@ module tb_mig;
   akm_mem_if mem ();
   akm_tier_stat_if stat ();
   akm_fault_if fault ();
+  akm_flip_if flip_port[NUM_BANKS] ();
+  akm_flip_ctrl_if flip_ctrl ();
 
   // Lane and bank ports as arrays, so that loops can index them
   logic lk_valid[LANES];
@@ -115,7 +117,9 @@ module tb_mig;
       .frame(frame),
       .mem(mem),
       .stat(stat),
-      .fault(fault)
+      .fault(fault),
+      .flip(flip_port),
+      .flip_ctrl(flip_ctrl)
   );
 
   initial begin
@@ -439,6 +443,10 @@ module tb_mig;
     latency = longint'($urandom_range(lane_max_latency, lane_min_latency));
     accesses[id].hit = hit;
     accesses[id].slot = slot;
+    if (hit && slot == 3'(MIG_FLIP_SLOT)) begin
+      $display("ERROR lookup of line %h hit the flip slot", access.line);
+      errors++;
+    end
     if (!access.write) begin
       if (hit && read_dest) begin
         answers_dest++;
@@ -821,6 +829,8 @@ module tb_mig;
   int unsigned demoted_pulses[NUM_TENANTS];
   longint commit_cycle[bit [25:0]];
   int unsigned commits;
+  bit write_by_flip;
+  bit written_flip[bit [25:0]];
 
   function automatic void check_entry(input bit [25:0] page, input akm_remap_entry_t entry);
     akm_remap_entry_t old;
@@ -867,7 +877,10 @@ module tb_mig;
       shootdown.write_done <= 1'b0;
       shootdown.write_err  <= 1'b0;
       if (shootdown.write_valid && shootdown.write_ready) begin
-        check_entry(shootdown.write_page, shootdown.write_entry);
+        write_by_flip = flip_write(shootdown.write_page, shootdown.write_entry);
+        if (!write_by_flip) begin
+          check_entry(shootdown.write_page, shootdown.write_entry);
+        end
         write_pending = 1'b1;
         write_page_held = shootdown.write_page;
         write_entry_held = shootdown.write_entry;
@@ -883,6 +896,7 @@ module tb_mig;
         if (!write_fail_now) begin
           set_table_entry(write_page_held, write_entry_held);
           written[write_page_held] = write_entry_held;
+          written_flip[write_page_held] = write_by_flip;
         end
       end
       shootdown.write_ready <= !write_pending && ($urandom_range(3) != 0);
@@ -893,6 +907,17 @@ module tb_mig;
         if (!written.exists(page)) begin
           $display("ERROR shootdown of page %h without a completed table write", page);
           errors++;
+        end else if (written_flip[page]) begin
+          // The flip's fence drops and its wake pulses in this cycle
+          if (!wake_seen_bank[0] || fence_seen[0]) begin
+            $display("ERROR flip shootdown of page %h without its wake", page);
+            errors++;
+          end
+          home_before[page] = home_of(page);
+          home_since[page] = cycle + 1;
+          home[page] = written[page];
+          written.delete(page);
+          written_flip.delete(page);
         end else begin
           check_new_home(page, written[page]);
           if (written[page].in_hbm) begin
@@ -930,7 +955,7 @@ module tb_mig;
   bit [31:0] fault_lines[$];
 
   always @(posedge clk) begin
-    if (rst_n && fault.valid) begin
+    if (rst_n && fault.valid && fault.fault.kind != FLT_FLIP_ERR) begin
       if (fault.fault.kind != FLT_COPY_ERR || fault.fault.source != FSRC_MIG ||
           fault.fault.line[5:0] != 0) begin
         $display("ERROR fault %p is not a COPY_ERR from the engine at a page's first line",
@@ -942,6 +967,348 @@ module tb_mig;
       faults++;
     end
   end
+
+  // ------------------------------------------------------------ bias flips
+  // Banks ask for host bias and hold a request until it is taken; control
+  // sends FLIP_CMD and answers drains. The model keeps the flip that runs and
+  // the requests merged into it.
+  typedef struct {
+    bit [25:0] page;
+    bit to_device;
+    bit software;
+    int tenant;
+    longint accepted;
+  } flip_req_t;
+
+  logic bank_req_valid[LANES];
+  logic [PAGE_W-1:0] bank_req_page[LANES];
+  logic [TENANT_W-1:0] bank_req_tenant[LANES];
+  logic bank_req_ready[LANES];
+  logic fence_seen[LANES];
+  logic [PAGE_W-1:0] fence_page_seen[LANES];
+  logic wake_seen_bank[LANES];
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_flip
+    assign flip_port[bank].req_valid = bank_req_valid[bank];
+    assign flip_port[bank].req_page = bank_req_page[bank];
+    assign flip_port[bank].req_tenant = bank_req_tenant[bank];
+    assign bank_req_ready[bank] = flip_port[bank].req_ready;
+    assign fence_seen[bank] = flip_port[bank].fence_valid;
+    assign fence_page_seen[bank] = flip_port[bank].fence_page;
+    assign wake_seen_bank[bank] = flip_port[bank].wake;
+  end
+
+  bit bank_want[LANES];
+  bit [25:0] bank_want_page[LANES];
+  int bank_want_tenant[LANES];
+  longint bank_taken_cycle[LANES];
+  bit cmd_want;
+  bit [25:0] cmd_want_page;
+  bit cmd_want_to_device;
+  int cmd_want_tenant;
+  bit cmd_finished;
+  bit cmd_failed;
+  longint cmd_taken_cycle;
+  int unsigned drain_ready_percent = 60;
+  int unsigned drain_min_latency = 20;
+  int unsigned drain_max_latency = 200;
+
+  // Model of the flip slot
+  bit flip_running;
+  flip_req_t flip_reqs[$];
+  bit flip_fenced;
+  bit flip_drain_asked;
+  bit flip_drained;
+  bit flip_drain_to_device;
+  bit flip_failed;
+  bit flip_wrote;
+  bit flip_bias_at_start;
+  bit drain_pending;
+  longint drain_due;
+  int unsigned flips_started;
+  int unsigned flips_ended;
+  int unsigned flips_changed;
+  int unsigned flips_unchanged;
+  int unsigned flip_faults;
+  int unsigned drains;
+  int unsigned merges;
+  int unsigned flip_writes;
+  longint fence_rise[$];
+  longint flip_end_cycle[$];
+  bit fence_was;
+
+  function automatic bit table_bias(input bit [25:0] page);
+    akm_remap_entry_t entry;
+    entry = table_entry(page);
+    return entry.bias_dev;
+  endfunction
+
+  function automatic void flip_accept(input bit [25:0] page, input bit to_device,
+                                      input bit software, input int tenant);
+    flip_req_t request;
+    request.page = page;
+    request.to_device = to_device;
+    request.software = software;
+    request.tenant = tenant;
+    request.accepted = cycle;
+    if (flip_running) begin
+      if (page != flip_reqs[0].page || to_device != flip_reqs[0].to_device) begin
+        $display("ERROR flip request for page %h (to device %0d) taken while page %h runs", page,
+                 to_device, flip_reqs[0].page);
+        errors++;
+      end
+      merges++;
+    end
+    flip_running = 1'b1;
+    flip_reqs.push_back(request);
+  endfunction
+
+  // A flip ends at a wake: it set its bias, found it set, or failed
+  function automatic void flip_end(input bit cmd_done_now, input bit cmd_err_now);
+    bit software;
+    bit bias;
+    if (!flip_running || !flip_fenced) begin
+      $display("ERROR wake at %0d without a fenced flip", cycle);
+      errors++;
+      return;
+    end
+    software = 1'b0;
+    foreach (flip_reqs[index]) begin
+      software |= flip_reqs[index].software;
+    end
+    bias = table_bias(flip_reqs[0].page);
+    if (flip_failed) begin
+      if (bias != flip_bias_at_start) begin
+        $display("ERROR failed flip of page %h changed its bias", flip_reqs[0].page);
+        errors++;
+      end
+    end else begin
+      if (bias != flip_reqs[0].to_device) begin
+        $display("ERROR flip of page %h ended with bias %0d, wanted %0d", flip_reqs[0].page, bias,
+                 flip_reqs[0].to_device);
+        errors++;
+      end
+      if (flip_drain_asked != flip_wrote || flip_drain_asked == (flip_bias_at_start == bias)) begin
+        $display("ERROR flip of page %h: drain %0d, table write %0d, bias %0d to %0d",
+                 flip_reqs[0].page, flip_drain_asked, flip_wrote, flip_bias_at_start, bias);
+        errors++;
+      end
+      if (flip_wrote) begin
+        flips_changed++;
+      end else begin
+        flips_unchanged++;
+      end
+    end
+    if (cmd_done_now != software || cmd_err_now != (software && flip_failed)) begin
+      $display("ERROR flip end of page %h: cmd_done %0d cmd_err %0d, software %0d failed %0d",
+               flip_reqs[0].page, cmd_done_now, cmd_err_now, software, flip_failed);
+      errors++;
+    end
+    if (cmd_done_now) begin
+      cmd_finished = 1'b1;
+      cmd_failed   = cmd_err_now;
+    end
+    flip_end_cycle.push_back(cycle);
+    flip_reqs.delete();
+    flip_running = 1'b0;
+    flip_fenced = 1'b0;
+    flip_drain_asked = 1'b0;
+    flip_drained = 1'b0;
+    flip_failed = 1'b0;
+    flip_wrote = 1'b0;
+    flips_ended++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < LANES; bank++) begin
+        if (bank_req_ready[bank] === 1'b1 || fence_seen[bank] === 1'b1 ||
+            wake_seen_bank[bank] === 1'b1) begin
+          $display("ERROR flip port of bank %0d active in reset", bank);
+          errors++;
+        end
+        bank_req_valid[bank]  <= 1'b0;
+        bank_req_page[bank]   <= '0;
+        bank_req_tenant[bank] <= '0;
+      end
+      if (flip_ctrl.cmd_ready === 1'b1 || flip_ctrl.drain_valid === 1'b1 ||
+          flip_ctrl.cmd_done === 1'b1) begin
+        $display("ERROR flip control port active in reset");
+        errors++;
+      end
+      flip_ctrl.cmd_valid <= 1'b0;
+      flip_ctrl.cmd_page <= '0;
+      flip_ctrl.cmd_to_device <= 1'b0;
+      flip_ctrl.cmd_tenant <= '0;
+      flip_ctrl.drain_ready <= 1'b0;
+      flip_ctrl.drain_done <= 1'b0;
+      drain_pending = 1'b0;
+      flip_running = 1'b0;
+      flip_fenced = 1'b0;
+      flip_drain_asked = 1'b0;
+      flip_drained = 1'b0;
+      flip_failed = 1'b0;
+      flip_wrote = 1'b0;
+      flip_reqs.delete();
+      fence_was = 1'b0;
+    end else begin
+      bit wake_now;
+      bit fence_now;
+      wake_now  = wake_seen_bank[0];
+      fence_now = fence_seen[0];
+      for (int bank = 1; bank < LANES; bank++) begin
+        if (wake_seen_bank[bank] !== wake_now || fence_seen[bank] !== fence_now ||
+            (fence_now && fence_page_seen[bank] !== fence_page_seen[0])) begin
+          $display("ERROR banks see different fences or wakes");
+          errors++;
+        end
+      end
+
+      // FLIP_ERR arrives with the wake that ends its flip
+      if (fault.valid && fault.fault.kind == FLT_FLIP_ERR) begin
+        flip_faults++;
+        if (!flip_running || !flip_fenced || fault.fault.source != FSRC_MIG ||
+            fault.fault.line != {flip_reqs[0].page, 6'd0} ||
+            int'(fault.fault.tenant) != flip_reqs[0].tenant) begin
+          $display("ERROR fault %p is not the running flip's FLIP_ERR", fault.fault);
+          errors++;
+        end
+        flip_failed = 1'b1;
+      end
+
+      // Fence and end of the running flip
+      if (fence_now && !fence_was) begin
+        fence_rise.push_back(cycle);
+        flips_started++;
+        if (!flip_running || flip_fenced || fence_page_seen[0] != flip_reqs[0].page) begin
+          $display("ERROR fence for page %h at %0d, no such flip waiting", fence_page_seen[0],
+                   cycle);
+          errors++;
+        end else begin
+          flip_fenced = 1'b1;
+          flip_bias_at_start = table_bias(flip_reqs[0].page);
+        end
+      end
+      if (wake_now && (fence_now || !fence_was)) begin
+        $display("ERROR wake at %0d is not where the fence drops", cycle);
+        errors++;
+      end
+      if (!wake_now && fence_was && !fence_now) begin
+        $display("ERROR fence dropped at %0d without a wake", cycle);
+        errors++;
+      end
+      if (wake_now) begin
+        flip_end(flip_ctrl.cmd_done, flip_ctrl.cmd_err);
+      end else if (flip_ctrl.cmd_done === 1'b1) begin
+        $display("ERROR cmd_done at %0d without a flip end", cycle);
+        errors++;
+      end
+      fence_was = fence_now;
+
+      // Requests taken
+      for (int bank = 0; bank < LANES; bank++) begin
+        if (bank_req_valid[bank] && bank_req_ready[bank]) begin
+          flip_accept(bank_req_page[bank], 1'b0, 1'b0, int'(bank_req_tenant[bank]));
+          bank_want[bank] = 1'b0;
+          bank_taken_cycle[bank] = cycle;
+        end
+      end
+      if (flip_ctrl.cmd_valid && flip_ctrl.cmd_ready) begin
+        flip_accept(flip_ctrl.cmd_page, flip_ctrl.cmd_to_device, 1'b1, int'(flip_ctrl.cmd_tenant));
+        cmd_want = 1'b0;
+        cmd_taken_cycle = cycle;
+      end
+      for (int bank = 0; bank < LANES; bank++) begin
+        if (!(bank_req_valid[bank] && !bank_req_ready[bank])) begin
+          bank_req_valid[bank]  <= bank_want[bank];
+          bank_req_page[bank]   <= bank_want_page[bank];
+          bank_req_tenant[bank] <= 4'(bank_want_tenant[bank]);
+        end
+      end
+      if (!(flip_ctrl.cmd_valid && !flip_ctrl.cmd_ready)) begin
+        flip_ctrl.cmd_valid <= cmd_want;
+        flip_ctrl.cmd_page <= cmd_want_page;
+        flip_ctrl.cmd_to_device <= cmd_want_to_device;
+        flip_ctrl.cmd_tenant <= 4'(cmd_want_tenant);
+      end
+
+      // Drains
+      flip_ctrl.drain_done <= 1'b0;
+      if (flip_ctrl.drain_valid && flip_ctrl.drain_ready) begin
+        drains++;
+        if (!fence_now || flip_ctrl.drain_page != fence_page_seen[0] || !flip_running ||
+            flip_ctrl.drain_to_device != flip_reqs[0].to_device || flip_drain_asked) begin
+          $display("ERROR drain of page %h (to device %0d) is not the fenced flip's",
+                   flip_ctrl.drain_page, flip_ctrl.drain_to_device);
+          errors++;
+        end
+        flip_drain_asked = 1'b1;
+        flip_drain_to_device = flip_ctrl.drain_to_device;
+        drain_pending = 1'b1;
+        drain_due = cycle + longint'($urandom_range(drain_max_latency, drain_min_latency));
+      end
+      if (drain_pending && drain_due <= cycle) begin
+        drain_pending = 1'b0;
+        flip_drained  = 1'b1;
+        flip_ctrl.drain_done <= 1'b1;
+      end
+      flip_ctrl.drain_ready <= !drain_pending && ($urandom_range(99) < drain_ready_percent);
+    end
+  end
+
+  // A flip's table write: the entry it read with only the bias changed, after the drain
+  function automatic bit flip_write(input bit [25:0] page, input akm_remap_entry_t entry);
+    akm_remap_entry_t wanted;
+    if (!(fence_was && flip_running && flip_fenced && page == flip_reqs[0].page)) begin
+      return 1'b0;
+    end
+    wanted = table_entry(page);
+    wanted.bias_dev = flip_reqs[0].to_device;
+    if (entry != wanted || !flip_drained || flip_wrote) begin
+      $display("ERROR flip table write of page %h: %h, wanted %h after a drain (drained %0d)",
+               page, entry, wanted, flip_drained);
+      errors++;
+    end
+    flip_wrote = 1'b1;
+    flip_writes++;
+    return 1'b1;
+  endfunction
+
+  task automatic soft_flip(input bit [25:0] page, input bit to_device, input int tenant);
+    cmd_want = 1'b1;
+    cmd_want_page = page;
+    cmd_want_to_device = to_device;
+    cmd_want_tenant = tenant;
+    cmd_finished = 1'b0;
+  endtask
+
+  task automatic wait_soft_flip(input int limit);
+    int waited;
+    waited = 0;
+    while ((cmd_want || !cmd_finished) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!cmd_finished) begin
+      $display("ERROR software flip not done within %0d cycles", limit);
+      errors++;
+    end
+  endtask
+
+  task automatic bank_flip(input int bank, input bit [25:0] page, input int tenant);
+    bank_want[bank] = 1'b1;
+    bank_want_page[bank] = page;
+    bank_want_tenant[bank] = tenant;
+  endtask
+
+  function automatic bit flips_idle();
+    bit idle;
+    idle = !flip_running && !cmd_want && !dut.flip_hold && !drain_pending;
+    for (int bank = 0; bank < LANES; bank++) begin
+      idle &= !bank_want[bank] && !bank_req_valid[bank];
+    end
+    return idle;
+  endfunction
 
   // ---------------------------------------------------------------- traffic
   bit traffic_on;
@@ -963,6 +1330,7 @@ module tb_mig;
   // ------------------------------------------------------------ test steps
   // Faults expected, or -1 for at least one
   int expect_faults;
+  int expect_flip_faults;
   int expect_drops;
   bit expect_commit = 1'b1;
 
@@ -972,7 +1340,7 @@ module tb_mig;
 
   function automatic bit engine_idle();
     return (dut.slot_busy == '0) && (accesses.size() == 0) && (mem_pending.size() == 0) &&
-        (demote_frames.size() == 0) && !write_pending && !take_pending;
+        (demote_frames.size() == 0) && !write_pending && !take_pending && flips_idle();
   endfunction
 
   function automatic bit queues_empty();
@@ -1085,8 +1453,23 @@ module tb_mig;
                key[29:26]);
       errors++;
     end
-    if ((expect_faults >= 0) ? (faults != expect_faults) : (faults == 0)) begin
+    if ((expect_faults >= 0) ? (faults != expect_faults) : (faults + flip_faults == 0)) begin
       $display("ERROR %0d faults, expected %0d", faults, expect_faults);
+      errors++;
+    end
+    if (expect_flip_faults >= 0 && flip_faults != expect_flip_faults) begin
+      $display("ERROR %0d FLIP_ERR faults, expected %0d", flip_faults, expect_flip_faults);
+      errors++;
+    end
+    foreach (home[page]) begin
+      if (table_bias(page) != home[page].bias_dev) begin
+        $display("ERROR page %h: table bias %0d, lanes see %0d", page, table_bias(page),
+                 home[page].bias_dev);
+        errors++;
+      end
+    end
+    if (!flips_idle()) begin
+      $display("ERROR flip requests left: %0d in the running flip", flip_reqs.size());
       errors++;
     end
     if (expect_drops >= 0 && dropped_count != expect_drops) begin
@@ -1524,6 +1907,11 @@ module tb_mig;
     demote_pages.delete();
     demote_tenants.delete();
     written.delete();
+    written_flip.delete();
+    // Control and the banks are reset too
+    cmd_want = 1'b0;
+    cmd_finished = 1'b1;
+    bank_want = '{default: 1'b0};
     // Homes come from the table, and the allocator rebuilds its frames
     free_list.delete();
     owner_tenant.delete();
@@ -1641,9 +2029,389 @@ module tb_mig;
     end
   endtask
 
+  // ------------------------------------------------------------ flip tests
+  function automatic bit [25:0] biased_page(input bit in_hbm, input int tenant, input bit bias);
+    bit [25:0] page;
+    bit [21:0] number;
+    page   = fresh_page();
+    number = '0;
+    if (in_hbm) begin
+      number = free_list.pop_front();
+      owner_tenant[number] = tenant;
+      owner_page[number] = page;
+      held[tenant]++;
+    end
+    init_page(page, in_hbm, number, 4'(tenant), bias);
+    return page;
+  endfunction
+
+  task automatic expect_bias(input bit [25:0] page, input bit bias, input string what);
+    if (table_bias(page) != bias || home_of(page).bias_dev != bias) begin
+      $display("ERROR %s: page %h has bias %0d in the table, wanted %0d", what, page, table_bias(
+               page), bias);
+      errors++;
+    end
+  endtask
+
+  task automatic test_flip_soft();
+    bit [25:0] page[2];
+    page[0] = biased_page(1'b0, 0, 1'b0);
+    page[1] = biased_page(1'b1, 5, 1'b0);
+    traffic_pages.delete();
+    traffic_pages.push_back(page[0]);
+    traffic_pages.push_back(page[1]);
+    traffic_on = 1'b1;
+    for (int index = 0; index < 2; index++) begin
+      soft_flip(page[index], 1'b1, 2);
+      wait_soft_flip(3000);
+      expect_bias(page[index], 1'b1, "flip to device");
+      soft_flip(page[index], 1'b0, 2);
+      wait_soft_flip(3000);
+      expect_bias(page[index], 1'b0, "flip to host");
+    end
+    wait_idle(20000);
+    if (flips_changed != 4 || drains != 4 || flip_writes != 4 || cmd_failed) begin
+      $display("ERROR software flips: %0d changed, %0d drains, %0d table writes", flips_changed,
+               drains, flip_writes);
+      errors++;
+    end
+    expect_commit = 1'b0;
+  endtask
+
+  task automatic test_flip_unchanged();
+    bit [25:0] page[2];
+    int reads_before;
+    page[0] = biased_page(1'b0, 0, 1'b1);
+    page[1] = biased_page(1'b1, 6, 1'b0);
+    reads_before = table_reads;
+    soft_flip(page[0], 1'b1, 1);
+    wait_soft_flip(3000);
+    bank_flip(2, page[1], 6);
+    wait_idle(20000);
+    expect_bias(page[0], 1'b1, "software flip to the bias it had");
+    expect_bias(page[1], 1'b0, "bank flip to the bias it had");
+    if (flips_unchanged != 2 || flips_ended != 2 || drains != 0 || flip_writes != 0 ||
+        table_reads != reads_before + 2) begin
+      $display("ERROR unchanged flips: %0d ended, %0d unchanged, %0d drains, %0d writes, %0d reads",
+               flips_ended, flips_unchanged, drains, flip_writes, table_reads - reads_before);
+      errors++;
+    end
+    expect_commit = 1'b0;
+  endtask
+
+  task automatic test_flip_merge();
+    bit [25:0] page[2];
+    page[0] = biased_page(1'b0, 0, 1'b1);
+    page[1] = biased_page(1'b0, 0, 1'b1);
+    drain_min_latency = 300;
+    drain_max_latency = 300;
+    // Two banks ask for the same page together, a third while its flip is
+    // fenced, and a fourth for another page meanwhile
+    bank_flip(0, page[0], 3);
+    bank_flip(1, page[0], 4);
+    wait_cycles(1);
+    while (!fence_was) begin
+      @(posedge clk);
+    end
+    wait_cycles(20);
+    bank_flip(2, page[0], 5);
+    bank_flip(3, page[1], 6);
+    wait_cycles(5);
+    if (bank_want[2] || bank_req_valid[2]) begin
+      $display("ERROR a bank request for the fenced page was not merged at once");
+      errors++;
+    end
+    if (!bank_want[3] && !bank_req_valid[3]) begin
+      $display("ERROR a request for another page was taken while a flip ran");
+      errors++;
+    end
+    // A software flip to the same side merges too, and one to the other side waits
+    soft_flip(page[0], 1'b0, 7);
+    wait_cycles(5);
+    if (cmd_want) begin
+      $display("ERROR a software flip to the running flip's side was not merged");
+      errors++;
+    end
+    wait_soft_flip(3000);
+    wait_idle(20000);
+    expect_bias(page[0], 1'b0, "merged flips");
+    expect_bias(page[1], 1'b0, "flip after a merge");
+    soft_flip(page[0], 1'b1, 7);
+    wait_soft_flip(3000);
+    expect_bias(page[0], 1'b1, "flip to device after the merges");
+    wait_idle(20000);
+    if (flips_started != 3 || merges != 3 || drains != 3) begin
+      $display("ERROR merge: %0d flips, %0d merges, %0d drains", flips_started, merges, drains);
+      errors++;
+    end
+    expect_commit = 1'b0;
+  endtask
+
+  // A flip and a promotion or demotion of one page each wait for the other
+  task automatic test_flip_promote();
+    bit [25:0] page[4];
+    bit [21:0] number;
+    traffic_pages.delete();
+    for (int round = 0; round < 3; round++) begin
+      page[round] = biased_page(1'b0, 0, 1'b0);
+      traffic_pages.push_back(page[round]);
+    end
+    page[3] = biased_page(1'b1, 9, 1'b0);
+    number  = home[page[3]].frame;
+    traffic_pages.push_back(page[3]);
+    traffic_on = 1'b1;
+
+    push_candidate(4, page[0]);
+    soft_flip(page[0], 1'b1, 4);
+    wait_soft_flip(6000);
+    wait_commit(page[0], 6000);
+    wait_idle(20000);
+
+    push_candidate(4, page[1]);
+    while (dut.slot_state[0] != akm_mig_pkg::SLOT_COPY) begin
+      @(posedge clk);
+    end
+    soft_flip(page[1], 1'b1, 4);
+    wait_soft_flip(6000);
+    wait_commit(page[1], 6000);
+    if (fence_rise[$] < commit_cycle[page[1]]) begin
+      $display("ERROR flip of page %h started before the promotion in flight committed", page[1]);
+      errors++;
+    end
+    wait_idle(20000);
+
+    traffic_on = 1'b1;
+    soft_flip(page[2], 1'b1, 4);
+    while (!fence_was) begin
+      @(posedge clk);
+    end
+    push_candidate(4, page[2]);
+    wait_soft_flip(6000);
+    wait_commit(page[2], 6000);
+    if (pop_cycle[4][$] <= flip_end_cycle[$]) begin
+      $display("ERROR promotion of page %h started while its flip ran", page[2]);
+      errors++;
+    end
+    wait_idle(20000);
+
+    traffic_on = 1'b1;
+    offer_demotion(number, page[3], 9);
+    soft_flip(page[3], 1'b1, 9);
+    wait_soft_flip(6000);
+    wait_commit(page[3], 6000);
+    wait_idle(20000);
+
+    for (int index = 0; index < 4; index++) begin
+      expect_bias(page[index], 1'b1, "flip beside a migration");
+      if (home[page[index]].in_hbm != (index < 3)) begin
+        $display("ERROR page %h did not end in its new tier", page[index]);
+        errors++;
+      end
+    end
+    if (promotions_seen[4] != 3 || demotions_seen[9] != 1 || flips_changed != 4) begin
+      $display("ERROR %0d promotions, %0d demotions, %0d flips", promotions_seen[4],
+               demotions_seen[9], flips_changed);
+      errors++;
+    end
+    expect_drops = 0;
+  endtask
+
+  task automatic test_flip_table_error();
+    bit [25:0] page;
+    key_t key;
+    page = biased_page(1'b0, 0, 1'b0);
+    key = table_key(page);
+    read_error_key[key] = 1'b1;
+    soft_flip(page, 1'b1, 11);
+    wait_soft_flip(3000);
+    read_error_key.delete(key);
+    if (!cmd_failed || flip_faults != 1 || drains != 0) begin
+      $display("ERROR table read error: cmd_err %0d, %0d faults, %0d drains", cmd_failed,
+               flip_faults, drains);
+      errors++;
+    end
+    expect_bias(page, 1'b0, "flip with a table read error");
+
+    table_write_fail_once = 1'b1;
+    soft_flip(page, 1'b1, 11);
+    wait_soft_flip(3000);
+    if (!cmd_failed || flip_faults != 2 || drains != 1) begin
+      $display("ERROR table write error: cmd_err %0d, %0d faults, %0d drains", cmd_failed,
+               flip_faults, drains);
+      errors++;
+    end
+    expect_bias(page, 1'b0, "flip with a table write error");
+
+    // A bank whose flip failed asks again
+    bank_flip(1, page, 11);
+    wait_idle(20000);
+    expect_bias(page, 1'b0, "bank flip after the errors");
+    soft_flip(page, 1'b1, 11);
+    wait_soft_flip(3000);
+    expect_bias(page, 1'b1, "flip once the table is healthy");
+    if (cmd_failed) begin
+      $display("ERROR a healthy flip reported an error");
+      errors++;
+    end
+    expect_flip_faults = 2;
+    expect_commit = 1'b0;
+  endtask
+
+  task automatic test_flip_tokens();
+    bit [25:0] page[3];
+    longint gap;
+    cfg.cfg.mig_rate[3]  = 16'd64;
+    cfg.cfg.mig_depth[3] = 16'd0;
+    wait_cycles(4);
+    page[0] = biased_page(1'b0, 0, 1'b1);
+    page[1] = biased_page(1'b0, 0, 1'b1);
+    page[2] = biased_page(1'b0, 0, 1'b0);
+    // The first flip takes the full bucket and ends quickly; the second and
+    // a promotion of the same tenant each wait for 64 more tokens
+    soft_flip(page[0], 1'b1, 3);
+    wait_soft_flip(2000);
+    soft_flip(page[1], 1'b1, 3);
+    wait_soft_flip(2000);
+    push_candidate(3, page[2]);
+    wait_commit(page[2], 4000);
+    wait_idle(20000);
+    if (fence_rise.size() != 2 || pop_cycle[3].size() != 1) begin
+      $display("ERROR tokens: %0d flips and %0d promotions started", fence_rise.size(),
+               pop_cycle[3].size());
+      errors++;
+    end else begin
+      // A start raises the fence one cycle later
+      gap = fence_rise[1] - fence_rise[0];
+      $display("flip tokens: second flip %0d cycles after the first, promotion %0d after that",
+               gap, pop_cycle[3][0] - (fence_rise[1] - 1));
+      if (gap < 254 || gap > 256 + 40) begin
+        $display("ERROR second flip of a 64-per-256 tenant started %0d cycles after the first",
+                 gap);
+        errors++;
+      end
+      gap = pop_cycle[3][0] - (fence_rise[1] - 1);
+      if (gap < 254 || gap > 256 + 40) begin
+        $display("ERROR promotion started %0d cycles after the flip that emptied the bucket", gap);
+        errors++;
+      end
+    end
+    expect_drops = 0;
+  endtask
+
+  task automatic test_flip_reset();
+    bit [25:0] page[4];
+    for (int index = 0; index < 4; index++) begin
+      page[index] = biased_page(index[0], index, 1'b0);
+    end
+    traffic_pages.delete();
+    foreach (page[index]) begin
+      traffic_pages.push_back(page[index]);
+    end
+    for (int round = 0; round < 3; round++) begin
+      traffic_on = 1'b1;
+      drain_min_latency = 100;
+      drain_max_latency = 100;
+      table_write_latency_min = 60;
+      table_write_latency_max = 60;
+      soft_flip(page[round], !table_bias(page[round]), 1);
+      // Reset while draining, while the table write is out, or at the end
+      while (!(round == 0 ? flip_drain_asked : round == 1 ? write_pending : wake_seen_bank[0])) begin
+        @(posedge clk);
+      end
+      wait_cycles(round == 0 ? 30 : 5);
+      traffic_on = 1'b0;
+      cmd_want   = 1'b0;
+      bank_want  = '{default: 1'b0};
+      apply_reset();
+      // A bank request in the first cycle out of reset
+      bank_want[0] = 1'b1;
+      bank_want_page[0] = page[3];
+      bank_want_tenant[0] = 2;
+      bank_req_valid[0] = 1'b1;
+      bank_req_page[0] = page[3];
+      bank_req_tenant[0] = 2;
+      if (fence_seen[0] !== 1'b0 || wake_seen_bank[0] !== 1'b0) begin
+        $display("ERROR fence or wake in the first cycle after reset");
+        errors++;
+      end
+      wait_idle(20000);
+      soft_flip(page[round], !table_bias(page[round]), 1);
+      wait_soft_flip(3000);
+      wait_idle(20000);
+    end
+    if (flips_ended < 6) begin
+      $display("ERROR only %0d flips ended across the resets", flips_ended);
+      errors++;
+    end
+    expect_drops  = -1;
+    expect_commit = 1'b0;
+  endtask
+
+  task automatic test_flip_random();
+    longint stop;
+    min_latency = 5;
+    max_latency = 150;
+    stall_percent = 30;
+    traffic_percent = 50;
+    drain_min_latency = 10;
+    drain_max_latency = 300;
+    for (int index = 0; index < 10; index++) begin
+      void'(ddr_page());
+    end
+    for (int index = 0; index < 6; index++) begin
+      void'(hbm_page($urandom_range(NUM_TENANTS - 1)));
+    end
+    traffic_pages = pages;
+    traffic_on = 1'b1;
+    stop = cycle + 30000;
+    while (cycle < stop) begin
+      @(posedge clk);
+      if ($urandom_range(999) < 30) begin
+        int tenant;
+        tenant = $urandom_range(NUM_TENANTS - 1);
+        if (cand_queue[tenant].size() < CANDIDATES_PER_TENANT) begin
+          push_candidate(tenant, pages[$urandom_range(pages.size()-1)]);
+        end
+      end
+      if ($urandom_range(999) < 10 && demote_frames.size() == 0) begin
+        bit [25:0] page;
+        page = pages[$urandom_range(pages.size()-1)];
+        if (home[page].in_hbm && owner_tenant.exists(home[page].frame)) begin
+          offer_demotion(home[page].frame, page, owner_tenant[home[page].frame]);
+        end
+      end
+      if ($urandom_range(999) < 8 && !cmd_want && cmd_finished) begin
+        soft_flip(pages[$urandom_range(pages.size()-1)], $urandom_range(1), $urandom_range(
+                  NUM_TENANTS - 1));
+      end
+      if ($urandom_range(999) < 8) begin
+        int bank;
+        bank = $urandom_range(LANES - 1);
+        if (!bank_want[bank] && !bank_req_valid[bank]) begin
+          bank_flip(bank, pages[$urandom_range(pages.size()-1)], $urandom_range(NUM_TENANTS - 1));
+        end
+      end
+      if (cycle == stop - 20000) begin
+        table_write_fail_once = 1'b1;
+      end
+    end
+    wait_idle(60000);
+    $display("flip random: %0d flips (%0d changed, %0d unchanged), %0d merges, %0d commits",
+             flips_ended, flips_changed, flips_unchanged, merges, commits);
+    if (flips_changed < 10 || flips_unchanged == 0 || commits < 5) begin
+      $display("ERROR too few flips or commits in the random run");
+      errors++;
+    end
+    expect_faults = -1;
+    expect_flip_faults = -1;
+    expect_drops = -1;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
+    expect_flip_faults = 0;
+    cmd_finished = 1'b1;
     errors = 0;
     next_id = 0;
     cycle_limit = 400000;
@@ -1694,6 +2462,14 @@ module tb_mig;
       "demote_while_promote_queued": test_demote_while_promote_queued();
       "reset": test_reset();
       "random": test_random();
+      "flip_soft": test_flip_soft();
+      "flip_unchanged": test_flip_unchanged();
+      "flip_merge": test_flip_merge();
+      "flip_promote": test_flip_promote();
+      "flip_table_error": test_flip_table_error();
+      "flip_tokens": test_flip_tokens();
+      "flip_reset": test_flip_reset();
+      "flip_random": test_flip_random();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;

@@ -1,0 +1,157 @@
+// Checker bound to the migration engine: the flip slot's fence, wake, drain
+// order and tokens
+module akm_mig_flip_chk
+  import akm_pkg::*;
+  import akm_mig_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              flip_start,
+    input logic                              flip_hold,
+    input logic [    PAGE_W-1:0]             flip_page,
+    input logic [  TENANT_W-1:0]             flip_tenant,
+    input logic                              fence_valid,
+    input logic                              wake,
+    input logic [       OPS-1:0]             slot_busy,
+    input logic [       OPS-1:0][PAGE_W-1:0] slot_page,
+    input logic [       OPS-1:0]             alloc,
+    input logic [    PAGE_W-1:0]             alloc_page,
+    input logic                              charge_valid,
+    input logic [  TENANT_W-1:0]             charge_tenant,
+    input logic                              drain_valid,
+    input logic                              drain_ready,
+    input logic [    PAGE_W-1:0]             drain_page,
+    input logic                              drain_to_device,
+    input logic                              drain_done,
+    input logic                              write_valid,
+    input logic [MIG_SLOT_W-1:0]             commit_slot,
+    input logic                              cmd_ready,
+    input logic                              cmd_done,
+    input logic [ NUM_BANKS-1:0]             req_ready
+);
+
+  logic running;
+  logic drained;
+  logic [OPS-1:0] same_page;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      drained <= 1'b0;
+    end else begin
+      if (flip_start) begin
+        running <= 1'b1;
+        drained <= 1'b0;
+      end else if (wake) begin
+        running <= 1'b0;
+      end
+      if (running && drain_done) begin
+        drained <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar index = 0; index < OPS; index++) begin : g_slot
+    assign same_page[index] = slot_busy[index] && (slot_page[index] == flip_page);
+  end
+
+  // Fence and wake
+  fence_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_valid == (running && !wake))
+  else
+    $error(
+        "%m: fence is %0d while the flip slot is %0s",
+        fence_valid,
+        running ? "past its start" : "not started"
+    );
+
+  fence_page_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_valid && $past(
+      fence_valid
+  ) |-> $stable(
+      flip_page
+  ))
+  else $error("%m: fence page changed under the fence");
+
+  wake_once_per_end :
+  assert property (@(posedge clk) disable iff (!rst_n) wake |-> running)
+  else $error("%m: wake without a flip to end");
+
+  slot_busy_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> flip_hold)
+  else $error("%m: flip slot left without a wake");
+
+  // Page ownership
+  start_on_free_page :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_start |-> (same_page == '0))
+  else $error("%m: flip of page %h starts while another slot holds it", flip_page);
+
+  no_copy_under_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc != '0) && (running || flip_start) |-> (alloc_page != flip_page))
+  else $error("%m: promotion or demotion of the fenced page %h starts", flip_page);
+
+  no_copy_beside_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> (same_page == '0))
+  else $error("%m: another slot holds page %h during its flip", flip_page);
+
+  // Drain before the table write
+  write_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && (commit_slot == MIG_SLOT_W'(MIG_FLIP_SLOT)) |-> running && drained)
+  else $error("%m: flip writes the table of page %h before its drain is done", flip_page);
+
+  drain_under_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> running && !drained)
+  else $error("%m: drain asked for outside a flip");
+
+  // Tokens
+  charge_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flip_start |-> !running && charge_valid && (charge_tenant == flip_tenant) && (alloc == '0))
+  else $error("%m: flip start without exactly its own charge");
+
+  // Nothing is taken in reset
+  idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !cmd_ready && (req_ready == '0) && !cmd_done &&
+      !fence_valid && !wake && !drain_valid)
+  else $error("%m: flip port active in reset");
+
+  akm_handshake_chk #(
+      .WIDTH(PAGE_W + 1)
+  ) u_drain_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(drain_valid),
+      .ready(drain_ready),
+      .payload({drain_page, drain_to_device})
+  );
+
+endmodule
+
+bind akm_mig akm_mig_flip_chk u_akm_mig_flip_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flip_start(flip_start),
+    .flip_hold(flip_hold),
+    .flip_page(flip_page),
+    .flip_tenant(flip_tenant),
+    .fence_valid(fence_valid),
+    .wake(flip_wake),
+    .slot_busy(slot_busy),
+    .slot_page(slot_page),
+    .alloc(alloc),
+    .alloc_page(alloc_page),
+    .charge_valid(charge_valid),
+    .charge_tenant(charge_tenant),
+    .drain_valid(flip_ctrl.drain_valid),
+    .drain_ready(flip_ctrl.drain_ready),
+    .drain_page(flip_ctrl.drain_page),
+    .drain_to_device(flip_ctrl.drain_to_device),
+    .drain_done(flip_ctrl.drain_done),
+    .write_valid(shootdown.write_valid),
+    .commit_slot(commit_slot),
+    .cmd_ready(flip_ctrl.cmd_ready),
+    .cmd_done(flip_ctrl.cmd_done),
+    .req_ready(flip_req_ready)
+);
