@@ -3,9 +3,10 @@ Control
 
 Control holds the APB register file and drives the configuration bus to
 every unit. It also gates traffic at start-up, collects faults into the
-fault queue, counts hits and misses per tenant, counts the tiering events and
-runs the range flush and invalidate engine. The register map is in the
-interface specification.
+fault queue, counts hits and misses per tenant, counts the tiering events,
+hands software bias flips to the migration engine and runs the probe engine
+that serves range flushes and the page drains of flips. The register map is
+in the interface specification.
 
 APB port
 --------
@@ -89,9 +90,23 @@ and events from the write's access cycle and the cycle before land on top of
 it. ALLOC_STATUS shows ``free_frames`` and ``rebuild_done`` one cycle late,
 because both are registered before the read multiplexer.
 
-Bias flips are not built. FLIP_PAGE is an ordinary RW register that nothing
-reads, a write to FLIP_CMD is accepted and has no effect, and FLIP_STATUS
-always reads 0.
+Software flips
+--------------
+
+A write to FLIP_CMD with START set while FLIP_STATUS.BUSY is low latches
+FLIP_PAGE, TO_DEVICE and TENANT into the command register of ``flip``
+(``akm_flip_ctrl_if``), raises ``cmd_valid`` and sets BUSY, clearing DONE and
+ERROR in the same write. ``cmd_valid`` stays high with the latched fields
+until ``cmd_ready``, so software may write the next FLIP_PAGE at once. BUSY
+falls at ``cmd_done``, which sets DONE and copies ``cmd_err`` into ERROR. A
+START while BUSY is high and a write without START change nothing. Like
+every register, FLIP_STATUS is read in the setup phase, so BUSY shows from the
+first read that follows the START write.
+
+Faults of a flip (``FLIP_ERR`` from the migration engine and ``HOST_BIAS``
+from the banks) reach the fault queue through the ordinary fault inputs. The
+queue drops only reports of type NONE, so every other type is stored as it
+comes.
 
 Range flush and invalidate
 --------------------------
@@ -118,6 +133,32 @@ has finished and every bank has returned as many ``probe_done`` pulses as it
 took probes. We rely on the bank raising ``probe_done`` only after any
 write-back that the probe caused has its B.
 
+Flip drains
+-----------
+
+The migration engine asks for a drain with ``drain_valid``, ``drain_page``
+and ``drain_to_device``, held until ``drain_ready``. A drain runs through the
+same walkers as a line walk over the page's 64 lines, so every bank gets the
+16 lines of the page that hash to it. The probes carry ``OP_PRB_FLIP_DEV``
+when ``drain_to_device`` is set and ``OP_PRB_FLIP_HOST`` otherwise, with
+``src`` = SRC_PROBE and tenant 0. ``drain_done`` pulses once, in the cycle after
+every walker has finished and every bank has returned as many ``probe_done``
+pulses as it took probes of the drain.
+
+Flushes and drains share the engine and run one at a time in the order they
+were asked for. The engine is idle between them, and then takes, in this
+order:
+
+#. a flush whose START arrived while a drain was running or being taken,
+#. a waiting drain (``drain_ready`` is high only here),
+#. a flush whose START arrives in this cycle.
+
+A START that finds the engine busy with a drain is therefore not ignored. It
+latches its range at once (``cfg.flush_lo`` and ``cfg.flush_hi`` change), sets
+FLUSH_BUSY and waits, and a further START is ignored as usual. A drain and a
+START in the same idle cycle run the drain first. FLUSH_BUSY and FLUSH_DONE
+belong to flushes alone, so a drain never shows in STATUS or INT_STATUS.
+
 =================================  ========================================
 Structure                          Size
 =================================  ========================================
@@ -125,6 +166,7 @@ Fault queue                        16 entries of 44 bits
 Hit and miss counters              16 tenants x 2 x 32 bits
 Tiering counters                   16 tenants x 2 x 32 bits, 2 x 32 bits
 Outstanding probe counters         16 bits per bank
+Flip command register              26-bit page, direction, 4-bit tenant
 =================================  ========================================
 
 Checks and tests
@@ -136,19 +178,28 @@ handshake stability, the start-up order, that every way mask sent is
 non-zero, that exactly the faults that fit are taken and the dropped ones
 are the newest of their cycle, that every drop is reported, that line probes
 stay inside the latched range and go to their own bank, and that FLUSH_DONE
-comes only with no probe outstanding.
+comes only with no probe outstanding. For flips they check the command
+handshake, that BUSY covers every command and its done, that the probes of a
+drain are exactly the 64 lines of its page with its op and bank, each once,
+that ``drain_done`` comes once per drain and after the last line, that the
+drain request is held until taken, and that flush probes and flip probes are
+never outstanding together.
 
 The testbench ``tb_ctrl`` holds a register model typed in from the register
 tables of the specification, a cycle-level model of the fault capture rules
-above, hit, miss and tiering counter models, and bank models that stall
-probes at random and return ``probe_done`` after random delays.
+above, hit, miss and tiering counter models, bank models that stall probes
+at random and return ``probe_done`` after random delays, and a migration
+engine model that takes flip commands with random stalls, ends them after a
+random delay with a random ``cmd_err``, and raises drains. The bank models
+fail a test when a flush probe and a flip probe are open at once.
 
 =================  ============================================================
 Test               What it checks
 =================  ============================================================
 regs_reset         reset value of every register and of ``cfg``
 regs_rw            random RW, RO, reserved and unmapped accesses against the
-                   model, ``cfg`` after every access
+                   model, ``cfg`` after every access (FLIP_CMD is written
+                   without START)
 startup            link up, host ready memory and traffic enable, cycle by cycle
 faults             order, all sources in one cycle, random bursts with pops
 fault_overflow     full queue, drops while popping, clear racing a drop,
@@ -161,16 +212,34 @@ flush_line         single line, unaligned ends, empty range, 2^17 line
 flush_way          one line more than the cache, whole range invalidate
 flush_stall        one bank stalled during a line walk and a way walk
 reset              reset in mid-flush with faults, counters and tiering events
-                   running, a read in the first cycle after reset
+                   running, a flip command open and a drain waiting, a read
+                   in the first cycle after reset, then a flush and a drain
 tier_counters      random tiering events with both drop sources in one cycle,
                    writes, carries into bit 16 and the wrap at 2^32
-tier_regs          ALLOC_STATUS against the allocator's status, FLIP_CMD
-                   without effect, FLIP_STATUS zero, tiering fields in ``cfg``
-faults16           all 16 sources in one cycle, COPY_ERR and FRAME_ERR from
-                   sources 14 and 15, no overflow
+tier_regs          ALLOC_STATUS against the allocator's status, tiering
+                   fields in ``cfg``
+faults16           all 16 sources in one cycle, COPY_ERR or FLIP_ERR and
+                   FRAME_ERR from sources 14 and 15, HOST_BIAS from the
+                   banks, no overflow
 host_overflow      an overflow report alone and beside 15 faults of one cycle,
                    then the host agent's queue in front of source 8 taking 5
                    to 8 reports in one cycle (the first four are queued in
                    order and FAULT_OVERFLOW is set) and exactly four (no
                    overflow)
+flip_cmd           40 software flips with random page, direction, tenant,
+                   reserved bits, stalls and errors: the command fields,
+                   BUSY after START, DONE and ERROR after the end and
+                   until the next START, START while busy ignored, a write
+                   without START ignored
+flip_drain         24 drains with random pages (page 0 and the last page
+                   included) and directions and one bank nearly stalled:
+                   64 probes, one per line, each to its bank with the
+                   right op, ``drain_done`` once and only after the last
+                   ``probe_done``, FLUSH_BUSY and FLUSH_DONE untouched
+drain_after_flush  a drain asked for while a line or way flush runs is taken
+                   only after FLUSH_DONE, and both sets of probes are exact
+flush_after_drain  a START during a drain sets FLUSH_BUSY and latches its
+                   range, a second START is ignored, the flush probes start
+                   after ``drain_done``, and a drain asked for as the first
+                   one ends goes behind the waiting flush
 =================  ============================================================

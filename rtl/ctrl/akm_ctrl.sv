@@ -1,6 +1,6 @@
 // Control: APB register file, per-tenant configuration, start-up gating,
-// fault queue with interrupt, per-tenant and tiering counters and the range
-// flush engine.
+// fault queue with interrupt, per-tenant and tiering counters, software bias
+// flips and the probe engine shared by range flushes and flip drains.
 // Registers are read in the APB setup phase and presented in the access
 // phase, and writes take effect at the end of the access phase.
 module akm_ctrl
@@ -27,7 +27,8 @@ module akm_ctrl
     akm_bank_stat_if.ctrl stat[NUM_BANKS],
     akm_tier_stat_if.ctrl tier,
     akm_line_req_if.src probe[NUM_BANKS],
-    akm_fault_if.ctrl fault[NUM_FAULT_SOURCES]
+    akm_fault_if.ctrl fault[NUM_FAULT_SOURCES],
+    akm_flip_ctrl_if.ctrl flip
 );
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h414B_4D01;
@@ -38,6 +39,12 @@ module akm_ctrl
   localparam int unsigned INT_OVERFLOW = 2;
   localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1);
   localparam int unsigned TIER_CTRL_BITS = 2;
+  localparam int unsigned FLIP_START = 0;
+  localparam int unsigned FLIP_TO_DEVICE = 1;
+  localparam int unsigned FLIP_TENANT_LSB = 4;
+  localparam int unsigned FLIP_BUSY = 0;
+  localparam int unsigned FLIP_DONE = 1;
+  localparam int unsigned FLIP_ERROR = 2;
 
   // Flattened unit interfaces
   logic [NUM_BANKS-1:0] bank_hit;
@@ -161,7 +168,6 @@ module akm_ctrl
   logic [EPOCH_W-1:0] epoch_cycles;
   logic [FRAME_COUNT_W-1:0] free_watermark;
 
-  // Bias flips are not built, so FLIP_CMD is accepted and does nothing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       remap_base <= RESET_REMAP_BASE;
@@ -194,6 +200,53 @@ module akm_ctrl
       endcase
     end
   end
+
+  // Software flips
+  logic flip_start;
+  logic flip_busy;
+  logic flip_done;
+  logic flip_error;
+  logic flip_cmd_valid;
+  logic [PAGE_W-1:0] flip_cmd_page;
+  logic flip_cmd_to_device;
+  logic [TENANT_W-1:0] flip_cmd_tenant;
+
+  assign flip_start = write_strobe && (apb_paddr == ADDR_FLIP_CMD) && apb_pwdata[FLIP_START]
+      && !flip_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flip_busy <= 1'b0;
+      flip_done <= 1'b0;
+      flip_error <= 1'b0;
+      flip_cmd_valid <= 1'b0;
+      flip_cmd_page <= '0;
+      flip_cmd_to_device <= 1'b0;
+      flip_cmd_tenant <= '0;
+    end else if (flip_start) begin
+      flip_busy <= 1'b1;
+      flip_done <= 1'b0;
+      flip_error <= 1'b0;
+      flip_cmd_valid <= 1'b1;
+      flip_cmd_page <= flip_page;
+      flip_cmd_to_device <= apb_pwdata[FLIP_TO_DEVICE];
+      flip_cmd_tenant <= apb_pwdata[FLIP_TENANT_LSB+:TENANT_W];
+    end else begin
+      if (flip_cmd_valid && flip.cmd_ready) begin
+        flip_cmd_valid <= 1'b0;
+      end
+      if (flip_busy && flip.cmd_done) begin
+        flip_busy  <= 1'b0;
+        flip_done  <= 1'b1;
+        flip_error <= flip.cmd_err;
+      end
+    end
+  end
+
+  assign flip.cmd_valid = flip_cmd_valid && rst_n;
+  assign flip.cmd_page = flip_cmd_page;
+  assign flip.cmd_to_device = flip_cmd_to_device;
+  assign flip.cmd_tenant = flip_cmd_tenant;
 
   // Per-tenant tables
   logic [NUM_TENANTS-1:0][BANK_WAYS-1:0] way_mask;
@@ -339,10 +392,11 @@ module akm_ctrl
 
   assign fault_overflow = queue_overflow || (fault_marker != '0);
 
-  // Flush engine
+  // Probe engine for flushes and flip drains
   logic flush_start;
   logic flush_busy;
   logic flush_done;
+  logic drain_ready;
   logic [LINE_ADDR_W-1:0] flush_range_lo;
   logic [LINE_ADDR_W-1:0] flush_range_hi;
 
@@ -359,11 +413,18 @@ module akm_ctrl
       .done(flush_done),
       .range_lo(flush_range_lo),
       .range_hi(flush_range_hi),
+      .drain_valid(flip.drain_valid),
+      .drain_ready(drain_ready),
+      .drain_page(flip.drain_page),
+      .drain_to_device(flip.drain_to_device),
+      .drain_done(flip.drain_done),
       .probe_valid(probe_valid),
       .probe_ready(probe_ready),
       .probe_req(probe_req),
       .probe_done(bank_probe_done)
   );
+
+  assign flip.drain_ready = drain_ready && rst_n;
 
   // Interrupt status, where a new event wins over a clear in the same cycle
   logic flush_done_q;
@@ -447,6 +508,11 @@ module akm_ctrl
         ADDR_FLUSH_LO: read_data = flush_lo;
         ADDR_FLUSH_HI: read_data = flush_hi;
         ADDR_FLIP_PAGE: read_data = APB_DATA_W'(flip_page);
+        ADDR_FLIP_STATUS: begin
+          read_data[FLIP_BUSY]  = flip_busy;
+          read_data[FLIP_DONE]  = flip_done;
+          read_data[FLIP_ERROR] = flip_error;
+        end
         ADDR_TIER_CTRL: read_data = APB_DATA_W'(tier_ctrl);
         ADDR_EPOCH_CYCLES: read_data = APB_DATA_W'(epoch_cycles);
         ADDR_FREE_WATERMARK: read_data = APB_DATA_W'(free_watermark);

@@ -1,4 +1,5 @@
-// Checker bound to akm_ctrl: APB, start-up gating and probe channels.
+// Checker bound to akm_ctrl: APB, start-up gating, flip commands and probe
+// channels.
 module akm_ctrl_chk
   import akm_pkg::*;
 (
@@ -16,8 +17,15 @@ module akm_ctrl_chk
     input logic          [     NUM_BANKS-1:0]                bank_init_done,
     input logic          [     NUM_BANKS-1:0]                probe_valid,
     input logic          [     NUM_BANKS-1:0]                probe_ready,
-    input akm_line_req_t                                     probe_req       [NUM_BANKS],
-    input logic          [   NUM_TENANTS-1:0][BANK_WAYS-1:0] cfg_way_mask
+    input akm_line_req_t                                     probe_req         [NUM_BANKS],
+    input logic          [   NUM_TENANTS-1:0][BANK_WAYS-1:0] cfg_way_mask,
+    input logic                                              flip_cmd_valid,
+    input logic                                              flip_cmd_ready,
+    input logic          [        PAGE_W-1:0]                flip_cmd_page,
+    input logic                                              flip_cmd_to_device,
+    input logic          [      TENANT_W-1:0]                flip_cmd_tenant,
+    input logic                                              flip_cmd_done,
+    input logic                                              flip_busy
 );
 
   no_ready_in_reset :
@@ -71,6 +79,27 @@ module akm_ctrl_chk
     else $error("%m: tenant %0d has no way", t);
   end
 
+  // Software flips: one command at a time, and BUSY covers it from START to
+  // its done
+  akm_handshake_chk #(
+      .WIDTH(PAGE_W + 1 + TENANT_W)
+  ) u_flip_cmd_handshake_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(flip_cmd_valid),
+      .ready(flip_cmd_ready),
+      .payload({flip_cmd_page, flip_cmd_to_device, flip_cmd_tenant})
+  );
+
+  flip_command_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_cmd_valid |-> flip_busy)
+  else $error("%m: flip command without FLIP_STATUS.BUSY");
+
+  flip_done_after_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flip_cmd_done |-> flip_busy && (!flip_cmd_valid || flip_cmd_ready))
+  else $error("%m: flip done without a flip taken");
+
   // Probe channels
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     no_probe_in_reset :
@@ -106,5 +135,12 @@ bind akm_ctrl akm_ctrl_chk u_akm_ctrl_chk (
     .probe_valid(probe_valid),
     .probe_ready(probe_ready),
     .probe_req(probe_req),
-    .cfg_way_mask(cfg.cfg.way_mask)
+    .cfg_way_mask(cfg.cfg.way_mask),
+    .flip_cmd_valid(flip.cmd_valid),
+    .flip_cmd_ready(flip.cmd_ready),
+    .flip_cmd_page(flip.cmd_page),
+    .flip_cmd_to_device(flip.cmd_to_device),
+    .flip_cmd_tenant(flip.cmd_tenant),
+    .flip_cmd_done(flip.cmd_done),
+    .flip_busy(flip_busy)
 );

@@ -1,5 +1,6 @@
 // Testbench for control: APB register model, fault queue model, counter
-// models and bank models that take probes with random stalls.
+// models, bank models that take probes with random stalls and a migration
+// engine model for flip commands and drains.
 module tb_ctrl;
   import akm_pkg::*;
 
@@ -58,6 +59,7 @@ module tb_ctrl;
   akm_line_req_if probe_if[NUM_BANKS] ();
   akm_fault_if fault_if[NUM_FAULT_SOURCES] ();
   akm_tier_stat_if tier_if ();
+  akm_flip_ctrl_if flip_if ();
 
   akm_ctrl u_dut (
       .clk(clk),
@@ -77,7 +79,8 @@ module tb_ctrl;
       .stat(stat_if),
       .tier(tier_if),
       .probe(probe_if),
-      .fault(fault_if)
+      .fault(fault_if),
+      .flip(flip_if)
   );
 
   // Drives of the bank and fault interfaces
@@ -197,6 +200,14 @@ module tb_ctrl;
   int unsigned done_max_delay;
   akm_line_req_t probe_log[NUM_BANKS][$];
   longint unsigned done_due[NUM_BANKS][$];
+  bit done_is_flip[NUM_BANKS][$];
+  int unsigned open_flip_probes;
+  int unsigned open_flush_probes;
+  int unsigned mixed_probes;
+
+  function automatic bit is_flip_op(akm_op_e op);
+    return (op == OP_PRB_FLIP_DEV) || (op == OP_PRB_FLIP_HOST);
+  endfunction
 
   function automatic int unsigned pending_dones();
     int unsigned total = 0;
@@ -206,23 +217,52 @@ module tb_ctrl;
     return total;
   endfunction
 
+  longint unsigned first_flush_probe_cycle;
+  longint unsigned first_flip_probe_cycle;
+  longint unsigned last_flush_probe_cycle;
+
   function automatic void clear_probe_logs();
     for (int b = 0; b < int'(NUM_BANKS); b++) begin
       probe_log[b].delete();
     end
+    first_flush_probe_cycle = 0;
+    first_flip_probe_cycle  = 0;
   endfunction
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_model
     always @(posedge clk) begin
       if (!rst_n) begin
         done_due[b].delete();
+        done_is_flip[b].delete();
+        open_flip_probes = 0;
+        open_flush_probes = 0;
         probe_ready_drive[b] <= 1'b0;
         probe_done_drive[b]  <= 1'b0;
       end else begin
         int due_index;
         if (probe_valid_seen[b] && probe_ready_drive[b]) begin
+          bit flip;
+          flip = is_flip_op(probe_req_seen[b].op);
+          if (flip ? (open_flush_probes != 0) : (open_flip_probes != 0)) begin
+            mixed_probes++;
+            fail($sformatf("%s probe to bank %0d while %s probes are open",
+                           flip ? "flip" : "flush", b, flip ? "flush" : "flip"));
+          end
+          if (flip) begin
+            open_flip_probes++;
+            if (first_flip_probe_cycle == 0) begin
+              first_flip_probe_cycle = cycle;
+            end
+          end else begin
+            open_flush_probes++;
+            last_flush_probe_cycle = cycle;
+            if (first_flush_probe_cycle == 0) begin
+              first_flush_probe_cycle = cycle;
+            end
+          end
           probe_log[b].push_back(probe_req_seen[b]);
           done_due[b].push_back(cycle + 64'($urandom_range(done_max_delay, done_min_delay)));
+          done_is_flip[b].push_back(flip);
         end
         due_index = -1;
         for (int i = 0; i < done_due[b].size(); i++) begin
@@ -232,11 +272,113 @@ module tb_ctrl;
         end
         probe_done_drive[b] <= (due_index >= 0);
         if (due_index >= 0) begin
+          if (done_is_flip[b][due_index]) begin
+            open_flip_probes--;
+          end else begin
+            open_flush_probes--;
+          end
           done_due[b].delete(due_index);
+          done_is_flip[b].delete(due_index);
         end
         probe_ready_drive[b] <= ($urandom_range(99) < probe_ready_percent[b]);
       end
     end
+  end
+
+
+  // Migration engine model: takes flip commands with random stalls and ends
+  // each after a random delay, and raises drains when a test asks
+  typedef struct {
+    logic [PAGE_W-1:0] page;
+    bit to_device;
+    logic [TENANT_W-1:0] tenant;
+  } flip_cmd_t;
+
+  int unsigned cmd_ready_percent;
+  int unsigned cmd_min_delay;
+  int unsigned cmd_max_delay;
+  int unsigned cmd_err_percent;
+  logic cmd_ready_drive;
+  logic cmd_done_drive;
+  logic cmd_err_drive;
+  flip_cmd_t cmd_log[$];
+  longint unsigned cmd_done_due;
+  bit cmd_open;
+  bit cmd_err_planned;
+  int unsigned cmd_dones;
+  bit last_cmd_err;
+
+  logic drain_valid_drive;
+  logic [PAGE_W-1:0] drain_page_drive;
+  logic drain_to_device_drive;
+  int unsigned drains_taken;
+  int unsigned drains_done;
+  longint unsigned drain_taken_cycle;
+  longint unsigned drain_done_cycle;
+
+  assign flip_if.cmd_ready = cmd_ready_drive;
+  assign flip_if.cmd_done = cmd_done_drive;
+  assign flip_if.cmd_err = cmd_err_drive;
+  assign flip_if.drain_valid = drain_valid_drive;
+  assign flip_if.drain_page = drain_page_drive;
+  assign flip_if.drain_to_device = drain_to_device_drive;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_ready_drive <= 1'b0;
+      cmd_done_drive <= 1'b0;
+      cmd_err_drive <= 1'b0;
+      cmd_open = 1'b0;
+      drain_valid_drive <= 1'b0;
+    end else begin
+      cmd_done_drive <= 1'b0;
+      cmd_err_drive  <= 1'b0;
+      if (flip_if.cmd_valid && cmd_ready_drive) begin
+        if (cmd_open) begin
+          fail("second flip command while one is open");
+        end
+        cmd_log.push_back('{flip_if.cmd_page, flip_if.cmd_to_device, flip_if.cmd_tenant});
+        cmd_open = 1'b1;
+        cmd_done_due = cycle + 64'($urandom_range(cmd_max_delay, cmd_min_delay));
+        cmd_err_planned = ($urandom_range(99) < cmd_err_percent);
+      end else if (cmd_open && cycle >= cmd_done_due) begin
+        cmd_open = 1'b0;
+        cmd_dones++;
+        last_cmd_err = cmd_err_planned;
+        cmd_done_drive <= 1'b1;
+        cmd_err_drive  <= cmd_err_planned;
+      end
+      cmd_ready_drive <= ($urandom_range(99) < cmd_ready_percent);
+
+      if (drain_valid_drive && flip_if.drain_ready) begin
+        drain_valid_drive <= 1'b0;
+        drains_taken++;
+        drain_taken_cycle = cycle;
+        if (open_flush_probes != 0) begin
+          fail($sformatf("drain taken with %0d flush probes open", open_flush_probes));
+        end
+      end
+      if (flip_if.drain_done) begin
+        drains_done++;
+        drain_done_cycle = cycle;
+        if (drains_done > drains_taken) begin
+          fail("drain_done without a drain");
+        end
+        if (open_flip_probes != 0) begin
+          fail($sformatf("drain_done with %0d flip probes open", open_flip_probes));
+        end
+      end
+    end
+  end
+
+  longint unsigned irq_rise_cycle;
+  logic irq_q;
+
+  always @(posedge clk) begin
+    if (irq && !irq_q) begin
+      irq_rise_cycle = cycle;
+    end
+    irq_q <= irq;
   end
 
   // APB master
@@ -316,6 +458,10 @@ module tb_ctrl;
     end
     done_min_delay = 1;
     done_max_delay = 1;
+    cmd_ready_percent = 100;
+    cmd_min_delay = 1;
+    cmd_max_delay = 1;
+    cmd_err_percent = 0;
   endtask
 
   // Register model
@@ -496,7 +642,8 @@ module tb_ctrl;
           7: addr = ADDR_FLIP_CMD;
           default: addr = tenant_addr($urandom_range(15), 'h0C);
         endcase
-        apb_write(addr, $urandom);
+        // A START would run a flip, which flip_cmd covers
+        apb_write(addr, (addr == ADDR_FLIP_CMD) ? ($urandom & 32'hFFFF_FFFE) : $urandom);
       end else begin
         // Unmapped and misaligned addresses
         logic [15:0] addr;
@@ -581,13 +728,16 @@ module tb_ctrl;
   int unsigned faults_dropped;
   int unsigned markers_seen;
   bit tier_kinds;
+  bit flip_kinds;
   bit marker_next[NUM_FAULT_SOURCES];
 
   function automatic akm_fault_t random_fault(int unsigned source);
     akm_fault_t f;
     f.kind   = akm_fault_e'($urandom_range(9, 1));
     if (tier_kinds && (source == FSRC_MIG)) begin
-      f.kind = FLT_COPY_ERR;
+      f.kind = flip_kinds ? FLT_FLIP_ERR : FLT_COPY_ERR;
+    end else if (flip_kinds && (source >= FSRC_BANK0) && (source < FSRC_BANK0 + NUM_BANKS)) begin
+      f.kind = FLT_HOST_BIAS;
     end else if (tier_kinds && (source == FSRC_FRAME)) begin
       f.kind = FLT_FRAME_ERR;
     end
@@ -914,7 +1064,7 @@ module tb_ctrl;
     $display("tier_counters: %0d cycles with two drops", double_drops);
   endtask
 
-  // Status and the bias flip registers, which have no flip engine behind them
+  // Allocator status and the tiering fields of the configuration
   task automatic test_tier_regs();
     build_register_model();
     for (int round = 0; round < 20; round++) begin
@@ -929,11 +1079,7 @@ module tb_ctrl;
     end
     apb_write(ADDR_FLIP_PAGE, 32'hFFFF_FFFF);
     model_value[ADDR_FLIP_PAGE] = 32'h03FF_FFFF;
-    apb_write(ADDR_FLIP_CMD, 32'h3);
-    run(20);
-    expect_read(ADDR_FLIP_STATUS, 32'h0, "FLIP_STATUS after a START");
     expect_read(ADDR_FLIP_CMD, 32'h0, "FLIP_CMD reads zero");
-    expect_read(ADDR_FLIP_PAGE, 32'h03FF_FFFF, "FLIP_PAGE after a START");
     apb_write(ADDR_TIER_CTRL, 32'hFFFF_FFFF);
     model_value[ADDR_TIER_CTRL] = 32'h3;
     apb_write(ADDR_EPOCH_CYCLES, 32'hFFFF_FFFF);
@@ -945,10 +1091,12 @@ module tb_ctrl;
   endtask
 
   // All 16 sources in one cycle, the migration engine and frame allocator
-  // with their own fault types
+  // with their own fault types, and in every other round FLIP_ERR from the
+  // migration engine beside HOST_BIAS from every bank
   task automatic test_faults16();
     tier_kinds = 1'b1;
     for (int round = 0; round < 8; round++) begin
+      flip_kinds = round[0];
       fault_source_mask = '1;
       fault_percent = 100;
       fault_burst = 1;
@@ -958,6 +1106,16 @@ module tb_ctrl;
         require(int'(model_queue[i].source) == i, "model queue out of source order");
       end
       require(model_queue[15].kind == FLT_FRAME_ERR, "no FRAME_ERR from source 15");
+      begin
+        akm_fault_e expected_kind;
+        expected_kind = flip_kinds ? FLT_FLIP_ERR : FLT_COPY_ERR;
+        require(model_queue[14].kind == expected_kind, "wrong fault type from source 14");
+      end
+      for (int b = 4; b < 8; b++) begin
+        akm_fault_e kind;
+        kind = model_queue[b].kind;
+        require(!flip_kinds || kind == FLT_HOST_BIAS, "no HOST_BIAS from a bank");
+      end
       check_and_empty_queue($sformatf("sixteen sources, round %0d", round));
       expect_read(ADDR_INT_STATUS, 32'h0, "no overflow from exactly sixteen faults");
     end
@@ -1424,8 +1582,16 @@ module tb_ctrl;
     apb_write(ADDR_FLUSH_LO, 0);
     apb_write(ADDR_FLUSH_HI, 32'hFFFF_FFFF);
     apb_write(ADDR_FLUSH_CMD, 32'h1);
+    cmd_min_delay = 5000;
+    cmd_max_delay = 5000;
+    apb_write(ADDR_FLIP_PAGE, 32'h77);
+    apb_write(ADDR_FLIP_CMD, 32'h3);
+    start_drain(26'h123, 1'b1);
     run(2000);
     require(irq == 1'b1, "no interrupt before the reset");
+    expect_read(ADDR_FLIP_STATUS, 32'h1, "FLIP_STATUS before the reset");
+    require(drains_taken == 0, "drain taken while a flush runs");
+    @(posedge clk);
     counter_traffic = 1'b0;
     fault_traffic   = 1'b0;
     tier_traffic    = 1'b0;
@@ -1437,6 +1603,279 @@ module tb_ctrl;
     check_counters("after reset");
     check_tier_counters("after reset");
     run_flush(6, 17, 1'b0, "flush after reset");
+    clear_probe_logs();
+    start_drain(26'h3FF_0001, 1'b0);
+    wait_drain(1, "drain after reset");
+    split_flip_probes();
+    check_drain_probes(26'h3FF_0001, 1'b0, "drain after reset");
+  endtask
+
+  // Software flips: read-back, the command handshake, START while busy, and
+  // DONE and ERROR from the flip's end until the next START
+  task automatic test_flip_cmd();
+    logic [31:0] rdata;
+    build_register_model();
+    expect_read(ADDR_FLIP_STATUS, 32'h0, "FLIP_STATUS after reset");
+    for (int round = 0; round < 40; round++) begin
+      logic [PAGE_W-1:0] page;
+      bit to_device;
+      logic [TENANT_W-1:0] tenant;
+      int unsigned commands;
+      int unsigned dones;
+      int unsigned waited;
+      bit ignored_start;
+
+      cmd_ready_percent = $urandom_range(100, 10);
+      cmd_min_delay = 30;
+      cmd_max_delay = $urandom_range(120, 30);
+      cmd_err_percent = 50;
+      ignored_start = round[0];
+      page = PAGE_W'({$urandom, $urandom});
+      if (round == 1) begin
+        page = '1;
+      end
+      to_device = 1'($urandom);
+      tenant = TENANT_W'($urandom);
+      commands = cmd_log.size();
+      dones = cmd_dones;
+
+      apb_write(ADDR_FLIP_PAGE, 32'(page) | 32'hFC00_0000);
+      expect_read(ADDR_FLIP_PAGE, 32'(page), "FLIP_PAGE");
+      apb_write(ADDR_FLIP_CMD, ($urandom & 32'hFFFF_FF0C) | {24'h0, tenant, 2'b00, to_device, 1'b1});
+      expect_read(ADDR_FLIP_STATUS, 32'h1, "FLIP_STATUS after START");
+      if (ignored_start) begin
+        apb_write(ADDR_FLIP_PAGE, 32'(page ^ 1'b1));
+        apb_write(ADDR_FLIP_CMD, {24'h0, ~tenant, 2'b0, !to_device, 1'b1});
+        expect_read(ADDR_FLIP_PAGE, 32'(page ^ 1'b1), "FLIP_PAGE written while busy");
+        expect_read(ADDR_FLIP_STATUS, 32'h1, "FLIP_STATUS after START while busy");
+      end
+
+      waited = 0;
+      while (cmd_dones == dones && waited < 2000) begin
+        run(1);
+        waited++;
+      end
+      require(cmd_dones == dones + 1, "flip command never ended");
+      run(2);
+      require(cmd_log.size() == commands + 1, $sformatf(
+              "%0d flip commands for one START", cmd_log.size() - commands));
+      if (cmd_log.size() == commands + 1) begin
+        flip_cmd_t command;
+        command = cmd_log[commands];
+        require(command.page == page && command.to_device == to_device
+                && command.tenant == tenant, $sformatf(
+                "flip command page %h dir %0d tenant %0d, expected %h %0d %0d",
+                command.page, command.to_device, command.tenant, page, to_device, tenant));
+      end
+      expect_read(ADDR_FLIP_STATUS, {29'b0, last_cmd_err, 2'b10}, "FLIP_STATUS after the flip");
+      run($urandom_range(20));
+      expect_read(ADDR_FLIP_STATUS, {29'b0, last_cmd_err, 2'b10}, "FLIP_STATUS stays");
+    end
+
+    // A write without START changes nothing
+    apb_write(ADDR_FLIP_CMD, 32'hFFFF_FFFE);
+    run(10);
+    apb_read(ADDR_FLIP_STATUS, rdata);
+    require(rdata[0] == 1'b0, "FLIP_CMD without START started a flip");
+    require(cmd_log.size() == 40, "flip command without START");
+  endtask
+
+  // Drains: helpers
+  akm_line_req_t flip_log[NUM_BANKS][$];
+
+  // Move the flip probes of the bank logs aside, leaving the flush probes
+  function automatic void split_flip_probes();
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      akm_line_req_t kept[$];
+      flip_log[b].delete();
+      foreach (probe_log[b][i]) begin
+        if (is_flip_op(probe_log[b][i].op)) begin
+          flip_log[b].push_back(probe_log[b][i]);
+        end else begin
+          kept.push_back(probe_log[b][i]);
+        end
+      end
+      probe_log[b] = kept;
+    end
+  endfunction
+
+  task automatic check_drain_probes(input logic [PAGE_W-1:0] page, input bit to_device,
+                                    input string when);
+    bit seen[int unsigned];
+    int unsigned total = 0;
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      foreach (flip_log[b][i]) begin
+        akm_line_req_t probe = flip_log[b][i];
+        require(probe.op == (to_device ? OP_PRB_FLIP_DEV : OP_PRB_FLIP_HOST), $sformatf(
+                "%s: flip probe with op %0d", when, probe.op));
+        require(probe.src == SRC_PROBE && probe.tenant == 0, {when, ": probe source or tenant"});
+        require(probe.line[LINE_ADDR_W-1:LINE_IN_PAGE_W] == page, $sformatf(
+                "%s: line %h is not in page %h", when, probe.line, page));
+        require(bank_of(probe.line) == BANK_W'(b), $sformatf(
+                "%s: line %h sent to bank %0d", when, probe.line, b));
+        require(!seen.exists(int'(probe.line[LINE_IN_PAGE_W-1:0])), $sformatf(
+                "%s: line %h probed twice", when, probe.line));
+        seen[int'(probe.line[LINE_IN_PAGE_W-1:0])] = 1'b1;
+        total++;
+      end
+    end
+    require(total == LINES_PER_PAGE, $sformatf("%s: %0d flip probes", when, total));
+  endtask
+
+  task automatic start_drain(input logic [PAGE_W-1:0] page, input bit to_device);
+    #1;
+    drain_page_drive <= page;
+    drain_to_device_drive <= to_device;
+    drain_valid_drive <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_drain(input int unsigned count, input string when);
+    int unsigned waited = 0;
+    while (drains_done < count && waited < 50000) begin
+      run(1);
+      waited++;
+    end
+    require(drains_done == count, $sformatf("%s: %0d drains done, expected %0d", when,
+                                            drains_done, count));
+  endtask
+
+  // Drain of one page: all 64 lines, each to its bank with the flip op, and
+  // drain_done once after the last probe_done
+  task automatic test_flip_drain();
+    logic [31:0] status;
+    for (int round = 0; round < 24; round++) begin
+      logic [PAGE_W-1:0] page;
+      bit to_device;
+      randomize_banks();
+      if (round == 3) begin
+        probe_ready_percent[1] = 3;
+      end
+      page = PAGE_W'({$urandom, $urandom});
+      if (round == 0) begin
+        page = '0;
+      end else if (round == 1) begin
+        page = '1;
+      end
+      to_device = 1'($urandom);
+      clear_probe_logs();
+      start_drain(page, to_device);
+      apb_read(ADDR_STATUS, status);
+      require(status[4] == 1'b0, "FLUSH_BUSY during a drain");
+      wait_drain(round + 1, $sformatf("drain %0d", round));
+      require(drains_taken == round + 1, "drain not taken once");
+      require(open_flip_probes == 0, "drain done with probes open");
+      split_flip_probes();
+      for (int b = 0; b < int'(NUM_BANKS); b++) begin
+        require(probe_log[b].size() == 0, "flush probe during a drain");
+      end
+      check_drain_probes(page, to_device, $sformatf("drain %0d", round));
+    end
+    run(100);
+    require(drains_done == 24, "extra drain_done");
+    expect_read(ADDR_INT_STATUS, 32'h0, "FLUSH_DONE after drains");
+  endtask
+
+  // A drain asked for while a flush runs waits for it, and a flush started
+  // while a drain runs waits and shows FLUSH_BUSY
+  task automatic test_drain_after_flush();
+    int unsigned target;
+    apb_write(ADDR_INT_ENABLE, 32'h2);
+    for (int round = 0; round < 6; round++) begin
+      logic [31:0] lo;
+      logic [31:0] hi;
+      logic [PAGE_W-1:0] page;
+      bit to_device;
+      randomize_banks();
+      clear_probe_logs();
+      lo = $urandom;
+      hi = lo + $urandom_range(4000, 200);
+      if (round == 5) begin
+        lo = 0;
+        hi = LINE_LIMIT;
+      end
+      page = PAGE_W'({$urandom, $urandom});
+      to_device = 1'($urandom);
+      apb_write(ADDR_FLUSH_LO, lo);
+      apb_write(ADDR_FLUSH_HI, hi);
+      apb_write(ADDR_FLUSH_CMD, {30'b0, round[1], 1'b1});
+      run($urandom_range(20));
+      expect_read(ADDR_STATUS, 32'h10, "FLUSH_BUSY before the drain is asked for");
+      target = drains_done + 1;
+      start_drain(page, to_device);
+      wait_flush($sformatf("flush %0d ahead of a drain", round));
+      wait_drain(target, $sformatf("drain %0d behind a flush", round));
+      // The drain is taken in the cycle after the engine goes idle, FLUSH_DONE
+      // a cycle later and irq a cycle after that; the monitors may read the
+      // cycle count before or after it steps
+      require(drain_taken_cycle + 3 >= irq_rise_cycle, "drain taken before the flush ended");
+      require(drain_taken_cycle > last_flush_probe_cycle, "flush probe after the drain was taken");
+      require(first_flip_probe_cycle > first_flush_probe_cycle, "drain probes ahead of the flush");
+      split_flip_probes();
+      check_probes(lo, hi, round[1], $sformatf("flush %0d ahead of a drain", round));
+      check_drain_probes(page, to_device, $sformatf("drain %0d behind a flush", round));
+    end
+  endtask
+
+  task automatic test_flush_after_drain();
+    logic [31:0] status;
+    apb_write(ADDR_INT_ENABLE, 32'h2);
+    for (int round = 0; round < 6; round++) begin
+      logic [31:0] lo;
+      logic [31:0] hi;
+      logic [PAGE_W-1:0] page;
+      logic [PAGE_W-1:0] second_page;
+      bit to_device;
+      randomize_banks();
+      done_min_delay = 20;
+      done_max_delay = 80;
+      clear_probe_logs();
+      lo = $urandom;
+      hi = lo + $urandom_range(300);
+      if (round == 5) begin
+        hi = lo + LINE_LIMIT + 1;
+      end
+      page = PAGE_W'({$urandom, $urandom});
+      second_page = page + 1'b1;
+      to_device = 1'($urandom);
+      start_drain(page, to_device);
+      while (drains_taken == drains_done) begin
+        run(1);
+      end
+      apb_write(ADDR_FLUSH_LO, lo);
+      apb_write(ADDR_FLUSH_HI, hi);
+      apb_write(ADDR_FLUSH_CMD, {30'b0, round[0], 1'b1});
+      require(drains_taken != drains_done, "drain ended before the flush was started");
+      apb_read(ADDR_STATUS, status);
+      require(status[4] == 1'b1, "FLUSH_BUSY low for a flush waiting on a drain");
+      require(cfg_if.cfg.flush_lo == lo && cfg_if.cfg.flush_hi == hi,
+              "configuration range not latched by a waiting START");
+
+      // A second START while the flush waits is ignored
+      apb_write(ADDR_FLUSH_LO, lo + 7);
+      apb_write(ADDR_FLUSH_CMD, {30'b0, !round[0], 1'b1});
+      require(cfg_if.cfg.flush_lo == lo, "START of a waiting flush not ignored");
+
+      // A drain asked for in the cycle the first one ends goes behind the flush
+      if (round[1]) begin
+        wait_drain(drains_taken, $sformatf("first drain %0d", round));
+        start_drain(second_page, !to_device);
+      end
+      wait_flush($sformatf("flush %0d behind a drain", round));
+      require(first_flush_probe_cycle > drain_done_cycle, "flush probe before the drain ended");
+      if (round[1]) begin
+        wait_drain(drains_done + 1, $sformatf("second drain %0d", round));
+        require(drain_taken_cycle + 3 >= irq_rise_cycle,
+                "second drain ran ahead of the waiting flush");
+        require(drain_taken_cycle > last_flush_probe_cycle,
+                "flush probe after the second drain was taken");
+      end
+      split_flip_probes();
+      check_probes(lo, hi, round[0], $sformatf("flush %0d behind a drain", round));
+      if (!round[1]) begin
+        check_drain_probes(page, to_device, $sformatf("drain %0d ahead of a flush", round));
+      end
+    end
   endtask
 
 
@@ -1450,7 +1889,11 @@ module tb_ctrl;
     cycle_limit = 300000;
     tier_traffic = 1'b0;
     tier_kinds = 1'b0;
+    flip_kinds = 1'b0;
     tier_percent = 0;
+    drain_page_drive = '0;
+    drain_to_device_drive = 1'b0;
+    irq_rise_cycle = 0;
     set_defaults();
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "regs_reset";
@@ -1473,6 +1916,10 @@ module tb_ctrl;
       "tier_regs": test_tier_regs();
       "faults16": test_faults16();
       "host_overflow": test_host_overflow();
+      "flip_cmd": test_flip_cmd();
+      "flip_drain": test_flip_drain();
+      "drain_after_flush": test_drain_after_flush();
+      "flush_after_drain": test_flush_after_drain();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
