@@ -45,6 +45,23 @@ Requests are single full lines (``strb`` all ones). The memory tag is
 ``{bias_dev, bank tag}``, so the answer brings the page's bias back without a
 table. Failed accesses are not reported on ``hot`` or ``accessed``.
 
+Bias-only reads
+---------------
+
+A bank asks for a page's bias alone with a read that has ``bias_only`` set,
+when the line's data comes from its own write-back buffer. The read is
+translated like any other, through the translation buffer, the miss unit and
+the remap unit, and the flag travels with it through the pending slots and
+the replay register. It is never presented to the migration engine, so it
+takes no lookup answer, no epoch colour and no completion. In the route
+stage it goes to the error queue instead of memory and is answered from
+there with its tag, ``write`` = 0, the page's ``bias_dev`` and zero data. A
+walk error answers it with ``err``, and so does an in-HBM frame outside the
+usable frames, which also logs ``FLT_BAD_FRAME`` as it would for a fill. It
+sends nothing on ``hot`` or ``accessed``. A bias-only read of a page in
+flight takes the bias of the lane's own translation, which a migration never
+changes. Writes never carry the flag.
+
 The route stage never stalls. The memory queue and the error queue both keep
 room for whatever is in the route stage or waits to send a second write, so a
 request only enters it when both queues can take it. Memory answers go to the
@@ -74,7 +91,7 @@ per line in flight, so order between different lines is free.
      - full memory requests
    * - Error queue
      - 3
-     - write flag, bank tag, bias and completion
+     - write and failure flags, bank tag, bias and completion
    * - Park places
      - 8
      - write data in an 8 x 512 RAM
@@ -284,6 +301,14 @@ checks the port hash of every request and that no source has two accesses to
 one line in flight. Expected entries come from a reference page table in the
 testbench, and expected routes, ports and data from the address map.
 
+In the lane tests ``routing``, ``errors`` and ``bias_race``, 10% to 15% of
+the reads are bias-only, and one run each of ``mig_routing``,
+``mig_park_wake``, ``mig_epoch`` and ``random`` makes 10% of its reads
+bias-only (``+BIAS_ONLY_PERCENT=10``), which must answer at least one. The monitor fails a bias-only read that is looked
+up in the migration engine, that causes any memory request, or whose answer
+has the wrong ``write``, ``err`` or bias, and the exact counts of hotness,
+accessed and bad-frame reports leave no room for a report from one.
+
 The lane testbench also holds a model of the migration engine. It runs page
 operations (promotions to fresh frames and demotions to the DDR5 home) with
 per-line copy states, answers every lookup from its own table as the
@@ -374,6 +399,14 @@ No access may reach a frame after it was freed.
        reset. A page whose shootdown was sent counts as committed, and every
        other operation is dropped. At least one write must be parked at a
        reset.
+   * - ``bias_only``
+     - A bias-only read as the first access of each of nine pages takes
+       exactly one lookup and one walk read, and four more rounds take
+       none. Pages whose table line fails answer ``err`` with a walk each
+       time. Ordinary reads of the same pages make exactly one memory
+       request each. Then 30% of the reads are bias-only among random fills
+       and write-backs over 22 pages, one of them with a bad frame, and at
+       least 500 bias-only answers and 6 failed ones must occur.
 
 Known limits
 ------------

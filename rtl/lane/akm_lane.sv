@@ -4,7 +4,8 @@
 // stage we ask the migration engine about its line, and the route stage picks
 // the tier, port and address, parks a write that must wait for a page copy,
 // or sends a write to both copies of a page. Memory answers go back to the
-// bank, and failed requests answer in the free cycles between them.
+// bank, and failed requests and bias-only reads, which never reach memory,
+// answer in the free cycles between them.
 module akm_lane
   import akm_pkg::*;
   import akm_lane_pkg::*;
@@ -83,6 +84,7 @@ module akm_lane
   logic dest_bad;
   logic frame_bad;
   logic route_fail;
+  logic route_bias_only;
   logic [LINE_IN_PAGE_W-1:0] route_line_in_page;
   akm_lane_err_t route_answer;
 
@@ -208,7 +210,8 @@ module akm_lane
   assign translate_leave = translate_take || (alloc_valid && alloc_ready);
   assign route_next_req = replay_take ? replay_req : translate_req;
 
-  assign mig.valid = route_load;
+  // A bias-only read never goes to memory, so the engine is not asked
+  assign mig.valid = route_load && !route_next_req.bias_only;
   assign mig.page = page_of(route_next_req.line);
   assign mig.line_in_page = route_next_req.line[LINE_IN_PAGE_W-1:0];
   assign mig.write = route_next_req.write;
@@ -240,7 +243,8 @@ module akm_lane
   // to the home and the destination.
   assign route_wait = route_req.write && mig.hit && mig.write_wait;
   assign route_both = route_req.write && mig.hit && mig.write_both && !mig.write_wait;
-  assign route_to_dest = !route_req.write && mig.hit && mig.read_dest;
+  assign route_bias_only = route_req.bias_only && !route_req.write;
+  assign route_to_dest = !route_req.write && !route_bias_only && mig.hit && mig.read_dest;
   assign route_tracked = route_req.write && mig.hit && !mig.write_wait;
   assign route_in_hbm = route_to_dest ? mig.dest.in_hbm : route_home_in_hbm;
   assign route_frame = route_to_dest ? mig.dest.frame : route_home_frame;
@@ -262,11 +266,12 @@ module akm_lane
 
   assign park_push = route_valid && route_wait && !route_fail;
   assign park_ready_now = mig.wake || wake_last;
-  assign first_push = route_valid && !route_fail && !route_wait;
-  assign err_push = route_valid && route_fail;
+  assign first_push = route_valid && !route_fail && !route_wait && !route_bias_only;
+  assign err_push = route_valid && (route_fail || route_bias_only);
 
   assign route_answer = '{
           write: route_req.write,
+          failed: route_fail,
           tag: route_req.tag,
           bias_dev: !route_walk_err && route_bias_dev,
           tracked: route_tracked,
@@ -395,7 +400,7 @@ module akm_lane
   // second write count as busy before they reach the tracker.
   for (genvar colour = 0; colour < 2; colour++) begin : g_epoch
     assign mig.epoch_busy[colour] = colour_busy[colour]
-        || (route_valid && (route_colour == 1'(colour)))
+        || (route_valid && !route_bias_only && (route_colour == 1'(colour)))
         || (second_valid && (second_colour == 1'(colour)));
   end
 
@@ -430,8 +435,9 @@ module akm_lane
   end
 
   // Answers to the bank and write completions
-  // Memory answers cannot wait, so failed requests use the cycles without
-  // one, including the cycle of the first B of a write to both places.
+  // Memory answers cannot wait, so failed requests and bias-only reads use
+  // the cycles without one, including the cycle of the first B of a write to
+  // both places.
   assign err_pop = err_valid && !rsp_final;
 
   always_ff @(posedge clk) begin
@@ -457,7 +463,7 @@ module akm_lane
     end else if (err_valid) begin
       bank.rsp.write <= err_head.write;
       bank.rsp.tag <= err_head.tag;
-      bank.rsp.err <= 1'b1;
+      bank.rsp.err <= err_head.failed;
       bank.rsp.bias_dev <= err_head.bias_dev;
       bank.rsp.data <= '0;
       mig.wdone_slot <= err_head.slot;

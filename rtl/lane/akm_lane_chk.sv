@@ -27,7 +27,10 @@ module akm_lane_chk
     input logic                               park_push,
     input logic          [  PARK_COUNT_W-1:0] park_count,
     input logic          [  PARK_COUNT_W-1:0] front_writes,
-    input logic                               second_valid
+    input logic                               second_valid,
+    input logic                               route_bias_only,
+    input logic                               mig_valid,
+    input logic                               mig_bias_only
 );
 
   // Writes that the migration engine expects a completion for
@@ -114,6 +117,21 @@ module akm_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(second_valid && route_valid))
   else $error("%m: route stage loaded behind a write to both places");
 
+  // Bias-only reads are answered without memory, park or lookup
+  bias_only_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_req_valid && bank_req.bias_only |-> !bank_req.write)
+  else $error("%m: bias-only write from the bank");
+
+  bias_only_answered_here :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      route_valid && route_bias_only |-> err_push && !first_push && !park_push)
+  else $error("%m: bias-only read sent on");
+
+  bias_only_not_looked_up :
+  assert property (@(posedge clk) disable iff (!rst_n) mig_valid |-> !mig_bias_only)
+  else $error("%m: migration lookup for a bias-only read");
+
   no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !bank_req_ready)
   else $error("%m: request ready right after reset");
@@ -165,5 +183,8 @@ bind akm_lane akm_lane_chk u_akm_lane_chk (
     .park_push(park_push),
     .park_count(park_count),
     .front_writes(front_writes),
-    .second_valid(second_valid)
+    .second_valid(second_valid),
+    .route_bias_only(route_bias_only),
+    .mig_valid(mig.valid),
+    .mig_bias_only(route_next_req.bias_only)
 );

@@ -40,6 +40,7 @@ module akm_lane_miss
   logic [LANE_PENDING-1:0] pending_valid;
   logic [LANE_PENDING-1:0][LANE_LOOKUP_W-1:0] pending_lookup;
   logic [LANE_PENDING-1:0] pending_write;
+  logic [LANE_PENDING-1:0] pending_bias_only;
   logic [LANE_PENDING-1:0][LINE_ADDR_W-1:0] pending_line;
   logic [LANE_PENDING-1:0][TENANT_W-1:0] pending_tenant;
   logic [LANE_PENDING-1:0][LANE_TAG_W-1:0] pending_tag;
@@ -72,6 +73,7 @@ module akm_lane_miss
   logic held_valid;
   logic [LANE_LOOKUP_W-1:0] held_lookup;
   logic held_write;
+  logic held_bias_only;
   logic [LINE_ADDR_W-1:0] held_line;
   logic [TENANT_W-1:0] held_tenant;
   logic [LANE_TAG_W-1:0] held_tag;
@@ -269,6 +271,7 @@ module akm_lane_miss
       if (alloc_fire && (pending_free_index == LANE_PENDING_W'(index))) begin
         pending_lookup[index] <= alloc_lookup;
         pending_write[index] <= alloc_req.write;
+        pending_bias_only[index] <= alloc_req.bias_only;
         pending_line[index] <= alloc_req.line;
         pending_tenant[index] <= alloc_req.tenant;
         pending_tag[index] <= alloc_req.tag;
@@ -307,6 +310,7 @@ module akm_lane_miss
     if (replay_load) begin
       held_lookup <= pending_lookup[replay_index];
       held_write <= pending_write[replay_index];
+      held_bias_only <= pending_bias_only[replay_index];
       held_line <= pending_line[replay_index];
       held_tenant <= pending_tenant[replay_index];
       held_tag <= pending_tag[replay_index];
@@ -316,7 +320,7 @@ module akm_lane_miss
   assign replay_valid = held_valid && (lookup_state[held_lookup] == LOOKUP_DONE);
   assign replay_req = '{
           write: held_write,
-          bias_only: 1'b0,
+          bias_only: held_bias_only,
           line: held_line,
           tenant: held_tenant,
           tag: held_tag,

@@ -91,9 +91,11 @@ package akm_lane_pkg;
     PARK_READY = 2'd2
   } akm_park_state_e;
 
-  // Answer waiting in a lane for a free response cycle
+  // Answer waiting in a lane for a free response cycle: a failed request or
+  // a bias-only read
   typedef struct packed {
     logic write;
+    logic failed;
     logic [LANE_TAG_W-1:0] tag;
     logic bias_dev;
     logic tracked;

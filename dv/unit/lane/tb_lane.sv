@@ -99,6 +99,7 @@ module tb_lane;
   // Requests in flight, by bank tag
   bit tag_busy[TAGS];
   bit tag_write[TAGS];
+  bit tag_bias_only[TAGS];
   bit [31:0] tag_line[TAGS];
   bit [3:0] tag_tenant[TAGS];
   bit [DATA_W-1:0] tag_data[TAGS];
@@ -123,6 +124,11 @@ module tb_lane;
   int unsigned offer_percent;
   int unsigned write_percent;
   int unsigned open_limit;
+  int unsigned bias_only_percent;
+
+  // Reads offered ahead of the random traffic, with their bias-only flag
+  bit [31:0] directed_line[$];
+  bit directed_bias_only[$];
 
   // Counts
   int unsigned issued;
@@ -337,6 +343,9 @@ module tb_lane;
   longint tag_deadline[TAGS];
   int unsigned early_wakes;
   int unsigned parked_at_reset;
+  int unsigned bias_only_answers;
+  int unsigned bias_only_errors;
+
   int unsigned both_errors;
   int unsigned commit_returns;
   bit tag_commit_wait[TAGS];
@@ -355,6 +364,7 @@ module tb_lane;
         tag = int'(bank.req.tag);
         tag_busy[tag] = 1'b1;
         tag_write[tag] = bank.req.write;
+        tag_bias_only[tag] = bank.req.bias_only;
         tag_line[tag] = bank.req.line;
         tag_tenant[tag] = bank.req.tenant;
         tag_data[tag] = bank.req.data;
@@ -376,9 +386,29 @@ module tb_lane;
         bit [31:0] line;
         bit [25:0] page;
         bit write;
-        tag   = -1;
+        bit bias_only;
+        tag = -1;
         write = ($urandom_range(99) < write_percent);
-        if (traffic_on && (open_count < open_limit) && ($urandom_range(99) < offer_percent)) begin
+        // No draw at 0%, so that tests without bias-only reads keep their stimulus
+        bias_only = !write && (bias_only_percent != 0) && ($urandom_range(99) < bias_only_percent);
+        if ((directed_line.size() != 0) && (open_count < open_limit)) begin
+          line = directed_line[0];
+          write = 1'b0;
+          bias_only = directed_bias_only[0];
+          if (!line_tag_of.exists(line)) begin
+            for (int slot = 0; slot < 128; slot++) begin
+              if (!tag_busy[slot] && (tag < 0)) begin
+                tag = slot;
+              end
+            end
+          end
+          if (tag >= 0) begin
+            void'(directed_line.pop_front());
+            void'(directed_bias_only.pop_front());
+          end
+        end else if (traffic_on && (open_count < open_limit) && ($urandom_range(
+                99
+            ) < offer_percent)) begin
           if ((op_slot.num() != 0) && ($urandom_range(99) < flight_percent)) begin
             page = flight_page();
           end else begin
@@ -396,6 +426,7 @@ module tb_lane;
         if (tag >= 0) begin
           bank.req_valid <= 1'b1;
           bank.req.write <= write;
+          bank.req.bias_only <= bias_only;
           bank.req.line <= line;
           bank.req.tenant <= 4'($urandom());
           bank.req.tag <= LANE_TAG_W'(tag);
@@ -555,6 +586,10 @@ module tb_lane;
           errors++;
         end else begin
           tag = line_tag_of[line];
+          if (tag_bias_only[tag]) begin
+            $display("ERROR migration lookup of line %h for a bias-only read", line);
+            errors++;
+          end
           hit = op_slot.exists(mig_lookup.page);
           slot = hit ? op_slot[mig_lookup.page] : 0;
           read_dest = 1'b0;
@@ -750,7 +785,15 @@ module tb_lane;
           errors++;
         end else begin
           expect_err = tag_fail[tag] || tag_mem_err[tag];
-          if (!tag_looked[tag]) begin
+          if (tag_bias_only[tag]) begin
+            // Translated and answered in the lane, failing as a fill would
+            expect_err = walk_fails(line[31:6]) || frame_fails(line[31:6]);
+            if (frame_fails(line[31:6]) && !walk_fails(line[31:6])) begin
+              bad_frame_expected++;
+            end
+            bias_only_answers++;
+            bias_only_errors += int'(expect_err);
+          end else if (!tag_looked[tag]) begin
             $display("ERROR line %h answered without a migration lookup", line);
             errors++;
           end
@@ -777,7 +820,7 @@ module tb_lane;
                      page_entry[line[31:6]][23]);
             errors++;
           end
-          if (!bank.rsp.err && !tag_write[tag] && !line_unknown.exists(
+          if (!bank.rsp.err && !tag_write[tag] && !tag_bias_only[tag] && !line_unknown.exists(
                   line
               ) && (bank.rsp.data != line_data[line])) begin
             $display("ERROR line %h read wrong data", line);
@@ -1034,6 +1077,7 @@ module tb_lane;
 
   // Tests
   task automatic test_routing();
+    bias_only_percent = 10;
     for (int index = 0; index < 12; index++) begin
       add_page(fresh_page(), make_entry(index % 2));
     end
@@ -1056,6 +1100,7 @@ module tb_lane;
 
   task automatic test_errors();
     bit [25:0] page;
+    bias_only_percent = 15;
     for (int index = 0; index < 24; index++) begin
       page = fresh_page();
       add_page(page, make_entry(index % 3));
@@ -1099,6 +1144,7 @@ module tb_lane;
     bias_version_t version;
     min_latency = 60;
     max_latency = 160;
+    bias_only_percent = 15;
     for (int index = 0; index < 20; index++) begin
       page = fresh_page();
       add_page(page, make_entry(index % 2));
@@ -1124,6 +1170,116 @@ module tb_lane;
     end
     drain(20000);
     $display("bias_race: %0d requests, 400 bias flips, %0d lookups", issued, lookups);
+  endtask
+
+
+  // Bias-only reads
+  function automatic int unsigned walk_reads();
+    int unsigned count = 0;
+    foreach (request_log[index]) begin
+      count += int'(request_log[index].source == 4);
+    end
+    return count;
+  endfunction
+
+  task automatic directed_read(input bit [31:0] line, input bit bias_only);
+    directed_line.push_back(line);
+    directed_bias_only.push_back(bias_only);
+    while (directed_line.size() != 0) begin
+      @(posedge clk);
+    end
+    @(posedge clk);
+    drain(5000);
+  endtask
+
+  // A bias-only read that misses walks the table, one that hits does not, a
+  // failing walk answers err, and none of them reaches memory or reports an
+  // access. Then bias-only reads mixed into random traffic.
+  task automatic test_bias_only();
+    bit [25:0] good[$];
+    bit [25:0] failing[$];
+    bit [25:0] page;
+    int unsigned reads_before;
+    int unsigned lookups_before;
+    int unsigned answers_before;
+    for (int index = 0; index < 10; index++) begin
+      page = fresh_page();
+      add_page(page, make_entry((index == 9) ? 2 : (index % 2)));
+      if (index < 9) begin
+        good.push_back(page);
+      end
+    end
+    for (int index = 0; index < 3; index++) begin
+      page = fresh_page();
+      add_page(page, make_entry(index % 2));
+      error_key[hbm_key(entry_addr(REMAP_BASE, page))] = 1'b1;
+      failing.push_back(page);
+    end
+
+    // First access of each page: a remap miss and a walk
+    foreach (good[index]) begin
+      reads_before   = walk_reads();
+      lookups_before = lookups;
+      answers_before = bias_only_answers;
+      directed_read({good[index], 6'($urandom())}, 1'b1);
+      if ((lookups != lookups_before + 1) || (walk_reads() != reads_before + 1)
+          || (bias_only_answers != answers_before + 1)) begin
+        $display("ERROR bias-only miss of page %h: %0d lookups, %0d walk reads, %0d answers",
+                 good[index], lookups - lookups_before, walk_reads() - reads_before,
+                 bias_only_answers - answers_before);
+        errors++;
+      end
+    end
+
+    // Again: translation buffer hits, so nothing leaves the lane
+    for (int round = 0; round < 4; round++) begin
+      foreach (good[index]) begin
+        lookups_before = lookups;
+        reads_before   = walk_reads();
+        directed_read({good[index], 6'($urandom())}, 1'b1);
+        if ((lookups != lookups_before) || (walk_reads() != reads_before)) begin
+          $display("ERROR bias-only hit of page %h looked up again", good[index]);
+          errors++;
+        end
+      end
+    end
+
+    // Failing walks answer err every time, because errors are not cached
+    for (int round = 0; round < 2; round++) begin
+      foreach (failing[index]) begin
+        answers_before = bias_only_errors;
+        reads_before   = walk_reads();
+        directed_read({failing[index], 6'($urandom())}, 1'b1);
+        if ((bias_only_errors != answers_before + 1) || (walk_reads() == reads_before)) begin
+          $display("ERROR bias-only read of page %h with a failing walk", failing[index]);
+          errors++;
+        end
+      end
+    end
+
+    // Ordinary reads still go to memory and carry the bias
+    foreach (good[index]) begin
+      reads_before = request_log.size();
+      directed_read({good[index], 6'($urandom())}, 1'b0);
+      if (request_log.size() != reads_before + 1) begin
+        $display("ERROR ordinary read of page %h made %0d memory requests", good[index],
+                 request_log.size() - reads_before);
+        errors++;
+      end
+    end
+
+    // Mixed with fills, write-backs and walks of new pages
+    for (int index = 0; index < 12; index++) begin
+      add_page(fresh_page(), make_entry(index % 2));
+    end
+    bias_only_percent = 30;
+    run_traffic(6000);
+    $display("bias_only: %0d requests, %0d bias-only answers, %0d of them err, %0d lookups",
+             issued, bias_only_answers, bias_only_errors, lookups);
+    if ((bias_only_answers < 500) || (bias_only_errors < 6)) begin
+      $display("ERROR too few bias-only reads");
+      errors++;
+    end
   endtask
 
   // Reset the lane, the remap unit and the engine model under traffic. A
@@ -1413,9 +1569,12 @@ module tb_lane;
     offer_percent = 70;
     write_percent = 40;
     open_limit = 64;
+    bias_only_percent = 0;
     min_latency = 20;
     max_latency = 80;
     stall_percent = 10;
+
+    void'($value$plusargs("BIAS_ONLY_PERCENT=%d", bias_only_percent));
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1433,6 +1592,7 @@ module tb_lane;
       "mig_park_wake": test_mig_park_wake();
       "mig_epoch": test_mig_epoch();
       "mig_reset": test_mig_reset();
+      "bias_only": test_bias_only();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
@@ -1441,6 +1601,13 @@ module tb_lane;
 
     check_reports();
     errors += u_lane_mem.errors + u_walk_mem.errors;
+    if (bias_only_percent != 0) begin
+      $display("%0d bias-only answers, %0d of them err", bias_only_answers, bias_only_errors);
+      if (bias_only_answers == 0) begin
+        $display("ERROR no bias-only read was answered");
+        errors++;
+      end
+    end
     if (answered == 0) begin
       $display("ERROR no request was answered");
       errors++;
