@@ -178,6 +178,8 @@ module akm_top
   akm_candidate_if candidates ();
   akm_frame_if frame_bus ();
   akm_tier_stat_if tier_stat ();
+  akm_flip_if flip_bus[NUM_BANKS] ();
+  akm_flip_ctrl_if flip_ctrl ();
 
   // Device ingress
   for (genvar port = 0; port < NUM_DEV_PORTS; port++) begin : g_ingress
@@ -263,6 +265,7 @@ module akm_top
         .lane(lane_bus[bank]),
         .wbb(wbb_query[bank]),
         .stat(bank_stat[bank]),
+        .flip(flip_bus[bank]),
         .fault(faults[FSRC_BANK0+bank])
     );
 
@@ -350,6 +353,8 @@ module akm_top
       .cand(candidates),
       .frame(frame_bus),
       .mem(mem_src[MSRC_MIGRATION]),
+      .flip(flip_bus),
+      .flip_ctrl(flip_ctrl),
       .stat(tier_stat),
       .fault(faults[FSRC_MIG])
   );
@@ -448,6 +453,7 @@ module akm_top
       .stat(bank_stat),
       .tier(tier_stat),
       .probe(probe_req),
+      .flip(flip_ctrl),
       .fault(faults)
   );
 
