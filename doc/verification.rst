@@ -118,8 +118,9 @@ Checks outside the data
   at least one cycle earlier, never holds more than 16 request or data
   credits out, and gives no credit and sets no device ``READY`` before both
   ports have raised ``hl_host_ready``.
-* No snoop reaches a line of a device-biased page, and every snoop arrives on
-  the line's own host port.
+* No snoop reaches a line of a device-biased page, other than the drain of a
+  flip to device bias (see Bias flips), and every snoop arrives on the line's
+  own host port.
 * Memory accesses are single aligned lines on the port the hash names, IDs
   are unique among outstanding accesses, ``RREADY`` and ``BREADY`` stay
   high, and no memory line has a write in flight together with any other
@@ -145,8 +146,8 @@ table and checks it at once:
 
 * A remap entry that moves a page into HBM names a usable frame that no other
   page holds, and the frame's table entry is valid and names the page and the
-  same tenant. A demotion's entry has tenant and frame zero. The bias never
-  changes and reserved bits stay zero.
+  same tenant. A demotion's entry has tenant and frame zero. The bias changes
+  only by a flip (see Bias flips) and reserved bits stay zero.
 * After every remap change, every page in HBM still names a valid frame
   entry that names it back.
 * A frame table write never touches a frame that a page in HBM still lives in
@@ -297,9 +298,11 @@ prints every host-link message.
      - review finding 2
    * - ``dev_bias``
      - device-biased pages from remap entries written into the HBM model,
-       half of them in HBM frames; no snoop for them, exact data, and HBM
-       pages never touch DDR5; line 0 of each HBM page is flushed and read
-       again, and that read must reach the frame
+       half of them in HBM frames; host traffic reaches two lines of each,
+       so each page flips to host bias on its first host request; bias
+       checks as in Bias flips, exact data, and HBM pages never touch DDR5;
+       line 0 of each HBM page is flushed and read again, and that read must
+       reach the frame
      - page bias, remap
    * - ``reset_mid_traffic``
      - four resets in mid-traffic; every device port has a request waiting
@@ -334,6 +337,95 @@ prints every host-link message.
        lands after a later host write, lies under a later partial write, or
        is dropped with the line, and values that no order gives are refused
      - reference model
+
+Bias flips
+----------
+
+The bias model (``tb_bias_model.svh``) keeps every page's bias as the test
+wrote it into the remap table and as flips change it. It learns of a flip in
+three ways: a FLIP_CMD write, a host RdShared, RdOwn or WrLine sent to a page
+the model holds device-biased, and a flip to device bias that commits while a
+host request to the page is still waiting (that request then finds the page
+device-biased and asks for a flip back). The HBM model hands it every remap
+table write that changes a bias bit, and the flip must have been asked for in
+that direction. A flip's write changes the bias bit alone.
+
+The checks are these:
+
+* A snoop for a line of a device-biased page is an error, unless a flip of
+  the page to device bias has been asked for and has not written the table
+  yet. Those are the drain's snoops.
+* A GO or Cmp for a RdShared, RdOwn or WrLine leaves only while the page's
+  remap entry in the HBM model says host bias. A request that was sent to a
+  device-biased page must also be answered after the table write that
+  flipped the page.
+* Each such request logs ``HOST_BIAS`` from its line's bank with its tenant
+  and line. The tests read the fault queue while traffic runs, so it never
+  overflows (an overflow fails the test), and every ``HOST_BIAS`` must name
+  a host request that could have found its page device-biased.
+* After FLIP_STATUS shows DONE, the remap entry equals the entry before the
+  command with the new bias. A flip to the bias the page already has
+  writes nothing.
+* Data is checked by the reference model throughout, and no device access
+  completes while the host has held its line exclusive since before the
+  access was issued.
+
+.. list-table:: Bias flip tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - ``flip_host_dev_page``
+     - host RdShared, RdOwn and WrLine to device-biased pages whose line is
+       modified in the bank, exclusive in the bank, or not cached, at the
+       DDR5 home and in an HBM frame; one ``HOST_BIAS`` each, the answer
+       after the table write, the entry host-biased with its other fields
+       kept, then the line from both sides and in memory
+     - page bias, design review finding 5
+   * - ``flip_park_full``
+     - misses to two lines of one bank on a device-biased page with slow
+       memory, 40 device reads and two writes of the first line behind them
+       (more than the bank's 32 replay entries), then host requests to a
+       third line in that bank and to a line in another bank; everything
+       completes with OKAY and exact data
+     - design review finding 5, parked requests
+   * - ``flip_to_device_host_m``
+     - software flip to device bias while the host holds eight lines
+       modified, eight exclusive or shared, and the bank holds eight
+       modified; a DirtyEvict crosses the start of the flip; every host copy
+       is back-invalidated, dirty data is read back by the device and found
+       in memory, and later device writes meet no snoop; a second flip to
+       device bias writes nothing
+     - bias flips, design review finding 6
+   * - ``flip_random``
+     - software flips both ways of four pages under random host and device
+       traffic on those pages, with host requests to device-biased pages
+       flipping them back; every software flip ends DONE with its own table
+       write, and at the end every entry matches the model
+     - bias flips under traffic
+   * - ``flip_vs_promotion``
+     - the access that makes a page cross its threshold and a flip of the
+       page in one window, four offsets, both directions; a candidate that
+       finds the flip in flight may be dropped (DROPPED_CANDIDATES), and
+       then fresh fills make it cross again; the entry ends with the
+       promoted frame and the flipped bias, data exact at its home
+     - flip against promotion
+   * - ``flip_error``
+     - a read error on the remap table line for a flip to device bias, and
+       write errors for a flip to host bias and for a flip to device bias
+       whose drain took host-modified lines; ``FLIP_ERR`` from source 14,
+       FLIP_STATUS.ERROR, the entry unchanged, a host read that logs no
+       ``HOST_BIAS`` after a failed flip to device, exact data, then the same
+       flip succeeds
+     - error table (flip)
+
+``flip_park_full`` cannot see the replay queue, so that it is full is known
+only from the request count. The specification does not say whether
+FLIP_STATUS.BUSY covers flips that host requests start, nor whether a
+software flip is merged into a running flip of the other direction. The
+tests assume BUSY covers software flips only and that a software flip always
+writes its own bias.
 
 Cover points
 ============

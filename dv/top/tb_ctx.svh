@@ -42,15 +42,13 @@ class tb_ctx;
   tb_sparse_mem ddr;
   tb_sparse_mem hbm;
   tb_tier_watch tiers;
+  tb_bias_model bias;
   tb_host_agent host;
   cycle_t now;
 
   // Fills of these lines and pages may fail with SLVERR or GO_ERR
   bit fail_lines[line_t];
   bit fail_pages[longint unsigned];
-
-  // Pages the test has made device-biased
-  bit device_pages[longint unsigned];
 
   // First cycle the block can have seen hl_host_ready high, per host port
   cycle_t ready_edge[NUM_HOST_PORTS];
@@ -60,6 +58,8 @@ class tb_ctx;
     ddr   = new("ddr");
     hbm   = new("hbm");
     tiers = new(hbm);
+    bias  = new();
+    tiers.bias = bias;
     foreach (ready_edge[p]) ready_edge[p] = NEVER;
   endfunction
 
@@ -68,7 +68,7 @@ class tb_ctx;
   endfunction
 
   function bit device_biased(line_t line);
-    return device_pages.exists(page_of(line));
+    return bias.device_biased(page_of(line));
   endfunction
 
   // Traffic may flow at a sampling edge only after both ports were seen ready

@@ -198,6 +198,7 @@ class tb_host_agent;
     end
     cache.delete();
     foreach (ports[p]) ports[p].clear();
+    ctx.bias.host_reset();
   endfunction
 
   function bit idle();
@@ -402,8 +403,8 @@ class tb_host_agent;
     tb_log::count(op == DSNP_INV ? "snoop_inv" : "snoop_data");
     tb_log::check(host_port_of(line) == port.index, $sformatf(
                   "snoop for line %h on host port %0d", line, port.index));
-    tb_log::check(!ctx.device_biased(line), $sformatf(
-                  "snoop for line %h of a device-biased page", line));
+    tb_log::check(ctx.bias.snoop_allowed(line), $sformatf(
+                  "snoop for line %h of a device-biased page with no flip to device bias asked", line));
 
     // Crossings the tests aim for
     if (entry.req != null && entry.req.is_sent && !entry.req.complete) begin
@@ -473,6 +474,7 @@ class tb_host_agent;
         tb_log::check(data_valid && data_line == line, $sformatf(
                       "%s: data beat missing or for line %h", text, data_line));
         void'(ctx.model.read_end(req.read, now, data, 1, text));
+        ctx.bias.host_answered(req.op, line, 1, now, text);
         entry.data = data;
         entry.state = op == DRSP_GO_S ? HOST_S : HOST_E;
         entry.own_since = op == DRSP_GO_E ? now : NEVER;
@@ -496,6 +498,7 @@ class tb_host_agent;
           tb_log::check(req.data_sent, {text, ": Cmp before the WrLine data was sent"});
           tb_log::check(entry.state == HOST_I, {text, ": host copy was not back-invalidated"});
           ctx.model.write_end(req.rec, now);
+          ctx.bias.host_answered(req.op, line, 1, now, text);
         end
         if (req.op == HREQ_DIRTYEVICT) begin
           tb_log::check(req.data_sent, {text, ": Cmp before the DirtyEvict data was sent"});
@@ -510,6 +513,7 @@ class tb_host_agent;
         tb_log::check((req.op == HREQ_RDSHARED || req.op == HREQ_RDOWN) && ctx.fill_may_fail(line),
                       $sformatf("%s: answers a %s", text, req.op.name()));
         void'(ctx.model.read_end(req.read, now, data, 0, ""));
+        ctx.bias.host_answered(req.op, line, 0, now, text);
         req.got_err = 1;
         entry.state = HOST_I;
         entry.own_since = NEVER;
@@ -545,6 +549,7 @@ class tb_host_agent;
     req.from_shared = entry.state == HOST_S;
     requests++;
     tb_log::count({"host_", req.op.name()});
+    ctx.bias.host_sent(req.op, req.line, req.tenant, req.sent);
     case (req.op)
       HREQ_RDSHARED, HREQ_RDOWN: req.read = ctx.model.read_begin(req.line, req.sent);
       HREQ_WRLINE: begin
@@ -649,7 +654,6 @@ class tb_host_agent;
     if (addr_set == null || addr_set.lines.size() == 0) return;
     if (!ready_all()) return;
     line = addr_set.pick_line();
-    if (ctx.device_biased(line)) return;
     entry = line_of_cache(line);
     if (entry.state != HOST_I && chance(load_percent)) load(line, now);
     if (entry.req != null) return;

@@ -136,6 +136,7 @@ class tb_tier_watch;
   bit released[longint unsigned];
 
   bit trace;
+  tb_bias_model bias;
   tb_remap_event_t remap_events[$];
   tb_frame_event_t frame_events[$];
   int unsigned promotions[NUM_TENANTS];
@@ -257,7 +258,10 @@ class tb_tier_watch;
     remap_events.push_back(event_item);
     if (trace) $display("tiers %0d: %s", now, text);
     tb_log::check(new_entry[31:28] == 0, {text, ": reserved bits set"});
-    tb_log::check(old_entry[REMAP_BIAS] == new_entry[REMAP_BIAS], {text, ": bias changed"});
+    if (old_entry[REMAP_BIAS] != new_entry[REMAP_BIAS]) begin
+      if (bias == null) tb_log::error({text, ": bias changed"});
+      else bias.table_flipped(page, old_entry, new_entry, now, text);
+    end
 
     // Demotion, or the old frame given up
     if (old_entry[REMAP_IN_HBM]) begin

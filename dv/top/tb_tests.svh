@@ -132,6 +132,39 @@ class tb_tests;
     end
   endtask
 
+  // Reads the fault queue and judges each HOST_BIAS fault against the bias model. Other faults
+  // are returned to the caller.
+  task collect_bias_faults(ref tb_fault_t others[$]);
+    tb_fault_t faults[$];
+    logic [APB_DATA_W-1:0] status;
+    env.apb.read(REG_INT_STATUS, status);
+    tb_log::check(!status[INT_FAULT_OVERFLOW],
+                  "fault queue overflowed, so HOST_BIAS faults may have been lost");
+    if (status[INT_FAULT_OVERFLOW]) env.apb.write(REG_INT_STATUS, 32'h1 << INT_FAULT_OVERFLOW);
+    env.read_faults(faults);
+    foreach (faults[i]) begin
+      if (faults[i].kind != FLT_HOST_BIAS) begin
+        others.push_back(faults[i]);
+        continue;
+      end
+      tb_log::check(env.ctx.bias.host_bias_fault_ok(faults[i].line, faults[i].tenant,
+                                                    faults[i].source), $sformatf(
+                    "HOST_BIAS source %0d tenant %0d line %h matches no host request to a device-biased page",
+                    faults[i].source, faults[i].tenant, faults[i].line));
+      env.ctx.bias.fault_needed.delete(faults[i].line);
+      tb_log::count("flip_host_bias_fault");
+    end
+  endtask
+
+  // Every host request sent to a device-biased page has logged HOST_BIAS
+  function void check_bias_faults_seen(string when);
+    foreach (env.ctx.bias.fault_needed[line]) begin
+      tb_log::error($sformatf("%s: no HOST_BIAS for line %h, whose host request found its page device-biased",
+                              when, line));
+    end
+    env.ctx.bias.fault_needed.delete();
+  endfunction
+
   task host_take(line_t line, akm_hreq_e op);
     tb_host_req req = env.host.request(op, line, 0, '0, '0, 0);
     env.wait_req(req);
@@ -671,24 +704,29 @@ class tb_tests;
     expect_no_faults();
   endtask
 
-  // Device-biased pages from remap entries written by the test
+  // Device-biased pages from remap entries written by the test. Host traffic reaches them too,
+  // so each page flips to host bias the first time the host asks for one of its lines.
   task dev_bias();
     longint unsigned pages[$];
     line_t bias_lines[$];
     tb_addr_set host_only = new();
+    tb_fault_t others[$];
     int unsigned hbm_pages = 0;
     int unsigned run_cycles;
+    int unsigned elapsed = 0;
     for (int i = 0; i < 6; i++) begin
       line_t line = fresh_line();
       longint unsigned page = page_of(line);
-      logic [31:0] entry = 32'h0080_0000;
+      // HBM pages are placed with their frame table entry, which a flip's table write is checked
+      // against
       if (i % 2 == 0) begin
-        entry[22] = 1'b1;
-        entry[FRAME_W-1:0] = FRAME_W'(RESET_FRAME_FIRST + 64 * i + pick(64));
+        env.ctx.tiers.place_page(page, RESET_FRAME_FIRST + 64 * i + pick(64), 0, 1, env.ctx.ddr);
         hbm_pages++;
+      end else begin
+        env.ctx.hbm.poke_word((longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * page,
+                              32'h0080_0000);
       end
-      env.ctx.hbm.poke_word((longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * page, entry);
-      env.ctx.device_pages[page] = 1;
+      env.ctx.bias.set_bias(page, 1);
       pages.push_back(page);
     end
     foreach (pages[i]) begin
@@ -700,16 +738,36 @@ class tb_tests;
     end
     host_only.make_small(16);
     env.host_set.lines = host_only.lines;
+    foreach (bias_lines[i]) if (i % 32 == 5) env.host_set.lines.push_back(bias_lines[i]);
     foreach (bias_lines[i]) if (i % 4 == 0) env.dev_set.lines.push_back(bias_lines[i]);
     foreach (host_only.lines[i]) env.dev_set.lines.push_back(host_only.lines[i]);
     if (!$value$plusargs("CYCLES=%d", run_cycles)) run_cycles = 6000;
     env.start();
     env.random_traffic(1);
-    env.cycles(run_cycles);
+
+    // The fault queue is read as the run goes, so that HOST_BIAS faults never overflow it
+    while (elapsed < run_cycles) begin
+      env.cycles(100);
+      elapsed += 100;
+      collect_bias_faults(others);
+    end
     env.drain();
+    collect_bias_faults(others);
     env.sweep(bias_lines);
     env.sweep(host_only.lines);
     require_cover("snoop_inv");
+    require_cover("flip_host_request_device_page");
+    require_cover("flip_to_host_commit");
+
+    // Every page keeps its frame and has the bias the model gives it
+    foreach (pages[i]) begin
+      logic [31:0] entry = env.ctx.hbm.peek_word(
+          (longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * pages[i]
+      );
+      tb_log::check(entry[23] == env.ctx.bias.device_biased(pages[i]), $sformatf(
+                    "page %h remap entry %h, model has it %s-biased", pages[i], entry,
+                    env.ctx.bias.device_biased(pages[i]) ? "device" : "host"));
+    end
 
     // HBM pages must be served from their frames and never from DDR. Line 0 is flushed and read
     // again first, because a line that a full write allocated may never have left the bank.
@@ -733,7 +791,12 @@ class tb_tests;
         end
       end
     end
-    expect_no_faults();
+    collect_bias_faults(others);
+    check_bias_faults_seen("dev_bias");
+    foreach (others[i]) begin
+      tb_log::error($sformatf("unexpected fault %s source %0d line %h", others[i].kind.name(),
+                              others[i].source, others[i].line));
+    end
   endtask
 
   // Reset in mid-traffic, then accesses from the first cycle traffic is enabled

@@ -4,6 +4,7 @@ package tb_top_pkg;
 
   `include "tb_base.svh"
   `include "tb_ref_model.svh"
+  `include "tb_bias_model.svh"
   `include "tb_mem_slave.svh"
   `include "tb_ctx.svh"
   `include "tb_axi_master.svh"
@@ -12,4 +13,5 @@ package tb_top_pkg;
   `include "tb_env.svh"
   `include "tb_tests.svh"
   `include "tb_tier_tests.svh"
+  `include "tb_flip_tests.svh"
 endpackage
