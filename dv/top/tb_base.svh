@@ -75,6 +75,12 @@ function automatic int unsigned pick(int unsigned count);
   return count <= 1 ? 0 : $urandom_range(count - 1);
 endfunction
 
+// A string ternary pads the shorter word, so the name is chosen here
+function automatic string bias_name(bit device);
+  if (device) return "device";
+  return "host";
+endfunction
+
 function automatic line_data_t random_line();
   line_data_t data;
   for (int i = 0; i < DATA_W / 32; i++) data[i*32+:32] = $urandom;

@@ -78,13 +78,13 @@ class tb_bias_model;
   function void host_sent(akm_hreq_e op, line_t line, int unsigned tenant, cycle_t now);
     longint unsigned page = page_of(line);
     if (!asks_flip(op)) return;
-    host_open[page] = host_open_on(page) + 1;
+    host_open[page]   = host_open_on(page) + 1;
     open_tenant[line] = tenant;
     if (device.exists(page) || to_device_asked.exists(page)) begin
       fault_allowed[fault_key(line, tenant)] = 1;
     end
     if (device.exists(page)) begin
-      sent_device[line] = now;
+      sent_device[line]  = now;
       fault_needed[line] = 1;
       if (!to_host_asked.exists(page)) to_host_asked[page] = now;
       tb_log::count("flip_host_request_device_page");
@@ -101,7 +101,9 @@ class tb_bias_model;
       if (granted) begin
         tb_log::check(changed_at.exists(page) && changed_at[page] >= sent_device[line], $sformatf(
                       "%s: sent at %0d to a device-biased page, answered before its flip changed the table",
-                      text, sent_device[line]));
+                      text,
+                      sent_device[line]
+                      ));
         tb_log::count("flip_host_answered_after_flip");
       end
       sent_device.delete(line);
@@ -113,17 +115,17 @@ class tb_bias_model;
   endfunction
 
   // A table write changed the bias: a flip must have been asked for, and nothing else may change
-  function void table_flipped(longint unsigned page, logic [31:0] old_entry,
-                              logic [31:0] new_entry, cycle_t now, string text);
+  function void table_flipped(longint unsigned page, logic [31:0] old_entry, logic [31:0] new_entry,
+                              cycle_t now, string text);
     bit to_device = new_entry[23];
     logic [31:0] others = 32'hFF7F_FFFF;
     tb_log::check((old_entry & others) == (new_entry & others), {
                   text, ": a flip changed more than the bias"});
     tb_log::check(device.exists(page) != to_device, $sformatf(
-                  "%s: the model had the page %s-biased already", text, to_device ? "device" : "host"
-                  ));
+                  "%s: the model had the page %s-biased already", text, bias_name(to_device)));
     if (to_device) begin
-      tb_log::check(to_device_asked.exists(page), {text, ": bias set to device with no flip asked"});
+      tb_log::check(to_device_asked.exists(page), {text, ": bias set to device with no flip asked"
+                    });
       to_device_asked.delete(page);
       device[page] = 1;
       flips_to_device++;

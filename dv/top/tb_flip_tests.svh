@@ -71,8 +71,8 @@ class tb_flip_tests extends tb_tier_tests;
   task start_flip(longint unsigned page, bit to_device, int unsigned tenant);
     env.ctx.bias.software_flip(page, to_device, env.now);
     env.apb.write(REG_FLIP_PAGE, 32'(page));
-    env.apb.write(REG_FLIP_CMD, (32'(tenant) << 4) | (32'(to_device) << FLIP_TO_DEVICE)
-                  | (32'h1 << FLIP_START));
+    env.apb.write(REG_FLIP_CMD,
+                  (32'(tenant) << 4) | (32'(to_device) << FLIP_TO_DEVICE) | (32'h1 << FLIP_START));
     tb_log::count(to_device ? "flip_sw_to_device" : "flip_sw_to_host");
   endtask
 
@@ -86,8 +86,14 @@ class tb_flip_tests extends tb_tier_tests;
       waited += 20;
     end while (waited < FLIP_LIMIT);
     tb_log::check(!status[FLIP_BUSY] && (status[FLIP_DONE] || status[FLIP_ERROR]), $sformatf(
-                  "flip of page %h to %s bias not ended after %0d cycles, FLIP_STATUS %h", page,
-                  to_device ? "device" : "host", waited, status));
+                  "flip of page %h to %s bias not ended after %0d cycles, FLIP_STATUS %h",
+                  page,
+                  bias_name(
+                      to_device
+                  ),
+                  waited,
+                  status
+                  ));
     env.ctx.bias.software_flip_ended(page, to_device);
   endtask
 
@@ -100,11 +106,22 @@ class tb_flip_tests extends tb_tier_tests;
     start_flip(page, to_device, tenant);
     wait_flip(page, to_device, status);
     tb_log::check(status == (32'h1 << FLIP_DONE), $sformatf(
-                  "flip of page %h to %s bias ended with FLIP_STATUS %h, want DONE alone", page,
-                  to_device ? "device" : "host", status));
+                  "flip of page %h to %s bias ended with FLIP_STATUS %h, want DONE alone",
+                  page,
+                  bias_name(
+                      to_device
+                  ),
+                  status
+                  ));
     tb_log::check(env.ctx.tiers.remap_entry(page) == want, $sformatf(
-                  "page %h remap entry %h after the flip, was %h, want %h", page,
-                  env.ctx.tiers.remap_entry(page), entry_before, want));
+                  "page %h remap entry %h after the flip, was %h, want %h",
+                  page,
+                  env.ctx.tiers.remap_entry(
+                      page
+                  ),
+                  entry_before,
+                  want
+                  ));
   endtask
 
   // Every fault so far must be a HOST_BIAS that the model allows
@@ -112,9 +129,14 @@ class tb_flip_tests extends tb_tier_tests;
     tb_fault_t others[$];
     collect_bias_faults(others);
     foreach (others[i]) begin
-      tb_log::error($sformatf("%s: unexpected fault %s source %0d tenant %0d line %h", when,
-                              others[i].kind.name(), others[i].source, others[i].tenant,
-                              others[i].line));
+      tb_log::error($sformatf(
+                    "%s: unexpected fault %s source %0d tenant %0d line %h",
+                    when,
+                    others[i].kind.name(),
+                    others[i].source,
+                    others[i].tenant,
+                    others[i].line
+                    ));
     end
   endtask
 
@@ -138,8 +160,9 @@ class tb_flip_tests extends tb_tier_tests;
       longint unsigned page = fresh_page();
       line_t line = page_line(page, pick(LINES_PER_PAGE));
       line_t other = page_line(page, (line % LINES_PER_PAGE + 1 + pick(62)) % LINES_PER_PAGE);
-      string text = $sformatf("round %0d: host %s to a device-biased page, line %s", round,
-                              op.name(), kinds[cached]);
+      string text = $sformatf(
+          "round %0d: host %s to a device-biased page, line %s", round, op.name(), kinds[cached]
+      );
       logic [31:0] entry_before;
       logic [31:0] after;
       cycle_t since;
@@ -152,8 +175,8 @@ class tb_flip_tests extends tb_tier_tests;
       preload_page(page);
       entry_before = env.ctx.tiers.remap_entry(page);
       if (cached == 0) begin
-        txn = env.dev[round%4].write_line(line, random_line(), chance(50) ? '1 : random_mask(),
-                                          2, AXI_USER_W'(tenant));
+        txn = env.dev[round%4].write_line(line, random_line(), chance(50) ? '1 : random_mask(), 2,
+                                          AXI_USER_W'(tenant));
         env.wait_txn(txn);
       end else if (cached == 1) begin
         check_line(line, round % 4);
@@ -161,22 +184,28 @@ class tb_flip_tests extends tb_tier_tests;
       check_line(other, (round + 1) % 4);
 
       since = env.now;
-      req = env.host.request(op, line, TENANT_W'(tenant), random_line(), random_mask(), pick(3));
+      req   = env.host.request(op, line, TENANT_W'(tenant), random_line(), random_mask(), pick(3));
       env.wait_req(req, FLIP_LIMIT);
       tb_log::check(req.complete && !req.got_err, {text, ": not answered, or answered GO_ERR"});
       changed = env.ctx.tiers.remap_change_at(page, since, after);
       tb_log::check(changed != NEVER && !after[REMAP_BIAS], $sformatf(
                     "%s: no table write to host bias after the request", text));
       if (changed != NEVER && op != HREQ_WRLINE) begin
-        tb_log::check(req.granted > changed, $sformatf(
-                      "%s: granted at %0d, table changed to host bias at %0d", text, req.granted,
-                      changed));
+        tb_log::check(
+            req.granted > changed, $sformatf(
+            "%s: granted at %0d, table changed to host bias at %0d", text, req.granted, changed));
       end
       after = entry_before;
       after[REMAP_BIAS] = 1'b0;
       tb_log::check(env.ctx.tiers.remap_entry(page) == after, $sformatf(
-                    "%s: remap entry %h, was %h, want %h", text, env.ctx.tiers.remap_entry(page),
-                    entry_before, after));
+                    "%s: remap entry %h, was %h, want %h",
+                    text,
+                    env.ctx.tiers.remap_entry(
+                        page
+                    ),
+                    entry_before,
+                    after
+                    ));
       expect_bias_faults_only(text);
       tb_log::check(host_bias_faults() - faults_before == 1, $sformatf(
                     "%s: %0d HOST_BIAS faults, want one", text, host_bias_faults() - faults_before
@@ -236,37 +265,48 @@ class tb_flip_tests extends tb_tier_tests;
       txns.push_back(env.dev[1].read_line(line_b, 1, AXI_USER_W'(tenant)));
       env.cycles(4);
       for (int k = 0; k < 40; k++) begin
-        txns.push_back(env.dev[k%NUM_DEV_PORTS].read_line(line_a, AXI_ID_W'(8 + k),
-                                                          AXI_USER_W'(tenant)));
+        txns.push_back(env.dev[k%NUM_DEV_PORTS].read_line(
+                       line_a, AXI_ID_W'(8 + k), AXI_USER_W'(tenant)));
         if (k == 13 || k == 29) begin
           txns.push_back(env.dev[(k+1)%NUM_DEV_PORTS].write_line(
-                         line_a, random_line(), random_mask(), AXI_ID_W'(60), AXI_USER_W'(tenant)
-                         ));
+                         line_a, random_line(), random_mask(), AXI_ID_W'(60), AXI_USER_W'(tenant)));
         end
       end
       env.cycles(round * 8);
 
       // The host requests that ask for the flip, one in the full bank and one elsewhere
-      reqs.push_back(env.host.request(round % 2 == 0 ? HREQ_RDSHARED : HREQ_WRLINE, line_c,
-                                      TENANT_W'(tenant), random_line(), random_mask(), 1));
+      reqs.push_back(env.host.request(
+                     round % 2 == 0 ? HREQ_RDSHARED : HREQ_WRLINE,
+                     line_c,
+                     TENANT_W'(tenant),
+                     random_line(),
+                     random_mask(),
+                     1
+                     ));
       reqs.push_back(env.host.request(HREQ_RDOWN, line_d, TENANT_W'(tenant), '0, '0, 0));
       foreach (txns[i]) env.wait_txn(txns[i], FLIP_LIMIT);
       foreach (reqs[i]) env.wait_req(reqs[i], FLIP_LIMIT);
       foreach (txns[i]) begin
         foreach (txns[i].resp[j]) begin
           tb_log::check(txns[i].resp[j] == AXI_RESP_OKAY, $sformatf(
-                        "%s: device access to line %h answered %0d", text, txns[i].beats[0].line,
-                        txns[i].resp[j]));
+                        "%s: device access to line %h answered %0d",
+                        text,
+                        txns[i].beats[0].line,
+                        txns[i].resp[j]
+                        ));
         end
       end
       foreach (reqs[i]) begin
         tb_log::check(reqs[i].complete && !reqs[i].got_err, $sformatf(
-                      "%s: host %s line %h not answered, or answered GO_ERR", text,
-                      reqs[i].op.name(), reqs[i].line));
+                      "%s: host %s line %h not answered, or answered GO_ERR",
+                      text,
+                      reqs[i].op.name(),
+                      reqs[i].line
+                      ));
       end
-      tb_log::check(!env.ctx.bias.device_biased(page) && !env.ctx.tiers.remap_entry(page)[REMAP_BIAS],
-                    $sformatf("%s: page %h still device-biased after the host requests", text,
-                              page));
+      tb_log::check(!env.ctx.bias.device_biased(page) && !env.ctx.tiers.remap_entry(page
+                    ) [REMAP_BIAS], $sformatf(
+                    "%s: page %h still device-biased after the host requests", text, page));
       expect_bias_faults_only(text);
       check_bias_faults_seen(text);
 
@@ -319,8 +359,8 @@ class tb_flip_tests extends tb_tier_tests;
       end
       foreach (held[i]) host_take(held[i], i % 2 == 0 ? HREQ_RDOWN : HREQ_RDSHARED);
       foreach (banked[i]) begin
-        txns.push_back(env.dev[i%NUM_DEV_PORTS].write_line(banked[i], random_line(), random_mask(),
-                                                           3, AXI_USER_W'(tenant)));
+        txns.push_back(env.dev[i%NUM_DEV_PORTS].write_line(
+                       banked[i], random_line(), random_mask(), 3, AXI_USER_W'(tenant)));
       end
       foreach (txns[i]) env.wait_txn(txns[i]);
       host_take(evicted, HREQ_RDOWN);
@@ -340,11 +380,21 @@ class tb_flip_tests extends tb_tier_tests;
       snoops_after = env.host.snoops;
       tb_log::check(snoops_after - snoops_before >= modified.size() + held.size(), $sformatf(
                     "%s: %0d snoops during the flip, want one for each of the %0d lines the host held",
-                    text, snoops_after - snoops_before, modified.size() + held.size()));
+                    text,
+                    snoops_after - snoops_before,
+                    modified.size() + held.size()
+                    ));
       for (int i = 0; i < LINES_PER_PAGE; i++) begin
         tb_log::check(env.host.state_of(page_line(page, i)) == HOST_I, $sformatf(
-                      "%s: host still holds line %h (%s) after the flip to device bias", text,
-                      page_line(page, i), env.host.state_of(page_line(page, i)).name()));
+                      "%s: host still holds line %h (%s) after the flip to device bias",
+                      text,
+                      page_line(
+                          page, i
+                      ),
+                      env.host.state_of(
+                          page_line(page, i)
+                      ).name()
+                      ));
       end
 
       // Dirty host data survived the drain, and device writes now meet no snoop
@@ -352,17 +402,17 @@ class tb_flip_tests extends tb_tier_tests;
       check_line(evicted, 1);
       txns.delete();
       foreach (modified[i]) begin
-        txns.push_back(env.dev[(i+1)%NUM_DEV_PORTS].write_line(modified[i], random_line(),
-                                                               random_mask(), 4, AXI_USER_W'(tenant)));
+        txns.push_back(env.dev[(i+1)%NUM_DEV_PORTS].write_line(
+                       modified[i], random_line(), random_mask(), 4, AXI_USER_W'(tenant)));
       end
       foreach (held[i]) begin
-        txns.push_back(env.dev[i%NUM_DEV_PORTS].write_line(held[i], random_line(), '1, 5,
-                                                           AXI_USER_W'(tenant)));
+        txns.push_back(env.dev[i%NUM_DEV_PORTS].write_line(
+                       held[i], random_line(), '1, 5, AXI_USER_W'(tenant)));
       end
       foreach (txns[i]) env.wait_txn(txns[i]);
-      tb_log::check(env.host.snoops == snoops_after, $sformatf(
-                    "%s: %0d snoops after the flip to device bias", text,
-                    env.host.snoops - snoops_after));
+      tb_log::check(
+          env.host.snoops == snoops_after, $sformatf(
+          "%s: %0d snoops after the flip to device bias", text, env.host.snoops - snoops_after));
       check_page_home(page);
       read_page_back(page, tenant);
 
@@ -415,8 +465,14 @@ class tb_flip_tests extends tb_tier_tests;
       wait_flip(page, to_device, status);
       flips++;
       tb_log::check(status == (32'h1 << FLIP_DONE), $sformatf(
-                    "flip %0d of page %h to %s bias ended with FLIP_STATUS %h", flips, page,
-                    to_device ? "device" : "host", status));
+                    "flip %0d of page %h to %s bias ended with FLIP_STATUS %h",
+                    flips,
+                    page,
+                    bias_name(
+                        to_device
+                    ),
+                    status
+                    ));
 
       // The flip's own table write lies between the command and DONE, unless the page had the
       // bias already. Host requests may flip the page back to host bias at any time.
@@ -428,7 +484,13 @@ class tb_flip_tests extends tb_tier_tests;
       end
       tb_log::check(reached || was_device == to_device, $sformatf(
                     "flip %0d of page %h to %s bias ended DONE without a table write (entry %h)",
-                    flips, page, to_device ? "device" : "host", entry_before));
+                    flips,
+                    page,
+                    bias_name(
+                        to_device
+                    ),
+                    entry_before
+                    ));
       expect_bias_faults_only($sformatf("after flip %0d", flips));
       env.cycles(100 + pick(400));
     end
@@ -438,13 +500,19 @@ class tb_flip_tests extends tb_tier_tests;
     foreach (pages[i]) begin
       logic [31:0] entry = env.ctx.tiers.remap_entry(pages[i]);
       tb_log::check(entry[REMAP_BIAS] == env.ctx.bias.device_biased(pages[i]), $sformatf(
-                    "page %h remap entry %h, model has it %s-biased", pages[i], entry,
-                    env.ctx.bias.device_biased(pages[i]) ? "device" : "host"));
+                    "page %h remap entry %h, model has it %s-biased",
+                    pages[i],
+                    entry,
+                    bias_name(
+                        env.ctx.bias.device_biased(pages[i])
+                    )
+                    ));
       check_page_home(pages[i]);
     end
-    $display("flip_random: %0d software flips, %0d table flips to device, %0d to host, %0d HOST_BIAS faults, %0d snoops",
-             flips, env.ctx.bias.flips_to_device, env.ctx.bias.flips_to_host, host_bias_faults(),
-             env.host.snoops);
+    $display(
+        "flip_random: %0d software flips, %0d table flips to device, %0d to host, %0d HOST_BIAS faults, %0d snoops",
+        flips, env.ctx.bias.flips_to_device, env.ctx.bias.flips_to_host, host_bias_faults(),
+        env.host.snoops);
     require_cover("flip_to_device_commit", 4);
     require_cover("flip_to_host_commit", 4);
     require_cover("flip_host_request_device_page");
@@ -495,11 +563,13 @@ class tb_flip_tests extends tb_tier_tests;
                     "%s: flip ended with FLIP_STATUS %h", text, status));
 
       // A candidate that found the flip in flight is dropped, and fresh fills make it cross again
-      while (!env.ctx.tiers.remap_entry(page)[REMAP_IN_HBM] && waited < 4000) begin
+      while (!env.ctx.tiers.remap_entry(
+          page
+      ) [REMAP_IN_HBM] && waited < 4000) begin
         env.cycles(50);
         waited += 50;
       end
-      if (!env.ctx.tiers.remap_entry(page)[REMAP_IN_HBM]) begin
+      if (!env.ctx.tiers.remap_entry(page) [REMAP_IN_HBM]) begin
         read_reg(REG_DROPPED_CANDIDATES, dropped);
         tb_log::check(dropped > dropped_before, $sformatf(
                       "%s: page %h neither promoted nor its candidate dropped", text, page));
@@ -507,7 +577,9 @@ class tb_flip_tests extends tb_tier_tests;
         env.flush(page_line(page, 0), page_line(page, LINES_PER_PAGE - 1), 0);
         touch(page, 16, 2 * threshold, tenant);
         waited = 0;
-        while (!env.ctx.tiers.remap_entry(page)[REMAP_IN_HBM] && waited < 6000) begin
+        while (!env.ctx.tiers.remap_entry(
+            page
+        ) [REMAP_IN_HBM] && waited < 6000) begin
           env.cycles(50);
           waited += 50;
         end
@@ -515,11 +587,18 @@ class tb_flip_tests extends tb_tier_tests;
         tb_log::count("flip_vs_promotion_both");
       end
       env.wait_memory_quiet(200);
-      entry = env.ctx.tiers.remap_entry(page);
+      entry   = env.ctx.tiers.remap_entry(page);
       take_at = env.ctx.tiers.frame_take_at(page, 0, frame);
-      tb_log::check(take_at != NEVER && entry == remap_word(tenant, to_device, 1, frame),
-                    $sformatf("%s: remap entry %h, want frame %h of tenant %0d with %s bias", text,
-                              entry, frame, tenant, to_device ? "device" : "host"));
+      tb_log::check(take_at != NEVER && entry == remap_word(tenant, to_device, 1, frame), $sformatf(
+                    "%s: remap entry %h, want frame %h of tenant %0d with %s bias",
+                    text,
+                    entry,
+                    frame,
+                    tenant,
+                    bias_name(
+                        to_device
+                    )
+                    ));
       check_page_home(page);
       read_page_back(page, tenant);
     end
@@ -544,10 +623,14 @@ class tb_flip_tests extends tb_tier_tests;
       logic [APB_DATA_W-1:0] status;
       tb_fault_t faults[$];
       tb_axi_txn txns[$];
-      string text = $sformatf("round %0d: %s error on a flip to %s bias", round,
-                              read_fault ? "table read" : "table write",
-                              to_device ? "device" : "host");
+      string text = $sformatf(
+          "round %0d: table write error on a flip to %s bias", round, bias_name(to_device)
+      );
 
+      if (read_fault)
+        text = $sformatf(
+            "round %0d: table read error on a flip to %s bias", round, bias_name(to_device)
+        );
       if (!to_device) make_device_page(page, 0);
       preload_page(page);
 
@@ -555,8 +638,8 @@ class tb_flip_tests extends tb_tier_tests;
       if (!read_fault) begin
         page_lines(page, 0, 4, banked);
         foreach (banked[i]) begin
-          txns.push_back(env.dev[i%NUM_DEV_PORTS].write_line(banked[i], random_line(), random_mask(),
-                                                             2, AXI_USER_W'(tenant)));
+          txns.push_back(env.dev[i%NUM_DEV_PORTS].write_line(
+                         banked[i], random_line(), random_mask(), 2, AXI_USER_W'(tenant)));
         end
         foreach (txns[i]) env.wait_txn(txns[i]);
         if (to_device) begin
@@ -576,15 +659,20 @@ class tb_flip_tests extends tb_tier_tests;
       env.ctx.hbm.write_error.delete(table_line);
       tb_log::check(status == (32'h1 << FLIP_ERROR) || status == (32'h3 << FLIP_DONE), $sformatf(
                     "%s: FLIP_STATUS %h, want ERROR", text, status));
-      tb_log::check(env.ctx.tiers.remap_entry(page) == entry_before, $sformatf(
-                    "%s: remap entry %h, was %h", text, env.ctx.tiers.remap_entry(page), entry_before));
+      tb_log::check(
+          env.ctx.tiers.remap_entry(page) == entry_before, $sformatf(
+          "%s: remap entry %h, was %h", text, env.ctx.tiers.remap_entry(page), entry_before));
       env.read_faults(faults);
-      tb_log::check(faults.size() == 1, $sformatf("%s: %0d faults, want one FLIP_ERR", text,
-                                                  faults.size()));
+      tb_log::check(faults.size() == 1, $sformatf(
+                    "%s: %0d faults, want one FLIP_ERR", text, faults.size()));
       foreach (faults[i]) begin
         tb_log::check(faults[i].kind == FLT_FLIP_ERR && faults[i].source == FSRC_MIG, $sformatf(
-                      "%s: fault %s source %0d, want FLIP_ERR from source %0d", text,
-                      faults[i].kind.name(), faults[i].source, FSRC_MIG));
+                      "%s: fault %s source %0d, want FLIP_ERR from source %0d",
+                      text,
+                      faults[i].kind.name(),
+                      faults[i].source,
+                      FSRC_MIG
+                      ));
       end
       if (status[FLIP_ERROR]) tb_log::count("flip_error_status");
 

@@ -766,7 +766,7 @@ class tb_tests;
       );
       tb_log::check(entry[23] == env.ctx.bias.device_biased(pages[i]), $sformatf(
                     "page %h remap entry %h, model has it %s-biased", pages[i], entry,
-                    env.ctx.bias.device_biased(pages[i]) ? "device" : "host"));
+                    bias_name(env.ctx.bias.device_biased(pages[i]))));
     end
 
     // HBM pages must be served from their frames and never from DDR. Line 0 is flushed and read
