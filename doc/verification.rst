@@ -396,7 +396,8 @@ The checks are these:
        modified; a DirtyEvict crosses the start of the flip; every host copy
        is back-invalidated, dirty data is read back by the device and found
        in memory, and later device writes meet no snoop; a second flip to
-       device bias writes nothing
+       device bias writes nothing; a START to host bias written while a flip
+       is busy is ignored
      - bias flips, design review finding 6
    * - ``flip_random``
      - software flips both ways of four pages under random host and device

@@ -422,7 +422,36 @@ class tb_flip_tests extends tb_tier_tests;
       tb_log::check(env.ctx.tiers.remap_change_at(page, since, entry) == NEVER, $sformatf(
                     "%s: a flip to the bias the page had wrote its entry (%h)", text, entry));
     end
-    require_cover("flip_to_device_commit", 4);
+
+    // A START written while a flip is busy is ignored, so the page ends device-biased
+    begin
+      longint unsigned page = fresh_page();
+      line_t modified[$];
+      logic [APB_DATA_W-1:0] status;
+      logic [31:0] entry;
+      preload_page(page);
+      page_lines(page, 0, 8, modified);
+      foreach (modified[i]) begin
+        host_take(modified[i], HREQ_RDOWN);
+        env.host.store(modified[i], random_line(), random_mask(), env.now);
+      end
+      start_flip(page, 1, 1);
+      env.apb.read(REG_FLIP_STATUS, status);
+      if (status[FLIP_BUSY]) begin
+        env.apb.write(REG_FLIP_CMD, (32'h1 << 4) | (32'h1 << FLIP_START));
+        tb_log::count("flip_start_while_busy");
+      end
+      wait_flip(page, 1, status);
+      tb_log::check(status == (32'h1 << FLIP_DONE), $sformatf(
+                    "flip with a START written while busy ended with FLIP_STATUS %h", status));
+      env.cycles(500);
+      entry = env.ctx.tiers.remap_entry(page);
+      tb_log::check(entry[REMAP_BIAS], $sformatf(
+                    "page %h entry %h: a START written while busy flipped it back", page, entry));
+      read_page_back(page, 1);
+    end
+    require_cover("flip_start_while_busy");
+    require_cover("flip_to_device_commit", 5);
     require_cover("snoop_inv");
     expect_bias_faults_only("end of flip_to_device_host_m");
     check_bias_faults_seen("end of flip_to_device_host_m");
