@@ -12,6 +12,7 @@ module akm_bank
     input logic                 rst_n,
           akm_cfg_if.unit       cfg,
           akm_line_req_if.dst   req,
+          akm_bank_hold_if.bank hold,
           akm_dev_rsp_if.bank   dev_rsp,
           akm_host_bank_if.bank host,
           akm_lane_if.bank      lane,
@@ -154,7 +155,8 @@ module akm_bank
       .wb_fault_take(wb_fault_take),
       .wbb_query_valid(wbb.valid),
       .wbb_query_line(wbb.line),
-      .wbb_query_busy(wbb.busy)
+      .wbb_query_busy(wbb.busy),
+      .tenant_hold(hold.hold)
   );
 
   // GoAck and snoop results, never refused

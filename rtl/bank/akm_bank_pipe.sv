@@ -76,7 +76,9 @@ module akm_bank_pipe
 
     input  logic                   wbb_query_valid,
     input  logic [LINE_ADDR_W-1:0] wbb_query_line,
-    output logic                   wbb_query_busy
+    output logic                   wbb_query_busy,
+
+    output logic [NUM_TENANTS-1:0] tenant_hold
 );
 
   akm_pipe_op_t s0;
@@ -174,6 +176,7 @@ module akm_bank_pipe
   logic [TRACKER_W-1:0] rq_pick_trk;
   logic rq_pick_take;
   akm_payload_t rq_payload;
+  logic [REPLAY_ENTRIES-1:0] rq_sleep;
 
   logic [LINE_ADDR_W-1:0] wbb_lookup_line[3];
   logic wbb_lookup_hit[3];
@@ -334,6 +337,7 @@ module akm_bank_pipe
       .resource_event(resource_event),
       .pick_allow(rq_pick_allow),
       .pick_allow_host(grant_room),
+      .pick_sleep(rq_sleep),
       .pick_valid(rq_pick_valid),
       .pick_idx(rq_pick_idx),
       .pick_ctl(rq_pick_ctl),
@@ -345,6 +349,31 @@ module akm_bank_pipe
   );
 
   assign resource_event = trk_free_valid || wbb_free_event;
+
+  akm_bank_fair u_fair (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mshr_min(mshr_min),
+      .mshr_max(mshr_max),
+      .tenant_count(tenant_count),
+      .free_count(trk_free_count),
+      .decide_valid(s3.valid && s3.kind == PIPE_REQUEST),
+      .decide_replay(s3.replay),
+      .decide_tenant(s3.ctl.tenant),
+      .decide_idx(s3.rq_idx),
+      .insert_valid(rq_insert_valid),
+      .insert_idx(rq_free_idx),
+      .requeue_valid(rq_requeue_valid),
+      .release_valid(rq_release_valid),
+      .wait_kind(wait_kind),
+      .wait_ready(wait_ready),
+      .mshr_ok(quota_ok && tenant_free_any),
+      .pick_valid(rq_pick_valid),
+      .pick_take(rq_pick_take),
+      .pick_idx(rq_pick_idx),
+      .sleep(rq_sleep),
+      .hold(tenant_hold)
+  );
 
   akm_wb_buffer #(
       .LOOKUPS(3)

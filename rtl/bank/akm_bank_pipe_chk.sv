@@ -7,8 +7,10 @@ module akm_bank_pipe_chk
     input logic rst_n,
     input logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_min,
     input logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_max,
+    input logic [NUM_TENANTS-1:0][   BANK_WAYS-1:0] way_mask,
 
     input logic                           tag_write,
+    input akm_tag_entry_t [BANK_WAYS-1:0] tag_base,
     input akm_tag_entry_t [BANK_WAYS-1:0] tag_new,
     input akm_sf_entry_t  [  SF_WAYS-1:0] sf_new,
 
@@ -20,6 +22,12 @@ module akm_bank_pipe_chk
     input akm_trk_entry_t                                      trk_entry       [TRACKERS],
     input logic           [ NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] tenant_count,
     input logic           [MSHR_COUNT_W-1:0]                   trk_free_count,
+    input logic                                                tenant_free_any,
+    input logic                                                quota_ok,
+
+    input logic                 s3_request,
+    input akm_op_e              s3_op,
+    input logic [TENANT_W-1:0]  s3_tenant,
 
     input logic rq_insert_valid,
     input logic rq_free_any,
@@ -42,6 +50,11 @@ module akm_bank_pipe_chk
   logic [MSHR_COUNT_W+TENANT_W-1:0] unused_reservation;
   logic alloc_tenant_pool;
   logic [TENANT_W-1:0] alloc_tenant;
+  logic [NUM_TENANTS-1:0][BANK_WAYS-1:0] lookup_mask;
+  logic [BANK_WAYS-1:0] install_outside;
+  logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] trackers_held;
+  logic [MSHR_COUNT_W+TENANT_W-1:0] reserved_total;
+  logic below_minimum;
 
   // Written sets against the filter written with them
   always_comb begin
@@ -116,6 +129,61 @@ module akm_bank_pipe_chk
       (MSHR_COUNT_W + TENANT_W)'(trk_free_count) > unused_reservation)
   else $error("%m: tenant %0d took a reserved MSHR", alloc_tenant);
 
+  // The victim was chosen in S2 with the masks of that cycle. A mask of 0
+  // allows every way.
+  always_ff @(posedge clk) begin
+    lookup_mask <= way_mask;
+  end
+
+  always_comb begin
+    for (int w = 0; w < BANK_WAYS; w++) begin
+      logic [BANK_WAYS-1:0] allowed;
+      logic installed;
+      allowed = lookup_mask[tag_new[w].tenant];
+      if (allowed == '0) begin
+        allowed = '1;
+      end
+      installed = tag_new[w].state != MESI_I &&
+          (tag_base[w].state == MESI_I || tag_base[w].tag != tag_new[w].tag);
+      install_outside[w] = installed && !allowed[w];
+    end
+  end
+
+  allocation_inside_way_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_write |-> install_outside == '0)
+  else $error("%m: line installed outside its tenant's way mask (ways %h)", install_outside);
+
+  // Tenant counts against the trackers they stand for
+  always_comb begin
+    trackers_held = '0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (trk_valid[i]) begin
+        trackers_held[trk_entry[i].tenant] = trackers_held[trk_entry[i].tenant] + 1'b1;
+      end
+    end
+  end
+
+  tenant_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) tenant_count == trackers_held)
+  else $error("%m: per-tenant MSHR counts disagree with the trackers held");
+
+  // A tenant below its minimum and its limit can always take an MSHR, as long
+  // as software keeps the minimums within the MSHRs
+  always_comb begin
+    reserved_total = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      reserved_total = reserved_total + (MSHR_COUNT_W + TENANT_W)'(mshr_min[t]);
+    end
+    below_minimum = tenant_count[s3_tenant] < mshr_min[s3_tenant] &&
+        tenant_count[s3_tenant] < mshr_max[s3_tenant];
+  end
+
+  minimum_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_request && !is_probe_op(s3_op) && below_minimum &&
+      reserved_total <= (MSHR_COUNT_W + TENANT_W)'(MSHRS) |-> quota_ok && tenant_free_any)
+  else $error("%m: tenant %0d refused an MSHR below its minimum", s3_tenant);
+
   // Space was there
   replay_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) rq_insert_valid |-> rq_free_any)
@@ -144,7 +212,9 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .rst_n(rst_n),
     .mshr_min(mshr_min),
     .mshr_max(mshr_max),
+    .way_mask(way_mask),
     .tag_write(s3.valid),
+    .tag_base(s3_tag_base.way),
     .tag_new(tag_new.way),
     .sf_new(sf_new.way),
     .trk_alloc_valid(trk_alloc_valid),
@@ -155,6 +225,11 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .trk_entry(trk_entry),
     .tenant_count(tenant_count),
     .trk_free_count(trk_free_count),
+    .tenant_free_any(tenant_free_any),
+    .quota_ok(quota_ok),
+    .s3_request(s3.valid && s3.kind == PIPE_REQUEST && !s3.fill),
+    .s3_op(s3.ctl.op),
+    .s3_tenant(s3.ctl.tenant),
     .rq_insert_valid(rq_insert_valid),
     .rq_free_any(rq_free_any),
     .claim_valid(claim.valid),

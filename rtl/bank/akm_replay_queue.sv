@@ -45,6 +45,7 @@ module akm_replay_queue
 
     input  logic                         pick_allow,
     input  logic                         pick_allow_host,
+    input  logic [   REPLAY_ENTRIES-1:0] pick_sleep,
     output logic                         pick_valid,
     output logic         [ REPLAY_W-1:0] pick_idx,
     output akm_req_ctl_t                 pick_ctl,
@@ -118,7 +119,7 @@ module akm_replay_queue
       chain_ok = !prev_valid[i] || state[prev_idx[i]] == RQ_ISSUED;
       eligible[i] = (state[i] == RQ_READY ||
                      (state[i] == RQ_WAIT && wait_kind[i] == WAIT_PREVIOUS)) && chain_ok &&
-          (pick_allow_host || !is_host_src(ctl[i].src));
+          (pick_allow_host || !is_host_src(ctl[i].src)) && !pick_sleep[i];
     end
   end
 

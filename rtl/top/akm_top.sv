@@ -163,6 +163,7 @@ module akm_top
   akm_line_req_if host_req[NUM_BANKS] ();
   akm_line_req_if probe_req[NUM_BANKS] ();
   akm_line_req_if bank_req[NUM_BANKS] ();
+  akm_bank_hold_if bank_hold[NUM_BANKS] ();
   akm_dev_rsp_if dev_rsp[NUM_BANKS] ();
   akm_host_bank_if host_bank[NUM_BANKS] ();
   akm_lane_if lane_bus[NUM_BANKS] ();
@@ -246,7 +247,8 @@ module akm_top
       .port_req(regulated_req),
       .host_req(host_req),
       .probe_req(probe_req),
-      .bank_req(bank_req)
+      .bank_req(bank_req),
+      .bank_hold(bank_hold)
   );
 
   // Banks and their lanes
@@ -258,6 +260,7 @@ module akm_top
         .rst_n(rst_n),
         .cfg(cfg_bus),
         .req(bank_req[bank]),
+        .hold(bank_hold[bank]),
         .dev_rsp(dev_rsp[bank]),
         .host(host_bank[bank]),
         .lane(lane_bus[bank]),

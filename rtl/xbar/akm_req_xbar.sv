@@ -15,7 +15,8 @@ module akm_req_xbar
     akm_line_req_if.dst port_req[NUM_DEV_PORTS],
     akm_line_req_if.dst host_req[NUM_BANKS],
     akm_line_req_if.dst probe_req[NUM_BANKS],
-    akm_line_req_if.src bank_req[NUM_BANKS]
+    akm_line_req_if.src bank_req[NUM_BANKS],
+    akm_bank_hold_if.xbar bank_hold[NUM_BANKS]
 );
 
   localparam int unsigned SIDE_QUEUE_DEPTH = 2;
@@ -76,6 +77,7 @@ module akm_req_xbar
   logic [NUM_BANKS-1:0][NUM_BANK_SOURCES-1:0] source_pop;
   port_entry_t port_head[NUM_BANKS][NUM_DEV_PORTS];
   logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_write;
+  logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_held;
 
   logic [NUM_BANKS-1:0] host_valid;
   logic [NUM_BANKS-1:0] host_ready;
@@ -172,7 +174,8 @@ module akm_req_xbar
     // Banks that would take a write from this port share its read port
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_want
       assign head_write[b][p]  = port_head[b][p].write;
-      assign read_wanted[p][b] = source_valid[b][p] && head_write[b][p] && load[b];
+      assign read_wanted[p][b] = source_valid[b][p] && head_write[b][p] && !head_held[b][p] &&
+          load[b];
     end
 
     akm_rr_arb #(
@@ -267,9 +270,12 @@ module akm_req_xbar
     assign host_header.tenant = host_head[b].tenant;
     assign host_header.tag = host_head[b].tag;
 
-    // A port write is eligible only with its port's buffer read
+    // A port write is eligible only with its port's buffer read. A head whose
+    // tenant the bank holds waits in its queue, and host and probe requests
+    // are never held.
     for (genvar p = 0; p < NUM_DEV_PORTS; p++) begin : g_eligible
-      assign source_eligible[b][p] = source_valid[b][p]
+      assign head_held[b][p] = bank_hold[b].hold[port_head[b][p].header.tenant];
+      assign source_eligible[b][p] = source_valid[b][p] && !head_held[b][p]
           && (!head_write[b][p] || read_allowed[p][b]);
     end
     assign source_eligible[b][HOST_INDEX]  = source_valid[b][HOST_INDEX];

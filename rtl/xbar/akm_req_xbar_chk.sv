@@ -27,7 +27,8 @@ module akm_req_xbar_chk
     input logic [NUM_DEV_PORTS-1:0] buffer_read,
     input logic [NUM_DEV_PORTS-1:0][SLOT_W-1:0] buffer_read_slot,
     input logic [NUM_BANKS-1:0][NUM_BANK_SOURCES-1:0] source_pop,
-    input logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_write
+    input logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_write,
+    input logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_held
 );
 
   localparam int unsigned REQ_W = $bits(akm_line_req_t);
@@ -135,6 +136,12 @@ module akm_req_xbar_chk
         bank_data[b].line
     ) == BANK_W'(b))
     else $error("%m: line %h delivered to bank %0d", bank_data[b].line, b);
+
+    // A head of a held tenant stays in its queue
+    held_head_stays :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (source_pop[b][NUM_DEV_PORTS-1:0] & head_held[b]) == '0)
+    else $error("%m: bank %0d took a port head of a held tenant", b);
   end
 
 endmodule
@@ -163,5 +170,6 @@ bind akm_req_xbar akm_req_xbar_chk #(
     .buffer_read(buffer_read),
     .buffer_read_slot(buffer_read_slot),
     .source_pop(source_pop),
-    .head_write(head_write)
+    .head_write(head_write),
+    .head_held(head_held)
 );

@@ -9,6 +9,7 @@ module akm_bank_pnr
     input  akm_cfg_t                                  cfg,
     input  akm_line_req_forward_t                     req_forward,
     output logic                                      req_ready,
+    output logic                    [NUM_TENANTS-1:0] tenant_hold,
     output akm_dev_rsp_forward_t                      dev_rsp_forward,
     output akm_host_bank_forward_t                    host_forward,
     input  akm_host_bank_backward_t                   host_backward,
@@ -23,6 +24,7 @@ module akm_bank_pnr
 
   akm_cfg_if cfg_if ();
   akm_line_req_if req_if ();
+  akm_bank_hold_if hold_if ();
   akm_dev_rsp_if dev_rsp_if ();
   akm_host_bank_if host_if ();
   akm_lane_if lane_if ();
@@ -48,6 +50,7 @@ module akm_bank_pnr
 
   // Outputs
   assign req_ready = req_if.ready;
+  assign tenant_hold = hold_if.hold;
   assign dev_rsp_forward.rd_valid = dev_rsp_if.rd_valid;
   assign dev_rsp_forward.wr_valid = dev_rsp_if.wr_valid;
   for (genvar port = 0; port < NUM_DEV_PORTS; port++) begin : g_dev_rsp
@@ -76,6 +79,7 @@ module akm_bank_pnr
       .rst_n  (rst_n),
       .cfg    (cfg_if),
       .req    (req_if),
+      .hold   (hold_if),
       .dev_rsp(dev_rsp_if),
       .host   (host_if),
       .lane   (lane_if),

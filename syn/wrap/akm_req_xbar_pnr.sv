@@ -13,13 +13,15 @@ module akm_req_xbar_pnr
     input  akm_line_req_forward_t [    NUM_BANKS-1:0] probe_req_forward,
     output logic                  [    NUM_BANKS-1:0] probe_req_ready,
     output akm_line_req_forward_t [    NUM_BANKS-1:0] bank_req_forward,
-    input  logic                  [    NUM_BANKS-1:0] bank_req_ready
+    input  logic                  [    NUM_BANKS-1:0] bank_req_ready,
+    input  logic [NUM_BANKS-1:0][NUM_TENANTS-1:0] bank_tenant_hold
 );
 
   akm_line_req_if port_req_if[NUM_DEV_PORTS] ();
   akm_line_req_if host_req_if[NUM_BANKS] ();
   akm_line_req_if probe_req_if[NUM_BANKS] ();
   akm_line_req_if bank_req_if[NUM_BANKS] ();
+  akm_bank_hold_if bank_hold_if[NUM_BANKS] ();
 
   // Device ports
   for (genvar port = 0; port < NUM_DEV_PORTS; port++) begin : g_port
@@ -41,6 +43,7 @@ module akm_req_xbar_pnr
     assign bank_req_forward[bank].valid = bank_req_if[bank].valid;
     assign bank_req_forward[bank].req = bank_req_if[bank].req;
     assign bank_req_if[bank].ready = bank_req_ready[bank];
+    assign bank_hold_if[bank].hold = bank_tenant_hold[bank];
   end
 
   akm_req_xbar u_req_xbar (
@@ -49,7 +52,8 @@ module akm_req_xbar_pnr
       .port_req (port_req_if),
       .host_req (host_req_if),
       .probe_req(probe_req_if),
-      .bank_req (bank_req_if)
+      .bank_req (bank_req_if),
+      .bank_hold(bank_hold_if)
   );
 
 endmodule

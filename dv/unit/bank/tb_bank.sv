@@ -11,6 +11,7 @@ module tb_bank;
   tb_bank_bus_if bus (.clk(clk));
   akm_cfg_if cfg_if ();
   akm_line_req_if req_if ();
+  akm_bank_hold_if hold_if ();
   akm_dev_rsp_if dev_rsp_if ();
   akm_host_bank_if host_if ();
   akm_lane_if lane_if ();
@@ -37,6 +38,7 @@ module tb_bank;
   assign bus.lane_req_write_now = lane_if.req.write;
   assign bus.snoop_valid_now = host_if.snoop_valid;
   assign bus.grant_valid_now = host_if.grant_valid;
+  assign bus.hold_now = hold_if.hold;
 
   akm_bank #(
       .BANK_ID(BANK_ID)
@@ -45,6 +47,7 @@ module tb_bank;
       .rst_n(bus.rst_n),
       .cfg(cfg_if),
       .req(req_if),
+      .hold(hold_if),
       .dev_rsp(dev_rsp_if),
       .host(host_if),
       .lane(lane_if),

@@ -15,6 +15,7 @@ module tb_bank_smoke;
 
   akm_cfg_if cfg ();
   akm_line_req_if req ();
+  akm_bank_hold_if hold ();
   akm_dev_rsp_if dev_rsp ();
   akm_host_bank_if host ();
   akm_lane_if lane ();
@@ -29,6 +30,7 @@ module tb_bank_smoke;
       .rst_n(rst_n),
       .cfg(cfg),
       .req(req),
+      .hold(hold),
       .dev_rsp(dev_rsp),
       .host(host),
       .lane(lane),

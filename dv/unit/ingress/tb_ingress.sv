@@ -58,6 +58,7 @@ module tb_ingress;
   akm_line_req_if host_req[NUM_BANKS] ();
   akm_line_req_if probe_req[NUM_BANKS] ();
   akm_line_req_if bank_req[NUM_BANKS] ();
+  akm_bank_hold_if bank_hold[NUM_BANKS] ();
   akm_dev_rsp_if bank_rsp[NUM_BANKS] ();
   akm_fault_if fault_if[NUM_DEV_PORTS] ();
 
@@ -207,7 +208,8 @@ module tb_ingress;
       .port_req(regulated_req),
       .host_req(host_req),
       .probe_req(probe_req),
-      .bank_req(bank_req)
+      .bank_req(bank_req),
+      .bank_hold(bank_hold)
   );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -228,6 +230,9 @@ module tb_ingress;
         .host (host_req[b]),
         .probe(probe_req[b])
     );
+
+    // The bank models never hold a tenant
+    assign bank_hold[b].hold = '0;
   end
 
   // Clock, cycle count and watchdog
