@@ -13,8 +13,13 @@ class tb_env;
   bit init_seen;
   akm_cfg_t cfg;
 
-  // Request channel
+  // Request channel. With port_arbiter set, device requests wait in one queue per port and
+  // are offered round-robin, skipping a port whose head tenant the bank holds, as the
+  // crossbar does.
   bank_op issue_q[$];
+  bit port_arbiter;
+  bank_op port_q[NUM_DEV_PORTS][$];
+  int unsigned port_pointer;
   bank_op presented;
   bank_op rd_slot[NUM_DEV_PORTS][DEV_TAGS];
   bank_op wr_slot[NUM_DEV_PORTS][DEV_TAGS];
@@ -245,6 +250,7 @@ class tb_env;
     if (host.snoops_waiting() != 0) tb_log::count("resets with a snoop outstanding");
     host.reset();
     issue_q.delete();
+    foreach (port_q[p]) port_q[p].delete();
     presented = null;
     for (int p = 0; p < NUM_DEV_PORTS; p++) begin
       for (int t = 0; t < DEV_TAGS; t++) begin
@@ -627,7 +633,7 @@ class tb_env;
     line_t line;
 
     bus.cfg = cfg;
-    if (presented == null && issue_q.size() != 0) presented = issue_q.pop_front();
+    if (presented == null) presented = next_request();
     bus.req_valid = presented != null;
     bus.req = presented != null ? presented.pack() : '0;
 
@@ -768,7 +774,29 @@ class tb_env;
 
   function void push(bank_op op);
     op.issue_cycle = cycle;
-    issue_q.push_back(op);
+    if (port_arbiter && op.is_device()) port_q[op.src].push_back(op);
+    else issue_q.push_back(op);
+  endfunction
+
+  // Host and probe requests are never held
+  function bank_op next_request();
+    int unsigned port;
+    if (issue_q.size() != 0) return issue_q.pop_front();
+    for (int i = 0; i < NUM_DEV_PORTS; i++) begin
+      port = (port_pointer + i) % NUM_DEV_PORTS;
+      if (port_q[port].size() != 0 && bus.hold_now[port_q[port][0].tenant] !== 1'b1) begin
+        port_pointer = (port + 1) % NUM_DEV_PORTS;
+        return port_q[port].pop_front();
+      end
+    end
+    return null;
+  endfunction
+
+  function int unsigned port_waiting();
+    int unsigned count;
+    count = 0;
+    foreach (port_q[p]) count += port_q[p].size();
+    return count;
   endfunction
 
   function bank_op try_probe(akm_op_e kind, line_t line);
@@ -808,7 +836,8 @@ class tb_env;
   endfunction
 
   function bit idle();
-    return issue_q.size() == 0 && presented == null && dev_out == 0 && host.idle() &&
+    return issue_q.size() == 0 && port_waiting() == 0 && presented == null && dev_out == 0 &&
+        host.idle() &&
         lane.outstanding.size() == 0 && probe_done_seen == probes_accepted &&
         model.pending_count() == 0;
   endfunction

@@ -1074,5 +1074,6 @@ package tb_bank_pkg;
   `include "tb_bank_tests_host.svh"
   `include "tb_bank_tests_buffer.svh"
   `include "tb_bank_tests_order.svh"
+  `include "tb_bank_tests_fair.svh"
 
 endpackage

@@ -1,6 +1,6 @@
-// Reset, replay order and probe tests; this class is the one the top runs
+// Reset, replay order and probe tests
 
-class tb_tests extends tb_buffer_tests;
+class tb_order_tests extends tb_buffer_tests;
 
   function new(virtual tb_bank_bus_if bus, int unsigned bank_id);
     super.new(bus, bank_id);
