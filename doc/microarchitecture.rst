@@ -76,6 +76,17 @@ write-back slot. It does not spin in the pipeline. A request to a line that
 already has a replay waiting joins the queue behind it, so requests to one
 line keep their order.
 
+A request that waits for an MSHR keeps a replay entry until one of its
+tenant's MSHRs, or one of the shared pool, is free. So that one tenant's
+waiting misses cannot fill a bank's replay queue and close the bank to the
+other tenants, each bank holds a tenant at the crossbar once it has 8 such
+entries, or when all tenants together have 16 (tenant hold in the cache bank
+section). The crossbar then skips that tenant's port queue heads for the
+bank, and only those queues wait. The hold cannot deadlock, because the
+entries behind it wait only for trackers, which are all freed in bounded
+time, and host and probe requests are never held. A tenant below its minimum
+never waits for an MSHR, so it is never held.
+
 Order rules
 ===========
 

@@ -87,6 +87,70 @@ the flush range in flops, so the victim choice and the quota check start from
 a register. A register write reaches the pipeline one cycle later than it
 reaches the bank's port.
 
+Tenant hold
+-----------
+
+A request that waits for an MSHR (its tenant is at MSHR_MAX, or above
+MSHR_MIN with the shared pool empty) keeps a replay entry, and the bank takes
+a new request only while 32 entries are free. Without a limit, one tenant
+streaming misses into a bank would fill those entries and close the bank's
+input to every tenant until its own fills returned. ``akm_bank_fair`` keeps
+that from happening with a per-tenant hold to the crossbar
+(``akm_bank_hold_if``, port ``hold``).
+
+S3 marks a replay entry when it goes back to wait for a resource while its
+tenant could not take an MSHR, and clears the mark when the entry decides
+again. The bank counts the marked entries per tenant and in all, and
+registers the hold bits from the counts. Tenant ``t`` is held while it has a
+marked entry and either holds 8 of them (a quarter of the 32 entries that
+are not kept for probes) or all tenants together hold 16. The crossbar then
+skips port heads of held tenants, so only that tenant's own (port, bank)
+queues stop. A tenant below its minimum never gets a mark, because the
+reservation rule always gives it an MSHR, and with at most 16 marked entries
+plus the few requests already past the crossbar, every other tenant still
+finds room in the queue.
+
+A marked entry also sleeps. It is woken by a freed tracker like any resource
+wait, but the replay queue only issues it once its tenant could take an MSHR
+by the reservation rule, and only one marked entry per tenant is in the
+pipeline at a time. Without this, every freed tracker would replay every
+waiting miss of the tenant at two slots each, which costs the other tenants
+more than the hold saves. The registered copy of the rule can be up to two
+cycles old. A stale yes costs one replay that waits again, and a stale no
+only delays the entry by a cycle or two.
+
+The hold cannot deadlock. A marked entry waits only for a tracker to be
+freed, and trackers are freed in bounded time (fills return, the host answers
+snoops and sends GoAck), so the tenant's count falls and its hold drops.
+Host and probe requests are never held, so they never wait behind a held
+head. Note that a tenant with MSHR_MAX 0 can never take an MSHR, so its first
+miss to a bank holds its port heads for that bank until the limit is raised.
+
+.. list-table:: Measured by ``make test SUITE=dv/unit/bank TESTS=tenant_hold``
+   :header-rows: 1
+
+   * - victim reads to held lines
+     - per cycle
+     - victim miss latency (cycles)
+   * - victim alone
+     - 0.831
+     - 195.0
+   * - beside the aggressor
+     - 0.731
+     - 199.4
+   * - beside the aggressor, without the hold (the bank and crossbar before
+       this change)
+     - 0.006
+     - 862.8
+
+In ``tenant_hold`` the aggressor (MSHR_MAX 4) keeps three port queues full of
+read misses to one bank, and the victim (MSHR_MIN 8) reads from the fourth
+port, one read in eight a miss. The aggressor's own served misses take about
+13% of the pipeline slots (first pass, replay and fill), so the test asks the
+victim for 95% of its rate alone in the slots that are left, and for its miss
+latency to rise by at most 15%. The testbench offers requests as the crossbar
+does, round-robin over four port queues and skipping a held head.
+
 Data array
 ----------
 
@@ -330,7 +394,17 @@ was in the query cycle. ``akm_bank_fwd_chk`` checks that the S2 matches are
 one-hot and that the tracker and chain tail found through the registered
 indices are the ones the full match vectors, corrected in S3, would give.
 ``akm_replay_queue_chk`` checks the free-entry counter against the valid
-bits.
+bits. ``akm_bank_fair_chk`` checks the per-tenant counts of marked entries
+against the marks, that only a tenant with marked entries is held, and that
+no sleeping entry is issued.
+
+The tenant limits are checked in ``akm_bank_pipe_chk``. A line is installed
+only in a way of its tenant's mask as it stood at the victim choice (a mask
+of 0 allows every way), every tenant's MSHR count equals the tenant trackers
+it holds, a tenant takes an MSHR only below MSHR_MAX and outside the other
+tenants' unused minimums, and a request of a tenant below both its minimum
+and its limit always finds an MSHR it may take, as long as the minimums add
+up to at most 128.
 
 ``dv/unit/bank_smoke`` runs one bank against a lane memory and a host
 stand-in. The constrained-random bank testbench is separate
@@ -377,34 +451,6 @@ Known limits
   buffer release and the resource event into the wake-up of the replay
   entries. ``req.ready`` misses its output budget by 18.63 ps. The quota check
   is the next to move into S2, with S3 only correcting it for the previous
-  decision's take and release.
-
-Open problems
--------------
-
-A tenant can hold ``req.ready`` low for every source of a bank. A request that
-waits for an MSHR (its tenant is at MSHR_MAX, or the shared pool is empty)
-takes a replay entry, and ``req.ready`` drops when 32 entries are taken. Take
-tenant 1 with MSHR_MAX 64 streaming read misses into one bank from three
-ports, which can have 96 reads in flight there. 64 of them take MSHRs, 32
-wait, and the queue is full. From then on one request is admitted for every
-tenant 1 fill that returns, and the crossbar's round robin gives each tenant 1
-port its turn, so a read of tenant 2 on the fourth port waits for three or four
-tenant 1 fills, although tenant 2 is far below its MSHR_MIN. The reservation
-rule holds at the decision, but the request reaches the decision late. No test
-covers this yet.
-
-We found no clean fix inside the bank. The crossbar keeps the request it
-picked in an output register until the bank takes it, so refusing one
-tenant's request at the input stops every source of the bank. A per-tenant
-cap on replay entries would only change which tenant's request does the
-blocking. The bank also cannot store every request that the sources can send,
-because device writes have no per-bank bound (32 write bursts of up to 256
-beats per port). The fix belongs in the crossbar. The bank would publish a
-per-tenant hold (tenants with more waiting requests than their share of the
-replay queue), and the crossbar would not pick a (port, bank) queue whose head
-request belongs to a held tenant. A held tenant is released as soon as one of
-its waiting requests gets an MSHR. Every tracker is freed in bounded time
-(fills return, and the host answers snoops and sends GoAck), so the hold
-cannot deadlock. Requests of one port stay in order because each queue is
-still served from its head.
+  decision's take and release. These figures predate the tenant hold, whose
+  sleep bits add a 16-to-1 select per entry in front of the replay pick, and
+  synthesis has not been run since.

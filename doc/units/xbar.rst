@@ -17,6 +17,15 @@ changes under backpressure. The arbiter pointer moves only when the register
 is loaded. Each bank therefore takes one request per cycle, and a request
 reaches the bank two cycles after the port register offers it.
 
+Each bank also sends a hold bit per tenant (``akm_bank_hold_if``). A port
+queue whose head request belongs to a held tenant takes no part in that
+bank's arbitration and does not ask for its port's write buffer, so it stops
+only itself. The other port queues of the bank, and the host and probe
+queues, which are never held, go on as before. A request already in the
+output register is offered to the bank whatever the hold, and the bank takes
+it like any other. The hold is registered in the bank and drops once the
+tenant's waiting requests get their MSHRs (see the bank's tenant hold).
+
 Requests from one port to one bank keep their order, and so do requests on
 one host or probe channel. Requests from different sources to one bank are
 ordered by the arbiter, and requests to different banks are not ordered.
@@ -112,4 +121,5 @@ own bank's channel, and that every line request leaves on the bank its line
 maps to. Way probes name a set and way rather than a line and are exempt
 from the last rule. For the write buffers it asserts that a pushed write
 always finds a free slot, that only slots in use are read, and that at most
-one bank takes a write from one port per cycle.
+one bank takes a write from one port per cycle. It also asserts that no
+bank takes a port head whose tenant that bank holds.
