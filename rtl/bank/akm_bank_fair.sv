@@ -17,17 +17,17 @@ module akm_bank_fair
     input logic [MSHR_COUNT_W-1:0]                   free_count,
 
     // S3 decision of a request op
-    input logic                  decide_valid,
-    input logic                  decide_replay,
-    input logic [  TENANT_W-1:0] decide_tenant,
-    input logic [  REPLAY_W-1:0] decide_idx,
-    input logic                  insert_valid,
-    input logic [  REPLAY_W-1:0] insert_idx,
-    input logic                  requeue_valid,
-    input logic                  release_valid,
-    input akm_wait_e             wait_kind,
-    input logic                  wait_ready,
-    input logic                  mshr_ok,
+    input logic                     decide_valid,
+    input logic                     decide_replay,
+    input logic      [TENANT_W-1:0] decide_tenant,
+    input logic      [REPLAY_W-1:0] decide_idx,
+    input logic                     insert_valid,
+    input logic      [REPLAY_W-1:0] insert_idx,
+    input logic                     requeue_valid,
+    input logic                     release_valid,
+    input akm_wait_e                wait_kind,
+    input logic                     wait_ready,
+    input logic                     mshr_ok,
 
     // S0 pick
     input logic                pick_valid,

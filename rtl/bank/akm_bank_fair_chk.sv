@@ -3,16 +3,16 @@ module akm_bank_fair_chk
   import akm_pkg::*;
   import akm_bank_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic [REPLAY_ENTRIES-1:0]                   marked,
-    input logic [      TENANT_W-1:0]                   entry_tenant  [REPLAY_ENTRIES],
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic [REPLAY_ENTRIES-1:0]                     marked,
+    input logic [      TENANT_W-1:0]                     entry_tenant [REPLAY_ENTRIES],
     input logic [   NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] waiting,
-    input logic [REPLAY_COUNT_W-1:0]                   waiting_total,
-    input logic [   NUM_TENANTS-1:0]                   hold,
-    input logic [REPLAY_ENTRIES-1:0]                   sleep,
-    input logic                                        pick_fire,
-    input logic [      REPLAY_W-1:0]                   pick_idx
+    input logic [REPLAY_COUNT_W-1:0]                     waiting_total,
+    input logic [   NUM_TENANTS-1:0]                     hold,
+    input logic [REPLAY_ENTRIES-1:0]                     sleep,
+    input logic                                          pick_fire,
+    input logic [      REPLAY_W-1:0]                     pick_idx
 );
 
   logic [NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] recount;
@@ -38,8 +38,7 @@ module akm_bank_fair_chk
   // Only a tenant with waiting entries is held
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_hold
     hold_has_waiters :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        hold[t] |-> $past(waiting[t]) != '0)
+    assert property (@(posedge clk) disable iff (!rst_n) hold[t] |-> $past(waiting[t]) != '0)
     else $error("%m: tenant %0d held with no entry waiting for an MSHR", t);
   end
 

@@ -25,9 +25,9 @@ module akm_bank_pipe_chk
     input logic                                                tenant_free_any,
     input logic                                                quota_ok,
 
-    input logic                 s3_request,
-    input akm_op_e              s3_op,
-    input logic [TENANT_W-1:0]  s3_tenant,
+    input logic                   s3_request,
+    input akm_op_e                s3_op,
+    input logic    [TENANT_W-1:0] s3_tenant,
 
     input logic rq_insert_valid,
     input logic rq_free_any,
@@ -179,8 +179,9 @@ module akm_bank_pipe_chk
   end
 
   minimum_never_refused :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s3_request && !is_probe_op(s3_op) && below_minimum &&
+  assert property (@(posedge clk) disable iff (!rst_n) s3_request && !is_probe_op(
+      s3_op
+  ) && below_minimum &&
       reserved_total <= (MSHR_COUNT_W + TENANT_W)'(MSHRS) |-> quota_ok && tenant_free_any)
   else $error("%m: tenant %0d refused an MSHR below its minimum", s3_tenant);
 

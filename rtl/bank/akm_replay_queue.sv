@@ -45,12 +45,13 @@ module akm_replay_queue
 
     input  logic                         pick_allow,
     input  logic                         pick_allow_host,
-    input  logic [   REPLAY_ENTRIES-1:0] pick_sleep,
     output logic                         pick_valid,
     output logic         [ REPLAY_W-1:0] pick_idx,
     output akm_req_ctl_t                 pick_ctl,
     output logic         [TRACKER_W-1:0] pick_trk,
     input  logic                         pick_take,
+
+    input logic [REPLAY_ENTRIES-1:0] pick_sleep,
 
     input  logic                        payload_re,
     input  logic         [REPLAY_W-1:0] payload_raddr,

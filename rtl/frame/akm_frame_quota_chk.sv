@@ -1,6 +1,7 @@
 // Checker bound to the frame allocator's counts
 module akm_frame_quota_chk
   import akm_pkg::*;
+  import akm_frame_pkg::*;
 (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -13,7 +14,10 @@ module akm_frame_quota_chk
     input logic                                        release_valid,
     input logic [     TENANT_W-1:0]                    release_tenant,
     input logic [  NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] held,
-    input logic [FRAME_COUNT_W-1:0]                    free_frames
+    input logic [FRAME_COUNT_W-1:0]                    free_frames,
+    input logic                                        grant_open,
+    input logic [     SETTLE_W-1:0]                    settle,
+    input logic [  NUM_TENANTS-1:0]                    avail
 );
 
   logic [FRAME_COUNT_W+4:0] unused_sum;
@@ -39,6 +43,19 @@ module akm_frame_quota_chk
       take |-> (held[take_tenant] < frame_min[take_tenant])
           || ((FRAME_COUNT_W + 5)'(free_frames) > unused_sum))
   else $error("%m: tenant %0d takes one of %0d reserved frames", take_tenant, unused_sum);
+
+  // A tenant below its minimum and its quota is offered a frame whenever one
+  // is on chip and the counts have settled
+  for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_minimum
+    minimum_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_open && settle == '0 && held[tenant] < frame_min[tenant] &&
+        held[tenant] < frame_quota[tenant] |-> avail[tenant])
+    else
+      $error(
+          "%m: tenant %0d below its minimum of %0d frames is refused one", tenant, frame_min[tenant]
+      );
+  end
 
   // Counts never wrap
   return_counted :
@@ -70,5 +87,8 @@ bind akm_frame_quota akm_frame_quota_chk u_akm_frame_quota_chk (
     .release_valid(release_valid),
     .release_tenant(release_tenant),
     .held(held),
-    .free_frames(free_frames)
+    .free_frames(free_frames),
+    .grant_open(grant_open),
+    .settle(settle),
+    .avail(avail)
 );

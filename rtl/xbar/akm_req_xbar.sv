@@ -173,7 +173,7 @@ module akm_req_xbar
 
     // Banks that would take a write from this port share its read port
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_want
-      assign head_write[b][p]  = port_head[b][p].write;
+      assign head_write[b][p] = port_head[b][p].write;
       assign read_wanted[p][b] = source_valid[b][p] && head_write[b][p] && !head_held[b][p] &&
           load[b];
     end

@@ -4,17 +4,17 @@ module akm_req_xbar_pnr
   import akm_pkg::*;
   import akm_pnr_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  akm_line_req_forward_t [NUM_DEV_PORTS-1:0] port_req_forward,
-    output logic                  [NUM_DEV_PORTS-1:0] port_req_ready,
-    input  akm_line_req_forward_t [    NUM_BANKS-1:0] host_req_forward,
-    output logic                  [    NUM_BANKS-1:0] host_req_ready,
-    input  akm_line_req_forward_t [    NUM_BANKS-1:0] probe_req_forward,
-    output logic                  [    NUM_BANKS-1:0] probe_req_ready,
-    output akm_line_req_forward_t [    NUM_BANKS-1:0] bank_req_forward,
-    input  logic                  [    NUM_BANKS-1:0] bank_req_ready,
-    input  logic [NUM_BANKS-1:0][NUM_TENANTS-1:0] bank_tenant_hold
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  akm_line_req_forward_t [NUM_DEV_PORTS-1:0]                  port_req_forward,
+    output logic                  [NUM_DEV_PORTS-1:0]                  port_req_ready,
+    input  akm_line_req_forward_t [    NUM_BANKS-1:0]                  host_req_forward,
+    output logic                  [    NUM_BANKS-1:0]                  host_req_ready,
+    input  akm_line_req_forward_t [    NUM_BANKS-1:0]                  probe_req_forward,
+    output logic                  [    NUM_BANKS-1:0]                  probe_req_ready,
+    output akm_line_req_forward_t [    NUM_BANKS-1:0]                  bank_req_forward,
+    input  logic                  [    NUM_BANKS-1:0]                  bank_req_ready,
+    input  logic                  [    NUM_BANKS-1:0][NUM_TENANTS-1:0] bank_tenant_hold
 );
 
   akm_line_req_if port_req_if[NUM_DEV_PORTS] ();

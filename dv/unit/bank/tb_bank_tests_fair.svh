@@ -63,8 +63,8 @@ class tb_tests extends tb_order_tests;
       end
       if (port_q[VICTIM_PORT].size() < PORT_QUEUE) begin
         miss = issued % 8 == 7 && misses_out < VICTIM_MISSES_OUT;
-        op = try_device(1'b0, VICTIM_PORT, miss ? fresh_line() : hot_lines[pick(HOT_LINES)],
-                        VICTIM);
+        op =
+            try_device(1'b0, VICTIM_PORT, miss ? fresh_line() : hot_lines[pick(HOT_LINES)], VICTIM);
         if (op != null) begin
           ops.push_back(op);
           issued++;
@@ -80,8 +80,8 @@ class tb_tests extends tb_order_tests;
       end
       tick();
       if (cycle - start > 200 * wanted) begin
-        tb_log::error($sformatf("%s: victim issued only %0d of %0d requests", phase, issued,
-                                wanted));
+        tb_log::error($sformatf("%s: victim issued only %0d of %0d requests", phase, issued, wanted
+                      ));
         dump_state();
         return;
       end
@@ -120,8 +120,12 @@ class tb_tests extends tb_order_tests;
                  ));
     if (misses_done == 0) tb_log::error($sformatf("%s: the victim sent no misses", phase));
     if (hits[VICTIM] - hits_before < hot_done) begin
-      tb_log::error($sformatf("%s: %0d reads to held lines but only %0d bank hits", phase,
-                              hot_done, hits[VICTIM] - hits_before));
+      tb_log::error($sformatf(
+                    "%s: %0d reads to held lines but only %0d bank hits",
+                    phase,
+                    hot_done,
+                    hits[VICTIM] - hits_before
+                    ));
     end
   endtask
 
@@ -166,8 +170,11 @@ class tb_tests extends tb_order_tests;
     // The victim keeps 95% of its rate alone in the slots that the aggressor's own served
     // misses leave
     floor_rate = 0.95 * solo_rate * (1.0 - flood_share);
-    tb_log::info($sformatf("aggressor uses %.1f%% of the slots, victim floor %.3f per cycle",
-                           100.0 * flood_share, floor_rate));
+    tb_log::info($sformatf(
+                 "aggressor uses %.1f%% of the slots, victim floor %.3f per cycle",
+                 100.0 * flood_share,
+                 floor_rate
+                 ));
     if (flood_rate < floor_rate) begin
       tb_log::error($sformatf(
                     "victim reads to held lines ran at %.3f per cycle beside the aggressor, below the floor of %.3f (%.3f alone)",
@@ -184,8 +191,8 @@ class tb_tests extends tb_order_tests;
                     ));
     end
     if (lane.fills_peak[AGGRESSOR] != 4) begin
-      tb_log::error($sformatf("aggressor fills peaked at %0d with MSHR_MAX 4",
-                              lane.fills_peak[AGGRESSOR]));
+      tb_log::error($sformatf(
+                    "aggressor fills peaked at %0d with MSHR_MAX 4", lane.fills_peak[AGGRESSOR]));
     end
   endtask
 
