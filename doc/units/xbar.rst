@@ -122,4 +122,7 @@ maps to. Way probes name a set and way rather than a line and are exempt
 from the last rule. For the write buffers it asserts that a pushed write
 always finds a free slot, that only slots in use are read, and that at most
 one bank takes a write from one port per cycle. It also asserts that no
-bank takes a port head whose tenant that bank holds.
+bank takes a port head whose tenant that bank holds. The bank models of
+``dv/unit/ingress`` never hold a tenant, so no crossbar test raises a hold
+yet. The skip rule is exercised only by the bank's ``tenant_hold`` test,
+whose testbench arbitrates as the crossbar does.
