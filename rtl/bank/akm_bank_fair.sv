@@ -28,6 +28,7 @@ module akm_bank_fair
     input akm_wait_e                wait_kind,
     input logic                     wait_ready,
     input logic                     mshr_ok,
+    input logic                     buffer_ok,
 
     // S0 pick
     input logic                pick_valid,
@@ -64,11 +65,14 @@ module akm_bank_fair
   logic [1:0] done_delay;
   logic [TENANT_W-1:0] done_tenant[2];
 
-  // Marks change only at the S3 decision of their own entry
+  // Marks change only at the S3 decision of their own entry. A resource wait
+  // while a buffer claim would also fail is left unmarked, because it may be
+  // waiting for the buffer alone (a full-line write with a dirty victim, for
+  // example), and a sleeping entry of a tenant at MSHR_MAX 0 would never wake.
   assign mark_write = insert_valid || requeue_valid || release_valid;
   assign mark_idx = insert_valid ? insert_idx : decide_idx;
   assign mark_new = (insert_valid || requeue_valid) && wait_kind == WAIT_RESOURCE &&
-      !wait_ready && !mshr_ok;
+      !wait_ready && !mshr_ok && buffer_ok;
   assign mark_old = (requeue_valid || release_valid) && marked[decide_idx];
   assign count_up = mark_new && !mark_old;
   assign count_down = mark_old && !mark_new;

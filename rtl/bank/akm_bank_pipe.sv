@@ -368,6 +368,7 @@ module akm_bank_pipe
       .wait_kind(wait_kind),
       .wait_ready(wait_ready),
       .mshr_ok(quota_ok && tenant_free_any),
+      .buffer_ok(wbb_ok[0] && wbb_ok[1] && wbb_ok[2]),
       .pick_valid(rq_pick_valid),
       .pick_take(rq_pick_take),
       .pick_idx(rq_pick_idx),

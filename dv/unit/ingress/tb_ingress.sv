@@ -219,7 +219,8 @@ module tb_ingress;
         .clk  (clk),
         .rst_n(rst_n),
         .req  (bank_req[b]),
-        .rsp  (bank_rsp[b])
+        .rsp  (bank_rsp[b]),
+        .hold (bank_hold[b].hold)
     );
 
     tb_ingress_side #(
@@ -230,9 +231,6 @@ module tb_ingress;
         .host (host_req[b]),
         .probe(probe_req[b])
     );
-
-    // The bank models never hold a tenant
-    assign bank_hold[b].hold = '0;
   end
 
   // Clock, cycle count and watchdog
@@ -435,6 +433,10 @@ module tb_ingress;
         bursts_per_port = 250;
         poison_percent  = 15;
       end
+      "xbar_hold": begin
+        bursts_per_port = 250;
+        hold_percent = 20;
+      end
       "exclusive": begin
         bursts_per_port = 200;
         lock_percent = 100;
@@ -543,6 +545,10 @@ module tb_ingress;
     if (test_name == "first_cycle" && first_cycle_taken == 0) begin
       fail("no address was waiting when traffic was enabled");
     end
+    if (test_name == "xbar_hold" && held_takes_checked < 1000) begin
+      fail($sformatf("only %0d requests were taken with a hold up", held_takes_checked));
+    end
+    $display("%0d requests checked against a hold", held_takes_checked);
 
     if (error_count == 0) begin
       $display("TEST PASSED");

@@ -9,7 +9,8 @@ module tb_ingress_bank
     input logic clk,
     input logic rst_n,
     akm_line_req_if.dst req,
-    akm_dev_rsp_if.bank rsp
+    akm_dev_rsp_if.bank rsp,
+    output logic [NUM_TENANTS-1:0] hold
 );
 
   typedef struct {
@@ -20,6 +21,11 @@ module tb_ingress_bank
   } pending_t;
 
   line_data_t store[line_t];
+
+  // Ready and hold of the cycle before the last edge. A request taken at an edge after a
+  // cycle with ready high was loaded by the arbitration of that cycle.
+  logic ready_before;
+  logic [NUM_TENANTS-1:0] hold_before;
   pending_t read_pending[NUM_DEV_PORTS][$];
   pending_t write_pending[NUM_DEV_PORTS][$];
 
@@ -126,6 +132,9 @@ module tb_ingress_bank
     int k;
     if (!rst_n) begin
       req.ready <= 1'b0;
+      hold <= '0;
+      ready_before = 1'b0;
+      hold_before = '0;
       rsp.rd_valid <= '0;
       rsp.wr_valid <= '0;
       for (int p = 0; p < int'(NUM_DEV_PORTS); p++) begin
@@ -135,9 +144,24 @@ module tb_ingress_bank
       bank_idle[BANK] = 1'b1;
     end else begin
       if (req.valid && req.ready) begin
+        if (req.req.src < NUM_DEV_PORTS && ready_before && hold_before != '0) begin
+          held_takes_checked++;
+          if (hold_before[req.req.tenant]) begin
+            fail($sformatf("bank %0d: port %0d request %h of held tenant %0d taken", BANK,
+                           req.req.src, req.req.line, req.req.tenant));
+          end
+        end
         take(req.req);
       end
+      ready_before = req.ready;
+      hold_before = hold;
       req.ready <= ($urandom_range(99) < bank_ready_percent);
+      if (hold_percent == 0) begin
+        hold <= '0;
+      end else if ($urandom_range(99) < hold_percent) begin
+        k = $urandom_range(NUM_TENANTS - 1);
+        hold[k] <= !hold[k];
+      end
 
       for (int p = 0; p < int'(NUM_DEV_PORTS); p++) begin
         k = pick_due(p, 1'b0);

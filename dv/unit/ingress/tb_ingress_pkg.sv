@@ -34,6 +34,7 @@ package tb_ingress_pkg;
   int unsigned bank_latency_max = 30;
   int unsigned bank_slow_percent = 10;
   bit bank_in_order = 0;
+  int unsigned hold_percent = 0;
   int unsigned side_percent = 10;
   int unsigned side_requests = 40;
   int unsigned max_outstanding = 12;
@@ -58,6 +59,7 @@ package tb_ingress_pkg;
   bit side_idle[NUM_BANKS];
   bit bank_idle[NUM_BANKS];
   longint unsigned r_beats[NUM_DEV_PORTS];
+  int unsigned held_takes_checked;
 
   function automatic void fail(string message);
     $display("ERROR: [cycle %0d] %s", cycle_now, message);
