@@ -99,8 +99,11 @@ that from happening with a per-tenant hold to the crossbar
 (``akm_bank_hold_if``, port ``hold``).
 
 S3 marks a replay entry when it goes back to wait for a resource while its
-tenant could not take an MSHR, and clears the mark when the entry decides
-again. The bank counts the marked entries per tenant and in all, and
+tenant could not take an MSHR and a write-back buffer claim would have
+succeeded, and clears the mark when the entry decides again. A wait that
+might be for the buffer alone stays unmarked and replays on every freed
+resource as before, so a full buffer turns the hold off rather than leaving
+an entry asleep for the wrong resource. The bank counts the marked entries per tenant and in all, and
 registers the hold bits from the counts. Tenant ``t`` is held while it has a
 marked entry and either holds 8 of them (a quarter of the 32 entries that
 are not kept for probes) or all tenants together hold 16. The crossbar then

@@ -122,7 +122,9 @@ maps to. Way probes name a set and way rather than a line and are exempt
 from the last rule. For the write buffers it asserts that a pushed write
 always finds a free slot, that only slots in use are read, and that at most
 one bank takes a write from one port per cycle. It also asserts that no
-bank takes a port head whose tenant that bank holds. The bank models of
-``dv/unit/ingress`` never hold a tenant, so no crossbar test raises a hold
-yet. The skip rule is exercised only by the bank's ``tenant_hold`` test,
-whose testbench arbitrates as the crossbar does.
+bank takes a port head whose tenant that bank holds. In the ``xbar_hold`` test
+of ``dv/unit/ingress`` the bank models flip random hold bits under random
+read and write traffic, and each model fails the test if it takes a port
+request of a tenant it held in the cycle the request was picked (a request
+taken right after a cycle with ``ready`` high was picked in that cycle). The
+test also fails if fewer than 1,000 requests were taken with a hold up.
