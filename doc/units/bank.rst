@@ -446,6 +446,12 @@ Known limits
 ------------
 
 * Partial writes, fills and replays take two pipeline slots.
+* The tenant hold counts only entries that wait for an MSHR. Requests chained
+  behind them on the same line wait as ``previous`` and are not counted, so a
+  tenant that sends many requests to the lines of its own waiting misses can
+  still fill the replay queue. No test covers this.
+* While the write-back buffer is full, MSHR waits are left unmarked and the
+  hold is off.
 * Setup is not met yet. After synthesis at the reduced size the worst slack
   at the slow corner is -67.62 ps (``make pnr PNR_TARGET=synth
   PNR_UNITS=akm_bank_pnr``, before placement, data paths only), down from
