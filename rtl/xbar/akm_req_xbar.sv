@@ -3,8 +3,9 @@
 // Every (port, bank) pair has a queue of request headers, and each port keeps
 // its write data once, in a 1R1W buffer whose slot number travels with the
 // header. Each bank picks one request per cycle round-robin over its four port
-// queues and its own host and probe queues, and a write wins only if it also
-// gets its port's buffer read for that cycle. The buffer output goes straight
+// queues and its own host and probe queues, skipping port heads of tenants
+// that the bank holds, and a write wins only if it also gets its port's
+// buffer read for that cycle. The buffer output goes straight
 // to the bank and is copied into the bank's output register only if the bank
 // stalls.
 module akm_req_xbar
