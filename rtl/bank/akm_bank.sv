@@ -12,6 +12,7 @@ module akm_bank
     input logic                 rst_n,
           akm_cfg_if.unit       cfg,
           akm_line_req_if.dst   req,
+          akm_bank_hold_if.bank hold,
           akm_dev_rsp_if.bank   dev_rsp,
           akm_host_bank_if.bank host,
           akm_lane_if.bank      lane,
@@ -164,7 +165,8 @@ module akm_bank
       .flip_req_valid(flip.req_valid),
       .flip_req_ready(flip.req_ready),
       .flip_req_page(flip.req_page),
-      .flip_req_tenant(flip.req_tenant)
+      .flip_req_tenant(flip.req_tenant),
+      .tenant_hold(hold.hold)
   );
 
   // GoAck and snoop results, never refused

@@ -52,6 +52,8 @@ module akm_replay_queue
     output logic         [TRACKER_W-1:0] pick_trk,
     input  logic                         pick_take,
 
+    input logic [REPLAY_ENTRIES-1:0] pick_sleep,
+
     input  logic                        payload_re,
     input  logic         [REPLAY_W-1:0] payload_raddr,
     output akm_payload_t                payload_rdata
@@ -121,7 +123,7 @@ module akm_replay_queue
       chain_ok = !prev_valid[i] || state[prev_idx[i]] == RQ_ISSUED;
       eligible[i] = (state[i] == RQ_READY ||
                      (state[i] == RQ_WAIT && wait_kind[i] == WAIT_PREVIOUS)) && chain_ok &&
-          (pick_allow_host || !is_host_src(ctl[i].src));
+          (pick_allow_host || !is_host_src(ctl[i].src)) && !pick_sleep[i];
     end
   end
 

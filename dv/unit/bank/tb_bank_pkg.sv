@@ -1093,5 +1093,6 @@ package tb_bank_pkg;
   `include "tb_bank_tests_buffer.svh"
   `include "tb_bank_tests_flip.svh"
   `include "tb_bank_tests_order.svh"
+  `include "tb_bank_tests_fair.svh"
 
 endpackage

@@ -58,6 +58,7 @@ module tb_ingress;
   akm_line_req_if host_req[NUM_BANKS] ();
   akm_line_req_if probe_req[NUM_BANKS] ();
   akm_line_req_if bank_req[NUM_BANKS] ();
+  akm_bank_hold_if bank_hold[NUM_BANKS] ();
   akm_dev_rsp_if bank_rsp[NUM_BANKS] ();
   akm_fault_if fault_if[NUM_DEV_PORTS] ();
 
@@ -207,7 +208,8 @@ module tb_ingress;
       .port_req(regulated_req),
       .host_req(host_req),
       .probe_req(probe_req),
-      .bank_req(bank_req)
+      .bank_req(bank_req),
+      .bank_hold(bank_hold)
   );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -217,7 +219,8 @@ module tb_ingress;
         .clk  (clk),
         .rst_n(rst_n),
         .req  (bank_req[b]),
-        .rsp  (bank_rsp[b])
+        .rsp  (bank_rsp[b]),
+        .hold (bank_hold[b].hold)
     );
 
     tb_ingress_side #(
@@ -430,6 +433,10 @@ module tb_ingress;
         bursts_per_port = 250;
         poison_percent  = 15;
       end
+      "xbar_hold": begin
+        bursts_per_port = 250;
+        hold_percent = 20;
+      end
       "exclusive": begin
         bursts_per_port = 200;
         lock_percent = 100;
@@ -538,6 +545,10 @@ module tb_ingress;
     if (test_name == "first_cycle" && first_cycle_taken == 0) begin
       fail("no address was waiting when traffic was enabled");
     end
+    if (test_name == "xbar_hold" && held_takes_checked < 1000) begin
+      fail($sformatf("only %0d requests were taken with a hold up", held_takes_checked));
+    end
+    $display("%0d requests checked against a hold", held_takes_checked);
 
     if (error_count == 0) begin
       $display("TEST PASSED");
