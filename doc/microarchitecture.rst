@@ -87,6 +87,13 @@ entries behind it wait only for trackers, which are all freed in bounded
 time, and host and probe requests are never held. A tenant below its minimum
 never waits for an MSHR, so it is never held.
 
+Requests parked under a bias flip keep their replay entries until the flip's
+wake, and the wake needs the flip's probes. A bank therefore never faces a
+request at its input that it cannot take. It raises ``probe_only`` while its
+replay queue has room only for probes, the crossbar then loads nothing but
+probes into that bank's output register, host requests included, and the
+bank keeps two entries for a request loaded before the crossbar saw the flag.
+
 Order rules
 ===========
 
@@ -265,7 +272,8 @@ again as a new op once the replay queue has room for it, and is freed. A
 host request that finds the bias device on a hit asks for the flip, logs
 ``HOST_BIAS`` and parks in its replay entry. Each bank holds one flip request
 at a time. A request that finds the register full parks without one and asks
-again after the next wake. Every wake releases every parked op of the bank,
+again after the next wake. Every host request logs ``HOST_BIAS`` once, the
+first time it finds its page device-biased, and not again when it asks again. Every wake releases every parked op of the bank,
 and an op that parks in the cycle of a wake is released with it.
 
 A flip probe waits like any other op for a transaction on its line that is

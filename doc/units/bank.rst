@@ -262,7 +262,8 @@ MSHRs, buffer and queues
      - no tenant can take them
    * - replay queue
      - 36
-     - 4 kept for probes; ``req.ready`` drops when the rest are taken
+     - 4 kept for probes, ``req.ready`` drops when the rest are taken, and
+       ``probe_only`` rises 2 entries earlier
    * - write-back buffer
      - 32
      - one entry per line, kept until the write's B
@@ -386,8 +387,7 @@ Every fault of a bank carries source ``4 + BANK_ID``.
        buffer entry
      - of the message
    * - HOST_BIAS
-     - a host request finds its page device-biased and writes the flip
-       request register
+     - a host request finds its page device-biased, once per request
      - of the request
 
 The fault port takes one report per cycle and has no ready. All pipeline
@@ -465,10 +465,11 @@ entry. A host request whose fill says device turns its tracker into a parked
 tracker. It unlocks its filter way, drops its buffer pin, wakes the requests
 that waited on the tracker and keeps the request and payload. After the wake
 the tracker offers the request to S0 as a new op, admitted like a request
-from ``req``, and that op frees the tracker in S3. Both kinds ask for a
-flip when the bank's request register is empty, and then raise HOST_BIAS. A
+from ``req``, and that op frees the tracker in S3. Both kinds raise
+HOST_BIAS and ask for a flip when the bank's request register is empty. A
 request that finds the register taken parks without asking and asks again
-after its next pass.
+after its next pass. It raises HOST_BIAS only the first time, because the
+replay entry and the tracker keep a bit that says the request has logged.
 
 .. list-table:: Flip port (``akm_flip_if.bank``)
    :header-rows: 1
@@ -489,6 +490,17 @@ after its next pass.
    * - ``req_ready``
      - in
      - the engine takes the request
+
+Parked ops keep their replay entries until the wake, and the wake needs the
+flip's probes, so the bank must never face a request at ``req`` that it
+cannot take. The bank registers ``probe_only`` (on ``akm_bank_hold_if``)
+high while the free replay entries, less the new requests in S1 to S3, are 6
+or fewer, and the crossbar then loads only probes. The crossbar sees the bit a
+cycle late, so it can still load one request after two more admissions,
+and the 2 entries above the probe reserve are kept for that request. A
+parked host request that goes again after a wake may not take them either.
+For example, of 40 device reads of a fenced page about 30 park, the rest wait
+in the crossbar, and the flip's probes use the free entries.
 
 Flip probes arrive on the probe source and may use the replay entries kept
 for probes. They stay out of the per-line chains, because a chain whose head
@@ -610,8 +622,8 @@ model and pulses the wake.
      - resets a few cycles into a flip under traffic, then a read-back of
        every line
    * - ``flip_park_overflow``
-     - more fenced device misses than the replay queue holds (known to fail,
-       see open problems)
+     - more fenced device misses than the replay queue holds, with the
+       flip's probes loaded past them under ``probe_only``
 
 Known limits
 ------------
@@ -636,16 +648,3 @@ Known limits
   the page bias and flip logic, which adds the fence match to S2, the bias
   checks and tracker parking to the S3 decision and the bias bits to the tag
   RAM. The bank has not been synthesized since.
-
-Open problems
--------------
-
-A flip can deadlock behind its own parked requests. The crossbar keeps the
-request it picked until the bank takes it. When more device misses to the
-page under the fence arrive than the replay queue holds, they all park, the
-next one waits at the crossbar output for room, and the flip probes wait
-behind it, so the wake never comes. ``flip_park_overflow`` shows it with 40
-reads of two lines. The bank cannot store every request of a fenced page, so
-we think the crossbar must let a probe past a held request of another source,
-for example by not loading a non-probe request while the bank has no room
-for one.

@@ -26,6 +26,14 @@ output register is offered to the bank whatever the hold, and the bank takes
 it like any other. The hold is registered in the bank and drops once the
 tenant's waiting requests get their MSHRs (see the bank's tenant hold).
 
+The same interface carries ``probe_only``, which the bank sets while its
+replay queue has room for probes alone. The arbiter then loads only the
+probe queue. Requests parked under a bias flip keep their replay entries until
+the flip's wake, and the wake needs the flip's probes, so a request in the
+output register that the bank cannot take would stop the flip for good. The
+bank sets the bit early enough that a request loaded before the bit arrives
+still finds room.
+
 Requests from one port to one bank keep their order, and so do requests on
 one host or probe channel. Requests from different sources to one bank are
 ordered by the arbiter, and requests to different banks are not ordered.
@@ -122,9 +130,12 @@ maps to. Way probes name a set and way rather than a line and are exempt
 from the last rule. For the write buffers it asserts that a pushed write
 always finds a free slot, that only slots in use are read, and that at most
 one bank takes a write from one port per cycle. It also asserts that no
-bank takes a port head whose tenant that bank holds. In the ``xbar_hold`` test
+bank takes a port head whose tenant that bank holds, and that only probes are
+loaded while the bank sets ``probe_only``. In the ``xbar_hold`` test
 of ``dv/unit/ingress`` the bank models flip random hold bits under random
 read and write traffic, and each model fails the test if it takes a port
 request of a tenant it held in the cycle the request was picked (a request
 taken right after a cycle with ``ready`` high was picked in that cycle). The
-test also fails if fewer than 1,000 requests were taken with a hold up.
+test also fails if fewer than 1,000 requests were taken with a hold up. The
+bank models of ``dv/unit/ingress`` never set ``probe_only``, so the rule is
+exercised only in the bank testbench and at the top level.

@@ -166,7 +166,8 @@ module akm_bank
       .flip_req_ready(flip.req_ready),
       .flip_req_page(flip.req_page),
       .flip_req_tenant(flip.req_tenant),
-      .tenant_hold(hold.hold)
+      .tenant_hold(hold.hold),
+      .probe_only(hold.probe_only)
   );
 
   // GoAck and snoop results, never refused

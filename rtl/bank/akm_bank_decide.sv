@@ -83,6 +83,7 @@ module akm_bank_decide
 
     output logic flip_ask,
     output logic park_trk,
+    output logic bias_logged,
 
     output logic stat_hit,
     output logic stat_miss,
@@ -237,6 +238,7 @@ module akm_bank_decide
     new_trk.line = op.ctl.line;
     new_trk.tenant = op.ctl.tenant;
     new_trk.tag = op.ctl.tag;
+    new_trk.bias_logged = op.bias_logged;
     need_data = 1'b0;
     sf_slot = sf_hit ? sf_way : lookup.sf_free_way;
     sf_slot_ok = sf_hit || lookup.sf_free_any;
@@ -433,12 +435,13 @@ module akm_bank_decide
               trk_update_entry.bias_only = 1'b0;
               trk_update_entry.bias_valid = 1'b0;
               trk_update_entry.woken = 1'b0;
+              trk_update_entry.bias_logged = 1'b1;
               unpin_valid = trk.from_wbb;
               if (sf_hit) begin
                 sf_new.way[sf_way].lock = 1'b0;
               end
               flip_ask = !flip_req_busy;
-              fault_valid = flip_ask;
+              fault_valid = !op.bias_logged;
               fault.kind = FLT_HOST_BIAS;
             end else if (op.ctl.op == OP_H_RDSHARED || op.ctl.op == OP_H_RDOWN) begin
               done = 1'b1;
@@ -517,7 +520,7 @@ module akm_bank_decide
             wait_now = 1'b1;
             wait_kind = WAIT_FLIP;
             flip_ask = !flip_req_busy;
-            fault_valid = flip_ask;
+            fault_valid = !op.bias_logged;
             fault.kind = FLT_HOST_BIAS;
 
           end else begin
@@ -800,5 +803,8 @@ module akm_bank_decide
 
     trk_alloc_entry = new_trk;
   end
+
+  // A host request logs HOST_BIAS once, not again when it asks after a wake
+  assign bias_logged = op.bias_logged || (fault_valid && fault.kind == FLT_HOST_BIAS);
 
 endmodule

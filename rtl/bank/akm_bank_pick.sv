@@ -21,6 +21,7 @@ module akm_bank_pick
     input  logic         [TRACKER_W-1:0] retry_idx,
     input  akm_req_ctl_t                 retry_ctl,
     input  logic                         retry_reissue,
+    input  logic                         retry_bias_logged,
     output logic                         retry_allow,
     output logic                         retry_take,
 
@@ -28,6 +29,7 @@ module akm_bank_pick
     input  logic         [      REPLAY_W-1:0] replay_idx,
     input  akm_req_ctl_t                      replay_ctl,
     input  logic         [     TRACKER_W-1:0] replay_trk,
+    input  logic                              replay_bias_logged,
     output logic                              replay_allow,
     output logic                              replay_take,
     input  logic         [REPLAY_COUNT_W-1:0] replay_free_count,
@@ -38,6 +40,8 @@ module akm_bank_pick
 
     input  logic [$clog2(GRANT_DEPTH+1)-1:0] grant_count,
     output logic                             grant_room,
+
+    output logic room_low,
 
     // Ops in S1 to S5: host ops in each, first passes of new requests in S1
     // to S3, and the set and data-slot use of the op in S1
@@ -52,6 +56,7 @@ module akm_bank_pick
 );
 
   localparam int unsigned GRANT_SUM_W = $clog2(GRANT_DEPTH + 1) + 1;
+  localparam int unsigned CROSSBAR_MARGIN = 2;
 
   logic slot_block;
   logic [2:0] host_inflight;
@@ -85,14 +90,20 @@ module akm_bank_pick
       GRANT_SUM_W'(GRANT_DEPTH);
   assign new_inflight = 2'(new_stages[0]) + 2'(new_stages[1]) + 2'(new_stages[2]);
 
-  // Probes may use the reserved replay entries. A parked host request that
-  // goes again is admitted like a new request.
+  // Probes may use the reserved replay entries. The crossbar offers only
+  // probes while room_low is set, and it sees the flag a cycle late, so it
+  // can still load one request after two admissions have brought the queue
+  // down to its margin. A parked host request that goes again may not take
+  // that margin either, or a loaded request could wait for room that only a
+  // flip's wake gives back while the flip's probes wait behind it.
   always_comb begin
     logic [REPLAY_COUNT_W:0] needed;
     needed = (REPLAY_COUNT_W + 1)'(new_inflight);
     admit = (REPLAY_COUNT_W + 1)'(replay_free_count) > needed;
     admit_request = (REPLAY_COUNT_W + 1)'(replay_free_count) >
         needed + (REPLAY_COUNT_W + 1)'(REPLAY_PROBE_RESERVE);
+    room_low = (REPLAY_COUNT_W + 1)'(replay_free_count) <=
+        needed + (REPLAY_COUNT_W + 1)'(REPLAY_PROBE_RESERVE + CROSSBAR_MARGIN);
     if (!is_probe_op(req.op)) begin
       admit = admit_request;
     end
@@ -107,7 +118,7 @@ module akm_bank_pick
   assign take_goack = init_done && goack_valid;
   assign take_snoop = init_done && !goack_valid && snoop_done_valid && !snoop_set_busy;
   assign retry_allow = init_done && !goack_valid && !snoop_done_valid && !slot_block;
-  assign retry_go = retry_valid && (!retry_reissue || admit_request);
+  assign retry_go = retry_valid && (!retry_reissue || !room_low);
   assign retry_take = retry_go && !retry_set_busy;
   assign replay_allow = retry_allow && !retry_go;
   assign replay_take = replay_valid && !replay_set_busy;
@@ -138,6 +149,7 @@ module akm_bank_pick
       s0.ctl = retry_ctl;
       s0.fill = !retry_reissue;
       s0.reissue = retry_reissue;
+      s0.bias_logged = retry_bias_logged;
       s0.trk = retry_idx;
       s0.writer = 1'b1;
       s0.host = is_host_src(retry_ctl.src);
@@ -147,6 +159,7 @@ module akm_bank_pick
       s0.ctl = replay_ctl;
       s0.replay = 1'b1;
       s0.rq_idx = replay_idx;
+      s0.bias_logged = replay_bias_logged;
       s0.trk = replay_trk;
       s0.writer = 1'b1;
       s0.host = is_host_src(replay_ctl.src);

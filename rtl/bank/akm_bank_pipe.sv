@@ -79,14 +79,15 @@ module akm_bank_pipe
     input  logic [LINE_ADDR_W-1:0] wbb_query_line,
     output logic                   wbb_query_busy,
 
-    input  logic                fence_valid,
-    input  logic [  PAGE_W-1:0] fence_page,
-    input  logic                flip_wake,
-    output logic                flip_req_valid,
-    input  logic                flip_req_ready,
-    output logic [  PAGE_W-1:0] flip_req_page,
-    output logic [TENANT_W-1:0] flip_req_tenant,
-    output logic [NUM_TENANTS-1:0] tenant_hold
+    input  logic                   fence_valid,
+    input  logic [     PAGE_W-1:0] fence_page,
+    input  logic                   flip_wake,
+    output logic                   flip_req_valid,
+    input  logic                   flip_req_ready,
+    output logic [     PAGE_W-1:0] flip_req_page,
+    output logic [   TENANT_W-1:0] flip_req_tenant,
+    output logic [NUM_TENANTS-1:0] tenant_hold,
+    output logic                   probe_only
 );
 
   akm_pipe_op_t s0;
@@ -220,6 +221,9 @@ module akm_bank_pipe
 
 
   logic grant_room;
+  logic room_low;
+  logic bias_logged;
+  logic rq_pick_bias_logged;
 
   // Bias flips
   logic s3_fenced_q;
@@ -343,11 +347,13 @@ module akm_bank_pipe
       .insert_ready(wait_ready),
       .insert_prev_valid(wait_prev_valid),
       .insert_prev_idx(wait_prev_idx),
+      .insert_bias_logged(bias_logged),
       .requeue_valid(rq_requeue_valid),
       .requeue_idx(s3.rq_idx),
       .requeue_wait(wait_kind),
       .requeue_trk(wait_trk),
       .requeue_ready(wait_ready),
+      .requeue_bias_logged(bias_logged),
       .release_valid(rq_release_valid),
       .release_idx(s3.rq_idx),
       .trk_event_valid(trk_free_valid || park_trk),
@@ -361,6 +367,7 @@ module akm_bank_pipe
       .pick_idx(rq_pick_idx),
       .pick_ctl(rq_pick_ctl),
       .pick_trk(rq_pick_trk),
+      .pick_bias_logged(rq_pick_bias_logged),
       .pick_take(rq_pick_take),
       .payload_re(rst_n && s2.valid && s2.replay),
       .payload_raddr(s2.rq_idx),
@@ -463,12 +470,14 @@ module akm_bank_pipe
         trk_entry[retry_idx].tag
       }),
       .retry_reissue(retry_reissue),
+      .retry_bias_logged(trk_entry[retry_idx].bias_logged),
       .retry_allow(retry_allow),
       .retry_take(retry_take),
       .replay_valid(rq_pick_valid),
       .replay_idx(rq_pick_idx),
       .replay_ctl(rq_pick_ctl),
       .replay_trk(rq_pick_trk),
+      .replay_bias_logged(rq_pick_bias_logged),
       .replay_allow(rq_pick_allow),
       .replay_take(rq_pick_take),
       .replay_free_count(rq_free_count),
@@ -477,6 +486,7 @@ module akm_bank_pipe
       .req(req),
       .grant_count(grant_count),
       .grant_room(grant_room),
+      .room_low(room_low),
       .host_stages({
         s5_host, s4_host, s3.valid && s3.host, s2.valid && s2.host, s1.valid && s1.host
       }),
@@ -491,6 +501,15 @@ module akm_bank_pipe
       .s0(s0),
       .s0_payload(s0_payload)
   );
+
+  // Held from reset until the first count is known
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_only <= 1'b1;
+    end else begin
+      probe_only <= room_low;
+    end
+  end
 
   //--------------------------------------------------------------------------
   // S1: tag and filter read (in akm_bank_tags)
@@ -696,6 +715,7 @@ module akm_bank_pipe
       .action(action),
       .flip_ask(flip_ask),
       .park_trk(park_trk),
+      .bias_logged(bias_logged),
       .stat_hit(stat_hit),
       .stat_miss(stat_miss),
       .probe_done_now(probe_done_now),

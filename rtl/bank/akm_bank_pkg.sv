@@ -133,6 +133,7 @@ package akm_bank_pkg;
     logic bias_valid;
     logic bias_dev;
     logic woken;
+    logic bias_logged;
     logic [SF_TAG_W-1:0] reserve_tag;
   } akm_trk_entry_t;
 
@@ -143,6 +144,7 @@ package akm_bank_pkg;
     akm_req_ctl_t ctl;
     logic replay;
     logic reissue;
+    logic bias_logged;
     logic [REPLAY_W-1:0] rq_idx;
     logic [TRACKER_W-1:0] trk;
     logic fill;

@@ -29,12 +29,14 @@ module akm_replay_queue
     input logic                         insert_ready,
     input logic                         insert_prev_valid,
     input logic         [ REPLAY_W-1:0] insert_prev_idx,
+    input logic                         insert_bias_logged,
 
     input logic                      requeue_valid,
     input logic      [ REPLAY_W-1:0] requeue_idx,
     input akm_wait_e                 requeue_wait,
     input logic      [TRACKER_W-1:0] requeue_trk,
     input logic                      requeue_ready,
+    input logic                      requeue_bias_logged,
 
     input logic                release_valid,
     input logic [REPLAY_W-1:0] release_idx,
@@ -50,6 +52,7 @@ module akm_replay_queue
     output logic         [ REPLAY_W-1:0] pick_idx,
     output akm_req_ctl_t                 pick_ctl,
     output logic         [TRACKER_W-1:0] pick_trk,
+    output logic                         pick_bias_logged,
     input  logic                         pick_take,
 
     input logic [REPLAY_ENTRIES-1:0] pick_sleep,
@@ -65,6 +68,7 @@ module akm_replay_queue
   logic [TRACKER_W-1:0] wait_trk[REPLAY_ENTRIES];
   logic [REPLAY_W-1:0] prev_idx[REPLAY_ENTRIES];
   logic [REPLAY_ENTRIES-1:0] woken;
+  logic [REPLAY_ENTRIES-1:0] bias_logged;
   logic [REPLAY_ENTRIES-1:0] eligible;
   logic [REPLAY_W-1:0] pick_pointer;
   logic insert_woken;
@@ -152,6 +156,7 @@ module akm_replay_queue
 
   assign pick_ctl = ctl[pick_idx];
   assign pick_trk = wait_trk[pick_idx];
+  assign pick_bias_logged = bias_logged[pick_idx];
 
   // Entry state
   always_ff @(posedge clk) begin
@@ -159,6 +164,7 @@ module akm_replay_queue
       valid <= '0;
       has_next <= '0;
       prev_valid <= '0;
+      bias_logged <= '0;
       pick_pointer <= '0;
       for (int i = 0; i < REPLAY_ENTRIES; i++) begin
         state[i] <= RQ_IDLE;
@@ -191,6 +197,7 @@ module akm_replay_queue
         state[requeue_idx] <= requeue_woken ? RQ_READY : RQ_WAIT;
         wait_kind[requeue_idx] <= requeue_wait;
         wait_trk[requeue_idx] <= requeue_trk;
+        bias_logged[requeue_idx] <= requeue_bias_logged;
       end
       if (insert_valid) begin
         valid[insert_idx] <= 1'b1;
@@ -200,6 +207,7 @@ module akm_replay_queue
         has_next[insert_idx] <= 1'b0;
         prev_valid[insert_idx] <= insert_prev_valid;
         prev_idx[insert_idx] <= insert_prev_idx;
+        bias_logged[insert_idx] <= insert_bias_logged;
         if (insert_prev_valid) begin
           has_next[insert_prev_idx] <= 1'b1;
         end

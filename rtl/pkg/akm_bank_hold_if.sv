@@ -4,6 +4,9 @@ interface akm_bank_hold_if;
 
   logic [NUM_TENANTS-1:0] hold;
 
-  modport bank(output hold);
-  modport xbar(input hold);
+  // No room for a request other than a probe
+  logic probe_only;
+
+  modport bank(output hold, output probe_only);
+  modport xbar(input hold, input probe_only);
 endinterface

@@ -4,8 +4,9 @@
 // its write data once, in a 1R1W buffer whose slot number travels with the
 // header. Each bank picks one request per cycle round-robin over its four port
 // queues and its own host and probe queues, skipping port heads of tenants
-// that the bank holds, and a write wins only if it also gets its port's
-// buffer read for that cycle. The buffer output goes straight
+// that the bank holds and everything but probes while the bank has room only
+// for probes, and a write wins only if it also gets its port's buffer read
+// for that cycle. The buffer output goes straight
 // to the bank and is copied into the bank's output register only if the bank
 // stalls.
 module akm_req_xbar
@@ -79,6 +80,7 @@ module akm_req_xbar
   port_entry_t port_head[NUM_BANKS][NUM_DEV_PORTS];
   logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_write;
   logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_held;
+  logic [NUM_BANKS-1:0] probe_only;
 
   logic [NUM_BANKS-1:0] host_valid;
   logic [NUM_BANKS-1:0] host_ready;
@@ -176,7 +178,7 @@ module akm_req_xbar
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_want
       assign head_write[b][p] = port_head[b][p].write;
       assign read_wanted[p][b] = source_valid[b][p] && head_write[b][p] && !head_held[b][p] &&
-          load[b];
+          !probe_only[b] && load[b];
     end
 
     akm_rr_arb #(
@@ -257,6 +259,7 @@ module akm_req_xbar
     assign probe_data[b] = probe_req[b].req;
     assign probe_req[b].ready = probe_ready[b];
     assign bank_ready[b] = bank_req[b].ready;
+    assign probe_only[b] = bank_hold[b].probe_only;
     assign unused_probe_fields = probe_data[b];
 
     assign probe_push.op = probe_data[b].op;
@@ -272,14 +275,15 @@ module akm_req_xbar
     assign host_header.tag = host_head[b].tag;
 
     // A port write is eligible only with its port's buffer read. A head whose
-    // tenant the bank holds waits in its queue, and host and probe requests
-    // are never held.
+    // tenant the bank holds waits in its queue. While the bank has room only
+    // for probes, nothing else is loaded, so that a probe never waits behind
+    // a request the bank cannot take.
     for (genvar p = 0; p < NUM_DEV_PORTS; p++) begin : g_eligible
       assign head_held[b][p] = bank_hold[b].hold[port_head[b][p].header.tenant];
-      assign source_eligible[b][p] = source_valid[b][p] && !head_held[b][p]
-          && (!head_write[b][p] || read_allowed[p][b]);
+      assign source_eligible[b][p] = source_valid[b][p] && !head_held[b][p] &&
+          !probe_only[b] && (!head_write[b][p] || read_allowed[p][b]);
     end
-    assign source_eligible[b][HOST_INDEX]  = source_valid[b][HOST_INDEX];
+    assign source_eligible[b][HOST_INDEX]  = source_valid[b][HOST_INDEX] && !probe_only[b];
     assign source_eligible[b][PROBE_INDEX] = source_valid[b][PROBE_INDEX];
 
     akm_rr_arb #(

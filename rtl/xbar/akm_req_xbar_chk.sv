@@ -28,7 +28,8 @@ module akm_req_xbar_chk
     input logic [NUM_DEV_PORTS-1:0][SLOT_W-1:0] buffer_read_slot,
     input logic [NUM_BANKS-1:0][NUM_BANK_SOURCES-1:0] source_pop,
     input logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_write,
-    input logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_held
+    input logic [NUM_BANKS-1:0][NUM_DEV_PORTS-1:0] head_held,
+    input logic [NUM_BANKS-1:0] probe_only
 );
 
   localparam int unsigned REQ_W = $bits(akm_line_req_t);
@@ -142,6 +143,12 @@ module akm_req_xbar_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         (source_pop[b][NUM_DEV_PORTS-1:0] & head_held[b]) == '0)
     else $error("%m: bank %0d took a port head of a held tenant", b);
+
+    // Only probes are loaded while the bank has room for nothing else
+    probe_only_loads :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        probe_only[b] |-> source_pop[b][NUM_BANK_SOURCES-2:0] == '0)
+    else $error("%m: bank %0d loaded a non-probe request under probe_only", b);
   end
 
 endmodule
@@ -171,5 +178,6 @@ bind akm_req_xbar akm_req_xbar_chk #(
     .buffer_read_slot(buffer_read_slot),
     .source_pop(source_pop),
     .head_write(head_write),
-    .head_held(head_held)
+    .head_held(head_held),
+    .probe_only(probe_only)
 );

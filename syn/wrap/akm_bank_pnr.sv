@@ -10,6 +10,7 @@ module akm_bank_pnr
     input  akm_line_req_forward_t                     req_forward,
     output logic                                      req_ready,
     output logic                    [NUM_TENANTS-1:0] tenant_hold,
+    output logic                                      probe_only,
     output akm_dev_rsp_forward_t                      dev_rsp_forward,
     output akm_host_bank_forward_t                    host_forward,
     input  akm_host_bank_backward_t                   host_backward,
@@ -51,6 +52,7 @@ module akm_bank_pnr
   // Outputs
   assign req_ready = req_if.ready;
   assign tenant_hold = hold_if.hold;
+  assign probe_only = hold_if.probe_only;
   assign dev_rsp_forward.rd_valid = dev_rsp_if.rd_valid;
   assign dev_rsp_forward.wr_valid = dev_rsp_if.wr_valid;
   for (genvar port = 0; port < NUM_DEV_PORTS; port++) begin : g_dev_rsp

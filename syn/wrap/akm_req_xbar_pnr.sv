@@ -14,7 +14,8 @@ module akm_req_xbar_pnr
     output logic                  [    NUM_BANKS-1:0]                  probe_req_ready,
     output akm_line_req_forward_t [    NUM_BANKS-1:0]                  bank_req_forward,
     input  logic                  [    NUM_BANKS-1:0]                  bank_req_ready,
-    input  logic                  [    NUM_BANKS-1:0][NUM_TENANTS-1:0] bank_tenant_hold
+    input  logic                  [    NUM_BANKS-1:0][NUM_TENANTS-1:0] bank_tenant_hold,
+    input  logic                  [    NUM_BANKS-1:0]                  bank_probe_only
 );
 
   akm_line_req_if port_req_if[NUM_DEV_PORTS] ();
@@ -44,6 +45,7 @@ module akm_req_xbar_pnr
     assign bank_req_forward[bank].req = bank_req_if[bank].req;
     assign bank_req_if[bank].ready = bank_req_ready[bank];
     assign bank_hold_if[bank].hold = bank_tenant_hold[bank];
+    assign bank_hold_if[bank].probe_only = bank_probe_only[bank];
   end
 
   akm_req_xbar u_req_xbar (

@@ -44,6 +44,7 @@ module tb_bank;
   assign bus.snoop_valid_now = host_if.snoop_valid;
   assign bus.grant_valid_now = host_if.grant_valid;
   assign bus.hold_now = hold_if.hold;
+  assign bus.probe_only_now = hold_if.probe_only;
 
   akm_bank #(
       .BANK_ID(BANK_ID)

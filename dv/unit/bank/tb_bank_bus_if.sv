@@ -31,6 +31,7 @@ interface tb_bank_bus_if (
   logic snoop_valid_now;
   logic grant_valid_now;
   logic [NUM_TENANTS-1:0] hold_now;
+  logic probe_only_now;
 
   // Registered at the rising edge. The bank's outputs sampled at an edge follow a reset edge
   // when the edge before had rst_n low.

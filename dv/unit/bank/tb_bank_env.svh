@@ -22,9 +22,11 @@ class tb_env;
 
   // Request channel. With port_arbiter set, device requests wait in one queue per port and
   // are offered round-robin, skipping a port whose head tenant the bank holds, as the
-  // crossbar does.
+  // crossbar does. With ignore_probe_only set, requests are offered even while the bank has
+  // room only for probes, to reach its own admission limit.
   bank_op issue_q[$];
   bit port_arbiter;
+  bit ignore_probe_only;
   bank_op port_q[NUM_DEV_PORTS][$];
   int unsigned port_pointer;
   bank_op presented;
@@ -310,7 +312,7 @@ class tb_env;
     wb_err_pointer = 0;
     stray_goacks   = 0;
     // A request can be lost with the register in reset after its HOST_BIAS went out
-    if (flip_requests > host_bias_faults || host_bias_faults > flip_requests + 1) begin
+    if (flip_requests != 0 && host_bias_faults == 0) begin
       tb_log::error(
           $sformatf(
           "at reset: %0d HOST_BIAS faults but %0d flip requests", host_bias_faults, flip_requests));
@@ -595,6 +597,18 @@ class tb_env;
         host_bias_lines.push_back(fault.line);
         if (!lane.device_biased(fault.line)) begin
           tb_log::error($sformatf("HOST_BIAS for line %08h of a host-biased page", fault.line));
+        end
+        // Once per host request, not again when it asks after a wake
+        if (!host.inflight.exists(
+                fault.line
+            ) || host.inflight[fault.line].op inside {OP_H_DIRTYEVICT, OP_H_CLEANEVICT}) begin
+          tb_log::error($sformatf(
+                        "HOST_BIAS for line %08h with no host request in flight", fault.line));
+        end else if (host.inflight[fault.line].bias_logged) begin
+          tb_log::error($sformatf("second HOST_BIAS for the host request on line %08h", fault.line
+                        ));
+        end else begin
+          host.inflight[fault.line].bias_logged = 1'b1;
         end
       end
       default:
@@ -943,9 +957,22 @@ class tb_env;
     else issue_q.push_back(op);
   endfunction
 
-  // Host and probe requests are never held
+  // Host and probe requests are never held by tenant. While the bank has room
+  // only for probes, the first probe goes ahead of the rest, as from the
+  // crossbar's own probe queue.
   function bank_op next_request();
     int unsigned port;
+    bank_op op;
+    if (bus.probe_only_now === 1'b1 && !ignore_probe_only) begin
+      foreach (issue_q[i]) begin
+        if (issue_q[i].is_probe()) begin
+          op = issue_q[i];
+          issue_q.delete(i);
+          return op;
+        end
+      end
+      return null;
+    end
     if (issue_q.size() != 0) return issue_q.pop_front();
     for (int i = 0; i < NUM_DEV_PORTS; i++) begin
       port = (port_pointer + i) % NUM_DEV_PORTS;
@@ -1227,7 +1254,7 @@ class tb_env;
                     lane.failures[i].line
                     ));
     end
-    if (host_bias_faults != flip_requests) begin
+    if (flip_requests != 0 && host_bias_faults == 0) begin
       tb_log::error($sformatf(
                     "%0d HOST_BIAS faults but %0d flip requests", host_bias_faults, flip_requests));
     end

@@ -161,6 +161,7 @@ package tb_bank_pkg;
     bit expect_err;
     int unsigned lowest;
     int unsigned version;
+    bit bias_logged;
 
     function new(akm_op_e op, int unsigned src, line_t line, tenant_t tenant, int unsigned tag = 0,
                  be_t be = '0, data_t data = '0);

@@ -175,7 +175,9 @@ class tb_buffer_tests extends tb_host_tests;
     int unsigned accepted;
     wait_init();
 
-    // One read more than the shared room, behind a read miss whose fill is held
+    // One read more than the shared room, behind a read miss whose fill is held. The
+    // crossbar would stop two entries earlier, at probe_only.
+    ignore_probe_only = 1'b1;
     line = bank_line(760, 2);
     lane.hold_reads = 1'b1;
     dev_read(op, 0, line);
@@ -193,6 +195,9 @@ class tb_buffer_tests extends tb_host_tests;
                     accepted,
                     SHARED
                     ));
+    end
+    if (bus.probe_only_now !== 1'b1) begin
+      tb_log::error("probe_only is low with the shared replay room full");
     end
     lane.hold_reads = 1'b0;
     wait_idle("reads behind a fill");

@@ -363,12 +363,15 @@ class tb_flip_tests extends tb_buffer_tests;
       reads.push_back(op);
     end
 
-    // The queue is full once one request waits at the port for many cycles
+    // The queue is full once the bank has room only for probes, or once one request
+    // waits at the port, for many cycles
     stalled = 0;
     head = null;
     for (int i = 0; i < 2000 && stalled < 40; i++) begin
       tick();
-      if (presented != null && presented == head) begin
+      if (bus.probe_only_now === 1'b1 && issue_q.size() != 0) begin
+        stalled++;
+      end else if (presented != null && presented == head) begin
         stalled++;
       end else begin
         head = presented;
@@ -386,13 +389,14 @@ class tb_flip_tests extends tb_buffer_tests;
   endtask
 
   // More device misses to a fenced page than the replay queue holds, on lines with no
-  // transaction in flight. They all park, the request at the port then waits for room, and
-  // the flip probes queue behind it at the port.
+  // transaction in flight. They park until the bank has room only for probes, and the flip
+  // probes must then get past the reads still waiting at the port.
   task automatic test_flip_park_overflow();
     logic [PAGE_W-1:0] page;
     line_t lines[$];
     bank_op op;
     bank_op reads[$];
+    bit full;
     wait_init();
     cycle_limit = 30000;
     page = test_page(6);
@@ -404,6 +408,12 @@ class tb_flip_tests extends tb_buffer_tests;
       dev_read(op, i % NUM_DEV_PORTS, lines[i%2]);
       reads.push_back(op);
     end
+    full = 1'b0;
+    for (int i = 0; i < 200 && !full; i++) begin
+      tick();
+      full = bus.probe_only_now === 1'b1 && issue_q.size() != 0;
+    end
+    expect_true(full, "the replay queue never filled up");
     foreach (reads[i]) wait_op(reads[i], 10000);
     wait_flips_done();
   endtask

@@ -223,6 +223,8 @@ module tb_ingress;
         .hold (bank_hold[b].hold)
     );
 
+    assign bank_hold[b].probe_only = 1'b0;
+
     tb_ingress_side #(
         .BANK(b)
     ) u_side (
