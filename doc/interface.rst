@@ -617,7 +617,8 @@ accesses, so the memory may return reads in any order. ``RREADY`` and
 
 The block never leaves the order of two accesses to one memory line to the
 memory. At most one access per memory line is in flight from the banks, and
-the remap unit keeps at most one per table line. There is one exception: a
+the remap unit keeps at most one per table line, the frame allocator's reads
+of the remap table included. There is one exception: a
 copy read still in memory when its page operation aborts is answered later
 and its data dropped, so a lane write to the same source line may be in
 flight with it, and either order is allowed.

@@ -167,6 +167,12 @@ The free count starts at ``FRAME_COUNT`` and loses one per kept frame.
 The rebuild does not build a free list. Every frame that is not kept is left
 to the frontier, which reads the table again as frames are needed.
 
+The remap reads bypass the remap unit, so they are kept apart from its table
+writes (a bias flip can write the table during the rebuild). No remap read is
+sent while the remap unit shows ``write_pending``, and ``reads_out`` tells the
+remap unit to hold its write while any remap read is out
+(``akm_remap_order_if``).
+
 The rate depends on the table. An empty line costs one read, and with four
 reads in flight and 100 cycles of memory latency that is about 0.6 frames per
 cycle, or about 13 ms at 480 MHz for the full 4,124,544 usable frames. A

@@ -217,6 +217,16 @@ accesses in flight. ``write_done`` pulses with the B, and ``write_err`` is set
 when the B is not OKAY. No fault is logged for it, because the migration
 engine decides what a failed commit means.
 
+The frame allocator's rebuild reads remap lines from its own memory source,
+so the two units keep each other informed through ``akm_remap_order_if``.
+The walker raises ``write_pending`` from the cycle after it accepts a write
+until its B, and the rebuild sends no remap read while it is up. The walker
+in turn holds the write while ``reads_out`` says the rebuild has a remap read
+without its answer. For example, a bias flip's table write right after reset
+waits for the few rebuild reads already out, and the rebuild then pauses for
+the write's round trip. The rule is coarse (any line, not the same line)
+because table writes are rare.
+
 Migration answers
 -----------------
 

@@ -13,6 +13,7 @@ module akm_frame
     akm_cfg_if.unit cfg,
     akm_accessed_if.alloc accessed[NUM_BANKS],
     akm_frame_if.alloc mig,
+    akm_remap_order_if.frame remap_order,
     akm_mem_if.src mem,
     akm_tier_stat_if.alloc stat,
     akm_fault_if.src fault
@@ -162,7 +163,9 @@ module akm_frame
       .answer_data(answer_data),
       .answer_line(answer_line),
       .fault_valid(rebuild_fault),
-      .fault_line(rebuild_fault_line)
+      .fault_line(rebuild_fault_line),
+      .table_write_pending(remap_order.write_pending),
+      .remap_reads_out(remap_order.reads_out)
   );
 
   akm_frame_quota u_quota (

@@ -34,7 +34,11 @@ module akm_frame_rebuild
     input  logic           [   HBM_LINE_W-1:0] answer_line,
 
     output logic                  fault_valid,
-    output logic [HBM_LINE_W-1:0] fault_line
+    output logic [HBM_LINE_W-1:0] fault_line,
+
+    // Remap unit's table write
+    input  logic table_write_pending,
+    output logic remap_reads_out
 );
 
   typedef enum logic [1:0] {
@@ -227,10 +231,14 @@ module akm_frame_rebuild
   // Requests: clears, then remap reads, then table reads
   always_comb begin
     read_pending = (unread_count != '0) && (check_state[read_ptr] == CHECK_READ);
+    remap_reads_out = 1'b0;
+    for (int check = 0; check < CHECK_DEPTH; check++) begin
+      remap_reads_out = remap_reads_out || (check_state[check] == CHECK_OUT);
+    end
   end
 
   assign send_clear = clear_pending;
-  assign send_remap = !send_clear && read_pending;
+  assign send_remap = !send_clear && read_pending && !table_write_pending;
   assign send_retry = !send_clear && !send_remap && retry_found;
   assign send_table = !send_clear && !send_remap && !retry_found && running && scan_left
       && (slot_state[issue_slot] == TABLE_EMPTY) && ((issue_seq - head_seq) < SEQ_W'(REBUILD_WINDOW));

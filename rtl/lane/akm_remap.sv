@@ -13,6 +13,7 @@ module akm_remap
     akm_cfg_if.unit cfg,
     akm_remap_if.remap lane[NUM_BANKS],
     akm_shootdown_if.remap mig,
+    akm_remap_order_if.remap order,
     akm_mem_if.src mem,
     akm_fault_if.src fault
 );
@@ -193,6 +194,8 @@ module akm_remap
       .write_entry(mig.write_entry),
       .write_done(mig.write_done),
       .write_err(mig.write_err),
+      .write_pending(order.write_pending),
+      .rebuild_reads_out(order.reads_out),
       .mem_req_valid(mem.req_valid),
       .mem_req_ready(mem.req_ready),
       .mem_req(mem.req),

@@ -41,6 +41,8 @@ module akm_remap_walker
     input  akm_remap_entry_t              write_entry,
     output logic                          write_done,
     output logic                          write_err,
+    output logic                          write_pending,
+    input  logic                          rebuild_reads_out,
 
     output logic         mem_req_valid,
     input  logic         mem_req_ready,
@@ -217,8 +219,11 @@ module akm_remap_walker
   assign wait_walk = take_walk;
   assign wait_index = miss_index;
 
-  // Table write, one at a time
+  // Table write, one at a time. The frame allocator's rebuild reads remap
+  // lines from its own memory source, so it sends no remap read while a write
+  // is pending, and the write waits for the rebuild's reads already out.
   assign write_ready = running && !write_busy;
+  assign write_pending = write_held || write_busy;
   assign write_line = table_line_of(write_held_page);
 
   always_comb begin
@@ -253,7 +258,7 @@ module akm_remap_walker
   );
 
   assign load_ok = !mem_req_valid || mem_req_ready;
-  assign write_issue = load_ok && write_held && !write_blocked;
+  assign write_issue = load_ok && write_held && !write_blocked && !rebuild_reads_out;
   assign send_issue = load_ok && !write_issue && send_any;
 
   always_ff @(posedge clk) begin

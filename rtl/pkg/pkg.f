@@ -16,6 +16,7 @@ rtl/pkg/akm_candidate_if.sv
 rtl/pkg/akm_frame_if.sv
 rtl/pkg/akm_wbb_query_if.sv
 rtl/pkg/akm_bank_hold_if.sv
+rtl/pkg/akm_remap_order_if.sv
 rtl/pkg/akm_tier_stat_if.sv
 rtl/pkg/akm_flip_if.sv
 rtl/pkg/akm_flip_ctrl_if.sv

@@ -178,6 +178,7 @@ module akm_top
   akm_wbb_query_if wbb_query[NUM_BANKS] ();
   akm_candidate_if candidates ();
   akm_frame_if frame_bus ();
+  akm_remap_order_if remap_order ();
   akm_tier_stat_if tier_stat ();
   akm_flip_if flip_bus[NUM_BANKS] ();
   akm_flip_ctrl_if flip_ctrl ();
@@ -327,12 +328,13 @@ module akm_top
 
   // Remap cache and walker
   akm_remap u_remap (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .cfg(cfg_bus),
-      .lane(remap_bus),
-      .mig(shootdown),
-      .mem(mem_src[MSRC_WALKER]),
+      .cfg  (cfg_bus),
+      .lane (remap_bus),
+      .mig  (shootdown),
+      .order(remap_order),
+      .mem  (mem_src[MSRC_WALKER]),
       .fault(faults[FSRC_REMAP])
   );
 
@@ -368,6 +370,7 @@ module akm_top
       .cfg(cfg_bus),
       .accessed(accessed),
       .mig(frame_bus),
+      .remap_order(remap_order),
       .mem(mem_src[MSRC_FRAME_ALLOC]),
       .stat(tier_stat),
       .fault(faults[FSRC_FRAME])

@@ -13,7 +13,9 @@ module akm_frame_pnr
     output akm_mem_forward_t                        mem_forward,
     input  akm_mem_backward_t                       mem_backward,
     output akm_frame_stat_forward_t                 stat_forward,
-    output akm_fault_forward_t                      fault_forward
+    output akm_fault_forward_t                      fault_forward,
+    input  logic                                    table_write_pending,
+    output logic                                    rebuild_reads_out
 );
 
   akm_cfg_if cfg_if ();
@@ -22,6 +24,10 @@ module akm_frame_pnr
   akm_mem_if mem_if ();
   akm_tier_stat_if stat_if ();
   akm_fault_if fault_if ();
+  akm_remap_order_if order_if ();
+
+  assign order_if.write_pending = table_write_pending;
+  assign rebuild_reads_out = order_if.reads_out;
 
   assign cfg_if.cfg = cfg;
 
@@ -64,14 +70,15 @@ module akm_frame_pnr
   assign fault_forward.fault = fault_if.fault;
 
   akm_frame u_frame (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg_if),
-      .accessed(accessed_if),
-      .mig     (mig_if),
-      .mem     (mem_if),
-      .stat    (stat_if),
-      .fault   (fault_if)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg_if),
+      .accessed   (accessed_if),
+      .mig        (mig_if),
+      .remap_order(order_if),
+      .mem        (mem_if),
+      .stat       (stat_if),
+      .fault      (fault_if)
   );
 
 endmodule

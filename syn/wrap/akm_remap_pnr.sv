@@ -13,7 +13,9 @@ module akm_remap_pnr
     output akm_shootdown_backward_t                 mig_backward,
     output akm_mem_forward_t                        mem_forward,
     input  akm_mem_backward_t                       mem_backward,
-    output akm_fault_forward_t                      fault_forward
+    output akm_fault_forward_t                      fault_forward,
+    output logic                                    table_write_pending,
+    input  logic                                    rebuild_reads_out
 );
 
   akm_cfg_if cfg_if ();
@@ -21,6 +23,10 @@ module akm_remap_pnr
   akm_shootdown_if mig_if ();
   akm_mem_if mem_if ();
   akm_fault_if fault_if ();
+  akm_remap_order_if order_if ();
+
+  assign table_write_pending = order_if.write_pending;
+  assign order_if.reads_out = rebuild_reads_out;
 
   assign cfg_if.cfg = cfg;
 
@@ -61,6 +67,7 @@ module akm_remap_pnr
       .cfg  (cfg_if),
       .lane (lane_if),
       .mig  (mig_if),
+      .order(order_if),
       .mem  (mem_if),
       .fault(fault_if)
   );

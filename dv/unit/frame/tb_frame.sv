@@ -22,6 +22,9 @@ module tb_frame;
   akm_mem_if mem ();
   akm_tier_stat_if stat ();
   akm_fault_if fault ();
+  akm_remap_order_if remap_order ();
+
+  assign remap_order.write_pending = 1'b0;
 
   akm_frame dut (
       .clk(clk),
@@ -29,6 +32,7 @@ module tb_frame;
       .cfg(cfg),
       .accessed(accessed),
       .mig(mig),
+      .remap_order(remap_order),
       .mem(mem),
       .stat(stat),
       .fault(fault)
@@ -819,11 +823,13 @@ module tb_frame;
       bit [25:0] page;
       page = 26'h10000 + 26'(index);
       take(1 + index % 2, page, frame, granted);
-      if (granted && index % 3 != 0) set_remap(page, {4'd0, 4'(1 + index % 2), 1'b0, 1'b1, 22'(frame)});
+      if (granted && index % 3 != 0)
+        set_remap(page, {4'd0, 4'(1 + index % 2), 1'b0, 1'b1, 22'(frame)});
     end
     repeat (300) @(negedge clk);
     // The bitmap gathers reports up to the change
-    for (int index = 0; index < 8; index++) lane_queue[index%NUM_BANKS].push_back(int'(FIRST) + index);
+    for (int index = 0; index < 8; index++)
+      lane_queue[index%NUM_BANKS].push_back(int'(FIRST) + index);
     repeat (20) @(negedge clk);
     frame_count = 64;
     cfg.cfg.frame_count = 23'd64;

@@ -43,12 +43,17 @@ module tb_lane;
       .fault(lane_fault)
   );
 
+  akm_remap_order_if remap_order ();
+
+  assign remap_order.reads_out = 1'b0;
+
   akm_remap u_remap (
       .clk  (clk),
       .rst_n(rst_n),
       .cfg  (cfg),
       .lane (remap_port),
       .mig  (mig),
+      .order(remap_order),
       .mem  (walk_mem),
       .fault(remap_fault)
   );

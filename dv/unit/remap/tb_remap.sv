@@ -24,6 +24,9 @@ module tb_remap;
   akm_shootdown_if mig ();
   akm_mem_if mem ();
   akm_fault_if fault ();
+  akm_remap_order_if order ();
+
+  assign order.reads_out = 1'b0;
 
   akm_remap dut (
       .clk  (clk),
@@ -31,6 +34,7 @@ module tb_remap;
       .cfg  (cfg),
       .lane (lane_port),
       .mig  (mig),
+      .order(order),
       .mem  (mem),
       .fault(fault)
   );
