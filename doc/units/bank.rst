@@ -531,6 +531,9 @@ model and pulses the wake.
    * - ``flip_reset``
      - resets a few cycles into a flip under traffic, then a read-back of
        every line
+   * - ``flip_bias_error``
+     - a failed ``bias_only`` read of a buffered line answered with GO_ERR
+       and FILL_ERR, and the buffer entry written back after it
    * - ``flip_park_overflow``
      - more fenced device misses than the replay queue holds (known to fail,
        see open problems)

@@ -43,8 +43,7 @@ module akm_bank_decide
     input logic       data_busy,
     input logic [1:0] data_busy_group,
 
-    // Bias flips: the fence named this op's page in S2, and the bank's flip
-    // request register is taken
+    // Fence match from S2, and a taken flip request register
     input logic fenced,
     input logic flip_req_busy,
 
@@ -421,8 +420,8 @@ module akm_bank_decide
                 end
               endcase
             end else if (host_access && trk.bias_dev) begin
-              // Device-biased page: the tracker gives up its filter slot and
-              // pin and keeps the request until the flip's wake
+              // On a device-biased page the tracker gives up its filter slot
+              // and pin and keeps the request until the flip's wake
               done = 1'b1;
               park_trk = 1'b1;
               trk_update_valid = 1'b1;
@@ -495,8 +494,8 @@ module akm_bank_decide
             end
 
           end else if (host_access && hit && !hit_bias_known) begin
-            // Bias unknown: the line leaves the bank, a dirty one through
-            // the buffer, and the request comes back as a miss to learn it
+            // With its bias unknown the line leaves the bank, a dirty one
+            // through the buffer, and the request comes back as a miss
             wait_now = 1'b1;
             if (!tag_cur.way[hit_way].dirty) begin
               wait_ready = 1'b1;
@@ -513,7 +512,7 @@ module akm_bank_decide
             end
 
           end else if (host_access && hit_bias_dev) begin
-            // Device-biased page: ask for a flip to host bias and park
+            // Ask for a flip to host bias and park
             wait_now = 1'b1;
             wait_kind = WAIT_FLIP;
             flip_ask = !flip_req_busy;

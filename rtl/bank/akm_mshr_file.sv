@@ -430,9 +430,9 @@ module akm_mshr_file
       (retry_allow_host || entry[offer_idx].src != SRC_HOST);
   assign retry_idx = offer_idx;
 
-  // A candidate keeps its kind while it stays ready: a fill only parks after
-  // its own pass, and a parked tracker is only freed by its own. Parked
-  // trackers hold host requests, so the local candidate is never one.
+  // A candidate keeps its kind while it stays ready, because a fill only
+  // parks in its own pass and a parked tracker is only freed by its own.
+  // Parked trackers hold host requests, so the local candidate is never one.
   assign retry_reissue = retry_allow_host && candidate_any_reissue;
 
   // Lane reads and snoops waiting to go, round-robin by index

@@ -611,8 +611,10 @@ package tb_bank_pkg;
         writes_out--;
         rsp.data = random_data();
       end else if (access.bias_only) begin
-        err = 1'b0;
+        // The translation fails like the fill would
+        err = fail_fill.exists(access.line) && fail_fill[access.line];
         rsp.data = random_data();
+        if (err) total_err_fills++;
       end else begin
         err = (fail_fill.exists(access.line) && fail_fill[access.line]) ||
             (flaky.exists(access.line) && flaky[access.line] && chance(flaky_pct));

@@ -18,6 +18,7 @@ class tb_flip_tests extends tb_buffer_tests;
       "flip_park_overflow": test_flip_park_overflow();
       "flip_random": test_flip_random();
       "flip_reset": test_flip_reset();
+      "flip_bias_error": test_flip_bias_error();
       default: super.run_test();
     endcase
   endtask
@@ -507,6 +508,47 @@ class tb_flip_tests extends tb_buffer_tests;
     end
     tb_log::info($sformatf("%0d of %0d resets during a flip", mid_flip, arg("RESETS", 4)));
     tb_log::count("resets during a flip", mid_flip);
+  endtask
+
+  // A bias-only read that fails is answered like a failed fill: GO_ERR and FILL_ERR
+  task automatic test_flip_bias_error();
+    line_t  line;
+    bank_op op;
+    bank_op flush;
+    bank_op request;
+    wait_init();
+    line = bank_line(705, 11);
+    lane.hold_writes = 1'b1;
+    dev_write(op, 0, line, FULL_BE, random_data());
+    wait_op(op);
+    flush = try_probe(OP_PRB_FLUSH_LINE, line);
+    wait_accepted(flush);
+    wait_write_back(line, 1);
+
+    lane.fail_fill[line] = 1'b1;
+    model.fill_fails[line] = 1'b1;
+    request = host.request(OP_H_RDSHARED, line, 4);
+    wait_host(line);
+    expect_true(request.got_err, "failed bias-only read did not end in GO_ERR");
+    expect_true(lane.bias_reads_of(line) == 1 && lane.reads_of(line) == 0, $sformatf(
+                "line %08h: %0d bias reads and %0d memory reads, expected 1 and 0",
+                line,
+                lane.bias_reads_of(
+                    line
+                ),
+                lane.reads_of(
+                    line
+                )
+                ));
+
+    // The buffer entry was unpinned, so the write-back completes, and a retry succeeds
+    lane.fail_fill[line] = 1'b0;
+    model.fill_fails[line] = 1'b0;
+    lane.hold_writes = 1'b0;
+    wait_probes();
+    request = host.request(OP_H_RDSHARED, line, 4);
+    wait_host(line);
+    expect_true(!request.got_err, "host read after the failure ended in GO_ERR");
   endtask
 
 endclass
