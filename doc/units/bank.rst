@@ -389,7 +389,9 @@ by that wake. These park:
 * device reads that miss, and device writes that miss or hit a line held S.
 
 A fill, a host eviction, a probe and a device hit on an E or M line never
-park. An op that meets a transaction in flight on its line waits for that
+park. A host request that parks in its replay entry gives up a filter way
+kept for it by an eviction, and evicts again after the wake if it still
+needs one. An op that meets a transaction in flight on its line waits for that
 tracker first and decides again when it is freed, so requests behind a miss
 that started before the fence drain with it.
 
@@ -534,6 +536,9 @@ model and pulses the wake.
    * - ``flip_bias_error``
      - a failed ``bias_only`` read of a buffered line answered with GO_ERR
        and FILL_ERR, and the buffer entry written back after it
+   * - ``flip_park_reserved``
+     - a host request that parks under the fence after evicting a filter
+       entry for itself, completing after a flip each way
    * - ``flip_park_overflow``
      - more fenced device misses than the replay queue holds (known to fail,
        see open problems)

@@ -114,6 +114,7 @@ module akm_bank_decide
   logic hit_bias_known;
   logic hit_bias_dev;
   logic fence_park;
+  logic release_reservation;
   logic flip_dev;
 
   assign way_probe = is_way_probe_op(op.ctl.op);
@@ -230,6 +231,7 @@ module akm_bank_decide
     probe_done_now = 1'b0;
     flip_ask = 1'b0;
     park_trk = 1'b0;
+    release_reservation = 1'b0;
     new_trk = '0;
     new_trk.op = op.ctl.op;
     new_trk.src = op.ctl.src;
@@ -396,8 +398,9 @@ module akm_bank_decide
             // Parked in the replay entry until the flip's wake. An op that
             // meets a transaction on its line waits for it first, so reads
             // behind a miss that started before the fence drain with it.
-            wait_now  = 1'b1;
+            wait_now = 1'b1;
             wait_kind = WAIT_FLIP;
+            release_reservation = host_access;
 
           end else if (trk_hit) begin
             // Fill of our own miss
@@ -515,6 +518,7 @@ module akm_bank_decide
             // Ask for a flip to host bias and park
             wait_now = 1'b1;
             wait_kind = WAIT_FLIP;
+            release_reservation = 1'b1;
             flip_ask = !flip_req_busy;
             fault_valid = flip_ask;
             fault.kind = FLT_HOST_BIAS;
@@ -786,6 +790,14 @@ module akm_bank_decide
             new_trk.bias_only = host_access && (wbb_hit[0] || (op.ctl.op == OP_H_WRLINE && &be));
             pin_valid = wbb_hit[0];
             payload_save = 1'b1;
+          end
+
+          // A filter way kept for a parked host request is given up, so a
+          // device write cannot snoop the host for it while the page flips.
+          // With no tracker on the line, a locked way in HOST_NONE is such
+          // a reservation.
+          if (release_reservation && sf_hit && sf_state == HOST_NONE) begin
+            sf_new.way[sf_way].lock = 1'b0;
           end
 
           // A parked host request that went again frees its tracker here

@@ -36,28 +36,30 @@ module akm_bank_pipe_chk
     input logic [    WBB_W-1:0] s2_wbb_idx,
 
     // Page bias and parking
-    input logic                 sf_grant,
-    input logic                 grant_from_fill,
-    input logic                 grant_trk_bias_valid,
-    input logic                 grant_trk_bias_dev,
-    input logic                 grant_hit_bias_known,
-    input logic                 grant_hit_bias_dev,
-    input logic                 park_replay,
-    input logic                 park_trk,
-    input logic                 park_sf_hit,
-    input logic                 park_sf_lock,
-    input logic                 park_from_wbb,
-    input logic                 unpin_valid,
-    input logic                 pin_valid,
-    input logic                 claim_any,
-    input logic                 fill_req_valid,
-    input logic [TRACKER_W-1:0] fill_req_trk,
-    input logic                 snoop_req_valid,
-    input logic [TRACKER_W-1:0] snoop_req_trk,
-    input logic                 flip_wake,
-    input logic                 retry_valid,
-    input logic [TRACKER_W-1:0] retry_idx,
-    input logic                 retry_reissue
+    input logic                            sf_grant,
+    input logic                            grant_from_fill,
+    input logic                            grant_trk_bias_valid,
+    input logic                            grant_trk_bias_dev,
+    input logic                            grant_hit_bias_known,
+    input logic                            grant_hit_bias_dev,
+    input logic                            park_replay,
+    input logic                            park_trk,
+    input logic                            park_sf_hit,
+    input logic                            park_sf_lock,
+    input logic                            park_host,
+    input akm_host_state_e                 park_sf_state,
+    input logic                            park_from_wbb,
+    input logic                            unpin_valid,
+    input logic                            pin_valid,
+    input logic                            claim_any,
+    input logic                            fill_req_valid,
+    input logic            [TRACKER_W-1:0] fill_req_trk,
+    input logic                            snoop_req_valid,
+    input logic            [TRACKER_W-1:0] snoop_req_trk,
+    input logic                            flip_wake,
+    input logic                            retry_valid,
+    input logic            [TRACKER_W-1:0] retry_idx,
+    input logic                            retry_reissue
 );
 
   logic [BANK_WAYS-1:0] bank_exclusive_listed;
@@ -159,7 +161,8 @@ module akm_bank_pipe_chk
   // Parked ops hold nothing on their line
   replay_park_holds_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_replay |-> !trk_alloc_valid && !claim_any && !pin_valid)
+      park_replay |-> !trk_alloc_valid && !claim_any && !pin_valid &&
+      !(park_host && park_sf_hit && park_sf_lock && park_sf_state == HOST_NONE))
   else $error("%m: op parked in the replay queue took a tracker or buffer entry");
 
   tracker_park_holds_nothing :
@@ -251,6 +254,8 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .park_trk(park_trk),
     .park_sf_hit(s3_lookup.sf_hit),
     .park_sf_lock(sf_new.way[s3_lookup.sf_way].lock),
+    .park_host(is_host_access_op(s3.ctl.op)),
+    .park_sf_state(sf_new.way[s3_lookup.sf_way].state),
     .park_from_wbb(trk_entry[s3.trk].from_wbb),
     .unpin_valid(unpin_valid),
     .pin_valid(pin_valid),

@@ -19,6 +19,7 @@ class tb_flip_tests extends tb_buffer_tests;
       "flip_random": test_flip_random();
       "flip_reset": test_flip_reset();
       "flip_bias_error": test_flip_bias_error();
+      "flip_park_reserved": test_flip_park_reserved();
       default: super.run_test();
     endcase
   endtask
@@ -549,6 +550,47 @@ class tb_flip_tests extends tb_buffer_tests;
     request = host.request(OP_H_RDSHARED, line, 4);
     wait_host(line);
     expect_true(!request.got_err, "host read after the failure ended in GO_ERR");
+  endtask
+
+  // A host request that evicted a filter entry for itself and then parks under the fence
+  // gives its kept way up (the checker watches the park), and completes after the flips
+  task automatic test_flip_park_reserved();
+    logic [PAGE_W-1:0] page;
+    line_t lines[$];
+    line_t line;
+    int unsigned set;
+    int unsigned inv_before;
+    bank_op op;
+    wait_init();
+    flip_auto = 1'b1;
+    page = test_page(7);
+    page_lines(page, lines);
+    line = lines[0];
+    set  = bank_set_of(line);
+    dev_read(op, 0, line);
+    wait_op(op);
+
+    // Sixteen host lines of other pages fill the line's filter set
+    for (int i = 0; i < SF_WAYS; i++) begin
+      void'(host.request(OP_H_RDSHARED, bank_line(set, 900 + 64 * i), 4));
+      wait_host(bank_line(set, 900 + 64 * i));
+    end
+
+    // The eviction's snoop waits at the port while the flip raises the fence
+    inv_before = tb_log::seen("snoop BISnpInv");
+    snoop_ready_pct = 0;
+    void'(host.request(OP_H_RDSHARED, line, 4));
+    wait_snoop_offered("filter eviction");
+    fence_delay = 200;
+    start_flip(page, 1'b1);
+    tick(4);
+    snoop_ready_pct = 100;
+    wait_host(line);
+    wait_flips_done();
+    expect_true(tb_log::seen("snoop BISnpInv") == inv_before + 1,
+                "expected exactly the one filter eviction");
+    expect_true(flips_done == 2, $sformatf(
+                "%0d flips, expected the software flip and the one back", flips_done));
   endtask
 
 endclass
