@@ -459,8 +459,9 @@ indices are the ones the full match vectors, corrected in S3, would give.
 bits, and that every entry parked in the cycle of a wake is ready in the next
 cycle. ``akm_bank_pipe_chk`` also checks that a GO_S or GO_E, which lists
 the host in the filter, is only given with a known host bias, that a parked
-tracker never issues a fill or a snoop and is released by the next wake, and
-that a parked op holds no tracker, filter lock, buffer claim or pin.
+tracker never issues a fill or a snoop and is released by the next wake,
+that a parked op holds no tracker, filter lock, buffer claim or pin, and that
+the kind registered with the retry candidate is still its tracker's kind.
 
 ``dv/unit/bank_smoke`` runs one bank against a lane memory and a host
 stand-in. The constrained-random bank testbench is separate

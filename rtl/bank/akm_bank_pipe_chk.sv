@@ -46,7 +46,7 @@ module akm_bank_pipe_chk
     input logic                            park_trk,
     input logic                            park_sf_hit,
     input logic                            park_sf_lock,
-    input logic                            park_host,
+    input akm_op_e                         park_op,
     input akm_host_state_e                 park_sf_state,
     input logic                            park_from_wbb,
     input logic                            unpin_valid,
@@ -159,10 +159,15 @@ module akm_bank_pipe_chk
   else $error("%m: snoop-filter entry for a request whose page is not known host-biased");
 
   // Parked ops hold nothing on their line
+  logic park_keeps_reservation;
+
+  assign park_keeps_reservation = is_host_access_op(
+      park_op
+  ) && park_sf_hit && park_sf_lock && park_sf_state == HOST_NONE;
+
   replay_park_holds_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_replay |-> !trk_alloc_valid && !claim_any && !pin_valid &&
-      !(park_host && park_sf_hit && park_sf_lock && park_sf_state == HOST_NONE))
+      park_replay |-> !trk_alloc_valid && !claim_any && !pin_valid && !park_keeps_reservation)
   else $error("%m: op parked in the replay queue took a tracker or buffer entry");
 
   tracker_park_holds_nothing :
@@ -254,7 +259,7 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .park_trk(park_trk),
     .park_sf_hit(s3_lookup.sf_hit),
     .park_sf_lock(sf_new.way[s3_lookup.sf_way].lock),
-    .park_host(is_host_access_op(s3.ctl.op)),
+    .park_op(s3.ctl.op),
     .park_sf_state(sf_new.way[s3_lookup.sf_way].state),
     .park_from_wbb(trk_entry[s3.trk].from_wbb),
     .unpin_valid(unpin_valid),
