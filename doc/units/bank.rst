@@ -456,7 +456,9 @@ by that wake. These park:
 * device reads that miss, and device writes that miss or hit a line held S.
 
 A fill, a host eviction, a probe and a device hit on an E or M line never
-park. An op that meets a transaction in flight on its line waits for that
+park. A host request that parks in its replay entry gives up a filter way
+kept for it by an eviction, and evicts again after the wake if it still
+needs one. An op that meets a transaction in flight on its line waits for that
 tracker first and decides again when it is freed, so requests behind a miss
 that started before the fence drain with it.
 
@@ -536,8 +538,9 @@ indices are the ones the full match vectors, corrected in S3, would give.
 bits, and that every entry parked in the cycle of a wake is ready in the next
 cycle. ``akm_bank_pipe_chk`` also checks that a GO_S or GO_E, which lists
 the host in the filter, is only given with a known host bias, that a parked
-tracker never issues a fill or a snoop and is released by the next wake, and
-that a parked op holds no tracker, filter lock, buffer claim or pin.
+tracker never issues a fill or a snoop and is released by the next wake,
+that a parked op holds no tracker, filter lock, buffer claim or pin, and that
+the kind registered with the retry candidate is still its tracker's kind.
 ``akm_bank_fair_chk`` checks the per-tenant counts of marked entries
 against the marks, that only a tenant with marked entries is held, and that
 no sleeping entry is issued.
@@ -621,6 +624,12 @@ model and pulses the wake.
    * - ``flip_reset``
      - resets a few cycles into a flip under traffic, then a read-back of
        every line
+   * - ``flip_bias_error``
+     - a failed ``bias_only`` read of a buffered line answered with GO_ERR
+       and FILL_ERR, and the buffer entry written back after it
+   * - ``flip_park_reserved``
+     - a host request that parks under the fence after evicting a filter
+       entry for itself, completing after a flip each way
    * - ``flip_park_overflow``
      - more fenced device misses than the replay queue holds, with the
        flip's probes loaded past them under ``probe_only``

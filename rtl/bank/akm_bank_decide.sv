@@ -43,8 +43,7 @@ module akm_bank_decide
     input logic       data_busy,
     input logic [1:0] data_busy_group,
 
-    // Bias flips: the fence named this op's page in S2, and the bank's flip
-    // request register is taken
+    // Fence match from S2, and a taken flip request register
     input logic fenced,
     input logic flip_req_busy,
 
@@ -116,6 +115,7 @@ module akm_bank_decide
   logic hit_bias_known;
   logic hit_bias_dev;
   logic fence_park;
+  logic release_reservation;
   logic flip_dev;
 
   assign way_probe = is_way_probe_op(op.ctl.op);
@@ -232,6 +232,7 @@ module akm_bank_decide
     probe_done_now = 1'b0;
     flip_ask = 1'b0;
     park_trk = 1'b0;
+    release_reservation = 1'b0;
     new_trk = '0;
     new_trk.op = op.ctl.op;
     new_trk.src = op.ctl.src;
@@ -399,8 +400,9 @@ module akm_bank_decide
             // Parked in the replay entry until the flip's wake. An op that
             // meets a transaction on its line waits for it first, so reads
             // behind a miss that started before the fence drain with it.
-            wait_now  = 1'b1;
+            wait_now = 1'b1;
             wait_kind = WAIT_FLIP;
+            release_reservation = host_access;
 
           end else if (trk_hit) begin
             // Fill of our own miss
@@ -423,8 +425,8 @@ module akm_bank_decide
                 end
               endcase
             end else if (host_access && trk.bias_dev) begin
-              // Device-biased page: the tracker gives up its filter slot and
-              // pin and keeps the request until the flip's wake
+              // On a device-biased page the tracker gives up its filter slot
+              // and pin and keeps the request until the flip's wake
               done = 1'b1;
               park_trk = 1'b1;
               trk_update_valid = 1'b1;
@@ -498,8 +500,8 @@ module akm_bank_decide
             end
 
           end else if (host_access && hit && !hit_bias_known) begin
-            // Bias unknown: the line leaves the bank, a dirty one through
-            // the buffer, and the request comes back as a miss to learn it
+            // With its bias unknown the line leaves the bank, a dirty one
+            // through the buffer, and the request comes back as a miss
             wait_now = 1'b1;
             if (!tag_cur.way[hit_way].dirty) begin
               wait_ready = 1'b1;
@@ -516,9 +518,10 @@ module akm_bank_decide
             end
 
           end else if (host_access && hit_bias_dev) begin
-            // Device-biased page: ask for a flip to host bias and park
+            // Ask for a flip to host bias and park
             wait_now = 1'b1;
             wait_kind = WAIT_FLIP;
+            release_reservation = 1'b1;
             flip_ask = !flip_req_busy;
             fault_valid = !op.bias_logged;
             fault.kind = FLT_HOST_BIAS;
@@ -790,6 +793,14 @@ module akm_bank_decide
             new_trk.bias_only = host_access && (wbb_hit[0] || (op.ctl.op == OP_H_WRLINE && &be));
             pin_valid = wbb_hit[0];
             payload_save = 1'b1;
+          end
+
+          // A filter way kept for a parked host request is given up, so a
+          // device write cannot snoop the host for it while the page flips.
+          // With no tracker on the line, a locked way in HOST_NONE is such
+          // a reservation.
+          if (release_reservation && sf_hit && sf_state == HOST_NONE) begin
+            sf_new.way[sf_way].lock = 1'b0;
           end
 
           // A parked host request that went again frees its tracker here
