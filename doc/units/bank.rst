@@ -141,8 +141,8 @@ miss to a bank holds its port heads for that bank until the limit is raised.
    * - beside the aggressor
      - 0.731
      - 199.4
-   * - beside the aggressor, without the hold (the bank and crossbar before
-       this change)
+   * - beside the aggressor, without the hold (the same test on a copy with
+       the bank RTL from before the hold, so no tenant is ever held)
      - 0.006
      - 862.8
 
