@@ -239,11 +239,13 @@ charge port, and are never refunded, even when the flip finds nothing to do.
 The hold check is a registered compare of the flip's page against every busy
 slot, so it is trusted from the second cycle after the request was taken. A
 start blocks every promotion and demotion in its own cycle and, like any
-start, in the next cycle. From the cycle after the start until the flip
-ends, no promotion or demotion of the page starts: a candidate head with
-that page is not eligible and stays in its queue, and a CLOCK-hand offer of
-that page is not accepted. A promotion or demotion that holds the page first
-makes the flip wait, so each side waits for the other and both complete.
+start, in the next cycle. While a flip waits or runs, no new promotion or
+demotion of its page starts: a candidate head with that page is not eligible
+and stays in its queue, and a CLOCK-hand offer of that page is not accepted.
+A promotion or demotion that already holds the page makes the flip wait, so
+each side waits for the other and both complete. Blocking new copies of the
+page while the flip waits keeps a run of promotions and demotions of one page
+from holding the flip off for ever.
 
 .. list-table:: Flip states
    :header-rows: 1

@@ -57,6 +57,7 @@ module akm_mig
   logic [NUM_BANKS-1:0] flip_req_ready;
   logic fence_valid;
   logic flip_wake;
+  logic flip_busy;
   logic flip_hold;
   logic [PAGE_W-1:0] flip_page;
   logic wake_delay;
@@ -372,6 +373,7 @@ module akm_mig
       .alloc_last(alloc_last),
       .tokens_ok(tokens_ok),
       .start(flip_start),
+      .busy(flip_busy),
       .hold(flip_hold),
       .page(flip_page),
       .tenant(flip_tenant),
@@ -447,10 +449,11 @@ module akm_mig
         end
         // One promotion per tenant waits for its frame at a time, so a frame
         // offered to the tenant is still free for it when the take is made.
-        // A head whose page is under a flip stays queued until the flip ends.
+        // A head whose page has a flip waiting or running stays queued until
+        // the flip ends, so a stream of copies cannot keep the flip out.
         head_ready = cand.head_valid[tenant] && cfg.cfg.promote_enable &&
             (count < COUNT_W'(TENANT_CAP)) && tokens_ok[tenant] && !before_frame &&
-            promote_slot_free && !(flip_hold && (cand.head_page[tenant] == flip_page));
+            promote_slot_free && !(flip_busy && (cand.head_page[tenant] == flip_page));
         under_cap[tenant] <= (count < COUNT_W'(TENANT_CAP));
         taking[tenant] <= waits_frame;
         eligible[tenant] <= head_ready && frame.avail[tenant];
@@ -496,7 +499,7 @@ module akm_mig
   // back, and a flip goes first
   assign frame.demote_ready = cfg.cfg.demote_enable && !slot_busy[MIG_DEMOTE_SLOT] &&
       !alloc_last && !flip_start && tokens_ok[frame.demote_tenant] &&
-      under_cap[frame.demote_tenant] && !(flip_hold && (frame.demote_page == flip_page));
+      under_cap[frame.demote_tenant] && !(flip_busy && (frame.demote_page == flip_page));
   assign demote_take = frame.demote_valid && frame.demote_ready;
 
   // Candidates the allocator gave up on

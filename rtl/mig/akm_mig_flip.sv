@@ -31,6 +31,7 @@ module akm_mig_flip
     input  logic                                           alloc_last,
     input  logic             [NUM_TENANTS-1:0]             tokens_ok,
     output logic                                           start,
+    output logic                                           busy,
     output logic                                           hold,
     output logic             [     PAGE_W-1:0]             page,
     output logic             [   TENANT_W-1:0]             tenant,
@@ -126,7 +127,8 @@ module akm_mig_flip
 
   assign start = (state == FLIP_WAIT) && checked && !held && tokens_ok[tenant] && !alloc_last;
 
-  assign hold = (state != FLIP_IDLE) && (state != FLIP_WAIT);
+  assign busy = (state != FLIP_IDLE);
+  assign hold = busy && (state != FLIP_WAIT);
   assign shot = (state == FLIP_SHOOT) && shoot_grant;
   assign fence_valid = rst_n && hold && !shot && (state != FLIP_END);
   assign wake = rst_n && (shot || (state == FLIP_END));

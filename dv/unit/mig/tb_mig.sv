@@ -1303,7 +1303,7 @@ module tb_mig;
 
   function automatic bit flips_idle();
     bit idle;
-    idle = !flip_running && !cmd_want && !dut.flip_hold && !drain_pending;
+    idle = !flip_running && !cmd_want && !dut.flip_busy && !drain_pending;
     for (int bank = 0; bank < LANES; bank++) begin
       idle &= !bank_want[bank] && !bank_req_valid[bank];
     end
@@ -2396,8 +2396,9 @@ module tb_mig;
       end
     end
     wait_idle(60000);
-    $display("flip random: %0d flips (%0d changed, %0d unchanged), %0d merges, %0d commits",
-             flips_ended, flips_changed, flips_unchanged, merges, commits);
+    $display(
+        "flip random: %0d flips (%0d changed, %0d unchanged, %0d failed), %0d merges, %0d commits",
+        flips_ended, flips_changed, flips_unchanged, flip_faults, merges, commits);
     if (flips_changed < 10 || flips_unchanged == 0 || commits < 5) begin
       $display("ERROR too few flips or commits in the random run");
       errors++;
@@ -2407,11 +2408,71 @@ module tb_mig;
     expect_drops = -1;
   endtask
 
+  // Each flip test runs in a process of its own, because the C++ compiler
+  // slows down sharply on one very long coroutine
+  int flip_test;
+  bit flip_test_done;
+
+  task automatic run_flip_test(input int index);
+    flip_test = index;
+    wait (flip_test_done);
+  endtask
+
+  initial begin
+    wait (flip_test == 1);
+    test_flip_soft();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 2);
+    test_flip_unchanged();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 3);
+    test_flip_merge();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 4);
+    test_flip_promote();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 5);
+    test_flip_table_error();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 6);
+    test_flip_tokens();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 7);
+    test_flip_reset();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 8);
+    test_flip_random();
+    flip_test_done = 1'b1;
+  end
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
     expect_flip_faults = 0;
     cmd_finished = 1'b1;
+    flip_test = 0;
+    flip_test_done = 1'b0;
     errors = 0;
     next_id = 0;
     cycle_limit = 400000;
@@ -2462,14 +2523,14 @@ module tb_mig;
       "demote_while_promote_queued": test_demote_while_promote_queued();
       "reset": test_reset();
       "random": test_random();
-      "flip_soft": test_flip_soft();
-      "flip_unchanged": test_flip_unchanged();
-      "flip_merge": test_flip_merge();
-      "flip_promote": test_flip_promote();
-      "flip_table_error": test_flip_table_error();
-      "flip_tokens": test_flip_tokens();
-      "flip_reset": test_flip_reset();
-      "flip_random": test_flip_random();
+      "flip_soft": run_flip_test(1);
+      "flip_unchanged": run_flip_test(2);
+      "flip_merge": run_flip_test(3);
+      "flip_promote": run_flip_test(4);
+      "flip_table_error": run_flip_test(5);
+      "flip_tokens": run_flip_test(6);
+      "flip_reset": run_flip_test(7);
+      "flip_random": run_flip_test(8);
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
