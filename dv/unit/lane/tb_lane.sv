@@ -1591,6 +1591,9 @@ module tb_lane;
       "mig_routing": test_mig_routing();
       "mig_park_wake": test_mig_park_wake();
       "mig_epoch": test_mig_epoch();
+      // Seeds of mig_epoch on which a parked write is looked up again later
+      // than the wake deadline
+      "mig_epoch_wake": test_mig_epoch();
       "mig_reset": test_mig_reset();
       "bias_only": test_bias_only();
       default: begin
