@@ -146,18 +146,21 @@ every walker has finished and every bank has returned as many ``probe_done``
 pulses as it took probes of the drain.
 
 Flushes and drains share the engine and run one at a time in the order they
-were asked for. The engine is idle between them, and then takes, in this
-order:
+were asked for. A START that finds the engine busy with a drain is not
+ignored. It latches its range at once (``cfg.flush_lo`` and ``cfg.flush_hi``
+change), sets FLUSH_BUSY and waits, and a further START is ignored as usual.
+The waiting flush remembers whether another drain was already waiting when
+its START came. When the engine goes idle it takes, in this order:
 
-#. a flush whose START arrived while a drain was running or being taken,
+#. a waiting flush with no older drain,
 #. a waiting drain (``drain_ready`` is high only here),
 #. a flush whose START arrives in this cycle.
 
-A START that finds the engine busy with a drain is therefore not ignored. It
-latches its range at once (``cfg.flush_lo`` and ``cfg.flush_hi`` change), sets
-FLUSH_BUSY and waits, and a further START is ignored as usual. A drain and a
-START in the same idle cycle run the drain first. FLUSH_BUSY and FLUSH_DONE
-belong to flushes alone, so a drain never shows in STATUS or INT_STATUS.
+A drain and a START in the same idle cycle therefore run the drain first.
+For example, a START during a flip's drain runs right after that drain, and a
+drain asked for after the START waits for the flush. FLUSH_BUSY and
+FLUSH_DONE belong to flushes alone, so a drain never shows in STATUS or
+INT_STATUS.
 
 =================================  ========================================
 Structure                          Size
@@ -239,7 +242,8 @@ flip_drain         24 drains with random pages (page 0 and the last page
 drain_after_flush  a drain asked for while a line or way flush runs is taken
                    only after FLUSH_DONE, and both sets of probes are exact
 flush_after_drain  a START during a drain sets FLUSH_BUSY and latches its
-                   range, a second START is ignored, the flush probes start
-                   after ``drain_done``, and a drain asked for as the first
-                   one ends goes behind the waiting flush
+                   range, a second START is ignored, and the flush probes
+                   start after ``drain_done``. A second drain asked for
+                   after the START runs after the flush, and one asked for
+                   before it runs ahead of it
 =================  ============================================================

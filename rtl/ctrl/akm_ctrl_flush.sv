@@ -50,6 +50,8 @@ module akm_ctrl_flush
 
   flush_state_e state;
   logic flush_pending;
+  logic flush_behind_drain;
+  logic flush_first;
   logic start_now;
   logic draining;
   logic to_device_q;
@@ -70,9 +72,11 @@ module akm_ctrl_flush
   logic empty_range;
 
   // A START that finds a drain running, or one being taken, waits in
-  // flush_pending, and a drain waits while a flush is pending or running
+  // flush_pending. It goes ahead of a drain that is asked for later, but
+  // behind one that was already waiting when the START came.
   assign busy = flush_pending || ((state != FLUSH_IDLE) && !draining);
-  assign drain_ready = (state == FLUSH_IDLE) && !flush_pending;
+  assign flush_first = flush_pending && !(flush_behind_drain && drain_valid);
+  assign drain_ready = (state == FLUSH_IDLE) && !flush_first;
   assign start_now = start && !busy && (state == FLUSH_IDLE) && !drain_valid;
   assign last_quad = walk_hi[LINE_ADDR_W-1:BANK_W];
 
@@ -92,6 +96,7 @@ module akm_ctrl_flush
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_pending <= 1'b0;
+      flush_behind_drain <= 1'b0;
       invalidate_q <= 1'b0;
       range_lo <= '0;
       range_hi <= '0;
@@ -103,8 +108,12 @@ module akm_ctrl_flush
       end
       if (start && !busy && !start_now) begin
         flush_pending <= 1'b1;
-      end else if (state == FLUSH_IDLE) begin
+        flush_behind_drain <= drain_valid && !drain_ready;
+      end else if ((state == FLUSH_IDLE) && flush_first) begin
         flush_pending <= 1'b0;
+        flush_behind_drain <= 1'b0;
+      end else if ((state == FLUSH_IDLE) && drain_valid) begin
+        flush_behind_drain <= 1'b0;
       end
     end
   end
@@ -128,7 +137,7 @@ module akm_ctrl_flush
       launch <= 1'b0;
       case (state)
         FLUSH_IDLE: begin
-          if (flush_pending) begin
+          if (flush_first) begin
             state <= FLUSH_MEASURE_LOW;
             draining <= 1'b0;
             walk_lo <= range_lo;

@@ -1805,9 +1805,9 @@ module tb_ctrl;
       start_drain(page, to_device);
       wait_flush($sformatf("flush %0d ahead of a drain", round));
       wait_drain(target, $sformatf("drain %0d behind a flush", round));
-      // The drain is taken in the cycle after the engine goes idle, FLUSH_DONE
-      // a cycle later and irq a cycle after that; the monitors may read the
-      // cycle count before or after it steps
+      // The drain is taken in the cycle after the engine goes idle, and irq
+      // rises two cycles later. Allow one more, because the monitors may read
+      // the cycle count before or after it steps.
       require(drain_taken_cycle + 3 >= irq_rise_cycle, "drain taken before the flush ended");
       require(drain_taken_cycle > last_flush_probe_cycle, "flush probe after the drain was taken");
       require(first_flip_probe_cycle > first_flush_probe_cycle, "drain probes ahead of the flush");
@@ -1817,35 +1817,48 @@ module tb_ctrl;
     end
   endtask
 
+  // In rounds of kind 1 a second drain is asked for after the START, while
+  // the first drain still runs, and must wait behind the flush. In rounds of
+  // kind 2 it is asked for before the START and must run ahead of it.
   task automatic test_flush_after_drain();
     logic [31:0] status;
     apb_write(ADDR_INT_ENABLE, 32'h2);
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < 9; round++) begin
       logic [31:0] lo;
       logic [31:0] hi;
       logic [PAGE_W-1:0] page;
       logic [PAGE_W-1:0] second_page;
       bit to_device;
+      int unsigned kind;
+      int unsigned first_target;
+      kind = round % 3;
       randomize_banks();
       done_min_delay = 20;
       done_max_delay = 80;
       clear_probe_logs();
       lo = $urandom;
       hi = lo + $urandom_range(300);
-      if (round == 5) begin
+      if (round == 8) begin
         hi = lo + LINE_LIMIT + 1;
       end
       page = PAGE_W'({$urandom, $urandom});
       second_page = page + 1'b1;
       to_device = 1'($urandom);
+      first_target = drains_done + 1;
       start_drain(page, to_device);
       while (drains_taken == drains_done) begin
         run(1);
       end
+      if (kind == 2) begin
+        start_drain(second_page, !to_device);
+      end
       apb_write(ADDR_FLUSH_LO, lo);
       apb_write(ADDR_FLUSH_HI, hi);
       apb_write(ADDR_FLUSH_CMD, {30'b0, round[0], 1'b1});
-      require(drains_taken != drains_done, "drain ended before the flush was started");
+      require(drains_done < first_target, "drain ended before the flush was started");
+      if (kind == 1) begin
+        start_drain(second_page, !to_device);
+      end
       apb_read(ADDR_STATUS, status);
       require(status[4] == 1'b1, "FLUSH_BUSY low for a flush waiting on a drain");
       require(cfg_if.cfg.flush_lo == lo && cfg_if.cfg.flush_hi == hi,
@@ -1856,24 +1869,30 @@ module tb_ctrl;
       apb_write(ADDR_FLUSH_CMD, {30'b0, !round[0], 1'b1});
       require(cfg_if.cfg.flush_lo == lo, "START of a waiting flush not ignored");
 
-      // A drain asked for in the cycle the first one ends goes behind the flush
-      if (round[1]) begin
-        wait_drain(drains_taken, $sformatf("first drain %0d", round));
-        start_drain(second_page, !to_device);
-      end
       wait_flush($sformatf("flush %0d behind a drain", round));
-      require(first_flush_probe_cycle > drain_done_cycle, "flush probe before the drain ended");
-      if (round[1]) begin
-        wait_drain(drains_done + 1, $sformatf("second drain %0d", round));
+      wait_drain(first_target + ((kind == 0) ? 0 : 1), $sformatf("drains of round %0d", round));
+      require(first_flush_probe_cycle > first_flip_probe_cycle,
+              "flush probe before the first drain");
+      if (kind == 1) begin
+        // Taken in the cycle after the engine goes idle, irq two cycles later,
+        // and one more for the order in which the monitors read the count
         require(drain_taken_cycle + 3 >= irq_rise_cycle,
                 "second drain ran ahead of the waiting flush");
         require(drain_taken_cycle > last_flush_probe_cycle,
                 "flush probe after the second drain was taken");
+      end else if (kind == 2) begin
+        require(first_flush_probe_cycle > drain_done_cycle,
+                "waiting flush ran ahead of a drain asked for before it");
+      end else begin
+        require(first_flush_probe_cycle > drain_done_cycle, "flush probe before the drain ended");
       end
       split_flip_probes();
       check_probes(lo, hi, round[0], $sformatf("flush %0d behind a drain", round));
-      if (!round[1]) begin
+      if (kind == 0) begin
         check_drain_probes(page, to_device, $sformatf("drain %0d ahead of a flush", round));
+      end else begin
+        require(flip_log[0].size() + flip_log[1].size() + flip_log[2].size()
+                + flip_log[3].size() == 2 * LINES_PER_PAGE, "two drains not 128 probes");
       end
     end
   endtask
