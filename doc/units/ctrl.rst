@@ -216,7 +216,9 @@ flush_way          one line more than the cache, whole range invalidate
 flush_stall        one bank stalled during a line walk and a way walk
 reset              reset in mid-flush with faults, counters and tiering events
                    running, a flip command open and a drain waiting, a read
-                   in the first cycle after reset, then a flush and a drain
+                   in the first cycle after reset, then a flush and a drain,
+                   then a reset with a drain's probes out and a new drain
+                   offered in the first cycle after it
 tier_counters      random tiering events with both drop sources in one cycle,
                    writes, carries into bit 16 and the wrap at 2^32
 tier_regs          ALLOC_STATUS against the allocator's status, tiering

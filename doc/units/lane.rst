@@ -303,8 +303,11 @@ testbench, and expected routes, ports and data from the address map.
 
 In the lane tests ``routing``, ``errors`` and ``bias_race``, 10% to 15% of
 the reads are bias-only, and one run each of ``mig_routing``,
-``mig_park_wake``, ``mig_epoch`` and ``random`` makes 10% of its reads
-bias-only (``+BIAS_ONLY_PERCENT=10``), which must answer at least one. The monitor fails a bias-only read that is looked
+``mig_park_wake``, ``mig_epoch``, ``random``, ``reset`` and ``mig_reset``
+makes 10% of its reads bias-only (``+BIAS_ONLY_PERCENT=10``), which must
+answer at least one. In the two reset runs the resets land in traffic that
+mixes bias-only reads in, though no run checks that one is in flight at the
+moment of a reset. The monitor fails a bias-only read that is looked
 up in the migration engine, that causes any memory request, or whose answer
 has the wrong ``write``, ``err`` or bias, and the exact counts of hotness,
 accessed and bad-frame reports leave no room for a report from one.

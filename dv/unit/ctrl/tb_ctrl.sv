@@ -1608,6 +1608,27 @@ module tb_ctrl;
     wait_drain(1, "drain after reset");
     split_flip_probes();
     check_drain_probes(26'h3FF_0001, 1'b0, "drain after reset");
+
+    // Reset with a drain's probes out, then a drain from the first cycle
+    done_min_delay = 30;
+    done_max_delay = 90;
+    start_drain(26'h0AB_CDEF, 1'b1);
+    while (open_flip_probes == 0) begin
+      run(1);
+    end
+    run(5);
+    require(drains_done == 1 && open_flip_probes != 0, "drain not running at the reset");
+    apply_reset(2);
+    clear_probe_logs();
+    #1;
+    drain_page_drive <= 26'h155_5555;
+    drain_to_device_drive <= 1'b1;
+    drain_valid_drive <= 1'b1;
+    wait_drain(2, "drain offered in the first cycle after reset");
+    run(200);
+    require(drains_done == 2, "drain_done from the drain cut by the reset");
+    split_flip_probes();
+    check_drain_probes(26'h155_5555, 1'b1, "drain offered in the first cycle after reset");
   endtask
 
   // Software flips: read-back, the command handshake, START while busy, and
