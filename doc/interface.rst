@@ -1150,7 +1150,10 @@ on under the new bias.
 
 A host request to a device-biased page logs ``HOST_BIAS`` with its tenant and
 line, starts a flip to host bias charged to its tenant, and is answered once
-the flip has ended. A memory error on the flip's table read or write logs
+the flip has ended. Each host request logs ``HOST_BIAS`` once, even when it
+asks for a flip again. A host request that reaches its bank while a flip of
+its page runs waits, goes on under the bias that the flip leaves, and logs
+``HOST_BIAS`` only if that bias is device. A memory error on the flip's table read or write logs
 ``FLIP_ERR``, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
 software flip. A host request whose flip failed asks again.
 
