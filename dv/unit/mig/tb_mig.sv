@@ -1035,6 +1035,8 @@ module tb_mig;
   int unsigned flip_writes;
   longint fence_rise[$];
   longint flip_end_cycle[$];
+  longint flip_wait_total;
+  longint flip_wait_max;
   bit fence_was;
 
   function automatic bit table_bias(input bit [25:0] page);
@@ -1187,6 +1189,10 @@ module tb_mig;
         end else begin
           flip_fenced = 1'b1;
           flip_bias_at_start = table_bias(flip_reqs[0].page);
+          flip_wait_total += cycle - flip_reqs[0].accepted;
+          if (cycle - flip_reqs[0].accepted > flip_wait_max) begin
+            flip_wait_max = cycle - flip_reqs[0].accepted;
+          end
         end
       end
       if (wake_now && (fence_now || !fence_was)) begin
@@ -2352,7 +2358,7 @@ module tb_mig;
     min_latency = 5;
     max_latency = 150;
     stall_percent = 30;
-    traffic_percent = 50;
+    traffic_percent = 30;
     drain_min_latency = 10;
     drain_max_latency = 300;
     for (int index = 0; index < 10; index++) begin
@@ -2363,26 +2369,29 @@ module tb_mig;
     end
     traffic_pages = pages;
     traffic_on = 1'b1;
-    stop = cycle + 30000;
+    stop = cycle + 60000;
     while (cycle < stop) begin
       @(posedge clk);
-      if ($urandom_range(999) < 30) begin
+      if ($urandom_range(999) < 10) begin
         int tenant;
         tenant = $urandom_range(NUM_TENANTS - 1);
         if (cand_queue[tenant].size() < CANDIDATES_PER_TENANT) begin
           push_candidate(tenant, pages[$urandom_range(pages.size()-1)]);
         end
       end
-      if ($urandom_range(999) < 10 && demote_frames.size() == 0) begin
+      if ($urandom_range(999) < 5 && demote_frames.size() == 0) begin
         bit [25:0] page;
         page = pages[$urandom_range(pages.size()-1)];
         if (home[page].in_hbm && owner_tenant.exists(home[page].frame)) begin
           offer_demotion(home[page].frame, page, owner_tenant[home[page].frame]);
         end
       end
-      if ($urandom_range(999) < 8 && !cmd_want && cmd_finished) begin
-        soft_flip(pages[$urandom_range(pages.size()-1)], $urandom_range(1), $urandom_range(
-                  NUM_TENANTS - 1));
+      // Most software flips ask for the other side, so that they change the page
+      if ($urandom_range(999) < 25 && !cmd_want && cmd_finished) begin
+        bit [25:0] page;
+        page = pages[$urandom_range(pages.size()-1)];
+        soft_flip(page, ($urandom_range(3) == 0) ? table_bias(page) : !table_bias(page),
+                  $urandom_range(NUM_TENANTS - 1));
       end
       if ($urandom_range(999) < 8) begin
         int bank;
@@ -2391,7 +2400,7 @@ module tb_mig;
           bank_flip(bank, pages[$urandom_range(pages.size()-1)], $urandom_range(NUM_TENANTS - 1));
         end
       end
-      if (cycle == stop - 20000) begin
+      if (cycle == stop - 40000) begin
         table_write_fail_once = 1'b1;
       end
     end
@@ -2399,7 +2408,9 @@ module tb_mig;
     $display(
         "flip random: %0d flips (%0d changed, %0d unchanged, %0d failed), %0d merges, %0d commits",
         flips_ended, flips_changed, flips_unchanged, flip_faults, merges, commits);
-    if (flips_changed < 10 || flips_unchanged == 0 || commits < 5) begin
+    $display("flip random: %0d cycles from a request to its start on average, %0d at most",
+             flip_wait_total / longint'((flips_started != 0) ? flips_started : 1), flip_wait_max);
+    if (flips_changed < 20 || flips_unchanged == 0 || merges == 0 || commits < 5) begin
       $display("ERROR too few flips or commits in the random run");
       errors++;
     end
@@ -2471,6 +2482,8 @@ module tb_mig;
     cycle = 0;
     expect_flip_faults = 0;
     cmd_finished = 1'b1;
+    flip_wait_total = 0;
+    flip_wait_max = 0;
     flip_test = 0;
     flip_test_done = 1'b0;
     errors = 0;
