@@ -527,6 +527,8 @@ flip's tenant and no other start.
      - software and bank flips of random pages and directions among
        candidates, demotions, lane traffic and a table write error
 
-All 19 runs of ``tests.txt`` pass with the bound checkers on
-(``make test SUITE=dv/unit/mig``). The build of this testbench takes about
+All 29 runs of ``tests.txt`` pass with the bound checkers on
+(``make test SUITE=dv/unit/mig``). In ``flip_random`` seeds 28 and 29 ended
+146 and 127 flips (47 and 38 of them changed the bias, one failed on the
+injected table write error), with 31 and 21 merges. The build of this testbench takes about
 15 minutes on a loaded machine, and the runs take a few seconds.
