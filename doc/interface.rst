@@ -621,7 +621,8 @@ accesses, so the memory may return reads in any order. ``RREADY`` and
 
 The block never leaves the order of two accesses to one memory line to the
 memory. At most one access per memory line is in flight from the banks, and
-the remap unit keeps at most one per table line. There is one exception: a
+the remap unit keeps at most one per table line, the frame allocator's reads
+of the remap table included. There is one exception: a
 copy read still in memory when its page operation aborts is answered later
 and its data dropped, so a lane write to the same source line may be in
 flight with it, and either order is allowed.
@@ -1155,8 +1156,12 @@ on under the new bias.
 
 A host request to a device-biased page logs ``HOST_BIAS`` with its tenant and
 line, starts a flip to host bias charged to its tenant, and is answered once
-the flip has ended. A memory error on the flip's table read or write logs
-``FLIP_ERR`` with the flip's tenant and the first line of the page, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
+the flip has ended. Each host request logs ``HOST_BIAS`` once, even when it
+asks for a flip again. A host request that reaches its bank while a flip of
+its page runs waits, goes on under the bias that the flip leaves, and logs
+``HOST_BIAS`` only if that bias is device. A memory error on the flip's table
+read or write logs ``FLIP_ERR`` with the flip's tenant and the first line of
+the page, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
 software flip. A host request whose flip failed asks again.
 
 Device-biased pages never get snoop-filter entries, so no snoop is ever sent

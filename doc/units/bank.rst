@@ -87,6 +87,73 @@ the flush range in flops, so the victim choice and the quota check start from
 a register. A register write reaches the pipeline one cycle later than it
 reaches the bank's port.
 
+Tenant hold
+-----------
+
+A request that waits for an MSHR (its tenant is at MSHR_MAX, or above
+MSHR_MIN with the shared pool empty) keeps a replay entry, and the bank takes
+a new request only while 32 entries are free. Without a limit, one tenant
+streaming misses into a bank would fill those entries and close the bank's
+input to every tenant until its own fills returned. ``akm_bank_fair`` keeps
+that from happening with a per-tenant hold to the crossbar
+(``akm_bank_hold_if``, port ``hold``).
+
+S3 marks a replay entry when it goes back to wait for a resource while its
+tenant could not take an MSHR and a write-back buffer claim would have
+succeeded, and clears the mark when the entry decides again. A wait that
+might be for the buffer alone stays unmarked and replays on every freed
+resource as before, so a full buffer turns the hold off rather than leaving
+an entry asleep for the wrong resource. The bank counts the marked entries per tenant and in all, and
+registers the hold bits from the counts. Tenant ``t`` is held while it has a
+marked entry and either holds 8 of them (a quarter of the 32 entries that
+are not kept for probes) or all tenants together hold 16. The crossbar then
+skips port heads of held tenants, so only that tenant's own (port, bank)
+queues stop. A tenant below its minimum never gets a mark, because the
+reservation rule always gives it an MSHR, and with at most 16 marked entries
+plus the few requests already past the crossbar, every other tenant still
+finds room in the queue.
+
+A marked entry also sleeps. It is woken by a freed tracker like any resource
+wait, but the replay queue only issues it once its tenant could take an MSHR
+by the reservation rule, and only one marked entry per tenant is in the
+pipeline at a time. Without this, every freed tracker would replay every
+waiting miss of the tenant at two slots each, which costs the other tenants
+more than the hold saves. The registered copy of the rule can be up to two
+cycles old. A stale yes costs one replay that waits again, and a stale no
+only delays the entry by a cycle or two.
+
+The hold cannot deadlock. A marked entry waits only for a tracker to be
+freed, and trackers are freed in bounded time (fills return, the host answers
+snoops and sends GoAck), so the tenant's count falls and its hold drops.
+Host and probe requests are never held, so they never wait behind a held
+head. Note that a tenant with MSHR_MAX 0 can never take an MSHR, so its first
+miss to a bank holds its port heads for that bank until the limit is raised.
+
+.. list-table:: Measured by ``make test SUITE=dv/unit/bank TESTS=tenant_hold``
+   :header-rows: 1
+
+   * - victim reads to held lines
+     - per cycle
+     - victim miss latency (cycles)
+   * - victim alone
+     - 0.831
+     - 195.0
+   * - beside the aggressor
+     - 0.731
+     - 199.4
+   * - beside the aggressor, without the hold (the same test on a copy with
+       the bank RTL from before the hold, so no tenant is ever held)
+     - 0.006
+     - 862.8
+
+In ``tenant_hold`` the aggressor (MSHR_MAX 4) keeps three port queues full of
+read misses to one bank, and the victim (MSHR_MIN 8) reads from the fourth
+port, one read in eight a miss. The aggressor's own served misses take about
+13% of the pipeline slots (first pass, replay and fill), so the test asks the
+victim for 95% of its rate alone in the slots that are left, and for its miss
+latency to rise by at most 15%. The testbench offers requests as the crossbar
+does, round-robin over four port queues and skipping a held head.
+
 Data array
 ----------
 
@@ -143,14 +210,40 @@ from the filled line, and merged writes are applied in arrival order.
    * - wait
      - woken by
    * - tracker
-     - that tracker being freed
+     - that tracker being freed or parked
    * - resource
      - any tracker freed, any buffer entry freed or written
    * - previous
      - the entry before it issuing or leaving
+   * - flip
+     - the next ``flip.wake``, or the wake of the cycle it parks in
    * - ready
      - nothing, it may issue at once (sub-bank conflict, buffered fill data
        now written)
+
+.. list-table:: Tracker kinds
+   :header-rows: 1
+
+   * - kind
+     - holds
+     - freed by
+   * - fill
+     - a miss and its payload until its data is in
+     - the pass that installs or answers
+   * - GO hold
+     - a host line granted GO_S or GO_E
+     - the GoAck
+   * - snoop
+     - a BISnpData or BISnpInv for a device request, a WrLine or a
+       ``OP_PRB_FLIP_DEV`` probe
+     - the snoop result
+   * - filter eviction
+     - a BISnpInv of a filter victim, kept for the request that evicted it
+     - the snoop result
+   * - parked
+     - a host request whose fill found its page device-biased, with its
+       payload and MSHR, not matched by any lookup
+     - its own new pass after the wake
 
 MSHRs, buffer and queues
 ------------------------
@@ -169,7 +262,8 @@ MSHRs, buffer and queues
      - no tenant can take them
    * - replay queue
      - 36
-     - 4 kept for probes; ``req.ready`` drops when the rest are taken
+     - 4 kept for probes, ``req.ready`` drops when the rest are taken, and
+       ``probe_only`` rises 2 entries earlier
    * - write-back buffer
      - 32
      - one entry per line, kept until the write's B
@@ -267,8 +361,8 @@ points were left to the bank:
   FLT_HOST_UNEXPECTED.
 * A fill error answers SLVERR (device) or GO_ERR (host) to the request that
   owns the fill. Requests merged behind it replay and miss again.
-* Page bias from the lane is not used. Every page is served as host-biased
-  (the bias flip is not built yet).
+* A host request learns its page's bias before the filter lists the host
+  (see page bias below), so a device-biased page never gets a filter entry.
 
 Faults
 ------
@@ -292,6 +386,9 @@ Every fault of a bank carries source ``4 + BANK_ID``.
        host listed as S, or dirty snoop data arrives for a snoop that had no
        buffer entry
      - of the message
+   * - HOST_BIAS
+     - a host request finds its page device-biased, once per request
+     - of the request
 
 The fault port takes one report per cycle and has no ready. All pipeline
 faults, FILL_ERR included, come from the S3 decision, which decides one op
@@ -314,6 +411,114 @@ of a dirty line claims a buffer entry and marks it, and ``stat.probe_done``
 pulses when that entry's B returns. Every other probe reports when it passes
 S3. A second flush of a line whose buffer entry is still marked waits.
 
+Page bias and flips
+-------------------
+
+Every tag entry keeps two bits beside its state, ``bias_known`` and
+``bias_dev``. Device requests never look at them. A host RdShared, RdOwn or
+WrLine uses the bias only when it is known and host.
+
+.. list-table:: Where the bias bits come from
+   :header-rows: 1
+
+   * - event
+     - bias bits of the installed or touched line
+   * - fill answered by the lane
+     - known, as the answer's ``bias_dev``
+   * - fill from a dirty host snoop answer
+     - known host, because the host held the line
+   * - device fill from the write-back buffer
+     - unknown
+   * - full-line device write that allocates
+     - unknown
+   * - ``OP_PRB_FLIP_DEV`` or ``OP_PRB_FLIP_HOST`` hitting the line
+     - known, device or host
+
+Every miss of a host request asks the lane. A fill from memory brings the
+bias with the data. A fill from the write-back buffer, and a full-line WrLine
+(which needs no data), send a ``bias_only`` read with the tracker's lane tag
+instead, and the tracker waits for its answer as well as for the buffer data.
+An error on that answer is handled like a fill error (GO_ERR and
+FILL_ERR). A host request that hits a line of unknown bias invalidates it,
+moving it to the buffer first when it is dirty, and comes straight back as a
+miss. For example, a host RdShared of a line that a device wrote whole
+writes the line back and gets its GO_S from the buffer after a ``bias_only``
+read.
+
+The migration engine raises the fence on ``akm_flip_if`` (port ``flip``).
+S2 compares the op's page against ``fence_page`` and registers the match,
+so an op decided one cycle after the fence rises is parked, and one decided
+in the cycle after it drops is not. A parked op waits in its replay entry
+with the flip wait, and an op that parks in the cycle of a wake is released
+by that wake. These park:
+
+* host RdShared, RdOwn and WrLine,
+* device reads that miss, and device writes that miss or hit a line held S.
+
+A fill, a host eviction, a probe and a device hit on an E or M line never
+park. A host request that parks in its replay entry gives up a filter way
+kept for it by an eviction, and evicts again after the wake if it still
+needs one. An op that meets a transaction in flight on its line waits for that
+tracker first and decides again when it is freed, so requests behind a miss
+that started before the fence drain with it.
+
+A host request whose hit line is known device-biased parks in its replay
+entry. A host request whose fill says device turns its tracker into a parked
+tracker. It unlocks its filter way, drops its buffer pin, wakes the requests
+that waited on the tracker and keeps the request and payload. After the wake
+the tracker offers the request to S0 as a new op, admitted like a request
+from ``req``, and that op frees the tracker in S3. Both kinds raise
+HOST_BIAS and ask for a flip when the bank's request register is empty. A
+request that finds the register taken parks without asking and asks again
+after its next pass. It raises HOST_BIAS only the first time, because the
+replay entry and the tracker keep a bit that says the request has logged.
+
+.. list-table:: Flip port (``akm_flip_if.bank``)
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``fence_valid``, ``fence_page``
+     - in
+     - the page under a flip (ops decided from the next cycle on park)
+   * - ``wake``
+     - in
+     - one-cycle pulse that releases every parked op of the bank
+   * - ``req_valid``, ``req_page``, ``req_tenant``
+     - out
+     - flip to host bias asked for by a host request, held until
+       ``req_ready``
+   * - ``req_ready``
+     - in
+     - the engine takes the request
+
+Parked ops keep their replay entries until the wake, and the wake needs the
+flip's probes, so the bank must never face a request at ``req`` that it
+cannot take. The bank registers ``probe_only`` (on ``akm_bank_hold_if``)
+high while the free replay entries, less the new requests in S1 to S3, are 6
+or fewer, and the crossbar then loads only probes. The crossbar sees the bit a
+cycle late, so it can still load one request after two more admissions,
+and the 2 entries above the probe reserve are kept for that request. A
+parked host request that goes again after a wake may not take them either.
+For example, of 40 device reads of a fenced page about 30 park, the rest wait
+in the crossbar, and the flip's probes use the free entries.
+
+Flip probes arrive on the probe source and may use the replay entries kept
+for probes. They stay out of the per-line chains, because a chain whose head
+is parked waits for the wake of the flip that sent the probe. A flip probe
+waits for an unparked tracker on its line like any other op. An
+``OP_PRB_FLIP_DEV`` whose line the filter lists takes an eviction tracker
+and sends BISnpInv, with a buffer entry claimed when the host holds the line
+exclusive. Its ``stat.probe_done`` pulses when the snoop result frees the
+tracker, after dirty data has gone to the buffer and the filter entry has
+been removed. Every other flip probe reports as it passes S3. Both kinds set
+the bias bits of a bank copy.
+
+A host request parked in its tracker no longer holds its place on the line.
+A device write that reaches the bank while it is parked is applied first,
+and the host request is served after it when it goes again.
+
 Checks and tests
 ----------------
 
@@ -330,7 +535,23 @@ was in the query cycle. ``akm_bank_fwd_chk`` checks that the S2 matches are
 one-hot and that the tracker and chain tail found through the registered
 indices are the ones the full match vectors, corrected in S3, would give.
 ``akm_replay_queue_chk`` checks the free-entry counter against the valid
-bits.
+bits, and that every entry parked in the cycle of a wake is ready in the next
+cycle. ``akm_bank_pipe_chk`` also checks that a GO_S or GO_E, which lists
+the host in the filter, is only given with a known host bias, that a parked
+tracker never issues a fill or a snoop and is released by the next wake,
+that a parked op holds no tracker, filter lock, buffer claim or pin, and that
+the kind registered with the retry candidate is still its tracker's kind.
+``akm_bank_fair_chk`` checks the per-tenant counts of marked entries
+against the marks, that only a tenant with marked entries is held, and that
+no sleeping entry is issued.
+
+The tenant limits are checked in ``akm_bank_pipe_chk``. A line is installed
+only in a way of its tenant's mask as it stood at the victim choice (a mask
+of 0 allows every way), every tenant's MSHR count equals the tenant trackers
+it holds, a tenant takes an MSHR only below MSHR_MAX and outside the other
+tenants' unused minimums, and a request of a tenant below both its minimum
+and its limit always finds an MSHR it may take, as long as the minimums add
+up to at most 128.
 
 ``dv/unit/bank_smoke`` runs one bank against a lane memory and a host
 stand-in. The constrained-random bank testbench is separate
@@ -365,10 +586,64 @@ stand-in. The constrained-random bank testbench is separate
        while a stray GoAck arrives every cycle, each fault reported exactly
        once
 
+The flip tests run in ``dv/unit/bank``, where a model of the migration
+engine takes the bank's flip requests, raises the fence, sends one flip
+probe per line of the page in the bank, writes the new bias into the lane
+model and pulses the wake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``flip_host_hit``
+     - host RdShared and RdOwn hitting device-biased bank copies, a flip
+       asked for by the bank, and hits without a memory read after it
+   * - ``flip_host_miss``
+     - host RdShared, RdOwn and partial and full-line WrLine misses to a
+       device-biased page parked in their trackers, two memory reads (or two
+       ``bias_only`` reads) each
+   * - ``flip_host_wbb``
+     - a miss filled from the write-back buffer on a device-biased page,
+       and host hits on dirty and clean lines of unknown bias
+   * - ``flip_park``
+     - device misses, a full-line write miss and a write to a shared line
+       parked under the fence until the wake, device hits on E and M lines
+       answered under it, and the host's shared copy snooped away
+   * - ``flip_probes``
+     - a flip to device bias with a dirty host copy written back, and the
+       flip back asked for by a host hit on the bank copy it marked
+   * - ``flip_park_full``
+     - fills held while reads of one line fill the replay queue, a host hit
+       that starts a flip, and every request completing once the fills
+       return
+   * - ``flip_random``
+     - device and host traffic on different lines of a few pages while
+       software flips run both ways and host requests ask for more, checked
+       against the reference model
+   * - ``flip_reset``
+     - resets a few cycles into a flip under traffic, then a read-back of
+       every line
+   * - ``flip_bias_error``
+     - a failed ``bias_only`` read of a buffered line answered with GO_ERR
+       and FILL_ERR, and the buffer entry written back after it
+   * - ``flip_park_reserved``
+     - a host request that parks under the fence after evicting a filter
+       entry for itself, completing after a flip each way
+   * - ``flip_park_overflow``
+     - more fenced device misses than the replay queue holds, with the
+       flip's probes loaded past them under ``probe_only``
+
 Known limits
 ------------
 
 * Partial writes, fills and replays take two pipeline slots.
+* The tenant hold counts only entries that wait for an MSHR. Requests chained
+  behind them on the same line wait as ``previous`` and are not counted, so a
+  tenant that sends many requests to the lines of its own waiting misses can
+  still fill the replay queue. No test covers this.
+* While the write-back buffer is full, MSHR waits are left unmarked and the
+  hold is off.
 * Setup is not met yet. After synthesis at the reduced size the worst slack
   at the slow corner is -67.62 ps (``make pnr PNR_TARGET=synth
   PNR_UNITS=akm_bank_pnr``, before placement, data paths only), down from
@@ -377,34 +652,8 @@ Known limits
   buffer release and the resource event into the wake-up of the replay
   entries. ``req.ready`` misses its output budget by 18.63 ps. The quota check
   is the next to move into S2, with S3 only correcting it for the previous
-  decision's take and release.
-
-Open problems
--------------
-
-A tenant can hold ``req.ready`` low for every source of a bank. A request that
-waits for an MSHR (its tenant is at MSHR_MAX, or the shared pool is empty)
-takes a replay entry, and ``req.ready`` drops when 32 entries are taken. Take
-tenant 1 with MSHR_MAX 64 streaming read misses into one bank from three
-ports, which can have 96 reads in flight there. 64 of them take MSHRs, 32
-wait, and the queue is full. From then on one request is admitted for every
-tenant 1 fill that returns, and the crossbar's round robin gives each tenant 1
-port its turn, so a read of tenant 2 on the fourth port waits for three or four
-tenant 1 fills, although tenant 2 is far below its MSHR_MIN. The reservation
-rule holds at the decision, but the request reaches the decision late. No test
-covers this yet.
-
-We found no clean fix inside the bank. The crossbar keeps the request it
-picked in an output register until the bank takes it, so refusing one
-tenant's request at the input stops every source of the bank. A per-tenant
-cap on replay entries would only change which tenant's request does the
-blocking. The bank also cannot store every request that the sources can send,
-because device writes have no per-bank bound (32 write bursts of up to 256
-beats per port). The fix belongs in the crossbar. The bank would publish a
-per-tenant hold (tenants with more waiting requests than their share of the
-replay queue), and the crossbar would not pick a (port, bank) queue whose head
-request belongs to a held tenant. A held tenant is released as soon as one of
-its waiting requests gets an MSHR. Every tracker is freed in bounded time
-(fills return, and the host answers snoops and sends GoAck), so the hold
-cannot deadlock. Requests of one port stay in order because each queue is
-still served from its head.
+  decision's take and release. These figures predate the tenant hold, whose
+  sleep bits add a 16-to-1 select per entry in front of the replay pick, and
+  the page bias and flip logic, which adds the fence match to S2, the bias
+  checks and tracker parking to the S3 decision and the bias bits to the tag
+  RAM. The bank has not been synthesized since.

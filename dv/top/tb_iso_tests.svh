@@ -75,7 +75,7 @@ class tb_iso_phase;
   endfunction
 endclass
 
-class tb_iso_tests extends tb_tier_tests;
+class tb_iso_tests extends tb_flip_tests;
   // Victim driver state
   int unsigned victim_tenant;
   int unsigned victim_reads_max;

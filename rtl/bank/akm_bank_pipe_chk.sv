@@ -7,8 +7,10 @@ module akm_bank_pipe_chk
     input logic rst_n,
     input logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_min,
     input logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] mshr_max,
+    input logic [NUM_TENANTS-1:0][   BANK_WAYS-1:0] way_mask,
 
     input logic                           tag_write,
+    input akm_tag_entry_t [BANK_WAYS-1:0] tag_base,
     input akm_tag_entry_t [BANK_WAYS-1:0] tag_new,
     input akm_sf_entry_t  [  SF_WAYS-1:0] sf_new,
 
@@ -20,6 +22,12 @@ module akm_bank_pipe_chk
     input akm_trk_entry_t                                      trk_entry       [TRACKERS],
     input logic           [ NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] tenant_count,
     input logic           [MSHR_COUNT_W-1:0]                   trk_free_count,
+    input logic                                                tenant_free_any,
+    input logic                                                quota_ok,
+
+    input logic                   s3_request,
+    input akm_op_e                s3_op,
+    input logic    [TENANT_W-1:0] s3_tenant,
 
     input logic rq_insert_valid,
     input logic rq_free_any,
@@ -33,7 +41,33 @@ module akm_bank_pipe_chk
     input logic                 s2_fill,
     input logic [TRACKER_W-1:0] s2_trk,
     input logic                 s2_wbb_read,
-    input logic [    WBB_W-1:0] s2_wbb_idx
+    input logic [    WBB_W-1:0] s2_wbb_idx,
+
+    // Page bias and parking
+    input logic                            sf_grant,
+    input logic                            grant_from_fill,
+    input logic                            grant_trk_bias_valid,
+    input logic                            grant_trk_bias_dev,
+    input logic                            grant_hit_bias_known,
+    input logic                            grant_hit_bias_dev,
+    input logic                            park_replay,
+    input logic                            park_trk,
+    input logic                            park_sf_hit,
+    input logic                            park_sf_lock,
+    input akm_op_e                         park_op,
+    input akm_host_state_e                 park_sf_state,
+    input logic                            park_from_wbb,
+    input logic                            unpin_valid,
+    input logic                            pin_valid,
+    input logic                            claim_any,
+    input logic                            fill_req_valid,
+    input logic            [TRACKER_W-1:0] fill_req_trk,
+    input logic                            snoop_req_valid,
+    input logic            [TRACKER_W-1:0] snoop_req_trk,
+    input logic                            flip_wake,
+    input logic                            retry_valid,
+    input logic            [TRACKER_W-1:0] retry_idx,
+    input logic                            retry_reissue
 );
 
   logic [BANK_WAYS-1:0] bank_exclusive_listed;
@@ -42,6 +76,11 @@ module akm_bank_pipe_chk
   logic [MSHR_COUNT_W+TENANT_W-1:0] unused_reservation;
   logic alloc_tenant_pool;
   logic [TENANT_W-1:0] alloc_tenant;
+  logic [NUM_TENANTS-1:0][BANK_WAYS-1:0] lookup_mask;
+  logic [BANK_WAYS-1:0] install_outside;
+  logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] trackers_held;
+  logic [MSHR_COUNT_W+TENANT_W-1:0] reserved_total;
+  logic below_minimum;
 
   // Written sets against the filter written with them
   always_comb begin
@@ -77,7 +116,7 @@ module akm_bank_pipe_chk
   always_comb begin
     alloc_line_busy = 1'b0;
     for (int i = 0; i < TRACKERS; i++) begin
-      if (trk_valid[i] && trk_entry[i].line == trk_alloc_line) begin
+      if (trk_valid[i] && trk_entry[i].kind != TRK_PARKED && trk_entry[i].line == trk_alloc_line) begin
         alloc_line_busy = 1'b1;
       end
     end
@@ -116,6 +155,62 @@ module akm_bank_pipe_chk
       (MSHR_COUNT_W + TENANT_W)'(trk_free_count) > unused_reservation)
   else $error("%m: tenant %0d took a reserved MSHR", alloc_tenant);
 
+  // The victim was chosen in S2 with the masks of that cycle. A mask of 0
+  // allows every way.
+  always_ff @(posedge clk) begin
+    lookup_mask <= way_mask;
+  end
+
+  always_comb begin
+    for (int w = 0; w < BANK_WAYS; w++) begin
+      logic [BANK_WAYS-1:0] allowed;
+      logic installed;
+      allowed = lookup_mask[tag_new[w].tenant];
+      if (allowed == '0) begin
+        allowed = '1;
+      end
+      installed = tag_new[w].state != MESI_I &&
+          (tag_base[w].state == MESI_I || tag_base[w].tag != tag_new[w].tag);
+      install_outside[w] = installed && !allowed[w];
+    end
+  end
+
+  allocation_inside_way_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_write |-> install_outside == '0)
+  else $error("%m: line installed outside its tenant's way mask (ways %h)", install_outside);
+
+  // Tenant counts against the trackers they stand for
+  always_comb begin
+    trackers_held = '0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (trk_valid[i]) begin
+        trackers_held[trk_entry[i].tenant] = trackers_held[trk_entry[i].tenant] + 1'b1;
+      end
+    end
+  end
+
+  tenant_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) tenant_count == trackers_held)
+  else $error("%m: per-tenant MSHR counts disagree with the trackers held");
+
+  // A tenant below its minimum and its limit can always take an MSHR, as long
+  // as software keeps the minimums within the MSHRs
+  always_comb begin
+    reserved_total = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      reserved_total = reserved_total + (MSHR_COUNT_W + TENANT_W)'(mshr_min[t]);
+    end
+    below_minimum = tenant_count[s3_tenant] < mshr_min[s3_tenant] &&
+        tenant_count[s3_tenant] < mshr_max[s3_tenant];
+  end
+
+  minimum_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_request && !is_probe_op(
+      s3_op
+  ) && below_minimum &&
+      reserved_total <= (MSHR_COUNT_W + TENANT_W)'(MSHRS) |-> quota_ok && tenant_free_any)
+  else $error("%m: tenant %0d refused an MSHR below its minimum", s3_tenant);
+
   // Space was there
   replay_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) rq_insert_valid |-> rq_free_any)
@@ -124,6 +219,62 @@ module akm_bank_pipe_chk
   wbb_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) claim_valid && claim_new |-> wbb_free_any)
   else $error("%m: write-back buffer claim with no free entry");
+
+  // A grant that lists the host in the snoop filter needs a known host bias
+  host_listed_only_on_host_bias :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_grant |-> (grant_from_fill ? grant_trk_bias_valid && !grant_trk_bias_dev :
+                    grant_hit_bias_known && !grant_hit_bias_dev))
+  else $error("%m: snoop-filter entry for a request whose page is not known host-biased");
+
+  // Parked ops hold nothing on their line
+  logic park_keeps_reservation;
+
+  assign park_keeps_reservation = is_host_access_op(
+      park_op
+  ) && park_sf_hit && park_sf_lock && park_sf_state == HOST_NONE;
+
+  replay_park_holds_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_replay |-> !trk_alloc_valid && !claim_any && !pin_valid && !park_keeps_reservation)
+  else $error("%m: op parked in the replay queue took a tracker or buffer entry");
+
+  tracker_park_holds_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_trk |-> !(park_sf_hit && park_sf_lock) && unpin_valid == park_from_wbb &&
+      !pin_valid && !claim_any)
+  else $error("%m: parked tracker kept its filter lock or buffer pin");
+
+  parked_tracker_never_fills :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_req_valid |-> trk_entry[fill_req_trk].kind != TRK_PARKED)
+  else $error("%m: parked tracker issued to the lane");
+
+  parked_tracker_never_snoops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snoop_req_valid |-> trk_entry[snoop_req_trk].kind != TRK_PARKED)
+  else $error("%m: parked tracker sent a snoop");
+
+  // The registered kind of the retry candidate is the kind of its tracker
+  retry_kind_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_valid |-> retry_reissue == (trk_entry[retry_idx].kind == TRK_PARKED))
+  else $error("%m: retry candidate %0d offered with a stale kind", retry_idx);
+
+  // Every tracker parked in the cycle of a wake may go in the next one
+  logic [TRACKERS-1:0] trk_parked;
+
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      trk_parked[i] = trk_valid[i] && trk_entry[i].kind == TRK_PARKED && !trk_entry[i].woken;
+    end
+  end
+
+  parked_tracker_released_by_wake :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_wake |=> (trk_parked & $past(
+      trk_parked
+  )) == '0)
+  else $error("%m: parked tracker not released by the wake");
 
   // Only a GoAck may follow an op of its own set directly
   same_set_only_goack :
@@ -144,7 +295,9 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .rst_n(rst_n),
     .mshr_min(mshr_min),
     .mshr_max(mshr_max),
+    .way_mask(way_mask),
     .tag_write(s3.valid),
+    .tag_base(s3_tag_base.way),
     .tag_new(tag_new.way),
     .sf_new(sf_new.way),
     .trk_alloc_valid(trk_alloc_valid),
@@ -155,6 +308,11 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .trk_entry(trk_entry),
     .tenant_count(tenant_count),
     .trk_free_count(trk_free_count),
+    .tenant_free_any(tenant_free_any),
+    .quota_ok(quota_ok),
+    .s3_request(s3.valid && s3.kind == PIPE_REQUEST && !s3.fill),
+    .s3_op(s3.ctl.op),
+    .s3_tenant(s3.ctl.tenant),
     .rq_insert_valid(rq_insert_valid),
     .rq_free_any(rq_free_any),
     .claim_valid(claim.valid),
@@ -165,5 +323,30 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .s2_fill(s2.valid && s2.fill),
     .s2_trk(s2.trk),
     .s2_wbb_read(s2_wbb_read),
-    .s2_wbb_idx(s2_wbb_idx)
+    .s2_wbb_idx(s2_wbb_idx),
+    .sf_grant(s3.valid && action.grant &&
+              (action.grant_op == DRSP_GO_S || action.grant_op == DRSP_GO_E)),
+    .grant_from_fill(action.rsp_from_fill),
+    .grant_trk_bias_valid(trk_entry[s3.trk].bias_valid),
+    .grant_trk_bias_dev(trk_entry[s3.trk].bias_dev),
+    .grant_hit_bias_known(s3_tag_base.way[s3_lookup.hit_way].bias_known),
+    .grant_hit_bias_dev(s3_tag_base.way[s3_lookup.hit_way].bias_dev),
+    .park_replay(s3.valid && wait_now && wait_kind == WAIT_FLIP),
+    .park_trk(park_trk),
+    .park_sf_hit(s3_lookup.sf_hit),
+    .park_sf_lock(sf_new.way[s3_lookup.sf_way].lock),
+    .park_op(s3.ctl.op),
+    .park_sf_state(sf_new.way[s3_lookup.sf_way].state),
+    .park_from_wbb(trk_entry[s3.trk].from_wbb),
+    .unpin_valid(unpin_valid),
+    .pin_valid(pin_valid),
+    .claim_any(claim.valid),
+    .fill_req_valid(fill_req_valid),
+    .fill_req_trk(fill_req_trk),
+    .snoop_req_valid(snoop_req_valid),
+    .snoop_req_trk(snoop_trk_idx),
+    .flip_wake(flip_wake),
+    .retry_valid(retry_valid),
+    .retry_idx(retry_idx),
+    .retry_reissue(retry_reissue)
 );

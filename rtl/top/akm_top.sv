@@ -163,6 +163,7 @@ module akm_top
   akm_line_req_if host_req[NUM_BANKS] ();
   akm_line_req_if probe_req[NUM_BANKS] ();
   akm_line_req_if bank_req[NUM_BANKS] ();
+  akm_bank_hold_if bank_hold[NUM_BANKS] ();
   akm_dev_rsp_if dev_rsp[NUM_BANKS] ();
   akm_host_bank_if host_bank[NUM_BANKS] ();
   akm_lane_if lane_bus[NUM_BANKS] ();
@@ -177,7 +178,10 @@ module akm_top
   akm_wbb_query_if wbb_query[NUM_BANKS] ();
   akm_candidate_if candidates ();
   akm_frame_if frame_bus ();
+  akm_remap_order_if remap_order ();
   akm_tier_stat_if tier_stat ();
+  akm_flip_if flip_bus[NUM_BANKS] ();
+  akm_flip_ctrl_if flip_ctrl ();
 
   // Device ingress
   for (genvar port = 0; port < NUM_DEV_PORTS; port++) begin : g_ingress
@@ -246,7 +250,8 @@ module akm_top
       .port_req(regulated_req),
       .host_req(host_req),
       .probe_req(probe_req),
-      .bank_req(bank_req)
+      .bank_req(bank_req),
+      .bank_hold(bank_hold)
   );
 
   // Banks and their lanes
@@ -258,11 +263,13 @@ module akm_top
         .rst_n(rst_n),
         .cfg(cfg_bus),
         .req(bank_req[bank]),
+        .hold(bank_hold[bank]),
         .dev_rsp(dev_rsp[bank]),
         .host(host_bank[bank]),
         .lane(lane_bus[bank]),
         .wbb(wbb_query[bank]),
         .stat(bank_stat[bank]),
+        .flip(flip_bus[bank]),
         .fault(faults[FSRC_BANK0+bank])
     );
 
@@ -321,12 +328,13 @@ module akm_top
 
   // Remap cache and walker
   akm_remap u_remap (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .cfg(cfg_bus),
-      .lane(remap_bus),
-      .mig(shootdown),
-      .mem(mem_src[MSRC_WALKER]),
+      .cfg  (cfg_bus),
+      .lane (remap_bus),
+      .mig  (shootdown),
+      .order(remap_order),
+      .mem  (mem_src[MSRC_WALKER]),
       .fault(faults[FSRC_REMAP])
   );
 
@@ -350,6 +358,8 @@ module akm_top
       .cand(candidates),
       .frame(frame_bus),
       .mem(mem_src[MSRC_MIGRATION]),
+      .flip(flip_bus),
+      .flip_ctrl(flip_ctrl),
       .stat(tier_stat),
       .fault(faults[FSRC_MIG])
   );
@@ -360,6 +370,7 @@ module akm_top
       .cfg(cfg_bus),
       .accessed(accessed),
       .mig(frame_bus),
+      .remap_order(remap_order),
       .mem(mem_src[MSRC_FRAME_ALLOC]),
       .stat(tier_stat),
       .fault(faults[FSRC_FRAME])
@@ -448,6 +459,7 @@ module akm_top
       .stat(bank_stat),
       .tier(tier_stat),
       .probe(probe_req),
+      .flip(flip_ctrl),
       .fault(faults)
   );
 

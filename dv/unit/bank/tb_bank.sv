@@ -11,12 +11,14 @@ module tb_bank;
   tb_bank_bus_if bus (.clk(clk));
   akm_cfg_if cfg_if ();
   akm_line_req_if req_if ();
+  akm_bank_hold_if hold_if ();
   akm_dev_rsp_if dev_rsp_if ();
   akm_host_bank_if host_if ();
   akm_lane_if lane_if ();
   akm_wbb_query_if wbb_if ();
   akm_bank_stat_if stat_if ();
   akm_fault_if fault_if ();
+  akm_flip_if flip_if ();
 
   // Testbench drives
   assign cfg_if.cfg = bus.cfg;
@@ -33,10 +35,16 @@ module tb_bank;
   assign lane_if.rsp = bus.lane_rsp;
   assign wbb_if.valid = bus.wbb_query_valid;
   assign wbb_if.line = bus.wbb_query_line;
+  assign flip_if.fence_valid = bus.fence_valid;
+  assign flip_if.fence_page = bus.fence_page;
+  assign flip_if.wake = bus.flip_wake;
+  assign flip_if.req_ready = bus.flip_req_ready;
   assign bus.lane_req_valid_now = lane_if.req_valid;
   assign bus.lane_req_write_now = lane_if.req.write;
   assign bus.snoop_valid_now = host_if.snoop_valid;
   assign bus.grant_valid_now = host_if.grant_valid;
+  assign bus.hold_now = hold_if.hold;
+  assign bus.probe_only_now = hold_if.probe_only;
 
   akm_bank #(
       .BANK_ID(BANK_ID)
@@ -45,12 +53,14 @@ module tb_bank;
       .rst_n(bus.rst_n),
       .cfg(cfg_if),
       .req(req_if),
+      .hold(hold_if),
       .dev_rsp(dev_rsp_if),
       .host(host_if),
       .lane(lane_if),
       .wbb(wbb_if),
       .stat(stat_if),
-      .fault(fault_if)
+      .fault(fault_if),
+      .flip(flip_if)
   );
 
   // Channel monitor
@@ -82,6 +92,9 @@ module tb_bank;
     bus.m_fault_valid <= fault_if.valid;
     bus.m_fault <= fault_if.fault;
     bus.m_wbb_busy <= wbb_if.busy;
+    bus.m_flip_req_fire <= flip_if.req_valid && flip_if.req_ready;
+    bus.m_flip_req_page <= flip_if.req_page;
+    bus.m_flip_req_tenant <= flip_if.req_tenant;
   end
 
   // Handshake rules on the bank's own outputs
@@ -130,6 +143,7 @@ module tb_bank;
         stat_if.init_done,
         fault_if.valid,
         wbb_if.busy,
+        flip_if.req_valid,
         req_if.ready
       }
   ))

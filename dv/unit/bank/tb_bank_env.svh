@@ -1,5 +1,12 @@
 // Environment: the crossbar, device ports, host agent and lane around one bank, with the checks
 
+// One bias flip for the migration engine model
+class flip_job;
+  logic [PAGE_W-1:0] page;
+  bit to_dev;
+  bit from_bank;
+endclass
+
 class tb_env;
   virtual tb_bank_bus_if bus;
   int unsigned bank_id;
@@ -13,8 +20,15 @@ class tb_env;
   bit init_seen;
   akm_cfg_t cfg;
 
-  // Request channel
+  // Request channel. With port_arbiter set, device requests wait in one queue per port and
+  // are offered round-robin, skipping a port whose head tenant the bank holds, as the
+  // crossbar does. With ignore_probe_only set, requests are offered even while the bank has
+  // room only for probes, to reach its own admission limit.
   bank_op issue_q[$];
+  bit port_arbiter;
+  bit ignore_probe_only;
+  bank_op port_q[NUM_DEV_PORTS][$];
+  int unsigned port_pointer;
   bank_op presented;
   bank_op rd_slot[NUM_DEV_PORTS][DEV_TAGS];
   bank_op wr_slot[NUM_DEV_PORTS][DEV_TAGS];
@@ -77,6 +91,33 @@ class tb_env;
   int unsigned grant_ready_pct;
   int unsigned snoop_ready_pct;
 
+  // Migration engine model for bias flips. It takes the bank's flip requests while
+  // flip_auto is set, raises the fence, waits fence_delay cycles, sends one flip probe
+  // per line of the page in this bank, waits for them, writes the bias into the lane
+  // model, waits table_delay cycles and drops the fence with a wake.
+  typedef enum int {
+    FLIP_IDLE,
+    FLIP_FENCE,
+    FLIP_DRAIN,
+    FLIP_TABLE
+  } flip_state_e;
+  bit flip_auto;
+  bit flip_hold;
+  flip_job flip_jobs[$];
+  flip_job flip_now;
+  flip_state_e flip_state;
+  int unsigned flip_wait;
+  int unsigned fence_delay;
+  int unsigned table_delay;
+  bank_op flip_probes[$];
+  int unsigned flip_done_base;
+  int unsigned flips_done;
+  int unsigned flip_requests;
+  int unsigned host_bias_faults;
+  line_t host_bias_lines[$];
+  longint unsigned fence_up_cycle;
+  longint unsigned wake_cycle;
+
   function new(virtual tb_bank_bus_if bus, int unsigned bank_id);
     this.bus = bus;
     this.bank_id = bank_id;
@@ -84,6 +125,8 @@ class tb_env;
     lane = new(bank_id);
     host = new(model, bank_id);
     cycle_limit = 400000;
+    fence_delay = 4;
+    table_delay = 20;
     dev_pct = 70;
     write_pct = 50;
     full_pct = 30;
@@ -147,6 +190,7 @@ class tb_env;
       if (bus.m_lane_fire) observe_lane(bus.m_lane_req);
       observe_stat();
       observe_fault();
+      observe_flip_request();
       check_limits();
       if (query_sent.size() >= 2) check_query(query_sent.pop_front());
     end
@@ -245,6 +289,7 @@ class tb_env;
     if (host.snoops_waiting() != 0) tb_log::count("resets with a snoop outstanding");
     host.reset();
     issue_q.delete();
+    foreach (port_q[p]) port_q[p].delete();
     presented = null;
     for (int p = 0; p < NUM_DEV_PORTS; p++) begin
       for (int t = 0; t < DEV_TAGS; t++) begin
@@ -266,6 +311,18 @@ class tb_env;
     wb_err_line.delete();
     wb_err_pointer = 0;
     stray_goacks   = 0;
+    // A request can be lost with the register in reset after its HOST_BIAS went out
+    if (flip_requests != 0 && host_bias_faults == 0) begin
+      tb_log::error(
+          $sformatf(
+          "at reset: %0d HOST_BIAS faults but %0d flip requests", host_bias_faults, flip_requests));
+    end
+    host_bias_faults = 0;
+    flip_requests = 0;
+    flip_jobs.delete();
+    flip_now   = null;
+    flip_state = FLIP_IDLE;
+    flip_probes.delete();
     directed_left -= query_q.size();
     foreach (query_sent[i]) if (query_sent[i].directed) directed_left--;
     query_q.delete();
@@ -288,6 +345,10 @@ class tb_env;
     bus.lane_rsp = '0;
     bus.wbb_query_valid = 1'b0;
     bus.wbb_query_line = '0;
+    bus.fence_valid = 1'b0;
+    bus.fence_page = '0;
+    bus.flip_wake = 1'b0;
+    bus.flip_req_ready = 1'b0;
   endfunction
 
   function void observe_request();
@@ -531,6 +592,25 @@ class tb_env;
         host_unexpected_faults++;
         unexpected_lines.push_back(fault.line);
       end
+      FLT_HOST_BIAS: begin
+        host_bias_faults++;
+        host_bias_lines.push_back(fault.line);
+        if (!lane.device_biased(fault.line)) begin
+          tb_log::error($sformatf("HOST_BIAS for line %08h of a host-biased page", fault.line));
+        end
+        // Once per host request, not again when it asks after a wake
+        if (!host.inflight.exists(
+                fault.line
+            ) || host.inflight[fault.line].op inside {OP_H_DIRTYEVICT, OP_H_CLEANEVICT}) begin
+          tb_log::error($sformatf(
+                        "HOST_BIAS for line %08h with no host request in flight", fault.line));
+        end else if (host.inflight[fault.line].bias_logged) begin
+          tb_log::error($sformatf("second HOST_BIAS for the host request on line %08h", fault.line
+                        ));
+        end else begin
+          host.inflight[fault.line].bias_logged = 1'b1;
+        end
+      end
       default:
       tb_log::error($sformatf("bank raised fault %s (line %08h)", fault.kind.name(), fault.line));
     endcase
@@ -621,13 +701,118 @@ class tb_env;
     end
   endfunction
 
+  function void observe_flip_request();
+    flip_job job;
+    if (!bus.m_flip_req_fire) return;
+    flip_requests++;
+    tb_log::count("bank flip requests");
+    if (!lane.device_pages.exists(bus.m_flip_req_page)) begin
+      tb_log::error($sformatf(
+                    "bank asked to flip page %07h, which is host-biased", bus.m_flip_req_page));
+    end
+    job = new();
+    job.page = bus.m_flip_req_page;
+    job.to_dev = 1'b0;
+    job.from_bank = 1'b1;
+    flip_jobs.push_back(job);
+  endfunction
+
+  function void start_flip(logic [PAGE_W-1:0] page, bit to_dev);
+    flip_job job;
+    job = new();
+    job.page = page;
+    job.to_dev = to_dev;
+    flip_jobs.push_back(job);
+  endfunction
+
+  function bit flip_busy();
+    return flip_state != FLIP_IDLE || flip_jobs.size() != 0;
+  endfunction
+
+  function bit fenced(line_t line);
+    return flip_state != FLIP_IDLE && flip_now != null && page_of(line) == flip_now.page;
+  endfunction
+
+  // Lines of a page that belong to this bank
+  function void page_lines(logic [PAGE_W-1:0] page, ref line_t lines[$]);
+    line_t line;
+    lines.delete();
+    for (int i = 0; i < LINES_PER_PAGE; i++) begin
+      line = {page, i[LINE_IN_PAGE_W-1:0]};
+      if (bank_of(line) == bank_id[BANK_W-1:0]) lines.push_back(line);
+    end
+  endfunction
+
+  function void drive_flip();
+    line_t lines[$];
+    bit all_done;
+    bus.flip_wake = 1'b0;
+    bus.flip_req_ready = flip_auto && chance(70);
+    case (flip_state)
+      FLIP_IDLE: begin
+        if (flip_jobs.size() != 0 && !flip_hold) begin
+          flip_now = flip_jobs.pop_front();
+          flip_state = FLIP_FENCE;
+          flip_wait = fence_delay;
+          fence_up_cycle = cycle;
+          tb_log::info($sformatf(
+                       "flip of page %07h to %s bias starts",
+                       flip_now.page,
+                       flip_now.to_dev ? "device" : "host"
+                       ));
+        end
+      end
+      FLIP_FENCE: begin
+        if (flip_wait != 0) begin
+          flip_wait--;
+        end else begin
+          page_lines(flip_now.page, lines);
+          flip_probes.delete();
+          foreach (lines[i]) begin
+            flip_probes.push_back(try_probe(
+                                  flip_now.to_dev ? OP_PRB_FLIP_DEV : OP_PRB_FLIP_HOST, lines[i]));
+          end
+          tb_log::count("flip probes", lines.size());
+          flip_done_base = probe_done_seen;
+          flip_state = FLIP_DRAIN;
+        end
+      end
+      FLIP_DRAIN: begin
+        // Other probes may be in flight, so the count is taken from the start of this flip
+        all_done = probe_done_seen - flip_done_base >= flip_probes.size();
+        foreach (flip_probes[i]) if (!flip_probes[i].accepted) all_done = 1'b0;
+        if (all_done) begin
+          if (flip_now.to_dev) lane.device_pages[flip_now.page] = 1'b1;
+          else if (lane.device_pages.exists(flip_now.page)) lane.device_pages.delete(flip_now.page);
+          flip_state = FLIP_TABLE;
+          flip_wait  = table_delay;
+        end
+      end
+      default: begin
+        if (flip_wait != 0) begin
+          flip_wait--;
+        end else begin
+          bus.flip_wake = 1'b1;
+          flip_state = FLIP_IDLE;
+          flips_done++;
+          wake_cycle = cycle;
+          tb_log::count("flips done");
+        end
+      end
+    endcase
+    bus.fence_valid = flip_state != FLIP_IDLE;
+    bus.fence_page  = flip_now != null ? flip_now.page : '0;
+  endfunction
+
   function void drive();
     akm_lane_rsp_t rsp;
     akm_snoop_done_t done;
     line_t line;
 
+    drive_flip();
+
     bus.cfg = cfg;
-    if (presented == null && issue_q.size() != 0) presented = issue_q.pop_front();
+    if (presented == null) presented = next_request();
     bus.req_valid = presented != null;
     bus.req = presented != null ? presented.pack() : '0;
 
@@ -768,7 +953,42 @@ class tb_env;
 
   function void push(bank_op op);
     op.issue_cycle = cycle;
-    issue_q.push_back(op);
+    if (port_arbiter && op.is_device()) port_q[op.src].push_back(op);
+    else issue_q.push_back(op);
+  endfunction
+
+  // Host and probe requests are never held by tenant. While the bank has room
+  // only for probes, the first probe goes ahead of the rest, as from the
+  // crossbar's own probe queue.
+  function bank_op next_request();
+    int unsigned port;
+    bank_op op;
+    if (bus.probe_only_now === 1'b1 && !ignore_probe_only) begin
+      foreach (issue_q[i]) begin
+        if (issue_q[i].is_probe()) begin
+          op = issue_q[i];
+          issue_q.delete(i);
+          return op;
+        end
+      end
+      return null;
+    end
+    if (issue_q.size() != 0) return issue_q.pop_front();
+    for (int i = 0; i < NUM_DEV_PORTS; i++) begin
+      port = (port_pointer + i) % NUM_DEV_PORTS;
+      if (port_q[port].size() != 0 && bus.hold_now[port_q[port][0].tenant] !== 1'b1) begin
+        port_pointer = (port + 1) % NUM_DEV_PORTS;
+        return port_q[port].pop_front();
+      end
+    end
+    return null;
+  endfunction
+
+  function int unsigned port_waiting();
+    int unsigned count;
+    count = 0;
+    foreach (port_q[p]) count += port_q[p].size();
+    return count;
   endfunction
 
   function bank_op try_probe(akm_op_e kind, line_t line);
@@ -808,7 +1028,8 @@ class tb_env;
   endfunction
 
   function bit idle();
-    return issue_q.size() == 0 && presented == null && dev_out == 0 && host.idle() &&
+    return issue_q.size() == 0 && port_waiting() == 0 && presented == null && dev_out == 0 &&
+        host.idle() && !flip_busy() &&
         lane.outstanding.size() == 0 && probe_done_seen == probes_accepted &&
         model.pending_count() == 0;
   endfunction
@@ -1032,6 +1253,10 @@ class tb_env;
                     lane.failures[i].write ? "write" : "fill",
                     lane.failures[i].line
                     ));
+    end
+    if (flip_requests != 0 && host_bias_faults == 0) begin
+      tb_log::error($sformatf(
+                    "%0d HOST_BIAS faults but %0d flip requests", host_bias_faults, flip_requests));
     end
     if (host_unexpected_faults != expected_host_unexpected) begin
       tb_log::error($sformatf(

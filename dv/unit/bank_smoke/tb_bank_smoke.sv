@@ -15,12 +15,20 @@ module tb_bank_smoke;
 
   akm_cfg_if cfg ();
   akm_line_req_if req ();
+  akm_bank_hold_if hold ();
   akm_dev_rsp_if dev_rsp ();
   akm_host_bank_if host ();
   akm_lane_if lane ();
   akm_wbb_query_if wbb ();
   akm_bank_stat_if stat ();
   akm_fault_if fault ();
+  akm_flip_if flip ();
+
+  // No bias flips here
+  assign flip.fence_valid = 1'b0;
+  assign flip.fence_page = '0;
+  assign flip.wake = 1'b0;
+  assign flip.req_ready = 1'b1;
 
   akm_bank #(
       .BANK_ID(0)
@@ -29,12 +37,14 @@ module tb_bank_smoke;
       .rst_n(rst_n),
       .cfg(cfg),
       .req(req),
+      .hold(hold),
       .dev_rsp(dev_rsp),
       .host(host),
       .lane(lane),
       .wbb(wbb),
       .stat(stat),
-      .fault(fault)
+      .fault(fault),
+      .flip(flip)
   );
 
   // Clock, reset and watchdog
