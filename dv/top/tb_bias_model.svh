@@ -17,9 +17,11 @@ class tb_bias_model;
   int unsigned open_tenant[line_t];
   cycle_t sent_device[line_t];
 
-  // HOST_BIAS faults that may come, as {line, tenant}, and lines for which one must come
+  // HOST_BIAS faults that may come, as {line, tenant}, and pages for which one must come. A
+  // request that meets a running flip waits for it without logging, so one fault per flip is
+  // all that is certain, and none when a software flip to host bias may have raced it.
   bit fault_allowed[longint unsigned];
-  bit fault_needed[line_t];
+  bit fault_needed[longint unsigned];
 
   int unsigned flips_to_device;
   int unsigned flips_to_host;
@@ -49,6 +51,7 @@ class tb_bias_model;
   function void software_flip(longint unsigned page, bit to_device, cycle_t now);
     if (to_device && !to_device_asked.exists(page)) to_device_asked[page] = now;
     if (!to_device && !to_host_asked.exists(page)) to_host_asked[page] = now;
+    if (!to_device) fault_needed.delete(page);
   endfunction
 
   // A software flip that ended without a change (error, or the bias was already there)
@@ -84,9 +87,11 @@ class tb_bias_model;
       fault_allowed[fault_key(line, tenant)] = 1;
     end
     if (device.exists(page)) begin
-      sent_device[line]  = now;
-      fault_needed[line] = 1;
-      if (!to_host_asked.exists(page)) to_host_asked[page] = now;
+      sent_device[line] = now;
+      if (!to_host_asked.exists(page)) begin
+        to_host_asked[page] = now;
+        fault_needed[page]  = 1;
+      end
       tb_log::count("flip_host_request_device_page");
     end
   endfunction
@@ -136,6 +141,7 @@ class tb_bias_model;
         if (page_of(line) == page) begin
           fault_allowed[fault_key(line, open_tenant[line])] = 1;
           to_host_asked[page] = now;
+          fault_needed[page] = 1;
         end
       end
     end else begin

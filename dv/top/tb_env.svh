@@ -262,7 +262,10 @@ class tb_env;
     foreach (txns[i]) wait_txn(txns[i]);
   endtask
 
-  task automatic read_faults(ref tb_fault_t faults[$], input int unsigned limit = FAULT_DEPTH + 1);
+  // Under traffic new faults may arrive while the queue is read, so `quiet` asks for an empty
+  // queue at the end only when nothing more can come
+  task automatic read_faults(ref tb_fault_t faults[$], input int unsigned limit = FAULT_DEPTH + 1,
+                             input bit quiet = 1);
     logic [APB_DATA_W-1:0] count;
     logic [APB_DATA_W-1:0] info;
     logic [APB_DATA_W-1:0] line;
@@ -282,6 +285,7 @@ class tb_env;
                fault.tenant, fault.line);
       apb.write(REG_FAULT_POP, 32'h1);
     end
+    if (!quiet) return;
     apb.read(REG_FAULT_COUNT, count);
     tb_log::check(count[4:0] == 0, $sformatf("fault queue holds %0d after popping", count[4:0]));
   endtask

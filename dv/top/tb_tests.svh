@@ -134,14 +134,14 @@ class tb_tests;
 
   // Reads the fault queue and judges each HOST_BIAS fault against the bias model. Other faults
   // are returned to the caller.
-  task collect_bias_faults(ref tb_fault_t others[$]);
+  task collect_bias_faults(ref tb_fault_t others[$], input bit quiet = 0);
     tb_fault_t faults[$];
     logic [APB_DATA_W-1:0] status;
     env.apb.read(REG_INT_STATUS, status);
     tb_log::check(!status[INT_FAULT_OVERFLOW],
                   "fault queue overflowed, so HOST_BIAS faults may have been lost");
     if (status[INT_FAULT_OVERFLOW]) env.apb.write(REG_INT_STATUS, 32'h1 << INT_FAULT_OVERFLOW);
-    env.read_faults(faults);
+    env.read_faults(faults, FAULT_DEPTH + 1, quiet);
     foreach (faults[i]) begin
       if (faults[i].kind != FLT_HOST_BIAS) begin
         others.push_back(faults[i]);
@@ -151,16 +151,17 @@ class tb_tests;
                                                     faults[i].source), $sformatf(
                     "HOST_BIAS source %0d tenant %0d line %h matches no host request to a device-biased page",
                     faults[i].source, faults[i].tenant, faults[i].line));
-      env.ctx.bias.fault_needed.delete(faults[i].line);
+      env.ctx.bias.fault_needed.delete(page_of(faults[i].line));
       tb_log::count("flip_host_bias_fault");
     end
   endtask
 
-  // Every host request sent to a device-biased page has logged HOST_BIAS
+  // Every flip that host requests asked for has logged HOST_BIAS for one of them
   function void check_bias_faults_seen(string when);
-    foreach (env.ctx.bias.fault_needed[line]) begin
-      tb_log::error($sformatf("%s: no HOST_BIAS for line %h, whose host request found its page device-biased",
-                              when, line));
+    foreach (env.ctx.bias.fault_needed[page]) begin
+      tb_log::error($sformatf(
+                    "%s: no HOST_BIAS for page %h, to which the host sent requests while it was device-biased",
+                    when, page));
     end
     env.ctx.bias.fault_needed.delete();
   endfunction
