@@ -22,6 +22,7 @@ class tb_flip_tests extends tb_tier_tests;
       "flip_random": flip_random();
       "flip_vs_promotion": flip_vs_promotion();
       "flip_error": flip_error();
+      "flip_host_while_busy": flip_host_while_busy();
       default: super.run_other(name);
     endcase
   endtask
@@ -634,6 +635,74 @@ class tb_flip_tests extends tb_tier_tests;
     env.ctx.tiers.check_at_rest("end of flip_vs_promotion");
     check_migration_counters();
     expect_bias_faults_only("end of flip_vs_promotion");
+  endtask
+
+  // Host requests to a device-biased page while a software flip of another page runs, so the
+  // flip they ask for must wait for the slot
+  task flip_host_while_busy();
+    env.start();
+    directed_mode();
+    for (int round = 0; round < 6; round++) begin
+      longint unsigned busy_page = fresh_page();
+      longint unsigned page = fresh_page();
+      line_t modified[$];
+      line_t first = page_line(page, pick(32));
+      line_t second = page_line(page, 32 + pick(32));
+      tb_host_req reqs[$];
+      logic [APB_DATA_W-1:0] status;
+      string text = $sformatf("round %0d", round);
+
+      preload_page(busy_page);
+      make_device_page(page, round % 2 == 1);
+      preload_page(page);
+      check_line(first, round % NUM_DEV_PORTS);
+      page_lines(busy_page, 0, 8, modified);
+      foreach (modified[i]) begin
+        host_take(modified[i], HREQ_RDOWN);
+        env.host.store(modified[i], random_line(), random_mask(), env.now);
+      end
+
+      start_flip(busy_page, 1, 2);
+      env.cycles(10 * round);
+      reqs.push_back(env.host.request(HREQ_RDSHARED, first, 3, '0, '0, 0));
+      reqs.push_back(
+          env.host.request(
+          round % 3 == 0 ? HREQ_WRLINE : HREQ_RDOWN, second, 4, random_line(), random_mask(), 1));
+      wait_flip(busy_page, 1, status);
+      tb_log::check(status == (32'h1 << FLIP_DONE), $sformatf(
+                    "%s: software flip ended with FLIP_STATUS %h", text, status));
+      foreach (reqs[i]) env.wait_req(reqs[i], FLIP_LIMIT);
+      foreach (reqs[i]) begin
+        tb_log::check(reqs[i].complete && !reqs[i].got_err, $sformatf(
+                      "%s: host %s line %h not answered, or answered GO_ERR",
+                      text,
+                      reqs[i].op.name(),
+                      reqs[i].line
+                      ));
+      end
+      tb_log::check(env.ctx.tiers.remap_entry(busy_page) [REMAP_BIAS] && !env.ctx.tiers.remap_entry(
+                    page) [REMAP_BIAS], $sformatf(
+                    "%s: entries %h and %h, want device bias then host bias",
+                    text,
+                    env.ctx.tiers.remap_entry(
+                        busy_page
+                    ),
+                    env.ctx.tiers.remap_entry(
+                        page
+                    )
+                    ));
+      expect_bias_faults_only(text);
+      check_bias_faults_seen(text);
+      foreach (reqs[i])
+      if (env.host.state_of(reqs[i].line) != HOST_I) env.host.load(reqs[i].line, env.now);
+      foreach (reqs[i]) host_release(reqs[i].line);
+      check_line(first, 1);
+      check_line(second, 2);
+      check_page_home(page);
+      read_page_back(busy_page, 2);
+    end
+    require_cover("flip_to_host_commit", 6);
+    require_cover("flip_to_device_commit", 6);
   endtask
 
   // Memory errors on a flip's remap table read and write
