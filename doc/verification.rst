@@ -359,10 +359,14 @@ The checks are these:
   remap entry in the HBM model says host bias. A request that was sent to a
   device-biased page must also be answered after the table write that
   flipped the page.
-* Each such request logs ``HOST_BIAS`` from its line's bank with its tenant
-  and line. The tests read the fault queue while traffic runs, so it never
-  overflows (an overflow fails the test), and every ``HOST_BIAS`` must name
-  a host request that could have found its page device-biased.
+* Every ``HOST_BIAS`` comes from its line's bank and names a host request
+  (line and tenant) that could have found its page device-biased. A flip
+  that host requests ask for logs at least one. A request that meets the
+  flip already running waits for it and need not log, so the model does not
+  ask for one fault per request, and it asks for none when a software flip
+  to host bias of the page was started in the same window. The tests read
+  the fault queue while traffic runs, so it never overflows (an overflow
+  fails the test).
 * After FLIP_STATUS shows DONE, the remap entry equals the entry before the
   command with the new bias. A flip to the bias the page already has
   writes nothing.
@@ -405,6 +409,12 @@ The checks are these:
        flipping them back; every software flip ends DONE with its own table
        write, and at the end every entry matches the model
      - bias flips under traffic
+   * - ``flip_host_while_busy``
+     - host RdShared and RdOwn or WrLine to a device-biased page at six
+       offsets into a software flip of another page (whose drain takes eight
+       host-modified lines), so the flip they ask for waits for the flip
+       slot; both flips end, the requests are answered, data exact
+     - one flip at a time, flips asked for by host requests
    * - ``flip_vs_promotion``
      - the access that makes a page cross its threshold and a flip of the
        page in one window, four offsets, both directions; a candidate that
