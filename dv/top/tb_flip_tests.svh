@@ -95,8 +95,28 @@ class tb_flip_tests extends tb_tier_tests;
                   waited,
                   status
                   ));
+    if (status[FLIP_BUSY]) show_flips();
     env.ctx.bias.software_flip_ended(page, to_device);
   endtask
+
+  // For a flip that does not end: the flips asked for, and the table traffic of their pages
+  function void show_flips();
+    foreach (env.ctx.bias.to_device_asked[page])
+    show_table_line(page, "to device", env.ctx.bias.to_device_asked[page]);
+    foreach (env.ctx.bias.to_host_asked[page])
+    show_table_line(page, "to host", env.ctx.bias.to_host_asked[page]);
+  endfunction
+
+  function void show_table_line(longint unsigned page, string kind, cycle_t asked);
+    longint unsigned line = env.ctx.tiers.remap_line(page);
+    $display(
+        "flip %s of page %h asked at %0d: table line %h read %0d times (last at %0d), written %0d times (last at %0d), entry %h",
+        kind, page, asked, line, env.ctx.hbm.reads_of.exists(line
+        ) ? env.ctx.hbm.reads_of[line] : 0, env.ctx.hbm.read_at.exists(line
+        ) ? env.ctx.hbm.read_at[line] : 0, env.ctx.hbm.writes_of.exists(line
+        ) ? env.ctx.hbm.writes_of[line] : 0, env.ctx.hbm.write_at.exists(line
+        ) ? env.ctx.hbm.write_at[line] : 0, env.ctx.tiers.remap_entry(page));
+  endfunction
 
   // A software flip that must succeed: DONE, and the entry changed in its bias only
   task flip_ok(longint unsigned page, bit to_device, int unsigned tenant);
