@@ -7,6 +7,7 @@ class tb_bias_model;
   // Flips that may change a page's bias, by the cycle they were asked for
   cycle_t to_device_asked[longint unsigned];
   cycle_t to_host_asked[longint unsigned];
+  bit host_asked[longint unsigned];
 
   // Last cycle the table write of a flip changed the page's bias
   cycle_t changed_at[longint unsigned];
@@ -57,7 +58,7 @@ class tb_bias_model;
   // A software flip that ended without a change (error, or the bias was already there)
   function void software_flip_ended(longint unsigned page, bit to_device);
     if (to_device) to_device_asked.delete(page);
-    else if (host_open_on(page) == 0) to_host_asked.delete(page);
+    else if (!host_asked.exists(page)) to_host_asked.delete(page);
   endfunction
 
   function int unsigned host_open_on(longint unsigned page);
@@ -92,6 +93,7 @@ class tb_bias_model;
         to_host_asked[page] = now;
         fault_needed[page]  = 1;
       end
+      host_asked[page] = 1;
       tb_log::count("flip_host_request_device_page");
     end
   endfunction
@@ -141,12 +143,14 @@ class tb_bias_model;
         if (page_of(line) == page) begin
           fault_allowed[fault_key(line, open_tenant[line])] = 1;
           to_host_asked[page] = now;
+          host_asked[page] = 1;
           fault_needed[page] = 1;
         end
       end
     end else begin
       tb_log::check(to_host_asked.exists(page), {text, ": bias set to host with no flip asked"});
       to_host_asked.delete(page);
+      host_asked.delete(page);
       device.delete(page);
       flips_to_host++;
       tb_log::count("flip_to_host_commit");
