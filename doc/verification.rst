@@ -432,11 +432,32 @@ The checks are these:
      - error table (flip)
 
 ``flip_park_full`` cannot see the replay queue, so that it is full is known
-only from the request count. The specification does not say whether
+only from the request count. In ``flip_vs_promotion`` the promotion has so
+far always started before the flip or after it ended, so the dropped
+candidate path has not been reached. The specification does not say whether
 FLIP_STATUS.BUSY covers flips that host requests start, nor whether a
 software flip is merged into a running flip of the other direction. The
 tests assume BUSY covers software flips only and that a software flip always
 writes its own bias.
+
+.. list-table:: Bias flip results on the tree with the bias flip RTL (``make test SUITE=dv/top TESTS=<test>``)
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Result
+   * - ``flip_host_dev_page``, ``flip_to_device_host_m``, ``flip_error``,
+       ``flip_vs_promotion``, ``flip_host_while_busy``, ``dev_bias``
+     - 1
+     - pass
+   * - ``flip_park_full``
+     - 1, 5
+     - seed 1 passes; seed 5 fails, a remap table line is read while the
+       flip's write of it waits for its ``B``
+   * - ``flip_random``
+     - 1, 2
+     - fail, a flip reads its entry and never writes it and the traffic on
+       its page hangs
 
 Cover points
 ============
