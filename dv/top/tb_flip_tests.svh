@@ -23,6 +23,7 @@ class tb_flip_tests extends tb_tier_tests;
       "flip_vs_promotion": flip_vs_promotion();
       "flip_error": flip_error();
       "flip_host_while_busy": flip_host_while_busy();
+      "flip_busy_dev_traffic": flip_busy_dev_traffic();
       default: super.run_other(name);
     endcase
   endtask
@@ -723,6 +724,67 @@ class tb_flip_tests extends tb_tier_tests;
     end
     require_cover("flip_to_host_commit", 6);
     require_cover("flip_to_device_commit", 6);
+  endtask
+
+  // As flip_host_while_busy, with random device traffic on the device-biased page throughout
+  task flip_busy_dev_traffic();
+    env.start();
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned busy_page = fresh_page();
+      longint unsigned page = fresh_page();
+      line_t modified[$];
+      line_t lines[$];
+      tb_host_req reqs[$];
+      logic [APB_DATA_W-1:0] status;
+      string text = $sformatf("round %0d", round);
+      bit taken[int];
+
+      preload_page(busy_page);
+      make_device_page(page, round % 2 == 1);
+      preload_page(page);
+      while (taken.size() < 10) taken[pick(LINES_PER_PAGE)] = 1;
+      foreach (taken[i]) lines.push_back(page_line(page, i));
+      directed_mode();
+      page_lines(busy_page, 0, 8, modified);
+      foreach (modified[i]) begin
+        host_take(modified[i], HREQ_RDOWN);
+        env.host.store(modified[i], random_line(), random_mask(), env.now);
+      end
+
+      env.dev_set.lines = lines;
+      foreach (env.dev[p]) env.dev[p].enabled = 1;
+      env.cycles(200);
+      start_flip(busy_page, 1, 2);
+      env.cycles(10 * round);
+      for (int i = 0; i < 3; i++) begin
+        reqs.push_back(env.host.request(i == 1 ? HREQ_RDOWN : HREQ_RDSHARED, lines[i], 3, '0, '0, 0
+                       ));
+      end
+      wait_flip(busy_page, 1, status);
+      tb_log::check(status == (32'h1 << FLIP_DONE), $sformatf(
+                    "%s: software flip ended with FLIP_STATUS %h", text, status));
+      foreach (reqs[i]) env.wait_req(reqs[i], FLIP_LIMIT);
+      foreach (reqs[i]) begin
+        tb_log::check(reqs[i].complete && !reqs[i].got_err, $sformatf(
+                      "%s: host %s line %h not answered, or answered GO_ERR",
+                      text,
+                      reqs[i].op.name(),
+                      reqs[i].line
+                      ));
+      end
+      env.cycles(500);
+      env.drain();
+      tb_log::check(!env.ctx.tiers.remap_entry(page) [REMAP_BIAS], $sformatf(
+                    "%s: entry %h, want host bias", text, env.ctx.tiers.remap_entry(page)));
+      expect_bias_faults_only(text);
+      check_bias_faults_seen(text);
+      foreach (reqs[i])
+      if (env.host.state_of(reqs[i].line) != HOST_I) env.host.load(reqs[i].line, env.now);
+      foreach (reqs[i]) host_release(reqs[i].line);
+      env.sweep(lines);
+      read_page_back(busy_page, 2);
+    end
+    require_cover("flip_to_host_commit", 4);
   endtask
 
   // Memory errors on a flip's remap table read and write
