@@ -415,6 +415,11 @@ The checks are these:
        host-modified lines), so the flip they ask for waits for the flip
        slot; both flips end, the requests are answered, data exact
      - one flip at a time, flips asked for by host requests
+   * - ``flip_busy_dev_traffic``
+     - as ``flip_host_while_busy``, with random device reads and writes on
+       ten lines of the device-biased page from all four ports throughout,
+       then every line read back
+     - flips asked for by host requests under device traffic
    * - ``flip_vs_promotion``
      - the access that makes a page cross its threshold and a flip of the
        page in one window, four offsets, both directions; a candidate that
@@ -458,6 +463,10 @@ writes its own bias.
      - 1, 2
      - fail, a flip reads its entry and never writes it and the traffic on
        its page hangs
+   * - ``flip_busy_dev_traffic``
+     - 1
+     - fails in round 1 (a page in HBM), the host requests are never
+       answered and the page stays device-biased
 
 Cover points
 ============
