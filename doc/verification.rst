@@ -359,10 +359,14 @@ The checks are these:
   remap entry in the HBM model says host bias. A request that was sent to a
   device-biased page must also be answered after the table write that
   flipped the page.
-* Each such request logs ``HOST_BIAS`` from its line's bank with its tenant
-  and line. The tests read the fault queue while traffic runs, so it never
-  overflows (an overflow fails the test), and every ``HOST_BIAS`` must name
-  a host request that could have found its page device-biased.
+* Every ``HOST_BIAS`` comes from its line's bank and names a host request
+  (line and tenant) that could have found its page device-biased. A flip
+  that host requests ask for logs at least one. A request that meets the
+  flip already running waits for it and need not log, so the model does not
+  ask for one fault per request, and it asks for none when a software flip
+  to host bias of the page was started in the same window. The tests read
+  the fault queue while traffic runs, so it never overflows (an overflow
+  fails the test).
 * After FLIP_STATUS shows DONE, the remap entry equals the entry before the
   command with the new bias. A flip to the bias the page already has
   writes nothing.
@@ -405,6 +409,17 @@ The checks are these:
        flipping them back; every software flip ends DONE with its own table
        write, and at the end every entry matches the model
      - bias flips under traffic
+   * - ``flip_host_while_busy``
+     - host RdShared and RdOwn or WrLine to a device-biased page at six
+       offsets into a software flip of another page (whose drain takes eight
+       host-modified lines), so the flip they ask for waits for the flip
+       slot; both flips end, the requests are answered, data exact
+     - one flip at a time, flips asked for by host requests
+   * - ``flip_busy_dev_traffic``
+     - as ``flip_host_while_busy``, with random device reads and writes on
+       ten lines of the device-biased page from all four ports throughout,
+       then every line read back
+     - flips asked for by host requests under device traffic
    * - ``flip_vs_promotion``
      - the access that makes a page cross its threshold and a flip of the
        page in one window, four offsets, both directions; a candidate that
@@ -422,11 +437,36 @@ The checks are these:
      - error table (flip)
 
 ``flip_park_full`` cannot see the replay queue, so that it is full is known
-only from the request count. The specification does not say whether
+only from the request count. In ``flip_vs_promotion`` the promotion has so
+far always started before the flip or after it ended, so the dropped
+candidate path has not been reached. The specification does not say whether
 FLIP_STATUS.BUSY covers flips that host requests start, nor whether a
 software flip is merged into a running flip of the other direction. The
 tests assume BUSY covers software flips only and that a software flip always
 writes its own bias.
+
+.. list-table:: Bias flip results on the tree with the bias flip RTL (``make test SUITE=dv/top TESTS=<test>``)
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Result
+   * - ``flip_host_dev_page``, ``flip_to_device_host_m``, ``flip_error``,
+       ``flip_vs_promotion``, ``flip_host_while_busy``, ``dev_bias``
+     - 1
+     - pass
+   * - ``flip_park_full``
+     - 1, 5
+     - seed 1 passes; seed 5 fails, a remap table line is read while the
+       flip's write of it waits for its ``B``
+   * - ``flip_random``
+     - 1, 2
+     - fail, a flip reads its entry and never writes it and the traffic on
+       its page hangs
+   * - ``flip_busy_dev_traffic``
+     - 1
+     - fails in round 1 (a page in HBM), the host requests are never
+       answered and the page stays device-biased
 
 Cover points
 ============
