@@ -14,4 +14,5 @@ package tb_top_pkg;
   `include "tb_tests.svh"
   `include "tb_tier_tests.svh"
   `include "tb_flip_tests.svh"
+  `include "tb_iso_tests.svh"
 endpackage
