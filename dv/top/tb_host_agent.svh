@@ -506,10 +506,18 @@ class tb_host_agent;
         finish(entry);
       end
       DRSP_GO_ERR: begin
+        bit failed_write = req.op == HREQ_WRLINE && ctx.fill_may_fail(line);
         tb_log::check(!data_valid, {text, ": carries a data beat"});
-        tb_log::check((req.op == HREQ_RDSHARED || req.op == HREQ_RDOWN) && ctx.fill_may_fail(line),
-                      $sformatf("%s: answers a %s", text, req.op.name()));
+        tb_log::check((req.op == HREQ_RDSHARED || req.op == HREQ_RDOWN || failed_write)
+                      && ctx.fill_may_fail(line), $sformatf("%s: answers a %s", text, req.op.name()));
         void'(ctx.model.read_end(req.read, now, data, 0, ""));
+
+        // The interface specification does not say how a WrLine whose fill fails ends. A GO_ERR
+        // is taken to mean that its bytes were not applied, as for a device partial write.
+        if (failed_write) begin
+          ctx.model.mark_unchecked(line);
+          tb_log::count("host_wrline_go_err");
+        end
         req.got_err = 1;
         entry.state = HOST_I;
         entry.own_since = NEVER;

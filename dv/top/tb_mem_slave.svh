@@ -1,5 +1,12 @@
 // HBM and DDR5 memory models: sparse line stores behind AXI4 slaves
 
+typedef struct {
+  cycle_t at;
+  bit is_write;
+  longint unsigned line;
+  line_mask_t strb;
+} tb_mem_failure_t;
+
 class tb_sparse_mem;
   string name;
   line_data_t data[longint unsigned];
@@ -16,6 +23,20 @@ class tb_sparse_mem;
   bit watched[longint unsigned];
   cycle_t watched_reads[longint unsigned][$];
   cycle_t watched_writes[longint unsigned][$];
+
+  // Accesses answered with an error, kept while keep_failures is set
+  bit keep_failures;
+  tb_mem_failure_t failures[$];
+
+  function void note_failure(bit is_write, longint unsigned line, line_mask_t strb, cycle_t now);
+    tb_mem_failure_t failure;
+    if (!keep_failures) return;
+    failure.at = now;
+    failure.is_write = is_write;
+    failure.line = line;
+    failure.strb = strb;
+    failures.push_back(failure);
+  endfunction
 
   // Push through a copy, since the simulator cannot push onto a queue held in an associative array
   function void note_watched(bit is_write, longint unsigned line, cycle_t now);
@@ -136,6 +157,10 @@ class tb_tier_watch;
   bit released[longint unsigned];
 
   bit trace;
+
+  // Set by tests that flip page bias, which the remap entry checks then allow
+  bit bias_may_change;
+
   tb_remap_event_t remap_events[$];
   tb_frame_event_t frame_events[$];
   int unsigned promotions[NUM_TENANTS];
@@ -244,7 +269,7 @@ class tb_tier_watch;
     end
   endfunction
 
-  function void remap_changed(longint unsigned page, logic [31:0] old_entry,
+  virtual function void remap_changed(longint unsigned page, logic [31:0] old_entry,
                               logic [31:0] new_entry, cycle_t now);
     tb_remap_event_t event_item;
     longint unsigned old_frame = old_entry[FRAME_W-1:0];
@@ -257,7 +282,9 @@ class tb_tier_watch;
     remap_events.push_back(event_item);
     if (trace) $display("tiers %0d: %s", now, text);
     tb_log::check(new_entry[31:28] == 0, {text, ": reserved bits set"});
-    tb_log::check(old_entry[REMAP_BIAS] == new_entry[REMAP_BIAS], {text, ": bias changed"});
+    if (!bias_may_change) begin
+      tb_log::check(old_entry[REMAP_BIAS] == new_entry[REMAP_BIAS], {text, ": bias changed"});
+    end
 
     // Demotion, or the old frame given up
     if (old_entry[REMAP_IN_HBM]) begin
@@ -294,7 +321,7 @@ class tb_tier_watch;
     check_agreement(text);
   endfunction
 
-  function void frame_changed(longint unsigned frame, logic [31:0] old_entry,
+  virtual function void frame_changed(longint unsigned frame, logic [31:0] old_entry,
                               logic [31:0] new_entry, cycle_t now);
     tb_frame_event_t event_item;
     string text = $sformatf("frame table entry of frame %h %h -> %h", frame, old_entry, new_entry);
@@ -620,6 +647,7 @@ class tb_mem_slave;
       vif.rid <= read_head.id;
       vif.rlast <= 1'b1;
       if (mem.read_error.exists(read_head.line)) begin
+        mem.note_failure(0, read_head.line, '0, now);
         vif.rresp <= AXI_RESP_SLVERR;
         vif.rdata <= random_line();
       end else begin
@@ -654,6 +682,7 @@ class tb_mem_slave;
                   $sformatf("%s: write of line %h with strobe %h outside the entry tables", name,
                             access.line, strb));
     if (mem.write_error.exists(access.line)) begin
+      mem.note_failure(1, access.line, strb, now);
       access.resp = AXI_RESP_SLVERR;
     end else begin
       line_data_t old_data = mem.peek(access.line);

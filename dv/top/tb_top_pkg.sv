@@ -12,4 +12,5 @@ package tb_top_pkg;
   `include "tb_env.svh"
   `include "tb_tests.svh"
   `include "tb_tier_tests.svh"
+  `include "tb_all_tests.svh"
 endpackage
