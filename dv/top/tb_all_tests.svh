@@ -121,6 +121,12 @@ class tb_all_watch extends tb_tier_watch;
         tb_log::error($sformatf("%s: committed although every copy write to frame %h failed",
                                 text, frame));
       end
+      if (hbm.watched_reads.exists(remap_line(page))) begin
+        cycle_t walks[$] = hbm.watched_reads[remap_line(page)];
+        foreach (walks[i]) begin
+          if (walks[i] + 150 >= now && walks[i] <= now) tb_log::count("all_walk_near_commit");
+        end
+      end
       if (copy_start.exists(page) && copy_frame[page] == frame) begin
         promotion_routes(page, frame, copy_start[page], now);
       end else begin
@@ -145,12 +151,16 @@ class tb_all_watch extends tb_tier_watch;
       logic [31:0] remap = remap_entry(page);
       held_by[(frame<<PAGE_W)|page] = 1;
       if (hbm.read_error.exists(frame_line(frame, 0))) ctx.fail_pages[page] = 1;
+      if (quota_known && frames_held(new_entry[29:26]) == frame_quota[new_entry[29:26]]) begin
+        tb_log::count("all_quota_reached");
+      end
       if (!remap[REMAP_IN_HBM]) begin
         copy_start[page] = now;
         copy_frame[page] = frame;
         if (arm_copy_write) begin
           arm_copy_write = 0;
           failing_frames[frame] = 1;
+          for (int i = 0; i < LINES_PER_PAGE; i++) ddr.write_over_read_ok[page * LINES_PER_PAGE + i] = 1;
           $display("tier_all %0d: copy writes to frame %h of page %h fail", now, frame, page);
           for (int i = 0; i < LINES_PER_PAGE; i++) hbm.write_error[frame_line(frame, i)] = 1;
         end
@@ -291,8 +301,9 @@ class tb_all_watch extends tb_tier_watch;
   endfunction
 endclass
 
-// Lines of a page whose table line fails its reads: a write-back that cannot be translated is
-// lost with WB_ERR, so reads are not judged until the faults have been read
+// Lines of a page whose fills may fail. A partial write beat whose fill fails is not applied and
+// a write-back that cannot be translated is lost with WB_ERR, and the testbench learns of either
+// only from the response or the fault, so reads are not judged until those have been seen.
 class tb_walk_doubt;
   longint unsigned page;
   cycle_t opened;
@@ -306,6 +317,7 @@ class tb_all_tests extends tb_tier_tests;
   line_t all_lines[$];
   int unsigned frames;
   bit flips;
+  bit hot_pages[longint unsigned];
 
   // Configuration, kept to be written again after a reset
   int unsigned way_mask[NUM_TENANTS];
@@ -323,6 +335,10 @@ class tb_all_tests extends tb_tier_tests;
   int unsigned epoch;
   cycle_t budget_start;
   int unsigned flips_charged[NUM_TENANTS];
+
+  // Commits seen up to the last reset, which clears the counters
+  int unsigned promotions_before[NUM_TENANTS];
+  int unsigned demotions_before[NUM_TENANTS];
 
   // Errors and faults
   tb_error_window windows[$];
@@ -375,6 +391,7 @@ class tb_all_tests extends tb_tier_tests;
       end
       page_sets.push_back(chosen);
       for (int i = 0; i < LINES_PER_PAGE; i++) env.ctx.ddr.watched[page_line(page, i)] = 1;
+      env.ctx.hbm.watched[watch.remap_line(page)] = 1;
     end
   endfunction
 
@@ -391,7 +408,7 @@ class tb_all_tests extends tb_tier_tests;
   function void randomize_config();
     int unsigned min_sum = 0;
     int unsigned frame_min_sum = 0;
-    frames = 24 + pick(17);
+    frames = 16 + pick(13);
     watermark = 3 + pick(6);
     epoch = 1024 + pick(3073);
     for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -466,8 +483,10 @@ class tb_all_tests extends tb_tier_tests;
   function void pick_hot_pages();
     env.dev_set.lines.delete();
     env.host_set.lines.delete();
+    hot_pages.delete();
     foreach (page_sets[k]) begin
       if (!chance(33)) continue;
+      hot_pages[pages[k]] = 1;
       foreach (page_sets[k][i]) begin
         env.dev_set.lines.push_back(page_sets[k][i]);
         if (!env.ctx.device_biased(page_sets[k][i])) env.host_set.lines.push_back(page_sets[k][i]);
@@ -613,6 +632,18 @@ class tb_all_tests extends tb_tier_tests;
   function void allow_fill_errors(longint unsigned page);
     env.ctx.fail_pages[page] = 1;
     error_pages[page] = 1;
+    allow_abort(page);
+  endfunction
+
+  // An operation of the page may abort, so its source lines may see a write over a copy read
+  function void allow_abort(longint unsigned page);
+    logic [31:0] entry = watch.remap_entry(page);
+    for (int i = 0; i < LINES_PER_PAGE; i++) begin
+      env.ctx.ddr.write_over_read_ok[page_line(page, i)] = 1;
+      if (entry[REMAP_IN_HBM]) begin
+        env.ctx.hbm.write_over_read_ok[watch.frame_line(entry[FRAME_W-1:0], i)] = 1;
+      end
+    end
   endfunction
 
   function void open_window(string kind, tb_sparse_mem mem, bit on_write, int unsigned length,
@@ -640,13 +671,25 @@ class tb_all_tests extends tb_tier_tests;
     if (all) watch.clear_failing_frames();
   endfunction
 
-  function longint unsigned random_page(bit want_hbm);
+  // A page in DDR5 or in HBM, hot in this phase or not, as close to the wish as there is
+  function longint unsigned random_page(bit want_hbm, bit want_hot);
     longint unsigned chosen[$];
+    longint unsigned fallback[$];
     foreach (pages[k]) begin
       logic [31:0] entry = watch.remap_entry(pages[k]);
-      if (entry[REMAP_IN_HBM] == want_hbm) chosen.push_back(pages[k]);
+      if (entry[REMAP_IN_HBM] != want_hbm) continue;
+      fallback.push_back(pages[k]);
+      if (hot_pages.exists(pages[k]) == want_hot) chosen.push_back(pages[k]);
     end
-    return chosen.size() == 0 ? pages[0] : chosen[pick(chosen.size())];
+    if (chosen.size() > 0) return chosen[pick(chosen.size())];
+    return fallback.size() == 0 ? pages[0] : fallback[pick(fallback.size())];
+  endfunction
+
+  // A page whose promotion copy is running, or else any page
+  function longint unsigned copying_page();
+    longint unsigned chosen[$];
+    foreach (watch.copy_start[page]) chosen.push_back(page);
+    return chosen.size() == 0 ? pages[pick(pages.size())] : chosen[pick(chosen.size())];
   endfunction
 
   // One error of a random kind on the working set or the tables
@@ -655,16 +698,18 @@ class tb_all_tests extends tb_tier_tests;
     int unsigned length = 300 + pick(900);
     case (pick(7))
       0: begin
-        longint unsigned page = random_page(0);
+        longint unsigned page = random_page(0, 1);
         allow_fill_errors(page);
+        doubt_page(page, length);
         for (int i = 0; i < LINES_PER_PAGE; i++) lines.push_back(page_line(page, i));
         open_window("copy_read", env.ctx.ddr, 0, length, lines);
       end
       1: begin
-        longint unsigned page = random_page(1);
+        longint unsigned page = random_page(1, 0);
         logic [31:0] entry = watch.remap_entry(page);
         if (!entry[REMAP_IN_HBM]) return;
         allow_fill_errors(page);
+        doubt_page(page, length);
         for (int i = 0; i < LINES_PER_PAGE; i++) begin
           lines.push_back(watch.frame_line(entry[FRAME_W-1:0], i));
         end
@@ -675,25 +720,17 @@ class tb_all_tests extends tb_tier_tests;
         tb_log::count("all_inject_copy_write");
       end
       3: begin
-        longint unsigned page = pages[pick(pages.size())];
+        longint unsigned page = chance(50) ? random_page(0, 1) : copying_page();
         foreach (pages[k]) if (same_table_line(pages[k], page)) allow_fill_errors(pages[k]);
         lines.push_back(watch.remap_line(page));
         open_window("remap_read", env.ctx.hbm, 0, length, lines);
-        foreach (pages[k]) begin
-          if (same_table_line(pages[k], page)) begin
-            tb_walk_doubt doubt = new();
-            doubt.page = pages[k];
-            doubt.opened = env.now;
-            doubt.release_at = env.now + length + 800;
-            for (int i = 0; i < LINES_PER_PAGE; i++) env.ctx.model.doubt(page_line(pages[k], i));
-            doubts.push_back(doubt);
-          end
-        end
+        foreach (pages[k]) if (same_table_line(pages[k], page)) doubt_page(pages[k], length);
       end
       4: begin
-        longint unsigned page = pages[pick(pages.size())];
+        longint unsigned page = copying_page();
         lines.push_back(watch.remap_line(page));
         open_window("remap_write", env.ctx.hbm, 1, length, lines);
+        foreach (pages[k]) if (same_table_line(pages[k], page)) allow_abort(pages[k]);
       end
       5: begin
         longint unsigned frame = watch.frame_first + pick(frames);
@@ -705,6 +742,15 @@ class tb_all_tests extends tb_tier_tests;
         open_window("bitmap", env.ctx.hbm, chance(50), length, lines);
       end
     endcase
+  endfunction
+
+  function void doubt_page(longint unsigned page, int unsigned length);
+    tb_walk_doubt doubt = new();
+    doubt.page = page;
+    doubt.opened = env.now;
+    doubt.release_at = env.now + length + ALL_SERVICE_CYCLES + 800;
+    for (int i = 0; i < LINES_PER_PAGE; i++) env.ctx.model.doubt(page_line(page, i));
+    doubts.push_back(doubt);
   endfunction
 
   // A line whose write-back was lost may hold any value it held before, the others are exact again
@@ -918,6 +964,22 @@ class tb_all_tests extends tb_tier_tests;
                   when, status, want, pages_in_hbm(), lost));
   endtask
 
+  // PROMOTIONS and DEMOTIONS of every tenant against the commits seen since the last reset
+  task check_counters();
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      logic [APB_DATA_W-1:0] promotions;
+      logic [APB_DATA_W-1:0] demotions;
+      env.read_tenant(t, TREG_PROMOTIONS, promotions);
+      env.read_tenant(t, TREG_DEMOTIONS, demotions);
+      tb_log::check(promotions == watch.promotions[t] - promotions_before[t], $sformatf(
+                    "tenant %0d PROMOTIONS %0d, commits seen since the reset %0d", t, promotions,
+                    watch.promotions[t] - promotions_before[t]));
+      tb_log::check(demotions == watch.demotions[t] - demotions_before[t], $sformatf(
+                    "tenant %0d DEMOTIONS %0d, commits seen since the reset %0d", t, demotions,
+                    watch.demotions[t] - demotions_before[t]));
+    end
+  endtask
+
   // Committed lines of every tenant within DEPTH + RATE * n / 256, flips included
   function void check_budget();
     longint unsigned window = env.now - budget_start;
@@ -949,6 +1011,8 @@ class tb_all_tests extends tb_tier_tests;
     env.cycles(1);
     watch.copy_start.delete();
     watch.copy_frame.delete();
+    promotions_before = watch.promotions;
+    demotions_before = watch.demotions;
     foreach (env.dev[p]) begin
       env.dev[p].first_ar_accept = NEVER;
       void'(env.dev[p].read_line(first_reads[p], 6, AXI_USER_W'(pick(NUM_TENANTS))));
@@ -994,7 +1058,7 @@ class tb_all_tests extends tb_tier_tests;
 
     // Tables, counters and faults at rest
     check_tables_at_rest("end of tier_all_random", 1);
-    check_migration_counters();
+    check_counters();
     expect_alloc_status(frames_out_of_use(), "end of tier_all_random");
     check_budget();
     match_faults();
@@ -1046,7 +1110,7 @@ class tb_all_tests extends tb_tier_tests;
     end
     settle();
     check_tables_at_rest("end of tier_reset_mid", 0);
-    check_migration_counters();
+    check_counters();
     expect_alloc_status(0, "end of tier_reset_mid");
     match_faults();
     require_cover("all_reset_in_promotion");

@@ -24,6 +24,10 @@ class tb_sparse_mem;
   cycle_t watched_reads[longint unsigned][$];
   cycle_t watched_writes[longint unsigned][$];
 
+  // Source lines of a page operation that may abort: a copy read left in memory by the abort may
+  // meet a lane write to the line
+  bit write_over_read_ok[longint unsigned];
+
   // Accesses answered with an error, kept while keep_failures is set
   bit keep_failures;
   tb_mem_failure_t failures[$];
@@ -542,7 +546,10 @@ class tb_mem_slave;
 
     // Two reads of one line may overlap, since they leave no order to the memory and the
     // ports do not show which unit made each; a write may not meet any other access
-    if (kind == "write" ? mem.busy.exists(line) && mem.busy[line] > 0 :
+    if (kind == "write" && mem.write_over_read_ok.exists(line) && mem.busy.exists(line)
+        && mem.busy[line] > 0 && !(mem.write_busy.exists(line) && mem.write_busy[line] > 0)) begin
+      tb_log::count("mem_write_over_aborted_copy_read");
+    end else if (kind == "write" ? mem.busy.exists(line) && mem.busy[line] > 0 :
         mem.write_busy.exists(line) && mem.write_busy[line] > 0) begin
       tb_log::error($sformatf(
                     "%s %s: access to memory line %h while a %s is in flight", name, kind, line,
