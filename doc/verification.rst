@@ -329,11 +329,293 @@ prints every host-link message.
        traffic; quiet lines of the range are compared in memory after each
        flush
      - range flush and invalidate
+   * - ``tier_all_random``
+     - every tiering feature at once with random tenants, regulators,
+       memory errors and few frames; see All features at once
+     - every read returns the last write across migrations, errors and
+       resets; tables, quotas and faults
+   * - ``tier_reset_mid``
+     - resets in a promotion and in a demotion under traffic, each followed
+       by the rebuild and further migrations; see All features at once
+     - reset under migration, first access after reset
    * - ``model_invalidate_in_flight``
      - the reference model alone: a write in flight when an invalidate ends
        lands after a later host write, lies under a later partial write, or
        is dropped with the line, and values that no order gives are refused
      - reference model
+
+All features at once
+--------------------
+
+``tier_all_random`` turns every tiering feature on together, so that the
+units meet each other under load the way they will in the field. It picks a
+random configuration for all 16 tenants within the specification's rules,
+drives random traffic on the four device ports and both host ports over a
+working set that is bigger than the HBM frames it may use, and injects
+memory errors into copies, table walks and the frame allocator's tables.
+Every device and host read is checked against the flat reference model as
+in every other test. ``tier_reset_mid`` runs the same set-up and resets the
+block in the middle of a promotion and of a demotion. Both live in
+``tb_all_tests.svh``.
+
+The configuration is chosen once per seed and printed at the start of the
+log:
+
+.. list-table:: Random configuration
+   :header-rows: 1
+
+   * - Setting
+     - Range
+   * - usable frames
+     - 16 to 28, so the CLOCK hand runs and tenants reach their quotas
+   * - FREE_WATERMARK, EPOCH_CYCLES
+     - 3 to 8, and 1,024 to 4,096 cycles
+   * - WAY_MASK
+     - one to four random ways per tenant
+   * - MSHR_MIN, MSHR_MAX
+     - 0 to 8 (so the minimums add up to at most 128), and the minimum plus
+       8 to 128
+   * - HOT_THRESHOLD, HOT_QUOTA
+     - 8 to 32 (zero for about one tenant in ten), and 64 to 1,024
+   * - FRAME_QUOTA, FRAME_MIN
+     - 1 to 5, and 1 or 2 for about a quarter of the tenants while the
+       minimums stay within half the frames
+   * - INGRESS_RATE, INGRESS_DEPTH
+     - unregulated for half the tenants, else 256 to 2,048 and 64 to 512
+   * - MIG_RATE, MIG_DEPTH
+     - unregulated for 40% of the tenants, else 128 to 1,024 and 64 to 256
+   * - memory models
+     - minimum latency 4 to 20, maximum 30 to 120 cycles more, ready 50% to
+       95% of cycles
+
+The working set is 40 pages (32 in ``tier_reset_mid``) whose page numbers
+are 256 apart, so that line ``i`` of every page falls into the same bank
+set, and 24 random lines of each. With one to four ways per tenant the lines
+keep missing, so fills keep counting towards the hotness thresholds. Every
+device burst takes a random tenant. Every few thousand cycles the traffic
+moves to a random third of the pages, so pages that were hot go cold and the
+CLOCK hand demotes them when frames run short. Two pages start device-biased
+and must keep their bias through their migrations.
+
+Every 100 cycles the test pops the fault queue, ends error windows that have
+run their time, and with a chance of 6% opens a new one:
+
+.. list-table:: Injected memory errors
+   :header-rows: 1
+
+   * - Kind
+     - What fails
+     - Faults allowed
+   * - ``copy_read``
+     - DDR5 reads of every line of a hot page in DDR5 (promotion copy reads
+       and fills)
+     - ``FILL_ERR``, ``COPY_ERR``
+   * - ``frame_read``
+     - HBM reads of the frame of a cold page in HBM (demotion copy reads and
+       fills)
+     - ``FILL_ERR``, ``COPY_ERR``
+   * - ``copy_write``
+     - every write into the next frame taken for a promotion, until the frame
+       is released
+     - ``COPY_ERR``, ``WB_ERR``
+   * - ``remap_read``
+     - reads of the remap table line of a hot page in DDR5 or of a page being
+       copied
+     - ``WALK_ERR``, ``FILL_ERR``, ``WB_ERR``, ``COPY_ERR``, ``FLIP_ERR``
+   * - ``remap_write``
+     - writes of the remap table line of a page being copied (its commit)
+     - ``COPY_ERR``, ``FLIP_ERR``
+   * - ``frame_table_write``
+     - writes of one frame table line of the usable frames
+     - ``FRAME_ERR``
+   * - ``bitmap``
+     - reads or writes of the accessed bitmap line
+     - ``FRAME_ERR``
+
+The memory models record every access they answer with an error. At the end
+every fault must have an injected error of a matching kind behind it (same
+line, or same page for ``COPY_ERR``, ``WALK_ERR`` and ``FLIP_ERR``), and
+every failed access must have raised one of the faults its row allows,
+unless the fault queue overflowed. A failed ``copy_write`` frame that still
+commits is an error at once. Frames whose frame table entry write failed
+stay out of use until the next rebuild, so ALLOC_STATUS at the end must be
+the usable frames less the pages in HBM and less those frames. The test then
+resets the block and, after the rebuild, expects every frame back and the
+tables to agree with no orphan left.
+
+Checks
+~~~~~~
+
+These run beside the tiering checks above, from the testbench only:
+
+* After every remap or frame table write, both tables are read back from
+  the HBM model (not from the watch's own bookkeeping): no frame is named by
+  two pages of the working set, every page in HBM names a valid frame entry
+  of the same tenant that names it back, and no tenant holds more valid,
+  not-yet-released frame entries than its FRAME_QUOTA.
+* At a promotion's commit, every line of the frame must have been written
+  since the frame table write, so no line is left uncopied, and every DDR5
+  write of a line after its copy landed must be matched by a further frame
+  write of the line (a write to a copied line goes to both). A demotion's
+  commit likewise needs a DDR5 write of every line.
+* Every cycle, the host holds no line of a page whose remap entry is
+  device-biased. With the existing check that no device access completes
+  while the host has held the line exclusive since before it was issued,
+  this covers a line being writable on both sides.
+* With ``+FLIPS``, a remap write that changes the bias may change nothing
+  else, and one that turns a page device-biased finds the host holding none
+  of its lines.
+* PROMOTIONS and DEMOTIONS of every tenant equal the commits seen since the
+  last reset, and with a migration bucket no tenant's committed lines exceed
+  ``max(DEPTH, 64) + RATE * n / 256`` (commits only, a bound from below).
+* ``tier_all_random`` needs at least 24 promotions and 12 demotions
+  (``+PROMOTIONS`` and ``+DEMOTIONS`` change the goal).
+
+``tier_reset_mid`` waits until a promotion is 60 to 260 cycles past its
+frame table write, or a demotion has written one of its lines to DDR5 at
+least 20 cycles earlier while the table still puts the page in HBM, and
+resets there. Each reset presents a read on every device port in the first
+cycle of traffic enable and needs it taken within three cycles. After the
+rebuild the tables must agree both ways with no orphan frame entry and
+ALLOC_STATUS must count every frame that no page holds, and at least one
+promotion must commit in the traffic that follows. With ``+FLIPS`` it also
+resets while FLIP_STATUS.BUSY is set. The reference model keeps every value
+a line ever held, because dirty lines in the banks are lost with a reset.
+
+Bias flips
+~~~~~~~~~~
+
+``+FLIPS`` adds software flips of random pages in both directions
+(FLIP_PAGE and FLIP_CMD with a random paying tenant, when FLIP_STATUS.BUSY
+is clear), host requests to device-biased pages, which must flip the page
+back first, and ``HOST_BIAS`` faults as allowed faults. It is off in
+``tests.txt`` because the flip path is not built yet.
+
+Assumptions
+~~~~~~~~~~~
+
+The specification leaves two outcomes open that this test meets:
+
+* Host link, Outcomes: the table says how a WrLine with a partial mask
+  fills the rest of the line from memory, but not how it ends when that
+  fill fails. The design answers GO_ERR. The host model now accepts GO_ERR
+  for a WrLine to a line with an injected error and takes its bytes as not
+  applied, as for a device partial write (Device ports, Errors).
+* Memory ports: a table walk error fails the access as a fill error, but a
+  write-back that needs a walk is not a fill. The design drops the dirty
+  line and logs ``WB_ERR``. The test takes this as the write-back error row
+  (the data is lost), so while a remap table line fails its reads, reads of
+  its pages are not judged, and a line with a ``WB_ERR`` may afterwards hold
+  any value it held before.
+
+Lines of a page whose fills may fail are not judged from the opening of the
+error window until 900 cycles after its end, because a partial write beat
+whose fill failed is not applied and the testbench learns of that only from
+the write's ``BRESP``. The memory models allow a write to a source line
+while a read of it is in flight on pages with injected errors only, which is
+the specification's one exception (a copy read left in memory by an aborted
+operation).
+
+Cover points of these tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ports do not show which lines a copy has finished, so routing is
+inferred from the memory traffic of a page between its frame table write and
+its commit. A promotion's copy never reads the frame and never writes DDR5,
+and a demotion's copy never reads DDR5, so those accesses are lanes.
+
+.. list-table:: Cover points of the all-features tests
+   :header-rows: 1
+
+   * - Name
+     - Event
+     - Reached by
+   * - ``all_route_read_copied``
+     - a frame line read during a promotion (read of a copied line from the
+       destination)
+     - ``tier_all_random`` (required), ``tier_reset_mid``
+   * - ``all_route_read_uncopied``
+     - two DDR5 reads of a line before its copy landed in the frame (a lane
+       read from the source)
+     - ``tier_all_random`` (required), ``tier_reset_mid``
+   * - ``all_route_write_source``
+     - a DDR5 write of a line before its copy landed (write to an uncopied
+       line goes to the source)
+     - ``tier_all_random`` (required), ``tier_reset_mid``
+   * - ``all_route_write_both``
+     - a DDR5 write of a line after its copy, matched by a frame write
+     - ``tier_all_random`` (required), ``tier_reset_mid``
+   * - ``all_demote_read_copied``, ``all_demote_write_source``,
+       ``all_demote_write_both``
+     - the same cases during a demotion
+     - ``tier_all_random`` (required), ``tier_reset_mid``
+   * - write waits while its line's copy is in flight, write waits for the
+       commit
+     - not observable: a held write looks at the memory ports exactly like
+       one issued later; the data check and the write-to-both rule above
+       judge its outcome
+     - none
+   * - ``all_abort_copy_read``, ``all_abort_copy_write``,
+       ``all_abort_remap_read``, ``all_abort_remap_write``,
+       ``all_abort_demote_copy_read``
+     - a failed access of that kind answered by ``COPY_ERR``
+     - not required, because which error meets a copy depends on the seed;
+       in the runs below seed 1 reached the copy read, seed 2 the remap read,
+       and all three seeds the copy write, the remap write and the demotion
+       copy read; ``mig_copy_error`` requires every cause but the demotion
+       copy read
+   * - ``all_frame_error``, ``all_walk_error``
+     - a failed frame table or bitmap access answered by ``FRAME_ERR``, a
+       failed walk by ``WALK_ERR``
+     - ``tier_all_random`` (``all_walk_error`` on seeds 1 and 2), not
+       required
+   * - demotion copy write error
+     - not injected: a DDR5 write error would also lose lane write-backs of
+       the page, which the testbench cannot tell apart
+     - none
+   * - ``all_dirty_evict_in_copy``
+     - a DirtyEvict sent for a page between its frame table write and its
+       commit (requirements corner case)
+     - ``tier_all_random`` (required), ``tier_reset_mid``; also
+       ``mig_dirty_evict_copy``
+   * - ``all_walk_near_commit``
+     - a read of a page's remap table line in the 150 cycles before its
+       commit (requirements corner case)
+     - ``tier_all_random`` (required); also ``mig_remap_race``
+   * - ``all_quota_reached``
+     - a frame take that brings its tenant to its FRAME_QUOTA (requirements
+       corner case)
+     - ``tier_all_random`` (required), ``tier_reset_mid``; the quota hand
+       itself is judged in ``mig_quota_burst``
+   * - demotion chosen while a promotion of the same page is queued
+     - not observable in random traffic, because the candidate queue is not
+       visible at the ports
+     - ``mig_demote_queued``
+   * - snoop-filter eviction crossing a host write-back
+     - the host model counts ``cross_snoop_dirty_evict`` but cannot tell a
+       filter eviction from a snoop caused by a device access
+     - ``sf_evict_cross``
+   * - ``all_reset_in_promotion``, ``all_reset_in_demotion``
+     - a reset in the middle of the operation
+     - ``tier_reset_mid`` 1, 2 (required)
+   * - ``all_flip_to_device``, ``all_flip_to_host``,
+       ``all_host_to_device_page``, ``all_reset_in_flip``
+     - a bias change seen in the remap table, a host request to a
+       device-biased page, a reset while a flip is busy
+     - only with ``+FLIPS``, so not reached in CI
+   * - ``all_walk_write_back_lost``, ``host_wrline_go_err``,
+       ``mem_write_over_aborted_copy_read``
+     - the assumed outcomes above
+     - ``tier_all_random``, not required
+
+Soak
+~~~~
+
+``dv/top/soak.txt`` lists a run of ``tier_all_random`` that is too long for
+``make test``. It takes the tests.txt format and is started on a built
+testbench by hand, for example ``build/test/top/obj/tb_top
++TEST=tier_all_random +verilator+seed+101 +verilator+rand+reset+2`` with the
+plusargs of its line.
 
 Cover points
 ============

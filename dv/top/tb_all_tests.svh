@@ -311,6 +311,18 @@ class tb_walk_doubt;
 endclass
 
 class tb_all_tests extends tb_tier_tests;
+  static string ALWAYS_REACHED[$] = '{
+      "all_route_read_copied",
+      "all_route_read_uncopied",
+      "all_route_write_source",
+      "all_route_write_both",
+      "all_demote_read_copied",
+      "all_demote_write_source",
+      "all_demote_write_both",
+      "all_dirty_evict_in_copy",
+      "all_walk_near_commit",
+      "all_quota_reached"
+  };
   tb_all_watch watch;
   longint unsigned pages[$];
   line_t page_sets[$][$];
@@ -344,6 +356,7 @@ class tb_all_tests extends tb_tier_tests;
   tb_error_window windows[$];
   tb_timed_fault_t faults_seen[$];
   bit fault_overflow;
+  cycle_t overflow_seen[$];
   bit error_pages[longint unsigned];
   bit errors_on;
   tb_walk_doubt doubts[$];
@@ -520,6 +533,7 @@ class tb_all_tests extends tb_tier_tests;
     env.apb.read(REG_INT_STATUS, status);
     if (status[INT_FAULT_OVERFLOW]) begin
       fault_overflow = 1;
+      overflow_seen.push_back(env.now);
       env.apb.write(REG_INT_STATUS, 32'h1 << INT_FAULT_OVERFLOW);
     end
   endtask
@@ -594,8 +608,8 @@ class tb_all_tests extends tb_tier_tests;
       foreach (env.ctx.ddr.failures[i]) $display("tier_all: %s", failure_text(env.ctx.ddr.failures[i], 0));
     end
     if (fault_overflow) begin
-      $display("tier_all: the fault queue overflowed, so failed accesses are not matched");
-      return;
+      $display("tier_all: the fault queue overflowed %0d times, so failures up to %0d cycles before are not matched",
+               overflow_seen.size(), ALL_FAULT_LOOKBACK);
     end
     foreach (env.ctx.hbm.failures[i]) note_raised(env.ctx.hbm.failures[i], 1);
     foreach (env.ctx.ddr.failures[i]) note_raised(env.ctx.ddr.failures[i], 0);
@@ -604,6 +618,11 @@ class tb_all_tests extends tb_tier_tests;
   function void note_raised(tb_mem_failure_t failure, bit is_hbm);
     bit found = 0;
     string point = "";
+    foreach (overflow_seen[i]) begin
+      if (overflow_seen[i] >= failure.at && overflow_seen[i] <= failure.at + ALL_FAULT_LOOKBACK) begin
+        return;
+      end
+    end
     foreach (faults_seen[i]) begin
       if (explains(faults_seen[i], failure, is_hbm)) begin
         found = 1;
@@ -685,6 +704,20 @@ class tb_all_tests extends tb_tier_tests;
     return fallback.size() == 0 ? pages[0] : fallback[pick(fallback.size())];
   endfunction
 
+  // A page that a demotion is copying, or else a cold page in HBM
+  function longint unsigned demoting_page();
+    foreach (pages[k]) begin
+      logic [31:0] entry = watch.remap_entry(pages[k]);
+      cycle_t since = watch.changed_at.exists(pages[k]) ? watch.changed_at[pages[k]] : 0;
+      if (!entry[REMAP_IN_HBM]) continue;
+      for (int i = 0; i < LINES_PER_PAGE; i++) begin
+        line_t line = page_line(pages[k], i);
+        if (env.ctx.ddr.write_at.exists(line) && env.ctx.ddr.write_at[line] > since) return pages[k];
+      end
+    end
+    return random_page(1, 0);
+  endfunction
+
   // A page whose promotion copy is running, or else any page
   function longint unsigned copying_page();
     longint unsigned chosen[$];
@@ -705,7 +738,7 @@ class tb_all_tests extends tb_tier_tests;
         open_window("copy_read", env.ctx.ddr, 0, length, lines);
       end
       1: begin
-        longint unsigned page = random_page(1, 0);
+        longint unsigned page = demoting_page();
         logic [31:0] entry = watch.remap_entry(page);
         if (!entry[REMAP_IN_HBM]) return;
         allow_fill_errors(page);
@@ -856,6 +889,47 @@ class tb_all_tests extends tb_tier_tests;
   // -------------------------------------------------------------------------
   // Steps shared by both tests
 
+  // Deliberate faults in this test's own checkers (+ALL_SELFCHECK=<kind>), which must fail the run
+  task plant_selfcheck();
+    string kind;
+    if (!$value$plusargs("ALL_SELFCHECK=%s", kind)) return;
+    $display("selfcheck: %s armed, this run must fail", kind);
+    fork
+      begin
+        env.cycles(15000);
+        case (kind)
+          "frame_twice": begin
+            longint unsigned in_hbm = random_page(1, 0);
+            longint unsigned in_ddr = random_page(0, 0);
+            env.ctx.hbm.poke_word((longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * in_ddr,
+                                  watch.remap_entry(in_hbm));
+            $display("selfcheck: page %h now names the frame of page %h", in_ddr, in_hbm);
+            watch.scan_tables("the self-check");
+          end
+          "host_bias": begin
+            foreach (env.host.cache[line]) begin
+              if (env.host.cache[line].state != HOST_I && watch.pages.exists(page_of(line))) begin
+                logic [31:0] entry = watch.remap_entry(page_of(line));
+                entry[REMAP_BIAS] = 1;
+                env.ctx.hbm.poke_word((longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W)
+                                      + 4 * page_of(line), entry);
+                env.ctx.device_pages[page_of(line)] = 1;
+                $display("selfcheck: page of host line %h made device-biased", line);
+                break;
+              end
+            end
+          end
+          "quota": begin
+            for (int t = 0; t < NUM_TENANTS; t++) watch.frame_quota[t] = 0;
+            $display("selfcheck: every quota the checker knows set to zero");
+            watch.scan_tables("the self-check");
+          end
+          default: tb_log::error($sformatf("unknown self-check '%s'", kind));
+        endcase
+      end
+    join_none
+  endtask
+
   task set_up(int unsigned page_count);
     flips = $test$plusargs("FLIPS");
     errors_on = !$test$plusargs("NO_ERRORS");
@@ -874,6 +948,7 @@ class tb_all_tests extends tb_tier_tests;
     fork
       watch_every_cycle();
     join_none
+    plant_selfcheck();
   endtask
 
   // One service step: faults popped, error windows opened and closed, flips started
@@ -901,6 +976,10 @@ class tb_all_tests extends tb_tier_tests;
         next_phase = env.now + phase_cycles;
       end
       service(6, 10);
+      while (env.now + 25 < step_end) begin
+        env.cycles(20);
+        if (windows.size() > 0 || doubts.size() > 0) pop_faults();
+      end
       if (env.now < step_end) env.cycles(step_end - env.now);
     end
   endtask
@@ -998,6 +1077,8 @@ class tb_all_tests extends tb_tier_tests;
   // then the frames, the rebuild and the configuration again
   task reset_and_rebuild(string when);
     cycle_t enable_edge;
+    cycle_t reset_at;
+    int unsigned cleared = 0;
     line_t first_reads[$];
     close_windows(1);
     pop_faults();
@@ -1006,6 +1087,7 @@ class tb_all_tests extends tb_tier_tests;
     env.random_traffic(0);
     foreach (env.dev[p]) env.dev[p].valid_percent = 100;
     env.sys.rst_n <= 1'b0;
+    reset_at = env.now;
     env.cycles(2 + pick(20));
     env.sys.rst_n <= 1'b1;
     env.cycles(1);
@@ -1029,6 +1111,15 @@ class tb_all_tests extends tb_tier_tests;
                     env.dev[p].first_ar_accept, enable_edge));
     end
     env.wait_rebuild();
+    foreach (watch.frame_events[i]) begin
+      if (watch.frame_events[i].at > reset_at && !watch.frame_events[i].new_entry[FRAME_VALID]
+          && watch.frame_events[i].old_entry[FRAME_VALID]) begin
+        cleared++;
+      end
+    end
+    if (cleared > 0) tb_log::count("all_rebuild_orphan_cleared");
+    $display("tier_all %0d: rebuild %s done, %0d valid frame entries cleared", env.now, when,
+             cleared);
     env.drain();
     env.wait_memory_quiet(500);
     pop_faults();
@@ -1064,6 +1155,7 @@ class tb_all_tests extends tb_tier_tests;
     match_faults();
     require_cover("mig_promote_commit", promotions_least);
     require_cover("mig_demote_commit", demotions_least);
+    foreach (ALWAYS_REACHED[i]) require_cover(ALWAYS_REACHED[i]);
     if (flips) begin
       require_cover("all_flip_to_device");
       require_cover("all_flip_to_host");
