@@ -489,12 +489,16 @@ Bias flips
 (FLIP_PAGE and FLIP_CMD with a random paying tenant, when FLIP_STATUS.BUSY
 is clear), host requests to device-biased pages, which must flip the page
 back first, and ``HOST_BIAS`` faults as allowed faults. It is off in
-``tests.txt`` because the flip path is not built yet.
+``tests.txt`` because the flip path is not built yet. One run of seed 1 with
+``+FLIPS +CYCLES=20000`` failed as expected at this stage: no remap entry
+changed its bias after 19 FLIP_CMD writes, the host was granted shared and
+exclusive copies of lines of a device-biased page, and snoops were sent for
+such lines.
 
 Assumptions
 ~~~~~~~~~~~
 
-The specification leaves two outcomes open that this test meets:
+The specification leaves three outcomes open that this test meets:
 
 * Host link, Outcomes: the table says how a WrLine with a partial mask
   fills the rest of the line from memory, but not how it ends when that
@@ -507,6 +511,11 @@ The specification leaves two outcomes open that this test meets:
   (the data is lost), so while a remap table line fails its reads, reads of
   its pages are not judged, and a line with a ``WB_ERR`` may afterwards hold
   any value it held before.
+* Frames, Migration: a failed frame-table write leaves the frame out of use
+  until the next rebuild, but the specification does not say whether its
+  tenant still holds it. The design gives the tenant a new frame in its
+  place. The test takes a frame whose entry write failed as held by no
+  tenant, so the quota checks leave it out.
 
 Lines of a page whose fills may fail are not judged from the opening of the
 error window until 900 cycles after its end, because a partial write beat
@@ -607,6 +616,34 @@ and a demotion's copy never reads DDR5, so those accesses are lanes.
        ``mem_write_over_aborted_copy_read``
      - the assumed outcomes above
      - ``tier_all_random``, not required
+
+Self-check
+~~~~~~~~~~
+
+``+ALL_SELFCHECK=<kind>`` plants a fault in these tests' own checkers 15,000
+cycles into ``tier_all_random``, and the run must fail. Each kind was run
+once on seed 1 with ``+CYCLES=20000`` and failed as it must.
+
+.. list-table:: Deliberate faults in the all-features checkers
+   :header-rows: 1
+
+   * - Kind
+     - Fault
+     - Caught by
+   * - ``frame_twice``
+     - a page in DDR5 gets the remap entry of a page in HBM, by backdoor
+     - the table scan (a frame named by two pages, a page whose frame names
+       another page)
+   * - ``host_bias``
+     - the page of a line the host holds is made device-biased, by backdoor
+     - the every-cycle bias check, and the host model's snoop check
+   * - ``quota``
+     - the quotas the checker knows are set to zero
+     - the table scan's quota check
+
+The ``host_bias`` run also stopped on the frame allocator's own
+``drop_for_waiting`` assertion about 5,000 cycles after the backdoor write.
+The backdoor write breaks the protocol, so the assertion is not taken as a design failure.
 
 Soak
 ~~~~
@@ -801,8 +838,10 @@ Limits of the environment
 * The memory models return read data when they answer, which is exact only
   because no write to a memory line is in flight with another access of the
   line, and that rule is checked. The specification's one exception, a copy
-  read left in memory by an aborted operation meeting a lane write, is not
-  modeled, because no test writes to a page whose operation aborts.
+  read left in memory by an aborted operation meeting a lane write, is
+  allowed only on the source lines of pages where ``tier_all_random``
+  injected an error, and there the model does not judge which of the two
+  the memory saw first.
 * Bias flips and the ingress token buckets are not tested at the top level.
   Only ``mig_data_random`` with ``+MIG_RATE`` regulates migration, and its
   budget check counts committed operations, so an operation that started and

@@ -67,6 +67,9 @@ class tb_all_watch extends tb_tier_watch;
   bit failing_frames[longint unsigned];
   int unsigned failing_frame_commits;
 
+  // Failed frame table writes already looked at
+  int unsigned failures_seen;
+
   // Flips seen in the table, per tenant charged when the test knows it
   int unsigned flips_to_device;
   int unsigned flips_to_host;
@@ -85,9 +88,27 @@ class tb_all_watch extends tb_tier_watch;
     return held_by.exists((frame << PAGE_W) | page);
   endfunction
 
+  // A frame whose entry write failed is out of use until the next rebuild, and no tenant holds it
+  function void note_lost_frames();
+    while (failures_seen < hbm.failures.size()) begin
+      tb_mem_failure_t failure = hbm.failures[failures_seen];
+      failures_seen++;
+      if (!failure.is_write || !in_frame_table(failure.line)) continue;
+      for (int j = 0; j < ENTRIES_PER_TABLE_LINE; j++) begin
+        longint unsigned frame = (failure.line - (frame_table_base << LINE_IN_PAGE_W))
+            * ENTRIES_PER_TABLE_LINE + j;
+        if (failure.strb[4*j+:4] != 0 && usable(frame) && !page_of_frame.exists(frame)) begin
+          released[frame] = 1;
+          tb_log::count("all_frame_lost");
+        end
+      end
+    end
+  endfunction
+
   virtual function void remap_changed(longint unsigned page, logic [31:0] old_entry,
                                       logic [31:0] new_entry, cycle_t now);
     string text = $sformatf("remap entry of page %h %h -> %h", page, old_entry, new_entry);
+    note_lost_frames();
     super.remap_changed(page, old_entry, new_entry, now);
 
     // Bias flips: the host holds nothing of a page that turns device-biased
@@ -145,6 +166,7 @@ class tb_all_watch extends tb_tier_watch;
   virtual function void frame_changed(longint unsigned frame, logic [31:0] old_entry,
                                       logic [31:0] new_entry, cycle_t now);
     string text = $sformatf("frame table entry of frame %h %h -> %h", frame, old_entry, new_entry);
+    note_lost_frames();
     super.frame_changed(frame, old_entry, new_entry, now);
     if (new_entry[FRAME_VALID]) begin
       longint unsigned page = new_entry[PAGE_W-1:0];
@@ -1207,6 +1229,7 @@ class tb_all_tests extends tb_tier_tests;
     match_faults();
     require_cover("all_reset_in_promotion");
     require_cover("all_reset_in_demotion");
+    require_cover("all_rebuild_orphan_cleared");
     if (flips) require_cover("all_reset_in_flip");
   endtask
 
