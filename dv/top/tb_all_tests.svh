@@ -113,16 +113,18 @@ class tb_all_watch extends tb_tier_watch;
 
     // Bias flips: the host holds nothing of a page that turns device-biased
     if (old_entry[REMAP_BIAS] != new_entry[REMAP_BIAS]) begin
-      tb_log::check(old_entry[REMAP_IN_HBM] == new_entry[REMAP_IN_HBM]
+      tb_log::check(
+          old_entry[REMAP_IN_HBM] == new_entry[REMAP_IN_HBM]
                     && old_entry[FRAME_W-1:0] == new_entry[FRAME_W-1:0]
-                    && old_entry[27:24] == new_entry[27:24], {
-                    text, ": a flip changed more than the bias"});
+                    && old_entry[27:24] == new_entry[27:24],
+          {text, ": a flip changed more than the bias"});
       if (new_entry[REMAP_BIAS]) begin
         for (int i = 0; i < LINES_PER_PAGE; i++) begin
           line_t line = line_t'(page * LINES_PER_PAGE + i);
-          tb_log::check(ctx.host.state_of(line) == HOST_I, $sformatf(
-                        "%s: host still holds line %h in state %s", text, line,
-                        ctx.host.state_of(line).name()));
+          tb_log::check(
+              ctx.host.state_of(line) == HOST_I, $sformatf(
+              "%s: host still holds line %h in state %s", text, line, ctx.host.state_of(line).name()
+              ));
         end
         ctx.device_pages[page] = 1;
         flips_to_device++;
@@ -139,8 +141,8 @@ class tb_all_watch extends tb_tier_watch;
       longint unsigned frame = new_entry[FRAME_W-1:0];
       if (failing_frames.exists(frame)) begin
         failing_frame_commits++;
-        tb_log::error($sformatf("%s: committed although every copy write to frame %h failed",
-                                text, frame));
+        tb_log::error($sformatf(
+                      "%s: committed although every copy write to frame %h failed", text, frame));
       end
       if (hbm.watched_reads.exists(remap_line(page))) begin
         cycle_t walks[$] = hbm.watched_reads[remap_line(page)];
@@ -182,7 +184,8 @@ class tb_all_watch extends tb_tier_watch;
         if (arm_copy_write) begin
           arm_copy_write = 0;
           failing_frames[frame] = 1;
-          for (int i = 0; i < LINES_PER_PAGE; i++) ddr.write_over_read_ok[page * LINES_PER_PAGE + i] = 1;
+          for (int i = 0; i < LINES_PER_PAGE; i++)
+          ddr.write_over_read_ok[page*LINES_PER_PAGE+i] = 1;
           $display("tier_all %0d: copy writes to frame %h of page %h fail", now, frame, page);
           for (int i = 0; i < LINES_PER_PAGE; i++) hbm.write_error[frame_line(frame, i)] = 1;
         end
@@ -223,13 +226,20 @@ class tb_all_watch extends tb_tier_watch;
       logic [31:0] back;
       if (!entry[REMAP_IN_HBM]) continue;
       tb_log::check(!owner.exists(frame), $sformatf(
-                    "after %s: frame %h named by pages %h and %h", text, frame,
-                    owner.exists(frame) ? owner[frame] : 0, page));
+                    "after %s: frame %h named by pages %h and %h",
+                    text,
+                    frame,
+                    owner.exists(
+                        frame
+                    ) ? owner[frame] : 0,
+                    page
+                    ));
       owner[frame] = page;
       back = frame_entry(frame);
-      tb_log::check(usable(frame) && back[FRAME_VALID] && back[PAGE_W-1:0] == page
-                    && back[29:26] == entry[27:24], $sformatf(
-                    "after %s: page %h in frame %h, whose entry is %h", text, page, frame, back));
+      tb_log::check(
+          usable(frame
+          ) && back[FRAME_VALID] && back[PAGE_W-1:0] == page && back[29:26] == entry[27:24],
+          $sformatf("after %s: page %h in frame %h, whose entry is %h", text, page, frame, back));
     end
     if (!quota_known) return;
     for (longint unsigned frame = frame_first; frame < frame_first + frame_count; frame++) begin
@@ -237,9 +247,9 @@ class tb_all_watch extends tb_tier_watch;
       if (entry[FRAME_VALID] && !released.exists(frame)) held[entry[29:26]]++;
     end
     foreach (held[t]) begin
-      tb_log::check(held[t] <= frame_quota[t], $sformatf(
-                    "after %s: tenant %0d holds %0d frames, quota %0d", text, t, held[t],
-                    frame_quota[t]));
+      tb_log::check(
+          held[t] <= frame_quota[t], $sformatf(
+          "after %s: tenant %0d holds %0d frames, quota %0d", text, t, held[t], frame_quota[t]));
     end
   endfunction
 
@@ -272,8 +282,9 @@ class tb_all_watch extends tb_tier_watch;
       if (hbm.watched_writes.exists(hbm_line)) hbm_writes = hbm.watched_writes[hbm_line];
       copied = first_in(hbm_writes, start, commit);
       if (copied == NEVER) begin
-        tb_log::error($sformatf("page %h committed into frame %h with line %0d never copied",
-                                page, frame, i));
+        tb_log::error($sformatf(
+                      "page %h committed into frame %h with line %0d never copied", page, frame, i
+                      ));
         continue;
       end
       if (count_in(hbm_reads, start, commit) > 0) tb_log::count("all_route_read_copied");
@@ -283,7 +294,14 @@ class tb_all_watch extends tb_tier_watch;
       if (both > 0) tb_log::count("all_route_write_both");
       tb_log::check(both < count_in(hbm_writes, start, commit), $sformatf(
                     "page %h line %0d: %0d DDR5 writes after the copy reached frame %h, but only %0d frame writes",
-                    page, i, both, frame, count_in(hbm_writes, start, commit)));
+                    page,
+                    i,
+                    both,
+                    frame,
+                    count_in(
+                        hbm_writes, start, commit
+                    )
+                    ));
     end
   endfunction
 
@@ -311,8 +329,8 @@ class tb_all_watch extends tb_tier_watch;
       if (hbm.watched_writes.exists(hbm_line)) hbm_writes = hbm.watched_writes[hbm_line];
       copied = first_in(ddr_writes, since, commit);
       if (copied == NEVER) begin
-        tb_log::error($sformatf("page %h demoted from frame %h with line %0d never copied", page,
-                                frame, i));
+        tb_log::error($sformatf(
+                      "page %h demoted from frame %h with line %0d never copied", page, frame, i));
         continue;
       end
       if (count_in(ddr_reads, copied, commit) > 0) tb_log::count("all_demote_read_copied");
@@ -333,7 +351,9 @@ class tb_walk_doubt;
 endclass
 
 class tb_all_tests extends tb_tier_tests;
-  static string ALWAYS_REACHED[$] = '{
+  static
+  string
+  ALWAYS_REACHED[$] = '{
       "all_route_read_copied",
       "all_route_read_uncopied",
       "all_route_write_source",
@@ -434,8 +454,8 @@ class tb_all_tests extends tb_tier_tests;
   function void bias_some_pages(int unsigned count);
     for (int k = 0; k < count; k++) begin
       longint unsigned page = pages[pick(pages.size())];
-      env.ctx.hbm.poke_word((longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * page,
-                            remap_word(0, 1, 0, 0));
+      env.ctx.hbm.poke_word((longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * page, remap_word(
+                            0, 1, 0, 0));
       env.ctx.device_pages[page] = 1;
     end
   endfunction
@@ -497,9 +517,8 @@ class tb_all_tests extends tb_tier_tests;
     for (int t = 0; t < NUM_TENANTS; t++) begin
       $display(
           "tier_all: tenant %0d ways %h mshr %0d..%0d threshold %0d hot quota %0d frames %0d..%0d ingress %0d/%0d migration %0d/%0d",
-          t, way_mask[t], mshr_min[t], mshr_max[t], hot_threshold[t], hot_quota[t],
-          frame_min[t], frame_quota[t], ingress_rate[t], ingress_depth[t], mig_rate[t],
-          mig_depth[t]);
+          t, way_mask[t], mshr_min[t], mshr_max[t], hot_threshold[t], hot_quota[t], frame_min[t],
+          frame_quota[t], ingress_rate[t], ingress_depth[t], mig_rate[t], mig_depth[t]);
     end
   endfunction
 
@@ -507,8 +526,8 @@ class tb_all_tests extends tb_tier_tests;
     int unsigned low = 4 + pick(17);
     env.set_memory_latency(low, low + 30 + pick(91), 50 + pick(46), 0);
     foreach (env.dev[p]) begin
-      env.dev[p].random_tenant = 1;
-      env.dev[p].valid_percent = 60 + pick(41);
+      env.dev[p].random_tenant  = 1;
+      env.dev[p].valid_percent  = 60 + pick(41);
       env.dev[p].rready_percent = 60 + pick(41);
       env.dev[p].bready_percent = 60 + pick(41);
     end
@@ -574,8 +593,8 @@ class tb_all_tests extends tb_tier_tests;
     if (!fault_near(fault, failure.at)) return 0;
     if (!is_hbm) begin
       return fault.kind == FLT_FILL_ERR && fault.line == failure.line
-          || fault.kind == FLT_COPY_ERR && fault_page == page_of(line_t'(failure.line))
-          || fault.kind == FLT_WB_ERR && fault.line == failure.line;
+          || fault.kind == FLT_COPY_ERR && fault_page == page_of(line_t'(failure.line)) ||
+          fault.kind == FLT_WB_ERR && fault.line == failure.line;
     end
     if (watch.in_remap_table(failure.line)) begin
       longint unsigned first = (failure.line - (watch.remap_base << LINE_IN_PAGE_W))
@@ -584,9 +603,13 @@ class tb_all_tests extends tb_tier_tests;
       if (failure.is_write) return fault.kind inside {FLT_COPY_ERR, FLT_FLIP_ERR};
       return fault.kind inside {FLT_WALK_ERR, FLT_FILL_ERR, FLT_WB_ERR, FLT_COPY_ERR, FLT_FLIP_ERR};
     end
-    if (watch.in_frame_table(failure.line)
-        || failure.line >= watch.bitmap_line(watch.frame_first)
-        && failure.line <= watch.bitmap_line(watch.frame_first + watch.frame_count)) begin
+    if (watch.in_frame_table(
+            failure.line
+        ) || failure.line >= watch.bitmap_line(
+            watch.frame_first
+        ) && failure.line <= watch.bitmap_line(
+            watch.frame_first + watch.frame_count
+        )) begin
       return fault.kind == FLT_FRAME_ERR && fault.source == FSRC_FRAME;
     end
     begin
@@ -606,8 +629,13 @@ class tb_all_tests extends tb_tier_tests;
   endfunction
 
   function string failure_text(tb_mem_failure_t failure, bit is_hbm);
-    return $sformatf("%s %s of line %h at %0d", is_hbm ? "HBM" : "DDR5",
-                     failure.is_write ? "write" : "read", failure.line, failure.at);
+    return $sformatf(
+        "%s %s of line %h at %0d",
+        is_hbm ? "HBM" : "DDR5",
+        failure.is_write ? "write" : "read",
+        failure.line,
+        failure.at
+    );
   endfunction
 
   // Every fault has an injected error behind it, and every failed access raised its fault
@@ -620,18 +648,25 @@ class tb_all_tests extends tb_tier_tests;
       if (fault.kind == FLT_HOST_BIAS && flips) continue;
       tb_log::check(injected_for(fault), $sformatf(
                     "fault %s source %0d line %h at %0d with no injected error behind it",
-                    fault.kind.name(), fault.source, fault.line, fault.at));
+                    fault.kind.name(),
+                    fault.source,
+                    fault.line,
+                    fault.at
+                    ));
     end
     foreach (kinds[name]) $display("tier_all: %0d %s faults", kinds[name], name);
     $display("tier_all: %0d failed HBM accesses, %0d failed DDR5 accesses, overflow %0d",
              env.ctx.hbm.failures.size(), env.ctx.ddr.failures.size(), fault_overflow);
     if (watch.trace) begin
-      foreach (env.ctx.hbm.failures[i]) $display("tier_all: %s", failure_text(env.ctx.hbm.failures[i], 1));
-      foreach (env.ctx.ddr.failures[i]) $display("tier_all: %s", failure_text(env.ctx.ddr.failures[i], 0));
+      foreach (env.ctx.hbm.failures[i])
+      $display("tier_all: %s", failure_text(env.ctx.hbm.failures[i], 1));
+      foreach (env.ctx.ddr.failures[i])
+      $display("tier_all: %s", failure_text(env.ctx.ddr.failures[i], 0));
     end
     if (fault_overflow) begin
-      $display("tier_all: the fault queue overflowed %0d times, so failures up to %0d cycles before are not matched",
-               overflow_seen.size(), ALL_FAULT_LOOKBACK);
+      $display(
+          "tier_all: the fault queue overflowed %0d times, so failures up to %0d cycles before are not matched",
+          overflow_seen.size(), ALL_FAULT_LOOKBACK);
     end
     foreach (env.ctx.hbm.failures[i]) note_raised(env.ctx.hbm.failures[i], 1);
     foreach (env.ctx.ddr.failures[i]) note_raised(env.ctx.ddr.failures[i], 0);
@@ -714,7 +749,7 @@ class tb_all_tests extends tb_tier_tests;
 
   // A page in DDR5 or in HBM, hot in this phase or not, as close to the wish as there is
   function longint unsigned random_page(bit want_hbm, bit want_hot);
-    longint unsigned chosen[$];
+    longint unsigned chosen  [$];
     longint unsigned fallback[$];
     foreach (pages[k]) begin
       logic [31:0] entry = watch.remap_entry(pages[k]);
@@ -734,7 +769,8 @@ class tb_all_tests extends tb_tier_tests;
       if (!entry[REMAP_IN_HBM]) continue;
       for (int i = 0; i < LINES_PER_PAGE; i++) begin
         line_t line = page_line(pages[k], i);
-        if (env.ctx.ddr.write_at.exists(line) && env.ctx.ddr.write_at[line] > since) return pages[k];
+        if (env.ctx.ddr.write_at.exists(line) && env.ctx.ddr.write_at[line] > since)
+          return pages[k];
       end
     end
     return random_page(1, 0);
@@ -751,7 +787,9 @@ class tb_all_tests extends tb_tier_tests;
   function void inject_error();
     longint unsigned lines[$];
     int unsigned length = 300 + pick(900);
-    case (pick(7))
+    case (pick(
+        7
+    ))
       0: begin
         longint unsigned page = random_page(0, 1);
         allow_fill_errors(page);
@@ -825,7 +863,8 @@ class tb_all_tests extends tb_tier_tests;
           env.ctx.model.end_doubt(line);
           tb_log::count("all_walk_write_back_lost");
         end else begin
-          env.ctx.model.state_of(line).in_doubt = 0;
+          tb_line_state state = env.ctx.model.state_of(line);
+          state.in_doubt = 0;
         end
       end
       doubts.delete(d);
@@ -841,8 +880,11 @@ class tb_all_tests extends tb_tier_tests;
       for (int j = 0; j < ENTRIES_PER_TABLE_LINE; j++) begin
         longint unsigned frame = (failure.line - (watch.frame_table_base << LINE_IN_PAGE_W))
             * ENTRIES_PER_TABLE_LINE + j;
-        if (failure.strb[4*j+:4] != 0 && watch.usable(frame)
-            && !watch.page_of_frame.exists(frame)) begin
+        if (failure.strb[4*j+:4] != 0 && watch.usable(
+                frame
+            ) && !watch.page_of_frame.exists(
+                frame
+            )) begin
           lost[frame] = 1;
         end
       end
@@ -860,8 +902,8 @@ class tb_all_tests extends tb_tier_tests;
     if (status[FLIP_BUSY]) return;
     started = 1;
     env.apb.write(REG_FLIP_PAGE, 32'(page));
-    env.apb.write(REG_FLIP_CMD, (1 << FLIP_START) | (32'(to_device) << FLIP_TO_DEVICE)
-                  | (32'(tenant) << 4));
+    env.apb.write(REG_FLIP_CMD,
+                  (1 << FLIP_START) | (32'(to_device) << FLIP_TO_DEVICE) | (32'(tenant) << 4));
     flips_charged[tenant]++;
     tb_log::count(to_device ? "all_flip_cmd_to_device" : "all_flip_cmd_to_host");
   endtask
@@ -893,15 +935,17 @@ class tb_all_tests extends tb_tier_tests;
         for (int i = 0; i < LINES_PER_PAGE; i++) begin
           line_t line = page_line(page, i);
           tb_host_state_e state = env.host.state_of(line);
-          tb_log::check(state == HOST_I, $sformatf(
-                        "host holds line %h in state %s while its page is device-biased", line,
-                        state.name()));
+          tb_log::check(
+              state == HOST_I, $sformatf(
+              "host holds line %h in state %s while its page is device-biased", line, state.name()
+              ));
         end
       end
       foreach (env.host.ports[p]) begin
         virtual tb_host_if vif = env.host.ports[p].vif;
-        if (vif.rx_req_valid && vif.rx_req_opcode == 3'(HREQ_DIRTYEVICT)
-            && watch.copy_start.exists(page_of(vif.rx_req_line))) begin
+        if (vif.rx_req_valid && vif.rx_req_opcode == 3'(HREQ_DIRTYEVICT) && watch.copy_start.exists(
+                page_of(vif.rx_req_line)
+            )) begin
           tb_log::count("all_dirty_evict_in_copy");
         end
       end
@@ -933,8 +977,8 @@ class tb_all_tests extends tb_tier_tests;
               if (env.host.cache[line].state != HOST_I && watch.pages.exists(page_of(line))) begin
                 logic [31:0] entry = watch.remap_entry(page_of(line));
                 entry[REMAP_BIAS] = 1;
-                env.ctx.hbm.poke_word((longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W)
-                                      + 4 * page_of(line), entry);
+                env.ctx.hbm.poke_word((longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * page_of(
+                                      line), entry);
                 env.ctx.device_pages[page_of(line)] = 1;
                 $display("selfcheck: page of host line %h made device-biased", line);
                 break;
@@ -961,7 +1005,9 @@ class tb_all_tests extends tb_tier_tests;
     bias_some_pages(2);
     random_knobs();
     print_config();
-    for (longint unsigned frame = RESET_FRAME_FIRST; frame < RESET_FRAME_FIRST + frames; frame++) begin
+    for (
+        longint unsigned frame = RESET_FRAME_FIRST; frame < RESET_FRAME_FIRST + frames; frame++
+    ) begin
       for (int i = 0; i < LINES_PER_PAGE; i++) env.ctx.hbm.watched[watch.frame_line(frame, i)] = 1;
     end
     env.ctx.model.track_history = 1;
@@ -1022,16 +1068,22 @@ class tb_all_tests extends tb_tier_tests;
   // At rest: tables agree both ways except for frames whose own entry write failed
   function void check_tables_at_rest(string when, bit allow_lost);
     watch.check_agreement(when);
-    for (longint unsigned frame = watch.frame_first; frame < watch.frame_first + frames;
-         frame++) begin
+    for (
+        longint unsigned frame = watch.frame_first; frame < watch.frame_first + frames; frame++
+    ) begin
       logic [31:0] entry = watch.frame_entry(frame);
       logic [31:0] back;
       if (!entry[FRAME_VALID]) continue;
       back = watch.remap_entry(entry[PAGE_W-1:0]);
       if (back[REMAP_IN_HBM] && back[FRAME_W-1:0] == frame) continue;
       if (allow_lost && frame_write_failed(frame)) continue;
-      tb_log::error($sformatf("%s: frame %h names page %h, whose remap entry is %h", when, frame,
-                              entry[PAGE_W-1:0], back));
+      tb_log::error($sformatf(
+                    "%s: frame %h names page %h, whose remap entry is %h",
+                    when,
+                    frame,
+                    entry[PAGE_W-1:0],
+                    back
+                    ));
     end
   endfunction
 
@@ -1039,8 +1091,9 @@ class tb_all_tests extends tb_tier_tests;
     foreach (env.ctx.hbm.failures[i]) begin
       tb_mem_failure_t failure = env.ctx.hbm.failures[i];
       int unsigned j = frame % ENTRIES_PER_TABLE_LINE;
-      if (failure.is_write && failure.line == watch.frame_table_line(frame)
-          && failure.strb[4*j+:4] != 0) begin
+      if (failure.is_write && failure.line == watch.frame_table_line(
+              frame
+          ) && failure.strb[4*j+:4] != 0) begin
         return 1;
       end
     end
@@ -1062,7 +1115,12 @@ class tb_all_tests extends tb_tier_tests;
     env.apb.read(REG_ALLOC_STATUS, status);
     tb_log::check(status[ALLOC_REBUILD_DONE] && env.free_frames_of(status) == want, $sformatf(
                   "%s: ALLOC_STATUS %h, want REBUILD_DONE and %0d free frames (%0d in HBM, %0d out of use)",
-                  when, status, want, pages_in_hbm(), lost));
+                  when,
+                  status,
+                  want,
+                  pages_in_hbm(),
+                  lost
+                  ));
   endtask
 
   // PROMOTIONS and DEMOTIONS of every tenant against the commits seen since the last reset
@@ -1073,11 +1131,17 @@ class tb_all_tests extends tb_tier_tests;
       env.read_tenant(t, TREG_PROMOTIONS, promotions);
       env.read_tenant(t, TREG_DEMOTIONS, demotions);
       tb_log::check(promotions == watch.promotions[t] - promotions_before[t], $sformatf(
-                    "tenant %0d PROMOTIONS %0d, commits seen since the reset %0d", t, promotions,
-                    watch.promotions[t] - promotions_before[t]));
+                    "tenant %0d PROMOTIONS %0d, commits seen since the reset %0d",
+                    t,
+                    promotions,
+                    watch.promotions[t] - promotions_before[t]
+                    ));
       tb_log::check(demotions == watch.demotions[t] - demotions_before[t], $sformatf(
-                    "tenant %0d DEMOTIONS %0d, commits seen since the reset %0d", t, demotions,
-                    watch.demotions[t] - demotions_before[t]));
+                    "tenant %0d DEMOTIONS %0d, commits seen since the reset %0d",
+                    t,
+                    demotions,
+                    watch.demotions[t] - demotions_before[t]
+                    ));
     end
   endtask
 
@@ -1090,8 +1154,12 @@ class tb_all_tests extends tb_tier_tests;
       if (mig_rate[t] == 0) continue;
       moved = 64 * (watch.promotions[t] + watch.demotions[t]);
       tb_log::check(moved <= depth + mig_rate[t] * window / 256, $sformatf(
-                    "tenant %0d committed %0d lines of migration in %0d cycles, budget %0d", t,
-                    moved, window, depth + mig_rate[t] * window / 256));
+                    "tenant %0d committed %0d lines of migration in %0d cycles, budget %0d",
+                    t,
+                    moved,
+                    window,
+                    depth + mig_rate[t] * window / 256
+                    ));
     end
   endfunction
 
@@ -1116,7 +1184,7 @@ class tb_all_tests extends tb_tier_tests;
     watch.copy_start.delete();
     watch.copy_frame.delete();
     promotions_before = watch.promotions;
-    demotions_before = watch.demotions;
+    demotions_before  = watch.demotions;
     foreach (env.dev[p]) begin
       env.dev[p].first_ar_accept = NEVER;
       void'(env.dev[p].read_line(first_reads[p], 6, AXI_USER_W'(pick(NUM_TENANTS))));
@@ -1129,8 +1197,13 @@ class tb_all_tests extends tb_tier_tests;
     foreach (env.dev[p]) begin
       tb_log::check(
           env.dev[p].first_ar_accept != NEVER && env.dev[p].first_ar_accept <= enable_edge + 3,
-          $sformatf("%s: port %0d first AR taken at %0d, traffic enabled at %0d", when, p,
-                    env.dev[p].first_ar_accept, enable_edge));
+          $sformatf(
+          "%s: port %0d first AR taken at %0d, traffic enabled at %0d",
+          when,
+          p,
+          env.dev[p].first_ar_accept,
+          enable_edge
+          ));
     end
     env.wait_rebuild();
     foreach (watch.frame_events[i]) begin
@@ -1165,9 +1238,10 @@ class tb_all_tests extends tb_tier_tests;
     set_up(40);
     run_traffic(run_cycles, 3000 + pick(3000));
     settle();
-    $display("tier_all_random: %0d promotions, %0d demotions, %0d flips to device, %0d to host, %0d pages in HBM",
-             tb_log::seen("mig_promote_commit"), tb_log::seen("mig_demote_commit"),
-             watch.flips_to_device, watch.flips_to_host, pages_in_hbm());
+    $display(
+        "tier_all_random: %0d promotions, %0d demotions, %0d flips to device, %0d to host, %0d pages in HBM",
+        tb_log::seen("mig_promote_commit"), tb_log::seen("mig_demote_commit"),
+        watch.flips_to_device, watch.flips_to_host, pages_in_hbm());
 
     // Tables, counters and faults at rest
     check_tables_at_rest("end of tier_all_random", 1);
@@ -1249,8 +1323,10 @@ class tb_all_tests extends tb_tier_tests;
       if (!entry[REMAP_IN_HBM]) continue;
       for (int i = 0; i < LINES_PER_PAGE; i++) begin
         line_t line = page_line(pages[k], i);
-        if (env.ctx.ddr.write_at.exists(line) && env.ctx.ddr.write_at[line] > since
-            && env.now > env.ctx.ddr.write_at[line] + 20) begin
+        if (env.ctx.ddr.write_at.exists(
+                line
+            ) && env.ctx.ddr.write_at[line] > since &&
+                env.now > env.ctx.ddr.write_at[line] + 20) begin
           return 1;
         end
       end
