@@ -398,7 +398,9 @@ CLOCK hand demotes them when frames run short. Two pages start device-biased
 and must keep their bias through their migrations.
 
 Every 100 cycles the test pops the fault queue, ends error windows that have
-run their time, and with a chance of 6% opens a new one:
+run their time, and with a chance of 6% opens a new one (``+NO_ERRORS``
+turns them off). While a window is open or its lines are still in doubt,
+the queue is popped every 20 cycles.
 
 .. list-table:: Injected memory errors
    :header-rows: 1
@@ -645,6 +647,66 @@ The ``host_bias`` run also stopped on the frame allocator's own
 ``drop_for_waiting`` assertion about 5,000 cycles after the backdoor write.
 The backdoor write breaks the protocol, so the assertion is not taken as a design failure.
 
+Results
+~~~~~~~
+
+The runs below come from ``make test SUITE=dv/top TESTS="tier_all_random
+tier_reset_mid" BUILD=build/mine/b6 JOBS=2`` on the integrated design of
+this branch (flip path not built). All five pass. Promotions and demotions
+are the commits the HBM model saw, including those after the final reset of
+``tier_all_random``.
+
+.. list-table:: All-features results
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Result
+     - Promotions
+     - Demotions
+     - Checks
+   * - ``tier_all_random``
+     - 1
+     - pass
+     - 43
+     - 27
+     - 8,465,752
+   * - ``tier_all_random``
+     - 2
+     - pass
+     - 43
+     - 30
+     - 8,997,791
+   * - ``tier_all_random``
+     - 3
+     - pass
+     - 44
+     - 27
+     - 8,738,947
+   * - ``tier_reset_mid``
+     - 1
+     - pass
+     - 35
+     - 17
+     - 5,601,372
+   * - ``tier_reset_mid``
+     - 2
+     - pass
+     - 33
+     - 13
+     - 5,824,874
+
+Before the host model and the checks took the three assumptions above,
+seed 1 failed on the first two (GO_ERR for a WrLine at cycle 16,922, and
+stale data read after ``WB_ERR`` faults of write-backs whose walk failed),
+and the soak seed on the third (a tenant with a quota of 3 holding 4 valid
+frame entries from cycle 270,883, one of them left by a failed frame-table
+write). Because the shared testbench files
+changed, ``make test SUITE=dv/top TESTS="mig_* mem_errors dev_bias
+rand_coherence tier_all_random tier_reset_mid"`` was run once on an earlier
+build of this branch (before the lost-frame rule), and all 24 runs passed.
+The rest of ``tests.txt`` was not run again.
+
 Soak
 ~~~~
 
@@ -653,6 +715,13 @@ Soak
 testbench by hand, for example ``build/test/top/obj/tb_top
 +TEST=tier_all_random +verilator+seed+101 +verilator+rand+reset+2`` with the
 plusargs of its line.
+
+Its one line, seed 101 for 400,000 cycles, was run once on the build of the
+results above and passed: 56,969,102 checks, 167 promotions and 156
+demotions before the final reset, 668 failed HBM and 642 failed DDR5
+accesses, and every cover point the test requires. The fault queue
+overflowed three times, so failed accesses in the 5,000 cycles before each
+overflow were not matched against faults.
 
 Cover points
 ============

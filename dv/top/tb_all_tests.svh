@@ -21,7 +21,7 @@ typedef struct {
   line_t line;
 } tb_timed_fault_t;
 
-// One injected error: lines of one memory that fail their reads or writes close_at a cycle
+// One injected error: lines of one memory that fail their reads or writes until a cycle
 class tb_error_window;
   string kind;
   tb_sparse_mem mem;
@@ -52,7 +52,7 @@ class tb_all_watch extends tb_tier_watch;
   // Working set of the test
   bit pages[longint unsigned];
 
-  // Promotions seen from their frame table write close_at their commit or the frame's release
+  // Promotions seen from their frame table write until their commit or the frame's release
   longint unsigned copy_frame[longint unsigned];
   cycle_t copy_start[longint unsigned];
 
@@ -62,15 +62,14 @@ class tb_all_watch extends tb_tier_watch;
   // Every page a frame has held, keyed by frame and page together
   bit held_by[longint unsigned];
 
-  // A frame taken while this is set fails every data write close_at the frame is released
+  // A frame taken while this is set fails every data write until the frame is released
   bit arm_copy_write;
   bit failing_frames[longint unsigned];
-  int unsigned failing_frame_commits;
 
   // Failed frame table writes already looked at
   int unsigned failures_seen;
 
-  // Flips seen in the table, per tenant charged when the test knows it
+  // Flips seen in the table
   int unsigned flips_to_device;
   int unsigned flips_to_host;
 
@@ -140,7 +139,6 @@ class tb_all_watch extends tb_tier_watch;
     if (!old_entry[REMAP_IN_HBM] && new_entry[REMAP_IN_HBM]) begin
       longint unsigned frame = new_entry[FRAME_W-1:0];
       if (failing_frames.exists(frame)) begin
-        failing_frame_commits++;
         tb_log::error($sformatf(
                       "%s: committed although every copy write to frame %h failed", text, frame));
       end
@@ -388,7 +386,6 @@ class tb_all_tests extends tb_tier_tests;
   int unsigned watermark;
   int unsigned epoch;
   cycle_t budget_start;
-  int unsigned flips_charged[NUM_TENANTS];
 
   // Commits seen up to the last reset, which clears the counters
   int unsigned promotions_before[NUM_TENANTS];
@@ -399,7 +396,6 @@ class tb_all_tests extends tb_tier_tests;
   tb_timed_fault_t faults_seen[$];
   bit fault_overflow;
   cycle_t overflow_seen[$];
-  bit error_pages[longint unsigned];
   bit errors_on;
   tb_walk_doubt doubts[$];
 
@@ -707,7 +703,6 @@ class tb_all_tests extends tb_tier_tests;
 
   function void allow_fill_errors(longint unsigned page);
     env.ctx.fail_pages[page] = 1;
-    error_pages[page] = 1;
     allow_abort(page);
   endfunction
 
@@ -871,7 +866,7 @@ class tb_all_tests extends tb_tier_tests;
     end
   endfunction
 
-  // Frames whose frame table entry write failed stay out of use close_at the next rebuild
+  // Frames whose frame table entry write failed stay out of use until the next rebuild
   function int unsigned frames_out_of_use();
     bit lost[longint unsigned];
     foreach (env.ctx.hbm.failures[i]) begin
@@ -904,7 +899,6 @@ class tb_all_tests extends tb_tier_tests;
     env.apb.write(REG_FLIP_PAGE, 32'(page));
     env.apb.write(REG_FLIP_CMD,
                   (1 << FLIP_START) | (32'(to_device) << FLIP_TO_DEVICE) | (32'(tenant) << 4));
-    flips_charged[tenant]++;
     tb_log::count(to_device ? "all_flip_cmd_to_device" : "all_flip_cmd_to_host");
   endtask
 
