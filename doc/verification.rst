@@ -652,8 +652,9 @@ Results
 
 The runs below come from ``make test SUITE=dv/top TESTS="tier_all_random
 tier_reset_mid" JOBS=2`` on the integrated design of this branch (flip path
-not built), run on the last two commits of the branch with the same
-counts. All five pass. Promotions and demotions
+not built). They were rebuilt and run again after each of the last three
+commits of the testbench, which only removed unused state and renamed
+constants, and gave the same counts each time. All five pass. Promotions and demotions
 are the commits the HBM model saw, including those after the final reset of
 ``tier_all_random``.
 
@@ -717,8 +718,8 @@ testbench by hand, for example ``build/test/top/obj/tb_top
 +TEST=tier_all_random +verilator+seed+101 +verilator+rand+reset+2`` with the
 plusargs of its line.
 
-Its one line, seed 101 for 400,000 cycles, was run once on the first of
-those two builds and passed: 56,969,102 checks, 167 promotions and 156
+Its one line, seed 101 for 400,000 cycles, was run once, on the first of
+those builds, and passed: 56,969,102 checks, 167 promotions and 156
 demotions before the final reset, 668 failed HBM and 642 failed DDR5
 accesses, and every cover point the test requires. The fault queue
 overflowed three times, so failed accesses in the 5,000 cycles before each

@@ -5,9 +5,9 @@ localparam int unsigned ALL_LINES_PER_PAGE = 24;
 localparam int unsigned ALL_SERVICE_CYCLES = 100;
 localparam cycle_t ALL_FAULT_LOOKBACK = 5000;
 
-localparam int unsigned FLIP_START = 0;
-localparam int unsigned FLIP_TO_DEVICE = 1;
-localparam int unsigned FLIP_BUSY = 0;
+localparam int unsigned ALL_FLIP_START = 0;
+localparam int unsigned ALL_FLIP_TO_DEVICE = 1;
+localparam int unsigned ALL_FLIP_BUSY = 0;
 
 localparam logic [APB_ADDR_W-1:0] ALL_TREG_MSHR_MIN = 16'h04;
 localparam logic [APB_ADDR_W-1:0] ALL_TREG_MSHR_MAX = 16'h08;
@@ -342,7 +342,7 @@ endclass
 // Lines of a page whose fills may fail. A partial write beat whose fill fails is not applied and
 // a write-back that cannot be translated is lost with WB_ERR, and the testbench learns of either
 // only from the response or the fault, so reads are not judged until those have been seen.
-class tb_walk_doubt;
+class tb_line_doubt;
   longint unsigned page;
   cycle_t opened;
   cycle_t release_at;
@@ -397,7 +397,7 @@ class tb_all_tests extends tb_tier_tests;
   bit fault_overflow;
   cycle_t overflow_seen[$];
   bit errors_on;
-  tb_walk_doubt doubts[$];
+  tb_line_doubt doubts[$];
 
   function new(tb_env env);
     super.new(env);
@@ -833,7 +833,7 @@ class tb_all_tests extends tb_tier_tests;
   endfunction
 
   function void doubt_page(longint unsigned page, int unsigned length);
-    tb_walk_doubt doubt = new();
+    tb_line_doubt doubt = new();
     doubt.page = page;
     doubt.opened = env.now;
     doubt.release_at = env.now + length + ALL_SERVICE_CYCLES + 800;
@@ -894,11 +894,12 @@ class tb_all_tests extends tb_tier_tests;
     logic [APB_DATA_W-1:0] status;
     started = 0;
     env.apb.read(REG_FLIP_STATUS, status);
-    if (status[FLIP_BUSY]) return;
+    if (status[ALL_FLIP_BUSY]) return;
     started = 1;
     env.apb.write(REG_FLIP_PAGE, 32'(page));
-    env.apb.write(REG_FLIP_CMD,
-                  (1 << FLIP_START) | (32'(to_device) << FLIP_TO_DEVICE) | (32'(tenant) << 4));
+    env.apb.write(
+        REG_FLIP_CMD,
+        (1 << ALL_FLIP_START) | (32'(to_device) << ALL_FLIP_TO_DEVICE) | (32'(tenant) << 4));
     tb_log::count(to_device ? "all_flip_cmd_to_device" : "all_flip_cmd_to_host");
   endtask
 
@@ -1339,6 +1340,6 @@ class tb_all_tests extends tb_tier_tests;
     if (!started) return;
     env.cycles(pick(40));
     env.apb.read(REG_FLIP_STATUS, status);
-    caught = status[FLIP_BUSY];
+    caught = status[ALL_FLIP_BUSY];
   endtask
 endclass
