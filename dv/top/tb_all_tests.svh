@@ -8,6 +8,8 @@ localparam cycle_t ALL_FAULT_LOOKBACK = 5000;
 localparam int unsigned ALL_FLIP_START = 0;
 localparam int unsigned ALL_FLIP_TO_DEVICE = 1;
 localparam int unsigned ALL_FLIP_BUSY = 0;
+localparam int unsigned ALL_FLIP_DONE = 1;
+localparam int unsigned ALL_FLIP_ERROR = 2;
 
 localparam logic [APB_ADDR_W-1:0] ALL_TREG_MSHR_MIN = 16'h04;
 localparam logic [APB_ADDR_W-1:0] ALL_TREG_MSHR_MAX = 16'h08;
@@ -18,6 +20,7 @@ typedef struct {
   cycle_t at;
   akm_fault_e kind;
   int unsigned source;
+  int unsigned tenant;
   line_t line;
 } tb_timed_fault_t;
 
@@ -125,11 +128,9 @@ class tb_all_watch extends tb_tier_watch;
               "%s: host still holds line %h in state %s", text, line, ctx.host.state_of(line).name()
               ));
         end
-        ctx.device_pages[page] = 1;
         flips_to_device++;
         tb_log::count("all_flip_to_device");
       end else begin
-        ctx.device_pages.delete(page);
         flips_to_host++;
         tb_log::count("all_flip_to_host");
       end
@@ -369,6 +370,11 @@ class tb_all_tests extends tb_iso_tests;
   line_t all_lines[$];
   int unsigned frames;
   bit flips;
+
+  // Last software flip started, until FLIP_STATUS shows it ended
+  bit flip_open;
+  longint unsigned flip_page;
+  bit flip_to_device;
   bit hot_pages[longint unsigned];
 
   // Configuration, kept to be written again after a reset
@@ -417,7 +423,7 @@ class tb_all_tests extends tb_iso_tests;
   function void install_watch();
     watch = new(env.ctx.hbm, env.ctx.ddr, env.ctx);
     watch.trace = env.ctx.tiers.trace;
-    watch.bias_may_change = flips;
+    watch.bias = env.ctx.bias;
     env.ctx.tiers = watch;
     foreach (env.hbm[p]) env.hbm[p].watch = watch;
     env.ctx.hbm.keep_failures = 1;
@@ -452,7 +458,7 @@ class tb_all_tests extends tb_iso_tests;
       longint unsigned page = pages[pick(pages.size())];
       env.ctx.hbm.poke_word((longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * page, remap_word(
                             0, 1, 0, 0));
-      env.ctx.device_pages[page] = 1;
+      env.ctx.bias.set_bias(page, 1);
     end
   endfunction
 
@@ -564,8 +570,10 @@ class tb_all_tests extends tb_iso_tests;
       fault.at = env.now;
       fault.kind = akm_fault_e'(info[3:0]);
       fault.source = info[11:8];
+      fault.tenant = info[19:16];
       fault.line = line;
       faults_seen.push_back(fault);
+      if (fault.kind == FLT_HOST_BIAS && flips) judge_host_bias(fault);
     end
     env.apb.read(REG_INT_STATUS, status);
     if (status[INT_FAULT_OVERFLOW]) begin
@@ -574,6 +582,20 @@ class tb_all_tests extends tb_iso_tests;
       env.apb.write(REG_INT_STATUS, 32'h1 << INT_FAULT_OVERFLOW);
     end
   endtask
+
+  // A HOST_BIAS must name a host request that could have found its page device-biased
+  function void judge_host_bias(tb_timed_fault_t fault);
+    tb_log::check(env.ctx.bias.host_bias_fault_ok(fault.line, fault.tenant, fault.source),
+                  $sformatf(
+                  "HOST_BIAS source %0d tenant %0d line %h at %0d matches no host request to a device-biased page",
+                  fault.source,
+                  fault.tenant,
+                  fault.line,
+                  fault.at
+                  ));
+    env.ctx.bias.fault_needed.delete(page_of(fault.line));
+    tb_log::count("flip_host_bias_fault");
+  endfunction
 
   function bit same_table_line(longint unsigned page_a, longint unsigned page_b);
     return page_a / ENTRIES_PER_TABLE_LINE == page_b / ENTRIES_PER_TABLE_LINE;
@@ -895,7 +917,12 @@ class tb_all_tests extends tb_iso_tests;
     started = 0;
     env.apb.read(REG_FLIP_STATUS, status);
     if (status[ALL_FLIP_BUSY]) return;
+    end_open_flip(status);
     started = 1;
+    flip_open = 1;
+    flip_page = page;
+    flip_to_device = to_device;
+    env.ctx.bias.software_flip(page, to_device, env.now);
     env.apb.write(REG_FLIP_PAGE, 32'(page));
     env.apb.write(
         REG_FLIP_CMD,
@@ -903,11 +930,46 @@ class tb_all_tests extends tb_iso_tests;
     tb_log::count(to_device ? "all_flip_cmd_to_device" : "all_flip_cmd_to_host");
   endtask
 
+  // The last software flip has ended once FLIP_STATUS shows DONE or ERROR with BUSY clear. A
+  // flip that changed the table has left the bias model already, so this only drops one that
+  // ended without a change.
+  function void end_open_flip(logic [APB_DATA_W-1:0] status);
+    if (!flip_open || status[ALL_FLIP_BUSY] || !(status[ALL_FLIP_DONE] || status[ALL_FLIP_ERROR]))
+      return;
+    env.ctx.bias.software_flip_ended(flip_page, flip_to_device);
+    flip_open = 0;
+  endfunction
+
+  // A reset ends every flip, asked for by software or by host requests. Faults that the reset
+  // may have cleared before they were read are no longer required.
+  function void forget_flips();
+    env.ctx.bias.to_device_asked.delete();
+    env.ctx.bias.to_host_asked.delete();
+    env.ctx.bias.host_asked.delete();
+    env.ctx.bias.fault_needed.delete();
+    flip_open = 0;
+  endfunction
+
+  task wait_flip_end(string when);
+    logic [APB_DATA_W-1:0] status;
+    int unsigned waited = 0;
+    if (!flip_open) return;
+    do begin
+      env.apb.read(REG_FLIP_STATUS, status);
+      if (!status[ALL_FLIP_BUSY]) break;
+      env.cycles(20);
+      waited += 20;
+    end while (waited < 20000);
+    tb_log::check(!status[ALL_FLIP_BUSY], $sformatf(
+                  "%s: flip of page %h still busy after %0d cycles", when, flip_page, waited));
+    end_open_flip(status);
+  endtask
+
   // A host request to a device-biased page, which must flip the page back first
   function void host_to_device_page();
     line_t line;
     longint unsigned biased[$];
-    foreach (env.ctx.device_pages[page]) if (watch.pages.exists(page)) biased.push_back(page);
+    foreach (watch.pages[page]) if (env.ctx.bias.device_biased(page)) biased.push_back(page);
     if (biased.size() == 0) return;
     line = page_line(biased[pick(biased.size())], pick(LINES_PER_PAGE));
     if (env.host.line_of_cache(line).req != null || env.host.state_of(line) != HOST_I) return;
@@ -924,9 +986,9 @@ class tb_all_tests extends tb_iso_tests;
     forever begin
       @(posedge env.sys.clk);
       if (!env.sys.rst_n) continue;
-      foreach (env.ctx.device_pages[page]) begin
+      foreach (watch.pages[page]) begin
         logic [31:0] entry = watch.remap_entry(page);
-        if (!entry[REMAP_BIAS]) continue;
+        if (!env.ctx.bias.device_biased(page) || !entry[REMAP_BIAS]) continue;
         for (int i = 0; i < LINES_PER_PAGE; i++) begin
           line_t line = page_line(page, i);
           tb_host_state_e state = env.host.state_of(line);
@@ -974,7 +1036,7 @@ class tb_all_tests extends tb_iso_tests;
                 entry[REMAP_BIAS] = 1;
                 env.ctx.hbm.poke_word((longint'(RESET_REMAP_BASE) << PAGE_OFFSET_W) + 4 * page_of(
                                       line), entry);
-                env.ctx.device_pages[page_of(line)] = 1;
+                env.ctx.bias.set_bias(page_of(line), 1);
                 $display("selfcheck: page of host line %h made device-biased", line);
                 break;
               end
@@ -1023,7 +1085,7 @@ class tb_all_tests extends tb_iso_tests;
     if (flips && chance(flip_percent)) begin
       longint unsigned page = pages[pick(pages.size())];
       bit started;
-      flip(page, !env.ctx.device_pages.exists(page), pick(NUM_TENANTS), started);
+      flip(page, !env.ctx.bias.device_biased(page), pick(NUM_TENANTS), started);
     end
     if (flips && chance(flip_percent)) host_to_device_page();
   endtask
@@ -1050,6 +1112,7 @@ class tb_all_tests extends tb_iso_tests;
   // Everything stopped and quiet, errors removed, and every line read back
   task settle();
     env.drain();
+    if (flips) wait_flip_end("settle");
     close_windows(1);
     env.apb.write(REG_TIER_CTRL, 0);
     env.wait_memory_quiet(3000);
@@ -1058,6 +1121,7 @@ class tb_all_tests extends tb_iso_tests;
     env.sweep(all_lines);
     env.wait_memory_quiet(1000);
     pop_faults();
+    if (flips) check_bias_faults_seen("settle");
   endtask
 
   // At rest: tables agree both ways except for frames whose own entry write failed
@@ -1213,6 +1277,7 @@ class tb_all_tests extends tb_iso_tests;
     env.drain();
     env.wait_memory_quiet(500);
     pop_faults();
+    forget_flips();
     check_tables_at_rest({"after the rebuild ", when}, 0);
     expect_alloc_status(0, {"after the rebuild ", when});
     random_knobs();
@@ -1336,7 +1401,7 @@ class tb_all_tests extends tb_iso_tests;
     longint unsigned page = page_of(env.host_set.pick_line());
     bit started;
     caught = 0;
-    flip(page, !env.ctx.device_pages.exists(page), pick(NUM_TENANTS), started);
+    flip(page, !env.ctx.bias.device_biased(page), pick(NUM_TENANTS), started);
     if (!started) return;
     env.cycles(pick(40));
     env.apb.read(REG_FLIP_STATUS, status);

@@ -163,9 +163,6 @@ class tb_tier_watch;
   bit trace;
   tb_bias_model bias;
 
-  // Set by tests that flip page bias without the bias model
-  bit bias_may_change;
-
   tb_remap_event_t remap_events[$];
   tb_frame_event_t frame_events[$];
   int unsigned promotions[NUM_TENANTS];
@@ -289,7 +286,7 @@ class tb_tier_watch;
     tb_log::check(new_entry[31:28] == 0, {text, ": reserved bits set"});
     if (old_entry[REMAP_BIAS] != new_entry[REMAP_BIAS]) begin
       if (bias != null) bias.table_flipped(page, old_entry, new_entry, now, text);
-      else if (!bias_may_change) tb_log::error({text, ": bias changed"});
+      else tb_log::error({text, ": bias changed"});
     end
 
     // Demotion, or the old frame given up
