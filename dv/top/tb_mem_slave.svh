@@ -1,5 +1,12 @@
 // HBM and DDR5 memory models: sparse line stores behind AXI4 slaves
 
+typedef struct {
+  cycle_t at;
+  bit is_write;
+  longint unsigned line;
+  line_mask_t strb;
+} tb_mem_failure_t;
+
 class tb_sparse_mem;
   string name;
   line_data_t data[longint unsigned];
@@ -16,6 +23,24 @@ class tb_sparse_mem;
   bit watched[longint unsigned];
   cycle_t watched_reads[longint unsigned][$];
   cycle_t watched_writes[longint unsigned][$];
+
+  // Source lines of a page operation that may abort: a copy read left in memory by the abort may
+  // meet a lane write to the line
+  bit write_over_read_ok[longint unsigned];
+
+  // Accesses answered with an error, kept while keep_failures is set
+  bit keep_failures;
+  tb_mem_failure_t failures[$];
+
+  function void note_failure(bit is_write, longint unsigned line, line_mask_t strb, cycle_t now);
+    tb_mem_failure_t failure;
+    if (!keep_failures) return;
+    failure.at = now;
+    failure.is_write = is_write;
+    failure.line = line;
+    failure.strb = strb;
+    failures.push_back(failure);
+  endfunction
 
   // Push through a copy, since the simulator cannot push onto a queue held in an associative array
   function void note_watched(bit is_write, longint unsigned line, cycle_t now);
@@ -137,6 +162,7 @@ class tb_tier_watch;
 
   bit trace;
   tb_bias_model bias;
+
   tb_remap_event_t remap_events[$];
   tb_frame_event_t frame_events[$];
   int unsigned promotions[NUM_TENANTS];
@@ -245,7 +271,7 @@ class tb_tier_watch;
     end
   endfunction
 
-  function void remap_changed(longint unsigned page, logic [31:0] old_entry,
+  virtual function void remap_changed(longint unsigned page, logic [31:0] old_entry,
                               logic [31:0] new_entry, cycle_t now);
     tb_remap_event_t event_item;
     longint unsigned old_frame = old_entry[FRAME_W-1:0];
@@ -259,8 +285,8 @@ class tb_tier_watch;
     if (trace) $display("tiers %0d: %s", now, text);
     tb_log::check(new_entry[31:28] == 0, {text, ": reserved bits set"});
     if (old_entry[REMAP_BIAS] != new_entry[REMAP_BIAS]) begin
-      if (bias == null) tb_log::error({text, ": bias changed"});
-      else bias.table_flipped(page, old_entry, new_entry, now, text);
+      if (bias != null) bias.table_flipped(page, old_entry, new_entry, now, text);
+      else tb_log::error({text, ": bias changed"});
     end
 
     // Demotion, or the old frame given up
@@ -298,7 +324,7 @@ class tb_tier_watch;
     check_agreement(text);
   endfunction
 
-  function void frame_changed(longint unsigned frame, logic [31:0] old_entry,
+  virtual function void frame_changed(longint unsigned frame, logic [31:0] old_entry,
                               logic [31:0] new_entry, cycle_t now);
     tb_frame_event_t event_item;
     string text = $sformatf("frame table entry of frame %h %h -> %h", frame, old_entry, new_entry);
@@ -519,7 +545,10 @@ class tb_mem_slave;
 
     // Two reads of one line may overlap, since they leave no order to the memory and the
     // ports do not show which unit made each; a write may not meet any other access
-    if (kind == "write" ? mem.busy.exists(line) && mem.busy[line] > 0 :
+    if (kind == "write" && mem.write_over_read_ok.exists(line) && mem.busy.exists(line)
+        && mem.busy[line] > 0 && !(mem.write_busy.exists(line) && mem.write_busy[line] > 0)) begin
+      tb_log::count("mem_write_over_aborted_copy_read");
+    end else if (kind == "write" ? mem.busy.exists(line) && mem.busy[line] > 0 :
         mem.write_busy.exists(line) && mem.write_busy[line] > 0) begin
       tb_log::error($sformatf(
                     "%s %s: access to memory line %h while a %s is in flight", name, kind, line,
@@ -624,6 +653,7 @@ class tb_mem_slave;
       vif.rid <= read_head.id;
       vif.rlast <= 1'b1;
       if (mem.read_error.exists(read_head.line)) begin
+        mem.note_failure(0, read_head.line, '0, now);
         vif.rresp <= AXI_RESP_SLVERR;
         vif.rdata <= random_line();
       end else begin
@@ -658,6 +688,7 @@ class tb_mem_slave;
                   $sformatf("%s: write of line %h with strobe %h outside the entry tables", name,
                             access.line, strb));
     if (mem.write_error.exists(access.line)) begin
+      mem.note_failure(1, access.line, strb, now);
       access.resp = AXI_RESP_SLVERR;
     end else begin
       line_data_t old_data = mem.peek(access.line);
