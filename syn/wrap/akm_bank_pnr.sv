@@ -20,6 +20,13 @@ module akm_bank_pnr
     input  logic                    [LINE_ADDR_W-1:0] wbb_query_line,
     output logic                                      wbb_busy,
     output akm_bank_stat_forward_t                    stat_forward,
+    input  logic                                      fence_valid,
+    input  logic                    [     PAGE_W-1:0] fence_page,
+    input  logic                                      flip_wake,
+    output logic                                      flip_req_valid,
+    input  logic                                      flip_req_ready,
+    output logic                    [     PAGE_W-1:0] flip_req_page,
+    output logic                    [   TENANT_W-1:0] flip_req_tenant,
     output akm_fault_forward_t                        fault_forward
 );
 
@@ -32,6 +39,7 @@ module akm_bank_pnr
   akm_wbb_query_if wbb_if ();
   akm_bank_stat_if stat_if ();
   akm_fault_if fault_if ();
+  akm_flip_if flip_if ();
 
   // Inputs
   assign cfg_if.cfg = cfg;
@@ -74,6 +82,15 @@ module akm_bank_pnr
   assign fault_forward.fault = fault_if.fault;
   assign wbb_busy = wbb_if.busy;
 
+  // Migration engine
+  assign flip_if.fence_valid = fence_valid;
+  assign flip_if.fence_page = fence_page;
+  assign flip_if.wake = flip_wake;
+  assign flip_if.req_ready = flip_req_ready;
+  assign flip_req_valid = flip_if.req_valid;
+  assign flip_req_page = flip_if.req_page;
+  assign flip_req_tenant = flip_if.req_tenant;
+
   akm_bank #(
       .BANK_ID(0)
   ) u_bank (
@@ -87,6 +104,7 @@ module akm_bank_pnr
       .lane   (lane_if),
       .wbb    (wbb_if),
       .stat   (stat_if),
+      .flip   (flip_if),
       .fault  (fault_if)
   );
 

@@ -24,8 +24,22 @@ module akm_ctrl_pnr
     input  akm_frame_stat_forward_t                         frame_stat_forward,
     output akm_line_req_forward_t   [        NUM_BANKS-1:0] probe_forward,
     input  logic                    [        NUM_BANKS-1:0] probe_ready,
-    input  akm_fault_forward_t      [NUM_FAULT_SOURCES-1:0] fault_forward
+    input  akm_fault_forward_t      [NUM_FAULT_SOURCES-1:0] fault_forward,
+    output logic                                            flip_cmd_valid,
+    input  logic                                            flip_cmd_ready,
+    output logic                    [           PAGE_W-1:0] flip_cmd_page,
+    output logic                                            flip_cmd_to_device,
+    output logic                    [         TENANT_W-1:0] flip_cmd_tenant,
+    input  logic                                            flip_cmd_done,
+    input  logic                                            flip_cmd_err,
+    input  logic                                            drain_valid,
+    output logic                                            drain_ready,
+    input  logic                    [           PAGE_W-1:0] drain_page,
+    input  logic                                            drain_to_device,
+    output logic                                            drain_done
 );
+
+  akm_flip_ctrl_if flip_if ();
 
   akm_cfg_if cfg_if ();
   akm_bank_stat_if stat_if[NUM_BANKS] ();
@@ -66,6 +80,20 @@ module akm_ctrl_pnr
     assign fault_if[source].fault = fault_forward[source].fault;
   end
 
+  // Migration engine
+  assign flip_cmd_valid = flip_if.cmd_valid;
+  assign flip_cmd_page = flip_if.cmd_page;
+  assign flip_cmd_to_device = flip_if.cmd_to_device;
+  assign flip_cmd_tenant = flip_if.cmd_tenant;
+  assign flip_if.cmd_ready = flip_cmd_ready;
+  assign flip_if.cmd_done = flip_cmd_done;
+  assign flip_if.cmd_err = flip_cmd_err;
+  assign flip_if.drain_valid = drain_valid;
+  assign flip_if.drain_page = drain_page;
+  assign flip_if.drain_to_device = drain_to_device;
+  assign drain_ready = flip_if.drain_ready;
+  assign drain_done = flip_if.drain_done;
+
   akm_ctrl u_ctrl (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -84,6 +112,7 @@ module akm_ctrl_pnr
       .stat         (stat_if),
       .tier         (tier_if),
       .probe        (probe_if),
+      .flip         (flip_if),
       .fault        (fault_if)
   );
 

@@ -4,24 +4,46 @@ module akm_mig_pnr
   import akm_pkg::*;
   import akm_pnr_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  akm_cfg_t                                 cfg,
-    input  akm_mig_lookup_forward_t  [NUM_BANKS-1:0] lookup_forward,
-    output akm_mig_lookup_backward_t [NUM_BANKS-1:0] lookup_backward,
-    output akm_shootdown_forward_t                   shootdown_forward,
-    input  akm_shootdown_backward_t                  shootdown_backward,
-    output akm_wbb_query_forward_t   [NUM_BANKS-1:0] wbb_forward,
-    input  logic                     [NUM_BANKS-1:0] wbb_busy,
-    input  akm_candidate_forward_t                   cand_forward,
-    output akm_candidate_backward_t                  cand_backward,
-    output akm_frame_forward_t                       frame_forward,
-    input  akm_frame_backward_t                      frame_backward,
-    output akm_mem_forward_t                         mem_forward,
-    input  akm_mem_backward_t                        mem_backward,
-    output akm_mig_stat_forward_t                    stat_forward,
-    output akm_fault_forward_t                       fault_forward
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  akm_cfg_t                                               cfg,
+    input  akm_mig_lookup_forward_t  [NUM_BANKS-1:0]               lookup_forward,
+    output akm_mig_lookup_backward_t [NUM_BANKS-1:0]               lookup_backward,
+    output akm_shootdown_forward_t                                 shootdown_forward,
+    input  akm_shootdown_backward_t                                shootdown_backward,
+    output akm_wbb_query_forward_t   [NUM_BANKS-1:0]               wbb_forward,
+    input  logic                     [NUM_BANKS-1:0]               wbb_busy,
+    input  akm_candidate_forward_t                                 cand_forward,
+    output akm_candidate_backward_t                                cand_backward,
+    output akm_frame_forward_t                                     frame_forward,
+    input  akm_frame_backward_t                                    frame_backward,
+    output akm_mem_forward_t                                       mem_forward,
+    input  akm_mem_backward_t                                      mem_backward,
+    output akm_mig_stat_forward_t                                  stat_forward,
+    output akm_fault_forward_t                                     fault_forward,
+    output logic                                                   fence_valid,
+    output logic                     [   PAGE_W-1:0]               fence_page,
+    output logic                                                   flip_wake,
+    input  logic                     [NUM_BANKS-1:0]               flip_req_valid,
+    output logic                     [NUM_BANKS-1:0]               flip_req_ready,
+    input  logic                     [NUM_BANKS-1:0][  PAGE_W-1:0] flip_req_page,
+    input  logic                     [NUM_BANKS-1:0][TENANT_W-1:0] flip_req_tenant,
+    input  logic                                                   flip_cmd_valid,
+    output logic                                                   flip_cmd_ready,
+    input  logic                     [   PAGE_W-1:0]               flip_cmd_page,
+    input  logic                                                   flip_cmd_to_device,
+    input  logic                     [ TENANT_W-1:0]               flip_cmd_tenant,
+    output logic                                                   flip_cmd_done,
+    output logic                                                   flip_cmd_err,
+    output logic                                                   drain_valid,
+    input  logic                                                   drain_ready,
+    output logic                     [   PAGE_W-1:0]               drain_page,
+    output logic                                                   drain_to_device,
+    input  logic                                                   drain_done
 );
+
+  akm_flip_if flip_if[NUM_BANKS] ();
+  akm_flip_ctrl_if flip_ctrl_if ();
 
   akm_cfg_if cfg_if ();
   akm_mig_lookup_if lookup_if[NUM_BANKS] ();
@@ -114,6 +136,29 @@ module akm_mig_pnr
   assign fault_forward.valid = fault_if.valid;
   assign fault_forward.fault = fault_if.fault;
 
+  // Banks and control for bias flips; the fence is the same in every bank
+  assign fence_valid = flip_if[0].fence_valid;
+  assign fence_page = flip_if[0].fence_page;
+  assign flip_wake = flip_if[0].wake;
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_flip
+    assign flip_if[bank].req_valid = flip_req_valid[bank];
+    assign flip_if[bank].req_page = flip_req_page[bank];
+    assign flip_if[bank].req_tenant = flip_req_tenant[bank];
+    assign flip_req_ready[bank] = flip_if[bank].req_ready;
+  end
+  assign flip_ctrl_if.cmd_valid = flip_cmd_valid;
+  assign flip_ctrl_if.cmd_page = flip_cmd_page;
+  assign flip_ctrl_if.cmd_to_device = flip_cmd_to_device;
+  assign flip_ctrl_if.cmd_tenant = flip_cmd_tenant;
+  assign flip_cmd_ready = flip_ctrl_if.cmd_ready;
+  assign flip_cmd_done = flip_ctrl_if.cmd_done;
+  assign flip_cmd_err = flip_ctrl_if.cmd_err;
+  assign drain_valid = flip_ctrl_if.drain_valid;
+  assign drain_page = flip_ctrl_if.drain_page;
+  assign drain_to_device = flip_ctrl_if.drain_to_device;
+  assign flip_ctrl_if.drain_ready = drain_ready;
+  assign flip_ctrl_if.drain_done = drain_done;
+
   akm_mig u_mig (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -124,6 +169,8 @@ module akm_mig_pnr
       .cand     (cand_if),
       .frame    (frame_if),
       .mem      (mem_if),
+      .flip     (flip_if),
+      .flip_ctrl(flip_ctrl_if),
       .stat     (stat_if),
       .fault    (fault_if)
   );
