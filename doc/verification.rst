@@ -817,18 +817,52 @@ Bias flips
 
 ``+FLIPS`` adds software flips of random pages in both directions
 (FLIP_PAGE and FLIP_CMD with a random paying tenant, when FLIP_STATUS.BUSY
-is clear), host requests to device-biased pages, which must flip the page
-back first, and ``HOST_BIAS`` faults as allowed faults. It is off in
-``tests.txt`` because the flip path is not built yet. One run of seed 1 with
-``+FLIPS +CYCLES=20000`` failed as expected at this stage: no remap entry
-changed its bias after 19 FLIP_CMD writes, the host was granted shared and
-exclusive copies of lines of a device-biased page, and snoops were sent for
-such lines.
+is clear) and host requests to device-biased pages, which must flip the page
+back first. The two pages that start device-biased, the software flips and
+the host requests all go through the bias model of the Bias flips section
+above, so its checks run here too: no snoop for a device-biased page except
+a drain, no GO or Cmp while the page's entry holds device bias, and every
+``HOST_BIAS`` popped from the fault queue must name a host request that could
+have found its page device-biased. The test treats the last software flip as
+ended once FLIP_STATUS shows DONE or ERROR with BUSY clear. A reset ends every
+flip, so the bias model forgets the flips asked for and the ``HOST_BIAS``
+faults it still wanted (the reset may clear the queue before they are read).
+At the end of ``settle`` every flip asked for by host requests must have
+logged at least one ``HOST_BIAS``. Without ``+FLIPS`` the host stays off the
+device-biased pages and any ``HOST_BIAS`` is an unexplained fault.
+
+``tests.txt`` runs ``tier_all_random`` with ``+FLIPS`` on seeds 4 and 5 and
+``tier_reset_mid`` with ``+FLIPS`` on seed 3. The table gives the runs made
+on the current tree with the binary that ``make test SUITE=dv/top`` builds,
+started with the plusargs of ``tests.txt`` and the seed shown.
+
+.. list-table:: All-features results with flips
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``tier_all_random`` seeds 1 to 4 and 6, ``+FLIPS``
+     - pass, with 24 to 29 flips each way per run and 47 to 70 ``HOST_BIAS``
+       faults, each matched to a host request
+   * - ``tier_all_random`` seed 5 (with and without ``+FLIPS``) and seed 7
+       (``+FLIPS``)
+     - stops near cycle 42,000, where the traffic ends and the test drains
+       and clears TIER_CTRL, on the frame allocator's assertion
+       ``drop_for_waiting``, a known issue
+   * - ``tier_all_random`` seed 3, without ``+FLIPS``
+     - a tenant is given a frame beyond its FRAME_QUOTA while the frame of
+       its aborted promotion still has a valid entry, a known issue (see
+       Assumptions)
+   * - ``tier_reset_mid`` seeds 2 to 7, ``+FLIPS``
+     - pass
+   * - ``tier_reset_mid`` seed 1, ``+FLIPS``
+     - stops on ``drop_for_waiting`` near cycle 45,800, where the traffic
+       after the reset in a flip ends
 
 Assumptions
 ~~~~~~~~~~~
 
-The specification leaves three outcomes open that this test meets:
+The specification leaves four outcomes open that this test meets:
 
 * Host link, Outcomes: the table says how a WrLine with a partial mask
   fills the rest of the line from memory, but not how it ends when that
@@ -846,6 +880,11 @@ The specification leaves three outcomes open that this test meets:
   tenant still holds it. The design gives the tenant a new frame in its
   place. The test takes a frame whose entry write failed as held by no
   tenant, so the quota checks leave it out.
+* Frames, Migration: an aborted promotion's frame goes back to the free list
+  only after every access routed to it has completed, but the specification
+  does not say whether its tenant still holds it until then. The test counts
+  it as held while its frame table entry is valid. The design may give the
+  tenant a new frame in that time, which fails seed 3.
 
 Lines of a page whose fills may fail are not judged from the opening of the
 error window until 900 cycles after its end, because a partial write beat
