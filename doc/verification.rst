@@ -846,9 +846,9 @@ started with the plusargs of ``tests.txt`` and the seed shown.
        faults, each matched to a host request
    * - ``tier_all_random`` seed 5 (with and without ``+FLIPS``) and seed 7
        (``+FLIPS``)
-     - stops near cycle 42,000, where the traffic ends and the test drains
-       and clears TIER_CTRL, on the frame allocator's assertion
-       ``drop_for_waiting``, a known issue
+     - stops near cycle 42,000 on the frame allocator's assertion
+       ``drop_for_waiting``, a known issue (seed 7 passes with
+       ``+CYCLES=30000``)
    * - ``tier_all_random`` seed 3, without ``+FLIPS``
      - a tenant is given a frame beyond its FRAME_QUOTA while the frame of
        its aborted promotion still has a valid entry, a known issue (see
@@ -856,8 +856,8 @@ started with the plusargs of ``tests.txt`` and the seed shown.
    * - ``tier_reset_mid`` seeds 2 to 7, ``+FLIPS``
      - pass
    * - ``tier_reset_mid`` seed 1, ``+FLIPS``
-     - stops on ``drop_for_waiting`` near cycle 45,800, where the traffic
-       after the reset in a flip ends
+     - stops on ``drop_for_waiting`` near cycle 45,800, after the rebuild
+       that follows the reset in a flip
 
 Assumptions
 ~~~~~~~~~~~
