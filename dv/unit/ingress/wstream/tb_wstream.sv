@@ -70,6 +70,7 @@ module tb_wstream;
   akm_line_req_if host_req[NUM_BANKS] ();
   akm_line_req_if probe_req[NUM_BANKS] ();
   akm_line_req_if bank_req[NUM_BANKS] ();
+  akm_bank_hold_if bank_hold[NUM_BANKS] ();
   akm_dev_rsp_if bank_rsp[NUM_BANKS] ();
   akm_dev_rsp_if port_rsp[NUM_BANKS] ();
   akm_fault_if fault_if[NUM_DEV_PORTS] ();
@@ -195,7 +196,8 @@ module tb_wstream;
       .port_req(regulated_req),
       .host_req(host_req),
       .probe_req(probe_req),
-      .bank_req(bank_req)
+      .bank_req(bank_req),
+      .bank_hold(bank_hold)
   );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -205,8 +207,11 @@ module tb_wstream;
         .clk  (clk),
         .rst_n(rst_n),
         .req  (bank_req[b]),
-        .rsp  (bank_rsp[b])
+        .rsp  (bank_rsp[b]),
+        .hold (bank_hold[b].hold)
     );
+
+    assign bank_hold[b].probe_only = 1'b0;
 
     tb_wstream_delay #(
         .BANK(b)
