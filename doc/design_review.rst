@@ -1,11 +1,9 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture have not yet had a review of their own.
 
-Tests marked "not built yet" are planned and carry the name they will have,
-because the units they need do not exist yet. The README's known-issues list
-says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
+The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
 and ``tb_top`` tests in ``dv/top``.
 
@@ -42,17 +40,17 @@ and ``tb_top`` tests in ``dv/top``.
      - A host RdShared to a device-biased page holds its line while it waits for the bias flip it started. The flip's drain probe for that line replays behind it forever. Device misses that wait for the flip block probes the same way.
      - Deadlock
      - Requests that wait for a page operation give up their line hold and MSHR and park until the commit. Probes never wait on parked requests, and replays wait for a wake-up event instead of spinning.
-     - Not built yet (``flip_dirty_bank``)
+     - ``tb_bank: flip_host_hit``, ``tb_bank: flip_host_miss``, ``tb_bank: flip_park``, ``tb_top: flip_host_dev_page`` (host requests to a device-biased page whose line is modified in the bank), ``tb_top: flip_park_full``
    * - 6
      - During a flip to device bias the drain passes X while the host does not hold it. A host RdOwn to X then hits the bank, the flip commits, and a device write skips the snoop filter while the host holds X exclusive.
      - Ownership
      - From the cycle a flip enters the in-flight table, every host request, device miss and upgrade to the page parks. Each probe waits until the unparked transactions on its line have retired.
-     - Not built yet (``flip_host_rdown``)
+     - ``tb_bank: flip_park`` (host requests under the fence), ``tb_bank: flip_random``, ``tb_mig: flip_random``, ``tb_top: flip_to_device_host_m``; ``tb_top: flip_random`` runs host and device traffic on flipping pages with the ownership checker on, and is a listed known issue (see the README)
    * - 7
      - One tenant with a tiny migration budget, or at its frame quota, fills all eight page-operation slots. Demotions and flips cannot start and the other tenants move nothing.
      - Deadlock, isolation
      - Each tenant has a slot cap, one slot is kept for demotions and one for flips, and at most four candidates per tenant are queued. Operations start round-robin among eligible tenants, and a promotion starts only with its frame and a whole page of tokens reserved.
-     - ``tb_mig: round_robin_caps``, ``tb_mig: tokens``, ``tb_top: mig_data_random`` seed 3 (budget check); the bandwidth target itself is not measured yet
+     - ``tb_mig: round_robin_caps``, ``tb_mig: tokens``, ``tb_mig: flip_tokens``, ``tb_top: mig_data_random`` seed 3 (budget check), ``tb_top: mig_bandwidth`` (each tenant within 1% of its budget)
    * - 8
      - A tenant at its frame quota has a candidate waiting, so the CLOCK hand demotes cold frames of other tenants, even below their minimums, and the waiting tenant gains nothing.
      - Isolation
@@ -112,7 +110,7 @@ and ``tb_top`` tests in ``dv/top``.
      - A bias flip hangs because a miss to the page finds no room in the replay queue to park.
      - Deadlock
      - Every miss, upgrade and host request reserves a replay or park entry before it takes an MSHR or a line hold.
-     - Not built yet (``flip_park_full``)
+     - ``tb_bank: flip_park_full``, ``tb_bank: flip_park_overflow``, ``tb_top: flip_park_full``. Ops park in the replay entry they were admitted with or in their own tracker, and the bank's ``probe_only`` signal keeps the crossbar from loading a request the bank has no room for, so probes always get in
    * - d
      - A page whose candidate was dropped stays hot, so its counter never falls below the threshold and it is never queued again.
      - Lost promotion
@@ -158,3 +156,28 @@ and ``tb_top`` tests in ``dv/top``.
      - Order rule only, no data loss
      - The copy read's data is dropped, so either order is allowed, and the specification (Memory ports) states this exception.
      - Migration model (``make model``)
+   * - T1
+     - A bias flip parks more device misses to its page than the bank's replay queue holds. The next request waits in the crossbar's output register for a replay entry that only a flip's end can free, and the flip's probes queue behind it.
+     - Deadlock
+     - The bank raises ``probe_only`` while its free replay entries, less those of requests already in its pipeline, are at most two above the probe reserve, and the crossbar then loads only probes for that bank.
+     - ``tb_bank: flip_park_overflow``, ``tb_top: flip_park_full``
+   * - T2
+     - A full-line device write allocates a line with no fill, so the bank does not know the page's bias, and a host request that hits the line would be answered as if the page were host-biased.
+     - Ownership
+     - Tags keep a bias-known bit. A host hit on a line of unknown bias moves the line to the write-back buffer and runs as a miss, and a miss served from the buffer asks the lane for the bias with a read that never reaches memory.
+     - ``tb_bank: flip_host_wbb``, ``tb_lane: bias_only``
+   * - T3
+     - After reset the frame allocator's rebuild reads remap-table lines on its own memory source while a bias flip writes an entry of the same line through the remap unit.
+     - Order rule, stale rebuild
+     - The remap walker and the rebuild exchange ``write_pending`` and ``reads_out``, so a table write and a rebuild read are never in memory together.
+     - ``tb_top: flip_park_full`` seed 5
+   * - T4
+     - The migration engine reads remap entries on its own memory source while a commit or flip writes another entry of the same table line through the remap unit.
+     - Order rule
+     - See the README's known issues for the state of the fix.
+     - ``tb_top: mig_table_line``, ``tb_top: mig_bandwidth``
+   * - T5
+     - A tenant whose requests wait for MSHRs fills a bank's replay queue, and the bank takes no request from any other tenant until that tenant's fills return.
+     - Isolation
+     - The bank counts, per tenant, replay entries that wait only for an MSHR and raises a per-tenant hold to the crossbar past a share, and such entries sleep until their tenant can take an MSHR.
+     - ``tb_bank: tenant_hold``, ``tb_ingress: xbar_hold``; the isolation target itself is measured by ``tb_top: iso_victim``
