@@ -142,6 +142,7 @@ module akm_mig
   logic [OPS-1:0][NUM_BANKS-1:0] write_park;
   logic [OPS-1:0][NUM_BANKS-1:0] slot_wdone;
   logic [MIG_SLOTS-1:0] commit_req;
+  logic [MIG_SLOTS-1:0] commit_ready;
   logic [MIG_SLOTS-1:0] commit_grant;
   logic [MIG_SLOTS-1:0] commit_done;
   logic [MIG_SLOTS-1:0] shoot_req;
@@ -157,6 +158,12 @@ module akm_mig
   logic [OPS-1:0] free_req;
   logic [OPS-1:0] free_grant;
   logic [OPS-1:0] wake_event;
+  logic table_write_busy;
+  logic [TABLE_LINE_W-1:0] table_write_line;
+  logic table_read_busy;
+  logic [TABLE_LINE_W-1:0] table_read_line;
+  logic table_read_start;
+  logic [TABLE_LINE_W-1:0] table_start_line;
 
   for (genvar index = 0; index < OPS; index++) begin : g_slot
     for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_wdone
@@ -304,6 +311,12 @@ module akm_mig
       .slot_demote({1'b0, slot_demote}),
       .table_req(table_req),
       .table_grant(table_grant),
+      .table_write_busy(table_write_busy),
+      .table_write_line(table_write_line),
+      .table_read_busy(table_read_busy),
+      .table_read_line(table_read_line),
+      .table_read_start(table_read_start),
+      .table_start_line(table_start_line),
       .issue_req(issue_req),
       .issue_line(issue_line),
       .issue_buffer(issue_buffer),
@@ -632,13 +645,29 @@ module akm_mig
   logic shoot_any;
   logic [MIG_SLOT_W-1:0] shoot_index;
 
+  // A commit waits while a table read of its line is out or granted in this
+  // cycle, and a table read waits on the commit write in turn, so the remap
+  // table line never has two of the engine's accesses in flight
+  always_comb begin
+    for (int index = 0; index < int'(MIG_SLOTS); index++) begin
+      logic [TABLE_LINE_W-1:0] line;
+      line = all_page[index][PAGE_W-1-:TABLE_LINE_W];
+      commit_ready[index] = commit_req[index] &&
+          !(table_read_busy && (line == table_read_line)) &&
+          !(table_read_start && (line == table_start_line));
+    end
+  end
+
+  assign table_write_busy = commit_busy;
+  assign table_write_line = all_page[commit_slot][PAGE_W-1-:TABLE_LINE_W];
+
   always_comb begin
     commit_any = 1'b0;
     commit_index = '0;
     shoot_any = 1'b0;
     shoot_index = '0;
     for (int index = int'(MIG_SLOTS) - 1; index >= 0; index--) begin
-      if (commit_req[index]) begin
+      if (commit_ready[index]) begin
         commit_any   = 1'b1;
         commit_index = MIG_SLOT_W'(index);
       end

@@ -15,12 +15,17 @@ module akm_mig_chk
     input logic                                             mem_req_valid,
     input logic                                             mem_req_ready,
     input akm_mem_req_t                                     mem_req,
+    input logic                                             mem_rsp_valid,
+    input logic                                             mem_rsp_write,
+    input logic             [  MEM_TAG_W-1:0]               mem_rsp_tag,
+    input logic             [    FRAME_W-1:0]               remap_base,
     input logic                                             queue_push_valid,
     input logic                                             queue_push_ready,
     input logic                                             write_valid,
     input logic                                             write_ready,
     input logic             [     PAGE_W-1:0]               write_page,
     input akm_remap_entry_t                                 write_entry,
+    input logic                                             write_done,
     input logic                                             shoot_valid,
     input logic                                             shoot_ready,
     input logic             [     PAGE_W-1:0]               shoot_page,
@@ -90,6 +95,81 @@ module akm_mig_chk
   assert property (@(posedge clk) !rst_n |-> !mem_req_valid)
   else $error("%m: memory request in reset");
 
+  // Table reads at the memory source against table writes at the shootdown
+  // port. A read is open from its request until its answer, a write from
+  // write_valid until write_done, both ends included.
+  localparam int unsigned MEM_LINE_W = MEM_ADDR_W - LINE_OFFSET_W;
+
+  logic [MIG_SLOTS-1:0] read_open;
+  logic [MIG_SLOTS-1:0][MEM_LINE_W-1:0] read_line;
+  logic write_open;
+  logic [MEM_LINE_W-1:0] write_line;
+  logic [MEM_LINE_W-1:0] write_line_now;
+  logic table_read_now;
+  logic [MIG_SLOT_W-1:0] table_read_slot;
+  logic table_answer_now;
+  logic [MIG_SLOT_W-1:0] table_answer_slot;
+  logic [MIG_SLOTS-1:0] read_meets_write;
+
+  // Table line of a page: 64 lines per 4 KiB frame, 16 entries per line
+  assign write_line_now = (MEM_LINE_W'(remap_base) << 6) + MEM_LINE_W'(write_page >> 4);
+
+  assign table_read_now = mem_req_valid && mem_req_ready && !mem_req.write &&
+      mem_req.tag[TAG_TABLE_BIT];
+  assign table_read_slot = mem_req.tag[MEM_TAG_W-1:TAG_SLOT_LSB];
+  assign table_answer_now = mem_rsp_valid && !mem_rsp_write && mem_rsp_tag[TAG_TABLE_BIT];
+  assign table_answer_slot = mem_rsp_tag[MEM_TAG_W-1:TAG_SLOT_LSB];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_open  <= '0;
+      read_line  <= '0;
+      write_open <= 1'b0;
+      write_line <= '0;
+    end else begin
+      if (table_answer_now) begin
+        read_open[table_answer_slot] <= 1'b0;
+      end
+      if (table_read_now) begin
+        read_open[table_read_slot] <= 1'b1;
+        read_line[table_read_slot] <= mem_req.addr[MEM_ADDR_W-1:LINE_OFFSET_W];
+      end
+      if (write_done) begin
+        write_open <= 1'b0;
+      end
+      if (write_valid && (!write_open || write_done)) begin
+        write_open <= 1'b1;
+        write_line <= write_line_now;
+      end
+    end
+  end
+
+  always_comb begin
+    logic write_any;
+    logic [MEM_LINE_W-1:0] line;
+    write_any = write_open || write_valid;
+    line = write_open ? write_line : write_line_now;
+    for (int index = 0; index < int'(MIG_SLOTS); index++) begin
+      read_meets_write[index] = write_any && (
+          (read_open[index] && (read_line[index] == line)) ||
+          (table_read_now && (table_read_slot == MIG_SLOT_W'(index)) &&
+           (mem_req.addr[MEM_ADDR_W-1:LINE_OFFSET_W] == line)));
+    end
+  end
+
+  table_line_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) read_meets_write == '0)
+  else
+    $error(
+        "%m: table read of slot mask %b and table write of one line in flight", read_meets_write
+    );
+
+  one_table_read_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_read_now |-> !read_open[table_read_slot] || (table_answer_now &&
+      (table_answer_slot == table_read_slot)))
+  else $error("%m: second table read of slot %0d", table_read_slot);
+
   akm_handshake_chk #(
       .WIDTH($bits(akm_mem_req_t))
   ) u_mem_chk (
@@ -145,12 +225,17 @@ bind akm_mig akm_mig_chk u_akm_mig_chk (
     .mem_req_valid(mem.req_valid),
     .mem_req_ready(mem.req_ready),
     .mem_req(mem.req),
+    .mem_rsp_valid(mem.rsp_valid),
+    .mem_rsp_write(mem.rsp.write),
+    .mem_rsp_tag(mem.rsp.tag),
+    .remap_base(cfg.cfg.remap_base),
     .queue_push_valid(u_copy.push_valid),
     .queue_push_ready(u_copy.push_ready),
     .write_valid(shootdown.write_valid),
     .write_ready(shootdown.write_ready),
     .write_page(shootdown.write_page),
     .write_entry(shootdown.write_entry),
+    .write_done(shootdown.write_done),
     .shoot_valid(shootdown.shoot_valid),
     .shoot_ready(shootdown.shoot_ready),
     .shoot_page(shootdown.shoot_page),

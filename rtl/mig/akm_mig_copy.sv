@@ -20,6 +20,13 @@ module akm_mig_copy
     input  logic [MIG_SLOTS-1:0] table_req,
     output logic [MIG_SLOTS-1:0] table_grant,
 
+    input  logic                    table_write_busy,
+    input  logic [TABLE_LINE_W-1:0] table_write_line,
+    output logic                    table_read_busy,
+    output logic [TABLE_LINE_W-1:0] table_read_line,
+    output logic                    table_read_start,
+    output logic [TABLE_LINE_W-1:0] table_start_line,
+
     input  logic [OPS-1:0]                     issue_req,
     input  logic [OPS-1:0][LINE_IN_PAGE_W-1:0] issue_line,
     input  logic [OPS-1:0][      BUFFER_W-1:0] issue_buffer,
@@ -84,6 +91,7 @@ module akm_mig_copy
   } akm_mig_stage_t;
 
   logic table_busy;
+  logic [MIG_SLOTS-1:0] table_ready;
   logic [QUEUE_COUNT_W-1:0] queue_count;
   logic room;
   logic [OPS-1:0] write_pick;
@@ -121,11 +129,20 @@ module akm_mig_copy
   // Grant: table reads first, then writes to free buffers, then reads
   assign room = (32'(queue_count) + 32'(first.valid) + 32'(second.valid)) < QUEUE_DEPTH;
 
+  // A table read waits while the engine's table write of the same line is
+  // out, because the memory takes one access per line at a time
+  always_comb begin
+    for (int index = 0; index < int'(MIG_SLOTS); index++) begin
+      table_ready[index] = table_req[index] && !(table_write_busy &&
+          (slot_page[index][PAGE_W-1-:TABLE_LINE_W] == table_write_line));
+    end
+  end
+
   always_comb begin
     table_any   = 1'b0;
     table_index = '0;
     for (int index = int'(MIG_SLOTS) - 1; index >= 0; index--) begin
-      if (table_req[index]) begin
+      if (table_ready[index]) begin
         table_any   = 1'b1;
         table_index = MIG_SLOT_W'(index);
       end
@@ -192,12 +209,18 @@ module akm_mig_copy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_busy <= 1'b0;
+      table_read_line <= '0;
     end else if (grant_table) begin
       table_busy <= 1'b1;
+      table_read_line <= table_start_line;
     end else if (rsp_valid && rsp_table) begin
       table_busy <= 1'b0;
     end
   end
+
+  assign table_read_busy  = table_busy;
+  assign table_read_start = grant_table;
+  assign table_start_line = slot_page[table_index][PAGE_W-1-:TABLE_LINE_W];
 
   // First stage: bank query for reads, buffer read for writes
   always_comb begin

@@ -8,6 +8,7 @@ package akm_mig_pkg;
   localparam int unsigned BUFFER_W = $clog2(MIG_COPY_BUFFERS);
   localparam int unsigned TENANT_CAP = 4;
   localparam int unsigned PAGE_TOKENS = LINES_PER_PAGE;
+  localparam int unsigned TABLE_LINE_W = PAGE_W - $clog2(ENTRIES_PER_TABLE_LINE);
 
   // Copy reads and writes in flight per slot: every buffer and every line
   localparam int unsigned OUTSTANDING_W = $clog2(MIG_COPY_BUFFERS + LINES_PER_PAGE + 1);
