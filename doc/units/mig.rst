@@ -148,9 +148,19 @@ case the bank still holds it and the query holds the copy back.
 
 Memory tags are ``{slot, line}`` for a copy write, ``{slot, 0, buffer, 0}``
 for a copy read and ``{slot, 1, 0}`` for a table read. At most one table read
-is in flight, so the engine never has two accesses to one table line in
-flight, and a slot never has two accesses to one data line in flight. Reads
-of the source and writes of the destination are different memory lines.
+is in flight, and a slot never has two accesses to one data line in flight.
+Reads of the source and writes of the destination are different memory lines.
+
+Table reads and table writes (commits and flips) of one table line
+(``page >> 4``) are kept apart, because the memory takes one access per line
+at a time. A table read is not granted while a table write of its line is
+out, from the write's grant until its ``write_done``, and a commit is not
+granted while a table read of its line is out, from the read's grant until
+its answer, or is granted in the same cycle. For example, when sixteen pages
+of one line promote together, the slots that still have to read the table
+wait for each commit of an earlier page on the line, and each commit waits
+for the table read in flight. Other slots are not held up, because each
+request is compared with the one read and the one write that can be out.
 
 Progress of a held-back line
 ----------------------------
@@ -309,9 +319,6 @@ design.
   drop channel only. A dropped demotion is neither counted nor reported.
 * A demotion is charged to the frame's tenant and counts toward that tenant's
   four operations.
-* The engine reads a table line while the remap unit may write another entry
-  of the same line. The write's strobe covers only the other page's entry, so
-  the order does not matter.
 * Every request and handshake valid of the engine is low while ``rst_n`` is
   low, including the first cycle, before any flop has been reset.
 * A write of a bucket register that leaves its value unchanged does not
@@ -432,7 +439,9 @@ cycles of ``quota_wait`` at quota. The remap port checks every table write
 against the frame taken for the page and checks at every shootdown that the
 new home holds the page's data. The memory model has random latency,
 backpressure and error injection, checks port hashes and that the engine
-never has two accesses to one line in flight.
+never has two accesses to one line in flight, counting a table write from its
+acceptance at the remap port until its ``write_done``. ``akm_mig_chk``
+asserts the same for table lines at the engine's ports (``table_line_alone``).
 
 For flips, each bank model holds a flip request until it is taken and
 checks that all four banks see the same fence and wake. The control model
@@ -526,6 +535,10 @@ flip's tenant and no other start.
    * - ``flip_random``
      - software and bank flips of random pages and directions among
        candidates, demotions, lane traffic and a table write error
+   * - ``table_line``
+     - fifteen promotions of pages on one table line for four tenants, while
+       the sixteenth page of the line flips to device bias and back, with
+       every table read and table write of the line kept apart
 
 All 29 runs of ``tests.txt`` pass with the bound checkers on
 (``make test SUITE=dv/unit/mig``). In ``flip_random`` seeds 28 and 29 ended

@@ -186,6 +186,10 @@ module tb_mig;
     return data;
   endfunction
 
+  // Table write held by the remap unit model, from its acceptance to write_done
+  bit write_pending;
+  bit [25:0] write_page_held;
+
   // The engine's own memory source
   mem_pending_t mem_pending[$];
   bit mem_busy[key_t];
@@ -225,6 +229,11 @@ module tb_mig;
     end
     if (mem_busy.exists(entry.key)) begin
       $display("ERROR mem: second access to line %h while one is in flight", entry.key);
+      errors++;
+    end
+    if (write_pending && table_key(write_page_held) == entry.key) begin
+      $display("ERROR mem: read of table line %h while the table write of page %h is in flight",
+               entry.key, write_page_held);
       errors++;
     end
     mem_busy[entry.key] = 1'b1;
@@ -814,9 +823,7 @@ module tb_mig;
   endfunction
 
   // ----------------------------------------------- table writes, shootdown
-  bit write_pending;
   longint write_due;
-  bit [25:0] write_page_held;
   akm_remap_entry_t write_entry_held;
   bit table_write_fail_once;
   bit write_fail_now;
@@ -877,6 +884,11 @@ module tb_mig;
       shootdown.write_done <= 1'b0;
       shootdown.write_err  <= 1'b0;
       if (shootdown.write_valid && shootdown.write_ready) begin
+        if (mem_busy.exists(table_key(shootdown.write_page))) begin
+          $display("ERROR table write of page %h while a read of its table line is in flight",
+                   shootdown.write_page);
+          errors++;
+        end
         write_by_flip = flip_write(shootdown.write_page, shootdown.write_entry);
         if (!write_by_flip) begin
           check_entry(shootdown.write_page, shootdown.write_entry);
@@ -2419,6 +2431,69 @@ module tb_mig;
     expect_drops = -1;
   endtask
 
+  // Fifteen promotions on one remap table line, four tenants, while the
+  // sixteenth page of the line flips to device bias and back
+  task automatic test_table_line();
+    bit [25:0] base;
+    bit [25:0] page[16];
+    bit clash;
+    int promoted;
+    int reads_before;
+
+    do begin
+      base  = fresh_page() & ~26'hf;
+      clash = 1'b0;
+      for (int index = 0; index < 16; index++) begin
+        clash |= home.exists(base + 26'(index));
+      end
+    end while (clash);
+    for (int index = 0; index < 16; index++) begin
+      page[index] = base + 26'(index);
+      init_page(page[index], 1'b0, '0, 4'(index % 4), 1'b0);
+    end
+
+    traffic_pages.delete();
+    for (int index = 0; index < 16; index++) begin
+      traffic_pages.push_back(page[index]);
+    end
+    traffic_on = 1'b1;
+    write_percent = 30;
+    reads_before = table_reads;
+    for (int index = 0; index < 15; index++) begin
+      push_candidate(index % 4, page[index]);
+    end
+
+    // The flips start once the first commit is out, so their table reads and
+    // writes fall among the commits of the other pages
+    while (commits == 0) begin
+      @(posedge clk);
+    end
+    soft_flip(page[15], 1'b1, 3);
+    wait_soft_flip(6000);
+    expect_bias(page[15], 1'b1, "flip to device on a busy table line");
+    soft_flip(page[15], 1'b0, 3);
+    wait_soft_flip(6000);
+    expect_bias(page[15], 1'b0, "flip to host on a busy table line");
+
+    for (int index = 0; index < 15; index++) begin
+      wait_commit(page[index], 20000);
+    end
+    wait_idle(20000);
+
+    promoted = 0;
+    for (int index = 0; index < 15; index++) begin
+      promoted += int'(home[page[index]].in_hbm);
+    end
+    if (promoted != 15 || flips_changed != 2 || flip_writes != 2 || cmd_failed) begin
+      $display("ERROR table line: %0d of 15 promoted, %0d flips changed, %0d flip writes",
+               promoted, flips_changed, flip_writes);
+      errors++;
+    end
+    $display("table line %h: %0d table reads, %0d commits", base >> 4, table_reads - reads_before,
+             commits);
+    expect_drops = 0;
+  endtask
+
   // Each flip test runs in a process of its own, because the C++ compiler
   // slows down sharply on one very long coroutine
   int flip_test;
@@ -2474,6 +2549,12 @@ module tb_mig;
   initial begin
     wait (flip_test == 8);
     test_flip_random();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 9);
+    test_table_line();
     flip_test_done = 1'b1;
   end
 
@@ -2544,6 +2625,7 @@ module tb_mig;
       "flip_tokens": run_flip_test(6);
       "flip_reset": run_flip_test(7);
       "flip_random": run_flip_test(8);
+      "table_line": run_flip_test(9);
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
