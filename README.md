@@ -29,7 +29,9 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
   budget is the same whichever port it uses.
 - A request crossbar with a header queue for every (port, bank) pair, write
   data held once per port, and round-robin arbitration per bank over the four
-  ports, the host agent and the probe source.
+  ports, the host agent and the probe source. Each bank holds the port queues
+  of a tenant that has too many requests waiting for MSHRs, and takes only
+  probes while its replay queue is nearly full.
 - Four 1 MiB, 16-way banks with a tag and data pipeline, MESI state, a dirty
   bit and the allocating tenant per line, per-tenant way masks with
   pseudo-LRU, 128 MSHRs per bank with per-tenant minimums and limits, a
@@ -46,6 +48,13 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
   sub-tables, per-lane merge buffers and a cross-lane combiner, per-tenant
   entry quotas and thresholds, an epoch halving sweep and a 64-entry candidate
   queue with four places per tenant.
+- Page bias kept beside every bank line. A host request to a device-biased
+  page logs `HOST_BIAS`, asks for a flip to host bias and waits, parked, for
+  it. Software flips either way through FLIP_PAGE, FLIP_CMD and FLIP_STATUS.
+  A flip runs in the migration engine's slot 7, fences its page in every
+  bank, drains it with one probe per line (back-invalidating host copies for
+  a flip to device bias), writes the new bias into the remap table and shoots
+  the page down.
 - A migration engine with six promotion slots and one demotion slot, 16 copy
   buffers per operation, per-line copied, copy-in-flight and lane-write
   bitmaps, per-tenant migration token buckets and slot caps, and a commit
@@ -58,8 +67,6 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 - An APB register file with per-tenant configuration and hit, miss, promotion
   and demotion counters, a 16-entry fault queue with an interrupt, and range
   flush and invalidate.
-
-Bias flips are not built (see the known issues).
 
 ## Repository
 
@@ -94,8 +101,9 @@ missing and calls it. The tools are Verilator 5.052, slang, Yosys with
 | `make synth` | synthesis and timing of the full-size design (outside CI) |
 
 `make formal`, `make coverage`, `make model`, `make pnr` and `make synth` are
-not part of `make ci` yet, because bias flips are not built and not every
-check passes (see the known issues).
+not part of `make ci` yet, because not every check passes (see the known
+issues). The soak runs of the all-features test are listed in
+`dv/top/soak.txt` and run outside CI (`doc/verification.rst`).
 
 ## Measured results
 
@@ -115,8 +123,8 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 225 to 287 s, no error | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 105 s, no error, liveness proved | `make model` |
 | SymbiYosys proofs | every proof passes | 7 of 7 tasks in the last whole `make formal` run (five full proofs, two bounded), and the `mig_commit` task bounded at depth 24, run alone | `make formal`, and `sby` on `formal/mig_commit/mig_commit.sby` |
-| isolation of a victim tenant | 95% of solo hit rate, miss latency within 15% | not measured | no test yet |
-| migration bandwidth per tenant | within 5% of its budget over 200,000 cycles | not measured | no test yet |
+| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9988 of solo, mean miss latency 4.46 times solo (missed) | `make test SUITE=dv/top TESTS=iso_victim` |
+| migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 0.9984 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
 The model figures come from `doc/protocol_models.rst`, the proofs from
 `doc/formal.rst`, the coverage run from `doc/coverage.rst` and the layout runs
@@ -127,17 +135,19 @@ from `doc/layout.rst`.
 Features not built yet, failing tests and unmet checks, one line each with
 its reason.
 
-1. Bias flips are not built. A host request to a device-biased page is served
-   as if the page were host-biased, `HOST_BIAS` is never raised, FLIP_CMD has
-   no effect and FLIP_STATUS reads zero. The migration engine keeps slot 7 for
-   flips but does not instantiate it.
-2. The isolation and migration-bandwidth targets are not measured. The
-   migration token buckets, slot caps and ingress buckets are built and
-   tested in their units, but no top-level test measures either target yet.
-3. Isolation gap in the bank: requests that wait for an MSHR (tenant at its
-   limit or shared pool empty) occupy replay entries, so one tenant with more
-   than about 32 such requests to one bank holds the bank's input for every
-   tenant until its own fills return. No test covers it.
+1. The isolation target is missed. With the aggressor streaming on three
+   ports, the victim keeps 0.9988 of its solo hit rate but its mean miss
+   latency rises to 4.46 times its solo figure (`top/iso_victim`, target at
+   most 1.15). Victim hits stay fast, and the rise grows with the number of
+   pages the aggressor touches, so the victim's misses most likely wait behind
+   the aggressor's translation misses in the lanes' eight pending slots and
+   the shared walker, which have no per-tenant share. The bank's tenant hold
+   (first attempt at this target) fixed the replay-queue gap but not this.
+2. TABLE_LINE_PLACEHOLDER
+3. Limits of the bank's tenant hold: requests chained behind a held tenant's
+   waiting miss on the same line are not counted, waits are not marked while
+   the write-back buffer is full, and a tenant with MSHR_MAX 0 holds its own
+   port queues for a bank after its first miss there.
 4. A quota-mode demotion offer that waits for the busy demotion slot stays
    valid when its tenant stops waiting (quota raised, promotion disabled, or
    a frame of its own returned), and that frame is still demoted. No test
@@ -156,29 +166,47 @@ its reason.
 8. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
    depth 24, one operation from reset. The host credit proof is bounded at
    depth 12 for its per-entry checks, the write-tracking proof is bounded at
-   depth 12 with two IDs, and the memory ID proof covers 4 IDs.
+   depth 12 with two IDs, and the memory ID proof covers 4 IDs. Bias flips and
+   the tenant hold have no proof and are not in the Murphi models.
 9. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 10. `make coverage` has not passed end to end (`doc/coverage.rst`), and the
     tiering units have never been measured by it.
 11. Layout and timing (`doc/layout.rst`, all from `make pnr
-    PNR_TARGET=synth` at the reduced size, before placement): `akm_bank`
-    misses setup at the slow corner by 67.62 ps after its searches moved a
-    cycle ahead (from 1,176.49 ps), `akm_hot` by 708.66 ps (quota grant and
-    candidate accept in the update cycle), `akm_mig` by 341.25 ps (a lane
-    lookup at the port reaching the copy issue in one cycle) and `akm_ctrl` by
-    123.36 ps (16 fault inputs ranked in one cycle). `akm_frame` synthesis did
-    not finish. `akm_mem_ports` is now accepted by the flow but holds 787,738
-    cells, far too many to lay out, because its per-source write queues hold
-    full 623-bit entries. `akm_req_xbar` fell from 275,128 to 73,737 cells.
-    No unit layout has finished, the full-size `make synth` has not finished,
-    and the gate-level checks have not been run.
+    PNR_TARGET=synth` at the reduced size, before placement, and all taken
+    before the bias flips and the tenant hold were added to the bank,
+    crossbar, migration engine, control and remap unit, which have not been
+    synthesized since): `akm_bank` misses setup at the slow corner by 67.62
+    ps after its searches moved a cycle ahead (from 1,176.49 ps), `akm_hot` by
+    708.66 ps (quota grant and candidate accept in the update cycle),
+    `akm_mig` by 341.25 ps (a lane lookup at the port reaching the copy issue
+    in one cycle) and `akm_ctrl` by 123.36 ps (16 fault inputs ranked in one
+    cycle). `akm_frame` synthesis did not finish. `akm_mem_ports` is accepted
+    by the flow but holds 787,738 cells, far too many to lay out, because its
+    per-source write queues hold full 623-bit entries. No unit layout has
+    finished, the full-size `make synth` has not finished, and the gate-level
+    checks have not been run.
 12. `make ci` takes longer than the half hour it aims at, mostly in the
-    top-level build, the whole-design `make elab` and the rebuilds for each
-    mutant. Each of the four migration-engine mutants rebuilds that unit's
-    testbench, which takes about 17 minutes on a loaded machine. Simulating
-    with `--threads 2` changed the result of `apb_smoke`, so all builds are
-    single-threaded until that race is understood.
-13. Design-review findings 5, 6 and c (bias flips) have no test, and the
-    isolation and bandwidth rows have no top-level test yet
-    (`doc/design_review.rst`).
+    top-level build and tests, the whole-design `make elab` and the rebuilds
+    for each mutant (the migration engine's testbench takes about 14 minutes
+    to build). Simulating with `--threads 2` changed the result of
+    `apb_smoke`, so all builds are single-threaded until that race is
+    understood.
+13. A parked write in a lane can come back more than 400 cycles after the
+    wake that releases it under the `mig_epoch` stimulus with memory latency
+    up to 200 cycles (`unit/lane/mig_epoch_wake`). It does come back (a
+    1,000-cycle limit passes), and the cause has not been traced.
+14. FLIP_RANDOM_PLACEHOLDER
+15. `tier_all_random` seed 3 and seed 5 with `+FLIPS` fail
+    (`top/tier_all_random`). On seed 3 a tenant at its frame quota is given
+    a frame while the valid entry of a frame whose promotion aborted has not
+    been cleared yet, which the specification does not settle. On seed 5 the
+    frame allocator's own assertion `drop_for_waiting` fires (a quota drop
+    for a tenant that is not waiting); its cause has not been traced.
+16. The specification does not say how a host WrLine ends when its fill or
+    bias read fails (the design answers GO_ERR), nor whether a dirty
+    write-back may be dropped with `WB_ERR` when its page's table walk fails
+    (the design drops it, as for a failed memory write). The tests accept
+    both.
+17. `akm_mig.sv` has about 860 lines, past the 600 lines at which a module
+    is split.
