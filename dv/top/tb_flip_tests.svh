@@ -147,9 +147,9 @@ class tb_flip_tests extends tb_tier_tests;
   endtask
 
   // Every fault so far must be a HOST_BIAS that the model allows
-  task expect_bias_faults_only(string when);
+  task expect_bias_faults_only(string when, bit quiet = 0);
     tb_fault_t others[$];
-    collect_bias_faults(others);
+    collect_bias_faults(others, quiet);
     foreach (others[i]) begin
       tb_log::error($sformatf(
                     "%s: unexpected fault %s source %0d tenant %0d line %h",
@@ -547,7 +547,14 @@ class tb_flip_tests extends tb_tier_tests;
     end
     env.drain();
     expect_bias_faults_only("after the traffic");
-    env.sweep(all_lines);
+
+    // Device bursts run past the traffic lines, and two writes from different ports to one line
+    // may land in either order, so every line of the pages is read once to settle it
+    begin
+      line_t page_all[$];
+      foreach (pages[i]) page_lines(pages[i], 0, LINES_PER_PAGE, page_all);
+      env.sweep(page_all);
+    end
     foreach (pages[i]) begin
       logic [31:0] entry = env.ctx.tiers.remap_entry(pages[i]);
       tb_log::check(entry[REMAP_BIAS] == env.ctx.bias.device_biased(pages[i]), $sformatf(
@@ -567,7 +574,7 @@ class tb_flip_tests extends tb_tier_tests;
     require_cover("flip_to_device_commit", 4);
     require_cover("flip_to_host_commit", 4);
     require_cover("flip_host_request_device_page");
-    expect_bias_faults_only("end of flip_random");
+    expect_bias_faults_only("end of flip_random", 1);
     check_bias_faults_seen("end of flip_random");
   endtask
 

@@ -207,6 +207,21 @@ class tb_ref_model;
     end
   endfunction
 
+  // Why a line has no single settled value, for the log
+  function void describe_line(line_t line);
+    tb_line_state state = state_of(line);
+    $display("  line %h settled %h, %0d bytes with older values, unchecked %0d, in doubt %0d",
+             line, state.base, state.extra.size(), state.unchecked, state.in_doubt);
+    foreach (state.recs[i]) begin
+      $display(
+          "  write %0d: issued %0d done %0d stream %0d order %0d burst %0d beat %0d%s mask %h data %h",
+          i, state.recs[i].issue, state.recs[i].done, state.recs[i].stream, state.recs[i].order,
+          state.recs[i].burst, state.recs[i].beat, state.recs[i].droppable ? " droppable" : "",
+          state.recs[i].mask, state.recs[i].data);
+    end
+    foreach (state.reads[i]) $display("  read %0d in flight: issued %0d", i, state.reads[i].issue);
+  endfunction
+
   // Per byte, the value of the settled line or of any write the read may see
   function bit byte_allowed(tb_read_rec read, int b, byte unsigned value,
                             ref byte unsigned values[$]);

@@ -792,7 +792,8 @@ class tb_tests;
         end
       end
     end
-    collect_bias_faults(others);
+    // Traffic has stopped, so the queue must now stay empty
+    collect_bias_faults(others, 1);
     check_bias_faults_seen("dev_bias");
     foreach (others[i]) begin
       tb_log::error($sformatf("unexpected fault %s source %0d line %h", others[i].kind.name(),

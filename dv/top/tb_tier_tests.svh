@@ -100,6 +100,7 @@ class tb_tier_tests extends tb_tests;
       env.home_of(line, mem, mem_line);
       if (!env.ctx.model.settled_value(line, want)) begin
         tb_log::error($sformatf("line %h has no single settled value to compare", line));
+        env.ctx.model.describe_line(line);
       end else begin
         tb_log::check(mem.peek(mem_line) == want, $sformatf(
                       "line %h at its home (%s line %h): memory %h, model %h", line, mem.name,
