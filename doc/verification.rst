@@ -416,7 +416,8 @@ The checks are these:
      - software flips both ways of four pages under random host and device
        traffic on those pages, with host requests to device-biased pages
        flipping them back; every software flip ends DONE with its own table
-       write, and at the end every entry matches the model
+       write, and at the end every entry matches the model and every line
+       of the four pages, read once after the drain, is found at its home
      - bias flips under traffic
    * - ``flip_host_while_busy``
      - host RdShared and RdOwn or WrLine to a device-biased page at six
@@ -470,8 +471,7 @@ writes its own bias.
        flip's write of it waits for its ``B``
    * - ``flip_random``
      - 1, 2
-     - fail, a flip reads its entry and never writes it and the traffic on
-       its page hangs
+     - pass
    * - ``flip_busy_dev_traffic``
      - 1
      - fails in round 1 (a page in HBM), the host requests are never
