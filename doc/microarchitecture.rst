@@ -233,8 +233,10 @@ A flip runs in the migration engine's slot 7, one flip at a time. It is asked
 for by FLIP_CMD or by a bank whose host request found its page device-biased.
 The engine starts it once no other operation holds the page and the tenant's
 migration bucket holds a page of tokens, which are charged at the start like
-those of a promotion. A flip asked for while the same page is already queued or
-running is merged into that flip.
+those of a promotion. A flip asked for while one of the same page and
+direction runs is merged into it, and one in the other direction waits. While
+a flip waits for its page, no new promotion or demotion of that page starts,
+so a run of copies cannot hold the flip off.
 
 The flip reads the page's remap entry and raises the fence, ``akm_flip_if``
 to every bank, with the page. If the entry already has the wanted bias the
@@ -251,7 +253,8 @@ whether it is known. A fill brings it from the lane, a flip probe that finds
 the line sets it, and a full-line write that allocates without a fill leaves it
 unknown. A host request learns the bias from the hit line when it is known. On
 a miss it learns it from its fill, and when the fill comes from the write-back
-buffer the lane answers a ``bias_only`` request that never reaches memory. A
+buffer, or a full-line WrLine needs no fill, the lane answers a ``bias_only``
+request that never reaches memory. A
 host request that hits a line of unknown bias first moves the line to the
 write-back buffer, as a RdOwn of a dirty line does, and then runs as a miss.
 
@@ -273,8 +276,9 @@ host request that finds the bias device on a hit asks for the flip, logs
 ``HOST_BIAS`` and parks in its replay entry. Each bank holds one flip request
 at a time. A request that finds the register full parks without one and asks
 again after the next wake. Every host request logs ``HOST_BIAS`` once, the
-first time it finds its page device-biased, and not again when it asks again. Every wake releases every parked op of the bank,
-and an op that parks in the cycle of a wake is released with it.
+first time it finds its page device-biased, and not again when it asks again.
+Every wake releases every parked op of the bank, and an op that parks in the
+cycle of a wake is released with it.
 
 A flip probe waits like any other op for a transaction on its line that is
 not parked, so requests that passed their lookup before the fence retire
