@@ -414,6 +414,11 @@ Known limits
 * The proof is bounded at depth 24, which covers one operation from reset.
 * A bank that writes one line without pause can hold that line's copy off,
   as described above.
+* A commit that waits on a table read of its line can be passed by the next
+  table read of the same line, because a read granted in the cycle the
+  previous one ends still holds the commit. Only a stream of new operations on
+  pages of that one line, with a table read always ready when the previous one
+  answers, could keep the commit waiting. No test builds such a stream.
 * The promotion latency of ``promote_latency`` (918 cycles with seed 4,
   ``make test SUITE=dv/unit/mig TESTS=promote_latency``) starts at the
   candidate queue, so it leaves out the tracker's path from the threshold
@@ -540,7 +545,7 @@ flip's tenant and no other start.
        the sixteenth page of the line flips to device bias and back, with
        every table read and table write of the line kept apart
 
-All 29 runs of ``tests.txt`` pass with the bound checkers on
+All 31 runs of ``tests.txt`` pass with the bound checkers on
 (``make test SUITE=dv/unit/mig``). In ``flip_random`` seeds 28 and 29 ended
 146 and 127 flips (47 and 38 of them changed the bias, one failed on the
 injected table write error), with 31 and 21 merges. The build of this testbench takes about
