@@ -980,7 +980,7 @@ and a demotion's copy never reads DDR5, so those accesses are lanes.
        ``all_host_to_device_page``, ``all_reset_in_flip``
      - a bias change seen in the remap table, a host request to a
        device-biased page, a reset while a flip is busy
-     - only with ``+FLIPS``, so not reached in CI
+     - with ``+FLIPS``: ``tier_all_random`` 4 and 5, ``tier_reset_mid`` 3
    * - ``all_walk_write_back_lost``, ``host_wrline_go_err``,
        ``mem_write_over_aborted_copy_read``
      - the assumed outcomes above

@@ -143,7 +143,11 @@ its reason.
    the aggressor's translation misses in the lanes' eight pending slots and
    the shared walker, which have no per-tenant share. The bank's tenant hold
    (first attempt at this target) fixed the replay-queue gap but not this.
-2. TABLE_LINE_PLACEHOLDER
+2. Bias flips have no test of a flip that waits behind a long range flush
+   (the two share control's probe engine and run one at a time), and a host
+   miss reserves its snoop-filter way before it learns its page's bias, so in
+   a full set it can evict a host line for a page that turns out
+   device-biased. That costs a snoop and loses no data.
 3. Limits of the bank's tenant hold: requests chained behind a held tenant's
    waiting miss on the same line are not counted, waits are not marked while
    the write-back buffer is full, and a tenant with MSHR_MAX 0 holds its own
@@ -196,7 +200,11 @@ its reason.
     wake that releases it under the `mig_epoch` stimulus with memory latency
     up to 200 cycles (`unit/lane/mig_epoch_wake`). It does come back (a
     1,000-cycle limit passes), and the cause has not been traced.
-14. FLIP_RANDOM_PLACEHOLDER
+14. The bank unit test `tenant_hold` checks the victim against a floor
+    worked out from the bank's pipeline slots (95% of the victim's solo rate
+    in the slots the aggressor's served misses leave), not against the
+    requirement's ratio, which only the top-level `iso_victim` measures. Seed
+    37 passes with little margin (0.727 against a floor of 0.711).
 15. `tier_all_random` seed 3 and seed 5 with `+FLIPS` fail
     (`top/tier_all_random`). On seed 3 a tenant at its frame quota is given
     a frame while the valid entry of a frame whose promotion aborted has not
