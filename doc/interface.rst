@@ -621,9 +621,10 @@ accesses, so the memory may return reads in any order. ``RREADY`` and
 
 The block never leaves the order of two accesses to one memory line to the
 memory. At most one access per memory line is in flight from the banks, and
-the remap unit keeps at most one per table line, the frame allocator's reads
-of the remap table included. There is one exception: a
-copy read still in memory when its page operation aborts is answered later
+at most one per remap-table line from the remap unit, the frame allocator's
+and the migration engine's reads of the table included. There is one
+exception: a copy read still in memory when its page operation aborts is
+answered later
 and its data dropped, so a lane write to the same source line may be in
 flight with it, and either order is allowed.
 
