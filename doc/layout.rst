@@ -289,8 +289,34 @@ enough for a full layout, but it, ``akm_hot`` and ``akm_mig`` have synthesis
 figures only, and ``akm_frame`` has none. The control unit's layout predates
 its tiering ports.
 
-The full-size synthesis (``make synth``) was started once and had not left
-Yosys when the run was stopped, so there are no full-size figures.
+The full-size synthesis (``make synth``) has run once to its timing
+estimate, on the tree before bias flips, the tenant hold and the table-line
+order fixes were added. Yosys took 2 hours 33 minutes (ABC alone 1 hour 31
+minutes) and 7.5 GB.
+
+.. list-table:: Full-size synthesis of ``akm_top`` (``make synth``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 3,487,555
+   * - area
+     - 2,235,319 µm², 6.79% of it in sequential cells
+   * - worst setup slack, slow corner (WC)
+     - -7,349.85 ps
+   * - worst hold slack, slow corner (WC)
+     - -2.74 ps
+   * - worst setup slack, fast corner (BC)
+     - -1,379.78 ps
+   * - worst hold slack, fast corner (BC)
+     - -52.28 ps
+
+The slacks are from before placement, with no buffering of high-fanout nets,
+and the reset is excluded as at the reduced size. The failing paths of the
+full-size run have not been read yet, so it is not known how much of the
+setup miss is unbuffered fanout of the full-size arrays and how much is logic
+that the reduced runs already showed.
 
 The gate-level checks of the sign-off (one top-level test on the
 synthesized netlist, and the reset check from X in Icarus) are not set up.

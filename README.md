@@ -188,8 +188,11 @@ its reason.
     cycle). `akm_frame` synthesis did not finish. `akm_mem_ports` is accepted
     by the flow but holds 787,738 cells, far too many to lay out, because its
     per-source write queues hold full 623-bit entries. No unit layout has
-    finished, the full-size `make synth` has not finished, and the gate-level
-    checks have not been run.
+    finished, and the gate-level checks have not been run. The full-size
+    `make synth`, run once on the tree before bias flips and the tenant hold,
+    gives 3,487,555 cells and misses setup by 7,349.85 ps at the slow corner
+    before placement and buffering (`doc/layout.rst`); its failing paths have
+    not been read.
 12. `make ci` takes longer than the half hour it aims at, mostly in the
     top-level build and tests, the whole-design `make elab` and the rebuilds
     for each mutant (the migration engine's testbench takes about 14 minutes
