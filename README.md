@@ -219,5 +219,6 @@ its reason.
     write-back may be dropped with `WB_ERR` when its page's table walk fails
     (the design drops it, as for a failed memory write). The tests accept
     both.
-17. `akm_mig.sv` has about 860 lines, past the 600 lines at which a module
-    is split.
+17. Three modules are past the 600 lines at which a module is split:
+    `akm_mig.sv` (888 lines), `akm_bank_decide.sv` (821) and
+    `akm_bank_pipe.sv` (773).
