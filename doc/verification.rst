@@ -455,7 +455,7 @@ software flip is merged into a running flip of the other direction. The
 tests assume BUSY covers software flips only and that a software flip always
 writes its own bias.
 
-.. list-table:: Bias flip results on the tree with the bias flip RTL (``make test SUITE=dv/top TESTS=<test>``)
+.. list-table:: Bias flip results in the last ``make test`` (run by ``.ci/run``)
    :header-rows: 1
 
    * - Test
@@ -467,15 +467,14 @@ writes its own bias.
      - pass
    * - ``flip_park_full``
      - 1, 5
-     - seed 1 passes; seed 5 fails, a remap table line is read while the
-       flip's write of it waits for its ``B``
+     - pass
    * - ``flip_random``
      - 1, 2
      - pass
    * - ``flip_busy_dev_traffic``
      - 1
-     - fails in round 1 (a page in HBM), the host requests are never
-       answered and the page stays device-biased
+     - pass
+
 Tenant targets
 --------------
 
