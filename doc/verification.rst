@@ -613,14 +613,17 @@ agree at rest, PROMOTIONS must match the commits and no fault may be logged.
      - 0.9933, 0.9933, 0.9984, 0.9984
      - ``make test SUITE=dv/top TESTS=mig_bandwidth``
 
-Both tests fail on seed 1 and are listed in ``dv/known_issues.txt``. Seed 2
+``iso_victim`` fails on seed 1 and is listed in ``dv/known_issues.txt``.
+``mig_bandwidth`` failed at first on the table-line overlaps described below,
+and passes since the migration engine keeps its table reads apart from
+commits (last ``make test``, run by ``.ci/run``). Seed 2
 was run once from the same build, outside ``tests.txt``. ``iso_victim`` kept
 0.9972 of the solo hit rate with a miss latency rise of 4.23 (587.1 cycles over
 138.6), and ``mig_bandwidth`` gave started ratios of 1.0035, 0.9933, 1.0010 and
 1.0001 and committed ratios of 0.9933, 0.9933, 0.9984 and 0.9984, with 131 of
 the remap table line overlaps described below.
 
-``mig_bandwidth`` meets its figures, but the HBM model logs 115 accesses to a
+Before that fix, ``mig_bandwidth`` met its figures, but the HBM model logged 115 accesses to a
 remap table line while a write of that line is in flight (44 reads that
 arrive during a write, 71 writes that arrive during another access). A run
 with ``+TRACE_TIERS`` shows that the writes are promotion commits, and the
@@ -1301,8 +1304,9 @@ Limits of the environment
 Status
 ======
 
-The results below are from one run of every line of ``tests.txt`` on commit
-eacc40c with the testbench as it stands in this change, built by Verilator
+The README gives the counts of the last ``make test``. The results below are
+an older record, kept for their per-test check counts, from one run of every
+line of ``tests.txt`` on commit eacc40c with the testbench as it stands in this change, built by Verilator
 5.052 with the flags of ``make test`` and run four at a time. They were not
 produced by ``make test`` itself. The suite took about eight minutes to build
 and about two minutes to run on a loaded machine.
