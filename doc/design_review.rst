@@ -75,7 +75,7 @@ and ``tb_top`` tests in ``dv/top``.
      - With 16 copy buffers per operation each held until the write's B, copying one page takes about 880 cycles and a promotion about 1,135 cycles, well above the figure the plan gave.
      - Budget wrong
      - A copy buffer is freed once its write data has been sent. Four waves of 16 copies then take about 440 cycles and a promotion about 800 cycles.
-     - ``tb_top: mig_promote_latency`` (870 cycles), ``tb_mig: promote_latency`` (918 cycles)
+     - ``tb_top: mig_promote_latency`` (870 cycles), ``tb_mig: promote_latency`` (917 cycles)
    * - 13
      - The error table could be read as freeing the source frame when a demotion's copy fails.
      - Frame leak, data loss

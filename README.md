@@ -112,12 +112,12 @@ repository, by the make target named beside it.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests, the top-level tiering tests included | all pass | 271 passed, 0 failed, 1 listed known issue (`unit/frame/bitmap_burst`) | `make test` |
+| unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 331 passed, 0 failed, 8 runs of 4 listed known issues failed as listed (`unit/frame/bitmap_burst`, `unit/lane/mig_epoch_wake` four seeds, `top/iso_victim`, `top/tier_all_random` seeds 3 and 5) | `make test` |
 | mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 38 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in about 35 minutes | `make mutants` |
-| all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.654 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
+| all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.658 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 870 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
-| promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 918 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
+| promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 917 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
 | remap cache hit rate, second pass over 2,048 pages | at least 90% | 98.05% (seed 1), 98.63% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
 | message model, rumur | under five minutes | 558,964 states, 22 s, no error, liveness proved | `make model` |
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 225 to 287 s, no error | `make model` |
