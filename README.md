@@ -113,7 +113,7 @@ repository, by the make target named beside it.
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 331 passed, 0 failed, 8 runs of 4 listed known issues failed as listed (`unit/frame/bitmap_burst`, `unit/lane/mig_epoch_wake` four seeds, `top/iso_victim`, `top/tier_all_random` seeds 3 and 5) | `make test` |
-| mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 38 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in about 35 minutes | `make mutants` |
+| mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 38 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in about 37 minutes | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.658 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 870 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -193,7 +193,8 @@ its reason.
     gives 3,487,555 cells and misses setup by 7,349.85 ps at the slow corner
     before placement and buffering (`doc/layout.rst`); its failing paths have
     not been read.
-12. `make ci` takes longer than the half hour it aims at, mostly in the
+12. `make ci` takes longer than the half hour it aims at (about 65 minutes
+    in the last `.ci/run`, with an empty HOME on a fresh clone), mostly in the
     top-level build and tests, the whole-design `make elab` and the rebuilds
     for each mutant (the migration engine's testbench takes about 14 minutes
     to build). Simulating with `--threads 2` changed the result of
