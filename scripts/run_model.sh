@@ -6,7 +6,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-build/model}
 time_limit=${MODEL_TIME_LIMIT:-300}
 threads=${MODEL_THREADS:-2}
-models=${MODELS:-"akm_msg akm_pipe akm_mig"}
+models=${MODELS:-"akm_msg akm_pipe akm_mig akm_flip"}
 
 if ! command -v rumur > /dev/null; then
   apt-get update
