@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-The host-link coherence protocol and the bank pipeline that carries it are model-checked in Murphi with rumur. So is the ownership-and-migration protocol below the banks. We keep three small models in ``model/``. The message model (``akm_msg.m``) follows the messages between one host agent and one home bank. The pipeline model (``akm_pipe.m``) follows one bank cycle by cycle, with its replay queue, MSHRs, write-back buffer and snoop filter. The migration model (``akm_mig.m``) follows one page operation through a lane, a bank's write-back buffer and a memory that reorders accesses. All three are written at the smallest size at which requests collide, and all three run with ``make model``, which calls ``scripts/run_model.sh``. The run is not part of CI.
+The host-link coherence protocol and the bank pipeline that carries it are model-checked in Murphi with rumur. So are the ownership-and-migration protocol below the banks and the bias flips. We keep four small models in ``model/``. The message model (``akm_msg.m``) follows the messages between one host agent and one home bank. The pipeline model (``akm_pipe.m``) follows one bank cycle by cycle, with its replay queue, MSHRs, write-back buffer and snoop filter. The migration model (``akm_mig.m``) follows one page operation through a lane, a bank's write-back buffer and a memory that reorders accesses. The bias flip model (``akm_flip.m``) follows one page through its bias flips, with the host, the device, the bank, the flip slot and the probe engine. All four are written at the smallest size at which requests collide, and all three run with ``make model``, which calls ``scripts/run_model.sh``. The run is not part of CI.
 
 Each model keeps a ghost copy of the last value written to every line. Writes update it at the point where they are ordered, and every read and every held copy is compared with it. A message or event that the receiving state does not expect stops the run with an error.
 
@@ -222,7 +222,7 @@ The points below came up while the model was written. The model does not check t
 What the migration model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Bias flips are left out. A flip parks host requests and device misses at the bank and drains the losing side with probes, which needs the host and bank state of the other two models. We did not try to add them, so as to keep this model small. The part that a flip shares with a commit (table write, its ``B``, shootdown and the order against walks and lookups) is the same sequence of events as in this model, but it is checked here only for a commit.
+* Bias flips are left out. A flip parks host requests and device misses at the bank and drains the losing side with probes, which needs the host and bank state of the other two models, so the flip model covers them instead. The part that a flip shares with a commit (table write, its ``B``, shootdown and the order against walks and lookups) is the same sequence of events as in this model, but it is checked here only for a commit.
 * The page has two lines. A run with three lines found no error in the 12,330,000 states it explored before the five-minute limit stopped it, with 2,316,394 states still queued, so it is not a result.
 * There is one operation, one lane and one bank. Several operations sharing the epoch, slot reuse and the wake and shootdown seen by four lanes at once are not checked.
 * Lane accesses never fail, so ``write_both`` with one failed half is not checked. Walk errors are left out.
@@ -231,6 +231,86 @@ What the migration model leaves out
 * The translation buffer and the remap cache hold only this page, and either can drop it at any time. The lane's pending requests share one lookup.
 * Reset is not modelled.
 * The progress check proves that the end can always be reached. It does not prove that it is reached. A device that writes one line again as soon as each write-back completes can keep that line's query busy and hold the copy off, and the contract's guard against a stream of writes applies only once every line is copied.
+
+Bias flip model
+---------------
+
+The bias flip model (``akm_flip.m``) follows one page through its bias flips above the cache. It contains one host agent with its own cache (I, S, E, M, with silent drop of clean lines), one device requester with one request at a time, and the home bank with its bank state, the bias bits of each line, a snoop filter entry per line, a write-back buffer and the memory. Around them sit the page's remap entry with its bias, the flip slot of the migration engine with its fence and wake, the bank's flip request register, and control's probe engine, which runs one range flush of the page and the flip drains one at a time in the order they were asked for. The rules follow the bias flip sections of the microarchitecture (Bias flips, and Page bias and flips in the cache bank) and of the specification (Tiering, Bias flips).
+
+The page has two lines in one bank. Line 0 takes every host request, device reads and full-line device writes. Line 1 is only read shared by the host and dropped, so it meets line 0 in the flip, the drain, the flush and the wake. The page starts host-biased or device-biased. Software asks for one flip in either direction and starts one flush of the page in each run, and a host request asks for as many flips to host bias as it needs.
+
+Each step is one event at the home, as in the message model. A flip starts by raising the fence, reads the table, and either ends at once because the page already has the wanted bias or asks the probe engine for a drain. A drain probe waits for a transaction on its line that is not parked and stays out of the line's chain. To device bias it back-invalidates a host copy that the snoop filter lists and sends dirty data to the write-back buffer. In both directions it sets the bias bits of a bank copy. The flip then writes the table, and in a later step shoots the page down, drops the fence and wakes every parked op. Between the table write and the shootdown a fill may still see the old bias, as from a cached translation. Under the fence, host RdShared and RdOwn park in their replay entry, and so do device reads that miss and device writes that miss or hit S. A host read that hits a line known device-biased asks for a flip and parks in its replay entry, and one whose fill says device-biased parks in its tracker and no longer holds the line. A host read that hits a line of unknown bias moves a dirty line to the write-back buffer, drops the bank copy and runs as a miss. A device request waits in the line's chain behind a host request parked in its replay entry. A flush probe, which writes back and invalidates the bank copy, waits behind any op of its line parked in a replay entry.
+
+For example, a flip to device bias can run like this. The host holds line 0 modified. Software asks for the flip, the fence rises and a device write to line 0 misses and parks. The drain's BISnpInv takes line 0 back from the host with its dirty data, which goes to the write-back buffer, and the filter entry is removed. The flip writes the table and shoots the page down, and the wake lets the device write go on, now without a snoop. The write allocated the line without a fill, so its bias is unknown in the bank. A host RdShared of line 0 then moves the line to the write-back buffer and runs as a miss, learns from the lane that the page is device-biased, asks for a flip to host bias and parks in its tracker until that flip's wake.
+
+.. list-table:: Bias flip model checks
+   :header-rows: 1
+
+   * - Check
+     - How it is checked
+   * - A line is never writable on both sides
+     - invariants: host E or M implies bank I, bank E or M implies host I
+   * - A device-biased page is not held by the host
+     - invariant: while the table says device, the host holds no line of the page, has no GO on its way and no snoop filter entry lists it
+   * - The bias bits are current
+     - invariant: outside a flip, a bank copy whose bias is known carries the table's bias
+   * - Every read returns the last write
+     - every GO and device read is compared with the ghost, and so is every held host or bank copy (invariants)
+   * - The snoop filter covers the host
+     - invariant, as in the message model, including a GO on its way
+   * - Expected messages
+     - a response with no request, a GO for an eviction, Cmp for a read, GO_S for RdOwn, a GoAck with no grant held, a second snoop or response to a line, and a snoop answer with no snoop are errors
+   * - Parking
+     - invariant: a parked op exists only while a flip runs or a flip request is waiting
+   * - Deadlock freedom
+     - rumur's deadlock check, and the liveness property that from every reachable state a state can be reached in which every request has finished, no flip runs and the probe engine is idle
+
+Rules decided for bias flips
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The documents leave the points below open. The model fixes them as follows.
+
+#. A host RdShared to a line that the snoop filter lists as exclusive is granted GO_S and the entry becomes shared, because the host sends RdShared only for a line it does not hold.
+#. A device request waits behind a host request of its line that is parked in its replay entry, as the per-line chains of the bank say. The specification allows either order.
+#. A host request that finds the bank's flip request register full parks without asking, and asks when it decides again after the next wake.
+
+Counterexample
+~~~~~~~~~~~~~~
+
+D1, range flush behind a parked op
+  Software writes FLIP_CMD for page P to device bias, and the flip raises the fence and reads the table. A host RdShared of line 0 of P reaches the bank and parks in its replay entry. Before the flip asks for its drain, software writes FLUSH_CMD with a range that holds P. The probe engine is idle, so the flush starts first, and the drain, asked for later, waits behind it. The flush's line probe of line 0 is ordered behind the parked RdShared in the line's chain and waits for the wake. The wake needs the flip's commit, which needs the drain, which needs the flush to end. Nothing moves. The model reports this as a deadlock after 60,674 states, with the host and the device each waiting on both lines. A host request that parks on a hit of a known device-biased line closes the same loop without the fence, when its flip's drain queues behind a flush that is already running. This is design review finding R1. No test covers it yet.
+
+Because rumur stops at the first error, the committed model checks nothing beyond D1. We ran a copy of the model whose flush never starts (the guard of the rule that starts it made false), outside the repository and not through ``make model``. It found no error in 3,680,202 states and 20,866,556 rules fired in 197 s on a loaded machine, and proved the liveness property. So apart from the flush, the flip rules as written keep ownership and data and always let every request finish at this size.
+
+We also ran copies of that flush-free model with deliberate faults, kept outside the repository, to see that the checks can fail. These are test faults, not design options.
+
+.. list-table:: Deliberate faults in copies of the flip model
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - a drain probe to device bias removes the filter entry without a snoop
+     - invariant fails (the snoop filter covers the host)
+   * - host requests do not park under the fence
+     - invariant fails (a device-biased page is not held by the host), the case of design review finding 6
+   * - the wake leaves host requests parked in their trackers
+     - invariant fails (a parked op without a flip)
+   * - a drain probe does not wait for the transaction on its line
+     - error, GoAck with no grant held, because the probe took the line from a grant
+   * - device reads that miss do not park under the fence
+     - invariant fails (the bias bits are current), because the fill brings the old bias after the drain has passed the line
+
+One change did not make the model fail. With device writes that never park under the fence the model explores 3,233,496 states without error. A device write in the model stores the whole line, so a write that misses allocates with its bias unknown, and a write that hits S still snoops a host that the filter lists. A partial write fills the line and learns the bias, and it is not in the model, so parking device writes stays.
+
+What the flip model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* It has no replay queue, MSHRs or tenants, so replay room, ``probe_only``, the tenant hold and MSHR limits are not in it. Design review findings R2 to R4 come from reading those rules, not from the model.
+* Each event at the home is atomic. The one-cycle delay of the fence compare in S2, an op that parks in the cycle of a wake, and the merge window that closes at the shootdown are not checked, and neither is the migration engine's exclusion of flips against promotions and demotions of the page.
+* The host sends no WrLine, and line 1 is never written and takes no RdOwn. Host messages travel in one slot per line and kind, so the message model's channel order and credits are not checked here.
+* There is one software flip and one flush per run, one bank, and no table read or write error, so ``FLIP_ERR`` is not checked. The flip's tokens and its wait for them are left out, so a flip may start at any time once asked for.
+* The flush covers only the page and runs line by line. A flush that walks ways, and invalidate, are left out.
+* Reset is not modelled.
 
 Results
 -------
@@ -264,7 +344,7 @@ The figures below come from ``scripts/run_model.sh`` (the ``make model`` target)
 What the models leave out
 -------------------------
 
-Both models were cut until they ran in under five minutes. The cuts leave these cases unchecked:
+The message and pipeline models were cut until they ran in under five minutes. The cuts leave these cases unchecked:
 
 * Line 1 of the message model is never written, takes no WrLine and no device request, and is never evicted from the bank.
 * In the message model the device has one request in flight, host stores write the whole line, WrLine masks cover the low half or the whole line (the high half is the same case), and the request channel is modelled as one parked request per line. The home takes every request off its channel at once, so the channel adds no order beyond that.
@@ -272,4 +352,4 @@ Both models were cut until they ran in under five minutes. The cuts leave these 
 * The pipeline model has no RdShared, WrLine, DirtyEvict, CleanEvict or silent drop, no BISnpData (a device read of a host-held line sends BISnpInv), and no GO_ERR or memory error. Line 1 takes only host RdOwn, the port has one request queued at a time, and the probe source sends one flush per run.
 * The pipeline model applies data-array and write-back buffer updates at decide. Every data-array write passes the pipeline in order, so this does not change the order of effects, but the data stage itself is not modelled.
 * The pipeline model checks progress only with rumur's deadlock check. Its liveness property was dropped because proving it at this size took far longer than five minutes. A development run of an earlier version without the probe source, with the liveness property, explored 1,329,033 states without error.
-* Neither the message model nor the pipeline model contains bias flips, parking for page operations, migration, tenants and their limits, more than one host port, resets, or sets with more than one way. The migration model covers migration below the cache, and its own cuts are listed in its section.
+* Neither the message model nor the pipeline model contains bias flips, parking for page operations, migration, tenants and their limits, more than one host port, resets, or sets with more than one way. The migration model covers migration below the cache and the flip model covers bias flips above it, and their own cuts are listed in their sections.
