@@ -237,7 +237,7 @@ Bias flip model
 
 The bias flip model (``akm_flip.m``) follows one page through its bias flips above the cache. It contains one host agent with its own cache (I, S, E, M, with silent drop of clean lines), one device requester with one request at a time, and the home bank with its bank state, the bias bits of each line, a snoop filter entry per line, a write-back buffer and the memory. Around them sit the page's remap entry with its bias, the flip slot of the migration engine with its fence and wake, the bank's flip request register, and control's probe engine, which runs one range flush of the page and the flip drains one at a time in the order they were asked for. The rules follow the bias flip sections of the microarchitecture (Bias flips, and Page bias and flips in the cache bank) and of the specification (Tiering, Bias flips).
 
-The page has two lines in one bank. Line 0 takes every host request, device reads and full-line device writes. Line 1 is only read shared by the host and dropped, so it meets line 0 in the flip, the drain, the flush and the wake. The page starts host-biased or device-biased. Software asks for one flip in either direction and starts one flush of the page in each run, and a host request asks for as many flips to host bias as it needs.
+The page has two lines in one bank. Line 0 takes every host request, device reads and full-line device writes. Line 1 is only read shared by the host and dropped, so it meets line 0 in the flip, the drain, the flush and the wake. The bank can evict either line at any time, and the snoop filter can take either line back from the host with BISnpInv whenever nothing is in flight on it, as an eviction for another set would. The page starts host-biased or device-biased. Software asks for one flip in either direction and starts one flush of the page in each run, and a host request asks for as many flips to host bias as it needs.
 
 Each step is one event at the home, as in the message model. A flip starts by raising the fence, reads the table, and either ends at once because the page already has the wanted bias or asks the probe engine for a drain. A drain probe waits for a transaction on its line that is not parked and stays out of the line's chain. To device bias it back-invalidates a host copy that the snoop filter lists and sends dirty data to the write-back buffer. In both directions it sets the bias bits of a bank copy. The flip then writes the table, and in a later step shoots the page down, drops the fence and wakes every parked op. Between the table write and the shootdown a fill may still see the old bias, as from a cached translation. Under the fence, host RdShared and RdOwn park in their replay entry, and so do device reads that miss and device writes that miss or hit S. A host read that hits a line known device-biased asks for a flip and parks in its replay entry, and one whose fill says device-biased parks in its tracker and no longer holds the line. A host read that hits a line of unknown bias moves a dirty line to the write-back buffer, drops the bank copy and runs as a miss. A device request waits in the line's chain behind a host request parked in its replay entry. A flush probe, which writes back and invalidates the bank copy, waits behind any op of its line parked in a replay entry.
 
@@ -278,9 +278,9 @@ Counterexample
 ~~~~~~~~~~~~~~
 
 D1, range flush behind a parked op
-  Software writes FLIP_CMD for page P to device bias, and the flip raises the fence and reads the table. A host RdShared of line 0 of P reaches the bank and parks in its replay entry. Before the flip asks for its drain, software writes FLUSH_CMD with a range that holds P. The probe engine is idle, so the flush starts first, and the drain, asked for later, waits behind it. The flush's line probe of line 0 is ordered behind the parked RdShared in the line's chain and waits for the wake. The wake needs the flip's commit, which needs the drain, which needs the flush to end. Nothing moves. The model reports this as a deadlock after 60,674 states, with the host and the device each waiting on both lines. A host request that parks on a hit of a known device-biased line closes the same loop without the fence, when its flip's drain queues behind a flush that is already running. This is design review finding R1. No test covers it yet.
+  Software writes FLIP_CMD for page P to device bias, and the flip raises the fence and reads the table. A host RdShared of line 0 of P reaches the bank and parks in its replay entry. Before the flip asks for its drain, software writes FLUSH_CMD with a range that holds P. The probe engine is idle, so the flush starts first, and the drain, asked for later, waits behind it. The flush's line probe of line 0 is ordered behind the parked RdShared in the line's chain and waits for the wake. The wake needs the flip's commit, which needs the drain, which needs the flush to end. Nothing moves. The model reports this as a deadlock after 60,674 states, in a trace where host reads of both lines and a device read of line 0 wait as well. A host request that parks on a hit of a known device-biased line closes the same loop without the fence, when its flip's drain queues behind a flush that is already running. This is design review finding R1. No test covers it yet.
 
-Because rumur stops at the first error, the committed model checks nothing beyond D1. We ran a copy of the model whose flush never starts (the guard of the rule that starts it made false), outside the repository and not through ``make model``. It found no error in 3,680,202 states and 20,866,556 rules fired in 197 s on a loaded machine, and proved the liveness property. So apart from the flush, the flip rules as written keep ownership and data and always let every request finish at this size.
+Because rumur stops at the first error, the committed model checks nothing beyond D1. We ran a copy of the model whose flush never starts (the guard of the rule that starts it made false), outside the repository and not through ``make model``. It found no error in 3,680,202 states and 20,866,556 rules fired in 197 s on a loaded machine, and proved the liveness property. So apart from the flush, the flip rules as written keep ownership and data and always let every request finish, at this size and with the cuts listed below.
 
 We also ran copies of that flush-free model with deliberate faults, kept outside the repository, to see that the checks can fail. These are test faults, not design options.
 
