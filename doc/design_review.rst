@@ -201,3 +201,8 @@ and ``tb_top`` tests in ``dv/top``.
      - Isolation
      - Not fixed. A host request that hits a device-biased line could park in its tracker like a miss, so that its tenant's MSHR limit bounds it, and a flip that waits for tokens could let flips that have them run first.
      - none yet
+   * - R5
+     - The remap-table line of device-biased page P answers every read with SLVERR. A host RdShared of P asks for a flip to host bias, the flip's table read fails, ``FLIP_ERR`` is logged, the bias stays device and the wake sends the request on. It finds the page device-biased again and asks again, as the specification says. The loop never ends, so the host request is never answered, while a fill error would have ended it with GO_ERR. Each round charges 64 tokens to the request's tenant and fills the fault queue.
+     - Hang under a memory error
+     - Not fixed. A host request whose flip has failed could be answered with GO_ERR, as a fill error is.
+     - none yet
