@@ -278,7 +278,7 @@ Counterexample
 ~~~~~~~~~~~~~~
 
 D1, range flush behind a parked op
-  Software writes FLIP_CMD for page P to device bias, and the flip raises the fence and reads the table. A host RdShared of line 0 of P reaches the bank and parks in its replay entry. Before the flip asks for its drain, software writes FLUSH_CMD with a range that holds P. The probe engine is idle, so the flush starts first, and the drain, asked for later, waits behind it. The flush's line probe of line 0 is ordered behind the parked RdShared in the line's chain and waits for the wake. The wake needs the flip's commit, which needs the drain, which needs the flush to end. Nothing moves. The model reports this as a deadlock after 60,674 states, in a trace where host reads of both lines and a device read of line 0 wait as well. A host request that parks on a hit of a known device-biased line closes the same loop without the fence, when its flip's drain queues behind a flush that is already running. This is design review finding R1. No test covers it yet.
+  Software writes FLIP_CMD for page P to device bias, and the flip raises the fence and reads the table. A host RdShared of line 0 of P reaches the bank and parks in its replay entry. Before the flip asks for its drain, software writes FLUSH_CMD with a range that holds P. The probe engine is idle, so the flush starts first, and the drain, asked for later, waits behind it. The flush's line probe of line 0 is ordered behind the parked RdShared in the line's chain and waits for the wake. The wake needs the flip's commit, which needs the drain, which needs the flush to end. Nothing moves. The model reports this as a deadlock after about 60,000 states (the count at the first error varies a little between runs with two threads), in a trace where host reads of both lines and a device read of line 0 wait as well. A host request that parks on a hit of a known device-biased line closes the same loop without the fence, when its flip's drain queues behind a flush that is already running. This is design review finding R1. No test covers it yet.
 
 Because rumur stops at the first error, the committed model checks nothing beyond D1. We ran a copy of the model whose flush never starts (the guard of the rule that starts it made false), outside the repository and not through ``make model``. It found no error in 3,680,202 states and 20,866,556 rules fired in 197 s on a loaded machine, and proved the liveness property. So apart from the flush, the flip rules as written keep ownership and data and always let every request finish, at this size and with the cuts listed below.
 
@@ -315,7 +315,7 @@ What the flip model leaves out
 Results
 -------
 
-The figures below come from ``scripts/run_model.sh`` (the ``make model`` target), which runs each verifier with two threads and a limit of five minutes. The pipeline model takes close to four minutes, which is inside the limit but over the two minutes we aim for. In the run that measured the migration model, on a machine shared with other jobs, the same state counts took 29 s for the message model and 287 s for the pipeline model, so the pipeline model can pass the five-minute limit on a loaded machine.
+The figures below come from ``scripts/run_model.sh`` (the ``make model`` target), which runs each verifier with two threads and a limit of five minutes. They are from one run on a machine shared with other jobs, with a load of about 22 on its 8 cores. In that run the pipeline model reached the limit after about 10,460,000 states and fails. Earlier runs on a quieter machine finished its 11,237,216 states in 225 to 287 s with no error, so the pipeline model sits at the limit and needs a further cut. The flip model fails with counterexample D1, and ``make model`` therefore fails as a whole.
 
 .. list-table::
    :header-rows: 1
@@ -328,18 +328,23 @@ The figures below come from ``scripts/run_model.sh`` (the ``make model`` target)
    * - ``akm_msg.m``
      - 558,964
      - 2,697,900
-     - 22 s
+     - 30 s
      - no error, liveness proved
    * - ``akm_pipe.m``
-     - 11,237,216
-     - 45,914,120
-     - 225 s
-     - no error
+     - about 10,460,000 when stopped
+     - not reported
+     - 300 s
+     - time limit reached, fails
    * - ``akm_mig.m``
      - 2,511,504
      - 12,206,474
-     - 105 s
+     - 123 s
      - no error, liveness proved
+   * - ``akm_flip.m``
+     - 60,141
+     - 206,651
+     - 2 s
+     - deadlock (D1), fails
 
 What the models leave out
 -------------------------

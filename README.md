@@ -75,7 +75,7 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 | `rtl/` | RTL, one module per file, with `.f` file lists (`rtl/akm.f` design, `rtl/akm_chk.f` bound checkers) |
 | `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/top`), the mutant table and the known-issues list of tests |
 | `doc/` | specification (`interface.rst`), microarchitecture, design review, protocol models, formal proofs, verification plan, layout |
-| `model/` | Murphi models of the host-link protocol, the bank pipeline and page migration |
+| `model/` | Murphi models of the host-link protocol, the bank pipeline, page migration and bias flips |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | layout configuration, constraints and unit wrappers for the OpenROAD flow on ASAP7 |
 | `sw/` | register header for software |
@@ -93,7 +93,7 @@ missing and calls it. The tools are Verilator 5.052, slang, Yosys with
 | `make lint` | Verilator `-Wall` and slang on the default and the reduced build |
 | `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make model` | the three Murphi models with rumur (outside CI) |
+| `make model` | the four Murphi models with rumur (outside CI) |
 | `make mutants` | the drawn mutants of the units listed in `dv/mutants/enabled_units.txt`, each on a copy against its test; a survivor with a proof in `dv/mutants/equivalent` must pass it with eqy |
 | `make formal` | SymbiYosys proofs at small sizes (outside CI) |
 | `make coverage` | line and branch coverage of the RTL over every test (outside CI) |
@@ -119,9 +119,10 @@ repository, by the make target named beside it.
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 870 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
 | promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 917 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
 | remap cache hit rate, second pass over 2,048 pages | at least 90% | 98.05% (seed 1), 98.63% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
-| message model, rumur | under five minutes | 558,964 states, 22 s, no error, liveness proved | `make model` |
-| bank pipeline model, rumur | under five minutes | 11,237,216 states, 225 to 287 s, no error | `make model` |
-| migration model, rumur | under five minutes | 2,511,504 states, 105 s, no error, liveness proved | `make model` |
+| message model, rumur | under five minutes | 558,964 states, 30 s, no error, liveness proved | `make model` |
+| bank pipeline model, rumur | under five minutes | time limit of 300 s reached after about 10,460,000 states on a loaded machine (missed); earlier runs finished 11,237,216 states in 225 to 287 s with no error | `make model` |
+| migration model, rumur | under five minutes | 2,511,504 states, 123 s, no error, liveness proved | `make model` |
+| bias flip model, rumur | under five minutes, no error | deadlock between a range flush and a flip after 60,141 states, 2 s (design review R1, counterexample D1) | `make model` |
 | SymbiYosys proofs | every proof passes | 7 of 7 tasks in the last whole `make formal` run (five full proofs, two bounded), and the `mig_commit` task bounded at depth 24, run alone | `make formal`, and `sby` on `formal/mig_commit/mig_commit.sby` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9988 of solo, mean miss latency 4.46 times solo (missed) | `make test SUITE=dv/top TESTS=iso_victim` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 0.9984 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
@@ -171,7 +172,10 @@ its reason.
    depth 24, one operation from reset. The host credit proof is bounded at
    depth 12 for its per-entry checks, the write-tracking proof is bounded at
    depth 12 with two IDs, and the memory ID proof covers 4 IDs. Bias flips and
-   the tenant hold have no proof and are not in the Murphi models.
+   the tenant hold have no proof. The tenant hold is not in the Murphi models.
+   The bias flip model (`akm_flip.m`) finds a deadlock between a range flush
+   and a flip (design review R1), so `make model` fails, and on a loaded
+   machine the bank pipeline model runs past its five-minute limit.
 9. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 10. `make coverage` has not passed end to end (`doc/coverage.rst`), and the
