@@ -315,7 +315,7 @@ What the flip model leaves out
 Results
 -------
 
-The figures below come from ``scripts/run_model.sh`` (the ``make model`` target), which runs each verifier with two threads and a limit of five minutes. They are from one run on a machine shared with other jobs, with a load of about 22 on its 8 cores. In that run the pipeline model reached the limit after about 10,460,000 states and fails. Earlier runs on a quieter machine finished its 11,237,216 states in 225 to 287 s with no error, so the pipeline model sits at the limit and needs a further cut. The flip model fails with counterexample D1, and ``make model`` therefore fails as a whole.
+The figures below come from ``scripts/run_model.sh`` (the ``make model`` target), which runs each verifier with two threads and a limit of five minutes. They are from one run on a machine shared with other jobs, with a load of about 22 on its 8 cores. In that run the pipeline model reached the limit after about 10,460,000 states and fails. Right after, a run of the pipeline model alone with the limit raised to 900 s (``MODELS=akm_pipe MODEL_TIME_LIMIT=900 scripts/run_model.sh``) finished its 11,237,216 states and 45,914,120 rules in 353 s with no error, and earlier runs on a quieter machine took 225 to 287 s. The pipeline model therefore sits at the limit and needs a further cut. The flip model fails with counterexample D1, and ``make model`` therefore fails as a whole.
 
 .. list-table::
    :header-rows: 1

@@ -120,7 +120,7 @@ repository, by the make target named beside it.
 | promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 917 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
 | remap cache hit rate, second pass over 2,048 pages | at least 90% | 98.05% (seed 1), 98.63% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
 | message model, rumur | under five minutes | 558,964 states, 30 s, no error, liveness proved | `make model` |
-| bank pipeline model, rumur | under five minutes | time limit of 300 s reached after about 10,460,000 states on a loaded machine (missed); earlier runs finished 11,237,216 states in 225 to 287 s with no error | `make model` |
+| bank pipeline model, rumur | under five minutes | time limit of 300 s reached after about 10,460,000 states on a loaded machine (missed); with the limit raised it finished 11,237,216 states in 353 s with no error, and earlier runs in 225 to 287 s | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 123 s, no error, liveness proved | `make model` |
 | bias flip model, rumur | under five minutes, no error | deadlock between a range flush and a flip after 60,141 states, 2 s (design review R1, counterexample D1) | `make model` |
 | SymbiYosys proofs | every proof passes | 7 of 7 tasks in the last whole `make formal` run (five full proofs, two bounded), and the `mig_commit` task bounded at depth 24, run alone | `make formal`, and `sby` on `formal/mig_commit/mig_commit.sby` |
