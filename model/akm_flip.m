@@ -216,7 +216,7 @@ begin
   finish_dev();
 end;
 
--- A request in a flip request register or slot of the same direction joins the running flip.
+-- fence drop and wake
 procedure end_flip();
 begin
   flip := F_IDLE;
@@ -850,7 +850,7 @@ ruleset l: Line do
     end;
   end;
 
-  -- A line probe of a flush is ordered behind every request of its line in the replay queue.
+  -- A line probe of a flush is ordered behind the parked ops of its line in the replay queue.
   rule "bank takes a flush probe"
     probe_kind = PK_FLUSH & home[l].probe = PR_SENT & home[l].txn = T_IDLE
     & !parked_on_line(l)
