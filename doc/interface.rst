@@ -436,7 +436,8 @@ Messages
    * - response
      - GO_ERR
      - 3
-     - the read failed with a memory error; nothing is granted, no GoAck
+     - the read or WrLine failed with a memory error; nothing is granted or
+       written, no GoAck
    * - data
      - (read data)
      -
@@ -522,6 +523,14 @@ the line wait, so no snoop can overtake a grant. A GO_ERR grants nothing, takes
 no GoAck and frees the line at once. A host that sent RdOwn from S and gets
 GO_ERR drops its S copy, and the snoop-filter entry stays as it was, which is
 safe because the filter is conservative.
+
+A WrLine whose fill or whose page's bias read fails ends with GO_ERR instead
+of Cmp, and none of its bytes are written, in the bank or in memory. The
+block still takes the WrLine's WRITE data and drops it. The failure is logged
+as for a failed fill, so ``FILL_ERR`` comes from the line's bank, with
+``WALK_ERR`` or ``BAD_FRAME`` as well when the table walk failed. A host that
+sent the WrLine from S drops its S copy, as after a failed RdOwn. A partial
+WrLine that merges into a line the bank holds needs no fill and ends with Cmp.
 
 The bank serves one transaction per line at a time. When a host request and a
 device request to one line meet, either may go first.
@@ -632,6 +641,14 @@ An error response (SLVERR or DECERR) is returned to the unit that made the
 access. On a fill, the line is not installed and the requester gets SLVERR or
 GO_ERR. On a write-back, the data is lost and a ``WB_ERR`` fault is logged. On
 a table walk, the access fails as a fill error and ``WALK_ERR`` is logged.
+
+A dirty write-back needs its page's translation too, and when that walk fails
+the write-back is dropped as if its memory write had failed. ``WB_ERR`` is
+logged with the line and the tenant of the bank line, beside the walk's
+``WALK_ERR``. Nothing of the line reaches memory, so later reads of the line
+return the data that memory holds. For example, a line that the device wrote
+and that is flushed while its page's table line cannot be read goes back to
+its value from before that write.
 
 Registers
 =========
@@ -852,7 +869,7 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
      - bank (source 4 to 7), memory error on a fill
    * - WB_ERR
      - 3
-     - bank, memory error on a write-back
+     - bank, memory error or failed table walk on a write-back
    * - WALK_ERR
      - 4
      - remap unit (source 13), memory error on a table walk
@@ -1167,6 +1184,9 @@ software flip. A host request whose flip failed asks again.
 
 Device-biased pages never get snoop-filter entries, so no snoop is ever sent
 for them. A range flush and a flip use one probe engine and run one at a time,
-in the order they were started. A FLUSH_CMD START written while a flip drains
+in the order they were started. A software flip started while a flush runs
+waits until FLUSH_BUSY clears before it drains its page, and FLIP_STATUS.BUSY
+stays set all that time. A flip that a host request asks for meanwhile waits
+behind both, because the flip slot is taken. A FLUSH_CMD START written while a flip drains
 a page is kept, with FLUSH_BUSY set, and runs when the drain has finished, and
 when both start in one cycle the flip drains first.

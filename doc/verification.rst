@@ -864,19 +864,19 @@ started with the plusargs of ``tests.txt`` and the seed shown.
 Assumptions
 ~~~~~~~~~~~
 
-The specification leaves four outcomes open that this test meets:
+The specification now settles two outcomes that this test meets, and leaves
+two open:
 
-* Host link, Outcomes: the table says how a WrLine with a partial mask
-  fills the rest of the line from memory, but not how it ends when that
-  fill fails. The design answers GO_ERR. The host model now accepts GO_ERR
-  for a WrLine to a line with an injected error and takes its bytes as not
-  applied, as for a device partial write (Device ports, Errors).
-* Memory ports: a table walk error fails the access as a fill error, but a
-  write-back that needs a walk is not a fill. The design drops the dirty
-  line and logs ``WB_ERR``. The test takes this as the write-back error row
-  (the data is lost), so while a remap table line fails its reads, reads of
-  its pages are not judged, and a line with a ``WB_ERR`` may afterwards hold
-  any value it held before.
+* Host link, Outcomes: a WrLine whose fill or bias read fails ends with
+  GO_ERR and writes none of its bytes. The host model accepts GO_ERR for a
+  WrLine to a line with an injected error and takes its write out of the
+  reference model, so later reads of the line are still judged exactly.
+* Memory ports: a write-back whose table walk fails is dropped with
+  ``WB_ERR``, and the line then reads what memory holds. The test cannot
+  tell when the drop happened, so while a remap table line fails its reads,
+  reads of its pages are not judged, and a line with a ``WB_ERR`` may
+  afterwards hold any value it held before. ``wb_walk_err`` checks the exact
+  outcome.
 * Frames, Migration: a failed frame-table write leaves the frame out of use
   until the next rebuild, but the specification does not say whether its
   tenant still holds it. The design gives the tenant a new frame in its

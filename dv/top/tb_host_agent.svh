@@ -516,10 +516,9 @@ class tb_host_agent;
         void'(ctx.model.read_end(req.read, now, data, 0, ""));
         ctx.bias.host_answered(req.op, line, 0, now, text);
 
-        // The interface specification does not say how a WrLine whose fill fails ends. A GO_ERR
-        // is taken to mean that its bytes were not applied, as for a device partial write.
+        // A WrLine that ends with GO_ERR writes none of its bytes
         if (failed_write) begin
-          ctx.model.mark_unchecked(line);
+          ctx.model.write_cancel(req.rec);
           tb_log::count("host_wrline_go_err");
         end
         req.got_err = 1;

@@ -46,6 +46,8 @@ class tb_sparse_mem;
   function void note_watched(bit is_write, longint unsigned line, cycle_t now);
     cycle_t times[$];
     if (!watched.exists(line)) return;
+    if (trace) $display("mem %s %0d: %s of watched line %h", name, now, is_write ? "write" : "read",
+                        line);
     if (is_write) begin
       if (watched_writes.exists(line)) times = watched_writes[line];
       times.push_back(now);
@@ -67,8 +69,12 @@ class tb_sparse_mem;
     return count;
   endfunction
 
+  // +TRACE_MEM prints every access to a watched line
+  bit trace;
+
   function new(string name);
     this.name = name;
+    trace = $test$plusargs("TRACE_MEM");
   endfunction
 
   function line_data_t peek(longint unsigned line);

@@ -134,6 +134,43 @@ class tb_ref_model;
     tidy(state_of(rec.line));
   endfunction
 
+  // A write the block refused never lands, so no read may see it, including reads in flight
+  function void write_cancel(tb_write_rec rec);
+    tb_line_state state = state_of(rec.line);
+    foreach (state.recs[i]) begin
+      if (state.recs[i] == rec) begin
+        state.recs.delete(i);
+        break;
+      end
+    end
+    foreach (state.reads[r]) begin
+      for (int i = state.reads[r].recs.size() - 1; i >= 0; i--) begin
+        if (state.reads[r].recs[i] == rec) begin
+          state.reads[r].recs.delete(i);
+          state.reads[r].required.delete(i);
+        end
+      end
+    end
+    tidy(state);
+  endfunction
+
+  // A dropped write-back leaves the line as memory holds it. Only for a line with no write in
+  // flight and no read outstanding.
+  function void write_back_lost(line_t line, line_data_t memory_data);
+    tb_line_state state = state_of(line);
+    foreach (state.recs[i]) begin
+      if (state.recs[i].done == NEVER) begin
+        tb_log::error($sformatf("model: write-back of line %h lost with a write in flight", line));
+      end
+    end
+    tb_log::check(state.reads.size() == 0, $sformatf(
+                  "model: write-back of line %h lost with a read in flight", line));
+    state.base = memory_data;
+    state.extra.delete();
+    state.recs.delete();
+    note_history(state, memory_data, '1);
+  endfunction
+
   // A store into a line the host holds exclusive takes effect at once, in store order
   function void instant_write(line_t line, line_mask_t mask, line_data_t data, cycle_t now);
     tb_write_rec rec;

@@ -16,4 +16,5 @@ package tb_top_pkg;
   `include "tb_flip_tests.svh"
   `include "tb_iso_tests.svh"
   `include "tb_all_tests.svh"
+  `include "tb_verif_tests.svh"
 endpackage
