@@ -135,6 +135,8 @@ class tb_verif_tests extends tb_all_tests;
     cycle_t out_change;
     int unsigned busy_polls = 0;
     int unsigned waited = 0;
+    bit with_flips = !$test$plusargs("NO_FLIPS");
+    bit with_traffic = !$test$plusargs("NO_TRAFFIC");
 
     // Pages, and the lines of the range that stay quiet after their write
     skip_pages[in_page]  = 1;
@@ -157,6 +159,7 @@ class tb_verif_tests extends tb_all_tests;
 
     env.start();
     directed_mode();
+    foreach (env.dev[p]) env.dev[p].single_lines = 1;
     fork
       watch_snoops();
     join_none
@@ -168,7 +171,7 @@ class tb_verif_tests extends tb_all_tests;
     page_lines(out_page, 1, 3, out_dirty);
     write_lines(out_dirty, 4);
     tb_log::check(snoops_of(in_page) == 0, "snoops of the flipped page before its flip");
-    env.random_traffic(1);
+    env.random_traffic(with_traffic);
     env.cycles(300);
 
     // The flush, then both flips while it runs
@@ -179,6 +182,14 @@ class tb_verif_tests extends tb_all_tests;
     tb_log::check(status[STATUS_FLUSH_BUSY], $sformatf(
                   "flush of %0d lines with %0d dirty ended within 30 cycles, too short for this test",
                   BEHIND_FLUSH_LINES, BEHIND_FLUSH_DIRTY));
+    if (!with_flips) begin
+      // Classification run: the same flush and traffic with no flip
+      env.flush(low, high, 0, BEHIND_LIMIT);
+      $display("flip_behind_flush: flush alone from %0d ended by %0d", flush_start, env.now);
+      env.drain();
+      expect_at_home(quiet, "after the flush alone");
+      return;
+    end
     start_flip(in_page, 1, flip_tenant);
     env.cycles(20);
     out_req = env.host.request(HREQ_RDSHARED, out_line, TENANT_W'(host_tenant), '0, '0, 1);
@@ -304,6 +315,7 @@ class tb_verif_tests extends tb_all_tests;
 
     env.start();
     directed_mode();
+    foreach (env.dev[p]) env.dev[p].single_lines = 1;
     fork
       watch_snoops();
     join_none
