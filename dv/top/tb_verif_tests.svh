@@ -65,6 +65,18 @@ class tb_verif_tests extends tb_all_tests;
     end
   endfunction
 
+  // Random traffic goes to a few pages of the range that hold no quiet line, because a burst
+  // reaches any line of the page it starts in
+  function void traffic_pages(line_t low, int unsigned span, int unsigned pages,
+                              ref bit skip_pages[longint unsigned],
+                              ref bit traffic_page[longint unsigned]);
+    while (traffic_page.size() < pages) begin
+      longint unsigned page = page_of(low) + pick(span / LINES_PER_PAGE);
+      if (skip_pages.exists(page)) continue;
+      traffic_page[page] = 1;
+    end
+  endfunction
+
   task write_lines(line_t lines[$], int unsigned tenant);
     tb_axi_txn txns[$];
     foreach (lines[i]) begin
@@ -117,11 +129,13 @@ class tb_verif_tests extends tb_all_tests;
         % (64'd1 << PAGE_W);
     bit taken[line_t];
     bit skip_pages[longint unsigned];
+    bit busy_pages[longint unsigned];
     line_t quiet[$];
     line_t traffic[$];
     line_t held[$];
     line_t every[$];
     line_t out_dirty[$];
+    tb_axi_txn in_reads[$];
     line_t out_line = page_line(out_page, 9);
     tb_host_req out_req;
     logic [APB_DATA_W-1:0] status;
@@ -137,6 +151,7 @@ class tb_verif_tests extends tb_all_tests;
     int unsigned waited = 0;
     bit with_flips = !$test$plusargs("NO_FLIPS");
     bit with_traffic = !$test$plusargs("NO_TRAFFIC");
+    bit page_traffic = $test$plusargs("PAGE_TRAFFIC");
 
     // Pages, and the lines of the range that stay quiet after their write
     skip_pages[in_page]  = 1;
@@ -144,8 +159,10 @@ class tb_verif_tests extends tb_all_tests;
     make_page(out_page, 1, 0);
     preload_page(in_page);
     preload_page(out_page);
+    traffic_pages(low, BEHIND_FLUSH_LINES, 8, skip_pages, busy_pages);
+    foreach (busy_pages[page]) for (int i = 0; i < 6; i++) traffic.push_back(page_line(page, pick(64)));
+    foreach (busy_pages[page]) skip_pages[page] = 1;
     range_lines(low, BEHIND_FLUSH_LINES, BEHIND_FLUSH_DIRTY, taken, skip_pages, quiet);
-    range_lines(low, BEHIND_FLUSH_LINES, 48, taken, skip_pages, traffic);
     foreach (quiet[i]) env.preload(quiet[i], random_line());
     foreach (traffic[i]) env.preload(traffic[i], random_line());
     for (int i = 0; i < 16; i++) traffic.push_back(fresh_line());
@@ -153,13 +170,17 @@ class tb_verif_tests extends tb_all_tests;
 
     // The device works on lines the host never holds, the host on a part of them
     env.dev_set.lines = traffic;
-    for (int i = 32; i < 40; i++) env.dev_set.lines.push_back(page_line(in_page, i));
     for (int i = 0; i < 8; i++) env.dev_set.lines.push_back(page_line(out_page, 16 + i));
+
+    // With +PAGE_TRAFFIC random bursts also reach the flipped page, the lines the host holds
+    // included, so snoops of the page no longer tell the drain apart
+    if (page_traffic) begin
+      for (int i = 32; i < 40; i++) env.dev_set.lines.push_back(page_line(in_page, i));
+    end
     for (int i = 0; i < 24; i++) env.host_set.lines.push_back(traffic[2*i]);
 
     env.start();
     directed_mode();
-    foreach (env.dev[p]) env.dev[p].single_lines = 1;
     fork
       watch_snoops();
     join_none
@@ -171,6 +192,7 @@ class tb_verif_tests extends tb_all_tests;
     page_lines(out_page, 1, 3, out_dirty);
     write_lines(out_dirty, 4);
     tb_log::check(snoops_of(in_page) == 0, "snoops of the flipped page before its flip");
+    if (page_traffic) snoop_first.delete(in_page);
     env.random_traffic(with_traffic);
     env.cycles(300);
 
@@ -194,6 +216,12 @@ class tb_verif_tests extends tb_all_tests;
     env.cycles(20);
     out_req = env.host.request(HREQ_RDSHARED, out_line, TENANT_W'(host_tenant), '0, '0, 1);
 
+    // Device misses to the page wait for its flip; bursts of random traffic could reach the
+    // lines the host holds, so these are single lines
+    for (int i = 32; i < 40; i++) begin
+      in_reads.push_back(env.dev[i%NUM_DEV_PORTS].read_line(page_line(in_page, i), 12, 1));
+    end
+
     // FLIP_STATUS is read before STATUS, so a busy flush proves the flip was busy before it
     do begin
       env.apb.read(REG_FLIP_STATUS, flip_status);
@@ -213,6 +241,7 @@ class tb_verif_tests extends tb_all_tests;
     end while (waited < BEHIND_LIMIT);
     env.ctx.bias.software_flip_ended(in_page, 1);
     env.wait_req(out_req, FLIP_LIMIT);
+    foreach (in_reads[i]) env.wait_txn(in_reads[i]);
     $display(
         "flip_behind_flush: flush %0d..%0d (last busy %0d, %0d busy polls), in-page snoops %0d..%0d",
         flush_start, flush_clear_at, flush_busy_last, busy_polls,
@@ -226,10 +255,10 @@ class tb_verif_tests extends tb_all_tests;
     tb_log::check(flip_status == (32'h1 << FLIP_DONE), $sformatf(
                   "FLIP_STATUS %h after the flip, want DONE alone", flip_status));
     tb_log::check(flush_clear_at != NEVER, "flush never finished");
-    tb_log::check(snoops_of(in_page) >= held.size(), $sformatf(
+    tb_log::check(page_traffic || snoops_of(in_page) >= held.size(), $sformatf(
                   "%0d snoops of page %h, want one for each of the %0d lines the host held",
                   snoops_of(in_page), in_page, held.size()));
-    tb_log::check(snoop_first.exists(in_page) && snoop_first[in_page] > flush_busy_last,
+    tb_log::check(page_traffic || snoop_first.exists(in_page) && snoop_first[in_page] > flush_busy_last,
                   $sformatf(
                   "the flip drained page %h from cycle %0d while the flush was busy until %0d",
                   in_page, snoop_first.exists(in_page) ? snoop_first[in_page] : 0, flush_busy_last
@@ -282,6 +311,7 @@ class tb_verif_tests extends tb_all_tests;
     line_t high;
     bit taken[line_t];
     bit skip_pages[longint unsigned];
+    bit busy_pages[longint unsigned];
     line_t quiet[$];
     line_t traffic[$];
     line_t held[$];
@@ -301,8 +331,10 @@ class tb_verif_tests extends tb_all_tests;
     high = low + line_t'(BEHIND_FLIP_LINES - 1);
     skip_pages[page] = 1;
     preload_page(page);
+    traffic_pages(low, BEHIND_FLIP_LINES, 8, skip_pages, busy_pages);
+    foreach (busy_pages[page]) for (int i = 0; i < 4; i++) traffic.push_back(page_line(page, pick(64)));
+    foreach (busy_pages[page]) skip_pages[page] = 1;
     range_lines(low, BEHIND_FLIP_LINES, BEHIND_FLIP_DIRTY, taken, skip_pages, quiet);
-    range_lines(low, BEHIND_FLIP_LINES, 32, taken, skip_pages, traffic);
     foreach (quiet[i]) begin
       env.preload(quiet[i], random_line());
       env.ctx.ddr.watched[quiet[i]] = 1;
@@ -315,7 +347,6 @@ class tb_verif_tests extends tb_all_tests;
 
     env.start();
     directed_mode();
-    foreach (env.dev[p]) env.dev[p].single_lines = 1;
     fork
       watch_snoops();
     join_none
