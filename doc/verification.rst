@@ -1094,6 +1094,112 @@ accesses, and every cover point the test requires. The fault queue
 overflowed three times, so failed accesses in the 5,000 cycles before each
 overflow were not matched against faults.
 
+Flush order, failed host writes and the corner cases
+----------------------------------------------------
+
+These tests live in ``tb_verif_tests.svh``. Two of them check that a range
+flush and a bias flip share the probe engine one at a time (Bias flips in the
+specification), and two check the outcomes of a failed host WrLine and of a
+write-back whose table walk fails (Host link, Outcomes, and Memory ports).
+The testbench watches the snoop channels of both host ports itself, so a
+test knows when the drain of a flip sent its first and last snoop.
+
+.. list-table:: Flush order and failed write tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - ``flip_behind_flush``
+     - a line-walk flush of 16,384 lines, 1,024 of them dirty, under random
+       device bursts and host requests on eight other pages of the range;
+       30 cycles in, a software flip to device bias of a page inside the
+       range whose 16 lines the host holds, device reads of eight more of its
+       lines, and a host RdShared to a device-biased page outside the range.
+       FLIP_STATUS is read before STATUS every 10 cycles and must be BUSY
+       whenever the flush still is. The drain's snoops and both table writes
+       must come after the last busy read, the host's flip after the software
+       flip, the grant after the table write, and every quiet dirty line must
+       be in memory. ``+PAGE_TRAFFIC`` also sends random bursts to the
+       flipped page (so snoops no longer date the drain, and that check is
+       dropped), and ``+NO_FLIPS`` runs the flush alone
+     - flips behind a flush, README known issue 2
+   * - ``flush_behind_flip``
+     - a flip to device bias of a page whose 64 lines the host holds
+       modified; a flush of 4,096 lines (256 dirty) is written as soon as the
+       drain's first snoop is seen. STATUS.FLUSH_BUSY must read set at once,
+       the flush's first write-back of a dirty line must come after the
+       drain's last snoop, and the lines must then be in memory
+     - a flush asked for while a flip drains
+   * - ``host_wrline_fill_err``
+     - partial WrLines whose fill fails (from I and from S), full and partial
+       WrLines whose page's table walk fails, and partial WrLines over a line
+       the bank holds with the fill error armed; the first four must end
+       with GO_ERR, one ``FILL_ERR`` from the line's bank (and ``WALK_ERR``
+       from source 13 for a walk), the host copy gone and memory untouched,
+       and the last with Cmp and no fault. The line is then read from both
+       sides and flushed, and the model, which has taken the failed WrLine's
+       write out, must match exactly
+     - failed WrLine
+   * - ``wb_walk_err``
+     - four dirty lines (full and partial device writes) and two clean lines
+       of a page at its DDR5 home or in an HBM frame; a flip takes the page's
+       translation out of every cache, and the page is flushed while its
+       table line fails its reads. Each dirty line must log one ``WB_ERR``
+       from its bank with the writing tenant, with at least one
+       ``WALK_ERR``, memory must not be written, and later reads must return
+       what memory holds
+     - write-back dropped after a failed walk
+
+The host model now takes the write of a WrLine that ends with GO_ERR out of
+the reference model (``write_cancel``), where it used to stop checking the
+line, so every test with host WrLines to lines with injected errors checks
+them exactly afterwards. ``tier_all_random`` still judges a line with a
+``WB_ERR`` loosely (see Assumptions), because the ports do not show when its
+write-back was dropped.
+
+Results
+~~~~~~~
+
+The runs below were made with the binary that ``make test SUITE=dv/top``
+builds on this branch, started by hand with the plusargs shown.
+
+.. list-table:: Results of the flush order and failed write tests
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``host_wrline_fill_err`` 1, ``wb_walk_err`` 1, ``flush_behind_flip`` 1
+     - pass
+   * - ``flip_behind_flush`` 1
+     - fails, a known issue: the flush never ends (see below)
+   * - ``flip_behind_flush`` 2 ``+PAGE_TRAFFIC``
+     - fails the same way, the flip never drains and the cycle watchdog
+       stops the run
+   * - ``flip_behind_flush`` 1 ``+NO_FLIPS`` and 2 ``+PAGE_TRAFFIC
+       +NO_FLIPS``
+     - pass, the flush alone ends after about 16,000 and 25,000 cycles
+
+FLUSH_STATUS_PLACEHOLDER
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each corner case was looked for in the log of its test, run on seed 1 with
+the trace plusargs (``+TRACE_HOST``, ``+TRACE_TIERS`` and ``+TRACE_MEM``,
+which prints every memory access to a line the test watches).
+
+CORNER_PLACEHOLDER
+
+Further seeds of the all-features tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tier_all_random`` seeds 6 to 10 (``+CYCLES=40000 +CYCLE_LIMIT=400000
++FLIPS``) and ``tier_reset_mid`` seeds 4 to 6 (``+CYCLE_LIMIT=400000
++FLIPS``) were run once, outside ``tests.txt``.
+
+SEEDS_PLACEHOLDER
+
 Cover points
 ============
 

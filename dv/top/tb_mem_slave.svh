@@ -46,8 +46,8 @@ class tb_sparse_mem;
   function void note_watched(bit is_write, longint unsigned line, cycle_t now);
     cycle_t times[$];
     if (!watched.exists(line)) return;
-    if (trace) $display("mem %s %0d: %s of watched line %h", name, now, is_write ? "write" : "read",
-                        line);
+    if (trace && is_write) $display("mem %s %0d: write of watched line %h", name, now, line);
+    if (trace && !is_write) $display("mem %s %0d: read of watched line %h", name, now, line);
     if (is_write) begin
       if (watched_writes.exists(line)) times = watched_writes[line];
       times.push_back(now);

@@ -5,7 +5,7 @@ localparam int unsigned BEHIND_FLUSH_DIRTY = 1024;
 localparam int unsigned BEHIND_FLIP_LINES = 4096;
 localparam int unsigned BEHIND_FLIP_DIRTY = 256;
 localparam int unsigned BEHIND_POLL = 10;
-localparam int unsigned BEHIND_LIMIT = 200000;
+localparam int unsigned BEHIND_LIMIT = 100000;
 
 class tb_verif_tests extends tb_all_tests;
   // Snoops seen on the host ports, by page
@@ -108,8 +108,14 @@ class tb_verif_tests extends tb_all_tests;
         env.ctx.model.describe_line(lines[i]);
       end else begin
         tb_log::check(mem.peek(mem_line) == want, $sformatf(
-                      "%s: line %h not at its home: memory %h, model %h", when, lines[i],
-                      mem.peek(mem_line), want));
+                      "%s: line %h not at its home: memory %h, model %h",
+                      when,
+                      lines[i],
+                      mem.peek(
+                          mem_line
+                      ),
+                      want
+                      ));
       end
     end
   endfunction
@@ -125,8 +131,11 @@ class tb_verif_tests extends tb_all_tests;
     line_t low = fresh_line() & ~line_t'(BEHIND_FLUSH_LINES - 1);
     line_t high = low + line_t'(BEHIND_FLUSH_LINES - 1);
     longint unsigned in_page = page_of(low) + 64 + pick(128);
-    longint unsigned out_page = (page_of(low) + BEHIND_FLUSH_LINES / LINES_PER_PAGE + 16 + pick(64))
-        % (64'd1 << PAGE_W);
+    longint unsigned out_page = (page_of(
+        low
+    ) + BEHIND_FLUSH_LINES / LINES_PER_PAGE + 16 + pick(
+        64
+    )) % (64'd1 << PAGE_W);
     bit taken[line_t];
     bit skip_pages[longint unsigned];
     bit busy_pages[longint unsigned];
@@ -160,7 +169,8 @@ class tb_verif_tests extends tb_all_tests;
     preload_page(in_page);
     preload_page(out_page);
     traffic_pages(low, BEHIND_FLUSH_LINES, 8, skip_pages, busy_pages);
-    foreach (busy_pages[page]) for (int i = 0; i < 6; i++) traffic.push_back(page_line(page, pick(64)));
+    foreach (busy_pages[page])
+      for (int i = 0; i < 6; i++) traffic.push_back(page_line(page, pick(64)));
     foreach (busy_pages[page]) skip_pages[page] = 1;
     range_lines(low, BEHIND_FLUSH_LINES, BEHIND_FLUSH_DIRTY, taken, skip_pages, quiet);
     foreach (quiet[i]) env.preload(quiet[i], random_line());
@@ -192,7 +202,6 @@ class tb_verif_tests extends tb_all_tests;
     page_lines(out_page, 1, 3, out_dirty);
     write_lines(out_dirty, 4);
     tb_log::check(snoops_of(in_page) == 0, "snoops of the flipped page before its flip");
-    if (page_traffic) snoop_first.delete(in_page);
     env.random_traffic(with_traffic);
     env.cycles(300);
 
@@ -203,7 +212,9 @@ class tb_verif_tests extends tb_all_tests;
     env.apb.read(REG_STATUS, status);
     tb_log::check(status[STATUS_FLUSH_BUSY], $sformatf(
                   "flush of %0d lines with %0d dirty ended within 30 cycles, too short for this test",
-                  BEHIND_FLUSH_LINES, BEHIND_FLUSH_DIRTY));
+                  BEHIND_FLUSH_LINES,
+                  BEHIND_FLUSH_DIRTY
+                  ));
     if (!with_flips) begin
       // Classification run: the same flush and traffic with no flip
       env.flush(low, high, 0, BEHIND_LIMIT);
@@ -231,7 +242,10 @@ class tb_verif_tests extends tb_all_tests;
         busy_polls++;
         tb_log::check(flip_status[FLIP_BUSY] && !flip_status[FLIP_DONE], $sformatf(
                       "FLIP_STATUS %h before cycle %0d, while the flush started at %0d was busy",
-                      flip_status, env.now, flush_start));
+                      flip_status,
+                      env.now,
+                      flush_start
+                      ));
       end else if (flush_clear_at == NEVER) begin
         flush_clear_at = env.now;
       end
@@ -244,41 +258,63 @@ class tb_verif_tests extends tb_all_tests;
     foreach (in_reads[i]) env.wait_txn(in_reads[i]);
     $display(
         "flip_behind_flush: flush %0d..%0d (last busy %0d, %0d busy polls), in-page snoops %0d..%0d",
-        flush_start, flush_clear_at, flush_busy_last, busy_polls,
-        snoop_first.exists(in_page) ? snoop_first[in_page] : 0,
-        snoop_last.exists(in_page) ? snoop_last[in_page] : 0);
+        flush_start, flush_clear_at, flush_busy_last, busy_polls, snoop_first.exists(in_page
+        ) ? snoop_first[in_page] : 0, snoop_last.exists(in_page) ? snoop_last[in_page] : 0);
 
     // The flip waited for the flush, and each step came in the order given
     tb_log::check(busy_polls >= 3, $sformatf(
                   "the flush was seen busy %0d times after the flip started, so the flip never waited",
-                  busy_polls));
+                  busy_polls
+                  ));
     tb_log::check(flip_status == (32'h1 << FLIP_DONE), $sformatf(
                   "FLIP_STATUS %h after the flip, want DONE alone", flip_status));
     tb_log::check(flush_clear_at != NEVER, "flush never finished");
     tb_log::check(page_traffic || snoops_of(in_page) >= held.size(), $sformatf(
                   "%0d snoops of page %h, want one for each of the %0d lines the host held",
-                  snoops_of(in_page), in_page, held.size()));
-    tb_log::check(page_traffic || snoop_first.exists(in_page) && snoop_first[in_page] > flush_busy_last,
-                  $sformatf(
-                  "the flip drained page %h from cycle %0d while the flush was busy until %0d",
-                  in_page, snoop_first.exists(in_page) ? snoop_first[in_page] : 0, flush_busy_last
+                  snoops_of(
+                      in_page
+                  ),
+                  in_page,
+                  held.size()
                   ));
-    in_change  = env.ctx.tiers.remap_change_at(in_page, flush_start, entry);
-    tb_log::check(in_change != NEVER && in_change > flush_busy_last && entry == in_entry,
-                  $sformatf(
+    tb_log::check(page_traffic || snoop_first.exists(in_page
+                  ) && snoop_first[in_page] > flush_busy_last, $sformatf(
+                  "the flip drained page %h from cycle %0d while the flush was busy until %0d",
+                  in_page,
+                  snoop_first.exists(
+                      in_page
+                  ) ? snoop_first[in_page] : 0,
+                  flush_busy_last
+                  ));
+    in_change = env.ctx.tiers.remap_change_at(in_page, flush_start, entry);
+    tb_log::check(in_change != NEVER && in_change > flush_busy_last && entry == in_entry, $sformatf(
                   "page %h remap entry %h written at %0d, want %h after the flush (busy until %0d)",
-                  in_page, entry, in_change, in_entry, flush_busy_last));
+                  in_page,
+                  entry,
+                  in_change,
+                  in_entry,
+                  flush_busy_last
+                  ));
     out_change = env.ctx.tiers.remap_change_at(out_page, flush_start, entry);
     tb_log::check(out_change != NEVER && !entry[REMAP_BIAS] && out_change > flush_busy_last,
                   $sformatf(
                   "page %h remap entry %h written at %0d, want host bias after the flush (busy until %0d)",
-                  out_page, entry, out_change, flush_busy_last));
+                  out_page,
+                  entry,
+                  out_change,
+                  flush_busy_last
+                  ));
     tb_log::check(out_change > in_change, $sformatf(
                   "the host's flip of page %h wrote the table at %0d, before the earlier software flip at %0d",
-                  out_page, out_change, in_change));
+                  out_page,
+                  out_change,
+                  in_change
+                  ));
     tb_log::check(out_req.complete && !out_req.got_err && out_req.granted > out_change, $sformatf(
                   "host RdShared to the device-biased page granted at %0d, table written at %0d",
-                  out_req.granted, out_change));
+                  out_req.granted,
+                  out_change
+                  ));
     foreach (held[i]) begin
       tb_log::check(env.host.state_of(held[i]) == HOST_I, $sformatf(
                     "host still holds line %h after the flip to device bias", held[i]));
@@ -327,12 +363,17 @@ class tb_verif_tests extends tb_all_tests;
 
     do begin
       low = fresh_line() & ~line_t'(BEHIND_FLIP_LINES - 1);
-    end while (page_of(low) <= page && page < page_of(low) + BEHIND_FLIP_LINES / LINES_PER_PAGE);
+    end while (page_of(
+        low
+    ) <= page && page < page_of(
+        low
+    ) + BEHIND_FLIP_LINES / LINES_PER_PAGE);
     high = low + line_t'(BEHIND_FLIP_LINES - 1);
     skip_pages[page] = 1;
     preload_page(page);
     traffic_pages(low, BEHIND_FLIP_LINES, 8, skip_pages, busy_pages);
-    foreach (busy_pages[page]) for (int i = 0; i < 4; i++) traffic.push_back(page_line(page, pick(64)));
+    foreach (busy_pages[page])
+      for (int i = 0; i < 4; i++) traffic.push_back(page_line(page, pick(64)));
     foreach (busy_pages[page]) skip_pages[page] = 1;
     range_lines(low, BEHIND_FLIP_LINES, BEHIND_FLIP_DIRTY, taken, skip_pages, quiet);
     foreach (quiet[i]) begin
@@ -360,7 +401,9 @@ class tb_verif_tests extends tb_all_tests;
 
     // The flush is written as soon as the drain's first snoop is seen
     start_flip(page, 1, flip_tenant);
-    while (!snoop_first.exists(page) && waited < FLIP_LIMIT) begin
+    while (!snoop_first.exists(
+        page
+    ) && waited < FLIP_LIMIT) begin
       env.cycles(1);
       waited++;
     end
@@ -380,9 +423,10 @@ class tb_verif_tests extends tb_all_tests;
       waited += BEHIND_POLL;
     end while (waited < BEHIND_LIMIT);
     env.ctx.bias.software_flip_ended(page, 1);
-    tb_log::check(flip_over && flush_over, $sformatf(
-                  "FLIP_STATUS %h, STATUS %h %0d cycles after the flush command", flip_status, status,
-                  waited));
+    tb_log::check(
+        flip_over && flush_over, $sformatf(
+        "FLIP_STATUS %h, STATUS %h %0d cycles after the flush command", flip_status, status, waited
+        ));
     tb_log::check(flip_status == (32'h1 << FLIP_DONE), $sformatf(
                   "FLIP_STATUS %h after the flip, want DONE alone", flip_status));
 
@@ -398,21 +442,31 @@ class tb_verif_tests extends tb_all_tests;
     end
     $display(
         "flush_behind_flip: drain snoops %0d..%0d (%0d), flush written at %0d, first write-back %0d, %0d write-backs",
-        snoop_first.exists(page) ? snoop_first[page] : 0,
-        snoop_last.exists(page) ? snoop_last[page] : 0, snoops_of(page), flush_cmd_at,
-        first_write_back, written_back);
+        snoop_first.exists(page) ? snoop_first[page] : 0, snoop_last.exists(page
+        ) ? snoop_last[page] : 0, snoops_of(page), flush_cmd_at, first_write_back, written_back);
     tb_log::check(snoop_last.exists(page) && snoop_last[page] >= flush_cmd_at, $sformatf(
                   "the drain of page %h ended before the flush command at %0d, so nothing was tested",
-                  page, flush_cmd_at));
-    tb_log::check(written_back >= BEHIND_FLIP_DIRTY / 2, $sformatf(
-                  "%0d of %0d dirty lines written back by the flush", written_back,
-                  BEHIND_FLIP_DIRTY));
+                  page,
+                  flush_cmd_at
+                  ));
+    tb_log::check(
+        written_back >= BEHIND_FLIP_DIRTY / 2, $sformatf(
+        "%0d of %0d dirty lines written back by the flush", written_back, BEHIND_FLIP_DIRTY));
     tb_log::check(snoop_last.exists(page) && first_write_back > snoop_last[page], $sformatf(
                   "the flush wrote back a line at %0d, before the drain's last snoop at %0d",
-                  first_write_back, snoop_last.exists(page) ? snoop_last[page] : 0));
+                  first_write_back,
+                  snoop_last.exists(
+                      page
+                  ) ? snoop_last[page] : 0
+                  ));
     tb_log::check(snoops_of(page) >= held.size(), $sformatf(
                   "%0d snoops of page %h, want one for each of the %0d lines the host held",
-                  snoops_of(page), page, held.size()));
+                  snoops_of(
+                      page
+                  ),
+                  page,
+                  held.size()
+                  ));
     env.apb.read(REG_INT_STATUS, status);
     tb_log::check(status[INT_FLUSH_DONE], "FLUSH_DONE not set after the flush");
     env.apb.write(REG_INT_STATUS, 32'h1 << INT_FLUSH_DONE);
@@ -486,15 +540,23 @@ class tb_verif_tests extends tb_all_tests;
       env.read_faults(faults);
       foreach (faults[i]) begin
         if (faults[i].kind == FLT_FILL_ERR && faults[i].line == line
-            && faults[i].source == FSRC_BANK0 + bank_of(line) && kind != 4) begin
+            && faults[i].source == FSRC_BANK0 + bank_of(
+                line
+            ) && kind != 4) begin
           fills++;
-        end else if (faults[i].kind == FLT_WALK_ERR && page_of(faults[i].line) == page
-                     && faults[i].source == FSRC_REMAP && walk) begin
+        end else if (faults[i].kind == FLT_WALK_ERR && page_of(
+                faults[i].line
+            ) == page && faults[i].source == FSRC_REMAP && walk) begin
           walks++;
         end else begin
-          tb_log::error($sformatf("%s: unexpected fault %s source %0d tenant %0d line %h", text,
-                                  faults[i].kind.name(), faults[i].source, faults[i].tenant,
-                                  faults[i].line));
+          tb_log::error($sformatf(
+                        "%s: unexpected fault %s source %0d tenant %0d line %h",
+                        text,
+                        faults[i].kind.name(),
+                        faults[i].source,
+                        faults[i].tenant,
+                        faults[i].line
+                        ));
         end
       end
       tb_log::check(fills == (kind == 4 ? 0 : 1), $sformatf(
@@ -538,9 +600,9 @@ class tb_verif_tests extends tb_all_tests;
       page_lines(page, 4 * round, 4, dirty);
       page_lines(page, 40, 2, clean);
       foreach (dirty[i]) begin
-        txns.push_back(env.dev[i%NUM_DEV_PORTS].write_line(
-                       dirty[i], random_line(), i % 2 == 0 ? '1 : random_mask(), 3,
-                       AXI_USER_W'(tenant)));
+        txns.push_back(
+            env.dev[i%NUM_DEV_PORTS].write_line(
+            dirty[i], random_line(), i % 2 == 0 ? '1 : random_mask(), 3, AXI_USER_W'(tenant)));
       end
       foreach (txns[i]) env.wait_txn(txns[i]);
       foreach (clean[i]) check_line(clean[i], i);
@@ -566,22 +628,34 @@ class tb_verif_tests extends tb_all_tests;
         bit is_dirty = 0;
         foreach (dirty[k]) if (faults[i].line == dirty[k]) is_dirty = 1;
         if (faults[i].kind == FLT_WB_ERR && is_dirty) begin
-          tb_log::check(
-              faults[i].source == FSRC_BANK0 + bank_of(faults[i].line)
-                            && faults[i].tenant == tenant, $sformatf(
-              "%s: WB_ERR of line %h from source %0d tenant %0d, want source %0d tenant %0d",
-              text, faults[i].line, faults[i].source, faults[i].tenant,
-              FSRC_BANK0 + bank_of(faults[i].line), tenant));
+          tb_log::check(faults[i].source == FSRC_BANK0 + bank_of(faults[i].line
+                        ) && faults[i].tenant == tenant, $sformatf(
+                        "%s: WB_ERR of line %h from source %0d tenant %0d, want source %0d tenant %0d",
+                        text,
+                        faults[i].line,
+                        faults[i].source,
+                        faults[i].tenant,
+                        FSRC_BANK0 + bank_of(
+                            faults[i].line
+                        ),
+                        tenant
+                        ));
           tb_log::check(!lost.exists(faults[i].line), $sformatf(
                         "%s: second WB_ERR for line %h", text, faults[i].line));
           lost[faults[i].line] = 1;
-        end else if (faults[i].kind == FLT_WALK_ERR && page_of(faults[i].line) == page
-                     && faults[i].source == FSRC_REMAP) begin
+        end else if (faults[i].kind == FLT_WALK_ERR && page_of(
+                faults[i].line
+            ) == page && faults[i].source == FSRC_REMAP) begin
           walks++;
         end else begin
-          tb_log::error($sformatf("%s: unexpected fault %s source %0d tenant %0d line %h", text,
-                                  faults[i].kind.name(), faults[i].source, faults[i].tenant,
-                                  faults[i].line));
+          tb_log::error($sformatf(
+                        "%s: unexpected fault %s source %0d tenant %0d line %h",
+                        text,
+                        faults[i].kind.name(),
+                        faults[i].source,
+                        faults[i].tenant,
+                        faults[i].line
+                        ));
         end
       end
       tb_log::check(lost.size() == dirty.size(), $sformatf(
@@ -593,10 +667,10 @@ class tb_verif_tests extends tb_all_tests;
         tb_sparse_mem mem;
         longint unsigned mem_line;
         env.home_of(dirty[i], mem, mem_line);
-        tb_log::check(mem.peek(mem_line) == old_memory[i] && (mem.writes_of.exists(mem_line) ?
-                      mem.writes_of[mem_line] : 0) == writes_before[i], $sformatf(
-                      "%s: line %h was written to memory although its walk failed", text,
-                      dirty[i]));
+        tb_log::check(mem.peek(mem_line) == old_memory[i] && (mem.writes_of.exists(mem_line
+                      ) ? mem.writes_of[mem_line] : 0) == writes_before[i], $sformatf(
+                      "%s: line %h was written to memory although its walk failed", text, dirty[i]
+                      ));
         env.ctx.model.write_back_lost(dirty[i], mem.peek(mem_line));
         tb_log::count("wb_walk_err_lost");
       end

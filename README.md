@@ -143,10 +143,15 @@ its reason.
    the aggressor's translation misses in the lanes' eight pending slots and
    the shared walker, which have no per-tenant share. The bank's tenant hold
    (first attempt at this target) fixed the replay-queue gap but not this.
-2. Bias flips have no test of a flip that waits behind a long range flush
-   (the two share control's probe engine and run one at a time), and a host
-   miss reserves its snoop-filter way before it learns its page's bias, so in
-   a full set it can evict a host line for a page that turns out
+2. A range flush never finishes when a software flip of a page inside its
+   range waits behind it and device misses to that page wait for the flip
+   (`top/flip_behind_flush`). FLUSH_BUSY stays set, the flip never drains,
+   and the waiting misses and later host requests to device-biased pages are
+   never answered, so the block hangs. The same flush under the same traffic
+   without the flip ends in about 25,000 cycles, and a flush asked for while
+   a flip drains runs after it as specified (`top/flush_behind_flip`). A host
+   miss also reserves its snoop-filter way before it learns its page's bias,
+   so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
 3. Limits of the bank's tenant hold: requests chained behind a held tenant's
    waiting miss on the same line are not counted, waits are not marked while
@@ -215,11 +220,6 @@ its reason.
     been cleared yet, which the specification does not settle. On seed 5 the
     frame allocator's own assertion `drop_for_waiting` fires (a quota drop
     for a tenant that is not waiting); its cause has not been traced.
-16. The specification does not say how a host WrLine ends when its fill or
-    bias read fails (the design answers GO_ERR), nor whether a dirty
-    write-back may be dropped with `WB_ERR` when its page's table walk fails
-    (the design drops it, as for a failed memory write). The tests accept
-    both.
-17. Three modules are past the 600 lines at which a module is split:
+16. Three modules are past the 600 lines at which a module is split:
     `akm_mig.sv` (888 lines), `akm_bank_decide.sv` (821) and
     `akm_bank_pipe.sv` (773).
