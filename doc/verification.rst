@@ -1161,8 +1161,10 @@ write-back was dropped.
 Results
 ~~~~~~~
 
-The runs below were made with the binary that ``make test SUITE=dv/top``
-builds on this branch, started by hand with the plusargs shown.
+The first two rows come from ``make test SUITE=dv/top
+TESTS="flip_behind_flush,flush_behind_flip,host_wrline_fill_err,wb_walk_err"``
+on this branch, and the ``+NO_FLIPS`` runs from the binary it builds,
+started by hand.
 
 .. list-table:: Results of the flush order and failed write tests
    :header-rows: 1
@@ -1171,16 +1173,23 @@ builds on this branch, started by hand with the plusargs shown.
      - Result
    * - ``host_wrline_fill_err`` 1, ``wb_walk_err`` 1, ``flush_behind_flip`` 1
      - pass
-   * - ``flip_behind_flush`` 1
-     - fails, a known issue: the flush never ends (see below)
-   * - ``flip_behind_flush`` 2 ``+PAGE_TRAFFIC``
-     - fails the same way, the flip never drains and the cycle watchdog
-       stops the run
+   * - ``flip_behind_flush`` 1, and 2 with ``+PAGE_TRAFFIC``
+     - fail, a known issue: the flush never ends (see below), and the cycle
+       watchdog stops the run
    * - ``flip_behind_flush`` 1 ``+NO_FLIPS`` and 2 ``+PAGE_TRAFFIC
        +NO_FLIPS``
-     - pass, the flush alone ends after about 16,000 and 25,000 cycles
+     - pass, the flush alone ends after about 18,400 and 25,000 cycles
 
-FLUSH_STATUS_PLACEHOLDER
+In both failing runs the flush is still busy 160,000 cycles after it
+started (10,000 busy reads of STATUS), the flipped page sees no drain snoop,
+FLIP_STATUS stays BUSY, and the device reads of the page and the host
+RdShared to the other page are never answered. The specification (Bias
+flips) runs the flush first, because it started first, and then the flip,
+and nothing in it lets the flush wait for the flip. The same flush under the
+same traffic and no flip ends in time. An earlier build of this test whose
+random device traffic was single lines only (to lines of the range and to
+eight lines of the flipped page) passed on seed 1, while every run so far
+with random bursts and a flip has hung. The cause has not been traced.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1189,7 +1198,52 @@ Each corner case was looked for in the log of its test, run on seed 1 with
 the trace plusargs (``+TRACE_HOST``, ``+TRACE_TIERS`` and ``+TRACE_MEM``,
 which prints every memory access to a line the test watches).
 
-CORNER_PLACEHOLDER
+.. list-table:: Evidence that each corner case is reached
+   :header-rows: 1
+
+   * - Corner case
+     - Test, seed
+     - Evidence in the log
+   * - host dirty write-back to a line being copied
+     - ``mig_dirty_evict_copy`` 1
+     - Page ``dc2c1`` takes frame ``11080`` at cycle 1,982 and commits at
+       2,251. The DirtyEvict of line ``370b068`` is sent at 2,095, the copy
+       writes that line into the frame at 2,145, and the write-back lands at
+       DDR5 at 2,195 and in the frame at 2,196, so it met the line's copy and
+       went to both copies. All eight evicted lines of the round look alike,
+       and ``mig_dirty_evict_during_copy`` counts 40
+   * - demotion chosen while a promotion of the same page is queued
+     - ``mig_demote_queued`` 1
+     - Page ``dc2c1`` (FRAME_QUOTA 1) is promoted at 19,382, the quota hand
+       demotes it at 19,982, and with no access in between frame ``11081``
+       is taken for the same page at 20,134 and committed at 20,509, so the
+       second candidate was queued across the demotion. Round 1 repeats it
+       (42,870, 43,360, 43,807). The queue itself is not visible at the ports
+   * - snoop-filter eviction crossing a host write-back
+     - ``sf_evict_cross`` 1
+     - With 16 host-owned lines in one bank set, the 17th RdOwn (line
+       ``3bb2a29b``) is sent at 2,911 and the DirtyEvict of ``3b9f9298`` at
+       2,912. ``BISnpInv`` of ``3b9f9298`` follows at 2,924 with no device
+       access in the window, the host answers RspI with dirty data at 2,925
+       and 2,926, and the DirtyEvict gets Cmp at 2,947. Four rounds of 12
+       cross this way
+   * - remap cache miss racing a commit
+     - ``mig_remap_race`` 1
+     - Reached loosely. The table line of page ``dc2c1`` is read at 1,536 and
+       1,588, the commit writes it at 1,731, and a refetch reads it at 1,785.
+       In the other three rounds the nearest read before the commit is 322
+       to 447 cycles earlier. No walk was seen within 140 cycles before a
+       commit's table write, and the ports cannot show a walk still in
+       flight inside the block at the shootdown, so the race itself is not
+       shown. The test was not strengthened
+   * - tenant whose frame quota runs out in a burst of promotions
+     - ``mig_quota_burst`` 1
+     - Tenant 4 (FRAME_QUOTA 3) takes frames ``11080`` to ``11082`` at
+       2,052, 2,122 and 2,294 and commits them by 2,663. Its fourth
+       candidate waits, the quota hand demotes the tenant's own page
+       ``1e67c1f`` at 3,059 (entry cleared at 3,116), and the fourth page
+       takes frame ``11083`` at 3,174 and commits at 3,479, while the other
+       tenants' four frames stay put
 
 Further seeds of the all-features tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1198,7 +1252,28 @@ Further seeds of the all-features tests
 +FLIPS``) and ``tier_reset_mid`` seeds 4 to 6 (``+CYCLE_LIMIT=400000
 +FLIPS``) were run once, outside ``tests.txt``.
 
-SEEDS_PLACEHOLDER
+.. list-table:: Further seeds
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``tier_all_random`` 6, 8, 10
+     - pass (30, 40 and 36 promotions, 13, 22 and 32 demotions, 25 to 31
+       flips each way)
+   * - ``tier_all_random`` 7
+     - stops at cycle 42,392 on the frame allocator's assertion
+       ``drop_for_waiting``, the known issue already listed for this seed
+   * - ``tier_all_random`` 9
+     - fails the quota check at cycle 23,376. Tenant 8 (FRAME_QUOTA 1) takes
+       frame ``11084`` for page ``500e00`` at 22,162 while the test fails
+       every write into that frame, so the promotion aborts. Frame ``11090``
+       is taken for the same page at 23,376 while ``11084`` still has its
+       valid entry, which is cleared only at 23,419. This is the open point
+       of seed 3 (Assumptions)
+   * - ``tier_reset_mid`` 4, 5, 6
+     - pass, each with a reset in a promotion, in a demotion and in a flip
+
+None of these seeds was added to ``tests.txt``.
 
 Cover points
 ============

@@ -144,14 +144,15 @@ its reason.
    the shared walker, which have no per-tenant share. The bank's tenant hold
    (first attempt at this target) fixed the replay-queue gap but not this.
 2. A range flush never finishes when a software flip of a page inside its
-   range waits behind it and device misses to that page wait for the flip
+   range waits behind it under random device bursts
    (`top/flip_behind_flush`). FLUSH_BUSY stays set, the flip never drains,
-   and the waiting misses and later host requests to device-biased pages are
-   never answered, so the block hangs. The same flush under the same traffic
-   without the flip ends in about 25,000 cycles, and a flush asked for while
-   a flip drains runs after it as specified (`top/flush_behind_flip`). A host
-   miss also reserves its snoop-filter way before it learns its page's bias,
-   so in a full set it can evict a host line for a page that turns out
+   and device reads of the page and host requests to device-biased pages
+   are never answered, so the block hangs. The same flush under the same
+   traffic without the flip ends in 18,000 to 25,000 cycles, and a flush
+   asked for while a flip drains runs after it as specified
+   (`top/flush_behind_flip`). The cause has not been traced. A host miss
+   also reserves its snoop-filter way before it learns its page's bias, so
+   in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
 3. Limits of the bank's tenant hold: requests chained behind a held tenant's
    waiting miss on the same line are not counted, waits are not marked while
