@@ -864,19 +864,19 @@ started with the plusargs of ``tests.txt`` and the seed shown.
 Assumptions
 ~~~~~~~~~~~
 
-The specification leaves four outcomes open that this test meets:
+The specification now settles two outcomes that this test meets, and leaves
+two open:
 
-* Host link, Outcomes: the table says how a WrLine with a partial mask
-  fills the rest of the line from memory, but not how it ends when that
-  fill fails. The design answers GO_ERR. The host model now accepts GO_ERR
-  for a WrLine to a line with an injected error and takes its bytes as not
-  applied, as for a device partial write (Device ports, Errors).
-* Memory ports: a table walk error fails the access as a fill error, but a
-  write-back that needs a walk is not a fill. The design drops the dirty
-  line and logs ``WB_ERR``. The test takes this as the write-back error row
-  (the data is lost), so while a remap table line fails its reads, reads of
-  its pages are not judged, and a line with a ``WB_ERR`` may afterwards hold
-  any value it held before.
+* Host link, Outcomes: a WrLine whose fill or bias read fails ends with
+  GO_ERR and writes none of its bytes. The host model accepts GO_ERR for a
+  WrLine to a line with an injected error and takes its write out of the
+  reference model, so later reads of the line are still judged exactly.
+* Memory ports: a write-back whose table walk fails is dropped with
+  ``WB_ERR``, and the line then reads what memory holds. The test cannot
+  tell when the drop happened, so while a remap table line fails its reads,
+  reads of its pages are not judged, and a line with a ``WB_ERR`` may
+  afterwards hold any value it held before. ``wb_walk_err`` checks the exact
+  outcome.
 * Frames, Migration: a failed frame-table write leaves the frame out of use
   until the next rebuild, but the specification does not say whether its
   tenant still holds it. The design gives the tenant a new frame in its
@@ -1093,6 +1093,187 @@ demotions before the final reset, 668 failed HBM and 642 failed DDR5
 accesses, and every cover point the test requires. The fault queue
 overflowed three times, so failed accesses in the 5,000 cycles before each
 overflow were not matched against faults.
+
+Flush order, failed host writes and the corner cases
+----------------------------------------------------
+
+These tests live in ``tb_verif_tests.svh``. Two of them check that a range
+flush and a bias flip share the probe engine one at a time (Bias flips in the
+specification), and two check the outcomes of a failed host WrLine and of a
+write-back whose table walk fails (Host link, Outcomes, and Memory ports).
+The testbench watches the snoop channels of both host ports itself, so a
+test knows when the drain of a flip sent its first and last snoop.
+
+.. list-table:: Flush order and failed write tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - ``flip_behind_flush``
+     - a line-walk flush of 16,384 lines, 1,024 of them dirty, under random
+       device bursts and host requests on eight other pages of the range;
+       30 cycles in, a software flip to device bias of a page inside the
+       range whose 16 lines the host holds, device reads of eight more of its
+       lines, and a host RdShared to a device-biased page outside the range.
+       FLIP_STATUS is read before STATUS every 10 cycles and must be BUSY
+       whenever the flush still is. The drain's snoops and both table writes
+       must come after the last busy read, the host's flip after the software
+       flip, the grant after the table write, and every quiet dirty line must
+       be in memory. ``+PAGE_TRAFFIC`` also sends random bursts to the
+       flipped page (so snoops no longer date the drain, and that check is
+       dropped), and ``+NO_FLIPS`` runs the flush alone
+     - flips behind a flush, README known issue 2
+   * - ``flush_behind_flip``
+     - a flip to device bias of a page whose 64 lines the host holds
+       modified; a flush of 4,096 lines (256 dirty) is written as soon as the
+       drain's first snoop is seen. STATUS.FLUSH_BUSY must read set at once,
+       the flush's first write-back of a dirty line must come after the
+       drain's last snoop, and the lines must then be in memory
+     - a flush asked for while a flip drains
+   * - ``host_wrline_fill_err``
+     - partial WrLines whose fill fails (from I and from S), full and partial
+       WrLines whose page's table walk fails, and partial WrLines over a line
+       the bank holds with the fill error armed; the first four must end
+       with GO_ERR, one ``FILL_ERR`` from the line's bank (and ``WALK_ERR``
+       from source 13 for a walk), the host copy gone and memory untouched,
+       and the last with Cmp and no fault. The line is then read from both
+       sides and flushed, and the model, which has taken the failed WrLine's
+       write out, must match exactly
+     - failed WrLine
+   * - ``wb_walk_err``
+     - four dirty lines (full and partial device writes) and two clean lines
+       of a page at its DDR5 home or in an HBM frame; a flip takes the page's
+       translation out of every cache, and the page is flushed while its
+       table line fails its reads. Each dirty line must log one ``WB_ERR``
+       from its bank with the writing tenant, with at least one
+       ``WALK_ERR``, memory must not be written, and later reads must return
+       what memory holds
+     - write-back dropped after a failed walk
+
+The host model now takes the write of a WrLine that ends with GO_ERR out of
+the reference model (``write_cancel``), where it used to stop checking the
+line, so every test with host WrLines to lines with injected errors checks
+them exactly afterwards. ``tier_all_random`` still judges a line with a
+``WB_ERR`` loosely (see Assumptions), because the ports do not show when its
+write-back was dropped.
+
+Results
+~~~~~~~
+
+The first two rows come from ``make test SUITE=dv/top
+TESTS="flip_behind_flush,flush_behind_flip,host_wrline_fill_err,wb_walk_err"``
+on this branch, and the ``+NO_FLIPS`` runs from the binary it builds,
+started by hand.
+
+.. list-table:: Results of the flush order and failed write tests
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``host_wrline_fill_err`` 1, ``wb_walk_err`` 1, ``flush_behind_flip`` 1
+     - pass
+   * - ``flip_behind_flush`` 1, and 2 with ``+PAGE_TRAFFIC``
+     - fail, a known issue: the flush never ends (see below), and the cycle
+       watchdog stops the run
+   * - ``flip_behind_flush`` 1 ``+NO_FLIPS`` and 2 ``+PAGE_TRAFFIC
+       +NO_FLIPS``
+     - pass, the flush alone ends after about 18,400 and 25,000 cycles
+
+In both failing runs the flush is still busy 160,000 cycles after it
+started (10,000 busy reads of STATUS), the flipped page sees no drain snoop,
+FLIP_STATUS stays BUSY, and the device reads of the page and the host
+RdShared to the other page are never answered. The specification (Bias
+flips) runs the flush first, because it started first, and then the flip,
+and nothing in it lets the flush wait for the flip. The same flush under the
+same traffic and no flip ends in time. An earlier build of this test whose
+random device traffic was single lines only (to lines of the range and to
+eight lines of the flipped page) passed on seed 1, while every run so far
+with random bursts and a flip has hung. The cause has not been traced.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each corner case was looked for in the log of its test, run on seed 1 with
+the trace plusargs (``+TRACE_HOST``, ``+TRACE_TIERS`` and ``+TRACE_MEM``,
+which prints every memory access to a line the test watches).
+
+.. list-table:: Evidence that each corner case is reached
+   :header-rows: 1
+
+   * - Corner case
+     - Test, seed
+     - Evidence in the log
+   * - host dirty write-back to a line being copied
+     - ``mig_dirty_evict_copy`` 1
+     - Page ``dc2c1`` takes frame ``11080`` at cycle 1,982 and commits at
+       2,251. The DirtyEvict of line ``370b068`` is sent at 2,095, the copy
+       writes that line into the frame at 2,145, and the write-back lands at
+       DDR5 at 2,195 and in the frame at 2,196, so it met the line's copy and
+       went to both copies. All eight evicted lines of the round look alike,
+       and ``mig_dirty_evict_during_copy`` counts 40
+   * - demotion chosen while a promotion of the same page is queued
+     - ``mig_demote_queued`` 1
+     - Page ``dc2c1`` (FRAME_QUOTA 1) is promoted at 19,382, the quota hand
+       demotes it at 19,982, and with no access in between frame ``11081``
+       is taken for the same page at 20,134 and committed at 20,509, so the
+       second candidate was queued across the demotion. Round 1 repeats it
+       (42,870, 43,360, 43,807). The queue itself is not visible at the ports
+   * - snoop-filter eviction crossing a host write-back
+     - ``sf_evict_cross`` 1
+     - With 16 host-owned lines in one bank set, the 17th RdOwn (line
+       ``3bb2a29b``) is sent at 2,911 and the DirtyEvict of ``3b9f9298`` at
+       2,912. ``BISnpInv`` of ``3b9f9298`` follows at 2,924 with no device
+       access in the window, the host answers RspI with dirty data at 2,925
+       and 2,926, and the DirtyEvict gets Cmp at 2,947. Four rounds of 12
+       cross this way
+   * - remap cache miss racing a commit
+     - ``mig_remap_race`` 1
+     - Reached loosely. The table line of page ``dc2c1`` is read at 1,536 and
+       1,588, the commit writes it at 1,731, and a refetch reads it at 1,785.
+       In the other three rounds the nearest read before the commit is 322
+       to 447 cycles earlier. No walk was seen within 140 cycles before a
+       commit's table write, and the ports cannot show a walk still in
+       flight inside the block at the shootdown, so the race itself is not
+       shown. The test was not strengthened
+   * - tenant whose frame quota runs out in a burst of promotions
+     - ``mig_quota_burst`` 1
+     - Tenant 4 (FRAME_QUOTA 3) takes frames ``11080`` to ``11082`` at
+       2,052, 2,122 and 2,294 and commits them by 2,663. Its fourth
+       candidate waits, the quota hand demotes the tenant's own page
+       ``1e67c1f`` at 3,059 (entry cleared at 3,116), and the fourth page
+       takes frame ``11083`` at 3,174 and commits at 3,479, while the other
+       tenants' four frames stay put
+
+Further seeds of the all-features tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tier_all_random`` seeds 6 to 10 (``+CYCLES=40000 +CYCLE_LIMIT=400000
++FLIPS``) and ``tier_reset_mid`` seeds 4 to 6 (``+CYCLE_LIMIT=400000
++FLIPS``) were run once, outside ``tests.txt``.
+
+.. list-table:: Further seeds
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``tier_all_random`` 6, 8, 10
+     - pass (30, 40 and 36 promotions, 13, 22 and 32 demotions, 25 to 31
+       flips each way)
+   * - ``tier_all_random`` 7
+     - stops at cycle 42,392 on the frame allocator's assertion
+       ``drop_for_waiting``, the known issue already listed for this seed
+   * - ``tier_all_random`` 9
+     - fails the quota check at cycle 23,376. Tenant 8 (FRAME_QUOTA 1) takes
+       frame ``11084`` for page ``500e00`` at 22,162 while the test fails
+       every write into that frame, so the promotion aborts. Frame ``11090``
+       is taken for the same page at 23,376 while ``11084`` still has its
+       valid entry, which is cleared only at 23,419. This is the open point
+       of seed 3 (Assumptions)
+   * - ``tier_reset_mid`` 4, 5, 6
+     - pass, each with a reset in a promotion, in a demotion and in a flip
+
+None of these seeds was added to ``tests.txt``.
 
 Cover points
 ============
