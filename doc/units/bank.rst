@@ -34,7 +34,7 @@ or back to its tracker, and comes back later as a new op.
        buffer lines (own line, bank victim or probed line, filter victim).
        Read the fill data and the payload of a replay or fill.
    * - S3
-     - ``akm_bank_fwd``, ``akm_bank_decide``
+     - ``akm_bank_fwd``, ``akm_bank_decide``, ``akm_bank_decide_op``
      - Correct the S2 compares for the decision made one cycle earlier, then
        decide. Write the tag and filter sets, allocate or free trackers,
        claim buffer entries, insert or release replay entries.
@@ -66,7 +66,19 @@ it found with an OR of the indices and registers the index. S3 then only
 checks that the entry is still valid and takes the previous decision's entry
 instead when it was made for the same line. A buffer entry found in S2 is
 checked again in S3, since its B may have freed it in between.
-``akm_bank_pipe`` only connects the stages and holds the stage registers.
+The S3 decision is split in two. ``akm_bank_decide`` keeps the per-line
+order and every wait (an older entry of the line, a sub-bank conflict, a busy
+line, the fence), way probes and the fill of an op's own miss.
+``akm_bank_decide_op`` decides everything that needs no wait: GoAck and snoop
+results, the page-bias checks of a host request, and each op from the sets
+and the free trackers and buffer entries. Both start from the same defaults,
+and ``akm_bank_decide`` takes the whole result of ``akm_bank_decide_op`` when
+the op gets that far. The decision leaves S3 as one ``akm_decision_t``.
+
+``akm_bank_stages`` holds S1 to S3 up to the decision: the tag arrays, the
+S2 compares, ``akm_bank_fwd`` and the registers between the stages.
+``akm_bank_pipe`` connects it to the trackers, the replay queue, the buffer,
+the decision and the data stages.
 
 The round-robin searches over the trackers and the buffer are made a cycle
 ahead of their use, from the flops alone, and registered as candidates. This

@@ -90,43 +90,29 @@ module akm_bank_pipe
     output logic                   probe_only
 );
 
+  // Stages
   akm_pipe_op_t s0;
   akm_pipe_op_t s1;
   akm_pipe_op_t s2;
   akm_pipe_op_t s3;
   akm_payload_t s0_payload;
-  akm_payload_t s1_payload;
-  akm_payload_t s2_payload;
-  akm_payload_t s3_payload_q;
   akm_payload_t s3_payload;
-  logic [DATA_W-1:0] s3_fill_data;
-
-  // S2 results held for S3
-  akm_lookup_t lookup;
   akm_lookup_t s3_lookup;
-  akm_tag_set_t s3_tag_set;
-  akm_sf_set_t s3_sf_set;
-  logic s3_fill_arrived_q;
-  logic s3_wbb_ready_q;
-  logic s3_fill_from_wbb_q;
-  logic s3_fill_from_payload_q;
-
-  akm_data_action_t action;
-  logic s4_host;
-  logic s5_host;
-
-  // Structures
-  logic tags_init_done;
-  akm_tag_set_t tag_cur;
-  akm_sf_set_t sf_cur;
-  akm_tag_set_t tag_new;
-  akm_sf_set_t sf_new;
-  akm_tag_set_t last_tag;
-  akm_sf_set_t last_sf;
-  logic s3_after_same_set;
   akm_tag_set_t s3_tag_base;
   akm_sf_set_t s3_sf_base;
+  logic s3_after_same_set;
+  logic s3_fenced_q;
+  logic s3_fill_arrived_q;
+  logic s3_wbb_ready_q;
+  logic [DATA_W-1:0] s3_fill_data;
+  logic tags_init_done;
+  akm_decision_t decision;
+  logic s4_host;
+  logic s5_host;
+  logic data_busy;
+  logic [1:0] data_busy_group;
 
+  // Structures
   logic [TRACKERS-1:0] trk_lookup_match;
   logic [TRACKERS-1:0] trk_valid;
   akm_trk_entry_t trk_entry[TRACKERS];
@@ -136,17 +122,6 @@ module akm_bank_pipe
   logic [TRACKER_W-1:0] special_free_idx;
   logic quota_ok;
   logic snoop_room;
-  logic trk_alloc_valid;
-  logic [TRACKER_W-1:0] trk_alloc_idx;
-  akm_trk_entry_t trk_alloc_entry;
-  logic trk_free_valid;
-  logic [TRACKER_W-1:0] trk_free_idx;
-  logic trk_hold_valid;
-  logic [TRACKER_W-1:0] trk_hold_idx;
-  logic trk_update_valid;
-  akm_trk_entry_t trk_update_entry;
-  logic payload_save;
-  logic [MSHR_W-1:0] payload_idx;
   akm_payload_t fill_payload;
   logic retry_allow;
   logic retry_valid;
@@ -171,13 +146,6 @@ module akm_bank_pipe
   logic rq_insert_valid;
   logic rq_requeue_valid;
   logic rq_release_valid;
-  logic done;
-  logic wait_now;
-  akm_wait_e wait_kind;
-  logic [TRACKER_W-1:0] wait_trk;
-  logic wait_ready;
-  logic wait_prev_valid;
-  logic [REPLAY_W-1:0] wait_prev_idx;
   logic resource_event;
   logic rq_pick_allow;
   logic rq_pick_valid;
@@ -197,13 +165,6 @@ module akm_bank_pipe
   logic [WBB_ENTRIES-1:0] wbb_writable;
   logic [WBB_ENTRIES-1:0] wbb_has_data;
   logic [WBB_ENTRIES-1:0] wbb_hold;
-  akm_wbb_claim_t claim;
-  logic pin_valid;
-  logic [WBB_W-1:0] pin_idx;
-  logic unpin_valid;
-  logic [WBB_W-1:0] unpin_idx;
-  logic wbb_release_valid;
-  logic [WBB_W-1:0] wbb_release_idx;
   logic wbb_write_valid;
   logic [WBB_W-1:0] wbb_write_idx;
   logic [DATA_W-1:0] wbb_write_data;
@@ -219,41 +180,9 @@ module akm_bank_pipe
   logic [WBB_W-1:0] wbb_idx[3];
   logic wbb_ok[3];
 
-
   logic grant_room;
   logic room_low;
-  logic bias_logged;
   logic rq_pick_bias_logged;
-
-  // Bias flips
-  logic s3_fenced_q;
-  logic flip_ask;
-  logic park_trk;
-
-  // Data stages
-  logic data_busy;
-  logic [1:0] data_busy_group;
-
-  //--------------------------------------------------------------------------
-  // Structures
-  //--------------------------------------------------------------------------
-
-  akm_bank_tags u_tags (
-      .clk(clk),
-      .rst_n(rst_n),
-      .init_done(tags_init_done),
-      .read_valid(s1.valid),
-      .read_set(s1.set),
-      .lookup_set(s2.set),
-      .tag_set(tag_cur),
-      .sf_set(sf_cur),
-      .write_valid(s3.valid),
-      .write_set(s3.set),
-      .tag_wdata(tag_new),
-      .sf_wdata(sf_new),
-      .last_tag(last_tag),
-      .last_sf(last_sf)
-  );
 
   assign init_done = tags_init_done;
   assign fill_rsp_valid = lane_rsp_valid && !lane_rsp.write;
@@ -275,18 +204,18 @@ module akm_bank_pipe
       .quota_tenant(s3.ctl.tenant),
       .quota_ok(quota_ok),
       .snoop_room(snoop_room),
-      .alloc_valid(trk_alloc_valid),
-      .alloc_idx(trk_alloc_idx),
-      .alloc_entry(trk_alloc_entry),
-      .free_valid(trk_free_valid),
-      .free_idx(trk_free_idx),
-      .hold_valid(trk_hold_valid),
-      .hold_idx(trk_hold_idx),
-      .update_valid(trk_update_valid),
-      .update_idx(trk_hold_idx),
-      .update_entry(trk_update_entry),
-      .payload_we(payload_save),
-      .payload_waddr(payload_idx),
+      .alloc_valid(decision.trk_alloc_valid),
+      .alloc_idx(decision.trk_alloc_idx),
+      .alloc_entry(decision.trk_alloc_entry),
+      .free_valid(decision.trk_free_valid),
+      .free_idx(decision.trk_free_idx),
+      .hold_valid(decision.trk_hold_valid),
+      .hold_idx(decision.trk_hold_idx),
+      .update_valid(decision.trk_update_valid),
+      .update_idx(decision.trk_hold_idx),
+      .update_entry(decision.trk_update_entry),
+      .payload_we(decision.payload_save),
+      .payload_waddr(decision.payload_idx),
       .payload_wdata(s3_payload),
       .payload_re(rst_n && s2.valid && (s2.fill || s2.reissue)),
       .payload_raddr(s2.trk[MSHR_W-1:0]),
@@ -299,7 +228,7 @@ module akm_bank_pipe
       .retry_take(retry_take),
       .retry_back_valid(s3.valid && s3.fill),
       .retry_back_idx(s3.trk),
-      .retry_back_ready(wait_ready),
+      .retry_back_ready(decision.wait_ready),
       .resource_event(resource_event),
       .fill_req_valid(fill_req_valid),
       .fill_req_idx(fill_req_trk),
@@ -342,22 +271,22 @@ module akm_bank_pipe
       .insert_idx(rq_free_idx),
       .insert_ctl(s3.ctl),
       .insert_payload(s3_payload),
-      .insert_wait(wait_kind),
-      .insert_trk(wait_trk),
-      .insert_ready(wait_ready),
-      .insert_prev_valid(wait_prev_valid),
-      .insert_prev_idx(wait_prev_idx),
-      .insert_bias_logged(bias_logged),
+      .insert_wait(decision.wait_kind),
+      .insert_trk(decision.wait_trk),
+      .insert_ready(decision.wait_ready),
+      .insert_prev_valid(decision.wait_prev_valid),
+      .insert_prev_idx(decision.wait_prev_idx),
+      .insert_bias_logged(decision.bias_logged),
       .requeue_valid(rq_requeue_valid),
       .requeue_idx(s3.rq_idx),
-      .requeue_wait(wait_kind),
-      .requeue_trk(wait_trk),
-      .requeue_ready(wait_ready),
-      .requeue_bias_logged(bias_logged),
+      .requeue_wait(decision.wait_kind),
+      .requeue_trk(decision.wait_trk),
+      .requeue_ready(decision.wait_ready),
+      .requeue_bias_logged(decision.bias_logged),
       .release_valid(rq_release_valid),
       .release_idx(s3.rq_idx),
-      .trk_event_valid(trk_free_valid || park_trk),
-      .trk_event_idx(trk_free_idx),
+      .trk_event_valid(decision.trk_free_valid || decision.park_trk),
+      .trk_event_idx(decision.trk_free_idx),
       .resource_event(resource_event),
       .flip_wake(flip_wake),
       .pick_allow(rq_pick_allow),
@@ -374,7 +303,7 @@ module akm_bank_pipe
       .payload_rdata(rq_payload)
   );
 
-  assign resource_event = trk_free_valid || wbb_free_event;
+  assign resource_event = decision.trk_free_valid || wbb_free_event;
 
   akm_bank_fair u_fair (
       .clk(clk),
@@ -391,8 +320,8 @@ module akm_bank_pipe
       .insert_idx(rq_free_idx),
       .requeue_valid(rq_requeue_valid),
       .release_valid(rq_release_valid),
-      .wait_kind(wait_kind),
-      .wait_ready(wait_ready),
+      .wait_kind(decision.wait_kind),
+      .wait_ready(decision.wait_ready),
       .mshr_ok(quota_ok && tenant_free_any),
       .buffer_ok(wbb_ok[0] && wbb_ok[1] && wbb_ok[2]),
       .pick_valid(rq_pick_valid),
@@ -416,13 +345,13 @@ module akm_bank_pipe
       .writable(wbb_writable),
       .has_data(wbb_has_data),
       .hold(wbb_hold),
-      .claim(claim),
-      .pin_valid(pin_valid),
-      .pin_idx(pin_idx),
-      .unpin_valid(unpin_valid),
-      .unpin_idx(unpin_idx),
-      .release_valid(wbb_release_valid),
-      .release_idx(wbb_release_idx),
+      .claim(decision.claim),
+      .pin_valid(decision.pin_valid),
+      .pin_idx(decision.pin_idx),
+      .unpin_valid(decision.unpin_valid),
+      .unpin_idx(decision.unpin_idx),
+      .release_valid(decision.release_valid),
+      .release_idx(decision.release_idx),
       .write_valid(wbb_write_valid),
       .write_idx(wbb_write_idx),
       .write_data(wbb_write_data),
@@ -511,143 +440,70 @@ module akm_bank_pipe
     end
   end
 
-  //--------------------------------------------------------------------------
-  // S1: tag and filter read (in akm_bank_tags)
-  //--------------------------------------------------------------------------
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1 <= '0;
-      s2 <= '0;
-    end else begin
-      s1 <= s0;
-      s2 <= s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s1_payload <= s0_payload;
-    s2_payload <= s1_payload;
-  end
 
   //--------------------------------------------------------------------------
-  // S2: compares
+  // S1 to S3: tag read, compares and stage registers
   //--------------------------------------------------------------------------
 
-  akm_bank_lookup #(
+  akm_bank_stages #(
       .BANK_ID(BANK_ID)
-  ) u_lookup (
-      .op(s2.ctl.op),
-      .line(s2.ctl.line),
-      .set(s2.set),
-      .way_mask(way_mask[s2.ctl.tenant]),
-      .flush_lo(flush_lo),
-      .flush_hi(flush_hi),
-      .tag_set(tag_cur),
-      .sf_set(sf_cur),
-      .result(lookup)
-  );
-
-  assign wbb_lookup_line[0] = s2.ctl.line;
-  assign wbb_lookup_line[1] = is_way_probe_op(s2.ctl.op) ? lookup.probe_line : lookup.victim_line;
-  assign wbb_lookup_line[2] = lookup.sf_victim_line;
-
-  // A fill from the write-back buffer reads it in S2. Its tracker is looked up
-  // in S1, which is safe because a fill's tracker keeps its buffer entry until
-  // the fill decides.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_wbb_read <= 1'b0;
-    end else begin
-      s2_wbb_read <= s1.valid && s1.fill && trk_entry[s1.trk].from_wbb;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s2_wbb_idx <= trk_entry[s1.trk].wbb_idx;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s3 <= '0;
-      s3_fill_arrived_q <= 1'b0;
-      s3_wbb_ready_q <= 1'b0;
-      s3_fill_from_wbb_q <= 1'b0;
-      s3_fill_from_payload_q <= 1'b0;
-      s3_after_same_set <= 1'b0;
-      s3_fenced_q <= 1'b0;
-    end else begin
-      s3_fenced_q <= fence_valid && page_of(s2.ctl.line) == fence_page;
-      s3 <= s2;
-      s3_after_same_set <= s2.valid && s3.valid && s2.set == s3.set;
-      s3_fill_arrived_q <= trk_entry[s2.trk].data_arrived;
-      s3_wbb_ready_q <= s2_wbb_read && wbb_has_data[s2_wbb_idx] && !wbb_hold[s2_wbb_idx];
-      s3_fill_from_wbb_q <= s2_wbb_read;
-      s3_fill_from_payload_q <= trk_entry[s2.trk].from_payload;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s3_payload_q <= s2_payload;
-    s3_lookup <= lookup;
-    s3_tag_set <= tag_cur;
-    s3_sf_set <= sf_cur;
-  end
-
-  //--------------------------------------------------------------------------
-  // S3: decide
-  //--------------------------------------------------------------------------
-
-  always_comb begin
-    if (s3.fill || s3.reissue) begin
-      s3_payload = fill_payload;
-    end else if (s3.replay) begin
-      s3_payload = rq_payload;
-    end else begin
-      s3_payload = s3_payload_q;
-    end
-  end
-
-  assign s3_tag_base = s3_after_same_set ? last_tag : s3_tag_set;
-  assign s3_sf_base  = s3_after_same_set ? last_sf : s3_sf_set;
-  always_comb begin
-    if (s3_fill_from_wbb_q) begin
-      s3_fill_data = wbb_read_data;
-    end else if (s3_fill_from_payload_q) begin
-      s3_fill_data = fill_payload.data;
-    end else begin
-      s3_fill_data = fill_buffer_data;
-    end
-  end
-
-  akm_bank_fwd u_fwd (
+  ) u_stages (
       .clk(clk),
       .rst_n(rst_n),
-      .s2_trk_match(trk_lookup_match),
-      .s2_rq_match(rq_lookup_match),
-      .s2_wbb_hit(wbb_lookup_hit),
-      .s2_wbb_idx(wbb_lookup_idx),
-      .line(s3.ctl.line),
-      .victim_line(is_way_probe_op(s3.ctl.op) ? s3_lookup.probe_line : s3_lookup.victim_line),
-      .sf_victim_line(s3_lookup.sf_victim_line),
-      .trk_alloc_valid(trk_alloc_valid),
-      .trk_alloc_idx(trk_alloc_idx),
-      .trk_alloc_line(trk_alloc_entry.line),
-      .rq_insert_valid(rq_insert_valid && !is_flip_probe_op(s3.ctl.op)),
-      .rq_insert_idx(rq_free_idx),
-      .claim_alloc_valid(claim.valid && claim.allocate),
-      .claim_idx(claim.idx),
-      .claim_line(claim.line),
+      .way_mask(way_mask),
+      .flush_lo(flush_lo),
+      .flush_hi(flush_hi),
+      .fence_valid(fence_valid),
+      .fence_page(fence_page),
+      .init_done(tags_init_done),
+      .s0(s0),
+      .s0_payload(s0_payload),
+      .s1(s1),
+      .s2(s2),
+      .s3(s3),
+      .s3_lookup(s3_lookup),
+      .s3_tag_base(s3_tag_base),
+      .s3_sf_base(s3_sf_base),
+      .s3_after_same_set(s3_after_same_set),
+      .s3_fenced_q(s3_fenced_q),
+      .s3_payload(s3_payload),
+      .s3_fill_data(s3_fill_data),
+      .s3_fill_arrived_q(s3_fill_arrived_q),
+      .s3_wbb_ready_q(s3_wbb_ready_q),
+      .tag_new(decision.tag_new),
+      .sf_new(decision.sf_new),
+      .trk_alloc_valid(decision.trk_alloc_valid),
+      .trk_alloc_idx(decision.trk_alloc_idx),
+      .trk_alloc_line(decision.trk_alloc_entry.line),
+      .rq_insert_valid(rq_insert_valid),
+      .rq_free_idx(rq_free_idx),
+      .claim_alloc_valid(decision.claim.valid && decision.claim.allocate),
+      .claim_idx(decision.claim.idx),
+      .claim_line(decision.claim.line),
+      .trk_lookup_match(trk_lookup_match),
       .trk_valid(trk_valid),
+      .trk_entry(trk_entry),
+      .fill_payload(fill_payload),
+      .fill_buffer_data(fill_buffer_data),
       .trk_hit(trk_hit),
       .trk_idx(trk_idx),
+      .rq_lookup_match(rq_lookup_match),
       .rq_valid(rq_valid),
       .rq_has_next(rq_has_next),
+      .rq_payload(rq_payload),
       .tail_valid(tail_valid),
       .tail_idx(tail_idx),
+      .wbb_lookup_line(wbb_lookup_line),
+      .wbb_lookup_hit(wbb_lookup_hit),
+      .wbb_lookup_idx(wbb_lookup_idx),
       .wbb_valid(wbb_valid),
       .wbb_writable(wbb_writable),
+      .wbb_has_data(wbb_has_data),
+      .wbb_hold(wbb_hold),
       .wbb_free_any(wbb_free_any),
+      .wbb_read_data(wbb_read_data),
+      .s2_wbb_read(s2_wbb_read),
+      .s2_wbb_idx(s2_wbb_idx),
       .wbb_hit(wbb_hit),
       .wbb_idx(wbb_idx),
       .wbb_ok(wbb_ok)
@@ -685,45 +541,15 @@ module akm_bank_pipe
       .data_busy_group(data_busy_group),
       .fenced(s3_fenced_q),
       .flip_req_busy(flip_req_valid),
-      .done(done),
-      .wait_now(wait_now),
-      .wait_kind(wait_kind),
-      .wait_trk(wait_trk),
-      .wait_ready(wait_ready),
-      .wait_prev_valid(wait_prev_valid),
-      .wait_prev_idx(wait_prev_idx),
-      .tag_new(tag_new),
-      .sf_new(sf_new),
-      .trk_alloc_valid(trk_alloc_valid),
-      .trk_alloc_idx(trk_alloc_idx),
-      .trk_alloc_entry(trk_alloc_entry),
-      .trk_free_valid(trk_free_valid),
-      .trk_free_idx(trk_free_idx),
-      .trk_hold_valid(trk_hold_valid),
-      .trk_hold_idx(trk_hold_idx),
-      .trk_update_valid(trk_update_valid),
-      .trk_update_entry(trk_update_entry),
-      .payload_save(payload_save),
-      .payload_idx(payload_idx),
-      .claim(claim),
-      .pin_valid(pin_valid),
-      .pin_idx(pin_idx),
-      .unpin_valid(unpin_valid),
-      .unpin_idx(unpin_idx),
-      .release_valid(wbb_release_valid),
-      .release_idx(wbb_release_idx),
-      .action(action),
-      .flip_ask(flip_ask),
-      .park_trk(park_trk),
-      .bias_logged(bias_logged),
-      .stat_hit(stat_hit),
-      .stat_miss(stat_miss),
-      .probe_done_now(probe_done_now),
-      .fault_valid(fault_valid),
-      .fault(fault)
+      .decision(decision)
   );
 
   assign stat_tenant = s3.ctl.tenant;
+  assign stat_hit = decision.stat_hit;
+  assign stat_miss = decision.stat_miss;
+  assign probe_done_now = decision.probe_done_now;
+  assign fault_valid = decision.fault_valid;
+  assign fault = decision.fault;
 
   // Flip request, held until the migration engine takes it
   always_ff @(posedge clk) begin
@@ -731,7 +557,7 @@ module akm_bank_pipe
       flip_req_valid  <= 1'b0;
       flip_req_page   <= '0;
       flip_req_tenant <= '0;
-    end else if (flip_ask) begin
+    end else if (decision.flip_ask) begin
       flip_req_valid  <= 1'b1;
       flip_req_page   <= page_of(s3.ctl.line);
       flip_req_tenant <= s3.ctl.tenant;
@@ -739,10 +565,10 @@ module akm_bank_pipe
       flip_req_valid <= 1'b0;
     end
   end
-  assign rq_insert_valid = s3.valid && s3.kind == PIPE_REQUEST && wait_now && !s3.replay &&
+  assign rq_insert_valid = s3.valid && s3.kind == PIPE_REQUEST && decision.wait_now && !s3.replay &&
       !s3.fill;
-  assign rq_requeue_valid = s3.valid && s3.kind == PIPE_REQUEST && wait_now && s3.replay;
-  assign rq_release_valid = s3.valid && s3.kind == PIPE_REQUEST && done && s3.replay;
+  assign rq_requeue_valid = s3.valid && s3.kind == PIPE_REQUEST && decision.wait_now && s3.replay;
+  assign rq_release_valid = s3.valid && s3.kind == PIPE_REQUEST && decision.done && s3.replay;
 
   //--------------------------------------------------------------------------
   // S4 and S5: data array, write-back buffer and answers
@@ -752,7 +578,7 @@ module akm_bank_pipe
       .clk(clk),
       .rst_n(rst_n),
       .action_valid(s3.valid),
-      .action(action),
+      .action(decision.action),
       .data(s3_payload.data),
       .fill_data(s3_fill_data),
       .busy(data_busy),

@@ -209,6 +209,74 @@ package akm_bank_pkg;
     logic probe;
   } akm_wbb_claim_t;
 
+  // Outcome of akm_bank_decide_op, in the order akm_bank_decide unpacks it
+  typedef struct packed {
+    logic done;
+    logic wait_now;
+    akm_wait_e wait_kind;
+    logic [TRACKER_W-1:0] wait_trk;
+    logic wait_ready;
+    akm_tag_set_t tag_new;
+    akm_sf_set_t sf_new;
+    logic trk_alloc_valid;
+    logic [TRACKER_W-1:0] trk_alloc_idx;
+    akm_trk_entry_t new_trk;
+    logic trk_free_valid;
+    logic trk_update_valid;
+    akm_trk_entry_t trk_update_entry;
+    logic payload_save;
+    logic [MSHR_W-1:0] payload_idx;
+    akm_wbb_claim_t claim;
+    logic pin_valid;
+    logic release_valid;
+    akm_data_action_t action;
+    logic flip_ask;
+    logic release_reservation;
+    logic probe_done_now;
+    logic fault_valid;
+    akm_fault_t fault;
+  } akm_op_decision_t;
+
+  // Everything the S3 decision does, in the order akm_bank_decide packs it
+  typedef struct packed {
+    logic done;
+    logic wait_now;
+    akm_wait_e wait_kind;
+    logic [TRACKER_W-1:0] wait_trk;
+    logic wait_ready;
+    logic wait_prev_valid;
+    logic [REPLAY_W-1:0] wait_prev_idx;
+    akm_tag_set_t tag_new;
+    akm_sf_set_t sf_new;
+    logic trk_alloc_valid;
+    logic [TRACKER_W-1:0] trk_alloc_idx;
+    akm_trk_entry_t trk_alloc_entry;
+    logic trk_free_valid;
+    logic [TRACKER_W-1:0] trk_free_idx;
+    logic trk_hold_valid;
+    logic [TRACKER_W-1:0] trk_hold_idx;
+    logic trk_update_valid;
+    akm_trk_entry_t trk_update_entry;
+    logic payload_save;
+    logic [MSHR_W-1:0] payload_idx;
+    akm_wbb_claim_t claim;
+    logic pin_valid;
+    logic [WBB_W-1:0] pin_idx;
+    logic unpin_valid;
+    logic [WBB_W-1:0] unpin_idx;
+    logic release_valid;
+    logic [WBB_W-1:0] release_idx;
+    akm_data_action_t action;
+    logic flip_ask;
+    logic park_trk;
+    logic bias_logged;
+    logic stat_hit;
+    logic stat_miss;
+    logic probe_done_now;
+    logic fault_valid;
+    akm_fault_t fault;
+  } akm_decision_t;
+
   // Lane tags: fills carry the tracker, write-backs the buffer entry
   function automatic logic [LANE_TAG_W-1:0] fill_lane_tag(input logic [MSHR_W-1:0] index);
     return {1'b0, index};

@@ -8,6 +8,8 @@ rtl/bank/akm_bank_fair.sv
 rtl/bank/akm_bank_pick.sv
 rtl/bank/akm_bank_lookup.sv
 rtl/bank/akm_bank_fwd.sv
+rtl/bank/akm_bank_stages.sv
+rtl/bank/akm_bank_decide_op.sv
 rtl/bank/akm_bank_decide.sv
 rtl/bank/akm_bank_data.sv
 rtl/bank/akm_bank_pipe.sv

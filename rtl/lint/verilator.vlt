@@ -29,3 +29,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank_pipe.sv" -match "*'lane_rs
 
 // The decision does not need the S0 slot flag of the shared op struct
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank_decide.sv" -match "*'op'[1]*"
+
+// The op decision leaves replays, trackers and way probes to akm_bank_decide,
+// so it reads neither those fields of the op nor the way-probe compares
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank_decide_op.sv" -match "*'op'[*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank_decide_op.sv" -match "*'lookup'[*"
+
+// akm_bank_stages registers the whole S1 and S2 ops. The pipeline itself reads
+// only the fields that the pick and the tracker and replay lookups need.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank_pipe.sv" -match "*'s1'[*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/akm_bank_pipe.sv" -match "*'s2'[*"

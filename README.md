@@ -220,6 +220,5 @@ its reason.
     write-back may be dropped with `WB_ERR` when its page's table walk fails
     (the design drops it, as for a failed memory write). The tests accept
     both.
-17. Three modules are past the 600 lines at which a module is split:
-    `akm_mig.sv` (888 lines), `akm_bank_decide.sv` (821) and
-    `akm_bank_pipe.sv` (773).
+17. One module is past the 600 lines at which a module is split,
+    `akm_mig.sv` (888 lines).
