@@ -43,8 +43,9 @@ like any other input.
 
 Knobs let a test hold fill answers or write-back answers at the lane, refuse
 write-backs at the lane input, hold one line's GoAck, stall the snoop or grant
-channel, or make the host give a line up the moment a snoop for it arrives,
-so that its DirtyEvict or CleanEvict crosses the snoop.
+channel, make the host give a line up the moment a snoop for it arrives,
+so that its DirtyEvict or CleanEvict crosses the snoop, or make the host
+answer a snoop of a line it holds shared with dirty data.
 
 When a reset starts, the testbench drops every device request, host request,
 snoop, GoAck and lane access in flight, and the host drops every line it
@@ -285,6 +286,27 @@ every event of one line.
        ``probe_done`` waits for the B. Invalidate way probes then drop a
        two-line range, and an empty range (low above high) acts on nothing
      - range flush and invalidate
+   * - ``wbb_claim_hit``
+     - while the lane refuses writes, a line flush, a way flush, a host
+       RdShared of a line of unknown bias and a DirtyEvict each meet an
+       unsent buffer entry of their own line. Each line reaches memory once,
+       with its newest version
+     - write-back buffer, a newer write replaces unsent data
+   * - ``host_mshr_limit``
+     - a tenant with ``MSHR_MAX`` 2 and two fills held sends a RdShared and
+       a RdOwn. Neither gets a fill or a grant until a fill returns, then
+       both complete
+     - MSHR limits of host requests
+   * - ``way_mask_zero``
+     - a tenant with ``WAY_MASK`` 0 reads 16 lines of one set, then reads
+       them again without a miss
+     - ``WAY_MASK`` 0 acts as 0xFFFF
+   * - ``host_answer_unexpected``
+     - a host that holds a line shared answers a device write's BISnpInv
+       with dirty data (a partial and a full write). It must raise one
+       HOST_UNEXPECTED, and the data must not reach memory. A CleanEvict of
+       a line with no filter entry gets Cmp and no fault
+     - unexpected messages
 
 Results
 -------

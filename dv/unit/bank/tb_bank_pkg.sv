@@ -676,6 +676,8 @@ package tb_bank_pkg;
     bit ever_granted[line_t];
     bit snoop_open[line_t];
     bit goack_hold[line_t];
+    // Lines whose snoop answer claims dirty data although the host holds them shared
+    bit dirty_from_s[line_t];
     int unsigned inv_seen[line_t];
     int unsigned data_seen[line_t];
     goack_item goacks[$];
@@ -746,6 +748,7 @@ package tb_bank_pkg;
       ever_granted.delete();
       snoop_open.delete();
       goack_hold.delete();
+      dirty_from_s.delete();
       goacks.delete();
       for (int p = 0; p < NUM_HOST_PORTS; p++) snoops[p].delete();
       outbox.delete();
@@ -1015,7 +1018,7 @@ package tb_bank_pkg;
         next_port = port + 1;
         current = state_of(item.line);
         done.line = item.line;
-        done.dirty = current == HOST_M;
+        done.dirty = current == HOST_M || (current == HOST_S && flag(dirty_from_s, item.line));
         done.data = done.dirty ? copy_data[item.line] : random_data();
         done.state_shared = item.opcode == DSNP_DATA && current != HOST_I &&
             !flag(evicting, item.line) && chance(80);
@@ -1096,6 +1099,7 @@ package tb_bank_pkg;
   `include "tb_bank_tests_buffer.svh"
   `include "tb_bank_tests_flip.svh"
   `include "tb_bank_tests_order.svh"
+  `include "tb_bank_tests_corner.svh"
   `include "tb_bank_tests_fair.svh"
 
 endpackage

@@ -1,6 +1,6 @@
 // Tenant isolation at the bank's input; this class is the one the top runs
 
-class tb_tests extends tb_order_tests;
+class tb_tests extends tb_corner_tests;
 
   localparam tenant_t AGGRESSOR = 1;
   localparam tenant_t VICTIM = 2;
