@@ -312,7 +312,7 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 35 lines of ``tests.txt``. All 35
+bank from the working tree and ran all 53 lines of ``tests.txt``. All 53
 passed.
 
 .. list-table::
@@ -337,6 +337,17 @@ passed.
    * - probe_inv 31, probe_way 32
      - pass
    * - wbb_query 33, wb_error_order 34, replay_reserve 35
+     - pass
+   * - flip_host_hit 36, flip_host_miss 37, flip_host_wbb 38, flip_park 39,
+       flip_probes 40, flip_park_full 41, flip_park_overflow 42
+     - pass
+   * - flip_random 43, 44, flip_reset 45, flip_bias_error 46,
+       flip_park_reserved 47
+     - pass
+   * - tenant_hold 36, 37
+     - pass
+   * - wbb_claim_hit 48, host_mshr_limit 49, way_mask_zero 50,
+       host_answer_unexpected 51
      - pass
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
