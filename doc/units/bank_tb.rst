@@ -43,8 +43,9 @@ like any other input.
 
 Knobs let a test hold fill answers or write-back answers at the lane, refuse
 write-backs at the lane input, hold one line's GoAck, stall the snoop or grant
-channel, or make the host give a line up the moment a snoop for it arrives,
-so that its DirtyEvict or CleanEvict crosses the snoop.
+channel, make the host give a line up the moment a snoop for it arrives,
+so that its DirtyEvict or CleanEvict crosses the snoop, or make the host
+answer a snoop of a line it holds shared with dirty data.
 
 When a reset starts, the testbench drops every device request, host request,
 snoop, GoAck and lane access in flight, and the host drops every line it
@@ -285,12 +286,33 @@ every event of one line.
        ``probe_done`` waits for the B. Invalidate way probes then drop a
        two-line range, and an empty range (low above high) acts on nothing
      - range flush and invalidate
+   * - ``wbb_claim_hit``
+     - while the lane refuses writes, a line flush, a way flush, a host
+       RdShared of a line of unknown bias and a DirtyEvict each meet an
+       unsent buffer entry of their own line. Each line reaches memory once,
+       with its newest version
+     - write-back buffer, a newer write replaces unsent data
+   * - ``host_mshr_limit``
+     - a tenant with ``MSHR_MAX`` 2 and two fills held sends a RdShared and
+       a RdOwn. Neither gets a fill or a grant until a fill returns, then
+       both complete
+     - MSHR limits of host requests
+   * - ``way_mask_zero``
+     - a tenant with ``WAY_MASK`` 0 reads 16 lines of one set, then reads
+       them again without a miss
+     - ``WAY_MASK`` 0 acts as 0xFFFF
+   * - ``host_answer_unexpected``
+     - a host that holds a line shared answers a device write's BISnpInv
+       with dirty data (a partial and a full write). It must raise one
+       HOST_UNEXPECTED, and the data must not reach memory. A CleanEvict of
+       a line with no filter entry gets Cmp and no fault
+     - unexpected messages
 
 Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 35 lines of ``tests.txt``. All 35
+bank from the working tree and ran all 53 lines of ``tests.txt``. All 53
 passed.
 
 .. list-table::
@@ -315,6 +337,17 @@ passed.
    * - probe_inv 31, probe_way 32
      - pass
    * - wbb_query 33, wb_error_order 34, replay_reserve 35
+     - pass
+   * - flip_host_hit 36, flip_host_miss 37, flip_host_wbb 38, flip_park 39,
+       flip_probes 40, flip_park_full 41, flip_park_overflow 42
+     - pass
+   * - flip_random 43, 44, flip_reset 45, flip_bias_error 46,
+       flip_park_reserved 47
+     - pass
+   * - tenant_hold 36, 37
+     - pass
+   * - wbb_claim_hit 48, host_mshr_limit 49, way_mask_zero 50,
+       host_answer_unexpected 51
      - pass
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count

@@ -225,6 +225,5 @@ its reason.
     been cleared yet, which the specification does not settle. On seed 5 the
     frame allocator's own assertion `drop_for_waiting` fires (a quota drop
     for a tenant that is not waiting); its cause has not been traced.
-16. Three modules are past the 600 lines at which a module is split:
-    `akm_mig.sv` (888 lines), `akm_bank_decide.sv` (821) and
-    `akm_bank_pipe.sv` (773).
+16. One module is past the 600 lines at which a module is split,
+    `akm_mig.sv` (888 lines).
