@@ -153,8 +153,11 @@ module akm_frame_hand
   end
 
   // With demotion off no victim can come, so a waiting candidate is dropped
-  // at once rather than left to wait for good
-  assign drop_now = !active && rebuild_done && (cool == '0) && (quota_ask != '0) && !demote_enable;
+  // at once rather than left to wait for good. quota_ask is a cycle old, so
+  // the drop also needs the tenant still waiting now (TIER_CTRL clears both
+  // enables in one write, and quota_wait falls a cycle after DEMOTE_ENABLE).
+  assign drop_now = !active && rebuild_done && (cool == '0) && (quota_ask != '0) && !demote_enable
+      && quota_wait[ask_tenant];
   assign start_quota = !active && !demote_valid && rebuild_done && (cool == '0)
       && (quota_ask != '0) && demote_enable;
   assign start_watermark = !active && !demote_valid && rebuild_done && (rest == '0)
