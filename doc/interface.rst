@@ -1103,6 +1103,16 @@ FRAME_QUOTA, and either holds fewer than FRAME_MIN or a free frame remains
 beyond the unused minimums of all tenants. Software keeps the sum of the
 minimums at or below the number of usable frames.
 
+A frame counts against its tenant's FRAME_QUOTA, and towards its FRAME_MIN,
+from the take that allocates it until it is back on the free list, which is
+when the write that marks its entry free has its ``B``. A frame whose
+promotion aborted and a demoted frame therefore still count while the engine
+waits for the accesses routed to them, and while their entries are rewritten.
+If that write fails, the frame is out of use until the next rebuild and
+counts for no tenant. For example, a tenant with FRAME_QUOTA 2 that holds one
+frame and has a second whose promotion aborted is given no frame until the
+second frame's entry write is answered.
+
 The accessed bitmap holds one bit per frame number, bit ``f % 8`` of byte
 ``f / 8`` of the region. Every lane access to an HBM frame sets the frame's
 bit. Bits are gathered on chip and written back as whole 64-byte lines, so a

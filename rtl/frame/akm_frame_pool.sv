@@ -73,9 +73,11 @@ module akm_frame_pool
   logic [PAGE_W-1:0] take_page_q;
   akm_frame_entry_t take_entry;
 
+  logic free_accept;
   logic free_busy;
   logic free_sent;
   logic [FRAME_W-1:0] free_frame_q;
+  logic [TENANT_W-1:0] free_tenant_q;
   logic free_to_list;
   logic free_behind_frontier;
   logic free_to_list_q;
@@ -187,10 +189,13 @@ module akm_frame_pool
   assign take_entry.tenant = take_tenant_q;
   assign take_entry.page = take_page_q;
 
-  // Free
+  // Free. The frame counts for its tenant until the entry write is answered,
+  // so a tenant never holds more frames than its quota while the old entry
+  // is still valid in memory.
   assign free_ready = rebuild_done && !free_busy;
-  assign release_valid = free_valid && free_ready;
-  assign release_tenant = free_tenant;
+  assign free_accept = free_valid && free_ready;
+  assign release_valid = free_answer;
+  assign release_tenant = free_tenant_q;
   assign free_to_list = (FRONTIER_W'(free_frame_q[FRAME_W-1:ENTRY_IDX_W]) < frontier_line);
 
   // The list-or-frontier choice is made when the write is accepted, so it
@@ -202,7 +207,7 @@ module akm_frame_pool
     if (!rst_n) begin
       free_busy <= 1'b0;
       free_sent <= 1'b0;
-    end else if (release_valid) begin
+    end else if (free_accept) begin
       free_busy <= 1'b1;
       free_sent <= 1'b0;
     end else if (free_answer) begin
@@ -213,8 +218,9 @@ module akm_frame_pool
   end
 
   always_ff @(posedge clk) begin
-    if (release_valid) begin
-      free_frame_q <= free_frame;
+    if (free_accept) begin
+      free_frame_q  <= free_frame;
+      free_tenant_q <= free_tenant;
     end
     if (req_valid && req_ready && (req.ctx == POOL_FREE)) begin
       free_to_list_q <= free_to_list;

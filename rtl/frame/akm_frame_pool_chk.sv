@@ -13,7 +13,7 @@ module akm_frame_pool_chk
     input logic               take_err,
     input logic [FRAME_W-1:0] take_frame,
     input logic               take_busy,
-    input logic               release_valid,
+    input logic               free_accept,
     input logic [FRAME_W-1:0] free_frame
 );
 
@@ -50,7 +50,7 @@ module akm_frame_pool_chk
       end else if (take_done) begin
         held_map[int'(take_frame)] = 1'b1;
       end
-      if (release_valid) begin
+      if (free_accept) begin
         held_map.delete(int'(free_frame));
       end
     end
@@ -87,6 +87,6 @@ bind akm_frame_pool akm_frame_pool_chk u_akm_frame_pool_chk (
     .take_err(take_err),
     .take_frame(take_frame),
     .take_busy(take_busy),
-    .release_valid(release_valid),
+    .free_accept(free_accept),
     .free_frame(free_frame)
 );
