@@ -92,30 +92,45 @@ A take pops the FIFO in its take cycle and writes the frame's entry
 Accessed bitmap
 ---------------
 
-The bitmap cache holds eight 64-byte lines in flops (512 frames each). A lane
-report that hits a line sets its bit in the same cycle. A report that misses
-waits in a four-entry queue of its lane. One queued report per cycle is
-placed: in a line that has arrived meanwhile, or in a new line. A new line is
-read from memory, reports gather in it while the read is out, and the two are
-merged when the data returns. The line is written back whole, with every byte
-strobe set, once it has gained no new bit for 255 cycles or when its entry is
-wanted for another line. A line that gained nothing new since its last write
-is not written again, so a stream costs one write per line. In the ``bitmap``
-test a stream of 65,536 reports over 1,024 frames gave 3 writes to its 3
-lines (``make test SUITE=dv/unit/frame TESTS=bitmap``).
+The bitmap cache holds eight 64-byte lines in flops (512 frames each). Every
+lane report goes into a 512-deep queue of its own lane, kept in a RAM. A
+report of the frame that the lane queued last is not queued again while that
+report still waits, because the queued one is placed after both accesses.
+A lane working through a page therefore costs one queue entry per frame.
+
+Each cycle one queue head, picked round robin, is placed together with every
+other queue head of the same bitmap line, so four lanes streaming through one
+line place four reports a cycle. A head is placed in its line if the line is
+on chip, and otherwise in a new entry. A new line is read from memory,
+reports gather in it while the read is out, and the two are merged when the
+data returns. The line is written back whole, with every byte strobe set,
+once it has gained no new bit for 255 cycles or when its entry is wanted for
+another line. A line that gained nothing new since its last write is not
+written again, so a stream costs one write per line. In the ``bitmap`` test
+a stream of 65,536 reports over 1,024 frames gave 3 writes to its 3 lines
+(``make test SUITE=dv/unit/frame TESTS=bitmap``).
 
 We chose the read-modify-write form because bits in memory may be set from
 before a reset, and a whole-line write of only the bits seen on chip would
 clear them.
 
 The hand reads and clears bits in this cache too. It pins the line it is
-working on, so that line is never evicted under it, and a lane report to a bit
-the hand is clearing in the same cycle wins.
+working on, so that line is never evicted under it. A lane report of the
+pinned line skips the queue and sets its bit in the next cycle, and a report
+that sets a bit the hand is clearing in the same cycle wins. Before the hand
+reads the line, every report that was queued before the line came on chip
+has been placed. We count these down per lane from the queue's occupancy in
+the cycle the line arrives, so the hand waits for nothing queued later.
 
-A report that finds its lane's queue full is dropped. Under a stream the
-queues never fill, but scattered reports at full rate from all four lanes
-outrun the one line a cycle that can be placed and the two memory accesses
-each new line costs (see the known limits).
+Reports are queued rather than dropped because ``akm_accessed_if`` has no
+ready, and a lane's memory path must not wait for the bitmap. Scattered
+reports cost a fill and a write per line, far more than the lanes' rate, so
+the queues soak up a burst and drain at the rate the cache can turn its
+entries over. In ``bitmap_burst`` 2,000 reports to random frames over the
+whole range arrive at four a cycle, and every bit reaches memory (the test
+prints how long after the last report, and allows at most 40,000 cycles).
+A queue that is full when a report arrives still loses it, and the checker
+flags that (see the known limits).
 
 CLOCK hand
 ----------

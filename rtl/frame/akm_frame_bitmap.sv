@@ -1,9 +1,12 @@
 // Write-combining cache of accessed-bitmap lines.
-// Lane reports set bits in one of eight on-chip lines. A line is allocated on
-// its first report, filled from memory while further bits gather, and written
-// back whole after it has gained no new bit for QUIET_CYCLES or when its
-// entry is wanted for another line. The CLOCK hand reads and clears bits of
-// the line it pins here, so it always sees every bit that was set.
+// Every lane report goes through its lane's deep queue, and each cycle the
+// head of one queue is placed in one of eight on-chip lines together with
+// the heads of the other queues that fall in the same line. A line is
+// allocated on its first report, filled from memory while further bits
+// gather, and written back whole after it has gained no new bit for
+// QUIET_CYCLES or when its entry is wanted for another line. The CLOCK hand
+// reads and clears bits of the line it pins here, once every report queued
+// before the line was pinned has been placed.
 module akm_frame_bitmap
   import akm_pkg::*;
   import akm_frame_pkg::*;
@@ -49,6 +52,7 @@ module akm_frame_bitmap
   akm_bitmap_state_e [BITMAP_ENTRIES-1:0] state;
   logic [BITMAP_ENTRIES-1:0][BITMAP_LINE_W-1:0] tag;
   logic [BITMAP_ENTRIES-1:0][BITS_PER_LINE-1:0] bits;
+  logic [BITMAP_ENTRIES-1:0] entry_valid;
   logic [BITMAP_ENTRIES-1:0] dirty;
   logic [BITMAP_ENTRIES-1:0] need_fill;
   logic [BITMAP_ENTRIES-1:0] need_write;
@@ -56,31 +60,35 @@ module akm_frame_bitmap
 
   logic [NUM_BANKS-1:0] report_valid;
   logic [NUM_BANKS-1:0][FRAME_W-1:0] report_frame;
-  logic [NUM_BANKS-1:0][BITMAP_ENTRIES-1:0] report_hit;
-  logic [NUM_BANKS-1:0] report_miss;
+  logic [NUM_BANKS-1:0][FRAME_W-1:0] tail_frame;
+  logic [NUM_BANKS-1:0] report_repeat;
+  logic [NUM_BANKS-1:0] report_direct;
+  logic [NUM_BANKS-1:0] report_push;
+  logic [BITS_PER_LINE-1:0] direct_bits;
 
-  // A full miss queue drops the report, so its room is not looked at
-  // verilator lint_off UNUSEDSIGNAL
-  logic [NUM_BANKS-1:0] miss_room;
-  logic [NUM_BANKS-1:0][$clog2(BITMAP_MISS_DEPTH + 1)-1:0] miss_count;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [NUM_BANKS-1:0] miss_valid;
-  logic [NUM_BANKS-1:0][FRAME_W-1:0] miss_frame;
-  logic [NUM_BANKS-1:0] miss_pop;
+  logic [NUM_BANKS-1:0] queue_room;
+  logic [NUM_BANKS-1:0][REPORT_COUNT_W-1:0] queue_count;
+  logic [NUM_BANKS-1:0] head_valid;
+  logic [NUM_BANKS-1:0][FRAME_W-1:0] head_frame;
+  logic [NUM_BANKS-1:0] head_pop;
+  logic [NUM_BANKS-1:0] head_same;
+  logic [NUM_BANKS-1:0][REPORT_COUNT_W-1:0] owed;
+  logic owed_clear;
 
   logic [BITMAP_ENTRIES-1:0] hand_match;
   logic hand_present;
   logic [BITMAP_ENTRY_W-1:0] hand_entry;
 
+  // The winner's index is enough, every head of its line goes with it
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_BANKS-1:0] alloc_grant;
+  // verilator lint_on UNUSEDSIGNAL
   logic [BANK_W-1:0] alloc_source;
   logic alloc_any;
-  logic [FRAME_W-1:0] alloc_frame;
   logic alloc_is_hand;
   logic [BITMAP_LINE_W-1:0] alloc_line;
   logic [BITMAP_ENTRIES-1:0] alloc_hit;
   logic [BITMAP_ENTRIES-1:0] entry_pinned;
-  logic [BITMAP_ENTRIES-1:0] entry_touched;
   logic [BITMAP_ENTRIES-1:0] victim_ok;
   logic victim_found;
   logic [BITMAP_ENTRY_W-1:0] victim;
@@ -90,6 +98,7 @@ module akm_frame_bitmap
   logic alloc_done;
   logic alloc_set;
   logic alloc_new;
+  logic [BITS_PER_LINE-1:0] place_bits;
 
   logic [BITMAP_ENTRIES-1:0][BITS_PER_LINE-1:0] set_bits;
   logic [BITMAP_ENTRIES-1:0][BITS_PER_LINE-1:0] clear_bits;
@@ -122,32 +131,49 @@ module akm_frame_bitmap
     report_frame <= lane_frame;
   end
 
+  // A report of the hand's line sets its bit at once, so the hand never
+  // waits for reports that came after it pinned the line. A report of the
+  // frame a lane queued last, while that report still waits, adds nothing,
+  // because the queued one is placed after both accesses.
   always_comb begin
+    direct_bits = '0;
     for (int lane = 0; lane < NUM_BANKS; lane++) begin
-      for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
-        report_hit[lane][entry] = report_valid[lane] && (state[entry] != LINE_INVALID)
-            && (tag[entry] == report_frame[lane][FRAME_W-1:BIT_IDX_W]);
+      report_direct[lane] = report_valid[lane] && hand_want && hand_present
+          && (report_frame[lane][FRAME_W-1:BIT_IDX_W] == hand_line);
+      report_repeat[lane] = (queue_count[lane] != '0) && (report_frame[lane] == tail_frame[lane]);
+      report_push[lane] = report_valid[lane] && !report_direct[lane] && !report_repeat[lane];
+      if (report_direct[lane]) begin
+        direct_bits = direct_bits | bit_of(report_frame[lane][BIT_IDX_W-1:0]);
       end
-      report_miss[lane] = report_valid[lane] && (report_hit[lane] == '0);
     end
   end
 
-  // Reports that miss wait here for a line; a full queue drops the report
-  for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_miss
-    akm_fifo #(
-        .WIDTH(FRAME_W),
-        .DEPTH(BITMAP_MISS_DEPTH)
-    ) u_miss (
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_BANKS; lane++) begin
+      if (report_push[lane]) begin
+        tail_frame[lane] <= report_frame[lane];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_queue
+    akm_frame_report_fifo u_queue (
         .clk(clk),
         .rst_n(rst_n),
-        .push_valid(report_miss[lane]),
-        .push_ready(miss_room[lane]),
-        .push_data(report_frame[lane]),
-        .pop_valid(miss_valid[lane]),
-        .pop_ready(miss_pop[lane]),
-        .pop_data(miss_frame[lane]),
-        .count(miss_count[lane])
+        .push_valid(report_push[lane]),
+        .push_ready(queue_room[lane]),
+        .push_frame(report_frame[lane]),
+        .pop_valid(head_valid[lane]),
+        .pop_ready(head_pop[lane]),
+        .pop_frame(head_frame[lane]),
+        .count(queue_count[lane])
     );
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
+      entry_valid[entry] = (state[entry] != LINE_INVALID);
+    end
   end
 
   // Hand line
@@ -163,7 +189,26 @@ module akm_frame_bitmap
     end
   end
 
-  assign hand_ready = hand_want && hand_present && (state[hand_entry] == LINE_VALID);
+  // Reports queued before the hand's line was on chip are placed before the
+  // hand reads it. Until then owed follows the queue counts, and afterwards
+  // it counts down the pops.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        if (!(hand_want && hand_present)) begin
+          owed[lane] <= queue_count[lane] + REPORT_COUNT_W'(report_push[lane] && queue_room[lane])
+              - REPORT_COUNT_W'(head_pop[lane]);
+        end else if (head_pop[lane] && (owed[lane] != '0)) begin
+          owed[lane] <= owed[lane] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign owed_clear = (owed == '0);
+  assign hand_ready = hand_want && hand_present && (state[hand_entry] == LINE_VALID) && owed_clear;
   assign hand_bits = bits[hand_entry][ENTRIES_PER_TABLE_LINE*hand_chunk+:ENTRIES_PER_TABLE_LINE];
   assign entry_pinned = hand_want ? hand_match : '0;
 
@@ -175,26 +220,32 @@ module akm_frame_bitmap
   ) u_alloc_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(alloc_is_hand ? '0 : miss_valid),
+      .req(alloc_is_hand ? '0 : head_valid),
       .advance(alloc_done),
       .grant(alloc_grant),
       .grant_idx(alloc_source),
       .grant_valid(alloc_any)
   );
 
-  assign alloc_frame = alloc_is_hand ? {hand_line, BIT_IDX_W'(0)} : miss_frame[alloc_source];
-  assign alloc_line  = alloc_frame[FRAME_W-1:BIT_IDX_W];
+  assign alloc_line = alloc_is_hand ? hand_line : head_frame[alloc_source][FRAME_W-1:BIT_IDX_W];
+
+  // Heads of the same line go with the winner
+  always_comb begin
+    place_bits = '0;
+    for (int lane = 0; lane < NUM_BANKS; lane++) begin
+      head_same[lane] = head_valid[lane] && (head_frame[lane][FRAME_W-1:BIT_IDX_W] == alloc_line);
+      if (head_same[lane]) begin
+        place_bits = place_bits | bit_of(head_frame[lane][BIT_IDX_W-1:0]);
+      end
+    end
+  end
 
   always_comb begin
     for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
       alloc_hit[entry] = (state[entry] != LINE_INVALID) && (tag[entry] == alloc_line);
-      entry_touched[entry] = 1'b0;
-      for (int lane = 0; lane < NUM_BANKS; lane++) begin
-        entry_touched[entry] = entry_touched[entry] || report_hit[lane][entry];
-      end
       victim_ok[entry] = (state[entry] == LINE_INVALID)
           || ((state[entry] == LINE_VALID) && !dirty[entry] && !need_write[entry]
-              && !entry_pinned[entry] && !entry_touched[entry]);
+              && !entry_pinned[entry]);
       flush_ok[entry] = (state[entry] == LINE_VALID) && dirty[entry] && !need_write[entry]
           && !entry_pinned[entry];
     end
@@ -227,19 +278,14 @@ module akm_frame_bitmap
   assign alloc_new  = (alloc_is_hand || alloc_any) && (alloc_hit == '0) && victim_found;
   assign alloc_done = alloc_set || (alloc_new && !alloc_is_hand);
 
-  assign miss_pop   = alloc_done ? alloc_grant : '0;
+  assign head_pop   = (alloc_done && !alloc_is_hand) ? head_same : '0;
 
   // Bit updates: sets win over a clear in the same cycle
   always_comb begin
     for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
-      set_bits[entry] = '0;
-      for (int lane = 0; lane < NUM_BANKS; lane++) begin
-        if (report_hit[lane][entry]) begin
-          set_bits[entry] = set_bits[entry] | bit_of(report_frame[lane][BIT_IDX_W-1:0]);
-        end
-      end
-      if (alloc_set && alloc_hit[entry]) begin
-        set_bits[entry] = set_bits[entry] | bit_of(alloc_frame[BIT_IDX_W-1:0]);
+      set_bits[entry] = (alloc_set && alloc_hit[entry]) ? place_bits : '0;
+      if (hand_want && hand_present && (hand_entry == BITMAP_ENTRY_W'(entry))) begin
+        set_bits[entry] = set_bits[entry] | direct_bits;
       end
       clear_bits[entry] = '0;
       if (hand_clear && hand_ready && (hand_entry == BITMAP_ENTRY_W'(entry))) begin
@@ -351,7 +397,7 @@ module akm_frame_bitmap
     for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
       if (alloc_new && (victim == BITMAP_ENTRY_W'(entry))) begin
         tag[entry]  <= alloc_line;
-        bits[entry] <= alloc_is_hand ? '0 : bit_of(alloc_frame[BIT_IDX_W-1:0]);
+        bits[entry] <= alloc_is_hand ? '0 : place_bits;
       end else if (answer_fill && (answer_entry == BITMAP_ENTRY_W'(entry)) && !answer_err) begin
         bits[entry] <= bits[entry] | answer_data | set_bits[entry];
       end else begin

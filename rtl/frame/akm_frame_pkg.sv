@@ -42,7 +42,9 @@ package akm_frame_pkg;
   // Bitmap write-combining cache
   localparam int unsigned BITMAP_ENTRIES = 8;
   localparam int unsigned BITMAP_ENTRY_W = 3;
-  localparam int unsigned BITMAP_MISS_DEPTH = 4;
+  localparam int unsigned REPORT_DEPTH = 512;
+  localparam int unsigned REPORT_ADDR_W = 9;
+  localparam int unsigned REPORT_COUNT_W = 10;
   localparam int unsigned QUIET_CYCLES = 255;
   localparam int unsigned QUIET_W = 8;
 

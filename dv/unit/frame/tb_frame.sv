@@ -8,6 +8,7 @@ module tb_frame;
   localparam bit [21:0] BITMAP_BASE = 22'd69632;
   localparam bit [21:0] FIRST = 22'd69765;
   localparam int TAKE_WAIT = 3000;
+  localparam int SCATTER_LIMIT = 40000;
 
   logic clk;
   logic rst_n;
@@ -608,6 +609,7 @@ module tb_frame;
 
   task automatic scatter(ref bit expected[int], input int gap);
     int missing;
+    int waited;
     for (int index = 0; index < 2000; index++) begin
       int frame;
       frame = $urandom_range(4194303);
@@ -616,11 +618,19 @@ module tb_frame;
       repeat (gap) lane_queue[index%NUM_BANKS].push_back(-1);
     end
     while (lane_queue[0].size() != 0) @(negedge clk);
-    repeat (800) @(negedge clk);
-    missing = 0;
-    foreach (expected[frame]) begin
-      if (!bitmap_bit(frame)) missing++;
-    end
+    // Scattered lines cost a fill and a write each, so the last bits land
+    // well after the last report; give them up to SCATTER_LIMIT cycles
+    waited = 0;
+    do begin
+      repeat (100) @(negedge clk);
+      waited += 100;
+      missing = 0;
+      foreach (expected[frame]) begin
+        if (!bitmap_bit(frame)) missing++;
+      end
+    end while (missing != 0 && waited < SCATTER_LIMIT);
+    $display("scattered reports (gap %0d): every bit in memory %0d cycles after the last report",
+             gap, waited);
     check(missing == 0, $sformatf(
           "%0d of %0d reported frames have no bit in memory", missing, expected.size()));
   endtask
