@@ -59,8 +59,11 @@ The sum of unused minimums goes through a four-stage adder tree of 24-bit
 adds, so ``avail`` is six cycles behind the counts. To keep every grant exact
 we hold ``avail`` low for seven cycles after any count or limit changes. A
 take is counted in its take cycle, and a failed take is uncounted when its
-``B`` comes back. A free is uncounted in the cycle it is accepted and becomes
-a free frame when its entry write has its ``B``.
+``B`` comes back. A freed frame stays counted for its tenant until its entry
+write has its ``B``. It then becomes a free frame, or, if the write failed, a
+frame counted neither free nor held. The old entry is valid in memory until
+that write lands, so a frame whose promotion aborted cannot let its tenant
+past its quota while the frame is on its way back.
 
 Free frames
 -----------
@@ -161,9 +164,23 @@ one, with a ``quota_drop[t]`` pulse. After a victim the tenant is not swept
 again until it frees a frame, its ``quota_wait`` falls or the demotion slot is
 free again. This holds from the cycle after the victim is taken, when the
 engine's ``quota_wait`` is still high, and no sweep of any kind starts while
-an offer waits to be taken. When ``DEMOTE_ENABLE`` is clear, a waiting tenant's candidate is
-dropped at once, because no victim can come. A watermark sweep that finds no
-victim in a revolution rests for 4,095 cycles.
+an offer waits to be taken.
+
+A quota sweep's offer that waits for the demotion slot is withdrawn in the
+cycle after its tenant's ``quota_wait`` falls or ``DEMOTE_ENABLE`` is
+cleared, so a frame is never demoted for a candidate that has stopped waiting
+(its quota was raised, promotion was disabled or a frame of its own came
+back). The hand has already moved past the victim, so a later sweep of the
+tenant finds it again only after a revolution. A watermark offer stays until
+it is taken.
+
+When ``DEMOTE_ENABLE`` is clear, a waiting tenant's candidate is dropped at
+once, because no victim can come. The drop needs the tenant's ``quota_wait``
+high in the cycle it is decided, not only in the cycle before. A write of
+TIER_CTRL clears both enables together, and the engine's ``quota_wait`` falls
+a cycle after ``DEMOTE_ENABLE``, so without this a tenant that had just
+stopped waiting would be dropped. A watermark sweep that finds no victim in a
+revolution rests for 4,095 cycles.
 
 Rebuild
 -------
@@ -256,7 +273,9 @@ Sizes
    * - prefetch FIFO
      - 8 frames
    * - bitmap cache
-     - 8 lines of 512 bits (4,096 bits of flops), 4 miss queues of 4
+     - 8 lines of 512 bits (4,096 bits of flops)
+   * - report queues
+     - 4 of 512 frames each, in RAM, with a two-entry head in flops
    * - hand window
      - 4 frame-table lines (valid, tenant and page of 16 entries each)
    * - rebuild window and check ring
@@ -276,6 +295,11 @@ The specification leaves these to the unit, or says them loosely:
   are written back before the hand reads them, and this gives the hand the
   same bits without the write and the read.
 * A quota sweep with ``DEMOTE_ENABLE`` clear drops the candidate at once.
+* A quota offer that has not been taken is withdrawn when its reason goes,
+  which ``akm_frame_if`` otherwise treats as a held valid.
+* Lane reports are queued, not pushed back, because the report interface has
+  no ready. The queues spend 45,056 bits of RAM to cover a burst of scattered
+  reports.
 * A failed remap read in the rebuild keeps the frame, and failed frontier and
   rebuild table reads are retried without limit. A line that always fails
   therefore stops the rebuild or the frontier, logging a fault for every try.
@@ -323,8 +347,8 @@ never be high for one it refuses.
        already in memory survive, and every bit is exact afterwards. Then
        2,000 scattered reports, spaced out, all reach memory.
    * - ``bitmap_burst``
-     - The same scattered reports at full rate on four lanes. Fails (known
-       issue), see below.
+     - The same scattered reports at full rate on four lanes all reach
+       memory within 40,000 cycles of the last one (10,600 on seed 17).
    * - ``clock``
      - The first two victims of a watermark sweep match the reference hand,
        skipping a tenant at its minimum and one without tokens, and the bits
@@ -333,6 +357,13 @@ never be high for one it refuses.
      - A quota sweep demotes the first cold frame of its tenant and clears only
        that tenant's bits. A tenant at its minimum gets one ``quota_drop``
        after every table line was read, and no offer.
+   * - ``quota_disable``
+     - ``DEMOTE_ENABLE`` falls a cycle before the tenant's ``quota_wait``, at
+       eight points of a sweep, and no drop follows. A tenant still waiting
+       when demotion stops is dropped once.
+   * - ``quota_withdraw``
+     - A quota offer held up by a busy slot is withdrawn when its tenant's
+       quota is raised and when demotion is disabled, and is never taken.
    * - ``quota_victim_wait``
      - The quota victim is taken and held in a busy demotion slot while the
        candidate keeps waiting. No second offer or drop comes in 3,000
@@ -371,20 +402,15 @@ never be high for one it refuses.
 Known limits
 ------------
 
-* Lane reports are dropped when a lane's miss queue is full, so scattered
-  HBM traffic at full rate loses accessed bits (``bitmap_burst``, 1,890 of 3,036
-  reported frames). The specification wants every access to set its bit.
+* A lane report that finds its queue full is still lost, and
+  ``akm_accessed_if`` has no ready to hold the lane back. A queue fills only
+  when scattered HBM traffic reaches new bitmap lines faster than the cache
+  can fill and write them for long enough to queue 512 reports on one lane.
+  No test does this, and the bound checker flags it (``report_kept``).
 * A free whose entry write fails ahead of the frontier leaves the entry as
   memory has it. If memory took part of the write, the frontier may find the
   frame free again, and the free count then stays one low until the next
   rebuild. The same holds for a failed orphan clear.
-* An offer stays valid after its sweep stops, because the handshake must
-  hold its payload until it is taken. If a quota sweep's tenant stops waiting
-  (its quota is raised, promotion is disabled or a frame of its own comes
-  back) while the offer waits for the demotion slot, the frame is still
-  demoted. No test covers this case.
-* The top does not instantiate the allocator yet, so ``make lint`` and
-  ``make elab`` from ``akm_top`` do not reach it.
 * The unit has not been synthesized or timed. The adds of the unused-minimum
   tree grow to 27 bits, a little over the 24-bit guide, and the hand's
   evaluation (bitmap line select, 16-bit slice, tenant flags, first victim)

@@ -74,6 +74,9 @@ module akm_frame_bitmap
   logic [NUM_BANKS-1:0] head_same;
   logic [NUM_BANKS-1:0][REPORT_COUNT_W-1:0] owed;
   logic owed_clear;
+  logic tracking;
+  logic tracked_valid;
+  logic [BITMAP_LINE_W-1:0] tracked_line;
 
   logic [BITMAP_ENTRIES-1:0] hand_match;
   logic hand_present;
@@ -150,7 +153,7 @@ module akm_frame_bitmap
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NUM_BANKS; lane++) begin
-      if (report_push[lane]) begin
+      if (report_push[lane] && queue_room[lane]) begin
         tail_frame[lane] <= report_frame[lane];
       end
     end
@@ -189,15 +192,19 @@ module akm_frame_bitmap
     end
   end
 
-  // Reports queued before the hand's line was on chip are placed before the
-  // hand reads it. Until then owed follows the queue counts, and afterwards
-  // it counts down the pops.
+  // Reports queued before the hand's line was pinned are placed before the
+  // hand reads it. While no line is pinned, or the pinned line changes,
+  // owed follows the queue counts, and after that it counts down the pops.
+  assign tracking = hand_want && hand_present && tracked_valid && (tracked_line == hand_line);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed <= '0;
+      tracked_valid <= 1'b0;
     end else begin
+      tracked_valid <= hand_want && hand_present;
       for (int lane = 0; lane < NUM_BANKS; lane++) begin
-        if (!(hand_want && hand_present)) begin
+        if (!tracking) begin
           owed[lane] <= queue_count[lane] + REPORT_COUNT_W'(report_push[lane] && queue_room[lane])
               - REPORT_COUNT_W'(head_pop[lane]);
         end else if (head_pop[lane] && (owed[lane] != '0)) begin
@@ -207,7 +214,11 @@ module akm_frame_bitmap
     end
   end
 
-  assign owed_clear = (owed == '0);
+  always_ff @(posedge clk) begin
+    tracked_line <= hand_line;
+  end
+
+  assign owed_clear = tracking && (owed == '0);
   assign hand_ready = hand_want && hand_present && (state[hand_entry] == LINE_VALID) && owed_clear;
   assign hand_bits = bits[hand_entry][ENTRIES_PER_TABLE_LINE*hand_chunk+:ENTRIES_PER_TABLE_LINE];
   assign entry_pinned = hand_want ? hand_match : '0;

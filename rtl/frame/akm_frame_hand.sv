@@ -120,6 +120,8 @@ module akm_frame_hand
   logic drop_now;
   logic stop;
   logic offer_taken;
+  logic offer_quota;
+  logic withdraw;
   logic hand_error;
   logic restart;
 
@@ -213,6 +215,10 @@ module akm_frame_hand
   assign stop = active && (quota_mode ? (!quota_wait[quota_tenant] || !demote_enable) : !low_free);
   assign offer_taken = demote_valid && demote_ready;
 
+  // A quota offer that waits for the demotion slot goes when its reason goes
+  assign withdraw = demote_valid && !demote_ready && offer_quota
+      && (!quota_wait[demote_tenant] || !demote_enable);
+
   // Sweep control
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -225,6 +231,7 @@ module akm_frame_hand
       cool <= '0;
       quota_drop <= '0;
       demote_valid <= 1'b0;
+      offer_quota <= 1'b0;
     end else begin
       quota_drop <= '0;
       if (cool != '0) begin
@@ -246,10 +253,11 @@ module akm_frame_hand
         active <= 1'b0;
       end
 
-      if (offer_taken) begin
+      if (offer_taken || withdraw) begin
         demote_valid <= 1'b0;
       end else if (take_victim) begin
         demote_valid  <= 1'b1;
+        offer_quota   <= quota_mode;
         demote_frame  <= {head_line, victim};
         demote_page   <= slot_page[head_slot][victim];
         demote_tenant <= slot_tenant[head_slot][victim];

@@ -10,6 +10,8 @@ module akm_frame_hand_chk
     input logic [       PAGE_W-1:0]                    demote_page,
     input logic [     TENANT_W-1:0]                    demote_tenant,
     input logic [  NUM_TENANTS-1:0]                    quota_wait,
+    input logic                                        demote_enable,
+    input logic                                        offer_quota,
     input logic [  NUM_TENANTS-1:0]                    quota_drop,
     input logic                                        active,
     input logic                                        quota_mode,
@@ -23,15 +25,32 @@ module akm_frame_hand_chk
     input logic [FRAME_COUNT_W-1:0]                    frame_count
 );
 
-  akm_handshake_chk #(
-      .WIDTH(FRAME_W + PAGE_W + TENANT_W)
-  ) u_demote_chk (
-      .clk(clk),
-      .rst_n(rst_n),
-      .valid(demote_valid),
-      .ready(demote_ready),
-      .payload({demote_frame, demote_page, demote_tenant})
-  );
+  // The offer is held until taken, except that a quota offer is withdrawn
+  // once its tenant stops waiting or demotion is disabled
+  logic reason_gone;
+
+  assign reason_gone = offer_quota && (!quota_wait[demote_tenant] || !demote_enable);
+
+  demote_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(demote_valid))
+  else $error("%m: demote_valid is X");
+
+  demote_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      demote_valid && !demote_ready && !reason_gone |=> demote_valid)
+  else $error("%m: demotion offer dropped before it was taken");
+
+  demote_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      demote_valid && !demote_ready && reason_gone |=> !demote_valid)
+  else $error("%m: quota offer of tenant %0d kept after its reason went", $past(demote_tenant));
+
+  demote_payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      demote_valid && !demote_ready |=> !demote_valid || $stable(
+      {demote_frame, demote_page, demote_tenant}
+  ))
+  else $error("%m: demotion offer changed while it waited");
 
   // Victims are usable frames of tenants above their minimum
   victim_in_range :
@@ -94,6 +113,8 @@ bind akm_frame_hand akm_frame_hand_chk u_akm_frame_hand_chk (
     .demote_page(demote_page),
     .demote_tenant(demote_tenant),
     .quota_wait(quota_wait),
+    .demote_enable(demote_enable),
+    .offer_quota(offer_quota),
     .quota_drop(quota_drop),
     .active(active),
     .quota_mode(quota_mode),

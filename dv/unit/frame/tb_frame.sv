@@ -795,6 +795,110 @@ module tb_frame;
     check_memory();
   endtask
 
+  // TIER_CTRL clears both enables in one write, and the engine's quota_wait
+  // falls a cycle after DEMOTE_ENABLE. No drop may follow for the tenant.
+  task automatic test_quota_disable();
+    int waited;
+    // A long revolution, so that no sweep ends on its own in a round
+    configure(2000);
+    place_frames(150, 3, 0);
+    mig.tokens_ok  = 16'hFFFF;
+    mig.quota_wait = '0;
+    reset_and_rebuild(3);
+    for (int tenant = 0; tenant < 3; tenant++) set_limits(tenant, held[tenant], held[tenant]);
+    cfg.cfg.demote_enable = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      mig.quota_wait[2] = 1'b1;
+      repeat (20 + 37 * round) @(negedge clk);
+      cfg.cfg.demote_enable = 1'b0;
+      @(negedge clk);
+      mig.quota_wait[2] = 1'b0;
+      repeat (100) @(negedge clk);
+      check(drops[2] == 0, $sformatf(
+            "round %0d: %0d drops for a tenant no longer waiting", round, drops[2]));
+      cfg.cfg.demote_enable = 1'b1;
+      repeat (10) @(negedge clk);
+    end
+    // A tenant still waiting when demotion is disabled is dropped once, and
+    // the engine then stops reporting it waiting
+    mig.quota_wait[2] = 1'b1;
+    repeat (30) @(negedge clk);
+    cfg.cfg.demote_enable = 1'b0;
+    waited = 0;
+    while (drops[2] == 0 && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    mig.quota_wait[2] = 1'b0;
+    repeat (100) @(negedge clk);
+    check(drops[2] == 1 && offers.size() == 0, $sformatf(
+          "%0d drops and %0d offers for a tenant waiting when demotion stopped",
+          drops[2],
+          offers.size()
+          ));
+  endtask
+
+  // A quota offer held up by a busy demotion slot is withdrawn once its
+  // tenant stops waiting, and is never taken after that
+  task automatic test_quota_withdraw();
+    bit cleared[int];
+    int victim;
+    int second;
+    int waited;
+    configure(200);
+    place_frames(150, 3, 0);
+    mig.tokens_ok  = 16'hFFFF;
+    mig.quota_wait = '0;
+    reset_and_rebuild(3);
+    set_limits(0, held[0] + 10, 0);
+    set_limits(1, held[1], 0);
+    set_limits(2, held[2] + 10, 0);
+    cfg.cfg.demote_enable = 1'b1;
+    victim = expected_victim(int'(FIRST), 1, cleared);
+    mig.quota_wait[1] = 1'b1;
+    wait_offer(1);
+    check(int'(mig.demote_frame) == victim && mig.demote_tenant == 4'd1, $sformatf(
+          "quota victim %0d tenant %0d, expected %0d", mig.demote_frame, mig.demote_tenant, victim
+          ));
+
+    // The quota is raised, so the candidate gets a frame and stops waiting
+    repeat (50) @(negedge clk);
+    set_limits(1, held[1] + 1, 0);
+    mig.quota_wait[1] = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!mig.demote_valid, "quota offer still valid after its tenant stopped waiting");
+    mig.demote_ready = 1'b1;
+    repeat (500) @(negedge clk);
+    mig.demote_ready = 1'b0;
+    check(offers.size() == 0 && drops[1] == 0, $sformatf(
+          "%0d offers taken and %0d drops after the tenant stopped waiting", offers.size(), drops[1]
+          ));
+
+    // Back at quota and waiting, then demotion is disabled while the offer waits
+    set_limits(1, held[1], 0);
+    mig.quota_wait[1] = 1'b1;
+    // The hand went on past the withdrawn victim
+    second = expected_victim(victim + 1, 1, cleared);
+    wait_offer(1);
+    check(int'(mig.demote_frame) == second, $sformatf(
+          "second quota victim %0d, expected %0d", mig.demote_frame, second));
+    cfg.cfg.demote_enable = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!mig.demote_valid, "quota offer still valid after demotion was disabled");
+    waited = 0;
+    while (drops[1] == 0 && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    mig.quota_wait[1] = 1'b0;
+    mig.demote_ready  = 1'b1;
+    repeat (200) @(negedge clk);
+    mig.demote_ready = 1'b0;
+    check(offers.size() == 0 && drops[1] == 1, $sformatf(
+          "%0d offers taken and %0d drops after demotion was disabled", offers.size(), drops[1]));
+    check_memory();
+  endtask
+
   task automatic test_rebuild();
     int frame;
     bit granted;
@@ -1188,6 +1292,8 @@ module tb_frame;
       "clock": test_clock();
       "quota_sweep": test_quota_sweep();
       "quota_victim_wait": test_quota_victim_wait();
+      "quota_disable": test_quota_disable();
+      "quota_withdraw": test_quota_withdraw();
       "rebuild": test_rebuild();
       "rebuild_free": test_rebuild_free();
       "region_change": test_region_change();
