@@ -1,7 +1,4 @@
 // Sizes, request format and table addressing of the frame allocator
-// verilator lint_off UNUSEDPARAM
-// The top does not instantiate the allocator yet, so a lint run from the top
-// sees these sizes unused
 package akm_frame_pkg;
   import akm_pkg::*;
 
@@ -102,4 +99,3 @@ package akm_frame_pkg;
   endfunction
 
 endpackage
-// verilator lint_on UNUSEDPARAM
