@@ -152,14 +152,12 @@ its reason.
    waiting miss on the same line are not counted, waits are not marked while
    the write-back buffer is full, and a tenant with MSHR_MAX 0 holds its own
    port queues for a bank after its first miss there.
-4. A quota-mode demotion offer that waits for the busy demotion slot stays
-   valid when its tenant stops waiting (quota raised, promotion disabled, or
-   a frame of its own returned), and that frame is still demoted. No test
-   covers it.
-5. The accessed-bit cache drops lane reports that find their lane's queue
-   full, so scattered HBM accesses at the full lane rate can leave bits unset
-   (`unit/frame/bitmap_burst`). A lost bit only makes a hot frame look cold to
-   the CLOCK hand.
+4. A lane's accessed-bit report that finds the lane's 512-entry queue full
+   is lost, because `akm_accessed_if` has no ready to hold the lane back. A
+   queue fills only under scattered HBM traffic that reaches new bitmap lines
+   faster than the cache can fill and write them, for long enough to queue
+   512 reports on one lane. No test does this, and the allocator's checker
+   flags it. A lost bit only makes a hot frame look cold to the CLOCK hand.
 6. A bank that writes one line back without pause can hold off that line's
    copy, because a copy read waits while the bank's write-back buffer holds a
    write of the line. The migration model proves only that completion can
@@ -209,12 +207,14 @@ its reason.
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
-15. `tier_all_random` seed 3 and seed 5 with `+FLIPS` fail
-    (`top/tier_all_random`). On seed 3 a tenant at its frame quota is given
-    a frame while the valid entry of a frame whose promotion aborted has not
-    been cleared yet, which the specification does not settle. On seed 5 the
-    frame allocator's own assertion `drop_for_waiting` fires (a quota drop
-    for a tenant that is not waiting); its cause has not been traced.
+15. `tier_all_random` seed 5 with `+FLIPS` fails (`top/tier_all_random`).
+    A device read, and then a host read, of a page that has lived in one HBM
+    frame since early in the run return old data, shortly after the test made
+    reads of that page's remap-table line fail for about 1,200 cycles, and a
+    flip later stays busy past the end of traffic. The frame allocator reads
+    neither the remap table nor page data while traffic runs, so the cause
+    most likely lies in the handling of a failed table walk. It has not been
+    traced.
 16. The specification does not say how a host WrLine ends when its fill or
     bias read fails (the design answers GO_ERR), nor whether a dirty
     write-back may be dropped with `WB_ERR` when its page's table walk fails
