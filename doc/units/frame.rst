@@ -316,7 +316,10 @@ queued or granted while it is held, queued or failed, that nothing is granted
 before the rebuild is done, that no two accesses to one line are in flight,
 that every handshake holds, that a victim's tenant was above its minimum,
 that a quota sweep's victim belongs to its tenant and that no quota sweep runs
-while its tenant's victim is on its way out, and that counts never wrap.
+while its tenant's victim is on its way out, that an offer is held until it
+is taken unless it is a quota offer whose reason went, that no lane report is
+lost to a full queue and no bitmap line is cached twice, and that counts never
+wrap.
 
 The testbench (``dv/unit/frame``) has a sparse HBM with random latency and
 order, backpressure, injected errors and its own check of one access per line
