@@ -414,10 +414,14 @@ Known limits
   memory has it. If memory took part of the write, the frontier may find the
   frame free again, and the free count then stays one low until the next
   rebuild. The same holds for a failed orphan clear.
-* The unit has not been synthesized or timed. The adds of the unused-minimum
-  tree grow to 27 bits, a little over the 24-bit guide, and the hand's
-  evaluation (bitmap line select, 16-bit slice, tenant flags, first victim)
-  is the longest path we expect.
+* The adds of the unused-minimum tree grow to 27 bits, a little over the
+  24-bit guide. At the reduced size (``make pnr PNR_TARGET=synth
+  PNR_UNITS=akm_frame_pnr``) the unit gives 141,912 cells, 15,462 flops and
+  32 RAM macros and misses setup by 572.35 ps at the slow corner before
+  placement. The failing path starts at the ``FRAME_FIRST`` input, runs
+  through the hand's line evaluation (range check, first victim, clear mask)
+  and ends in the bitmap cache's quiet counters, so the clear wants a
+  register stage of its own.
 * A take costs the round trip of its entry write, about 100 cycles with
   100-cycle memory, which the promotion budget of the microarchitecture does
   not list separately.

@@ -183,7 +183,11 @@ its reason.
     708.66 ps (quota grant and candidate accept in the update cycle),
     `akm_mig` by 341.25 ps (a lane lookup at the port reaching the copy issue
     in one cycle) and `akm_ctrl` by 123.36 ps (16 fault inputs ranked in one
-    cycle). `akm_frame` synthesis did not finish. `akm_mem_ports` is accepted
+    cycle). `akm_frame` now synthesizes (about 26 minutes of Yosys on a shared
+    machine) to 141,912 cells, 15,462 flops and 32 RAM macros, and misses setup
+    by 572.35 ps at the slow corner, on a path from the `FRAME_FIRST` input
+    through the CLOCK hand's line evaluation and clear mask into the bitmap
+    cache's quiet counters. `akm_mem_ports` is accepted
     by the flow but holds 787,738 cells, far too many to lay out, because its
     per-source write queues hold full 623-bit entries. No unit layout has
     finished, and the gate-level checks have not been run. The full-size
