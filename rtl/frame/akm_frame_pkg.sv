@@ -1,7 +1,4 @@
 // Sizes, request format and table addressing of the frame allocator
-// verilator lint_off UNUSEDPARAM
-// The top does not instantiate the allocator yet, so a lint run from the top
-// sees these sizes unused
 package akm_frame_pkg;
   import akm_pkg::*;
 
@@ -42,7 +39,9 @@ package akm_frame_pkg;
   // Bitmap write-combining cache
   localparam int unsigned BITMAP_ENTRIES = 8;
   localparam int unsigned BITMAP_ENTRY_W = 3;
-  localparam int unsigned BITMAP_MISS_DEPTH = 4;
+  localparam int unsigned REPORT_DEPTH = 512;
+  localparam int unsigned REPORT_ADDR_W = 9;
+  localparam int unsigned REPORT_COUNT_W = 10;
   localparam int unsigned QUIET_CYCLES = 255;
   localparam int unsigned QUIET_W = 8;
 
@@ -100,4 +99,3 @@ package akm_frame_pkg;
   endfunction
 
 endpackage
-// verilator lint_on UNUSEDPARAM

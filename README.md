@@ -159,14 +159,12 @@ its reason.
    waiting miss on the same line are not counted, waits are not marked while
    the write-back buffer is full, and a tenant with MSHR_MAX 0 holds its own
    port queues for a bank after its first miss there.
-4. A quota-mode demotion offer that waits for the busy demotion slot stays
-   valid when its tenant stops waiting (quota raised, promotion disabled, or
-   a frame of its own returned), and that frame is still demoted. No test
-   covers it.
-5. The accessed-bit cache drops lane reports that find their lane's queue
-   full, so scattered HBM accesses at the full lane rate can leave bits unset
-   (`unit/frame/bitmap_burst`). A lost bit only makes a hot frame look cold to
-   the CLOCK hand.
+4. A lane's accessed-bit report that finds the lane's 512-entry queue full
+   is lost, because `akm_accessed_if` has no ready to hold the lane back. A
+   queue fills only under scattered HBM traffic that reaches new bitmap lines
+   faster than the cache can fill and write them, for long enough to queue
+   512 reports on one lane. No test does this, and the allocator's checker
+   flags it. A lost bit only makes a hot frame look cold to the CLOCK hand.
 6. A bank that writes one line back without pause can hold off that line's
    copy, because a copy read waits while the bank's write-back buffer holds a
    write of the line. The migration model proves only that completion can
@@ -195,7 +193,11 @@ its reason.
     708.66 ps (quota grant and candidate accept in the update cycle),
     `akm_mig` by 341.25 ps (a lane lookup at the port reaching the copy issue
     in one cycle) and `akm_ctrl` by 123.36 ps (16 fault inputs ranked in one
-    cycle). `akm_frame` synthesis did not finish. `akm_mem_ports` is accepted
+    cycle). `akm_frame` now synthesizes (about 26 minutes of Yosys on a shared
+    machine) to 141,912 cells, 15,462 flops and 32 RAM macros, and misses setup
+    by 572.35 ps at the slow corner, on a path from the `FRAME_FIRST` input
+    through the CLOCK hand's line evaluation and clear mask into the bitmap
+    cache's quiet counters. `akm_mem_ports` is accepted
     by the flow but holds 787,738 cells, far too many to lay out, because its
     per-source write queues hold full 623-bit entries. No unit layout has
     finished, and the gate-level checks have not been run. The full-size
@@ -219,11 +221,13 @@ its reason.
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
-15. `tier_all_random` seed 3 and seed 5 with `+FLIPS` fail
-    (`top/tier_all_random`). On seed 3 a tenant at its frame quota is given
-    a frame while the valid entry of a frame whose promotion aborted has not
-    been cleared yet, which the specification does not settle. On seed 5 the
-    frame allocator's own assertion `drop_for_waiting` fires (a quota drop
-    for a tenant that is not waiting); its cause has not been traced.
+15. `tier_all_random` seed 5 with `+FLIPS` fails (`top/tier_all_random`).
+    A device read, and then a host read, of a page that has lived in one HBM
+    frame since early in the run return old data, shortly after the test made
+    reads of that page's remap-table line fail for about 1,200 cycles, and a
+    flip later stays busy past the end of traffic. The frame allocator reads
+    neither the remap table nor page data while traffic runs, so the cause
+    most likely lies in the handling of a failed table walk. It has not been
+    traced.
 16. One module is past the 600 lines at which a module is split,
     `akm_mig.sv` (888 lines).
