@@ -1377,7 +1377,9 @@ were drawn with one call per unit, four rows each and half of them control,
 for example ``scripts/mutants.py draw 4 --units hot --seed akimiski-hot``
 (seeds ``akimiski-frame`` and ``akimiski-mig`` for the other two). Their
 results come from ``scripts/mutants.py run`` on this tree. Row M031 left the
-table because its file, ``akm_ctrl_faults.sv``, was deleted.
+table because its file, ``akm_ctrl_faults.sv``, was deleted, and row M037
+because its line is gone (the hand's ready now also waits for the reports
+queued before the hand pinned its line).
 
 .. list-table:: Tiering unit mutants
    :header-rows: 1
@@ -1406,10 +1408,6 @@ table because its file, ``akm_ctrl_faults.sv``, was deleted.
      - ``akm_frame_hand.sv:222``
      - demotion offer valid out of reset
      - killed, ``victim_in_range`` assertion in every test
-   * - M037
-     - ``akm_frame_bitmap.sv:166``
-     - ``&&`` to ``||`` in the hand's ready
-     - killed by ``quota_sweep`` (wrong victim)
    * - M038
      - ``akm_frame_bitmap.sv:199``
      - victims only among pinned lines
