@@ -218,7 +218,9 @@ Frame allocator and migration engine
   flight. The allocator rewrites its frame-table entry as a free-list link.
 * ``demote`` offers the CLOCK hand's victim with its page and tenant. The
   engine takes it when its demotion slot can hold it and checks the page
-  itself.
+  itself. An offer made for a tenant's quota is withdrawn, without being
+  taken, in the cycle after that tenant's ``quota_wait`` falls or
+  DEMOTE_ENABLE is cleared, because its reason is gone.
 * ``quota_wait[t]`` tells the allocator that tenant ``t``'s head candidate
   waits only for a frame and the tenant holds its full quota, which starts the
   hand on that tenant's frames. ``quota_drop[t]`` pulses after a revolution
