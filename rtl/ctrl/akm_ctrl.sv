@@ -70,11 +70,24 @@ module akm_ctrl
     assign probe_ready[b] = probe[b].ready;
   end
 
-  // A report of type NONE stands for one that its source had to drop
+  // Fault capture
+  // The reports are registered before the queue ranks them, because ranking
+  // 16 reports takes most of a cycle. A report of type NONE stands for one
+  // that its source had to drop.
   for (genvar i = 0; i < NUM_FAULT_SOURCES; i++) begin : g_fault
-    assign fault_marker[i] = fault[i].valid && (fault[i].fault.kind == FLT_NONE);
-    assign fault_valid[i] = fault[i].valid && (fault[i].fault.kind != FLT_NONE);
-    assign fault_in[i] = fault[i].fault;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fault_marker[i] <= 1'b0;
+        fault_valid[i]  <= 1'b0;
+      end else begin
+        fault_marker[i] <= fault[i].valid && (fault[i].fault.kind == FLT_NONE);
+        fault_valid[i]  <= fault[i].valid && (fault[i].fault.kind != FLT_NONE);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      fault_in[i] <= fault[i].fault;
+    end
   end
 
   // APB phases

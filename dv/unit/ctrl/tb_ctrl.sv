@@ -715,8 +715,9 @@ module tb_ctrl;
     require(cfg_if.cfg.traffic_enable == 1'b1, "traffic not enabled after init done");
   endtask
 
-  // Fault queue model: 16 entries, every reported fault enters in its cycle in
-  // source order while there is room, drops set the overflow flag
+  // Fault queue model: 16 entries, the faults reported in one cycle enter in
+  // the next cycle in source order while there is room, drops set the
+  // overflow flag
   bit fault_traffic;
   int unsigned fault_burst;
   bit overflow_clear_collision;
@@ -730,6 +731,8 @@ module tb_ctrl;
   bit tier_kinds;
   bit flip_kinds;
   bit marker_next[NUM_FAULT_SOURCES];
+  logic [NUM_FAULT_SOURCES-1:0] fault_valid_captured;
+  akm_fault_t fault_captured[NUM_FAULT_SOURCES];
 
   function automatic akm_fault_t random_fault(int unsigned source);
     akm_fault_t f;
@@ -752,6 +755,7 @@ module tb_ctrl;
       model_queue.delete();
       model_overflow = 1'b0;
       fault_valid_drive <= '0;
+      fault_valid_captured = '0;
     end else begin
       int unsigned taken;
       int unsigned size_before;
@@ -769,13 +773,13 @@ module tb_ctrl;
       end
       taken = 0;
       for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
-        if (fault_valid_seen[i] && (fault_seen[i].kind == FLT_NONE)) begin
+        if (fault_valid_captured[i] && (fault_captured[i].kind == FLT_NONE)) begin
           // A source's report of a fault it had to drop
           dropped = 1'b1;
           markers_seen++;
-        end else if (fault_valid_seen[i]) begin
+        end else if (fault_valid_captured[i]) begin
           if (size_before + taken < FAULT_DEPTH) begin
-            model_queue.push_back(fault_seen[i]);
+            model_queue.push_back(fault_captured[i]);
             taken++;
           end else begin
             dropped = 1'b1;
@@ -791,6 +795,11 @@ module tb_ctrl;
         model_overflow = 1'b1;
       end else if (apb_write_done && apb_paddr == ADDR_INT_STATUS && apb_pwdata[2]) begin
         model_overflow = 1'b0;
+      end
+
+      for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
+        fault_valid_captured[i] = fault_valid_seen[i];
+        fault_captured[i] = fault_seen[i];
       end
 
       // Next cycle's faults; a burst lasts an exact number of cycles
