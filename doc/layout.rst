@@ -118,12 +118,12 @@ produce the figure.
      - 449.97
      - pass
    * - ``akm_ctrl``
-     - 68,214
-     - 6,383
+     - 71,396
+     - 7,223
      - 0
-     - -123.36
-     - 573.70
-     - fail, setup at WC
+     - 30.47
+     - 635.32
+     - pass
    * - ``akm_ingress`` (port 0)
      - 45,636
      - \-
@@ -239,12 +239,16 @@ compare in ``akm_mig_lookup``, slot 4, the copy scheduler in ``akm_mig_copy``
 and the issue logic of slot 3, with an arrival of 2,367 ps. A lookup from
 a lane thus reaches the copy issue in the cycle it arrives.
 
-The worst path of ``akm_ctrl`` starts at the fault input of ingress port 0
-(a bit of its fault kind) and ends at ``count[3]`` of the fault queue
-``u_faults``. It runs through 50 cells of the queue's ranking and counting of
-16 reports in one cycle, with an arrival of 2,148 ps. The unit grew from
-27,605 to 68,214 cells since its earlier run, which met setup at WC by
-205 ps.
+The ``akm_ctrl`` row comes from ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_ctrl_pnr`` after the fault reports got an input register in
+front of the fault queue. Before it, the worst path started at the fault
+input of ingress port 0 and ended at ``count[3]`` of ``u_faults``, through
+50 cells of the queue's ranking and counting of 16 reports, and missed setup
+at WC by 123.36 ps (68,214 cells, 6,383 flip-flops). The register moved the
+ranking behind a flop, and the worst path is now the APB read, from
+``apb_paddr[6]`` to ``apb_prdata[12]``, with an arrival of 1,993 ps and
+30.47 ps to spare. The post-synthesis hold figures of this run are -58.08 ps
+(WC) and -102.65 ps (BC), both on the ``io_clock`` paths that layout repairs.
 
 The ``akm_frame`` run was stopped after 17 minutes in which Yosys was still
 mapping ``akm_frame_bitmap`` with ABC, so it has no figures. That module

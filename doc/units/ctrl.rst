@@ -45,11 +45,17 @@ lines that way probes act on.
 Fault queue
 -----------
 
-All 16 fault sources may report in one cycle, and every fault enters the
-16-entry queue in the cycle it is reported, in order of source number. Each
-fault's slot is the queue tail plus the number of lower-numbered sources
-reporting in that cycle, so the queue is a flop array with one write port per
-source. A fault that finds no free entry is dropped and sets FAULT_OVERFLOW.
+All 16 fault sources may report in one cycle. Control registers every
+report at its input, and the faults of one cycle enter the 16-entry queue
+together in the next cycle, in order of source number. Each fault's slot is
+the queue tail plus the number of lower-numbered sources reporting in that
+cycle, so the queue is a flop array with one write port per source. A fault
+that finds no free entry is dropped and sets FAULT_OVERFLOW. The input
+register is there for timing, because ranking and counting 16 reports takes
+most of a cycle and the reports come from other units' logic late in theirs.
+It delays every fault, every drop and every FAULT_OVERFLOW by one cycle and
+changes nothing else, so a fault reported in cycle t is seen by a read of
+FAULT_COUNT whose setup phase is in cycle t+2 or later.
 The queue is the library module ``akm_fault_queue``, which the host agent
 uses too with a depth of four and a pop that frees its entry in the same
 cycle.
