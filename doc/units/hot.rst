@@ -79,8 +79,8 @@ same reason, so a register write reaches the tracker one cycle later.
 The waits in the read stage keep the later stages out of the compare
 stage's timing path. The compare stage can take a set from the decide stage
 only when nothing there is still open, so an update behind a possible
-crossing, and anything behind a drop, waits until that operation reaches
-the write stage. A set updated back to back costs one bubble, or two when
+crossing, and any operation but a drop behind a drop, waits until that
+operation reaches the write stage. A set updated back to back costs one bubble, or two when
 the first update may cross. For example, a stream of updates to one set that
 all cross their threshold runs at one per three cycles, and the ``drop_burst``
 test spaces its setup that way. Drops are the exception, because a drop
