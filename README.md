@@ -178,16 +178,15 @@ its reason.
     tiering units have never been measured by it.
 11. Layout and timing (`doc/layout.rst`, all from `make pnr
     PNR_TARGET=synth` at the reduced size, before placement, and apart from
-    `akm_ctrl` and `akm_hot` all taken before the bias flips and the tenant
-    hold were added to the bank, crossbar, migration engine, control and
-    remap unit, which have not been synthesized since): `akm_bank` misses
-    setup at the slow corner by 67.62 ps after its searches moved a cycle
-    ahead (from 1,176.49 ps) and `akm_mig` by 341.25 ps (a lane lookup at the
-    port reaching the copy issue in one cycle). `akm_hot` now meets setup at
-    the slow corner by 143.33 ps (from -708.66 ps) and `akm_ctrl` by 30.47 ps
-    (from -123.36 ps), after the tracker's quota grant and candidate answer
-    moved to separate stages and control registered its fault inputs.
-    `akm_frame` synthesis did not finish. `akm_mem_ports` is accepted
+    `akm_ctrl` all taken before the bias flips and the tenant hold were
+    added to the bank, crossbar, migration engine, control and remap unit,
+    which have not been synthesized since): `akm_bank` misses setup at the
+    slow corner by 67.62 ps after its searches moved a cycle ahead (from
+    1,176.49 ps), `akm_hot` by 708.66 ps (quota grant and candidate accept in
+    the update cycle) and `akm_mig` by 341.25 ps (a lane lookup at the port
+    reaching the copy issue in one cycle). `akm_ctrl` now meets setup at the
+    slow corner by 30.47 ps (from -123.36 ps) since control registers its
+    fault inputs. `akm_frame` synthesis did not finish. `akm_mem_ports` is accepted
     by the flow but holds 787,738 cells, far too many to lay out, because its
     per-source write queues hold full 623-bit entries. No unit layout has
     finished, and the gate-level checks have not been run. The full-size
