@@ -185,19 +185,18 @@ its reason.
 10. `make coverage` has not passed end to end (`doc/coverage.rst`), and the
     tiering units have never been measured by it.
 11. Layout and timing (`doc/layout.rst`, all from `make pnr
-    PNR_TARGET=synth` at the reduced size, before placement, and all taken
-    before the bias flips and the tenant hold were added to the bank,
-    crossbar, migration engine, control and remap unit, which have not been
-    synthesized since): `akm_bank` misses setup at the slow corner by 67.62
-    ps after its searches moved a cycle ahead (from 1,176.49 ps), `akm_hot` by
-    708.66 ps (quota grant and candidate accept in the update cycle),
-    `akm_mig` by 341.25 ps (a lane lookup at the port reaching the copy issue
-    in one cycle) and `akm_ctrl` by 123.36 ps (16 fault inputs ranked in one
-    cycle). `akm_frame` now synthesizes (about 26 minutes of Yosys on a shared
-    machine) to 141,912 cells, 15,462 flops and 32 RAM macros, and misses setup
-    by 572.35 ps at the slow corner, on a path from the `FRAME_FIRST` input
-    through the CLOCK hand's line evaluation and clear mask into the bitmap
-    cache's quiet counters. `akm_mem_ports` is accepted
+    PNR_TARGET=synth` at the reduced size, before placement):
+    `akm_bank` misses setup at the slow corner by 67.62 ps after its searches
+    moved a cycle ahead (from 1,176.49 ps), `akm_hot` by 708.66 ps (quota
+    grant and candidate accept in the update cycle) and `akm_mig` by 341.25 ps
+    (a lane lookup at the port reaching the copy issue in one cycle).
+    `akm_ctrl` now meets setup at the slow corner by 30.47 ps (from -123.36
+    ps) since control registers its fault inputs. `akm_frame` now synthesizes
+    (about 26 minutes of Yosys on a shared machine) to 141,912 cells, 15,462
+    flops and 32 RAM macros, and misses setup by 572.35 ps at the slow corner,
+    on a path from the `FRAME_FIRST` input through the CLOCK hand's line
+    evaluation and clear mask into the bitmap cache's quiet counters.
+    `akm_mem_ports` is accepted
     by the flow but holds 787,738 cells, far too many to lay out, because its
     per-source write queues hold full 623-bit entries. No unit layout has
     finished, and the gate-level checks have not been run. The full-size
