@@ -851,8 +851,8 @@ Fault queue
 -----------
 
 The fault queue holds 16 entries in arrival order. Every source may report one
-fault per cycle, and all faults of one cycle enter the queue in that cycle, in
-order of their source number. A fault that finds the queue full is dropped and
+fault per cycle, and all faults of one cycle enter the queue together one
+cycle later, in order of their source number. A fault that finds the queue full is dropped and
 sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
 
 .. list-table:: Fault types and sources
