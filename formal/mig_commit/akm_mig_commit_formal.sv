@@ -98,6 +98,10 @@ module akm_mig_commit_formal
   logic [SLOTS-1:0][1:0] query_line_second;
   logic [SLOTS-1:0][0:0] query_buffer_first;
   logic [SLOTS-1:0][0:0] query_buffer_second;
+  logic [SLOTS-1:0] issue_raced;
+  logic [SLOTS-1:0] query_raced;
+  logic [SLOTS-1:0] query_held;
+  logic [SLOTS-1:0] race_seen;
 
   akm_remap_entry_t table_entry;
 
@@ -151,8 +155,9 @@ module akm_mig_commit_formal
         .issue_line(issue_line[index]),
         .issue_buffer(issue_buffer[index]),
         .issue_grant(issue_grant[index]),
+        .issue_raced(issue_raced[index]),
         .query_done(query_second[index]),
-        .query_busy(query_busy),
+        .query_busy(query_held[index]),
         .query_line(query_line_second[index]),
         .query_buffer(query_buffer_second[index]),
         .read_rsp_valid(read_rsp_valid[index]),
@@ -220,6 +225,9 @@ module akm_mig_commit_formal
       .write_park(write_park)
   );
 
+  // A raced read is dropped at the bank query like one the buffer holds
+  assign query_held = {SLOTS{query_busy}} | query_raced;
+
   // Reset in the first cycle
   logic started = 1'b0;
 
@@ -258,14 +266,20 @@ module akm_mig_commit_formal
       commit_out <= '0;
       query_first <= '0;
       query_second <= '0;
+      query_raced <= '0;
+      race_seen <= '0;
     end else begin
       query_first  <= issue_grant & issue_req;
       query_second <= query_first;
+      query_raced  <= issue_raced;
       for (int index = 0; index < int'(SLOTS); index++) begin
         query_line_first[index] <= issue_line[index];
         query_line_second[index] <= query_line_first[index];
         query_buffer_first[index] <= issue_buffer[index];
         query_buffer_second[index] <= query_buffer_first[index];
+        race_seen[index] <= issue_req[index] && issue_grant[index] &&
+            ((write_seen[index][0] && (lookup_line[0] == issue_line[index])) ||
+             (write_seen[index][1] && (lookup_line[1] == issue_line[index])));
         if (table_req[index] && table_grant[index]) begin
           table_out[index] <= 1'b1;
         end
@@ -284,7 +298,7 @@ module akm_mig_commit_formal
         if (commit_done[index]) begin
           commit_out[index] <= 1'b0;
         end
-        if (query_second[index] && !query_busy) begin
+        if (query_second[index] && !query_held[index]) begin
           read_out[index][query_buffer_second[index]] <= 1'b1;
         end
         if (read_rsp_valid[index]) begin
@@ -399,10 +413,10 @@ module akm_mig_commit_formal
         copy_after_source_writes :
         assert (!(issue_req[index] && issue_grant[index]) ||
                 (!source_only[index][issue_line[index]] && !lane_out[index][issue_line[index]]));
-        copy_read_not_raced :
-        assert (!(issue_req[index] && issue_grant[index]) ||
-                (!(write_seen[index][0] && (lookup_line[0] == issue_line[index])) &&
-                 !(write_seen[index][1] && (lookup_line[1] == issue_line[index]))));
+        copy_read_raced_marked : assert (!race_seen[index] || issue_raced[index]);
+        copy_read_sent_alone :
+        assert (!(query_second[index] && !query_held[index]) ||
+                !lane_out[index][query_line_second[index]]);
         no_write_lost : assert ((source_only[index] & copied[index]) == '0);
       end
     end

@@ -123,6 +123,7 @@ module akm_mig
   logic [OPS-1:0][LINE_IN_PAGE_W-1:0] issue_line;
   logic [OPS-1:0][BUFFER_W-1:0] issue_buffer;
   logic [OPS-1:0] issue_grant;
+  logic [OPS-1:0] issue_raced;
   logic [OPS-1:0] query_done;
   logic query_busy;
   logic [LINE_IN_PAGE_W-1:0] query_line;
@@ -202,6 +203,7 @@ module akm_mig
         .issue_line(issue_line[index]),
         .issue_buffer(issue_buffer[index]),
         .issue_grant(issue_grant[index]),
+        .issue_raced(issue_raced[index]),
         .query_done(query_done[index]),
         .query_busy(query_busy),
         .query_line(query_line),
@@ -321,6 +323,7 @@ module akm_mig
       .issue_line(issue_line),
       .issue_buffer(issue_buffer),
       .issue_grant(issue_grant),
+      .issue_raced(issue_raced),
       .query_done(query_done),
       .query_busy(query_busy),
       .query_line(query_line),

@@ -31,6 +31,7 @@ module akm_mig_copy
     input  logic [OPS-1:0][LINE_IN_PAGE_W-1:0] issue_line,
     input  logic [OPS-1:0][      BUFFER_W-1:0] issue_buffer,
     output logic [OPS-1:0]                     issue_grant,
+    input  logic [OPS-1:0]                     issue_raced,
 
     output logic [           OPS-1:0] query_done,
     output logic                      query_busy,
@@ -88,6 +89,7 @@ module akm_mig_copy
     logic [MIG_SLOT_W-1:0] slot;
     logic [LINE_IN_PAGE_W-1:0] line;
     logic [BUFFER_W-1:0] buffer;
+    logic raced;
   } akm_mig_stage_t;
 
   logic table_busy;
@@ -260,7 +262,8 @@ module akm_mig_copy
           kind: first.kind,
           slot: first.slot,
           line: first.line,
-          buffer: first.buffer
+          buffer: first.buffer,
+          raced: (first.kind == KIND_READ) && (issue_raced != '0)
       };
       flat_line = {first.page, first.line};
       frame_line = {first.frame, first.line};
@@ -301,14 +304,16 @@ module akm_mig_copy
     end
   end
 
-  assign push_valid = second.valid && !((second.kind == KIND_READ) && wbb_busy[second_bank]);
+  // A read raced by a lane write is dropped here and returned to its slot
+  // as held back
+  assign push_valid = second.valid && !((second.kind == KIND_READ) && query_busy);
 
   always_comb begin
     query_done = '0;
     query_done[second.slot] = second.valid && (second.kind == KIND_READ);
   end
 
-  assign query_busy   = wbb_busy[second_bank];
+  assign query_busy   = wbb_busy[second_bank] || second.raced;
   assign query_line   = second.line;
   assign query_buffer = second.buffer;
 

@@ -49,6 +49,7 @@ module akm_mig_slot
     output logic [LINE_W-1:0] issue_line,
     output logic [ BUF_W-1:0] issue_buffer,
     input  logic              issue_grant,
+    output logic              issue_raced,
     input  logic              query_done,
     input  logic              query_busy,
     input  logic [LINE_W-1:0] query_line,
@@ -209,9 +210,13 @@ module akm_mig_slot
     end
   end
 
-  // A write looked up in this cycle wins over a copy read of its line
+  // A lane write looked up in the cycle of the grant is not in lane_busy
+  // yet. The request is not held back for it, because that put the page
+  // compare in front of the issue arbiter. The read is marked instead, and
+  // the copy path drops it before the memory queue like a read that the
+  // write-back buffer holds back.
   assign issue_line = candidate_line;
-  assign issue_req = copying && candidate_valid && free_any && !lane_busy[candidate_line] && !race;
+  assign issue_req = copying && candidate_valid && free_any && !lane_busy[candidate_line];
   assign write_req = copying && ready_any;
   assign write_line = buffer_line[write_buffer];
 
@@ -449,9 +454,11 @@ module akm_mig_slot
     if (!rst_n) begin
       candidate_valid <= 1'b0;
       candidate_line  <= '0;
+      issue_raced     <= 1'b0;
     end else begin
       candidate_valid <= copying && eligible_any;
       candidate_line  <= eligible_first;
+      issue_raced     <= issue_req && issue_grant && race;
     end
   end
 

@@ -20,6 +20,9 @@ module akm_mig_slot_chk
     input logic                                           issue_req,
     input logic                                           issue_grant,
     input logic           [       LINE_W-1:0]             issue_line,
+    input logic                                           issue_raced,
+    input logic                                           query_done,
+    input logic                                           query_busy,
     input logic           [        LANES-1:0]             lane_write_seen,
     input logic           [        LANES-1:0][LINE_W-1:0] lane_line,
     input logic           [        LANES-1:0]             lane_write_proceed,
@@ -77,9 +80,20 @@ module akm_mig_slot_chk
   // A copy read never overlaps a lane write of its line
   issue_without_lane_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_req && issue_grant |-> !lane_busy[issue_line] && !issue_race && !copied[issue_line]
+      issue_req && issue_grant |-> !lane_busy[issue_line] && !copied[issue_line]
       && !copy_busy[issue_line])
   else $error("%m: copy read of line %0d with a lane write in flight", issue_line);
+
+  // A copy read granted with a lane write of its line in the same cycle is
+  // marked, and the copy path returns it as held back
+  raced_read_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_req && issue_grant && issue_race |=> issue_raced)
+  else $error("%m: copy read of line %0d raced by a lane write and not marked", $past(issue_line));
+
+  raced_read_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_raced |=> query_done && query_busy)
+  else $error("%m: raced copy read reached the memory queue");
 
   // A line becomes copied only through its own copy
   for (genvar line = 0; line < LINES; line++) begin : g_line
@@ -127,6 +141,9 @@ bind akm_mig_slot akm_mig_slot_chk #(
     .issue_req(issue_req),
     .issue_grant(issue_grant),
     .issue_line(issue_line),
+    .issue_raced(issue_raced),
+    .query_done(query_done),
+    .query_busy(query_busy),
     .lane_write_seen(lane_write_seen),
     .lane_line(lane_line),
     .lane_write_proceed(lane_write_proceed),
