@@ -1,10 +1,9 @@
 // Migration engine: promotions from the candidate queue, demotions from the
 // CLOCK hand, bias flips, and the lanes' view of pages in flight.
 // Seven slots copy pages (six promote, one demotes) and the eighth flips a
-// page's bias. They share one memory source, the table-write and shootdown
-// port and the frame port. A new operation starts at most every other cycle,
-// so the per-tenant eligibility kept in flops always includes the previous
-// start.
+// page's bias. They share one memory source (akm_mig_copy), the starts and
+// frame takes (akm_mig_start), and the table-write, shootdown, drop and fault
+// ports (akm_mig_retire).
 module akm_mig
   import akm_pkg::*;
   import akm_mig_pkg::*;
@@ -25,7 +24,6 @@ module akm_mig
 );
 
   localparam int unsigned EPOCH_SETTLE = 4;
-  localparam int unsigned COUNT_W = $clog2(OPS + 1);
 
   typedef enum logic [1:0] {
     EPOCH_IDLE,
@@ -143,7 +141,6 @@ module akm_mig
   logic [OPS-1:0][NUM_BANKS-1:0] write_park;
   logic [OPS-1:0][NUM_BANKS-1:0] slot_wdone;
   logic [MIG_SLOTS-1:0] commit_req;
-  logic [MIG_SLOTS-1:0] commit_ready;
   logic [MIG_SLOTS-1:0] commit_grant;
   logic [MIG_SLOTS-1:0] commit_done;
   logic [MIG_SLOTS-1:0] shoot_req;
@@ -159,6 +156,7 @@ module akm_mig
   logic [OPS-1:0] free_req;
   logic [OPS-1:0] free_grant;
   logic [OPS-1:0] wake_event;
+  logic [MIG_SLOTS-1:0] table_read_hold;
   logic table_write_busy;
   logic [TABLE_LINE_W-1:0] table_write_line;
   logic table_read_busy;
@@ -313,6 +311,7 @@ module akm_mig
       .slot_demote({1'b0, slot_demote}),
       .table_req(table_req),
       .table_grant(table_grant),
+      .table_read_hold(table_read_hold),
       .table_write_busy(table_write_busy),
       .table_write_line(table_write_line),
       .table_read_busy(table_read_busy),
@@ -416,385 +415,102 @@ module akm_mig
       .wake(flip_wake)
   );
 
-  // Per-tenant state of the slots, kept in flops
-  logic [NUM_TENANTS-1:0] under_cap;
-  logic [NUM_TENANTS-1:0] taking;
-  logic [NUM_TENANTS-1:0] eligible;
-  logic [NUM_TENANTS-1:0] frame_wait;
-  logic promote_slot_free;
-  logic [MIG_SLOT_W-1:0] promote_slot;
-
-  always_comb begin
-    promote_slot_free = 1'b0;
-    promote_slot = '0;
-    for (int index = int'(PROMOTE_SLOTS) - 1; index >= 0; index--) begin
-      if (!slot_busy[index]) begin
-        promote_slot_free = 1'b1;
-        promote_slot = MIG_SLOT_W'(index);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      under_cap <= '0;
-      taking <= '0;
-      eligible <= '0;
-      frame_wait <= '0;
-    end else begin
-      for (int tenant = 0; tenant < int'(NUM_TENANTS); tenant++) begin
-        logic [COUNT_W-1:0] count;
-        logic before_frame;
-        logic waits_frame;
-        logic head_ready;
-        count = '0;
-        before_frame = 1'b0;
-        waits_frame = 1'b0;
-        for (int index = 0; index < int'(OPS); index++) begin
-          if (slot_busy[index] && (slot_tenant[index] == TENANT_W'(tenant))) begin
-            count = count + 1'b1;
-            if (!slot_demote[index] && ((slot_state[index] == SLOT_CHECK) ||
-                (slot_state[index] == SLOT_READ) || (slot_state[index] == SLOT_TAKE) ||
-                (slot_state[index] == SLOT_TAKE_WAIT))) begin
-              before_frame = 1'b1;
-            end
-            if (slot_state[index] == SLOT_TAKE) begin
-              waits_frame = 1'b1;
-            end
-          end
-        end
-        // One promotion per tenant waits for its frame at a time, so a frame
-        // offered to the tenant is still free for it when the take is made.
-        // A head whose page has a flip waiting or running stays queued until
-        // the flip ends, so a stream of copies cannot keep the flip out.
-        head_ready = cand.head_valid[tenant] && cfg.cfg.promote_enable &&
-            (count < COUNT_W'(TENANT_CAP)) && tokens_ok[tenant] && !before_frame &&
-            promote_slot_free && !(flip_busy && (cand.head_page[tenant] == flip_page));
-        under_cap[tenant] <= (count < COUNT_W'(TENANT_CAP));
-        taking[tenant] <= waits_frame;
-        eligible[tenant] <= head_ready && frame.avail[tenant];
-        frame_wait[tenant] <= (head_ready || waits_frame) && !frame.avail[tenant];
-      end
-    end
-  end
-
-  assign frame.quota_wait = frame_wait;
-
-  // Round robin over the tenants with an eligible head
-  logic [TENANT_W-1:0] pick_pointer;
-  logic [NUM_TENANTS-1:0] pick_request;
-  logic pick_any;
-  logic [TENANT_W-1:0] pick_tenant;
-  logic demote_take;
-  logic promote_take;
-
-  assign pick_request = eligible & cand.head_valid;
-
-  always_comb begin
-    logic upper_found;
-    logic [TENANT_W-1:0] upper;
-    logic [TENANT_W-1:0] lower;
-    upper_found = 1'b0;
-    pick_any = 1'b0;
-    upper = '0;
-    lower = '0;
-    for (int tenant = int'(NUM_TENANTS) - 1; tenant >= 0; tenant--) begin
-      if (pick_request[tenant]) begin
-        pick_any = 1'b1;
-        lower = TENANT_W'(tenant);
-        if (TENANT_W'(tenant) >= pick_pointer) begin
-          upper_found = 1'b1;
-          upper = TENANT_W'(tenant);
-        end
-      end
-    end
-    pick_tenant = upper_found ? upper : lower;
-  end
-
-  // Flips, demotions and promotions start in different cycles, never back to
-  // back, and a flip goes first
-  assign frame.demote_ready = cfg.cfg.demote_enable && !slot_busy[MIG_DEMOTE_SLOT] &&
-      !alloc_last && !flip_start && tokens_ok[frame.demote_tenant] &&
-      under_cap[frame.demote_tenant] && !(flip_busy && (frame.demote_page == flip_page));
-  assign demote_take = frame.demote_valid && frame.demote_ready;
-
-  // Candidates the allocator gave up on
-  logic [NUM_TENANTS-1:0] quota_drop_pending;
-  logic quota_drop_any;
-  logic [TENANT_W-1:0] quota_drop_tenant;
+  // Operation starts and frame takes
   logic quota_drop_head;
-  logic [OPS-1:0] quota_drop_slot;
-  logic quota_drop_act;
+  logic [TENANT_W-1:0] quota_drop_tenant;
 
-  always_comb begin
-    quota_drop_any = 1'b0;
-    quota_drop_tenant = '0;
-    for (int tenant = int'(NUM_TENANTS) - 1; tenant >= 0; tenant--) begin
-      if (quota_drop_pending[tenant]) begin
-        quota_drop_any = 1'b1;
-        quota_drop_tenant = TENANT_W'(tenant);
-      end
-    end
-    quota_drop_slot = '0;
-    for (int index = 0; index < int'(PROMOTE_SLOTS); index++) begin
-      quota_drop_slot[index] = quota_drop_any && frame_wait[quota_drop_tenant] &&
-          (slot_state[index] == SLOT_TAKE) && (slot_tenant[index] == quota_drop_tenant);
-    end
-    quota_drop_head = quota_drop_any && frame_wait[quota_drop_tenant] &&
-        !taking[quota_drop_tenant] && cand.head_valid[quota_drop_tenant] &&
-        (drop_req == '0) && !alloc_last && !demote_take;
-  end
+  akm_mig_start u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .promote_enable(cfg.cfg.promote_enable),
+      .demote_enable(cfg.cfg.demote_enable),
+      .head_valid(cand.head_valid),
+      .head_page(cand.head_page),
+      .pop_valid(cand.pop_valid),
+      .pop_tenant(cand.pop_tenant),
+      .avail(frame.avail),
+      .demote_valid(frame.demote_valid),
+      .demote_ready(frame.demote_ready),
+      .demote_frame(frame.demote_frame),
+      .demote_page(frame.demote_page),
+      .demote_tenant(frame.demote_tenant),
+      .quota_wait(frame.quota_wait),
+      .quota_drop(frame.quota_drop),
+      .frame_take_valid(frame.take_valid),
+      .frame_take_tenant(frame.take_tenant),
+      .frame_take_page(frame.take_page),
+      .frame_take_done(frame.take_done),
+      .slot_busy(slot_busy),
+      .slot_state(slot_state),
+      .slot_demote(slot_demote),
+      .slot_page(slot_page),
+      .slot_tenant(slot_tenant),
+      .tokens_ok(tokens_ok),
+      .drop_req(drop_req),
+      .flip_start(flip_start),
+      .flip_busy(flip_busy),
+      .flip_page(flip_page),
+      .flip_tenant(flip_tenant),
+      .alloc(alloc),
+      .alloc_demote(alloc_demote),
+      .alloc_page(alloc_page),
+      .alloc_tenant(alloc_tenant),
+      .alloc_frame(alloc_frame),
+      .alloc_last(alloc_last),
+      .charge_valid(charge_valid),
+      .charge_tenant(charge_tenant),
+      .quota_drop_head(quota_drop_head),
+      .quota_drop_tenant(quota_drop_tenant),
+      .take_req(take_req),
+      .take_grant(take_grant),
+      .take_refused(take_refused),
+      .take_done(take_done)
+  );
 
-  // The head is dropped only while we still report it waiting for a frame
-  assign quota_drop_act = quota_drop_head || (quota_drop_slot != '0) ||
-      (quota_drop_any && !frame_wait[quota_drop_tenant]);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      quota_drop_pending <= '0;
-    end else begin
-      for (int tenant = 0; tenant < int'(NUM_TENANTS); tenant++) begin
-        if (frame.quota_drop[tenant]) begin
-          quota_drop_pending[tenant] <= 1'b1;
-        end else if (quota_drop_act && (quota_drop_tenant == TENANT_W'(tenant))) begin
-          quota_drop_pending[tenant] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign promote_take = pick_any && promote_slot_free && !alloc_last && !flip_start &&
-      !demote_take && !quota_drop_head;
-
-  always_comb begin
-    alloc = '0;
-    alloc_demote = demote_take;
-    alloc_page = demote_take ? frame.demote_page : cand.head_page[pick_tenant];
-    alloc_tenant = demote_take ? frame.demote_tenant : pick_tenant;
-    alloc_frame = demote_take ? frame.demote_frame : '0;
-    if (demote_take) begin
-      alloc[MIG_DEMOTE_SLOT] = 1'b1;
-    end else if (promote_take) begin
-      alloc[promote_slot] = 1'b1;
-    end
-  end
-
-  assign cand.pop_valid = (promote_take || quota_drop_head) && rst_n;
-  assign cand.pop_tenant = quota_drop_head ? quota_drop_tenant : pick_tenant;
-  assign charge_valid = flip_start || demote_take || promote_take;
-  assign charge_tenant = flip_start ? flip_tenant : alloc_tenant;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      alloc_last   <= 1'b0;
-      pick_pointer <= '0;
-    end else begin
-      alloc_last <= flip_start || demote_take || promote_take || quota_drop_head;
-      if (promote_take) begin
-        pick_pointer <= pick_tenant + 1'b1;
-      end
-    end
-  end
-
-  // Frame takes, one at a time
-  logic take_busy;
-  logic [MIG_SLOT_W-1:0] take_slot;
-  logic [OPS-1:0] take_ready;
-  logic take_any;
-  logic [MIG_SLOT_W-1:0] take_index;
-
-  always_comb begin
-    take_any   = 1'b0;
-    take_index = '0;
-    for (int index = int'(OPS) - 1; index >= 0; index--) begin
-      take_ready[index] = take_req[index] && frame.avail[slot_tenant[index]] &&
-          !quota_drop_slot[index];
-      if (take_ready[index]) begin
-        take_any   = 1'b1;
-        take_index = MIG_SLOT_W'(index);
-      end
-    end
-    take_grant = '0;
-    take_grant[take_index] = take_any && !take_busy;
-    take_refused = quota_drop_slot;
-    take_done = '0;
-    take_done[take_slot] = take_busy && frame.take_done;
-  end
-
-  assign frame.take_valid  = take_any && !take_busy;
-  assign frame.take_tenant = slot_tenant[take_index];
-  assign frame.take_page   = slot_page[take_index];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      take_busy <= 1'b0;
-      take_slot <= '0;
-    end else if (frame.take_valid) begin
-      take_busy <= 1'b1;
-      take_slot <= take_index;
-    end else if (frame.take_done) begin
-      take_busy <= 1'b0;
-    end
-  end
-
-  // Remap table writes and shootdowns
-  logic commit_busy;
-  logic commit_sending;
-  logic [MIG_SLOT_W-1:0] commit_slot;
-  logic commit_any;
-  logic [MIG_SLOT_W-1:0] commit_index;
-  logic shoot_busy;
-  logic [MIG_SLOT_W-1:0] shoot_slot;
-  logic shoot_any;
-  logic [MIG_SLOT_W-1:0] shoot_index;
-
-  // A commit waits while a table read of its line is out or granted in this
-  // cycle, and a table read waits on the commit write in turn, so the remap
-  // table line never has two of the engine's accesses in flight
-  always_comb begin
-    for (int index = 0; index < int'(MIG_SLOTS); index++) begin
-      logic [TABLE_LINE_W-1:0] line;
-      line = all_page[index][PAGE_W-1-:TABLE_LINE_W];
-      commit_ready[index] = commit_req[index] &&
-          !(table_read_busy && (line == table_read_line)) &&
-          !(table_read_start && (line == table_start_line));
-    end
-  end
-
-  assign table_write_busy = commit_busy;
-  assign table_write_line = all_page[commit_slot][PAGE_W-1-:TABLE_LINE_W];
-
-  always_comb begin
-    commit_any = 1'b0;
-    commit_index = '0;
-    shoot_any = 1'b0;
-    shoot_index = '0;
-    for (int index = int'(MIG_SLOTS) - 1; index >= 0; index--) begin
-      if (commit_ready[index]) begin
-        commit_any   = 1'b1;
-        commit_index = MIG_SLOT_W'(index);
-      end
-      if (shoot_req[index]) begin
-        shoot_any   = 1'b1;
-        shoot_index = MIG_SLOT_W'(index);
-      end
-    end
-    commit_grant = '0;
-    commit_grant[commit_index] = commit_any && !commit_busy;
-    commit_done = '0;
-    commit_done[commit_slot] = commit_busy && shootdown.write_done;
-    shoot_grant = '0;
-    shoot_grant[shoot_slot] = shoot_busy && shootdown.shoot_ready;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_busy <= 1'b0;
-      commit_sending <= 1'b0;
-      commit_slot <= '0;
-      shoot_busy <= 1'b0;
-      shoot_slot <= '0;
-    end else begin
-      if (commit_any && !commit_busy) begin
-        commit_busy <= 1'b1;
-        commit_sending <= 1'b1;
-        commit_slot <= commit_index;
-      end else if (shootdown.write_done) begin
-        commit_busy <= 1'b0;
-      end
-      if (commit_sending && shootdown.write_ready) begin
-        commit_sending <= 1'b0;
-      end
-      if (shoot_any && !shoot_busy) begin
-        shoot_busy <= 1'b1;
-        shoot_slot <= shoot_index;
-      end else if (shoot_busy && shootdown.shoot_ready) begin
-        shoot_busy <= 1'b0;
-      end
-    end
-  end
-
-  assign shootdown.write_valid = commit_sending && rst_n;
-  assign shootdown.write_page  = all_page[commit_slot];
-  assign shootdown.write_entry = all_dest[commit_slot];
-  assign shootdown.shoot_valid = shoot_busy && rst_n;
-  assign shootdown.shoot_page  = all_page[shoot_slot];
-
-  // Drops, refunds and faults, one of each per cycle
-  logic drop_any;
-  logic [MIG_SLOT_W-1:0] drop_index;
-  logic fault_any;
-  logic [MIG_SLOT_W-1:0] fault_index;
-
-  always_comb begin
-    drop_any = 1'b0;
-    drop_index = '0;
-    fault_any = 1'b0;
-    fault_index = '0;
-    for (int index = int'(OPS) - 1; index >= 0; index--) begin
-      if (drop_req[index]) begin
-        drop_any   = 1'b1;
-        drop_index = MIG_SLOT_W'(index);
-      end
-    end
-    for (int index = int'(MIG_SLOTS) - 1; index >= 0; index--) begin
-      if (fault_req[index]) begin
-        fault_any   = 1'b1;
-        fault_index = MIG_SLOT_W'(index);
-      end
-    end
-    drop_grant = '0;
-    drop_grant[drop_index] = drop_any;
-    fault_grant = '0;
-    fault_grant[fault_index] = fault_any;
-  end
-
-  assign refund_valid  = drop_any && slot_drop[drop_index].refund;
-  assign refund_tenant = slot_tenant[drop_index];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cand.drop_valid <= 1'b0;
-      cand.drop_tenant <= '0;
-      cand.drop_page <= '0;
-      stat.mig_dropped <= 1'b0;
-      fault.valid <= 1'b0;
-      fault.fault <= '0;
-    end else begin
-      if (quota_drop_head) begin
-        cand.drop_valid  <= 1'b1;
-        cand.drop_tenant <= quota_drop_tenant;
-        cand.drop_page   <= cand.head_page[quota_drop_tenant];
-        stat.mig_dropped <= 1'b1;
-      end else begin
-        cand.drop_valid  <= drop_any && slot_drop[drop_index].report;
-        cand.drop_tenant <= slot_tenant[drop_index];
-        cand.drop_page   <= slot_page[drop_index];
-        stat.mig_dropped <= drop_any && slot_drop[drop_index].count;
-      end
-      fault.valid <= fault_any;
-      fault.fault.kind <= (fault_index == MIG_SLOT_W'(MIG_FLIP_SLOT)) ? FLT_FLIP_ERR : FLT_COPY_ERR;
-      fault.fault.source <= FSRC_MIG;
-      fault.fault.tenant <= all_tenant[fault_index];
-      fault.fault.line <= {all_page[fault_index], LINE_IN_PAGE_W'(0)};
-    end
-  end
-
-  // Commits counted
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stat.promoted <= 1'b0;
-      stat.promoted_tenant <= '0;
-      stat.demoted <= 1'b0;
-      stat.demoted_tenant <= '0;
-    end else begin
-      stat.promoted <= shoot_busy && shootdown.shoot_ready && !all_demote[shoot_slot] &&
-          (shoot_slot != MIG_SLOT_W'(MIG_FLIP_SLOT));
-      stat.promoted_tenant <= all_tenant[shoot_slot];
-      stat.demoted <= shoot_busy && shootdown.shoot_ready && all_demote[shoot_slot];
-      stat.demoted_tenant <= all_tenant[shoot_slot];
-    end
-  end
+  // Commits, shootdowns, drops, faults and frame returns
+  akm_mig_retire u_retire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .all_page(all_page),
+      .all_tenant(all_tenant),
+      .all_dest(all_dest),
+      .all_demote(all_demote),
+      .slot_frame(slot_frame),
+      .commit_req(commit_req),
+      .commit_grant(commit_grant),
+      .commit_done(commit_done),
+      .shoot_req(shoot_req),
+      .shoot_grant(shoot_grant),
+      .table_read_busy(table_read_busy),
+      .table_read_line(table_read_line),
+      .table_read_start(table_read_start),
+      .table_start_line(table_start_line),
+      .table_read_hold(table_read_hold),
+      .table_write_busy(table_write_busy),
+      .table_write_line(table_write_line),
+      .drop_req(drop_req),
+      .slot_drop(slot_drop),
+      .drop_grant(drop_grant),
+      .refund_valid(refund_valid),
+      .refund_tenant(refund_tenant),
+      .fault_req(fault_req),
+      .fault_grant(fault_grant),
+      .quota_drop_head(quota_drop_head),
+      .quota_drop_tenant(quota_drop_tenant),
+      .quota_drop_page(cand.head_page[quota_drop_tenant]),
+      .drop_valid(cand.drop_valid),
+      .drop_tenant(cand.drop_tenant),
+      .drop_page(cand.drop_page),
+      .free_req(free_req),
+      .free_grant(free_grant),
+      .free_valid(frame.free_valid),
+      .free_ready(frame.free_ready),
+      .free_frame(frame.free_frame),
+      .free_tenant(frame.free_tenant),
+      .shootdown(shootdown),
+      .fault(fault),
+      .stat(stat)
+  );
 
   // Epoch drain: one flip serves every slot waiting when it happens
   akm_epoch_state_e epoch_state;
@@ -840,41 +556,6 @@ module akm_mig
       endcase
     end
   end
-
-  // Frames returned
-  logic free_busy;
-  logic [MIG_SLOT_W-1:0] free_slot;
-  logic free_any;
-  logic [MIG_SLOT_W-1:0] free_index;
-
-  always_comb begin
-    free_any   = 1'b0;
-    free_index = '0;
-    for (int index = int'(OPS) - 1; index >= 0; index--) begin
-      if (free_req[index]) begin
-        free_any   = 1'b1;
-        free_index = MIG_SLOT_W'(index);
-      end
-    end
-    free_grant = '0;
-    free_grant[free_slot] = free_busy && frame.free_ready;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_busy <= 1'b0;
-      free_slot <= '0;
-    end else if (!free_busy && free_any) begin
-      free_busy <= 1'b1;
-      free_slot <= free_index;
-    end else if (free_busy && frame.free_ready) begin
-      free_busy <= 1'b0;
-    end
-  end
-
-  assign frame.free_valid  = free_busy;
-  assign frame.free_frame  = slot_frame[free_slot];
-  assign frame.free_tenant = slot_tenant[free_slot];
 
   // Wake two cycles after the event, once every answer that saw the old
   // state has reached its lane

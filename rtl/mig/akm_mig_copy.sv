@@ -20,6 +20,7 @@ module akm_mig_copy
     input  logic [MIG_SLOTS-1:0] table_req,
     output logic [MIG_SLOTS-1:0] table_grant,
 
+    input  logic [   MIG_SLOTS-1:0] table_read_hold,
     input  logic                    table_write_busy,
     input  logic [TABLE_LINE_W-1:0] table_write_line,
     output logic                    table_read_busy,
@@ -132,24 +133,17 @@ module akm_mig_copy
   assign room = (32'(queue_count) + 32'(first.valid) + 32'(second.valid)) < QUEUE_DEPTH;
 
   // A table read waits while the engine's table write of the same line is
-  // out, because the memory takes one access per line at a time
+  // out, because the memory takes one access per line at a time, and while
+  // a commit of its line waits, so that reads cannot starve the commit
   always_comb begin
     for (int index = 0; index < int'(MIG_SLOTS); index++) begin
-      table_ready[index] = table_req[index] && !(table_write_busy &&
-          (slot_page[index][PAGE_W-1-:TABLE_LINE_W] == table_write_line));
+      table_ready[index] = table_req[index] && !table_read_hold[index] && !(table_write_busy &&
+          (table_line_of(slot_page[index]) == table_write_line));
     end
   end
 
-  always_comb begin
-    table_any   = 1'b0;
-    table_index = '0;
-    for (int index = int'(MIG_SLOTS) - 1; index >= 0; index--) begin
-      if (table_ready[index]) begin
-        table_any   = 1'b1;
-        table_index = MIG_SLOT_W'(index);
-      end
-    end
-  end
+  assign table_any   = |table_ready;
+  assign table_index = first_slot(table_ready);
 
   assign grant_table = room && table_any && !table_busy;
   assign grant_write = room && !grant_table && write_any;
@@ -222,7 +216,7 @@ module akm_mig_copy
 
   assign table_read_busy  = table_busy;
   assign table_read_start = grant_table;
-  assign table_start_line = slot_page[table_index][PAGE_W-1-:TABLE_LINE_W];
+  assign table_start_line = table_line_of(slot_page[table_index]);
 
   // First stage: bank query for reads, buffer read for writes
   always_comb begin

@@ -150,7 +150,7 @@ bind akm_mig akm_mig_flip_chk u_akm_mig_flip_chk (
     .drain_to_device(flip_ctrl.drain_to_device),
     .drain_done(flip_ctrl.drain_done),
     .write_valid(shootdown.write_valid),
-    .commit_slot(commit_slot),
+    .commit_slot(u_retire.commit_slot),
     .cmd_ready(flip_ctrl.cmd_ready),
     .cmd_done(flip_ctrl.cmd_done),
     .req_ready(flip_req_ready)

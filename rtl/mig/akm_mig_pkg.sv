@@ -56,4 +56,23 @@ package akm_mig_pkg;
     logic refund;
   } akm_mig_drop_t;
 
+  // The low page bits pick the entry within the line
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [TABLE_LINE_W-1:0] table_line_of(input logic [PAGE_W-1:0] page);
+    return page[PAGE_W-1-:TABLE_LINE_W];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Fixed priority over the slots' requests, lowest slot first
+  function automatic logic [MIG_SLOT_W-1:0] first_slot(input logic [MIG_SLOTS-1:0] request);
+    logic [MIG_SLOT_W-1:0] index;
+    index = '0;
+    for (int slot = int'(MIG_SLOTS) - 1; slot >= 0; slot--) begin
+      if (request[slot]) begin
+        index = MIG_SLOT_W'(slot);
+      end
+    end
+    return index;
+  endfunction
+
 endpackage

@@ -4,4 +4,6 @@ rtl/mig/akm_mig_lookup.sv
 rtl/mig/akm_mig_slot.sv
 rtl/mig/akm_mig_copy.sv
 rtl/mig/akm_mig_flip.sv
+rtl/mig/akm_mig_start.sv
+rtl/mig/akm_mig_retire.sv
 rtl/mig/akm_mig.sv

@@ -2494,6 +2494,113 @@ module tb_mig;
     expect_drops = 0;
   endtask
 
+  // A promotion's commit on a table line that a stream of candidates keeps
+  // reading. Every other page of the line is in HBM already, so each of those
+  // candidates reads the table line and is dropped, and with one tenant per
+  // page five slots keep a table read of the line ready at all times.
+  task automatic test_commit_first();
+    int unsigned stream_limit;
+    int unsigned commit_bound;
+    bit [25:0] base;
+    bit [25:0] page[16];
+    bit clash;
+    bit stream_on;
+    bit asked;
+    longint ask_cycle;
+    int unsigned reads_before;
+    int unsigned reads_at_ask;
+
+    stream_limit = 5000;
+    commit_bound = 500;
+    min_latency = 100;
+    max_latency = 100;
+    stall_percent = 0;
+    table_write_latency_min = 104;
+    table_write_latency_max = 104;
+    do begin
+      base  = fresh_page() & ~26'hf;
+      clash = 1'b0;
+      for (int index = 0; index < 16; index++) begin
+        clash |= home.exists(base + 26'(index));
+      end
+    end while (clash);
+    page[0] = base;
+    init_page(page[0], 1'b0, '0, 4'(0), 1'b0);
+    for (int index = 1; index < 16; index++) begin
+      bit [21:0] number;
+      page[index] = base + 26'(index);
+      number = free_list.pop_front();
+      owner_tenant[number] = index;
+      owner_page[number] = page[index];
+      held[index]++;
+      init_page(page[index], 1'b1, number, 4'(index), 1'b0);
+    end
+
+    reads_before = table_reads;
+    push_candidate(0, page[0]);
+    wait_cycles(2);
+    stream_on = 1'b1;
+    asked = 1'b0;
+    ask_cycle = 0;
+    reads_at_ask = 0;
+    fork
+      while (stream_on) begin
+        for (int tenant = 1; tenant < 16; tenant++) begin
+          if (cand_queue[tenant].size() == 0) begin
+            push_candidate(tenant, page[tenant]);
+          end
+        end
+        @(posedge clk);
+      end
+      begin
+        while (!commit_cycle.exists(
+            page[0]
+        ) && cycle < ask_cycle + stream_limit) begin
+          if (!asked) begin
+            for (int index = 0; index < int'(akm_mig_pkg::PROMOTE_SLOTS); index++) begin
+              if (dut.slot_state[index] == akm_mig_pkg::SLOT_COMMIT &&
+                  dut.slot_page[index] == page[0]) begin
+                asked = 1'b1;
+                ask_cycle = cycle;
+                reads_at_ask = table_reads;
+              end
+            end
+            if (!asked) begin
+              ask_cycle = cycle;
+            end
+          end
+          @(posedge clk);
+        end
+        wait_cycles(300);
+        stream_on = 1'b0;
+      end
+    join
+
+    if (!asked || !commit_cycle.exists(page[0])) begin
+      $display("ERROR page %h: commit asked %0d, not committed", page[0], asked);
+      errors++;
+    end else begin
+      $display("commit of page %h after %0d cycles of waiting, %0d table reads before it asked",
+               page[0], commit_cycle[page[0]] - ask_cycle, reads_at_ask - reads_before);
+      if (commit_cycle[page[0]] - ask_cycle > commit_bound) begin
+        $display("ERROR commit took more than %0d cycles under a stream of table reads",
+                 commit_bound);
+        errors++;
+      end
+    end
+    if (reads_at_ask - reads_before < 4) begin
+      $display("ERROR only %0d table reads before the commit asked, no stream",
+               reads_at_ask - reads_before);
+      errors++;
+    end
+    wait_idle(20000);
+    if (!home[page[0]].in_hbm) begin
+      $display("ERROR page %h was not promoted", page[0]);
+      errors++;
+    end
+    expect_drops = int'(pops) - 1;
+  endtask
+
   // Each flip test runs in a process of its own, because the C++ compiler
   // slows down sharply on one very long coroutine
   int flip_test;
@@ -2555,6 +2662,12 @@ module tb_mig;
   initial begin
     wait (flip_test == 9);
     test_table_line();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 10);
+    test_commit_first();
     flip_test_done = 1'b1;
   end
 
@@ -2626,6 +2739,7 @@ module tb_mig;
       "flip_reset": run_flip_test(7);
       "flip_random": run_flip_test(8);
       "table_line": run_flip_test(9);
+      "commit_first": run_flip_test(10);
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
