@@ -13,6 +13,13 @@ Eight slots run page operations. Slots 0 to 5 promote and slot 6 demotes.
 Slot 7 (``akm_mig_flip``) flips a page's bias, one page at a time. A demotion
 never uses a promotion slot.
 
+Each slot is an ``akm_mig_slot``. Around them, ``akm_mig_start`` starts
+operations and makes the frame takes, ``akm_mig_copy`` issues the engine's
+memory requests, ``akm_mig_retire`` serves commits, shootdowns, drops, faults
+and frame returns, and ``akm_mig_lookup`` answers the lanes. Wherever several
+slots ask for one port in one cycle, the lowest slot wins, so the flip slot
+comes last.
+
 Operation
 ---------
 
@@ -124,13 +131,24 @@ Each slot picks its next line with a find-first over the lines that are not
 copied, not in flight, free of lane writes and not held back, and keeps it in
 a register. The shared issue logic (``akm_mig_copy``) grants one request per
 cycle, table reads first, then copy writes (round robin over slots), then
-copy reads (round robin). A read is granted only if no write of the same line
-was looked up in the same cycle, so a write and a copy read of one line never
-both proceed. The grant marks the line copy-in-flight and takes a buffer. In
-the next cycle the engine queries the line's bank (``wbb[bank_of(line)]``),
-and one cycle later the answer arrives. If the bank's write-back buffer holds
-the line, the mark is cleared, the buffer freed, the line held back and a
-wake sent. Otherwise the read goes into a four-entry request queue.
+copy reads (round robin). The grant marks the line copy-in-flight and takes a
+buffer. In the next cycle the engine queries the line's bank
+(``wbb[bank_of(line)]``), and one cycle later the answer arrives. If the
+bank's write-back buffer holds the line, the mark is cleared, the buffer
+freed, the line held back and a wake sent. Otherwise the read goes into a
+four-entry request queue.
+
+A lane write of the line can be looked up in the grant cycle itself. It sees
+neither mark and goes to the source. The slot then marks the read in the
+cycle after the grant, and at the bank query the read is treated exactly
+like one the write-back buffer holds: it never reaches the queue, its mark
+is cleared, and the line is held back. We do not keep the read from being
+granted instead, because that put the lanes' page compare in front of the
+issue arbiter, which was the engine's slowest path. For example, if lane 2
+looks up a write of line 9 in the cycle that slot 3's read of line 9 is
+granted, the write goes to the source with its lane-write bit set, the read
+is dropped two cycles later, and line 9 is copied after the write's
+``wdone``.
 
 Every grant reaches the queue exactly two cycles later, and a grant is made
 only when the queue has room for it and for the grants still in the pipeline,
@@ -141,7 +159,7 @@ queue. A line counts as copied when its destination write returns OKAY.
 
 The copy-in-flight mark is set in the grant cycle, one cycle before the bank
 query, so any write looked up from the cycle after the grant is parked, and
-a write looked up in the grant cycle blocks the grant. A write that was
+a write looked up in the grant cycle drops the read. A write that was
 looked up earlier either set the lane-write bit (and the line is not copied
 until its ``wdone``) or missed because the slot was not visible yet, in which
 case the bank still holds it and the query holds the copy back.
@@ -156,11 +174,18 @@ Table reads and table writes (commits and flips) of one table line
 at a time. A table read is not granted while a table write of its line is
 out, from the write's grant until its ``write_done``, and a commit is not
 granted while a table read of its line is out, from the read's grant until
-its answer, or is granted in the same cycle. For example, when sixteen pages
-of one line promote together, the slots that still have to read the table
-wait for each commit of an earlier page on the line, and each commit waits
-for the table read in flight. Other slots are not held up, because each
-request is compared with the one read and the one write that can be out.
+its answer, or is granted in the same cycle. A waiting commit goes first:
+from the cycle after a commit asks, no new table read of its line is granted
+until the commit has been granted. Without that rule a read granted just as
+the previous one answers would hold the commit off again, and a stream of
+operations on one table line could keep it waiting for ever. For example,
+when sixteen pages of one line promote together, the slots that still have
+to read the table wait for each commit of an earlier page on the line, and
+each commit waits for at most the table read in flight and one read granted
+in the cycle it asked. Other slots are not held up, because each request is
+compared with the one read and the one write that can be out and with the
+lines of the waiting commits. The compare against waiting commits is
+registered, which is why a read can still start in the commit's first cycle.
 
 Progress of a held-back line
 ----------------------------
@@ -366,9 +391,11 @@ Structures and sizes
      - 16-bit tokens, 8-bit fraction
 
 Every wide compare sits in its own stage: the page compares of the lookups
-feed only the registered answers and the slots' bitmap updates, the line
-pick of each slot is registered before the grant, and the copy addresses are
-formed in the stage after the grant. The widest adds are the 22-bit table
+feed only the registered answers, the slots' bitmap updates and the raced
+mark of a copy read, the line pick of each slot is registered before the
+grant, the table-line compares between slots are registered before they hold
+table reads back, and the copy addresses are formed in the stage after the
+grant. The widest adds are the 22-bit table
 line address and the 18-bit bucket sum.
 
 Proof
@@ -389,9 +416,12 @@ to the source only, and asserts:
 * ``write_both_copied`` and ``write_source_uncopied``: a write that hit goes
   to both only for a copied line, and to the source only for a line that is
   neither copied nor being copied, so it never goes to the destination alone;
-* ``copy_after_source_writes`` and ``copy_read_not_raced``: a copy read is
-  granted only when no write to the source of its line is in flight or
-  looked up in the same cycle;
+* ``copy_after_source_writes``: a copy read is granted only when no write to
+  the source of its line is in flight;
+* ``copy_read_raced_marked`` and ``copy_read_sent_alone``: a copy read
+  granted in the lookup cycle of a write to its line is marked in the next
+  cycle, and a copy read that passes the bank query has no lane write of its
+  line in flight;
 * ``no_write_lost``: no line is copied while a write that went only to its
   source is still in flight;
 * ``hit_matches``: the answer's hit is the table as of the lookup cycle.
@@ -402,7 +432,8 @@ passes in about 6 minutes on a loaded machine, run with ``sby`` on
 same harness in cover mode (``commit_reached``), so the bound covers at least
 one whole operation but not two in a row. The same properties run as
 concurrent SVA in ``akm_mig_slot_chk`` (``commit_after_copy``,
-``issue_without_lane_write``, ``no_write_lost``) and ``akm_mig_lookup_chk``
+``issue_without_lane_write``, ``raced_read_marked``, ``raced_read_dropped``,
+``no_write_lost``) and ``akm_mig_lookup_chk``
 (``hit_matches``, ``read_dest_copied``, ``write_both_copied``,
 ``write_source_uncopied``) in every simulation.
 
@@ -414,11 +445,6 @@ Known limits
 * The proof is bounded at depth 24, which covers one operation from reset.
 * A bank that writes one line without pause can hold that line's copy off,
   as described above.
-* A commit that waits on a table read of its line can be passed by the next
-  table read of the same line, because a read granted in the cycle the
-  previous one ends still holds the commit. Only a stream of new operations on
-  pages of that one line, with a table read always ready when the previous one
-  answers, could keep the commit waiting. No test builds such a stream.
 * The promotion latency of ``promote_latency`` (918 cycles with seed 4,
   ``make test SUITE=dv/unit/mig TESTS=promote_latency``) starts at the
   candidate queue, so it leaves out the tracker's path from the threshold
@@ -466,6 +492,12 @@ that a wake ends a started flip, that no copy slot holds the flipped page and
 no promotion or demotion of it starts, that the flip writes the table only
 after its drain is done, and that a start comes with its own charge of the
 flip's tenant and no other start.
+
+``akm_mig_retire_chk`` asserts that each grant of the commit, shootdown,
+drop, fault and frame-return ports goes to one requesting slot, that a commit
+is never granted beside a table read of its line, and that no table read of a
+line starts while a commit of that line has waited for a cycle
+(``commit_first``).
 
 .. list-table::
    :header-rows: 1
@@ -544,6 +576,12 @@ flip's tenant and no other start.
      - fifteen promotions of pages on one table line for four tenants, while
        the sixteenth page of the line flips to device bias and back, with
        every table read and table write of the line kept apart
+   * - ``commit_first``
+     - one promotion on a table line whose fifteen other pages are in HBM,
+       while fifteen tenants keep asking to promote those pages, so five
+       slots keep a table read of the line ready. The commit must reach the
+       remap port within 500 cycles of asking, with 100-cycle memory and a
+       104-cycle table write
 
 All 31 runs of ``tests.txt`` pass with the bound checkers on
 (``make test SUITE=dv/unit/mig``). In ``flip_random`` seeds 28 and 29 ended
