@@ -35,7 +35,15 @@ module akm_mig_bucket
     logic [TOKEN_W-1:0] full;
     logic [FRACTION_W:0] fraction_sum;
     logic signed [SUM_W-1:0] delta;
-    logic signed [SUM_W-1:0] sum;
+    logic signed [SUM_W-1:0] sum_kept;
+    logic signed [SUM_W-1:0] sum_charged;
+    logic [TOKEN_W-1:0] tokens_kept;
+    logic [TOKEN_W-1:0] tokens_charged;
+    logic full_kept;
+    logic full_charged;
+    logic ok_kept;
+    logic ok_charged;
+    logic reached_full;
     logic charged;
     logic refunded;
     logic rewritten;
@@ -48,14 +56,22 @@ module akm_mig_bucket
 
     always_comb begin
       delta = SUM_W'(rate[tenant][TOKEN_W-1:FRACTION_W]) + SUM_W'(carry[tenant]);
-      if (charged) begin
-        delta = delta - PAGE;
-      end
       if (refunded) begin
         delta = delta + PAGE;
       end
-      sum = $signed({2'b00, tokens[tenant]}) + delta;
+      sum_kept = $signed({2'b00, tokens[tenant]}) + delta;
+      sum_charged = $signed({2'b00, tokens[tenant]}) + (delta - PAGE);
     end
+
+    // Both outcomes of a charge are formed before the charge is known,
+    // because it arrives late from the frame port through the start decision
+    assign full_kept = (sum_kept >= $signed({2'b00, full}));
+    assign full_charged = (sum_charged >= $signed({2'b00, full}));
+    assign tokens_kept = (sum_kept < 0) ? '0 : sum_kept[TOKEN_W-1:0];
+    assign tokens_charged = (sum_charged < 0) ? '0 : sum_charged[TOKEN_W-1:0];
+    assign ok_kept = (sum_kept >= PAGE);
+    assign ok_charged = (sum_charged >= PAGE);
+    assign reached_full = charged ? full_charged : full_kept;
 
     // A zero rate means unregulated, and the bucket stays full
     always_ff @(posedge clk) begin
@@ -74,16 +90,16 @@ module akm_mig_bucket
           fraction[tenant] <= '0;
           carry[tenant] <= 1'b0;
           tokens_ok[tenant] <= 1'b1;
-        end else if (sum >= $signed({2'b00, full})) begin
+        end else if (reached_full) begin
           tokens[tenant] <= full;
           fraction[tenant] <= '0;
           carry[tenant] <= 1'b0;
           tokens_ok[tenant] <= 1'b1;
         end else begin
-          tokens[tenant] <= (sum < 0) ? '0 : sum[TOKEN_W-1:0];
+          tokens[tenant] <= charged ? tokens_charged : tokens_kept;
           fraction[tenant] <= fraction_sum[FRACTION_W-1:0];
           carry[tenant] <= fraction_sum[FRACTION_W];
-          tokens_ok[tenant] <= (sum >= PAGE);
+          tokens_ok[tenant] <= charged ? ok_charged : ok_kept;
         end
       end
     end
