@@ -132,12 +132,12 @@ produce the figure.
      - 726.41
      - pass
    * - ``akm_mig``
-     - 73,241
-     - 8,613
+     - 80,177
+     - 8,728
      - 16
-     - -341.25
-     - 460.47
-     - fail, setup at WC
+     - 139.83
+     - 549.52
+     - pass
    * - ``akm_lane`` (lane 0)
      - 79,449
      - 15,910
@@ -195,10 +195,12 @@ produce the figure.
      - \-
      - not finished, see below
 
-The rows of ``akm_ingress_regulator``, ``akm_ctrl``, ``akm_mig``,
-``akm_lane``, ``akm_hot`` and ``akm_frame`` were measured after the tiering
-units joined the top level, with ``make pnr PNR_TARGET=synth
-PNR_UNITS=<wrapper>`` for one wrapper at a time. The other rows come from
+The rows of ``akm_ingress_regulator``, ``akm_ctrl``, ``akm_lane``,
+``akm_hot`` and ``akm_frame`` were measured after the tiering units joined
+the top level, with ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>`` for one
+wrapper at a time. The ``akm_mig`` row was measured the same way
+(``PNR_UNITS=akm_mig_pnr``) on the tree with bias flips, after the timing
+changes described below. The other rows come from
 earlier runs on an older tree and were not repeated. Those runs did not count
 flip-flops.
 
@@ -233,11 +235,25 @@ write data of subtable 3, with an arrival of 2,723 ps. The quota grant and
 the candidate accept are both settled in the cycle of the table update, so
 the tracker needs another register stage on this path.
 
-The worst path of ``akm_mig`` starts at the page input of lane 3's in-flight
-lookup and ends at ``issue_line[2]`` of slot 3. It runs through the page
-compare in ``akm_mig_lookup``, slot 4, the copy scheduler in ``akm_mig_copy``
-and the issue logic of slot 3, with an arrival of 2,367 ps. A lookup from
-a lane thus reaches the copy issue in the cycle it arrives.
+``akm_mig`` used to miss setup at WC by 341.25 ps. That path started at the
+page input of lane 3's in-flight lookup and ran through the page compare in
+``akm_mig_lookup``, slot 4, the copy scheduler in ``akm_mig_copy`` and the
+issue logic of slot 3 (arrival 2,367 ps), because a lane write looked up in
+the grant cycle held the copy read back. Such a read is now granted, marked by
+its slot in the next cycle and dropped at the bank query, so the page compares
+feed only registers. The next run missed by 277.15 ps on a path from the
+tenant of the frame port's demotion offer (``frame_backward[17]``) through the
+start decision in ``akm_mig_start`` and the charge into the 18-bit adders of
+the token buckets (arrival 2,292 ps). The buckets now compute the next count
+both with and without a charge and only select on the charge.
+
+The worst path of ``akm_mig`` now starts at the candidate port's
+``head_valid`` of tenant 2 (``cand_forward[418]``), runs through the start
+decision in ``akm_mig_start`` and the charge select of the token buckets, and
+ends at ``tokens[2]`` of ``u_bucket``, with an arrival of 1,873 ps and 139.83
+ps of slack at WC. The worst path of the I/O clock group has 281.85 ps of
+slack. Hold slack before clock tree synthesis is -58.08 ps at WC and -102.65
+ps at BC, on the I/O paths, and is not judged at this stage.
 
 The worst path of ``akm_ctrl`` starts at the fault input of ingress port 0
 (a bit of its fault kind) and ends at ``count[3]`` of the fault queue

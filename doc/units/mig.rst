@@ -407,7 +407,8 @@ Every input is free. Assumptions keep the neighbours honest: one grant and
 one memory answer per cycle, answers only for requests in flight, ``wdone``
 only for a lane write that proceeded, and a bank's one access per line. The
 harness keeps its own record of lane writes in flight and of writes that went
-to the source only, and asserts:
+to the source only, models the two-cycle bank query of the copy path (which
+drops a read its slot marked as raced), and asserts:
 
 * ``commit_after_copy``: a slot in commit, commit wait or shoot has every
   line copied and no lane write in flight;
@@ -427,7 +428,7 @@ to the source only, and asserts:
 * ``hit_matches``: the answer's hit is the table as of the lookup cycle.
 
 The proof is bounded (``mode bmc``, depth 24, engine ``abc bmc3``) and
-passes in about 6 minutes on a loaded machine, run with ``sby`` on
+passes in about 10 minutes on a loaded machine (5 minutes of process time), run with ``sby`` on
 ``formal/mig_commit/mig_commit.sby``. The shortest path from reset to a shootdown is 22 cycles, found by running the
 same harness in cover mode (``commit_reached``), so the bound covers at least
 one whole operation but not two in a row. The same properties run as
@@ -445,7 +446,7 @@ Known limits
 * The proof is bounded at depth 24, which covers one operation from reset.
 * A bank that writes one line without pause can hold that line's copy off,
   as described above.
-* The promotion latency of ``promote_latency`` (918 cycles with seed 4,
+* The promotion latency of ``promote_latency`` (917 cycles with seed 4,
   ``make test SUITE=dv/unit/mig TESTS=promote_latency``) starts at the
   candidate queue, so it leaves out the tracker's path from the threshold
   crossing to its queue. The frame take and the table write are models that
@@ -583,8 +584,11 @@ line starts while a commit of that line has waited for a cycle
        remap port within 500 cycles of asking, with 100-cycle memory and a
        104-cycle table write
 
-All 31 runs of ``tests.txt`` pass with the bound checkers on
+All 33 runs of ``tests.txt`` pass with the bound checkers on
 (``make test SUITE=dv/unit/mig``). In ``flip_random`` seeds 28 and 29 ended
-146 and 127 flips (47 and 38 of them changed the bias, one failed on the
-injected table write error), with 31 and 21 merges. The build of this testbench takes about
-15 minutes on a loaded machine, and the runs take a few seconds.
+149 and 127 flips (45 and 38 of them changed the bias, none failed), with 35
+and 21 merges. In ``commit_first`` seeds 32 and 33 the commit reached the
+remap port 131 and 126 cycles after it asked, after seven table reads of its
+line had run while the page was copied. The build of this testbench takes
+about 15 minutes on a lightly loaded machine and up to 25 minutes on a busy
+one, and the runs take a few seconds.

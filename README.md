@@ -179,13 +179,12 @@ its reason.
 11. Layout and timing (`doc/layout.rst`, all from `make pnr
     PNR_TARGET=synth` at the reduced size, before placement, and all taken
     before the bias flips and the tenant hold were added to the bank,
-    crossbar, migration engine, control and remap unit, which have not been
-    synthesized since): `akm_bank` misses setup at the slow corner by 67.62
-    ps after its searches moved a cycle ahead (from 1,176.49 ps), `akm_hot` by
-    708.66 ps (quota grant and candidate accept in the update cycle),
-    `akm_mig` by 341.25 ps (a lane lookup at the port reaching the copy issue
-    in one cycle) and `akm_ctrl` by 123.36 ps (16 fault inputs ranked in one
-    cycle). `akm_frame` synthesis did not finish. `akm_mem_ports` is accepted
+    crossbar, control and remap unit, which have not been synthesized since):
+    `akm_bank` misses setup at the slow corner by 67.62 ps after its searches
+    moved a cycle ahead (from 1,176.49 ps), `akm_hot` by 708.66 ps (quota
+    grant and candidate accept in the update cycle) and `akm_ctrl` by 123.36
+    ps (16 fault inputs ranked in one cycle). `akm_mig`, synthesized again
+    with bias flips, now meets setup with 139.83 ps at the slow corner. `akm_frame` synthesis did not finish. `akm_mem_ports` is accepted
     by the flow but holds 787,738 cells, far too many to lay out, because its
     per-source write queues hold full 623-bit entries. No unit layout has
     finished, and the gate-level checks have not been run. The full-size
@@ -220,6 +219,5 @@ its reason.
     write-back may be dropped with `WB_ERR` when its page's table walk fails
     (the design drops it, as for a failed memory write). The tests accept
     both.
-17. Three modules are past the 600 lines at which a module is split:
-    `akm_mig.sv` (888 lines), `akm_bank_decide.sv` (821) and
-    `akm_bank_pipe.sv` (773).
+17. Two modules are past the 600 lines at which a module is split:
+    `akm_bank_decide.sv` (821 lines) and `akm_bank_pipe.sv` (773).
