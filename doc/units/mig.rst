@@ -589,6 +589,8 @@ All 33 runs of ``tests.txt`` pass with the bound checkers on
 149 and 127 flips (45 and 38 of them changed the bias, none failed), with 35
 and 21 merges. In ``commit_first`` seeds 32 and 33 the commit reached the
 remap port 131 and 126 cycles after it asked, after seven table reads of its
-line had run while the page was copied. The build of this testbench takes
+line had run while the page was copied. On a copy of the RTL without the
+hold on table reads (and without ``akm_mig_retire_chk``), both seeds fail
+because the commit has not reached the remap port 5,000 cycles after asking. The build of this testbench takes
 about 15 minutes on a lightly loaded machine and up to 25 minutes on a busy
 one, and the runs take a few seconds.
