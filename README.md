@@ -125,7 +125,7 @@ repository, by the make target named beside it.
 | bias flip model, rumur | under five minutes, no error | deadlock between a range flush and a flip after 60,141 states, 2 s (design review R1, counterexample D1) | `make model` |
 | SymbiYosys proofs | every proof passes | 7 of 7 tasks in the last whole `make formal` run (five full proofs, two bounded), and the `mig_commit` task bounded at depth 24, run alone | `make formal`, and `sby` on `formal/mig_commit/mig_commit.sby` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9988 of solo, mean miss latency 4.46 times solo (missed) | `make test SUITE=dv/top TESTS=iso_victim` |
-| migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 0.9984 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
+| migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9984 to 1.0035 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
 The model figures come from `doc/protocol_models.rst`, the proofs from
 `doc/formal.rst`, the coverage run from `doc/coverage.rst` and the layout runs
@@ -187,16 +187,14 @@ its reason.
 11. Layout and timing (`doc/layout.rst`, all from `make pnr
     PNR_TARGET=synth` at the reduced size, before placement):
     `akm_bank` misses setup at the slow corner by 67.62 ps after its searches
-    moved a cycle ahead (from 1,176.49 ps), `akm_hot` by 708.66 ps (quota
-    grant and candidate accept in the update cycle) and `akm_mig` by 341.25 ps
-    (a lane lookup at the port reaching the copy issue in one cycle).
-    `akm_ctrl` now meets setup at the slow corner by 30.47 ps (from -123.36
-    ps) since control registers its fault inputs. `akm_frame` now synthesizes
-    (about 26 minutes of Yosys on a shared machine) to 141,912 cells, 15,462
-    flops and 32 RAM macros, and misses setup by 572.35 ps at the slow corner,
-    on a path from the `FRAME_FIRST` input through the CLOCK hand's line
-    evaluation and clear mask into the bitmap cache's quiet counters.
-    `akm_mem_ports` is accepted
+    moved a cycle ahead (from 1,176.49 ps) and `akm_hot` by 708.66 ps (quota
+    grant and candidate accept in the update cycle). `akm_mig` now meets setup
+    at the slow corner by 139.83 ps (from -341.25 ps) and `akm_ctrl` by 30.47
+    ps (from -123.36 ps). `akm_frame` now synthesizes (about 26 minutes of
+    Yosys on a shared machine) to 141,912 cells, 15,462 flops and 32 RAM
+    macros, and misses setup by 572.35 ps at the slow corner, on a path from
+    the `FRAME_FIRST` input through the CLOCK hand's line evaluation and clear
+    mask into the bitmap cache's quiet counters. `akm_mem_ports` is accepted
     by the flow but holds 787,738 cells, far too many to lay out, because its
     per-source write queues hold full 623-bit entries. No unit layout has
     finished, and the gate-level checks have not been run. The full-size
@@ -220,6 +218,7 @@ its reason.
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
+<<<<<<< HEAD
 15. `tier_all_random` seed 5 with `+FLIPS` fails (`top/tier_all_random`).
     A device read, and then a host read, of a page that has lived in one HBM
     frame since early in the run return old data, shortly after the test made
@@ -230,3 +229,18 @@ its reason.
     traced.
 16. One module is past the 600 lines at which a module is split,
     `akm_mig.sv` (888 lines).
+=======
+15. `tier_all_random` seed 3 and seed 5 with `+FLIPS` fail
+    (`top/tier_all_random`). On seed 3 a tenant at its frame quota is given
+    a frame while the valid entry of a frame whose promotion aborted has not
+    been cleared yet, which the specification does not settle. On seed 5 the
+    frame allocator's own assertion `drop_for_waiting` fires (a quota drop
+    for a tenant that is not waiting); its cause has not been traced.
+16. The specification does not say how a host WrLine ends when its fill or
+    bias read fails (the design answers GO_ERR), nor whether a dirty
+    write-back may be dropped with `WB_ERR` when its page's table walk fails
+    (the design drops it, as for a failed memory write). The tests accept
+    both.
+17. Two modules are past the 600 lines at which a module is split:
+    `akm_bank_decide.sv` (821 lines) and `akm_bank_pipe.sv` (773).
+>>>>>>> wt-mig
