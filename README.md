@@ -218,7 +218,6 @@ its reason.
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
-<<<<<<< HEAD
 15. `tier_all_random` seed 5 with `+FLIPS` fails (`top/tier_all_random`).
     A device read, and then a host read, of a page that has lived in one HBM
     frame since early in the run return old data, shortly after the test made
@@ -227,20 +226,3 @@ its reason.
     neither the remap table nor page data while traffic runs, so the cause
     most likely lies in the handling of a failed table walk. It has not been
     traced.
-16. One module is past the 600 lines at which a module is split,
-    `akm_mig.sv` (888 lines).
-=======
-15. `tier_all_random` seed 3 and seed 5 with `+FLIPS` fail
-    (`top/tier_all_random`). On seed 3 a tenant at its frame quota is given
-    a frame while the valid entry of a frame whose promotion aborted has not
-    been cleared yet, which the specification does not settle. On seed 5 the
-    frame allocator's own assertion `drop_for_waiting` fires (a quota drop
-    for a tenant that is not waiting); its cause has not been traced.
-16. The specification does not say how a host WrLine ends when its fill or
-    bias read fails (the design answers GO_ERR), nor whether a dirty
-    write-back may be dropped with `WB_ERR` when its page's table walk fails
-    (the design drops it, as for a failed memory write). The tests accept
-    both.
-17. Two modules are past the 600 lines at which a module is split:
-    `akm_bank_decide.sv` (821 lines) and `akm_bank_pipe.sv` (773).
->>>>>>> wt-mig
