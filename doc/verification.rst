@@ -1405,23 +1405,23 @@ queued before the hand pinned its line).
      - ``&&`` to ``||`` in the threshold crossing
      - killed by ``threshold``, ``counting`` and the others
    * - M036
-     - ``akm_frame_hand.sv:222``
+     - ``akm_frame_hand.sv:233``
      - demotion offer valid out of reset
      - killed, ``victim_in_range`` assertion in every test
    * - M038
-     - ``akm_frame_bitmap.sv:199``
+     - ``akm_frame_bitmap.sv:261``
      - victims only among pinned lines
      - killed by ``bitmap`` (bits missing in memory)
    * - M039
-     - ``akm_frame_bitmap.sv:341``
+     - ``akm_frame_bitmap.sv:398``
      - quiet counter cleared to all ones
      - killed by ``bitmap`` (a line written 154 times)
    * - M040
-     - ``akm_mig_slot.sv:263``
+     - ``akm_mig_slot.sv:268``
      - promotion check of ``in_hbm`` taken for demotions
      - killed by ``demote_basic`` and ``demote_while_promote_queued``
    * - M041
-     - ``akm_mig_slot.sv:476``
+     - ``akm_mig_slot.sv:483``
      - copy buffer left ready after its write
      - killed, ``buffers_disjoint`` assertion in every test
    * - M042
@@ -1429,7 +1429,7 @@ queued before the hand pinned its line).
      - lookup slot numbers reset to all ones
      - survived all 19 ``mig`` tests, proved equivalent by eqy
    * - M043
-     - ``akm_mig.sv:667``
+     - ``akm_mig_retire.sv:215``
      - promotion count pulse high in reset
      - killed, a promotion pulse with no commit in every test
 
