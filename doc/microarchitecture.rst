@@ -94,6 +94,28 @@ replay queue has room only for probes, the crossbar then loads nothing but
 probes into that bank's output register, host requests included, and the
 bank keeps two entries for a request loaded before the crossbar saw the flag.
 
+Tenant isolation
+================
+
+Every shared stage keeps one tenant from taking all of it. The ingress token
+buckets limit each tenant's request rate, the way masks and MSHR minimums
+split each bank, and the bank's tenant hold (above) keeps one tenant's
+waiting misses from closing the bank's input. Below the bank the misses of
+all tenants share one queue into each lane, so the lane gives every tenant a
+share of its translation resources. A tenant may hold six of the eight
+pending requests and six of the eight lookups of a lane, and once the
+translation buffer is full, a tenant with 12 of its 16 entries replaces its
+own. Across the four lanes one tenant then has at most 24 lookups out, fewer
+than the walker's 32 walks, so its walks cannot fill the remap unit's miss
+queues and stop the lookups of other tenants that hit in the remap cache.
+
+A tenant that streams over fresh pages still waits in a lane's translate
+stage once it holds its share, and the requests behind it in the bank's lane
+queue wait with it. The memory ports arbitrate round robin over their seven
+sources and not over tenants. Neither rule is needed for the isolation target
+at the specification's figures, as the results of ``iso_victim`` in the
+verification document show.
+
 Order rules
 ===========
 

@@ -71,6 +71,31 @@ in cycles without a memory answer, because memory answers can never wait.
 Nothing in the lane keeps requests in order. The bank has at most one access
 per line in flight, so order between different lines is free.
 
+Tenant shares
+-------------
+
+The lane serves all tenants from one request stream, so a tenant that
+streams over many pages must not take every translation resource while its
+walks are out. Each pending request and each lookup remembers the tenant that
+opened it, and each translation buffer entry the tenant whose lookup filled
+it. A request waits in the translate stage when its tenant already holds
+``LANE_TENANT_PENDING`` (6) pending requests, or when it needs a new lookup
+and its tenant already has ``LANE_TENANT_LOOKUPS`` (6) open. Sharing a lookup
+that is already open needs no lookup share. When the translation buffer is
+full and the installing tenant holds ``TLB_TENANT_ENTRIES`` (12) entries, the
+install replaces that tenant's own next entry from the round-robin pointer
+instead of the entry under the pointer. The others' entries then survive a
+stream of fresh pages.
+
+For example, a tenant that reads one line of each of thousands of fresh
+pages keeps six lookups waiting on walks in every lane and no more. A read of
+another tenant whose entry is in the remap cache still finds a pending slot
+and a lookup at once, and at most 24 lookups of one tenant are out in the
+remap unit, below its 32 walks, so the sub-banks' miss queues drain and keep
+taking lookups. The cost is that the stream waits in the translate stage
+while it holds its share, and a request behind it in the bank's queue waits
+too (see Known limits).
+
 .. list-table:: Lane sizes
    :header-rows: 1
 
@@ -79,13 +104,14 @@ per line in flight, so order between different lines is free.
      - Notes
    * - Translation buffer
      - 16
-     - flops, fully associative, first free entry or round robin
+     - flops, fully associative, first free entry or round robin, and a
+       tenant with 12 entries replaces its own
    * - Lookups in flight
      - 8
-     - one per page, tags 0 to 7
+     - one per page, tags 0 to 7, at most 6 per tenant
    * - Pending requests
      - 8
-     - write data in an 8 x 512 RAM
+     - write data in an 8 x 512 RAM, at most 6 per tenant
    * - Memory queue
      - 3
      - full memory requests
@@ -143,7 +169,7 @@ cycle, round robin.
    * - Miss queues
      - 4 per sub-bank
    * - Walks in flight
-     - 8
+     - 32
    * - Lookup slots
      - 16 per lane
 
@@ -433,6 +459,12 @@ No access may reach a frame after it was freed.
        request each. Then 30% of the reads are bias-only among random fills
        and write-backs over 22 pages, one of them with a bad frame, and at
        least 500 bias-only answers and 6 failed ones must occur.
+   * - ``tenant_share``
+     - Tenant 9 reads random lines of 600 fresh pages, nearly every read a walk
+       of 150 to 200 cycles, while tenant 3 reads 60 lines of four pages whose
+       entries are in the remap cache. Every read of tenant 3 must reach
+       memory within 40 cycles of the lane taking it. Without the shares
+       the reads wait for a lookup behind the walks.
 
 Known limits
 ------------
@@ -441,6 +473,10 @@ Known limits
 * Migration answers are checked against the testbench's engine model only.
   No test runs the lane against the real migration engine, which is not
   built.
+* A request held in the translate stage by its tenant's share also holds
+  every request behind it in the bank's lane queue, whatever their tenant.
+  The shares keep this wait short (see ``iso_victim`` in the verification
+  document), but nothing bounds it.
 * While all eight park places are held, a write from the bank waits, and
   the bank's reads behind it in its own queue wait too, until a wake frees a
   place.

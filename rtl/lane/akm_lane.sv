@@ -57,6 +57,7 @@ module akm_lane
   akm_remap_entry_t replay_entry;
   logic install_valid;
   logic [PAGE_W-1:0] install_page;
+  logic [TENANT_W-1:0] install_tenant;
   akm_remap_entry_t install_entry;
 
   logic route_room;
@@ -159,6 +160,7 @@ module akm_lane
       .lookup_entry(tlb_entry),
       .install_valid(install_valid),
       .install_page(install_page),
+      .install_tenant(install_tenant),
       .install_entry(install_entry),
       .shoot_valid(remap.shoot_valid),
       .shoot_page(remap.shoot_page)
@@ -179,6 +181,7 @@ module akm_lane
       .replay_entry(replay_entry),
       .install_valid(install_valid),
       .install_page(install_page),
+      .install_tenant(install_tenant),
       .install_entry(install_entry),
       .remap(remap)
   );

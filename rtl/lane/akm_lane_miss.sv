@@ -20,9 +20,10 @@ module akm_lane_miss
     output logic             replay_err,
     output akm_remap_entry_t replay_entry,
 
-    output logic                          install_valid,
-    output logic             [PAGE_W-1:0] install_page,
-    output akm_remap_entry_t              install_entry,
+    output logic                            install_valid,
+    output logic             [  PAGE_W-1:0] install_page,
+    output logic             [TENANT_W-1:0] install_tenant,
+    output akm_remap_entry_t                install_entry,
 
     akm_remap_if.lane remap
 );
@@ -36,6 +37,7 @@ module akm_lane_miss
   akm_entry_kept_t [LANE_LOOKUPS-1:0] lookup_entry;
   logic [LANE_LOOKUPS-1:0][LANE_REFS_W-1:0] lookup_refs;
   logic [LANE_LOOKUPS-1:0][LANE_REFS_W-1:0] refs_next;
+  logic [LANE_LOOKUPS-1:0][TENANT_W-1:0] lookup_tenant;
 
   logic [LANE_PENDING-1:0] pending_valid;
   logic [LANE_PENDING-1:0][LANE_LOOKUP_W-1:0] pending_lookup;
@@ -55,6 +57,10 @@ module akm_lane_miss
   logic [LANE_PENDING_W-1:0] pending_free_index;
   logic alloc_fire;
   logic [LANE_LOOKUP_W-1:0] alloc_lookup;
+  logic [LANE_SHARE_W-1:0] tenant_pending;
+  logic [LANE_SHARE_W-1:0] tenant_lookups;
+  logic pending_share_ok;
+  logic lookup_share_ok;
 
   logic send_load_ok;
   logic send_found;
@@ -119,8 +125,29 @@ module akm_lane_miss
     end
   end
 
-  assign alloc_ready  = running && pending_free_found && (match_found || lookup_free_found);
-  assign alloc_fire   = alloc_valid && alloc_ready;
+  // Tenant share
+  // A request whose tenant already holds its share of pending requests or
+  // open lookups waits in the translate stage, so one tenant's walks can
+  // never take every slot from the others.
+  always_comb begin
+    tenant_pending = '0;
+    tenant_lookups = '0;
+    for (int index = 0; index < LANE_PENDING; index++) begin
+      tenant_pending = tenant_pending
+          + LANE_SHARE_W'(pending_valid[index] && (pending_tenant[index] == alloc_req.tenant));
+    end
+    for (int index = 0; index < LANE_LOOKUPS; index++) begin
+      tenant_lookups = tenant_lookups + LANE_SHARE_W'((lookup_state[index] != LOOKUP_IDLE)
+          && (lookup_tenant[index] == alloc_req.tenant));
+    end
+  end
+
+  assign pending_share_ok = tenant_pending < LANE_SHARE_W'(LANE_TENANT_PENDING);
+  assign lookup_share_ok = tenant_lookups < LANE_SHARE_W'(LANE_TENANT_LOOKUPS);
+
+  assign alloc_ready = running && pending_free_found && pending_share_ok
+      && (match_found || (lookup_free_found && lookup_share_ok));
+  assign alloc_fire = alloc_valid && alloc_ready;
   assign alloc_lookup = match_found ? match_index : lookup_free_index;
 
   // Lookup requests
@@ -163,6 +190,7 @@ module akm_lane_miss
 
   assign install_valid = answer_fire && !answer_stale && !remap.rsp.err;
   assign install_page = lookup_page[answer_index];
+  assign install_tenant = lookup_tenant[answer_index];
   assign install_entry = remap.rsp.entry;
 
   // Reference counts: pending requests plus the one held for replay
@@ -222,7 +250,8 @@ module akm_lane_miss
   always_ff @(posedge clk) begin
     for (int index = 0; index < LANE_LOOKUPS; index++) begin
       if (alloc_fire && !match_found && (lookup_free_index == LANE_LOOKUP_W'(index))) begin
-        lookup_page[index] <= alloc_page;
+        lookup_page[index]   <= alloc_page;
+        lookup_tenant[index] <= alloc_req.tenant;
       end
       if (answer_fire && !answer_stale && (answer_index == LANE_LOOKUP_W'(index))) begin
         lookup_err[index]   <= remap.rsp.err;

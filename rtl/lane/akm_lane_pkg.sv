@@ -21,7 +21,7 @@ package akm_lane_pkg;
   localparam int unsigned REMAP_LANE_SLOTS = 1 << REMAP_TAG_W;
 
   // Walker
-  localparam int unsigned WALKS = 8;
+  localparam int unsigned WALKS = 32;
   localparam int unsigned WALK_W = $clog2(WALKS);
 
   // Lane translation and pending requests
@@ -31,6 +31,13 @@ package akm_lane_pkg;
   localparam int unsigned LANE_PENDING = 8;
   localparam int unsigned LANE_PENDING_W = $clog2(LANE_PENDING);
   localparam int unsigned LANE_REFS_W = $clog2(LANE_PENDING + 2);
+  localparam int unsigned LANE_SHARE_W = $clog2(LANE_PENDING + 1);
+
+  // Most pending requests and lookups one tenant may hold, so that the rest
+  // are always free for other tenants
+  localparam int unsigned LANE_TENANT_PENDING = LANE_PENDING - 2;
+  localparam int unsigned LANE_TENANT_LOOKUPS = LANE_LOOKUPS - 2;
+  localparam int unsigned TLB_TENANT_ENTRIES = TLB_ENTRIES - 4;
   localparam int unsigned LANE_OUT_DEPTH = 3;
 
   // Parked writes, and every write between the bank and the route stage

@@ -131,9 +131,18 @@ module tb_lane;
   int unsigned open_limit;
   int unsigned bias_only_percent;
 
+  // Tenant of a page, where a test fixes it (otherwise random per request)
+  bit [3:0] page_tenant[bit [25:0]];
+
   // Reads offered ahead of the random traffic, with their bias-only flag
   bit [31:0] directed_line[$];
   bit directed_bias_only[$];
+
+  // Tenant share: waits of one tenant's reads from acceptance to memory
+  localparam bit [3:0] SHARE_VICTIM = 4'd3;
+  localparam bit [3:0] SHARE_FLOOD = 4'd9;
+  bit share_watch;
+  longint share_waits[$];
 
   // Counts
   int unsigned issued;
@@ -433,7 +442,9 @@ module tb_lane;
           bank.req.write <= write;
           bank.req.bias_only <= bias_only;
           bank.req.line <= line;
-          bank.req.tenant <= 4'($urandom());
+          bank.req.tenant <= page_tenant.exists(
+              line[31:6]
+          ) ? page_tenant[line[31:6]] : 4'($urandom());
           bank.req.tag <= LANE_TAG_W'(tag);
           for (int word = 0; word < DATA_W / 32; word++) begin
             bank.req.data[32*word+:32] <= $urandom();
@@ -724,6 +735,9 @@ module tb_lane;
           continue;
         end
         tag_expect[tag].delete(match);
+        if (share_watch && (tag_tenant[tag] == SHARE_VICTIM) && (tag_out[tag] == 0)) begin
+          share_waits.push_back(request.cycle - tag_cycle[tag]);
+        end
         tag_out[tag]++;
         if ((request.write != tag_write[tag]) || (request.strb != '1) || !bias_allowed(
                 line[31:6], tag_cycle[tag], request.tag[LANE_TAG_W]
@@ -1448,6 +1462,71 @@ module tb_lane;
     $display("  %0d completions, %0d epoch flips, %0d frames freed", wdones, flips, frames_freed);
   endtask
 
+  // One tenant floods the lane with reads of fresh pages, each a slow walk,
+  // while another reads pages whose entries sit in the remap cache. Every read
+  // of the second tenant must reach memory within SHARE_BOUND cycles of the
+  // lane taking it, because the flood holds at most its share of the pending
+  // requests and lookups.
+  localparam int unsigned SHARE_BOUND = 40;
+
+  task automatic test_tenant_share();
+    bit [25:0] victim_pages[$];
+    longint worst;
+    real mean;
+    min_latency = 150;
+    max_latency = 200;
+    write_percent = 0;
+    open_limit = 128;
+    offer_percent = 100;
+    for (int index = 0; index < 4; index++) begin
+      victim_pages.push_back(fresh_page());
+      add_page(victim_pages[index], make_entry(index % 2));
+      page_tenant[victim_pages[index]] = SHARE_VICTIM;
+    end
+    foreach (victim_pages[index]) begin
+      directed_read({victim_pages[index], 6'd0}, 1'b0);
+    end
+
+    // Only the flood's pages take random traffic
+    pages.delete();
+    for (int index = 0; index < 600; index++) begin
+      bit [25:0] page = fresh_page();
+      add_page(page, make_entry(0));
+      page_tenant[page] = SHARE_FLOOD;
+    end
+    traffic_on = 1'b1;
+    repeat (500) @(posedge clk);
+    share_watch = 1'b1;
+    for (int index = 0; index < 60; index++) begin
+      directed_line.push_back({victim_pages[index%4], 6'(1 + index)});
+      directed_bias_only.push_back(1'b0);
+      while (directed_line.size() != 0) begin
+        @(posedge clk);
+      end
+      repeat ($urandom_range(60, 20)) @(posedge clk);
+    end
+    traffic_on = 1'b0;
+    drain(20000);
+    share_watch = 1'b0;
+
+    worst = 0;
+    mean = 0.0;
+    foreach (share_waits[index]) begin
+      worst = share_waits[index] > worst ? share_waits[index] : worst;
+      mean += real'(share_waits[index]);
+    end
+    mean = share_waits.size() == 0 ? 0.0 : mean / real'(share_waits.size());
+    $display(
+        "tenant_share: %0d reads of tenant %0d beside %0d flood requests, wait to memory mean %0.1f worst %0d cycles (bound %0d)",
+        share_waits.size(), SHARE_VICTIM, issued, mean, worst, SHARE_BOUND);
+    require(share_waits.size() == 60, "60 reads of the second tenant at memory");
+    if (worst > longint'(SHARE_BOUND)) begin
+      $display("ERROR a read of tenant %0d waited %0d cycles for memory beside the flood",
+               SHARE_VICTIM, worst);
+      errors++;
+    end
+  endtask
+
   task automatic require(input bit condition, input string what);
     if (!condition) begin
       $display("ERROR the test did not reach: %s", what);
@@ -1571,6 +1650,7 @@ module tb_lane;
     mig.shoot_valid = 1'b0;
     mig.shoot_page = '0;
     traffic_on = 1'b0;
+    share_watch = 1'b0;
     offer_percent = 70;
     write_percent = 40;
     open_limit = 64;
@@ -1601,6 +1681,7 @@ module tb_lane;
       "mig_epoch_wake": test_mig_epoch();
       "mig_reset": test_mig_reset();
       "bias_only": test_bias_only();
+      "tenant_share": test_tenant_share();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
