@@ -112,9 +112,8 @@ queues and stop the lookups of other tenants that hit in the remap cache.
 A tenant that streams over fresh pages still waits in a lane's translate
 stage once it holds its share, and the requests behind it in the bank's lane
 queue wait with it. The memory ports arbitrate round robin over their seven
-sources and not over tenants. Neither rule is needed for the isolation target
-at the specification's figures, as the results of ``iso_victim`` in the
-verification document show.
+sources and not over tenants. The isolation target is met without either,
+though with little margin (``iso_victim`` in the verification document).
 
 Order rules
 ===========

@@ -598,11 +598,11 @@ agree at rest, PROMOTIONS must match the commits and no fault may be logged.
      - Make command
    * - victim hit rate with the aggressor, over its solo hit rate
      - at least 0.95
-     - 0.9988 (0.9369 over 0.9380)
+     - 0.9981 (0.9379 over 0.9397)
      - ``make test SUITE=dv/top TESTS=iso_victim``
    * - victim mean miss latency with the aggressor, over its solo figure
      - at most 1.15
-     - 4.46 (620.3 cycles over 139.1), fails
+     - 1.1458 (159.2 cycles over 139.0)
      - ``make test SUITE=dv/top TESTS=iso_victim``
    * - migration traffic started, over the budget, tenants 1, 6, 11 and 14
      - 0.95 to 1.05
@@ -613,14 +613,16 @@ agree at rest, PROMOTIONS must match the commits and no fault may be logged.
      - 0.9933, 0.9933, 0.9984, 0.9984
      - ``make test SUITE=dv/top TESTS=mig_bandwidth``
 
-``iso_victim`` fails on seed 1 and is listed in ``dv/known_issues.txt``.
+``iso_victim`` passes on seed 1 (``make test``). Seed 2, run from the same
+binary outside ``tests.txt``, kept 0.9995 of the solo hit rate with a miss
+latency rise of 1.1456 (159.2 cycles over 139.0), so the margin to the target
+is small on both seeds.
+
 ``mig_bandwidth`` failed at first on the table-line overlaps described below,
 and passes since the migration engine keeps its table reads apart from
-commits (last ``make test``, run by ``.ci/run``). Seed 2
-was run once from the same build, outside ``tests.txt``. ``iso_victim`` kept
-0.9972 of the solo hit rate with a miss latency rise of 4.23 (587.1 cycles over
-138.6), and ``mig_bandwidth`` gave started ratios of 1.0035, 0.9933, 1.0010 and
-1.0001 and committed ratios of 0.9933, 0.9933, 0.9984 and 0.9984, with 131 of
+commits (last ``make test``, run by ``.ci/run``). Seed 2 was run once from
+the same build, outside ``tests.txt``, and gave started ratios of 1.0035,
+0.9933, 1.0010 and 1.0001 and committed ratios of 0.9933, 0.9933, 0.9984 and 0.9984, with 131 of
 the remap table line overlaps described below.
 
 Before that fix, ``mig_bandwidth`` met its figures, but the HBM model logged 115 accesses to a
@@ -644,36 +646,74 @@ data, tables and counters passes, but the HBM model logs a promotion's
 commit write to the table line while a read of it is in flight, and 250
 cycles later a read of the line while another commit write is in flight.
 
-``iso_victim`` keeps the victim's hit rate, and its hits stay fast (17.1
-cycles alone, 18.4 shared, the mean of reads up to 100 cycles), but its
-misses take 4.5 times as long. The victim's own translations are never
-walked again (at most six reads of its remap table lines in a phase), so the
-delay comes from sharing the miss path with the aggressor's misses, not from
-its own. The rise grows with the number of pages the aggressor touches. With
-the aggressor's writes off (``+AGGRESSOR_WRITES=0``) it is 2.81 (390.4
-cycles) over 4,096 aggressor pages and 1.42 (197.4 cycles) over 2,048 pages
-(``+AGGRESSOR_PAGES=2048``), while the aggressor's DDR5 reads rise from 7,017
-to 18,843 in the phase. With INGRESS_RATE 128 and writes on it is 2.45 (340.5
-cycles). Raising the aggressor's MSHR_MAX to 128 changed nothing, so the
-aggressor never reached its MSHR limit. Victim hits are not held up, so the
-delay is not the bank-input gap of the README's known issues, where waiting
-requests hold the bank's input for every tenant. The rise falls as the
-aggressor's DDR5 reads rise, so it does not come from memory load, and it
-points at the translation path that all tenants share (lane buffers, remap
-cache and walker). The specification gives no per-tenant share of any of
-them, so no register setting can isolate a victim there.
+In ``iso_victim`` the victim's misses used to take 4.46 times their solo
+latency, while its hits stayed fast. To find the stage that grew, each victim fill was stamped
+in a scratch build (a bound module that is not part of the repository) when
+the bank queued it for its lane, when the lane took it, when it left the
+translate stage, when the lane handed it to the memory ports, at its ``AR``
+and ``R`` and at the answer to the bank. The table gives the mean cycles of
+seed 1 per stage. The first row is the testbench's miss latency less the
+stamped stages, so it holds the ingress port, the bank and the wait for the
+bank to send the fill. It is an estimate, because the testbench counts reads
+slower than 100 cycles and the probe counts fills that went to memory.
 
-In the same run the write tracker checkers of all three aggressor ports fire
-from about 1,000 cycles after the aggressor starts: ``b_not_idle`` (the
-``B`` channel is idle while a finished burst waits) and ``b_within_bound``
-(a finished burst waited up to 856 cycles for its ``B``), and during the
-final drain ``b_in_order`` (a ``B`` for ID 10 before the last beat of its
-oldest burst) on ports 1 and 3. The first of these stops ``make test``. The
-figures above come from the same binary run with
-``+verilator+error+limit+1000000``, so that the run goes on past the
-assertions. None of them fires with the aggressor's writes off or at
-INGRESS_RATE 128. The scoreboard found no wrong data in any of these runs,
-but the aggressor rarely reads back a line it wrote.
+.. list-table:: Victim miss latency by stage, seed 1 (mean cycles)
+   :header-rows: 1
+
+   * - Stage
+     - Solo
+     - Shared, before the shares
+     - Shared, with the shares
+   * - ingress and bank, up to the bank's lane queue
+     - 23.1
+     - 305.8
+     - 29.0
+   * - bank's lane queue
+     - 2.0
+     - 92.1
+     - 7.7
+   * - lane translate stage and miss unit
+     - 4.0
+     - 112.3
+     - 12.5
+   * - lane route stage and memory queue
+     - 2.0
+     - 2.0
+     - 2.0
+   * - memory port queue, up to ``AR``
+     - 1.0
+     - 1.0
+     - 1.1
+   * - memory, ``AR`` to ``R``
+     - 101.0
+     - 101.0
+     - 101.0
+   * - answer path to the lane and the bank
+     - 6.0
+     - 6.0
+     - 6.0
+
+The memory ports and the memory did not change, so the time was spent in
+front of the lane's translation. Every aggressor access needed a walk,
+because its 4,096 pages were not yet in the remap cache, and the walker had
+eight walks for the 32 lookups of the four lanes. The aggressor's requests
+held all eight pending requests and lookups of every lane while they waited
+for walks. A victim fill, whose entry was in the remap cache, then waited in
+the translate stage for a free slot, the fills behind it waited in the bank's
+lane queue, and the bank's other fills waited for room in that queue.
+
+The lanes now keep a share of their pending requests, lookups and
+translation buffer entries for other tenants (tenant shares in the lane
+document), and the walker has 32 walks, more than the 24 lookups one tenant
+can have open. The aggressor also moves faster, because its walks no longer
+queue (17,180 DDR5 reads in the shared phase against 4,150 before). What is
+left of the rise is the time the victim spends behind an aggressor request
+that waits at its share in the translate stage (the bank's lane queue and
+the bank rows of the table) and a longer stay in the translate stage of its
+own (12.5 cycles against 4.0), which was not broken down further. The write
+tracker checks that used to fire in this test (``b_not_idle``,
+``b_within_bound`` and ``b_in_order``) did not fire in these runs.
+
 All features at once
 --------------------
 

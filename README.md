@@ -123,7 +123,7 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 225 to 287 s, no error | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 105 s, no error, liveness proved | `make model` |
 | SymbiYosys proofs | every proof passes | 7 of 7 tasks in the last whole `make formal` run (five full proofs, two bounded), and the `mig_commit` task bounded at depth 24, run alone | `make formal`, and `sby` on `formal/mig_commit/mig_commit.sby` |
-| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9988 of solo, mean miss latency 4.46 times solo (missed) | `make test SUITE=dv/top TESTS=iso_victim` |
+| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9981 of solo, mean miss latency 1.1458 times solo (seed 2, run alone: 0.9995 and 1.1456) | `make test SUITE=dv/top TESTS=iso_victim` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 0.9984 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
 The model figures come from `doc/protocol_models.rst`, the proofs from
@@ -135,14 +135,13 @@ from `doc/layout.rst`.
 Features not built yet, failing tests and unmet checks, one line each with
 its reason.
 
-1. The isolation target is missed. With the aggressor streaming on three
-   ports, the victim keeps 0.9988 of its solo hit rate but its mean miss
-   latency rises to 4.46 times its solo figure (`top/iso_victim`, target at
-   most 1.15). Victim hits stay fast, and the rise grows with the number of
-   pages the aggressor touches, so the victim's misses most likely wait behind
-   the aggressor's translation misses in the lanes' eight pending slots and
-   the shared walker, which have no per-tenant share. The bank's tenant hold
-   (first attempt at this target) fixed the replay-queue gap but not this.
+1. The isolation target is met with little margin (`top/iso_victim`, a miss
+   latency rise of 1.146 on seeds 1 and 2 against at most 1.15). A lane
+   request held in the translate stage by its tenant's share of the pending
+   requests and lookups also holds every request behind it in the bank's
+   lane queue, whatever their tenant, and nothing bounds that wait. The
+   memory ports arbitrate over sources, not tenants. An aggressor with an
+   INGRESS_RATE above the test's 256 has not been measured.
 2. Bias flips have no test of a flip that waits behind a long range flush
    (the two share control's probe engine and run one at a time), and a host
    miss reserves its snoop-filter way before it learns its page's bias, so in
