@@ -1676,8 +1676,8 @@ module tb_lane;
       "mig_routing": test_mig_routing();
       "mig_park_wake": test_mig_park_wake();
       "mig_epoch": test_mig_epoch();
-      // Seeds of mig_epoch on which a parked write is looked up again later
-      // than the wake deadline
+      // Seeds of mig_epoch on which a parked write once missed the wake
+      // deadline, when the walker had eight walks
       "mig_epoch_wake": test_mig_epoch();
       "mig_reset": test_mig_reset();
       "bias_only": test_bias_only();

@@ -199,26 +199,22 @@ its reason.
     to build). Simulating with `--threads 2` changed the result of
     `apb_smoke`, so all builds are single-threaded until that race is
     understood.
-13. A parked write in a lane can come back more than 400 cycles after the
-    wake that releases it under the `mig_epoch` stimulus with memory latency
-    up to 200 cycles (`unit/lane/mig_epoch_wake`). It does come back (a
-    1,000-cycle limit passes), and the cause has not been traced.
-14. The bank unit test `tenant_hold` checks the victim against a floor
+13. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
-15. `tier_all_random` seed 3 and seed 5 with `+FLIPS` fail
+14. `tier_all_random` seed 3 and seed 5 with `+FLIPS` fail
     (`top/tier_all_random`). On seed 3 a tenant at its frame quota is given
     a frame while the valid entry of a frame whose promotion aborted has not
     been cleared yet, which the specification does not settle. On seed 5 the
     frame allocator's own assertion `drop_for_waiting` fires (a quota drop
     for a tenant that is not waiting); its cause has not been traced.
-16. The specification does not say how a host WrLine ends when its fill or
+15. The specification does not say how a host WrLine ends when its fill or
     bias read fails (the design answers GO_ERR), nor whether a dirty
     write-back may be dropped with `WB_ERR` when its page's table walk fails
     (the design drops it, as for a failed memory write). The tests accept
     both.
-17. Three modules are past the 600 lines at which a module is split:
+16. Three modules are past the 600 lines at which a module is split:
     `akm_mig.sv` (888 lines), `akm_bank_decide.sv` (821) and
     `akm_bank_pipe.sv` (773).
