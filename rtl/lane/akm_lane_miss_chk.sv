@@ -8,6 +8,9 @@ module akm_lane_miss_chk
     input akm_lookup_state_e [ LANE_LOOKUPS-1:0]                  lookup_state,
     input logic              [ LANE_LOOKUPS-1:0][     PAGE_W-1:0] lookup_page,
     input logic              [ LANE_LOOKUPS-1:0][LANE_REFS_W-1:0] refs_next,
+    input logic              [ LANE_LOOKUPS-1:0][   TENANT_W-1:0] lookup_tenant,
+    input logic              [ LANE_PENDING-1:0]                  pending_valid,
+    input logic              [ LANE_PENDING-1:0][   TENANT_W-1:0] pending_tenant,
     input logic                                                   answer_fire,
     input logic              [LANE_LOOKUP_W-1:0]                  answer_index,
     input logic              [  REMAP_TAG_W-1:0]                  answer_tag,
@@ -34,6 +37,35 @@ module akm_lane_miss_chk
         (lookup_state[first] != LOOKUP_IDLE) && (refs_next[first] == '0)
         |-> lookup_state[first] == LOOKUP_DONE)
     else $error("%m: lookup %0d closed before its answer", first);
+  end
+
+  // Tenant shares
+  for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_tenant
+    logic [LANE_SHARE_W-1:0] pending_held;
+    logic [LANE_SHARE_W-1:0] lookups_held;
+
+    always_comb begin
+      pending_held = '0;
+      lookups_held = '0;
+      for (int index = 0; index < LANE_PENDING; index++) begin
+        pending_held = pending_held
+            + LANE_SHARE_W'(pending_valid[index] && (pending_tenant[index] == TENANT_W'(tenant)));
+      end
+      for (int index = 0; index < LANE_LOOKUPS; index++) begin
+        lookups_held = lookups_held + LANE_SHARE_W'((lookup_state[index] != LOOKUP_IDLE)
+            && (lookup_tenant[index] == TENANT_W'(tenant)));
+      end
+    end
+
+    pending_within_share :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pending_held <= LANE_SHARE_W'(LANE_TENANT_PENDING))
+    else $error("%m: tenant %0d holds %0d pending requests", tenant, pending_held);
+
+    lookups_within_share :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookups_held <= LANE_SHARE_W'(LANE_TENANT_LOOKUPS))
+    else $error("%m: tenant %0d holds %0d lookups", tenant, lookups_held);
   end
 
   answer_expected :
@@ -64,6 +96,9 @@ bind akm_lane_miss akm_lane_miss_chk u_akm_lane_miss_chk (
     .lookup_state(lookup_state),
     .lookup_page(lookup_page),
     .refs_next(refs_next),
+    .lookup_tenant(lookup_tenant),
+    .pending_valid(pending_valid),
+    .pending_tenant(pending_tenant),
     .answer_fire(answer_fire),
     .answer_index(answer_index),
     .answer_tag(remap.rsp.tag),
