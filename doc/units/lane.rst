@@ -76,16 +76,17 @@ Tenant shares
 
 The lane serves all tenants from one request stream, so a tenant that
 streams over many pages must not take every translation resource while its
-walks are out. Each pending request and each lookup remembers the tenant that
-opened it, and each translation buffer entry the tenant whose lookup filled
-it. A request waits in the translate stage when its tenant already holds
+walks are out. Each pending request remembers its tenant, each lookup the
+tenant that opened it, and each translation buffer entry the tenant whose
+lookup filled it. A request waits in the translate stage when its tenant already holds
 ``LANE_TENANT_PENDING`` (6) pending requests, or when it needs a new lookup
 and its tenant already has ``LANE_TENANT_LOOKUPS`` (6) open. Sharing a lookup
 that is already open needs no lookup share. When the translation buffer is
 full and the installing tenant holds ``TLB_TENANT_ENTRIES`` (12) entries, the
 install replaces that tenant's own next entry from the round-robin pointer
 instead of the entry under the pointer. The others' entries then survive a
-stream of fresh pages.
+stream of fresh pages. The miss unit's checker asserts both shares in every
+cycle.
 
 For example, a tenant that reads one line of each of thousands of fresh
 pages keeps six lookups waiting on walks in every lane and no more. A read of
