@@ -622,8 +622,8 @@ is small on both seeds.
 and passes since the migration engine keeps its table reads apart from
 commits (last ``make test``, run by ``.ci/run``). Seed 2 was run once from
 the same build, outside ``tests.txt``, and gave started ratios of 1.0035,
-0.9933, 1.0010 and 1.0001 and committed ratios of 0.9933, 0.9933, 0.9984 and 0.9984, with 131 of
-the remap table line overlaps described below.
+0.9933, 1.0010 and 1.0001 and committed ratios of 0.9933, 0.9933, 0.9984 and
+0.9984, with 131 of the remap table line overlaps described below.
 
 Before that fix, ``mig_bandwidth`` met its figures, but the HBM model logged 115 accesses to a
 remap table line while a write of that line is in flight (44 reads that
@@ -649,334 +649,11 @@ cycles later a read of the line while another commit write is in flight.
 In ``iso_victim`` the victim's misses used to take 4.46 times their solo
 latency, while its hits stayed fast. A scratch build that stamped each victim
 fill at the bank's lane queue, the lane's translate stage, the memory port and
-the memory (a bound module that is not kept in the repository, so its
-figures are not repeated here) showed that the time from the memory port's
-``AR`` to the answer did not grow at all. Nearly all of the rise was spent in
-the bank waiting for room in its lane queue, in that queue, and in the lane's
-translate stage and miss unit.
-
-
-
-All features at once
-     - every read returns the last write across migrations, errors and
-       resets; tables, quotas and faults
-   * - ``tier_reset_mid``
-     - resets in a promotion and in a demotion under traffic, each followed
-       by the rebuild and further migrations; see All features at once
-     - reset under migration, first access after reset
-   * - ``model_invalidate_in_flight``
-     - the reference model alone: a write in flight when an invalidate ends
-       lands after a later host write, lies under a later partial write, or
-       is dropped with the line, and values that no order gives are refused
-     - reference model
-
-Bias flips
-----------
-
-The bias model (``tb_bias_model.svh``) keeps every page's bias as the test
-wrote it into the remap table and as flips change it. It learns of a flip in
-three ways: a FLIP_CMD write, a host RdShared, RdOwn or WrLine sent to a page
-the model holds device-biased, and a flip to device bias that commits while a
-host request to the page is still waiting (that request then finds the page
-device-biased and asks for a flip back). The HBM model hands it every remap
-table write that changes a bias bit, and the flip must have been asked for in
-that direction. A flip's write changes the bias bit alone.
-
-The checks are these:
-
-* A snoop for a line of a device-biased page is an error, unless a flip of
-  the page to device bias has been asked for and has not written the table
-  yet. Those are the drain's snoops.
-* A GO or Cmp for a RdShared, RdOwn or WrLine leaves only while the page's
-  remap entry in the HBM model says host bias. A request that was sent to a
-  device-biased page must also be answered after the table write that
-  flipped the page.
-* Every ``HOST_BIAS`` comes from its line's bank and names a host request
-  (line and tenant) that could have found its page device-biased. A flip
-  that host requests ask for logs at least one. A request that meets the
-  flip already running waits for it and need not log, so the model does not
-  ask for one fault per request, and it asks for none when a software flip
-  to host bias of the page was started in the same window. The tests read
-  the fault queue while traffic runs, so it never overflows (an overflow
-  fails the test).
-* After FLIP_STATUS shows DONE, the remap entry equals the entry before the
-  command with the new bias. A flip to the bias the page already has
-  writes nothing.
-* Data is checked by the reference model throughout, and no device access
-  completes while the host has held its line exclusive since before the
-  access was issued.
-
-.. list-table:: Bias flip tests
-   :header-rows: 1
-
-   * - Test
-     - Stimulus and checks
-     - Covers
-   * - ``flip_host_dev_page``
-     - host RdShared, RdOwn and WrLine to device-biased pages whose line is
-       modified in the bank, exclusive in the bank, or not cached, at the
-       DDR5 home and in an HBM frame; one ``HOST_BIAS`` each, the answer
-       after the table write, the entry host-biased with its other fields
-       kept, then the line from both sides and in memory
-     - page bias, design review finding 5
-   * - ``flip_park_full``
-     - misses to two lines of one bank on a device-biased page with slow
-       memory, 40 device reads and two writes of the first line behind them
-       (more than the bank's 32 replay entries), then host requests to a
-       third line in that bank and to a line in another bank; everything
-       completes with OKAY and exact data
-     - design review finding 5, parked requests
-   * - ``flip_to_device_host_m``
-     - software flip to device bias while the host holds eight lines
-       modified, eight exclusive or shared, and the bank holds eight
-       modified; a DirtyEvict crosses the start of the flip; every host copy
-       is back-invalidated, dirty data is read back by the device and found
-       in memory, and later device writes meet no snoop; a second flip to
-       device bias writes nothing; a START to host bias written while a flip
-       is busy is ignored
-     - bias flips, design review finding 6
-   * - ``flip_random``
-     - software flips both ways of four pages under random host and device
-       traffic on those pages, with host requests to device-biased pages
-       flipping them back; every software flip ends DONE with its own table
-       write, and at the end every entry matches the model and every line
-       of the four pages, read once after the drain, is found at its home
-     - bias flips under traffic
-   * - ``flip_host_while_busy``
-     - host RdShared and RdOwn or WrLine to a device-biased page at six
-       offsets into a software flip of another page (whose drain takes eight
-       host-modified lines), so the flip they ask for waits for the flip
-       slot; both flips end, the requests are answered, data exact
-     - one flip at a time, flips asked for by host requests
-   * - ``flip_busy_dev_traffic``
-     - as ``flip_host_while_busy``, with random device reads and writes on
-       ten lines of the device-biased page from all four ports throughout,
-       then every line read back
-     - flips asked for by host requests under device traffic
-   * - ``flip_vs_promotion``
-     - the access that makes a page cross its threshold and a flip of the
-       page in one window, four offsets, both directions; a candidate that
-       finds the flip in flight may be dropped (DROPPED_CANDIDATES), and
-       then fresh fills make it cross again; the entry ends with the
-       promoted frame and the flipped bias, data exact at its home
-     - flip against promotion
-   * - ``flip_error``
-     - a read error on the remap table line for a flip to device bias, and
-       write errors for a flip to host bias and for a flip to device bias
-       whose drain took host-modified lines; ``FLIP_ERR`` from source 14,
-       FLIP_STATUS.ERROR, the entry unchanged, a host read that logs no
-       ``HOST_BIAS`` after a failed flip to device, exact data, then the same
-       flip succeeds
-     - error table (flip)
-
-``flip_park_full`` cannot see the replay queue, so that it is full is known
-only from the request count. In ``flip_vs_promotion`` the promotion has so
-far always started before the flip or after it ended, so the dropped
-candidate path has not been reached. The specification does not say whether
-FLIP_STATUS.BUSY covers flips that host requests start, nor whether a
-software flip is merged into a running flip of the other direction. The
-tests assume BUSY covers software flips only and that a software flip always
-writes its own bias.
-
-.. list-table:: Bias flip results in the last ``make test`` (run by ``.ci/run``)
-   :header-rows: 1
-
-   * - Test
-     - Seeds
-     - Result
-   * - ``flip_host_dev_page``, ``flip_to_device_host_m``, ``flip_error``,
-       ``flip_vs_promotion``, ``flip_host_while_busy``, ``dev_bias``
-     - 1
-     - pass
-   * - ``flip_park_full``
-     - 1, 5
-     - pass
-   * - ``flip_random``
-     - 1, 2
-     - pass
-   * - ``flip_busy_dev_traffic``
-     - 1
-     - pass
-
-Tenant targets
---------------
-
-Two tests measure the requirements' isolation and migration-bandwidth
-targets. Each prints its figures and fails when a figure misses its target.
-Their classes are in ``tb_iso_tests.svh``.
-
-``iso_victim`` runs a victim tenant alone and then beside an aggressor in one
-run, with no reset between the two phases. The victim's lines stay cached
-from one phase to the next, so the shared phase starts from the same warm
-state that the solo phase ended in. The memory models answer every access in
-exactly 100 cycles and never hold ``READY`` low.
-
-.. list-table:: ``iso_victim`` configuration
-   :header-rows: 1
-
-   * - Setting
-     - Victim (tenant 3, port 0)
-     - Aggressor (tenant 9, ports 1 to 3)
-   * - WAY_MASK
-     - 0x000F
-     - 0xFFF0 (every tenant but the victim)
-   * - MSHR_MIN, MSHR_MAX
-     - 16, 128
-     - 0, 96 (``+AGGRESSOR_MSHR_MAX``)
-   * - INGRESS_RATE, INGRESS_DEPTH
-     - 0 (unregulated)
-     - 256 (one line per cycle), 64 (``+AGGRESSOR_RATE``)
-   * - working set
-     - 128 pages (512 KiB), preloaded
-     - 4,096 further pages (16 MiB), so nearly every access misses
-   * - traffic
-     - single-line reads, eight open at a time, each on its own ID, and 3%
-       full-line writes on IDs of their own; lines drawn uniformly
-     - single-line reads and full-line writes offered every cycle on all
-       three ports, up to 32 of each open per port (``+AGGRESSOR_WRITES``
-       sets the write chance, 100% by default)
-
-The victim's pages are random except for their low six page-number bits,
-which pick the 16 sets of every bank that a page's lines fall in. Two pages
-share each of 52 such groups and six pages share each of four groups, so one
-sixteenth of the victim's sets hold six of its lines for four ways. This gives
-the victim capacity misses in both phases, which the latency figure needs.
-
-The run first reads every victim line once (compulsory misses), then runs
-the victim alone for 10,000 cycles, measures it alone for 40,000 cycles
-(``+CYCLES``), turns the aggressor on, waits 10,000 cycles (``+WARM``) and
-measures again for 40,000 cycles. For each phase the test takes:
-
-* the hit rate, from the change of the victim's HITS and MISSES registers
-  over the phase,
-* the latency of every victim read queued in the phase, from the cycle the
-  testbench queues it at port 0 to its ``R`` beat, and
-* the miss latency, the mean over the reads slower than 100 cycles. No read
-  that goes to memory can be faster, because the memory alone takes 100
-  cycles, and each read has its own ID, so no hit waits for an older miss in
-  ID order.
-
-The targets are ``shared hit rate / solo hit rate >= 0.95`` and ``shared miss
-latency / solo miss latency <= 1.15``. The test also prints the mean latency
-of the fast reads, the DDR5 and HBM reads of each phase, and how often the
-remap table lines that hold the victim's entries were read.
-
-``mig_bandwidth`` gives four tenants different migration budgets and keeps
-more promotion candidates coming than any budget allows. Each tenant reads
-on its own port, eight reads open, eight untouched lines of one page after
-another (lines 0, 9, 18 and so on), so every page is filled eight times from
-DDR5 and crosses a threshold of 4. Promotion is on and demotion is off.
-There are 4,096 usable frames, every tenant has a frame quota of 1,024 and a
-hotness quota of 4,096, and the epoch sweep is off. The memory models have
-their default random latency and backpressure. By default a tenant's pages
-follow one another, so 16 of them share each remap table line, and
-``+PAGE_STRIDE=16`` puts each page on a table line of its own.
-
-.. list-table:: ``mig_bandwidth`` tenants
-   :header-rows: 1
-
-   * - Tenant
-     - Port
-     - MIG_RATE
-     - MIG_DEPTH
-     - Budget over 200,000 cycles
-   * - 1
-     - 0
-     - 8
-     - 64
-     - 6,250 lines
-   * - 6
-     - 1
-     - 16
-     - 64
-     - 12,500 lines
-   * - 11
-     - 2
-     - 32
-     - 128
-     - 25,000 lines
-   * - 14
-     - 3
-     - 48
-     - 256
-     - 37,500 lines
-
-The budget is the bucket's refill over the window, ``MIG_RATE * 200,000 /
-256`` lines. The window opens 20,000 cycles after promotion is turned on, once
-every bucket has spent its starting depth, so the depth is left out. A page
-operation takes its 64 tokens when it starts, and the testbench sees the start
-as the frame table write that hands the page its frame (the engine writes it
-before the copy, right after it reads the remap entry). The measured traffic
-is 64 lines for every such write of the tenant in the window, and it must lie
-within 5% of the budget. The promotions committed in the window, from the
-remap table writes, must lie within 5% as well. At the end the tables must
-agree at rest, PROMOTIONS must match the commits and no fault may be logged.
-
-.. list-table:: Tenant target results (seed 1)
-   :header-rows: 1
-
-   * - Figure
-     - Target
-     - Measured
-     - Make command
-   * - victim hit rate with the aggressor, over its solo hit rate
-     - at least 0.95
-     - 0.9981 (0.9379 over 0.9397)
-     - ``make test SUITE=dv/top TESTS=iso_victim``
-   * - victim mean miss latency with the aggressor, over its solo figure
-     - at most 1.15
-     - 1.1458 (159.2 cycles over 139.0)
-     - ``make test SUITE=dv/top TESTS=iso_victim``
-   * - migration traffic started, over the budget, tenants 1, 6, 11 and 14
-     - 0.95 to 1.05
-     - 1.0035, 0.9933, 1.0010, 0.9984
-     - ``make test SUITE=dv/top TESTS=mig_bandwidth``
-   * - migration traffic committed, over the budget, same tenants
-     - 0.95 to 1.05
-     - 0.9933, 0.9933, 0.9984, 0.9984
-     - ``make test SUITE=dv/top TESTS=mig_bandwidth``
-
-``iso_victim`` passes on seed 1 (``make test``). Seed 2, run from the same
-binary outside ``tests.txt``, kept 0.9995 of the solo hit rate with a miss
-latency rise of 1.1456 (159.2 cycles over 139.0), so the margin to the target
-is small on both seeds.
-
-``mig_bandwidth`` failed at first on the table-line overlaps described below,
-and passes since the migration engine keeps its table reads apart from
-commits (last ``make test``, run by ``.ci/run``). Seed 2 was run once from
-the same build, outside ``tests.txt``, and gave started ratios of 1.0035,
-0.9933, 1.0010 and 1.0001 and committed ratios of 0.9933, 0.9933, 0.9984 and 0.9984, with 131 of
-the remap table line overlaps described below.
-
-Before that fix, ``mig_bandwidth`` met its figures, but the HBM model logged 115 accesses to a
-remap table line while a write of that line is in flight (44 reads that
-arrive during a write, 71 writes that arrive during another access). A run
-with ``+TRACE_TIERS`` shows that the writes are promotion commits, and the
-other access reads the same table line for another page of that line, by a
-walk or by the engine's entry read (the ports do not show which). The
-specification allows no such overlap. With ``+PAGE_STRIDE=16`` the same run passes with no such
-error, and its figures are 1.0035, 0.9933, 1.0010 and 1.0001 started and
-1.0035, 0.9984, 0.9984 and 1.0001 committed.
-
-``mig_table_line`` reproduces the overlap in a few thousand cycles. Sixteen
-pages of one remap table line, four for each of tenants 2 to 5, are each
-filled eight times at once with a threshold of 8, so all sixteen cross, find a
-place in their tenant's queue and promote. The test then checks that all
-sixteen reached HBM, the tables at rest, PROMOTIONS, a read-back of four of
-the pages from their frames and an empty fault queue. On seed 1 (``make test
-SUITE=dv/top TESTS=mig_table_line``) every page promotes and every check of
-data, tables and counters passes, but the HBM model logs a promotion's
-commit write to the table line while a read of it is in flight, and 250
-cycles later a read of the line while another commit write is in flight.
-
-In ``iso_victim`` the victim's misses used to take 4.46 times their solo
-latency, while its hits stayed fast. A scratch build that stamped each victim
-fill at the bank's lane queue, the lane's translate stage, the memory port and
-the memory (a bound module that is not kept in the repository, so its
-figures are not repeated here) showed that the time from the memory port's
-``AR`` to the answer did not grow at all. Nearly all of the rise was spent in
-the bank waiting for room in its lane queue, in that queue, and in the lane's
-translate stage and miss unit.
+the memory (a bound module that is not kept in the repository, so its figures
+are not repeated here) showed that the time from the memory port's ``AR`` to
+the answer did not grow at all. Nearly all of the rise was spent in the bank
+waiting for room in its lane queue, in that queue, and in the lane's translate
+stage and miss unit.
 
 Every aggressor access needed a walk, because its 4,096 pages were not yet in
 the remap cache, and the walker had eight walks for the 32 lookups of the four
