@@ -9,6 +9,10 @@ SUITE ?=
 TESTS ?=
 RTL_F ?= rtl/akm.f
 CHK_F ?= rtl/akm_chk.f
+COVERAGE ?= 0
+REPORT_ONLY ?= 0
+BUILD_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 1200
 
 export TOP BUILD RTL_F CHK_F
 
@@ -17,9 +21,19 @@ export TOP BUILD RTL_F CHK_F
 lint:
 	scripts/lint.sh
 
+# COVERAGE=1 builds and runs the same tests with coverage instrumentation into
+# $(BUILD)/cov, with the same verdicts, for a later make coverage REPORT_ONLY=1
+ifeq ($(COVERAGE),1)
+test:
+	python3 scripts/coverage.py --run-only --build-dir $(BUILD)/cov --jobs $(JOBS) \
+	  --build-timeout $(BUILD_TIMEOUT) --test-timeout $(TEST_TIMEOUT) \
+	  --suite "$(SUITE)" --tests "$(TESTS)"
+else
 test:
 	python3 scripts/run_tests.py --build-dir $(BUILD)/test --jobs $(JOBS) \
+	  --build-timeout $(BUILD_TIMEOUT) --test-timeout $(TEST_TIMEOUT) \
 	  --suite "$(SUITE)" --tests "$(TESTS)"
+endif
 
 elab:
 	scripts/elab.sh
@@ -55,15 +69,30 @@ formal:
 	scripts/formal.sh
 
 .PHONY: coverage
+ifeq ($(REPORT_ONLY),1)
+coverage:
+	python3 scripts/coverage.py --report-only --build-dir $(BUILD)/cov
+else
 coverage:
 	python3 scripts/coverage.py --build-dir $(BUILD)/cov --jobs $(JOBS)
+endif
 
-# Every step runs even after a failure, so one CI log shows them all
+# Every step runs even after a failure, so one CI log shows them all. The
+# tests are built and run once, with coverage instrumentation, and the
+# coverage step reports on the data of that run.
+CI_STEPS ?= lint test elab formal coverage mutants
 ci:
 	@failed=""; \
-	for target in lint test elab mutants; do \
-	  echo "=== make $$target"; \
-	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	for target in $(CI_STEPS); do \
+	  case $$target in \
+	    test) settings="COVERAGE=1" ;; \
+	    coverage) settings="REPORT_ONLY=1" ;; \
+	    *) settings="" ;; \
+	  esac; \
+	  echo "=== make $$target $$settings ($$(date -u +%H:%M:%S))"; \
+	  start=$$SECONDS; \
+	  $(MAKE) --no-print-directory $$target $$settings || failed="$$failed $$target"; \
+	  echo "=== make $$target took $$((SECONDS - start)) s"; \
 	done; \
 	if [[ -n "$$failed" ]]; then echo "ci: FAIL ($${failed# })"; exit 1; fi; \
 	echo "ci: PASS"

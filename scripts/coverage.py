@@ -242,8 +242,12 @@ def main():
     parser.add_argument("--test-timeout", type=int, default=3600)
     parser.add_argument("--suite", default="", help="passed on to run_tests.py")
     parser.add_argument("--tests", default="", help="passed on to run_tests.py")
-    parser.add_argument("--report-only", action="store_true",
-                        help="report on the data of the last run in --build-dir")
+    mode = parser.add_mutually_exclusive_group()
+    mode.add_argument("--report-only", action="store_true",
+                      help="report on the data of the last run in --build-dir")
+    mode.add_argument("--run-only", action="store_true",
+                      help="run the tests with coverage and exit with the test runner's "
+                           "verdict, leaving the report to a later --report-only")
     args = parser.parse_args()
 
     build_root = (REPO / args.build_dir).resolve()
@@ -258,7 +262,9 @@ def main():
         state = source_state()
         state_file.write_text(state + "\n")
         print(state, flush=True)
-        run_suites(args, build_root, run_log)
+        status = run_suites(args, build_root, run_log)
+        if args.run_only:
+            return status
     state = state_file.read_text().strip() if state_file.is_file() else "sources: not recorded"
     if not run_log.is_file():
         print(f"ERROR {run_log} is missing, nothing was run")

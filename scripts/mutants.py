@@ -12,6 +12,7 @@ library and checkers are never drawn.
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import os
 import random
 import re
@@ -265,7 +266,7 @@ def parse_runner(output):
     build_failed = "BUILD FAIL" in output
     failing = [line for line in output.splitlines() if line.startswith(("FAIL ", "ERROR "))]
     timeouts = bool(failing) and all("timed out" in line for line in failing)
-    match = re.search(r"^test: (\d+) passed, (\d+) failed$", output, re.M)
+    match = re.search(r"^test: (\d+) passed, (\d+) failed(, \d+ skipped)?$", output, re.M)
     if match:
         passed, failed = int(match.group(1)), int(match.group(2))
     return passed, failed, build_failed, timeouts
@@ -279,7 +280,7 @@ def copy_tree(target):
         shutil.copytree(REPO / folder, target / folder)
 
 
-def run_target(copy, test):
+def run_target(copy, test, stop_on_fail=False):
     if (copy / "dv" / test / "tests.txt").is_file():
         suite, name = test, ""
     else:
@@ -288,11 +289,35 @@ def run_target(copy, test):
                "--build-dir", "build/test", "--suite", f"dv/{suite}"]
     if name:
         command += ["--tests", name]
+    if stop_on_fail:
+        command.append("--stop-on-fail")
+    # One compiler cache for the baselines and all copies, so that a mutant
+    # recompiles only the generated files that its changed line reaches
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
-                            stdin=subprocess.DEVNULL)
+                            stdin=subprocess.DEVNULL, env=environment)
     output = result.stdout + result.stderr
     (copy / "run.log").write_text(output)
     return parse_runner(output)
+
+
+def suite_weight(test):
+    """Suites with their own build options are the large testbenches, so their
+    baselines start first."""
+    folder = REPO / "dv" / test
+    while not (folder / "tests.txt").is_file() and folder != REPO / "dv":
+        folder = folder.parent
+    return (folder / "build.opts").is_file()
+
+
+def baseline_time(test, root):
+    """Build and run time of a baseline, from the times its runner recorded."""
+    path = root / "baseline" / test.replace("/", "_") / "build" / "test" / "times.json"
+    try:
+        return sum(json.loads(path.read_text()).values())
+    except (OSError, ValueError, TypeError):
+        return 0.0
 
 
 def run_baseline(test, root):
@@ -316,7 +341,7 @@ def run_mutant(row, root):
         return "line gone"
     lines[index] = row["new"]
     path.write_text("\n".join(lines))
-    passed, failed, build_failed, timeouts = run_target(copy, row["test"])
+    passed, failed, build_failed, timeouts = run_target(copy, row["test"], stop_on_fail=True)
     if build_failed:
         return "build error"
     if passed < 0:
@@ -371,10 +396,11 @@ def run(args):
     root = REPO / "build" / "mutants"
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        targets = sorted({r["test"] for r in selected})
+        targets = sorted({r["test"] for r in selected}, key=suite_weight, reverse=True)
         baselines = dict(zip(targets, pool.map(lambda t: run_baseline(t, root), targets)))
+        baseline_seconds = {t: baseline_time(t, root) for t in targets}
         futures = {}
-        for row in selected:
+        for row in sorted(selected, key=lambda r: baseline_seconds[r["test"]], reverse=True):
             if baselines[row["test"]]:
                 results[row["id"]] = "not run, " + baselines[row["test"]]
             else:

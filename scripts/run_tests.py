@@ -4,11 +4,14 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import json
 import os
 import re
 import shlex
 import subprocess
+import shutil
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -39,8 +42,13 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 # its end, and the first error line still fails it.
 COVERAGE_RUN_ARGS = ["+verilator+error+limit+100000"]
 
+# Build and run times of the last run in a build folder, so that the next run
+# starts the longest builds and tests first
+TIMES = "times.json"
+
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
 ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR)")
+NOT_STARTED = "not started"
 
 
 def suite_id(path):
@@ -132,7 +140,47 @@ def read_known_issues():
     return known, problems
 
 
-def build_suite(folder, build_root, timeout, coverage=False, options=()):
+def build_environment():
+    """Compiles through ccache when it is installed, with one cache for all copies.
+
+    The mutant runner sets CCACHE_DIR for the copies it builds in, so the
+    baseline and every mutant of a suite share their unchanged objects.
+    """
+    environment = dict(os.environ)
+    if shutil.which("ccache") is None:
+        return environment, "ccache not found, every build compiles in full"
+    environment["OBJCACHE"] = "ccache"
+    environment.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+    environment["CCACHE_BASEDIR"] = str(REPO)
+    environment["CCACHE_NOHASHDIR"] = "1"
+    environment.setdefault("CCACHE_MAXSIZE", "20G")
+    return environment, f"ccache in {environment['CCACHE_DIR']}"
+
+
+def read_times(build_root):
+    try:
+        return json.loads((build_root / TIMES).read_text())
+    except (OSError, ValueError):
+        return {}
+
+
+def write_times(build_root, times):
+    build_root.mkdir(parents=True, exist_ok=True)
+    (build_root / TIMES).write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+
+
+def build_order(folders, times):
+    """Longest build first. Without a record, suites with their own build options
+    (the large testbenches) go first."""
+    def weight(folder):
+        recorded = times.get(f"build {suite_id(folder)}")
+        if recorded is not None:
+            return recorded
+        return 1e6 if (folder / BUILD_OPTS).is_file() else 0.0
+    return sorted(folders, key=weight, reverse=True)
+
+
+def build_suite(folder, build_root, timeout, coverage=False, options=(), environment=None):
     name = folder.name
     out = build_root / suite_id(folder)
     out.mkdir(parents=True, exist_ok=True)
@@ -152,7 +200,7 @@ def build_suite(folder, build_root, timeout, coverage=False, options=()):
         handle.flush()
         try:
             result = subprocess.run(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=timeout)
+                                    stdin=subprocess.DEVNULL, timeout=timeout, env=environment)
             status = result.returncode
         except FileNotFoundError:
             handle.write("verilator not found on PATH\n")
@@ -220,6 +268,9 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and user coverage and write "
                              "<build-dir>/<suite>/<test>_<seed>.dat per run")
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="start no further test once one has failed, other than by a "
+                             "time-out or as a listed known issue (for mutant runs)")
     args = parser.parse_args()
 
     build_root = (REPO / args.build_dir).resolve()
@@ -248,11 +299,31 @@ def main():
     if not plan:
         problems.append("no test selected")
 
+    environment, cache_note = build_environment()
+    print(f"builds: {cache_note}", flush=True)
+    times = read_times(build_root)
+    stop = threading.Event()
+
+    def run_unless_stopped(folder, binary, test):
+        if stop.is_set():
+            return NOT_STARTED, None, 0.0
+        reason, log, elapsed = run_test(folder, binary, test, build_root, args.test_timeout,
+                                        args.coverage)
+        times[f"run {suite_id(folder)}/{test[0]} {test[1]}"] = round(elapsed, 1)
+        key = f"{suite_id(folder)}/{test[0]}"
+        if (args.stop_on_fail and reason is not None and key not in known
+                and not reason.startswith("timed out")):
+            stop.set()
+        return reason, log, elapsed
+
+    def run_weight(folder, test):
+        return times.get(f"run {suite_id(folder)}/{test[0]} {test[1]}", 0.0)
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         builds = [pool.submit(build_suite, f, build_root, args.build_timeout, args.coverage,
-                              options[f])
-                  for f in plan]
+                              options[f], environment)
+                  for f in build_order(plan, times)]
         runs = []
         for future in concurrent.futures.as_completed(builds):
             folder, status, binary, log, elapsed = future.result()
@@ -262,21 +333,25 @@ def main():
                 for test in plan[folder]:
                     results.append((folder, test, f"build failed, see {rel_log}", None, 0.0))
                 continue
+            times[f"build {suite_id(folder)}"] = round(elapsed, 1)
             print(f"BUILD OK    {suite_id(folder)} ({elapsed:.0f} s)", flush=True)
-            for test in plan[folder]:
-                runs.append((folder, test, pool.submit(run_test, folder, binary, test,
-                                                      build_root, args.test_timeout,
-                                                      args.coverage)))
+            # Longest tests of the last run first
+            for test in sorted(plan[folder], key=lambda t: run_weight(folder, t), reverse=True):
+                runs.append((folder, test, pool.submit(run_unless_stopped, folder, binary, test)))
         for folder, test, future in runs:
             reason, log, elapsed = future.result()
             results.append((folder, test, reason, log, elapsed))
+    write_times(build_root, times)
 
-    passed = failed = known_failed = known_passing = 0
+    passed = failed = known_failed = known_passing = not_started = 0
     for folder, test, reason, log, elapsed in sorted(results, key=lambda r: (suite_id(r[0]), r[1])):
         key = f"{suite_id(folder)}/{test[0]}"
         label = f"{key} seed {test[1]}"
         where = f", log {os.path.relpath(log, REPO)}" if log else ""
-        if key in known:
+        if reason is NOT_STARTED:
+            not_started += 1
+            print(f"SKIP  {label}: not started, an earlier test failed (--stop-on-fail)")
+        elif key in known:
             if reason is None:
                 known_passing += 1
                 print(f"PASS  {label} ({elapsed:.1f} s), known issue now passes")
@@ -295,7 +370,8 @@ def main():
     failed += len(problems)
 
     print(f"known issues: {known_failed} failed as listed, {known_passing} now pass")
-    print(f"test: {passed} passed, {failed} failed")
+    skipped = f", {not_started} skipped" if args.stop_on_fail else ""
+    print(f"test: {passed} passed, {failed} failed{skipped}")
     return 1 if failed else 0
 
 
