@@ -219,7 +219,9 @@ def run_suites(args, build_root, log_path):
                                    stderr=subprocess.STDOUT, text=True)
         for text in process.stdout:
             sys.stdout.write(text)
+            sys.stdout.flush()
             handle.write(text)
+            handle.flush()
         return process.wait()
 
 

@@ -83,27 +83,36 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
-and `make mutants` and fails if any of them fails. `.ci/run` installs what is
-missing and calls it. The tools are Verilator 5.052, slang, Yosys with
-`read_slang`, and Python 3.
+The test command is `make ci`, which runs `make lint`, `make test`, `make
+elab`, `make formal`, `make coverage` and `make mutants`, in that order, and
+fails if any of them fails. The tests are built and run only once, with
+coverage instrumentation (`make test COVERAGE=1`), and `make coverage
+REPORT_ONLY=1` then reports on the data of that run. The test verdicts are
+the same as those of a plain `make test`. `.ci/run` installs what is missing
+(ccache included) and calls `make ci` with two to four jobs, depending on
+the cores it finds. The tools are Verilator 5.052, slang, Yosys with
+`read_slang`, SymbiYosys, eqy and Python 3.
+
+Builds go through ccache when it is installed. Every mutant is a copy of
+the tree whose testbench must be rebuilt, and the cache lets it recompile
+only the generated files that its changed line reaches. A mutant's run stops
+at the first test that fails, because one failure is enough to kill it.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default and the reduced build |
-| `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow |
+| `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow; `COVERAGE=1` builds with coverage into `build/cov` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make model` | the three Murphi models with rumur (outside CI) |
 | `make mutants` | the drawn mutants of the units listed in `dv/mutants/enabled_units.txt`, each on a copy against its test; a survivor with a proof in `dv/mutants/equivalent` must pass it with eqy |
-| `make formal` | SymbiYosys proofs at small sizes (outside CI) |
-| `make coverage` | line and branch coverage of the RTL over every test (outside CI) |
+| `make formal` | SymbiYosys proofs at small sizes |
+| `make coverage` | line and branch coverage of the RTL over every test, and the cover points of the test plan; `REPORT_ONLY=1` reports on the last `make test COVERAGE=1` |
 | `make pnr PNR_UNITS="..."` | unit layout at the reduced size (outside CI) |
 | `make synth` | synthesis and timing of the full-size design (outside CI) |
 
-`make formal`, `make coverage`, `make model`, `make pnr` and `make synth` are
-not part of `make ci` yet, because not every check passes (see the known
-issues). The soak runs of the all-features test are listed in
-`dv/top/soak.txt` and run outside CI (`doc/verification.rst`).
+`make model`, `make pnr` and `make synth` run outside CI. The soak runs of
+the all-features test are listed in `dv/top/soak.txt` and run outside CI
+(`doc/verification.rst`).
 
 ## Measured results
 
