@@ -9,6 +9,13 @@ any instance of its module in any testbench reached it, so the unit tests and
 the top-level tests add up. Only files under ``rtl`` are counted, and the
 target is 90% of lines and 90% of branches.
 
+In CI the two halves run as separate steps so that the tests are built and
+run only once. ``make test COVERAGE=1`` builds every suite with coverage
+into ``build/cov`` and runs every test there, with the verdicts and time-outs
+of a plain ``make test``. ``make coverage REPORT_ONLY=1`` then merges and
+reports on the data of exactly the runs listed in that step's log. A plain
+``make coverage`` does both in one go, with one-hour time-outs.
+
 How the figures are counted
 ===========================
 

@@ -11,7 +11,7 @@ the properties as immediate assertions. Yosys reads the design through
 ``read_slang``, which takes immediate assertions or a clocked ``assert
 property`` of one expression only, so that is the form we use.
 
-``make formal`` runs ``scripts/formal.sh``, which runs every task of every
+``make formal`` is a step of ``make ci``. It runs ``scripts/formal.sh``, which runs every task of every
 ``formal/*/*.sby`` file and prints one line per task with its mode, depth and
 run time. A task passes only when SymbiYosys exits cleanly with PASS. A FAIL,
 ERROR, UNKNOWN or time-out fails the target, and so does a missing tool. The
@@ -45,8 +45,12 @@ top-level test runs them.
 Results
 -------
 
-Run times are wall clock on a shared, heavily loaded machine, measured by
-``make formal``. The whole target took about 11 minutes.
+Run times are wall clock, measured by one whole ``make formal`` run on the
+tree of commit ``e1c0236`` (the RTL and harnesses are unchanged since). The
+machine was shared and heavily loaded (a load average of about 20 on eight
+cores), so the times are long. The whole target took 1,806 s, and the
+``mig_commit`` task alone 1,404 s, of which its solver used 295 s of
+processor time. Every task passed.
 
 .. list-table::
    :header-rows: 1
@@ -60,48 +64,50 @@ Run times are wall clock on a shared, heavily loaded machine, measured by
      - ``akm_fifo``, depth 3, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 8 s
+     - 5 s
    * - ``fifo/depth4``
      - ``akm_fifo``, depth 4, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 9 s
-   * - ``rr_arb/n4``
-     - ``akm_rr_arb``, N = 4
-     - proof, k-induction depth 8
-     - pass
-     - 4 s
-   * - ``mem_ids/entries4``
-     - ``akm_mem_id_pool`` and ``akm_mem_ready_lists``, 4 IDs, 3 sources
-     - proof, k-induction depth 6
-     - pass
-     - 169 s
-   * - ``wtrack/out2``
-     - ``akm_ingress_wtrack`` at full size, constrained source
-     - bounded, depth 12
-     - pass
-     - 218 s
+     - 7 s
    * - ``host_credit/prove``
      - ``akm_host_req_in``, ``akm_host_grant_out``, ``akm_host_snoop``
      - proof, k-induction depth 8
      - pass
-     - 34 s
+     - 24 s
    * - ``host_credit/slots``
      - the same, entry-level checks
      - bounded, depth 12
      - pass
-     - 219 s
+     - 190 s
+   * - ``mem_ids/entries4``
+     - ``akm_mem_id_pool`` and ``akm_mem_ready_lists``, 4 IDs, 3 sources
+     - proof, k-induction depth 6
+     - pass
+     - 60 s
    * - ``mig_commit/bmc``
      - ``akm_mig_slot`` and ``akm_mig_lookup``, two slots, four lines, two
        lanes
      - bounded, depth 24
      - pass
-     - 375 s
+     - 1,404 s
+   * - ``rr_arb/n4``
+     - ``akm_rr_arb``, N = 4
+     - proof, k-induction depth 8
+     - pass
+     - 3 s
+   * - ``wtrack/out2``
+     - ``akm_ingress_wtrack`` at full size, constrained source
+     - bounded, depth 12
+     - pass
+     - 101 s
 
-The ``mig_commit`` row was measured by running ``sby`` on its file alone,
-not by a whole ``make formal`` run. A cover run of the same harness first
-reaches a shootdown at step 22, so depth 24 covers one whole operation from
-reset but not two in a row.
+A cover run of the ``mig_commit`` harness first reaches a shootdown at step
+22, so depth 24 covers one whole operation from reset but not two in a row.
+The script runs the tasks one after another. The ``mig_commit`` task is
+limited to 1,500 s by its own ``timeout`` option, and on this loaded machine
+it came within 100 s of that limit. If it runs out, the task and the target
+fail.
 
 FIFO
 ----
