@@ -131,7 +131,7 @@ repository, by the make target named beside it.
 | message model, rumur | under five minutes | 558,964 states, 22 s, no error, liveness proved | `make model` |
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 225 to 287 s, no error | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 105 s, no error, liveness proved | `make model` |
-| SymbiYosys proofs | every proof passes | 7 of 7 tasks in the last whole `make formal` run (five full proofs, two bounded), and the `mig_commit` task bounded at depth 24, run alone | `make formal`, and `sby` on `formal/mig_commit/mig_commit.sby` |
+| SymbiYosys proofs | every proof passes | 8 of 8 tasks (five full proofs, three bounded, `mig_commit` at depth 24), 1,806 s on a heavily loaded machine | `make formal` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9988 of solo, mean miss latency 4.46 times solo (missed) | `make test SUITE=dv/top TESTS=iso_victim` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 0.9984 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
