@@ -183,8 +183,13 @@ its reason.
    the tenant hold have no proof and are not in the Murphi models.
 9. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
-10. `make coverage` has not passed end to end (`doc/coverage.rst`), and the
-    tiering units have never been measured by it.
+10. `make coverage` has never passed end to end, so the coverage step of
+    `make ci` is not known to pass. The run of this tree (`make test
+    COVERAGE=1` with two jobs, then `make coverage REPORT_ONLY=1`) did not
+    finish in the time available on a heavily loaded machine, and the
+    figures taken from the runs that had finished are only a lower bound
+    (`doc/coverage.rst`). The tiering units have been measured only by the
+    top-level runs of that partial set.
 11. Layout and timing (`doc/layout.rst`, all from `make pnr
     PNR_TARGET=synth` at the reduced size, before placement, and all taken
     before the bias flips and the tenant hold were added to the bank,
@@ -202,11 +207,19 @@ its reason.
     gives 3,487,555 cells and misses setup by 7,349.85 ps at the slow corner
     before placement and buffering (`doc/layout.rst`); its failing paths have
     not been read.
-12. `make ci` takes longer than the half hour it aims at (about 65 minutes
-    in the last `.ci/run`, with an empty HOME on a fresh clone), mostly in the
-    top-level build and tests, the whole-design `make elab` and the rebuilds
-    for each mutant (the migration engine's testbench takes about 14 minutes
-    to build). Simulating with `--threads 2` changed the result of
+12. `make ci` has not been timed whole since `make formal` and `make
+    coverage` joined it, and it is expected to take longer than the half
+    hour it aims at. The last whole `.ci/run`, before they joined, took
+    about 65 minutes (with an empty HOME on a fresh clone). The parts timed
+    since were measured on a machine with a load average near 20 on eight
+    cores, where the solver of the `mig_commit` proof got 295 s of
+    processor time in 1,404 s of wall time: `make formal` took 1,806 s,
+    and the coverage build of the top-level testbench 905 s. The tests are
+    now built and run once for both the verdicts and the coverage, builds go
+    through ccache, and a mutant run stops at its first failing test. In
+    `scripts/mutants.py run --units host --jobs 1`, three of the four host
+    mutants built in 19 to 55 s against 132 s for their baseline, one took
+    132 s, and all four were killed in 397 s. Simulating with `--threads 2` changed the result of
     `apb_smoke`, so all builds are single-threaded until that race is
     understood.
 13. A parked write in a lane can come back more than 400 cycles after the
