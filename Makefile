@@ -89,7 +89,7 @@ ci:
 	    coverage) settings="REPORT_ONLY=1" ;; \
 	    *) settings="" ;; \
 	  esac; \
-	  echo "=== make $$target $$settings ($$(date -u +%H:%M:%S))"; \
+	  echo "=== make $$target$${settings:+ $$settings} ($$(date -u +%H:%M:%S))"; \
 	  start=$$SECONDS; \
 	  $(MAKE) --no-print-directory $$target $$settings || failed="$$failed $$target"; \
 	  echo "=== make $$target took $$((SECONDS - start)) s"; \
