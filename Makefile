@@ -13,6 +13,9 @@ COVERAGE ?= 0
 REPORT_ONLY ?= 0
 BUILD_TIMEOUT ?= 1800
 TEST_TIMEOUT ?= 1200
+# Coverage instrumentation makes gcc much slower on the migration engine's
+# testbench, whose instrumented build ran past 40 minutes on a loaded machine
+COVERAGE_BUILD_TIMEOUT ?= 3600
 
 export TOP BUILD RTL_F CHK_F
 
@@ -26,7 +29,7 @@ lint:
 ifeq ($(COVERAGE),1)
 test:
 	python3 scripts/coverage.py --run-only --build-dir $(BUILD)/cov --jobs $(JOBS) \
-	  --build-timeout $(BUILD_TIMEOUT) --test-timeout $(TEST_TIMEOUT) \
+	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) --test-timeout $(TEST_TIMEOUT) \
 	  --suite "$(SUITE)" --tests "$(TESTS)"
 else
 test:
