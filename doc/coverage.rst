@@ -11,8 +11,10 @@ target is 90% of lines and 90% of branches.
 
 In CI the two halves run as separate steps so that the tests are built and
 run only once. ``make test COVERAGE=1`` builds every suite with coverage
-into ``build/cov`` and runs every test there, with the verdicts and time-outs
-of a plain ``make test``. ``make coverage REPORT_ONLY=1`` then merges and
+into ``build/cov`` and runs every test there, with the verdicts and the
+20-minute test time-out of a plain ``make test``. Its builds get one hour
+instead of half an hour, because gcc is much slower on the instrumented
+migration engine testbench. ``make coverage REPORT_ONLY=1`` then merges and
 reports on the data of exactly the runs listed in that step's log. A plain
 ``make coverage`` does both in one go, with one-hour time-outs.
 
