@@ -90,124 +90,88 @@ No line of the design itself is excluded.
 Results
 =======
 
-The figures below come from the two steps of ``make coverage``, run one
-after the other on a copy of the working tree at commit ``f85bfdf`` with
-uncommitted changes under ``rtl`` and ``dv``. The first step was
-``scripts/run_tests.py --coverage`` with two jobs and one-hour time-outs,
-and the second was ``scripts/coverage.py --report-only`` on its data. The
-run had 156 tests, of which 103 passed and 53 failed. The data of 142 runs
-was merged. The other 14 runs are top-level tests that hung until the
-watchdog stopped them with ``$fatal``, so they wrote no data (``dev_bias``,
-``flush_under_traffic``, ``host_rdown_dirty``, ``host_vs_device_miss``,
-``host_wrline_partial``, ``rand_coherence`` seeds 3 and 4,
-``reset_mid_traffic`` seeds 1 and 2, ``same_id_goack``, ``sf_evict_cross``,
-``snoop_clean_evict``, ``snoop_dirty_evict`` and ``snoop_rdown_shared``).
-The figures therefore leave out whatever only those tests reach, and the
-report step exited non-zero.
+The run of this tree did not finish. ``make test COVERAGE=1 JOBS=2
+TEST_TIMEOUT=3600 BUILD_TIMEOUT=3600`` was started on commit ``e1c0236``
+(``rtl`` and ``dv`` are unchanged since) on a machine with a load average
+near 20 on eight cores. Building the 16 suites took most of the time (905 s
+for the top-level testbench alone), and by 02:59 only 26 of the
+345 runs had finished, all of them top-level runs and each with
+``TEST PASSED`` and no error line. The unit suites had not started their
+runs, and the migration engine testbench was still being built, so ``make
+coverage REPORT_ONLY=1`` could not be run. The figures
+below were made from the data files of the finished runs with the counting
+of ``scripts/coverage.py`` and its exclusions. They are a lower bound for
+the whole run, not a result of ``make coverage``, and the coverage step of
+``make ci`` has never passed.
 
-.. list-table:: Coverage per unit
+.. list-table:: Coverage per unit over the finished runs
    :header-rows: 1
 
    * - Unit
      - Lines
      - Branches
    * - bank
-     - 98.7% (1120/1134)
-     - 93.9% (327/348)
+     - 96.6% (1364/1412)
+     - 93.2% (384/412)
    * - ctrl
-     - 100% (264/264)
-     - 100% (72/72)
+     - 94.4% (391/414)
+     - 92.8% (78/84)
+   * - frame
+     - 97.4% (733/752)
+     - 94.7% (233/246)
    * - host
-     - 100% (367/367)
-     - 100% (132/132)
+     - 99.1% (364/367)
+     - 99.2% (125/126)
+   * - hot
+     - 97.7% (391/400)
+     - 97.1% (101/104)
    * - ingress
-     - 100% (239/239)
-     - 100% (100/100)
+     - 98.8% (356/360)
+     - 96.5% (141/146)
    * - lane
-     - 100% (513/513)
-     - 99.0% (198/200)
+     - 99.1% (618/623)
+     - 97.2% (243/250)
    * - lib
-     - 100% (56/56)
-     - 100% (34/34)
+     - 100.0% (83/83)
+     - 100.0% (42/42)
    * - mem
-     - 100% (108/108)
-     - 100% (44/44)
+     - 100.0% (115/115)
+     - 100.0% (48/48)
+   * - mig
+     - 93.9% (734/781)
+     - 92.8% (232/250)
    * - xbar
-     - 100% (10/10)
-     - 100% (6/6)
+     - 100.0% (60/60)
+     - 100.0% (18/18)
    * - total
-     - 99.4% (2677/2691)
-     - 97.5% (913/936)
+     - 97.0% (5209/5367)
+     - 95.3% (1645/1726)
 
-Every unit is above the target. Two files of the bank are below it in
-branches, ``akm_bank_decide.sv`` at 86.5% (90/104) and
-``akm_bank_lookup.sv`` at 87.5% (7/8). The biggest uncovered areas and the
-tests that would reach them are listed below.
-
-.. list-table:: Uncovered areas of the bank
-   :header-rows: 1
-
-   * - Area
-     - Test that would reach it
-   * - the claim index taken from a write-back buffer hit (the
-       ``wbb_hit ? wbb_idx : wbb_free_idx`` selects of the way probe, host
-       RdOwn, filter eviction and DirtyEvict paths, six arms)
-     - a bank test that flushes, evicts or hands a dirty line to the host
-       while an earlier write-back of the same line still waits for its B
-       (long memory latency)
-   * - a way probe of a dirty line that meets a port conflict
-     - ``flush_under_traffic`` at the top level, which hung in this run
-   * - a host RdShared or RdOwn that waits because its tenant is at its
-       MSHR limit
-     - the bank's ``mshr_exhaust`` with host requests of the full tenant
-   * - a snoop response with dirty data for a tracker that has no
-       write-back buffer slot, and a CleanEvict that meets a filter entry it
-       does not own, both logged as ``FLT_HOST_UNEXPECTED``
-     - a bank or top-level test whose host answers a snoop dirty or evicts a
-       line out of turn
-   * - the default item of the host and device op decode
-     - way probes take the branch before it, so it may be unreachable, which
-       was not settled for this run
-   * - a tenant with an all-zero way mask, which may use every way
-       (``akm_bank_lookup.sv``)
-     - a bank test that writes a zero way mask for one tenant
-
-The lane misses the two arms that route an access to a migration
-destination, which only the migration engine can raise.
+Every figure comes from the top-level runs alone, and both totals are
+already above the target. The lowest units are the control unit (94.4% of
+lines), the migration engine (93.9% of lines and 92.8% of branches) and the
+bank (93.2% of branches). Their unit tests will add to these.
 
 Cover points
 ------------
 
-.. list-table:: Cover points reached in the same run
-   :header-rows: 1
+These points had not been reached in the finished runs. Most belong to
+tests that had not run yet, so the list is only a starting point for the
+next whole run.
 
-   * - Cover point
-     - Count
-   * - ``dev_read_fixed``, ``dev_read_incr``, ``dev_read_wrap``
-     - 1018, 93055, 1003
-   * - ``dev_write_fixed``, ``dev_write_incr``, ``dev_write_wrap``
-     - 1058, 2160, 1096
-   * - ``host_HREQ_RDSHARED``, ``RDOWN``, ``WRLINE``, ``DIRTYEVICT``,
-       ``CLEANEVICT``
-     - 325, 463, 405, 154, 210
-   * - ``host_store``, ``host_silent_drop``, ``host_request_withdrawn``
-     - 229, 205, 0
-   * - ``snoop_inv``, ``snoop_data``, ``snoop_dirty_answer``
-     - 176, 8, 6
-   * - ``cross_snoop_dirty_evict``, ``cross_snoop_clean_evict``,
-       ``cross_snoop_rdown_from_s``, ``cross_snoop_read_pending``,
-       ``cross_snoop_wrline``
-     - 0, 1, 0, 2, 160
-   * - ``dev_read_slverr``, ``dev_write_slverr``, ``host_go_err``
-     - 2, 1, 1
-   * - ``cover_install_evict`` (``akm_remap_sub_chk``)
-     - 12193
+* test plan cover points: ``mig_route_read_destination``,
+  ``mig_route_write_source``, ``mig_route_write_both``,
+  ``mig_dirty_evict_during_copy``, ``mig_demote_with_queued_promotion``,
+  ``mig_walk_near_commit``, ``mig_quota_hand_demotion``,
+  ``mig_copy_start_with_wb_held``, ``mig_abort_copy_read``,
+  ``mig_abort_copy_write``, ``mig_abort_remap_read``,
+  ``mig_abort_remap_write``, ``mig_abort_frame_table``,
+  ``mig_reset_in_promotion``, ``mig_reset_in_demotion``
+* cover properties: ``rtl/hot/akm_hot_chk.sv:102 cover_queue_full``,
+  ``rtl/hot/akm_hot_sub_chk.sv:48 cover_drop_backlog``,
+  ``rtl/hot/akm_hot_sub_chk.sv:90 cover_alloc_refused``
 
-Three cover points of the test plan were not reached. The crossings
-``cross_snoop_dirty_evict`` and ``cross_snoop_rdown_from_s`` are required by
-``snoop_dirty_evict``, ``sf_evict_cross`` and ``snoop_rdown_shared``, which
-hung in this run. ``host_request_withdrawn`` needs a host request that still
-waits for a credit when a snoop takes its line, and no test aims at it. The
-script reads the names from
-the cover point table of the verification plan and expands ``host_HREQ_*``
-over the host request opcodes of ``akm_pkg``.
+An earlier run, on commit ``f85bfdf`` before the tiering units ran at the
+top level, merged 142 of 156 runs (14 top-level tests hung and wrote no data)
+and gave 99.4% of lines and 97.5% of branches over the units it built, with
+three test plan cover points never reached.
