@@ -215,8 +215,11 @@ its reason.
     about 65 minutes (with an empty HOME on a fresh clone). The parts timed
     since were measured on a machine with a load average near 20 on eight
     cores, where the solver of the `mig_commit` proof got 295 s of
-    processor time in 1,404 s of wall time: `make formal` took 1,806 s,
-    and the coverage build of the top-level testbench 905 s. The tests are
+    processor time in 1,404 s of wall time: `make lint` took 168 s, `make
+    formal` 1,806 s, the coverage build of the top-level testbench 905 s,
+    and the coverage build of the migration engine testbench was still
+    running after 48 minutes, in one file that gcc compiles slowly. The
+    tests are
     now built and run once for both the verdicts and the coverage, builds go
     through ccache, and a mutant run stops at its first failing test. In
     `scripts/mutants.py run --units host --jobs 1`, three of the four host
