@@ -216,7 +216,7 @@ its reason.
     since were measured on a machine with a load average near 20 on eight
     cores, where the solver of the `mig_commit` proof got 295 s of
     processor time in 1,404 s of wall time: `make lint` took 168 s, `make
-    formal` 1,806 s, the coverage build of the top-level testbench 905 s,
+    elab` 860 s, `make formal` 1,806 s, the coverage build of the top-level testbench 905 s,
     and the coverage build of the migration engine testbench was still
     running after 48 minutes, in one file that gcc compiles slowly. The
     tests are
