@@ -94,7 +94,7 @@ The run of this tree did not finish. ``make test COVERAGE=1 JOBS=2
 TEST_TIMEOUT=3600 BUILD_TIMEOUT=3600`` was started on commit ``e1c0236``
 (``rtl`` and ``dv`` are unchanged since) on a machine with a load average
 near 20 on eight cores. Building the 16 suites took most of the time (905 s
-for the top-level testbench alone), and by 02:59 only 26 of the
+for the top-level testbench alone), and by 03:06 only 35 of the
 345 runs had finished, all of them top-level runs and each with
 ``TEST PASSED`` and no error line. The unit suites had not started their
 runs, and the migration engine testbench was still being built, so ``make
@@ -117,20 +117,20 @@ the whole run, not a result of ``make coverage``, and the coverage step of
      - 94.4% (391/414)
      - 92.8% (78/84)
    * - frame
-     - 97.4% (733/752)
-     - 94.7% (233/246)
+     - 98.8% (743/752)
+     - 95.9% (236/246)
    * - host
      - 99.1% (364/367)
      - 99.2% (125/126)
    * - hot
-     - 97.7% (391/400)
-     - 97.1% (101/104)
+     - 99.2% (397/400)
+     - 99.0% (103/104)
    * - ingress
      - 98.8% (356/360)
      - 96.5% (141/146)
    * - lane
-     - 99.1% (618/623)
-     - 97.2% (243/250)
+     - 99.3% (619/623)
+     - 98.0% (245/250)
    * - lib
      - 100.0% (83/83)
      - 100.0% (42/42)
@@ -138,35 +138,27 @@ the whole run, not a result of ``make coverage``, and the coverage step of
      - 100.0% (115/115)
      - 100.0% (48/48)
    * - mig
-     - 93.9% (734/781)
-     - 92.8% (232/250)
+     - 96.7% (756/781)
+     - 94.8% (237/250)
    * - xbar
      - 100.0% (60/60)
      - 100.0% (18/18)
    * - total
-     - 97.0% (5209/5367)
-     - 95.3% (1645/1726)
+     - 97.7% (5248/5367)
+     - 96.0% (1657/1726)
 
 Every figure comes from the top-level runs alone, and both totals are
 already above the target. The lowest units are the control unit (94.4% of
-lines), the migration engine (93.9% of lines and 92.8% of branches) and the
-bank (93.2% of branches). Their unit tests will add to these.
+lines and 92.8% of branches) and the bank (93.2% of branches). Their unit
+tests will add to these.
 
 Cover points
 ------------
 
-These points had not been reached in the finished runs. Most belong to
-tests that had not run yet, so the list is only a starting point for the
-next whole run.
+Every cover point of the test plan was reached in the finished runs. These
+cover properties were not, and they may be reached by the unit tests of the
+hotness tracker, which had not run.
 
-* test plan cover points: ``mig_route_read_destination``,
-  ``mig_route_write_source``, ``mig_route_write_both``,
-  ``mig_dirty_evict_during_copy``, ``mig_demote_with_queued_promotion``,
-  ``mig_walk_near_commit``, ``mig_quota_hand_demotion``,
-  ``mig_copy_start_with_wb_held``, ``mig_abort_copy_read``,
-  ``mig_abort_copy_write``, ``mig_abort_remap_read``,
-  ``mig_abort_remap_write``, ``mig_abort_frame_table``,
-  ``mig_reset_in_promotion``, ``mig_reset_in_demotion``
 * cover properties: ``rtl/hot/akm_hot_chk.sv:102 cover_queue_full``,
   ``rtl/hot/akm_hot_sub_chk.sv:48 cover_drop_backlog``,
   ``rtl/hot/akm_hot_sub_chk.sv:90 cover_alloc_refused``

@@ -76,7 +76,7 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 | `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/top`), the mutant table and the known-issues list of tests |
 | `doc/` | specification (`interface.rst`), microarchitecture, design review, protocol models, formal proofs, verification plan, layout |
 | `model/` | Murphi models of the host-link protocol, the bank pipeline and page migration |
-| `formal/` | line and branch coverage of `rtl/` | 90% each, every test plan cover point | not measured whole; 97.0% of lines and 95.3% of branches over the first 26 of 345 runs, which did not reach 15 test plan cover points | `make test COVERAGE=1`, not finished |
+| `formal/` | line and branch coverage of `rtl/` | 90% each, every test plan cover point | not measured whole; 97.7% of lines and 96.0% of branches over the first 35 of 345 runs, which reached every test plan cover point and missed 3 cover properties | `make test COVERAGE=1`, not finished |
 | SymbiYosys proofs |
 | `syn/` | layout configuration, constraints and unit wrappers for the OpenROAD flow on ASAP7 |
 | `sw/` | register header for software |
@@ -188,9 +188,10 @@ its reason.
     `make ci` is not known to pass. The run of this tree (`make test
     COVERAGE=1` with two jobs, then `make coverage REPORT_ONLY=1`) did not
     finish in the time available on a heavily loaded machine, and the
-    26 top-level runs that had finished (of 345) give 97.0% of lines and
-    95.3% of branches, a lower bound for the whole run, with 15 test plan
-    cover points and 3 cover properties not yet reached (`doc/coverage.rst`).
+    35 top-level runs that had finished (of 345) give 97.7% of lines and
+    96.0% of branches, a lower bound for the whole run. They reached every
+    test plan cover point but not 3 cover properties of the hotness tracker
+    (`doc/coverage.rst`).
     The tiering units have been measured only by those top-level runs.
 11. Layout and timing (`doc/layout.rst`, all from `make pnr
     PNR_TARGET=synth` at the reduced size, before placement, and all taken
