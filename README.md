@@ -83,27 +83,36 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab`
-and `make mutants` and fails if any of them fails. `.ci/run` installs what is
-missing and calls it. The tools are Verilator 5.052, slang, Yosys with
-`read_slang`, and Python 3.
+The test command is `make ci`, which runs `make lint`, `make test`, `make
+elab`, `make formal`, `make coverage` and `make mutants`, in that order, and
+fails if any of them fails. The tests are built and run only once, with
+coverage instrumentation (`make test COVERAGE=1`), and `make coverage
+REPORT_ONLY=1` then reports on the data of that run. The test verdicts are
+the same as those of a plain `make test`. `.ci/run` installs what is missing
+(ccache included) and calls `make ci` with two to four jobs, depending on
+the cores it finds. The tools are Verilator 5.052, slang, Yosys with
+`read_slang`, SymbiYosys, eqy and Python 3.
+
+Builds go through ccache when it is installed. Every mutant is a copy of
+the tree whose testbench must be rebuilt, and the cache lets it recompile
+only the generated files that its changed line reaches. A mutant's run stops
+at the first test that fails, because one failure is enough to kill it.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default and the reduced build |
-| `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow |
+| `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow; `COVERAGE=1` builds with coverage into `build/cov` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make model` | the four Murphi models with rumur (outside CI) |
 | `make mutants` | the drawn mutants of the units listed in `dv/mutants/enabled_units.txt`, each on a copy against its test; a survivor with a proof in `dv/mutants/equivalent` must pass it with eqy |
-| `make formal` | SymbiYosys proofs at small sizes (outside CI) |
-| `make coverage` | line and branch coverage of the RTL over every test (outside CI) |
+| `make formal` | SymbiYosys proofs at small sizes |
+| `make coverage` | line and branch coverage of the RTL over every test, and the cover points of the test plan; `REPORT_ONLY=1` reports on the last `make test COVERAGE=1` |
 | `make pnr PNR_UNITS="..."` | unit layout at the reduced size (outside CI) |
 | `make synth` | synthesis and timing of the full-size design (outside CI) |
 
-`make formal`, `make coverage`, `make model`, `make pnr` and `make synth` are
-not part of `make ci` yet, because not every check passes (see the known
-issues). The soak runs of the all-features test are listed in
-`dv/top/soak.txt` and run outside CI (`doc/verification.rst`).
+`make model`, `make pnr` and `make synth` run outside CI. The soak runs of
+the all-features test are listed in `dv/top/soak.txt` and run outside CI
+(`doc/verification.rst`).
 
 ## Measured results
 
@@ -123,7 +132,8 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | time limit of 300 s reached after about 10,460,000 states on a loaded machine (missed); with the limit raised it finished 11,237,216 states in 353 s with no error, and earlier runs in 225 to 287 s | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 123 s, no error, liveness proved | `make model` |
 | bias flip model, rumur | under five minutes, no error | deadlock between a range flush and a flip after 60,141 states, 2 s (design review R1, counterexample D1) | `make model` |
-| SymbiYosys proofs | every proof passes | 7 of 7 tasks in the last whole `make formal` run (five full proofs, two bounded), and the `mig_commit` task bounded at depth 24, run alone | `make formal`, and `sby` on `formal/mig_commit/mig_commit.sby` |
+| SymbiYosys proofs | every proof passes | 8 of 8 tasks (five full proofs, three bounded, `mig_commit` at depth 24), 1,806 s on a heavily loaded machine | `make formal` |
+| line and branch coverage of `rtl/` | 90% each, every test plan cover point | not measured whole; 97.7% of lines and 96.0% of branches over the first 35 of 345 runs, which reached every test plan cover point and missed 3 cover properties | `make test COVERAGE=1`, not finished |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9981 of solo, mean miss latency 1.1458 times solo (seed 2, run alone: 0.9995 and 1.1456) | `make test SUITE=dv/top TESTS=iso_victim` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9984 to 1.0035 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
@@ -181,8 +191,15 @@ its reason.
    machine the bank pipeline model runs past its five-minute limit.
 9. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
-10. `make coverage` has not passed end to end (`doc/coverage.rst`), and the
-    tiering units have never been measured by it.
+10. `make coverage` has never passed end to end, so the coverage step of
+    `make ci` is not known to pass. The run of this tree (`make test
+    COVERAGE=1` with two jobs, then `make coverage REPORT_ONLY=1`) did not
+    finish in the time available on a heavily loaded machine, and the
+    35 top-level runs that had finished (of 345) give 97.7% of lines and
+    96.0% of branches, a lower bound for the whole run. They reached every
+    test plan cover point but not 3 cover properties of the hotness tracker
+    (`doc/coverage.rst`).
+    The tiering units have been measured only by those top-level runs.
 11. Layout and timing (`doc/layout.rst`, all from `make pnr
     PNR_TARGET=synth` at the reduced size, before placement):
     `akm_bank` misses setup at the slow corner by 67.62 ps after its searches
@@ -201,11 +218,22 @@ its reason.
     gives 3,487,555 cells and misses setup by 7,349.85 ps at the slow corner
     before placement and buffering (`doc/layout.rst`); its failing paths have
     not been read.
-12. `make ci` takes longer than the half hour it aims at (about 65 minutes
-    in the last `.ci/run`, with an empty HOME on a fresh clone), mostly in the
-    top-level build and tests, the whole-design `make elab` and the rebuilds
-    for each mutant (the migration engine's testbench takes about 14 minutes
-    to build). Simulating with `--threads 2` changed the result of
+12. `make ci` has not been timed whole since `make formal` and `make
+    coverage` joined it, and it is expected to take longer than the half
+    hour it aims at. The last whole `.ci/run`, before they joined, took
+    about 65 minutes (with an empty HOME on a fresh clone). The parts timed
+    since were measured on a machine with a load average near 20 on eight
+    cores, where the solver of the `mig_commit` proof got 295 s of
+    processor time in 1,404 s of wall time: `make lint` took 168 s, `make
+    elab` 860 s, `make formal` 1,806 s, the coverage build of the top-level testbench 905 s,
+    and the coverage build of the migration engine testbench was still
+    running after 48 minutes, in one file that gcc compiles slowly. The
+    tests are
+    now built and run once for both the verdicts and the coverage, builds go
+    through ccache, and a mutant run stops at its first failing test. In
+    `scripts/mutants.py run --units host --jobs 1`, three of the four host
+    mutants built in 19 to 55 s against 132 s for their baseline, one took
+    132 s, and all four were killed in 397 s. Simulating with `--threads 2` changed the result of
     `apb_smoke`, so all builds are single-threaded until that race is
     understood.
 13. The bank unit test `tenant_hold` checks the victim against a floor
