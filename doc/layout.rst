@@ -167,18 +167,18 @@ produce the figure.
      - \-
      - cells only, see below
    * - ``akm_req_xbar``
-     - 73,737
+     - 76,501
      - 11,632
      - 36
-     - 270.20
-     - 668.63
+     - 187.54
+     - 659.20
      - pass
    * - ``akm_bank`` (bank 0)
-     - 289,708
-     - \-
-     - 75
-     - -67.62
-     - \-
+     - 306,794
+     - 33,463
+     - 76
+     - -250.63
+     - 573.15
      - fail, setup at WC
    * - ``akm_mem_ports``
      - 787,738
@@ -199,13 +199,15 @@ The rows of ``akm_ingress_regulator``, ``akm_lane``, ``akm_hot`` and
 ``akm_frame`` were measured after the tiering units joined the top level, with
 ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>`` for one wrapper at a time.
 The ``akm_ctrl`` and ``akm_mig`` rows were measured the same way on the tree
-with bias flips, after the timing changes described below. The other rows come from
+with bias flips, after the timing changes described below, and so were the
+``akm_req_xbar`` and ``akm_bank`` rows, on the tree with bias flips and the
+tenant hold but before the bank's modules were split. The other rows come from
 earlier runs on an older tree and were not repeated. Those runs did not count
 flip-flops.
 
-The remap and crossbar runs finished before the port clock got its latency,
-so their timing estimates belong to older constraints and are left out. Their
-cell counts do not depend on the constraints.
+The remap run finished before the port clock got its latency, so its timing
+estimate belongs to older constraints and is left out. Its cell count does
+not depend on the constraints.
 
 ``akm_mem_ports`` keeps one answer register per source, so the flow no longer
 infers its answers as one memory over the 4,096-bit limit. It is now accepted
@@ -213,13 +215,22 @@ but holds 787,738 cells, mostly the per-(source, port) request queues whose
 write entries carry 623 bits each. Keeping write data once per source, as the
 crossbar does, is the next step. The crossbar now queues request headers only
 and keeps write data once per port in a 1R1W buffer, which took it from
-275,128 to 73,737 cells (11,632 flip-flops, down from 52,700). These three rows
-were measured in this round with the same make target. The bank figure is
-from the synthesis run after its searches moved a cycle ahead, which took its
-worst slack from -1,176.49 ps to -67.62 ps. The remaining path runs from the
-S3 tenant through the MSHR quota check, the decision, a buffer release and the
-resource event into the replay queue's wake-up, and ``req.ready`` misses its
-output budget by 18.63 ps.
+275,128 to 73,737 cells (11,632 flip-flops, down from 52,700); with the
+flip and hold ports it now holds 76,501 cells.
+
+The bank met -67.62 ps after its searches moved a cycle ahead (from
+-1,176.49 ps), on a path from the S3 tenant through the MSHR quota check,
+the decision, a buffer release and the resource event into the replay
+queue's wake-up. With bias flips and the tenant hold added it misses by
+250.63 ps. The worst path now starts at ``s3[54]`` in ``akm_bank_pipe``, runs
+through the S3 forwarding compare in ``akm_bank_fwd`` to the tracker index,
+then through a buffer tree of ten levels in the decision that fans the index
+out, the free-tracker choice, and into the per-tenant MSHR count
+``tenant_count[15]`` in ``akm_mshr_file``, 47 cells with an arrival of
+2,264.58 ps. Most of the added delay is fanout buffering of the tracker
+index, so registering the forwarded tracker index one stage earlier is the
+next step. Two attempts at this unit's timing have been made, so the miss is
+listed in the README.
 
 Before its searches moved a cycle ahead, the worst path of ``akm_bank``
 after synthesis started at ``s1[77]`` in ``akm_bank_pipe`` and ended at
