@@ -889,6 +889,16 @@ of the minimums at or below 128. A tenant is never denied its minimum and
 never exceeds its limit. Probes and snoop-filter evictions use trackers of
 their own that no tenant can take.
 
+Every tenant that issues requests, from a device port or from the host, must
+be able to take an MSHR. Its MSHR_MAX must therefore be at least 1, and either
+its MSHR_MIN is at least 1 or the minimums of all tenants add up to at most
+127. With MSHR_MAX 0, or with MSHR_MIN 0 while the other minimums add up to
+128, a miss of that tenant waits at its bank for good, and so does every later
+request of any tenant to the same line, host requests included. A host request
+of that tenant that misses is never answered. A range flush over such a line
+still ends, because its probe passes the waiting requests (Range flush and
+invalidate).
+
 Range flush and invalidate
 --------------------------
 
@@ -905,8 +915,15 @@ FLUSH_DONE is then set.
 
 Flushes run under traffic. A line that is written or read after its probe
 passed may be cached again when the flush completes. A flush and a device
-write to the same line meet in the bank in arrival order, and either order is
-allowed.
+write to the same line may meet in the bank in either order.
+
+A flush does not wait for requests that wait for a bias flip. Its probe of a
+line passes every request of that line that is waiting at the bank, and
+waits only for one that is being served (a fill, a snoop or a grant that has
+not been acknowledged). The requests it passed are served later and may cache
+the line again. For example, a host RdShared that reached its bank under the
+fence of a flip of its page is answered only after that flip, while a flush
+of its line that was started before the flip's drain completes first.
 
 Tiering
 =======

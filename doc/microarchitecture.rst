@@ -290,6 +290,14 @@ the bank needs nothing more before the host may see it. Control's probe
 engine serves flips and range flushes one at a time, so a flip waits behind a
 running flush.
 
+A line probe of a range flush stays out of the line's chain too, and waits
+only for a transaction on its line. A parked op holds nothing on its line, so
+the probe can pass it. If the probe queued behind a parked op, it would wait
+for a wake that needs the flip's drain, and the drain would wait in the probe
+engine for the flush to end (counterexample D1 of the flip model). A flush
+still runs before a drain that was asked for later, so the order of the probe
+engine stays as the specification gives it.
+
 Control
 -------
 

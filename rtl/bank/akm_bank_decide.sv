@@ -376,7 +376,7 @@ module akm_bank_decide
             wait_now  = 1'b1;
             wait_kind = WAIT_PREVIOUS;
 
-          end else if (!op.replay && !op.fill && tail_valid && !is_flip_probe_op(op.ctl.op)) begin
+          end else if (!op.replay && !op.fill && tail_valid && !is_probe_op(op.ctl.op)) begin
             wait_now = 1'b1;
             wait_kind = WAIT_PREVIOUS;
             wait_prev_valid = 1'b1;

@@ -633,7 +633,7 @@ module akm_bank_pipe
       .trk_alloc_valid(trk_alloc_valid),
       .trk_alloc_idx(trk_alloc_idx),
       .trk_alloc_line(trk_alloc_entry.line),
-      .rq_insert_valid(rq_insert_valid && !is_flip_probe_op(s3.ctl.op)),
+      .rq_insert_valid(rq_insert_valid && !is_probe_op(s3.ctl.op)),
       .rq_insert_idx(rq_free_idx),
       .claim_alloc_valid(claim.valid && claim.allocate),
       .claim_idx(claim.idx),

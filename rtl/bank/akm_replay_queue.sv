@@ -74,11 +74,11 @@ module akm_replay_queue
   logic insert_woken;
   logic requeue_woken;
 
-  // Line compare. A flip probe never joins or ends a chain, because a chain
-  // whose head is parked waits for the end of the flip that sent the probe.
+  // Line compare. A probe never joins or ends a chain, because a chain whose
+  // head is parked waits for a flip's wake, and that needs the probe engine.
   always_comb begin
     for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      lookup_match[i] = valid[i] && !is_flip_probe_op(ctl[i].op) && ctl[i].line == lookup_line;
+      lookup_match[i] = valid[i] && !is_probe_op(ctl[i].op) && ctl[i].line == lookup_line;
     end
   end
 

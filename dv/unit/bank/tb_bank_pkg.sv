@@ -1097,5 +1097,6 @@ package tb_bank_pkg;
   `include "tb_bank_tests_flip.svh"
   `include "tb_bank_tests_order.svh"
   `include "tb_bank_tests_fair.svh"
+  `include "tb_bank_tests_flush.svh"
 
 endpackage

@@ -1,6 +1,6 @@
-// Tenant isolation at the bank's input; this class is the one the top runs
+// Tenant isolation at the bank's input
 
-class tb_tests extends tb_order_tests;
+class tb_fair_tests extends tb_order_tests;
 
   localparam tenant_t AGGRESSOR = 1;
   localparam tenant_t VICTIM = 2;
