@@ -95,10 +95,7 @@ var
 
   -- probe engine shared by flushes and drains
   probe_kind: ProbeKind;
-  flush_waiting: boolean;
   drain_waiting: boolean;
-  flush_first: boolean;
-  flush_used: boolean;
 
 -- helpers
 
@@ -239,12 +236,6 @@ begin
   return bias_of(flip_to_dev);
 end;
 
--- a line op in the replay queue that a line probe of a flush is chained behind
-function parked_on_line(l: Line): boolean;
-begin
-  return home[l].host = HS_PARKED | (dev_valid & dev_parked & dev_line = l);
-end;
-
 -- start state
 
 ruleset v: Val; b: Bias do
@@ -300,10 +291,7 @@ ruleset v: Val; b: Bias do
     soft_used := false;
 
     probe_kind := PK_NONE;
-    flush_waiting := false;
     drain_waiting := false;
-    flush_first := false;
-    flush_used := false;
   end;
 end;
 
@@ -493,13 +481,17 @@ ruleset to_dev: boolean do
   end;
 end;
 
+-- A flush starts while a flip reads the table and a host request to line 0 is parked in its
+-- replay entry, so the flip's drain waits behind the flush. A flush that meets no parked op acts
+-- on the line as an eviction does, one that meets a parked device op is the same case, and a
+-- flush against plain traffic is the pipeline model's. It probes line 0 only, which line 1 would
+-- meet in the same way, and ends with that probe.
 rule "software starts a flush of the page"
-  !flush_used
+  probe_kind = PK_NONE & flip = F_READ & home[0].host = HS_PARKED
 ==>
 begin
-  flush_used := true;
-  flush_waiting := true;
-  flush_first := !drain_waiting;
+  probe_kind := PK_FLUSH;
+  home[0].probe := PR_SENT;
 end;
 
 -- home: bank and buffers
@@ -790,25 +782,12 @@ end;
 
 -- probe engine: flushes and drains one at a time, in the order they were asked for
 
-rule "probe engine starts a flush"
-  probe_kind = PK_NONE & flush_waiting & (flush_first | !drain_waiting)
-==>
-begin
-  probe_kind := PK_FLUSH;
-  flush_waiting := false;
-  flush_first := false;
-  for l: Line do
-    home[l].probe := PR_SENT;
-  end;
-end;
-
 rule "probe engine starts a drain"
-  probe_kind = PK_NONE & drain_waiting & !(flush_waiting & flush_first)
+  probe_kind = PK_NONE & drain_waiting
 ==>
 begin
   probe_kind := PK_DRAIN;
   drain_waiting := false;
-  flush_first := flush_waiting;
   for l: Line do
     home[l].probe := PR_SENT;
   end;
@@ -850,10 +829,9 @@ ruleset l: Line do
     end;
   end;
 
-  -- A line probe of a flush is ordered behind the parked ops of its line in the replay queue.
+  -- A line probe of a flush also stays out of the chain, so it passes ops parked for a flip.
   rule "bank takes a flush probe"
     probe_kind = PK_FLUSH & home[l].probe = PR_SENT & home[l].txn = T_IDLE
-    & !parked_on_line(l)
   ==>
   begin
     if home[l].bank_state != B_I & home[l].bank_dirty then
@@ -862,7 +840,8 @@ ruleset l: Line do
     if home[l].bank_state != B_I then
       bank_invalidate(l);
     end;
-    home[l].probe := PR_DONE;
+    home[l].probe := PR_IDLE;
+    probe_kind := PK_NONE;
   end;
 
 end;
@@ -922,7 +901,7 @@ invariant "bank dirty bit matches state"
 
 liveness "every request can finish"
   !dev_valid & flip = F_IDLE & probe_kind = PK_NONE & !bank_req & !soft_req
-  & !flush_waiting & !drain_waiting
+  & !drain_waiting
   & forall l: Line do
       !host[l].busy & home[l].txn = T_IDLE & home[l].host = HS_NONE
       & !host[l].rsp_valid & !host[l].snoop_valid & !home[l].snp_rsp_valid
