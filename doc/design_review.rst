@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. The R rows are not fixed yet.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed and R3 is settled by a configuration rule. R2, R4 and R5 are not fixed in the RTL.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -184,25 +184,25 @@ and ``tb_top`` tests in ``dv/top``.
    * - R1
      - Software writes FLIP_CMD for page P, and the flip raises the fence and reads the table. A host RdShared of line X of P parks in its replay entry. Software then writes FLUSH_CMD over a range that holds P before the flip has asked for its drain, so the probe engine runs the flush first. The flush's line probe of X is chained behind the parked RdShared and waits for the wake, while the drain, and with it the wake, waits for the flush to end. The same loop closes without the fence when a host request parks on a hit of a known device-biased line while a flush runs.
      - Deadlock
-     - Not fixed. Line probes of a flush could pass parked entries as flip probes do, because a parked op holds nothing on its line, or a drain could run ahead of a flush that waits.
-     - Flip model (``make model``) fails with this deadlock (counterexample D1). None yet in the testbenches.
+     - A line probe of a range flush stays out of the line's chain, as a flip probe does, and waits only for a transaction on its line, so it passes parked ops, which hold nothing on the line. A drain that ran ahead of a waiting flush would break the specification's rule that flushes and flips use the probe engine in the order they were started, so that choice was not taken. The rule is in the specification (Range flush and invalidate) and the microarchitecture (Bias flips).
+     - ``tb_bank: flip_flush_fence``, ``tb_bank: flip_flush_hit`` (both hang until the cycle watchdog without the fix), flip model (``make model``, counterexample D1)
    * - R2
      - Tenant T has MSHR_MAX 2. Two host RdShared of T to lines of a device-biased page miss in bank 0, their fills say device, and both park in their trackers, keeping T's two MSHRs. A device read of T to line Y misses and waits in the replay queue for an MSHR of T. Device reads of other tenants to Y are chained behind it until the free replay entries fall to 6 and the bank raises ``probe_only``. The flip ends on its probes and wakes the trackers, but a woken tracker goes again only when more entries than that are free. So it never goes, T's MSHRs are never freed, and no entry in the queue ever issues.
      - Deadlock
-     - Not fixed. A woken tracker could go back into the pipeline without a replay entry, as a fill pass does, or have replay entries kept for it. Counting chained entries in the tenant hold would also bound the queue.
+     - Not fixed, listed in the README's known issues. A woken tracker could go back into the pipeline without a replay entry, as a fill pass does, or have replay entries kept for it. Counting chained entries in the tenant hold would also bound the queue.
      - none yet
    * - R3
      - Tenant T has MSHR_MAX 0, or MSHR_MIN 0 while the other tenants' minimums add up to 128, so T can never take an MSHR. A device read of T to line Y misses in bank 0 and sleeps in the replay queue for good. Every later request to Y, whatever its tenant, is chained behind it, and so is the line probe of a range flush over Y, so FLUSH_BUSY never clears. Every flip drain asked for after that flush waits behind it, those flips never end, and every request parked under their fences or waiting for them hangs. A host request of T is never answered either, because host requests are never held and still need an MSHR of their tenant.
      - Deadlock
-     - Not fixed. The specification could forbid these settings, or a request that can never get an MSHR could be kept from blocking its line and the probe engine.
-     - none yet
+     - The specification (MSHR reservation) now requires that every tenant that issues requests can take an MSHR: MSHR_MAX at least 1, and MSHR_MIN at least 1 or the minimums adding up to at most 127. It says that otherwise the tenant's misses, and later requests of any tenant to their lines, wait for good. Since the fix of R1 a flush's line probe passes such a waiting request, so the flush, and the flips behind it, still end. The random configurations of ``tb_top: tier_all_random`` keep the rule.
+     - ``tb_bank: flush_no_mshr`` (a flush over a line that waits for a tenant with MSHR_MAX 0)
    * - R4
      - Tenant A's migration bucket is empty at MIG_RATE 1, which refills 64 tokens in 16,384 cycles. A host request of A to a device-biased page takes the flip slot, which waits for A's tokens, and every other flip waits behind it. Meanwhile host requests of any tenant that hit device-biased lines in bank 0 park in their replay entries, up to the host's 32 request credits, and are never held, and device requests to those lines are chained behind them. Once 6 or fewer replay entries are free the bank raises ``probe_only``, and no device request of any tenant enters bank 0 until A's tokens arrive and the flips end.
      - Isolation
-     - Not fixed. A host request that hits a device-biased line could park in its tracker like a miss, so that its tenant's MSHR limit bounds it, and a flip that waits for tokens could let flips that have them run first.
+     - Not fixed, listed in the README's known issues. A host request that hits a device-biased line could park in its tracker like a miss, so that its tenant's MSHR limit bounds it, and a flip that waits for tokens could let flips that have them run first.
      - none yet
    * - R5
      - The remap-table line of device-biased page P answers every read with SLVERR. A host RdShared of P asks for a flip to host bias, the flip's table read fails, ``FLIP_ERR`` is logged, the bias stays device and the wake sends the request on. It finds the page device-biased again and asks again, as the specification says. The loop never ends, so the host request is never answered, while a fill error would have ended it with GO_ERR. Each round charges 64 tokens to the request's tenant and fills the fault queue.
      - Hang under a memory error
-     - Not fixed. A host request whose flip has failed could be answered with GO_ERR, as a fill error is.
-     - none yet
+     - The specification (Bias flips) now says that a host request whose flip to host bias fails is answered with GO_ERR and does not ask again. The RTL does not follow it yet, because ``akm_flip_if`` does not tell the banks that a flip failed. Listed in the README's known issues.
+     - ``tb_bank: flip_error_host`` fails (listed known issue)

@@ -1180,7 +1180,10 @@ its page runs waits, goes on under the bias that the flip leaves, and logs
 ``HOST_BIAS`` only if that bias is device. A memory error on the flip's table
 read or write logs ``FLIP_ERR`` with the flip's tenant and the first line of
 the page, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
-software flip. A host request whose flip failed asks again.
+software flip. When a flip of a page to host bias fails, every host request
+to that page that has logged ``HOST_BIAS`` and waits for the flip is answered
+with GO_ERR, as when a fill fails, and does not ask again. Other requests that
+waited under its fence go on under the bias it leaves.
 
 Device-biased pages never get snoop-filter entries, so no snoop is ever sent
 for them. A range flush and a flip use one probe engine and run one at a time,

@@ -235,11 +235,11 @@ What the migration model leaves out
 Bias flip model
 ---------------
 
-The bias flip model (``akm_flip.m``) follows one page through its bias flips above the cache. It contains one host agent with its own cache (I, S, E, M, with silent drop of clean lines), one device requester with one request at a time, and the home bank with its bank state, the bias bits of each line, a snoop filter entry per line, a write-back buffer and the memory. Around them sit the page's remap entry with its bias, the flip slot of the migration engine with its fence and wake, the bank's flip request register, and control's probe engine, which runs one range flush of the page and the flip drains one at a time in the order they were asked for. The rules follow the bias flip sections of the microarchitecture (Bias flips, and Page bias and flips in the cache bank) and of the specification (Tiering, Bias flips).
+The bias flip model (``akm_flip.m``) follows one page through its bias flips above the cache. It contains one host agent with its own cache (I, S, E, M, with silent drop of clean lines), one device requester with one request at a time, and the home bank with its bank state, the bias bits of each line, a snoop filter entry per line, a write-back buffer and the memory. Around them sit the page's remap entry with its bias, the flip slot of the migration engine with its fence and wake, the bank's flip request register, and control's probe engine, which runs range flushes of the page and the flip drains one at a time. The rules follow the bias flip sections of the microarchitecture (Bias flips, and Page bias and flips in the cache bank) and of the specification (Tiering, Bias flips).
 
-The page has two lines in one bank. Line 0 takes every host request, device reads and full-line device writes. Line 1 is only read shared by the host and dropped, so it meets line 0 in the flip, the drain, the flush and the wake. The bank can evict either line at any time, and the snoop filter can take either line back from the host with BISnpInv whenever nothing is in flight on it, as an eviction for another set would. The page starts host-biased or device-biased. Software asks for one flip in either direction and starts one flush of the page in each run, and a host request asks for as many flips to host bias as it needs.
+The page has two lines in one bank. Line 0 takes every host request, device reads and full-line device writes. Line 1 is only read shared by the host and dropped, so it meets line 0 in the flip, the drain, the flush and the wake. The bank can evict either line at any time, and the snoop filter can take either line back from the host with BISnpInv whenever nothing is in flight on it, as an eviction for another set would. The page starts host-biased or device-biased. Software asks for one flip in either direction in each run, and a host request asks for as many flips to host bias as it needs. Software starts a flush of line 0 while a flip reads the table and a host request to line 0 is parked in its replay entry, so that the flip's drain waits behind the flush, and may start another in a later flip.
 
-Each step is one event at the home, as in the message model. A flip starts by raising the fence, reads the table, and either ends at once because the page already has the wanted bias or asks the probe engine for a drain. A drain probe waits for a transaction on its line that is not parked and stays out of the line's chain. To device bias it back-invalidates a host copy that the snoop filter lists and sends dirty data to the write-back buffer. In both directions it sets the bias bits of a bank copy. The flip then writes the table, and in a later step shoots the page down, drops the fence and wakes every parked op. Between the table write and the shootdown a fill may still see the old bias, as from a cached translation. Under the fence, host RdShared and RdOwn park in their replay entry, and so do device reads that miss and device writes that miss or hit S. A host read that hits a line known device-biased asks for a flip and parks in its replay entry, and one whose fill says device-biased parks in its tracker and no longer holds the line. A host read that hits a line of unknown bias moves a dirty line to the write-back buffer, drops the bank copy and runs as a miss. A device request waits in the line's chain behind a host request parked in its replay entry. A flush probe, which writes back and invalidates the bank copy, waits behind any op of its line parked in a replay entry.
+Each step is one event at the home, as in the message model. A flip starts by raising the fence, reads the table, and either ends at once because the page already has the wanted bias or asks the probe engine for a drain. A drain probe waits for a transaction on its line that is not parked and stays out of the line's chain. To device bias it back-invalidates a host copy that the snoop filter lists and sends dirty data to the write-back buffer. In both directions it sets the bias bits of a bank copy. The flip then writes the table, and in a later step shoots the page down, drops the fence and wakes every parked op. Between the table write and the shootdown a fill may still see the old bias, as from a cached translation. Under the fence, host RdShared and RdOwn park in their replay entry, and so do device reads that miss and device writes that miss or hit S. A host read that hits a line known device-biased asks for a flip and parks in its replay entry, and one whose fill says device-biased parks in its tracker and no longer holds the line. A host read that hits a line of unknown bias moves a dirty line to the write-back buffer, drops the bank copy and runs as a miss. A device request waits in the line's chain behind a host request parked in its replay entry. A flush probe writes back and invalidates the bank copy. Like a drain probe, it stays out of the line's chain and waits only for a transaction on its line, so it passes parked ops.
 
 For example, a flip to device bias can run like this. The host holds line 0 modified. Software asks for the flip, the fence rises and a device write to line 0 misses and parks. The drain's BISnpInv takes line 0 back from the host with its dirty data, which goes to the write-back buffer, and the filter entry is removed. The flip writes the table and shoots the page down, and the wake lets the device write go on, now without a snoop. The write allocated the line without a fill, so its bias is unknown in the bank. A host RdShared of line 0 then moves the line to the write-back buffer and runs as a miss, learns from the lane that the page is device-biased, asks for a flip to host bias and parks in its tracker until that flip's wake.
 
@@ -273,16 +273,17 @@ The documents leave the points below open. The model fixes them as follows.
 #. A host RdShared to a line that the snoop filter lists as exclusive is granted GO_S and the entry becomes shared, because the host sends RdShared only for a line it does not hold.
 #. A device request waits behind a host request of its line that is parked in its replay entry, as the per-line chains of the bank say. The specification allows either order.
 #. A host request that finds the bank's flip request register full parks without asking, and asks when it decides again after the next wake.
+#. A line probe of a range flush stays out of the line's chain, as a flip probe does, and passes ops parked in their replay entries (counterexample D1).
 
 Counterexample
 ~~~~~~~~~~~~~~
 
 D1, range flush behind a parked op
-  Software writes FLIP_CMD for page P to device bias, and the flip raises the fence and reads the table. A host RdShared of line 0 of P reaches the bank and parks in its replay entry. Before the flip asks for its drain, software writes FLUSH_CMD with a range that holds P. The probe engine is idle, so the flush starts first, and the drain, asked for later, waits behind it. The flush's line probe of line 0 is ordered behind the parked RdShared in the line's chain and waits for the wake. The wake needs the flip's commit, which needs the drain, which needs the flush to end. Nothing moves. The model reports this as a deadlock after about 60,000 states (the count at the first error varies a little between runs with two threads), in a trace where host reads of both lines and a device read of line 0 wait as well. A host request that parks on a hit of a known device-biased line closes the same loop without the fence, when its flip's drain queues behind a flush that is already running. This is design review finding R1. No test covers it yet.
+  Software writes FLIP_CMD for page P to device bias, and the flip raises the fence and reads the table. A host RdShared of line 0 of P reaches the bank and parks in its replay entry. Before the flip asks for its drain, software writes FLUSH_CMD with a range that holds P. The probe engine is idle, so the flush starts first, and the drain, asked for later, waits behind it. The flush's line probe of line 0 is ordered behind the parked RdShared in the line's chain and waits for the wake. The wake needs the flip's commit, which needs the drain, which needs the flush to end. Nothing moves. The model reports this as a deadlock after about 60,000 states (the count at the first error varies a little between runs with two threads), in a trace where host reads of both lines and a device read of line 0 wait as well. A host request that parks on a hit of a known device-biased line closes the same loop without the fence, when its flip's drain queues behind a flush that is already running. This is design review finding R1. Fixed by rule 4. The bank tests ``flip_flush_fence`` and ``flip_flush_hit`` build both loops, and without the fix both stop on the cycle watchdog.
 
-Because rumur stops at the first error, the committed model checks nothing beyond D1. We ran a copy of the model whose flush never starts (the guard of the rule that starts it made false), outside the repository and not through ``make model``. It found no error in 3,680,202 states and 20,866,556 rules fired in 197 s on a loaded machine, and proved the liveness property. So apart from the flush, the flip rules as written keep ownership and data and always let every request finish, at this size and with the cuts listed below.
+The model as first written let the flush start at any time and probe both lines. With rule 4 that version ran past five minutes, and so did one whose flush probed line 0 alone, after more than 10,000,000 states. The flush was therefore cut to the window in which D1 happens (see What the flip model leaves out). A copy of the cut model in which the flush probe again waits behind parked ops, run outside the repository, still reports D1 as a deadlock, after 15,074 states. Earlier, a copy of the first model whose flush never starts found no error in 3,680,202 states and proved the liveness property.
 
-We also ran copies of that flush-free model with deliberate faults, kept outside the repository, to see that the checks can fail. These are test faults, not design options.
+We also ran copies of the flush-free model with deliberate faults, kept outside the repository, to see that the checks can fail. These are test faults, not design options.
 
 .. list-table:: Deliberate faults in copies of the flip model
    :header-rows: 1
@@ -308,14 +309,14 @@ What the flip model leaves out
 * It has no replay queue, MSHRs or tenants, so replay room, ``probe_only``, the tenant hold and MSHR limits are not in it. Design review findings R2 to R4 come from reading those rules, not from the model.
 * Each event at the home is atomic. The one-cycle delay of the fence compare in S2, an op that parks in the cycle of a wake, and the merge window that closes at the shootdown are not checked, and neither is the migration engine's exclusion of flips against promotions and demotions of the page.
 * The host sends no WrLine, and line 1 is never written and takes no RdOwn. Host messages travel in one slot per line and kind, so the message model's channel order and credits are not checked here.
-* There is one software flip and one flush per run, one bank, and no table read or write error, so ``FLIP_ERR`` is not checked. The flip's tokens and its wait for them are left out, so a flip may start at any time once asked for.
-* The flush covers only the page and runs line by line. A flush that walks ways, and invalidate, are left out.
+* There is one software flip per run, one bank, and no table read or write error, so ``FLIP_ERR`` is not checked. The flip's tokens and its wait for them are left out, so a flip may start at any time once asked for.
+* A flush starts only while a flip reads the table and a host request to line 0 is parked in its replay entry, and it probes line 0 alone. A flush against plain traffic, a flush that meets only a parked device op or a flush of line 1, and a flush that waits behind a drain are not checked. A flush probe acts on its line as the bank's eviction does, which the model allows at any time, and the pipeline model checks a flush against traffic. A flush that walks ways, and invalidate, are left out.
 * Reset is not modelled.
 
 Results
 -------
 
-The figures below come from ``scripts/run_model.sh`` (the ``make model`` target), which runs each verifier with two threads and a limit of five minutes. They are from one run on a machine shared with other jobs, with a load of about 22 on its 8 cores. In that run the pipeline model reached the limit after about 10,460,000 states and fails. Right after, a run of the pipeline model alone with the limit raised to 900 s (``MODELS=akm_pipe MODEL_TIME_LIMIT=900 scripts/run_model.sh``) finished its 11,237,216 states and 45,914,120 rules in 353 s with no error, and earlier runs on a quieter machine took 225 to 287 s. The pipeline model therefore sits at the limit and needs a further cut. The flip model fails with counterexample D1, and ``make model`` therefore fails as a whole.
+The figures below come from ``scripts/run_model.sh`` (the ``make model`` target), which runs each verifier with two threads and a limit of five minutes. They are from one run on a machine shared with other jobs, with a load of about 22 on its 8 cores. In that run the pipeline model reached the limit after about 10,460,000 states and fails. Right after, a run of the pipeline model alone with the limit raised to 900 s (``MODELS=akm_pipe MODEL_TIME_LIMIT=900 scripts/run_model.sh``) finished its 11,237,216 states and 45,914,120 rules in 353 s with no error, and earlier runs on a quieter machine took 225 to 287 s. The pipeline model therefore sits at the limit and needs a further cut. The flip model figures come from a later run of that model alone (``MODELS=akm_flip scripts/run_model.sh``) with the same limit, on the same machine with a load of about 10. The pipeline model still fails, so ``make model`` fails as a whole.
 
 .. list-table::
    :header-rows: 1
@@ -341,10 +342,10 @@ The figures below come from ``scripts/run_model.sh`` (the ``make model`` target)
      - 123 s
      - no error, liveness proved
    * - ``akm_flip.m``
-     - 60,141
-     - 206,651
-     - 2 s
-     - deadlock (D1), fails
+     - 5,030,082
+     - 29,021,922
+     - 180 s
+     - no error, liveness proved
 
 What the models leave out
 -------------------------

@@ -1,4 +1,5 @@
-// Range flush probes against requests parked for a bias flip; this class is the one the top runs
+// Requests that wait for a bias flip, against range flushes and a failing flip; this class is
+// the one the top runs
 
 class tb_tests extends tb_fair_tests;
 
@@ -11,6 +12,7 @@ class tb_tests extends tb_fair_tests;
       "flip_flush_fence": test_flip_flush_fence();
       "flip_flush_hit": test_flip_flush_hit();
       "flush_no_mshr": test_flush_no_mshr();
+      "flip_error_host": test_flip_error_host();
       default: super.run_test();
     endcase
   endtask
@@ -135,6 +137,48 @@ class tb_tests extends tb_fair_tests;
     wait_op(other);
     wait_op(starved);
     wait_op(behind);
+  endtask
+
+  // The table read of a flip that a host request asked for fails, so the flip ends without a
+  // drain and the page stays device-biased. The request is answered with GO_ERR and does not
+  // ask again.
+  task automatic test_flip_error_host();
+    logic [PAGE_W-1:0] page;
+    line_t lines[$];
+    bank_op op;
+    bank_op request;
+    int unsigned failed;
+    wait_init();
+    cycle_limit = 40000;
+    flip_auto = 1'b1;
+    fence_delay = 1_000_000;
+    page = test_page(10);
+    page_lines(page, lines);
+    lane.device_pages[page] = 1'b1;
+
+    dev_read(op, 0, lines[0]);
+    wait_op(op);
+    request = host.request(OP_H_RDSHARED, lines[0], 4);
+    request.expect_err = 1'b1;
+
+    // Every flip of the page fails before its drain, for at most four rounds
+    failed = 0;
+    while (host.busy(
+        lines[0]
+    ) && failed < 4) begin
+      if (flip_state == FLIP_FENCE && flip_now.page == page) begin
+        flip_state = FLIP_TABLE;
+        flip_wait  = table_delay;
+        failed++;
+      end
+      tick();
+    end
+    expect_true(!host.busy(lines[0]), $sformatf(
+                "host request still waiting after %0d failed flips of its page", failed));
+    expect_true(request.got_err, "host request whose flip failed was not answered with GO_ERR");
+    expect_true(flip_requests == 1, $sformatf(
+                "%0d flip requests for one host request whose flip failed", flip_requests));
+    expect_true(lane.device_pages.exists(page), "a failed flip changed the bias");
   endtask
 
 endclass

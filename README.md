@@ -122,7 +122,7 @@ repository, by the make target named beside it.
 | message model, rumur | under five minutes | 558,964 states, 30 s, no error, liveness proved | `make model` |
 | bank pipeline model, rumur | under five minutes | time limit of 300 s reached after about 10,460,000 states on a loaded machine (missed); with the limit raised it finished 11,237,216 states in 353 s with no error, and earlier runs in 225 to 287 s | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 123 s, no error, liveness proved | `make model` |
-| bias flip model, rumur | under five minutes, no error | deadlock between a range flush and a flip after 60,141 states, 2 s (design review R1, counterexample D1) | `make model` |
+| bias flip model, rumur | under five minutes, no error | 5,030,082 states, 180 s, no error, liveness proved (run alone after the fix of design review R1) | `make model` |
 | SymbiYosys proofs | every proof passes | 7 of 7 tasks in the last whole `make formal` run (five full proofs, two bounded), and the `mig_commit` task bounded at depth 24, run alone | `make formal`, and `sby` on `formal/mig_commit/mig_commit.sby` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9988 of solo, mean miss latency 4.46 times solo (missed) | `make test SUITE=dv/top TESTS=iso_victim` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 0.9984 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
@@ -173,9 +173,10 @@ its reason.
    depth 12 for its per-entry checks, the write-tracking proof is bounded at
    depth 12 with two IDs, and the memory ID proof covers 4 IDs. Bias flips and
    the tenant hold have no proof. The tenant hold is not in the Murphi models.
-   The bias flip model (`akm_flip.m`) finds a deadlock between a range flush
-   and a flip (design review R1), so `make model` fails, and on a loaded
-   machine the bank pipeline model runs past its five-minute limit.
+   The bias flip model (`akm_flip.m`) starts a range flush only while a flip
+   reads the table and a host request is parked, and probes one line with
+   it, to stay within five minutes. On a loaded machine the bank pipeline
+   model runs past its five-minute limit, so `make model` fails.
 9. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 10. `make coverage` has not passed end to end (`doc/coverage.rst`), and the
@@ -227,3 +228,33 @@ its reason.
 17. Three modules are past the 600 lines at which a module is split:
     `akm_mig.sv` (888 lines), `akm_bank_decide.sv` (821) and
     `akm_bank_pipe.sv` (773).
+18. A host request parked in its tracker for a bias flip can hold its
+    tenant's MSHRs for good (design review R2). With MSHR_MAX 2, two host
+    RdShared of tenant T to a device-biased page park in their trackers, a
+    device read of T waits in the replay queue for an MSHR, and reads of
+    other tenants to that line queue behind it until the bank raises
+    `probe_only`. The woken trackers need more free replay entries than that
+    to go again, so they never go and no entry of the queue issues. No test
+    covers it.
+19. A flip that waits for its tenant's migration tokens can close a bank to
+    device traffic (design review R4). At MIG_RATE 1 tenant A's empty bucket
+    holds its flip for up to 16,384 cycles, and every other flip waits
+    behind it in the one flip slot. Host requests of any tenant that hit
+    device-biased lines meanwhile park in their replay entries, up to the
+    host's 32 request credits, and are never held at the crossbar, so once 6
+    or fewer entries are free the bank raises `probe_only` and takes no
+    device request of any tenant until A's tokens arrive. No test covers it.
+20. A host request whose flip to host bias fails is not answered with GO_ERR,
+    as the specification says (design review R5). The bank cannot tell a
+    failed flip from one that has not run yet, because the wake on
+    `akm_flip_if` carries no error, so the request asks for a flip again
+    after every failed one and charges its tenant 64 tokens each time
+    (`unit/bank/flip_error_host`).
+21. A flip whose table write fails leaves the bank copies of the page with
+    the bias its drain probes gave them, while the table keeps the old bias.
+    After a failed flip to device bias, a host request that hits such a line
+    asks for a flip to host bias, which finds the table already host-biased
+    and ends without probes, so the request asks again for as long as the
+    line stays in the bank. After a failed flip to host bias, a host request
+    can be granted a line of a device-biased page. No test covers either
+    case.
