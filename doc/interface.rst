@@ -906,6 +906,16 @@ of the minimums at or below 128. A tenant is never denied its minimum and
 never exceeds its limit. Probes and snoop-filter evictions use trackers of
 their own that no tenant can take.
 
+Every tenant that issues requests, from a device port or from the host, must
+be able to take an MSHR. Its MSHR_MAX must therefore be at least 1, and either
+its MSHR_MIN is at least 1 or the minimums of all tenants add up to at most
+127. With MSHR_MAX 0, or with MSHR_MIN 0 while the other minimums add up to
+128, a miss of that tenant waits at its bank for good, and so does every later
+request of any tenant to the same line, host requests included. A host request
+of that tenant that misses is never answered. A range flush over such a line
+still ends, because its probe passes the waiting requests (Range flush and
+invalidate).
+
 Range flush and invalidate
 --------------------------
 
@@ -922,8 +932,15 @@ FLUSH_DONE is then set.
 
 Flushes run under traffic. A line that is written or read after its probe
 passed may be cached again when the flush completes. A flush and a device
-write to the same line meet in the bank in arrival order, and either order is
-allowed.
+write to the same line may meet in the bank in either order.
+
+A flush does not wait for requests that wait for a bias flip. Its probe of a
+line passes every request of that line that is waiting at the bank, and
+waits only for one that is being served (a fill, a snoop or a grant that has
+not been acknowledged). The requests it passed are served later and may cache
+the line again. For example, a host RdShared that reached its bank under the
+fence of a flip of its page is answered only after that flip, while a flush
+of its line that was started before the flip's drain completes first.
 
 Tiering
 =======
@@ -1190,7 +1207,10 @@ its page runs waits, goes on under the bias that the flip leaves, and logs
 ``HOST_BIAS`` only if that bias is device. A memory error on the flip's table
 read or write logs ``FLIP_ERR`` with the flip's tenant and the first line of
 the page, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
-software flip. A host request whose flip failed asks again.
+software flip. When a flip of a page to host bias fails, every host request
+to that page that has logged ``HOST_BIAS`` and waits for the flip is answered
+with GO_ERR, as when a fill fails, and does not ask again. Other requests that
+waited under its fence go on under the bias it leaves.
 
 Device-biased pages never get snoop-filter entries, so no snoop is ever sent
 for them. A range flush and a flip use one probe engine and run one at a time,

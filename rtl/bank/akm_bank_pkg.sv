@@ -303,10 +303,6 @@ package akm_bank_pkg;
         op == OP_PRB_FLIP_HOST || op == OP_PRB_FLIP_DEV;
   endfunction
 
-  function automatic logic is_flip_probe_op(input akm_op_e op);
-    return op == OP_PRB_FLIP_HOST || op == OP_PRB_FLIP_DEV;
-  endfunction
-
   // Host requests that need the page's bias before they are answered
   function automatic logic is_host_access_op(input akm_op_e op);
     return op == OP_H_RDSHARED || op == OP_H_RDOWN || op == OP_H_WRLINE;

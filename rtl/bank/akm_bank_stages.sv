@@ -228,7 +228,7 @@ module akm_bank_stages
       .trk_alloc_valid(trk_alloc_valid),
       .trk_alloc_idx(trk_alloc_idx),
       .trk_alloc_line(trk_alloc_line),
-      .rq_insert_valid(rq_insert_valid && !is_flip_probe_op(s3.ctl.op)),
+      .rq_insert_valid(rq_insert_valid && !is_probe_op(s3.ctl.op)),
       .rq_insert_idx(rq_free_idx),
       .claim_alloc_valid(claim_alloc_valid),
       .claim_idx(claim_idx),
