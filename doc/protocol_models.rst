@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-The host-link coherence protocol and the bank pipeline that carries it are model-checked in Murphi with rumur. So are the ownership-and-migration protocol below the banks and the bias flips. We keep four small models in ``model/``. The message model (``akm_msg.m``) follows the messages between one host agent and one home bank. The pipeline model (``akm_pipe.m``) follows one bank cycle by cycle, with its replay queue, MSHRs, write-back buffer and snoop filter. The migration model (``akm_mig.m``) follows one page operation through a lane, a bank's write-back buffer and a memory that reorders accesses. The bias flip model (``akm_flip.m``) follows one page through its bias flips, with the host, the device, the bank, the flip slot and the probe engine. All four are written at the smallest size at which requests collide, and all three run with ``make model``, which calls ``scripts/run_model.sh``. The run is not part of CI.
+The host-link coherence protocol and the bank pipeline that carries it are model-checked in Murphi with rumur. So are the ownership-and-migration protocol below the banks and the bias flips. We keep four small models in ``model/``. The message model (``akm_msg.m``) follows the messages between one host agent and one home bank. The pipeline model (``akm_pipe.m``) follows one bank cycle by cycle, with its replay queue, MSHRs, write-back buffer and snoop filter. The migration model (``akm_mig.m``) follows one page operation through a lane, a bank's write-back buffer and a memory that reorders accesses. The bias flip model (``akm_flip.m``) follows one page through its bias flips, with the host, the device, the bank, the flip slot and the probe engine. All four are written at the smallest size at which requests collide, and all four run with ``make model``, which calls ``scripts/run_model.sh``. The run is not part of CI.
 
 Each model keeps a ghost copy of the last value written to every line. Writes update it at the point where they are ordered, and every read and every held copy is compared with it. A message or event that the receiving state does not expect stops the run with an error.
 

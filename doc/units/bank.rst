@@ -417,7 +417,9 @@ and keeps their entries busy for as long as it does so.
 Probes
 ------
 
-A line probe is ordered with other requests to its line. A way probe acts on
+A line probe stays out of the per-line chains, like a flip probe (see Page
+bias and flips), so it never waits behind a request parked on its line. It
+still waits for an unparked tracker on its line. A way probe acts on
 its way at once if the way holds a valid line inside the flush range. A flush
 of a dirty line claims a buffer entry and marks it, and ``stat.probe_done``
 pulses when that entry's B returns. Every other probe reports when it passes
@@ -518,7 +520,9 @@ in the crossbar, and the flip's probes use the free entries.
 
 Flip probes arrive on the probe source and may use the replay entries kept
 for probes. They stay out of the per-line chains, because a chain whose head
-is parked waits for the wake of the flip that sent the probe. A flip probe
+is parked waits for the wake of the flip that sent the probe. Flush and
+invalidate probes do the same, because a flush that runs ahead of a flip in
+control's probe engine would otherwise wait for that flip's wake. A flip probe
 waits for an unparked tracker on its line like any other op. An
 ``OP_PRB_FLIP_DEV`` whose line the filter lists takes an eviction tracker
 and sends BISnpInv, with a buffer entry claimed when the host holds the line
