@@ -1161,10 +1161,10 @@ write-back was dropped.
 Results
 ~~~~~~~
 
-The first two rows come from ``make test SUITE=dv/top
-TESTS="flip_behind_flush,flush_behind_flip,host_wrline_fill_err,wb_walk_err"``
-on this branch, and the ``+NO_FLIPS`` runs from the binary it builds,
-started by hand.
+The rows come from ``make test SUITE=dv/top
+TESTS="flip_behind_flush,flush_behind_flip,iso_victim,flip_park_full,dev_bias,mig_promote_latency"``
+and ``TESTS="host_wrline_fill_err,wb_walk_err"`` on the merged tree, and the
+``+NO_FLIPS`` runs from the binary of an earlier build, started by hand.
 
 .. list-table:: Results of the flush order and failed write tests
    :header-rows: 1
@@ -1174,22 +1174,19 @@ started by hand.
    * - ``host_wrline_fill_err`` 1, ``wb_walk_err`` 1, ``flush_behind_flip`` 1
      - pass
    * - ``flip_behind_flush`` 1, and 2 with ``+PAGE_TRAFFIC``
-     - fail, a known issue: the flush never ends (see below), and the cycle
-       watchdog stops the run
+     - pass
    * - ``flip_behind_flush`` 1 ``+NO_FLIPS`` and 2 ``+PAGE_TRAFFIC
        +NO_FLIPS``
      - pass, the flush alone ends after about 18,400 and 25,000 cycles
 
-In both failing runs the flush is still busy 160,000 cycles after it
-started (10,000 busy reads of STATUS), the flipped page sees no drain snoop,
-FLIP_STATUS stays BUSY, and the device reads of the page and the host
-RdShared to the other page are never answered. The specification (Bias
-flips) runs the flush first, because it started first, and then the flip,
-and nothing in it lets the flush wait for the flip. The same flush under the
-same traffic and no flip ends in time. An earlier build of this test whose
-random device traffic was single lines only (to lines of the range and to
-eight lines of the flipped page) passed on seed 1, while every run so far
-with random bursts and a flip has hung. The cause has not been traced.
+Before the fix of design review finding R1, both ``flip_behind_flush`` runs
+hung. The flush was still busy 160,000 cycles after it started, the flipped
+page saw no drain snoop and FLIP_STATUS stayed BUSY. The flush's line probe
+of a device read parked under the flip's fence waited in that line's chain
+for the wake, while the drain that gives the wake waited for the flush. Line
+probes now stay out of the line chains, as flip probes do, and the bank unit
+tests ``flip_flush_fence`` and ``flip_flush_hit`` show the same case at the
+bank.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
