@@ -1163,7 +1163,7 @@ Results
 
 The rows come from ``make test SUITE=dv/top
 TESTS="flip_behind_flush,flush_behind_flip,iso_victim,flip_park_full,dev_bias,mig_promote_latency"``
-and ``TESTS="host_wrline_fill_err,wb_walk_err"`` on the merged tree, and the
+and ``TESTS="host_wrline_fill_err,wb_walk_err"`` on this tree, and the
 ``+NO_FLIPS`` runs from the binary of an earlier build, started by hand.
 
 .. list-table:: Results of the flush order and failed write tests
