@@ -41,7 +41,9 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 - A two-port host link agent with credits on every channel, separate room for
   snoop answers and GoAck, and unexpected-message detection.
 - Four bank lanes with 16-entry translation buffers, a shared 4,096-entry 8-way
-  remap cache in four sub-banks and a merging table walker. The lanes route
+  remap cache in four sub-banks and a merging table walker with 32 walks. Each
+  tenant may hold at most 6 of a lane's 8 pending translations and of its
+  lookups, and 12 entries of a full translation buffer. The lanes route
   accesses to pages in flight by the migration engine's line bitmaps, park
   writes that must wait for a copy, and write to both copies of a copied line.
 - A hotness tracker with a 16K-entry, 8-way table of 8-bit counters in four
@@ -147,94 +149,84 @@ Features not built yet, failing tests and unmet checks, one line each with
 its reason.
 
 1. The isolation target is met with little margin (`top/iso_victim`, a miss
-   latency rise of 1.146 on seeds 1 and 2 against at most 1.15). A lane
-   request held in the translate stage by its tenant's share of the pending
-   requests and lookups also holds every request behind it in the bank's
-   lane queue, whatever their tenant, and nothing bounds that wait. The
-   memory ports arbitrate over sources, not tenants. An aggressor with an
+   latency rise of 1.1458 on seed 1 and 1.1456 on seed 2 against at most
+   1.15). A lane request held in the translate stage by its tenant's share of
+   the pending translations and lookups also holds every request behind it in
+   the bank's lane queue, whatever their tenant, and nothing bounds that wait.
+   The memory ports arbitrate over sources, not tenants. An aggressor with an
    INGRESS_RATE above the test's 256 has not been measured.
-2. A range flush never finishes when a software flip of a page inside its
-   range waits behind it under random device bursts
-   (`top/flip_behind_flush`). FLUSH_BUSY stays set, the flip never drains,
-   and device reads of the page and host requests to device-biased pages
-   are never answered, so the block hangs. The same flush under the same
-   traffic without the flip ends in 18,000 to 25,000 cycles, and a flush
-   asked for while a flip drains runs after it as specified
-   (`top/flush_behind_flip`). The cause has not been traced. A host miss
-   also reserves its snoop-filter way before it learns its page's bias, so
-   in a full set it can evict a host line for a page that turns out
+2. A host miss reserves its snoop-filter way before it learns its page's
+   bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
 3. Limits of the bank's tenant hold: requests chained behind a held tenant's
    waiting miss on the same line are not counted, waits are not marked while
    the write-back buffer is full, and a tenant with MSHR_MAX 0 holds its own
-   port queues for a bank after its first miss there.
+   port queues for a bank after its first miss there (the specification now
+   asks for MSHR_MAX of at least 1).
 4. A lane's accessed-bit report that finds the lane's 512-entry queue full
    is lost, because `akm_accessed_if` has no ready to hold the lane back. A
    queue fills only under scattered HBM traffic that reaches new bitmap lines
    faster than the cache can fill and write them, for long enough to queue
    512 reports on one lane. No test does this, and the allocator's checker
    flags it. A lost bit only makes a hot frame look cold to the CLOCK hand.
-6. A bank that writes one line back without pause can hold off that line's
+5. A bank that writes one line back without pause can hold off that line's
    copy, because a copy read waits while the bank's write-back buffer holds a
    write of the line. The migration model proves only that completion can
    always be reached.
-7. The ingress and migration buckets refill on a change of the rate or depth
+6. The ingress and migration buckets refill on a change of the rate or depth
    register, so a write of the same value does not refill them as the
    specification says.
-8. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
-   depth 24, one operation from reset. The host credit proof is bounded at
-   depth 12 for its per-entry checks, the write-tracking proof is bounded at
-   depth 12 with two IDs, and the memory ID proof covers 4 IDs. Bias flips and
-   the tenant hold have no proof. The tenant hold is not in the Murphi models.
-   The bias flip model (`akm_flip.m`) starts a range flush only while a flip
-   reads the table and a host request is parked, and probes one line with
-   it, to stay within five minutes. On a loaded machine the bank pipeline
-   model runs past its five-minute limit, so `make model` fails.
-9. Device partial-line writes take two bank pipeline slots, because the data
+7. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
+   depth 24, one operation from reset, and does not cover the retirement
+   module split out of the engine. The host credit proof is bounded at depth
+   12 for its per-entry checks, the write-tracking proof is bounded at depth
+   12 with two IDs, and the memory ID proof covers 4 IDs. Bias flips and the
+   tenant hold have no proof, and the tenant hold is not in the Murphi
+   models. The bias flip model (`akm_flip.m`) starts a range flush only while
+   a flip reads the table and a host request is parked, and probes one line
+   with it, to stay within five minutes. On a loaded machine the bank
+   pipeline model runs past its five-minute limit (353 s), so `make model`
+   fails there.
+8. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
-10. `make coverage` has never passed end to end, so the coverage step of
-    `make ci` is not known to pass. The run of this tree (`make test
-    COVERAGE=1` with two jobs, then `make coverage REPORT_ONLY=1`) did not
-    finish in the time available on a heavily loaded machine, and the
-    35 top-level runs that had finished (of 345) give 97.7% of lines and
-    96.0% of branches, a lower bound for the whole run. They reached every
-    test plan cover point but not 3 cover properties of the hotness tracker
-    (`doc/coverage.rst`).
-    The tiering units have been measured only by those top-level runs.
-11. Layout and timing (`doc/layout.rst`, all from `make pnr
-    PNR_TARGET=synth` at the reduced size, before placement):
-    `akm_bank` misses setup at the slow corner by 67.62 ps after its searches
-    moved a cycle ahead (from 1,176.49 ps) and `akm_hot` by 708.66 ps (quota
-    grant and candidate accept in the update cycle). `akm_mig` now meets setup
-    at the slow corner by 139.83 ps (from -341.25 ps) and `akm_ctrl` by 30.47
-    ps (from -123.36 ps). `akm_frame` now synthesizes (about 26 minutes of
-    Yosys on a shared machine) to 141,912 cells, 15,462 flops and 32 RAM
-    macros, and misses setup by 572.35 ps at the slow corner, on a path from
-    the `FRAME_FIRST` input through the CLOCK hand's line evaluation and clear
-    mask into the bitmap cache's quiet counters. `akm_mem_ports` is accepted
-    by the flow but holds 787,738 cells, far too many to lay out, because its
-    per-source write queues hold full 623-bit entries. No unit layout has
-    finished, and the gate-level checks have not been run. The full-size
-    `make synth`, run once on the tree before bias flips and the tenant hold,
-    gives 3,487,555 cells and misses setup by 7,349.85 ps at the slow corner
-    before placement and buffering (`doc/layout.rst`); its failing paths have
-    not been read.
+9. `make coverage` has never passed end to end, so the coverage step of
+   `make ci` is not known to pass. The run of this tree (`make test
+   COVERAGE=1` with two jobs, then `make coverage REPORT_ONLY=1`) did not
+   finish in the time available on a heavily loaded machine, and the 35
+   top-level runs that had finished (of 345) give 97.7% of lines and 96.0% of
+   branches, a lower bound for the whole run. They reached every test plan
+   cover point but not 3 cover properties of the hotness tracker
+   (`doc/coverage.rst`).
+10. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
+    (`make pnr PNR_TARGET=synth`, before placement) four units miss setup at
+    the slow corner: `akm_bank` by 250.63 ps (a buffer tree of ten levels
+    fanning out the forwarded tracker index into the MSHR counts; it was
+    -67.62 ps before bias flips and the tenant hold, and two attempts have
+    been made), `akm_hot` by 708.66 ps (quota grant and candidate accept in
+    the update cycle), `akm_frame` by 572.35 ps (the CLOCK hand's line
+    evaluation and clear mask into the bitmap cache's quiet counters) and
+    `akm_lane` by 197.31 ps (the translation buffer's tenant share, settled
+    from the remap answer at the port in the install cycle). `akm_mig`, `akm_ctrl`,
+    `akm_req_xbar` and the remap unit now meet setup. `akm_mem_ports` holds
+    787,738 cells, far too many to lay out, because its per-source write
+    queues hold full 623-bit entries. No unit layout has finished. The gate-level checks
+    have not been run. The full-size `make synth`, run once on the tree before
+    bias flips and the tenant hold, gives 3,487,555 cells and misses setup by
+    7,349.85 ps at the slow corner before placement and buffering; its
+    failing paths have not been read.
+11. A register stage in the hotness tracker that meets its timing (+143.33
+    ps at the slow corner after synthesis) is not in the design, because with
+    it `tier_all_random` seed 2 returns wrong data on a host load (line
+    47b50039 at cycle 29,671) and seed 1 falls short of its promotion count.
+    The tracker only changes which pages are offered for migration and when,
+    so a fault elsewhere in the migration path is most likely exposed by the
+    new timing.
 12. `make ci` has not been timed whole since `make formal` and `make
     coverage` joined it, and it is expected to take longer than the half
     hour it aims at. The last whole `.ci/run`, before they joined, took
-    about 65 minutes (with an empty HOME on a fresh clone). The parts timed
-    since were measured on a machine with a load average near 20 on eight
-    cores, where the solver of the `mig_commit` proof got 295 s of
-    processor time in 1,404 s of wall time: `make lint` took 168 s, `make
-    elab` 860 s, `make formal` 1,806 s, the coverage build of the top-level testbench 905 s,
-    and the coverage build of the migration engine testbench was still
-    running after 48 minutes, in one file that gcc compiles slowly. The
-    tests are
-    now built and run once for both the verdicts and the coverage, builds go
-    through ccache, and a mutant run stops at its first failing test. In
-    `scripts/mutants.py run --units host --jobs 1`, three of the four host
-    mutants built in 19 to 55 s against 132 s for their baseline, one took
-    132 s, and all four were killed in 397 s. Simulating with `--threads 2` changed the result of
+    about 65 minutes. The tests are now built and run once for both the
+    verdicts and the coverage, builds go through ccache, and a mutant run
+    stops at its first failing test. Simulating with `--threads 2` changed the result of
     `apb_smoke`, so all builds are single-threaded until that race is
     understood.
 13. The bank unit test `tenant_hold` checks the victim against a floor
@@ -242,15 +234,11 @@ its reason.
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
-15. `tier_all_random` seed 5 with `+FLIPS` fails (`top/tier_all_random`).
-    A device read, and then a host read, of a page that has lived in one HBM
-    frame since early in the run return old data, shortly after the test made
-    reads of that page's remap-table line fail for about 1,200 cycles, and a
-    flip later stays busy past the end of traffic. The frame allocator reads
-    neither the remap table nor page data while traffic runs, so the cause
-    most likely lies in the handling of a failed table walk. It has not been
-    traced.
-18. A host request parked in its tracker for a bias flip can hold its
+14. `tier_all_random` seed 4 with `+FLIPS` falls short of its activity
+    minimum, 11 demotion commits where the test wants at least 12
+    (`top/tier_all_random`). The other seeds pass. Whether the seed or the
+    design slowed demotions has not been looked into.
+15. A host request parked in its tracker for a bias flip can hold its
     tenant's MSHRs for good (design review R2). With MSHR_MAX 2, two host
     RdShared of tenant T to a device-biased page park in their trackers, a
     device read of T waits in the replay queue for an MSHR, and reads of
@@ -258,7 +246,7 @@ its reason.
     `probe_only`. The woken trackers need more free replay entries than that
     to go again, so they never go and no entry of the queue issues. No test
     covers it.
-19. A flip that waits for its tenant's migration tokens can close a bank to
+16. A flip that waits for its tenant's migration tokens can close a bank to
     device traffic (design review R4). At MIG_RATE 1 tenant A's empty bucket
     holds its flip for up to 16,384 cycles, and every other flip waits
     behind it in the one flip slot. Host requests of any tenant that hit
@@ -266,17 +254,20 @@ its reason.
     host's 32 request credits, and are never held at the crossbar, so once 6
     or fewer entries are free the bank raises `probe_only` and takes no
     device request of any tenant until A's tokens arrive. No test covers it.
-20. A host request whose flip to host bias fails is not answered with GO_ERR,
+17. A host request whose flip to host bias fails is not answered with GO_ERR,
     as the specification says (design review R5). The bank cannot tell a
     failed flip from one that has not run yet, because the wake on
     `akm_flip_if` carries no error, so the request asks for a flip again
     after every failed one and charges its tenant 64 tokens each time
     (`unit/bank/flip_error_host`).
-21. A flip whose table write fails leaves the bank copies of the page with
+18. A flip whose table write fails leaves the bank copies of the page with
     the bias its drain probes gave them, while the table keeps the old bias.
     After a failed flip to device bias, a host request that hits such a line
     asks for a flip to host bias, which finds the table already host-biased
     and ends without probes, so the request asks again for as long as the
     line stays in the bank. After a failed flip to host bias, a host request
-    can be granted a line of a device-biased page. No test covers either
+    can be granted a line of a page that the table still holds
+    device-biased. Once the bank's copy is gone, device requests to that page
+    skip the snoop filter, so by reasoning the host's copy can go stale. This
+    needs a remap-table write error during a flip. No test covers either
     case.
