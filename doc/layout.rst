@@ -139,12 +139,12 @@ produce the figure.
      - 549.52
      - pass
    * - ``akm_lane`` (lane 0)
-     - 79,449
-     - 15,910
+     - 80,961
+     - 16,020
      - 0
-     - 221.77
-     - 608.28
-     - pass
+     - -197.31
+     - 529.91
+     - fail, setup at WC
    * - ``akm_hot``
      - 90,119
      - 11,616
@@ -160,12 +160,12 @@ produce the figure.
      - 907.47
      - pass
    * - ``akm_remap``
-     - 165,194
-     - \-
+     - 176,133
+     - 21,080
      - 0
-     - \-
-     - \-
-     - cells only, see below
+     - 145.63
+     - 729.66
+     - pass
    * - ``akm_req_xbar``
      - 76,501
      - 11,632
@@ -195,19 +195,25 @@ produce the figure.
      - \-
      - not finished, see below
 
-The rows of ``akm_ingress_regulator``, ``akm_lane``, ``akm_hot`` and
-``akm_frame`` were measured after the tiering units joined the top level, with
+The rows of ``akm_ingress_regulator``, ``akm_hot`` and ``akm_frame`` were
+measured after the tiering units joined the top level, with
 ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>`` for one wrapper at a time.
 The ``akm_ctrl`` and ``akm_mig`` rows were measured the same way on the tree
 with bias flips, after the timing changes described below, and so were the
 ``akm_req_xbar`` and ``akm_bank`` rows, on the tree with bias flips and the
-tenant hold but before the bank's modules were split. The other rows come from
+tenant hold but before the bank's modules were split, and the ``akm_lane``
+and ``akm_remap`` rows, after the lanes got their tenant shares and the
+walker 32 walks. The other rows come from
 earlier runs on an older tree and were not repeated. Those runs did not count
 flip-flops.
 
-The remap run finished before the port clock got its latency, so its timing
-estimate belongs to older constraints and is left out. Its cell count does
-not depend on the constraints.
+The lane met setup with 254.51 ps to spare on the tree before its tenant
+shares. With them, the worst path starts at the remap answer at the port
+(``remap_backward[60]``), runs through the miss unit's install of the answer
+into the translation buffer's tenant share (the count of the installing
+tenant's entries and the choice of its own next entry to replace) and ends
+at ``evict_pointer[3]`` of ``u_tlb``. The share must be settled from
+registered state a cycle ahead of the install.
 
 ``akm_mem_ports`` keeps one answer register per source, so the flow no longer
 infers its answers as one memory over the 4,096-bit limit. It is now accepted
