@@ -24,18 +24,25 @@ module akm_lane_tlb
   akm_entry_kept_t [TLB_ENTRIES-1:0] entry_value;
   logic [TLB_ENTRIES-1:0][TENANT_W-1:0] entry_tenant;
 
+  localparam int unsigned CANDIDATES = TLB_ENTRIES - TLB_TENANT_ENTRIES + 1;
+
   logic [TLB_ENTRIES-1:0] lookup_match;
   logic free_found;
   logic [TLB_W-1:0] free_index;
   logic [TLB_W-1:0] evict_pointer;
   logic [TLB_W-1:0] install_index;
-  logic [TLB_ENTRIES-1:0] entry_own;
-  logic [TLB_W:0] own_count;
-  logic own_full;
-  logic own_upper_found;
-  logic [TLB_W-1:0] own_upper_index;
-  logic [TLB_W-1:0] own_lower_index;
-  logic [TLB_W-1:0] own_index;
+  logic [TLB_W-1:0] evict_next;
+  logic [CANDIDATES-1:0][TLB_ENTRIES-1:0] candidate_match;
+  logic [CANDIDATES-1:0] candidate_heavy;
+  logic heavy_found;
+  logic [TENANT_W-1:0] heavy_tenant;
+  logic [TLB_ENTRIES-1:0] heavy_own;
+  logic heavy_upper_found;
+  logic [TLB_W-1:0] heavy_upper_index;
+  logic [TLB_W-1:0] heavy_lower_index;
+  logic [TLB_W-1:0] heavy_index;
+  logic [TLB_W-1:0] heavy_next;
+  logic install_heavy;
 
   // Lookup
   always_comb begin
@@ -64,34 +71,64 @@ module akm_lane_tlb
 
   // A tenant that already holds its share of a full buffer replaces one of
   // its own entries, the next one from the round-robin pointer, so a tenant
-  // that streams over many pages cannot flush the others' entries.
+  // that streams over many pages cannot flush the others' entries. The share
+  // is more than half the buffer, so at most one tenant holds it and that
+  // tenant owns one of the first CANDIDATES entries. We find it and its next
+  // own entry from the registered entries alone, and the install cycle only
+  // compares its tenant against it, because the install comes straight from
+  // the remap answer port.
   always_comb begin
-    own_count = '0;
-    own_upper_found = 1'b0;
-    own_upper_index = '0;
-    own_lower_index = '0;
+    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      for (int index = 0; index < TLB_ENTRIES; index++) begin
+        candidate_match[candidate][index] = entry_valid[candidate] && entry_valid[index]
+            && (entry_tenant[index] == entry_tenant[candidate]);
+      end
+      candidate_heavy[candidate] = $countones(candidate_match[candidate]) >= TLB_TENANT_ENTRIES;
+    end
+  end
+
+  always_comb begin
+    heavy_found  = 1'b0;
+    heavy_tenant = '0;
+    heavy_own    = '0;
+    for (int candidate = CANDIDATES - 1; candidate >= 0; candidate--) begin
+      if (candidate_heavy[candidate]) begin
+        heavy_found  = 1'b1;
+        heavy_tenant = entry_tenant[candidate];
+        heavy_own    = candidate_match[candidate];
+      end
+    end
+  end
+
+  // Next own entry of the heavy tenant
+  always_comb begin
+    heavy_upper_found = 1'b0;
+    heavy_upper_index = '0;
+    heavy_lower_index = '0;
     for (int index = TLB_ENTRIES - 1; index >= 0; index--) begin
-      entry_own[index] = entry_valid[index] && (entry_tenant[index] == install_tenant);
-      own_count = own_count + (TLB_W + 1)'(entry_own[index]);
-      if (entry_own[index]) begin
-        own_lower_index = TLB_W'(index);
+      if (heavy_own[index]) begin
+        heavy_lower_index = TLB_W'(index);
         if (TLB_W'(index) >= evict_pointer) begin
-          own_upper_found = 1'b1;
-          own_upper_index = TLB_W'(index);
+          heavy_upper_found = 1'b1;
+          heavy_upper_index = TLB_W'(index);
         end
       end
     end
   end
 
-  assign own_full = own_count >= (TLB_W + 1)'(TLB_TENANT_ENTRIES);
-  assign own_index = own_upper_found ? own_upper_index : own_lower_index;
-  assign install_index = free_found ? free_index : (own_full ? own_index : evict_pointer);
+  assign heavy_index = heavy_upper_found ? heavy_upper_index : heavy_lower_index;
+  assign heavy_next = heavy_index + 1'b1;
+  assign evict_next = evict_pointer + 1'b1;
+
+  // Install cycle
+  assign install_heavy = heavy_found && (install_tenant == heavy_tenant);
+  assign install_index = free_found ? free_index : (install_heavy ? heavy_index : evict_pointer);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evict_pointer <= '0;
     end else if (install_valid && !free_found) begin
-      evict_pointer <= install_index + 1'b1;
+      evict_pointer <= install_heavy ? heavy_next : evict_next;
     end
   end
 
