@@ -85,8 +85,13 @@ that is already open needs no lookup share. When the translation buffer is
 full and the installing tenant holds ``TLB_TENANT_ENTRIES`` (12) entries, the
 install replaces that tenant's own next entry from the round-robin pointer
 instead of the entry under the pointer. The others' entries then survive a
-stream of fresh pages. The miss unit's checker asserts both shares in every
-cycle.
+stream of fresh pages. Because 12 is more than half of 16 entries, at most one
+tenant holds its share, and it owns one of the first five entries. The buffer
+finds that tenant and its next own entry from the registered entries, so the
+install cycle, which starts at the remap answer port, only compares the
+installing tenant against it. The miss unit's checker asserts the pending and
+lookup shares in every cycle, and the buffer's checker asserts the replacement
+rule on every install into a full buffer.
 
 For example, a tenant that reads one line of each of thousands of fresh
 pages keeps six lookups waiting on walks in every lane and no more. A read of

@@ -69,14 +69,12 @@ module akm_lane_tlb
     end
   end
 
-  // A tenant that already holds its share of a full buffer replaces one of
-  // its own entries, the next one from the round-robin pointer, so a tenant
-  // that streams over many pages cannot flush the others' entries. The share
-  // is more than half the buffer, so at most one tenant holds it and that
-  // tenant owns one of the first CANDIDATES entries. We find it and its next
-  // own entry from the registered entries alone, and the install cycle only
-  // compares its tenant against it, because the install comes straight from
-  // the remap answer port.
+  // A tenant that holds its share of a full buffer replaces its own next
+  // entry from the round-robin pointer, so a stream of fresh pages cannot
+  // flush the others' entries. The share is over half the buffer, so at most
+  // one tenant holds it and that tenant owns one of the first CANDIDATES
+  // entries. We settle it from registered state because the install comes
+  // straight from the remap answer port.
   always_comb begin
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
       for (int index = 0; index < TLB_ENTRIES; index++) begin

@@ -32,6 +32,15 @@ module akm_lane_tlb_chk
     end
   end
 
+  // The buffer looks for one tenant at its share only
+  if (2 * TLB_TENANT_ENTRIES <= TLB_ENTRIES) begin : gen_share_over_half
+    $error(
+        "TLB_TENANT_ENTRIES %0d is not over half of TLB_ENTRIES %0d",
+        TLB_TENANT_ENTRIES,
+        TLB_ENTRIES
+    );
+  end
+
   // Share rule restated over the installing tenant
   always_comb begin
     own_count = '0;
