@@ -299,6 +299,14 @@ takes this long has not been looked into yet.
      - Hold WC
      - Hold BC
      - Result
+   * - ``akm_ingress_regulator``
+     - 18,581
+     - 0
+     - 0.08
+     - 387.93
+     - 51.54
+     - 0.08
+     - pass, 16,388 cells after layout
    * - ``akm_ctrl``
      - \-
      - \-
@@ -308,6 +316,15 @@ takes this long has not been looked into yet.
      - \-
      - not finished: stopped in the first detailed-route pass at 90%,
        with 3,055 violations still open
+
+The regulator sits on the request buses of all four ports, so its wrapper
+has 7,883 pins. At the flow's usual 40% utilization the die edge holds only
+4,780 pin places and pin placement stops, so ``syn/config.mk`` gives this
+unit a utilization of 6%, which makes the die large enough for its pins.
+The detailed router then needed up to 11.9 GB. Both worst slacks of 0.08 ps
+are on paths to and from the ports (the ``io_clock`` group at WC setup, and
+the core clock group at BC hold after hold repair). The core clock group
+has 332.89 ps of setup slack at WC.
 
 What was not run
 ================
@@ -319,10 +336,9 @@ queued behind the control unit's but never started. ``akm_lane``, ``akm_host_age
 ``akm_remap``, ``akm_req_xbar``, ``akm_mem_ports`` and ``akm_bank`` have
 synthesis figures only.
 
-No layout was run after the tiering units joined, because the build machine
-was shared with other builds at the time. ``akm_ingress_regulator`` is small
-enough for a full layout, but it, ``akm_hot`` and ``akm_mig`` have synthesis
-figures only, and ``akm_frame`` has none. The control unit's layout predates
+``akm_ingress_regulator`` is the only unit whose layout has finished. The
+other tiering units, ``akm_hot``, ``akm_mig`` and ``akm_frame``, have
+synthesis figures only, and the control unit's unfinished layout predates
 its tiering ports.
 
 The full-size synthesis (``make synth``) has run once to its timing

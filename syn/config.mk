@@ -27,6 +27,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 40
+
+# The regulator sits on every request bus of the four ports, so its pins,
+# not its cells, set the die size
+ifeq ($(UNIT),akm_ingress_regulator_pnr)
+export CORE_UTILIZATION = 6
+endif
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*

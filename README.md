@@ -209,7 +209,10 @@ its reason.
     from the remap answer at the port in the install cycle). `akm_mig`, `akm_ctrl`,
     `akm_req_xbar` and the remap unit now meet setup. `akm_mem_ports` holds
     787,738 cells, far too many to lay out, because its per-source write
-    queues hold full 623-bit entries. No unit layout has finished. The gate-level checks
+    queues hold full 623-bit entries. Of the unit layouts only
+    `akm_ingress_regulator` has finished (`make pnr
+    PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC error,
+    worst setup and hold slack 0.08 ps). The gate-level checks
     have not been run. The full-size `make synth`, run once on the tree before
     bias flips and the tenant hold, gives 3,487,555 cells and misses setup by
     7,349.85 ps at the slow corner before placement and buffering; its
