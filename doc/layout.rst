@@ -139,12 +139,12 @@ produce the figure.
      - 549.52
      - pass
    * - ``akm_lane`` (lane 0)
-     - 80,961
+     - 81,939
      - 16,020
      - 0
-     - -197.31
-     - 529.91
-     - fail, setup at WC
+     - 191.07
+     - 609.28
+     - pass
    * - ``akm_hot``
      - 90,119
      - 11,616
@@ -208,12 +208,15 @@ earlier runs on an older tree and were not repeated. Those runs did not count
 flip-flops.
 
 The lane met setup with 254.51 ps to spare on the tree before its tenant
-shares. With them, the worst path starts at the remap answer at the port
-(``remap_backward[60]``), runs through the miss unit's install of the answer
-into the translation buffer's tenant share (the count of the installing
-tenant's entries and the choice of its own next entry to replace) and ends
-at ``evict_pointer[3]`` of ``u_tlb``. The share must be settled from
-registered state a cycle ahead of the install.
+shares. The first build with them missed by 197.31 ps (80,961 cells), on a
+path from the remap answer at the port (``remap_backward[60]``) through the
+miss unit's install into the translation buffer's tenant share (the count of
+the installing tenant's entries and the choice of its own next entry to
+replace) to ``evict_pointer[3]`` of ``u_tlb``. The buffer now finds the one
+tenant that can hold its share, and that tenant's next own entry, from
+registered state, and the install cycle only compares the installing tenant
+with it. The worst path now runs from ``remap_backward[61]`` to the install
+write enable ``entry_valid[13]``.
 
 ``akm_mem_ports`` keeps one answer register per source, so the flow no longer
 infers its answers as one memory over the 4,096-bit limit. It is now accepted

@@ -198,16 +198,15 @@ its reason.
    cover point but not 3 cover properties of the hotness tracker
    (`doc/coverage.rst`).
 10. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
-    (`make pnr PNR_TARGET=synth`, before placement) four units miss setup at
+    (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
     the slow corner: `akm_bank` by 250.63 ps (a buffer tree of ten levels
     fanning out the forwarded tracker index into the MSHR counts; it was
     -67.62 ps before bias flips and the tenant hold, and two attempts have
     been made), `akm_hot` by 708.66 ps (quota grant and candidate accept in
     the update cycle), `akm_frame` by 572.35 ps (the CLOCK hand's line
-    evaluation and clear mask into the bitmap cache's quiet counters) and
-    `akm_lane` by 197.31 ps (the translation buffer's tenant share, settled
-    from the remap answer at the port in the install cycle). `akm_mig`, `akm_ctrl`,
-    `akm_req_xbar` and the remap unit now meet setup. `akm_mem_ports` holds
+    evaluation and clear mask into the bitmap cache's quiet counters).
+    `akm_mig`, `akm_ctrl`, `akm_lane`, `akm_req_xbar` and the remap unit meet
+    setup. `akm_mem_ports` holds
     787,738 cells, far too many to lay out, because its per-source write
     queues hold full 623-bit entries. Of the unit layouts only
     `akm_ingress_regulator` has finished (`make pnr
@@ -221,9 +220,18 @@ its reason.
     ps at the slow corner after synthesis) is not in the design, because with
     it `tier_all_random` seed 2 returns wrong data on a host load (line
     47b50039 at cycle 29,671) and seed 1 falls short of its promotion count.
-    The tracker only changes which pages are offered for migration and when,
-    so a fault elsewhere in the migration path is most likely exposed by the
-    new timing.
+    With it, seed 1 falls short of its activity minimum (23 promotions and 11
+    demotions where the test wants 24 and 12), because the injected errors
+    then abort more copies, and seed 2 meets the case of the next item.
+19. After a dirty line is handed to the host with GO_E and its write-back to
+    memory is dropped with WB_ERR (its page's table walk failed), the host
+    holds the newer data clean while memory keeps the older data. A later
+    device read snoops the host, which answers clean, and the fill returns
+    the older data while the host keeps reading the newer. The specification
+    says later reads return what memory holds, but not what the host's copy
+    holds. A run of `tier_all_random` seed 2 with the tracker stage above
+    shows it. Back-invalidating the host on such a WB_ERR, or handing the
+    line over dirty, would close it.
 12. `make ci` has not been timed whole since `make formal` and `make
     coverage` joined it, and it is expected to take longer than the half
     hour it aims at. The last whole `.ci/run`, before they joined, took
