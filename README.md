@@ -223,7 +223,7 @@ its reason.
     With it, seed 1 falls short of its activity minimum (23 promotions and 11
     demotions where the test wants 24 and 12), because the injected errors
     then abort more copies, and seed 2 meets the case of the next item.
-19. After a dirty line is handed to the host with GO_E and its write-back to
+12. After a dirty line is handed to the host with GO_E and its write-back to
     memory is dropped with WB_ERR (its page's table walk failed), the host
     holds the newer data clean while memory keeps the older data. A later
     device read snoops the host, which answers clean, and the fill returns
@@ -232,7 +232,7 @@ its reason.
     holds. A run of `tier_all_random` seed 2 with the tracker stage above
     shows it. Back-invalidating the host on such a WB_ERR, or handing the
     line over dirty, would close it.
-12. `make ci` has not been timed whole since `make formal` and `make
+13. `make ci` has not been timed whole since `make formal` and `make
     coverage` joined it, and it is expected to take longer than the half
     hour it aims at. The last whole `.ci/run`, before they joined, took
     about 65 minutes. The tests are now built and run once for both the
@@ -240,16 +240,16 @@ its reason.
     stops at its first failing test. Simulating with `--threads 2` changed the result of
     `apb_smoke`, so all builds are single-threaded until that race is
     understood.
-13. The bank unit test `tenant_hold` checks the victim against a floor
+14. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
-14. `tier_all_random` seed 4 with `+FLIPS` falls short of its activity
+15. `tier_all_random` seed 4 with `+FLIPS` falls short of its activity
     minimum, 11 demotion commits where the test wants at least 12
     (`top/tier_all_random`). The other seeds pass. Whether the seed or the
     design slowed demotions has not been looked into.
-15. A host request parked in its tracker for a bias flip can hold its
+16. A host request parked in its tracker for a bias flip can hold its
     tenant's MSHRs for good (design review R2). With MSHR_MAX 2, two host
     RdShared of tenant T to a device-biased page park in their trackers, a
     device read of T waits in the replay queue for an MSHR, and reads of
@@ -257,7 +257,7 @@ its reason.
     `probe_only`. The woken trackers need more free replay entries than that
     to go again, so they never go and no entry of the queue issues. No test
     covers it.
-16. A flip that waits for its tenant's migration tokens can close a bank to
+17. A flip that waits for its tenant's migration tokens can close a bank to
     device traffic (design review R4). At MIG_RATE 1 tenant A's empty bucket
     holds its flip for up to 16,384 cycles, and every other flip waits
     behind it in the one flip slot. Host requests of any tenant that hit
@@ -265,13 +265,13 @@ its reason.
     host's 32 request credits, and are never held at the crossbar, so once 6
     or fewer entries are free the bank raises `probe_only` and takes no
     device request of any tenant until A's tokens arrive. No test covers it.
-17. A host request whose flip to host bias fails is not answered with GO_ERR,
+18. A host request whose flip to host bias fails is not answered with GO_ERR,
     as the specification says (design review R5). The bank cannot tell a
     failed flip from one that has not run yet, because the wake on
     `akm_flip_if` carries no error, so the request asks for a flip again
     after every failed one and charges its tenant 64 tokens each time
     (`unit/bank/flip_error_host`).
-18. A flip whose table write fails leaves the bank copies of the page with
+19. A flip whose table write fails leaves the bank copies of the page with
     the bias its drain probes gave them, while the table keeps the old bias.
     After a failed flip to device bias, a host request that hits such a line
     asks for a flip to host bias, which finds the table already host-biased
