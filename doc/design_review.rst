@@ -185,7 +185,7 @@ and ``tb_top`` tests in ``dv/top``.
      - Software writes FLIP_CMD for page P, and the flip raises the fence and reads the table. A host RdShared of line X of P parks in its replay entry. Software then writes FLUSH_CMD over a range that holds P before the flip has asked for its drain, so the probe engine runs the flush first. The flush's line probe of X is chained behind the parked RdShared and waits for the wake, while the drain, and with it the wake, waits for the flush to end. The same loop closes without the fence when a host request parks on a hit of a known device-biased line while a flush runs.
      - Deadlock
      - A line probe of a range flush stays out of the line's chain, as a flip probe does, and waits only for a transaction on its line, so it passes parked ops, which hold nothing on the line. A drain that ran ahead of a waiting flush would break the specification's rule that flushes and flips use the probe engine in the order they were started, so that choice was not taken. The rule is in the specification (Range flush and invalidate) and the microarchitecture (Bias flips).
-     - ``tb_bank: flip_flush_fence``, ``tb_bank: flip_flush_hit`` (both hang until the cycle watchdog without the fix), flip model (``make model``, counterexample D1)
+     - ``tb_bank: flip_flush_fence``, ``tb_bank: flip_flush_hit`` (both hang until the cycle watchdog without the fix), ``tb_top: flip_behind_flush`` (hung before the fix, passes since), flip model (``make model``, counterexample D1)
    * - R2
      - Tenant T has MSHR_MAX 2. Two host RdShared of T to lines of a device-biased page miss in bank 0, their fills say device, and both park in their trackers, keeping T's two MSHRs. A device read of T to line Y misses and waits in the replay queue for an MSHR of T. Device reads of other tenants to Y are chained behind it until the free replay entries fall to 6 and the bank raises ``probe_only``. The flip ends on its probes and wakes the trackers, but a woken tracker goes again only when more entries than that are free. So it never goes, T's MSHRs are never freed, and no entry in the queue ever issues.
      - Deadlock
@@ -206,3 +206,13 @@ and ``tb_top`` tests in ``dv/top``.
      - Hang under a memory error
      - The specification (Bias flips) now says that a host request whose flip to host bias fails is answered with GO_ERR and does not ask again. The RTL does not follow it yet, because ``akm_flip_if`` does not tell the banks that a flip failed. Listed in the README's known issues.
      - ``tb_bank: flip_error_host`` fails (listed known issue)
+   * - R6
+     - A flip of page P to host bias drains P, and its probes mark the bank copies of P host-biased. The remap-table write of the new bias then fails, so the table keeps device bias and the flip ends with ``FLIP_ERR``. A host RdShared hits one of the marked lines and is granted it. Once that bank copy is evicted, device requests to P go by the table's device bias and skip the snoop filter, so the host's copy is not invalidated when the device writes the line. After a failed flip to device bias the marked lines instead send every host request that hits them into a new flip, which finds the table host-biased and ends without probes, for as long as the lines stay in the bank.
+     - Coherence under a memory error
+     - Not fixed, listed in the README's known issues. Found by reasoning while R5 was fixed. The bank copies of P could lose their known bias when a flip fails, which needs the failure on ``akm_flip_if`` as R5 does.
+     - none yet
+   * - T6
+     - A host RdOwn hits a dirty line, the bank grants it with GO_E and hands the data to its lane as a write-back. The page's table walk fails, so the lane drops the write-back with WB_ERR, as the specification says. The host now holds the newer data clean and memory the older. A device read snoops the host, which answers clean, and its fill returns the older data, while host loads keep returning the newer.
+     - Coherence under a memory error
+     - Not fixed, listed in the README's known issues. The specification says later reads return what memory holds but not what the host's copy holds. Back-invalidating the host on such a WB_ERR, or granting the line dirty, would close it.
+     - ``tb_top: tier_all_random`` seed 2 shows it only with a register stage in the hotness tracker that is not in the design, which moves an error window onto this access
