@@ -1364,7 +1364,9 @@ Mutants
 listed in ``dv/mutants/enabled_units.txt``, applies its one-line fault to a
 copy of ``rtl`` and ``dv`` under ``build/mutants`` and runs the row's suite on
 the copy. A row is killed when a test of the suite fails, and a cycle
-watchdog counts. A build error or a runner timeout is no kill. A survivor
+watchdog counts. A build error or a runner timeout is no kill. A mutant run
+starts no further test after its first failing one, because one failure
+already decides the row. A survivor
 needs a new test or an eqy proof in ``dv/mutants/equivalent/<id>.eqy``, which
 the runner starts with the repository as gold and the mutated copy as gate.
 At most two rows may be waived in ``dv/mutants/waived.txt``.
