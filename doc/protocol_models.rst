@@ -316,7 +316,7 @@ What the flip model leaves out
 Results
 -------
 
-The figures below come from ``scripts/run_model.sh`` (the ``make model`` target), which runs each verifier with two threads and a limit of five minutes. They are from one run on a machine shared with other jobs, with a load of about 22 on its 8 cores. In that run the pipeline model reached the limit after about 10,460,000 states and fails. Right after, a run of the pipeline model alone with the limit raised to 900 s (``MODELS=akm_pipe MODEL_TIME_LIMIT=900 scripts/run_model.sh``) finished its 11,237,216 states and 45,914,120 rules in 353 s with no error, and earlier runs on a quieter machine took 225 to 287 s. The pipeline model therefore sits at the limit and needs a further cut. The flip model figures come from a later run of that model alone (``MODELS=akm_flip scripts/run_model.sh``) with the same limit, on the same machine with a load of about 10. The pipeline model still fails, so ``make model`` fails as a whole.
+The figures below come from one ``make model`` run (``scripts/run_model.sh``), which runs each verifier with two threads and a limit of five minutes, on a machine with eight cores and a CI run beside it. All four models pass. An earlier run on a machine with a load of about 22 stopped the pipeline model at the limit after about 10,460,000 states, and the same model alone with the limit raised to 900 s then finished in 353 s, so the pipeline model is within the limit only on a machine that is not overloaded. The run that printed the flip model's deadlock D1 is described in its section.
 
 .. list-table::
    :header-rows: 1
@@ -329,22 +329,22 @@ The figures below come from ``scripts/run_model.sh`` (the ``make model`` target)
    * - ``akm_msg.m``
      - 558,964
      - 2,697,900
-     - 30 s
+     - 14 s
      - no error, liveness proved
    * - ``akm_pipe.m``
-     - about 10,460,000 when stopped
-     - not reported
-     - 300 s
-     - time limit reached, fails
+     - 11,237,216
+     - 45,914,120
+     - 115 s
+     - no error
    * - ``akm_mig.m``
      - 2,511,504
      - 12,206,474
-     - 123 s
+     - 57 s
      - no error, liveness proved
    * - ``akm_flip.m``
      - 5,030,082
      - 29,021,922
-     - 180 s
+     - 169 s
      - no error, liveness proved
 
 What the models leave out

@@ -130,10 +130,10 @@ repository, by the make target named beside it.
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 870 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
 | promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 917 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
 | remap cache hit rate, second pass over 2,048 pages | at least 90% | 98.05% (seed 1), 98.63% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
-| message model, rumur | under five minutes | 558,964 states, 30 s, no error, liveness proved | `make model` |
-| bank pipeline model, rumur | under five minutes | time limit of 300 s reached after about 10,460,000 states on a loaded machine (missed); with the limit raised it finished 11,237,216 states in 353 s with no error, and earlier runs in 225 to 287 s | `make model` |
-| migration model, rumur | under five minutes | 2,511,504 states, 123 s, no error, liveness proved | `make model` |
-| bias flip model, rumur | under five minutes, no error | 5,030,082 states, 180 s, no error, liveness proved (run alone after the fix of design review R1) | `make model` |
+| message model, rumur | under five minutes | 558,964 states, 14 s, no error, liveness proved | `make model` |
+| bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
+| migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
+| bias flip model, rumur | under five minutes, no error | 5,030,082 states, 169 s, no error, liveness proved | `make model` |
 | SymbiYosys proofs | every proof passes | 8 of 8 tasks (five full proofs, three bounded, `mig_commit` at depth 24), 1,806 s on a heavily loaded machine | `make formal` |
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | not measured whole; 97.7% of lines and 96.0% of branches over the first 35 of 345 runs, which reached every test plan cover point and missed 3 cover properties | `make test COVERAGE=1`, not finished |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9981 of solo, mean miss latency 1.1458 times solo (seed 2, run alone: 0.9995 and 1.1456) | `make test SUITE=dv/top TESTS=iso_victim` |
@@ -184,9 +184,9 @@ its reason.
    tenant hold have no proof, and the tenant hold is not in the Murphi
    models. The bias flip model (`akm_flip.m`) starts a range flush only while
    a flip reads the table and a host request is parked, and probes one line
-   with it, to stay within five minutes. On a loaded machine the bank
-   pipeline model runs past its five-minute limit (353 s), so `make model`
-   fails there.
+   with it, to stay within five minutes. On an overloaded machine the bank
+   pipeline model has run past its five-minute limit (353 s against 115 s in
+   the last `make model`).
 8. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 9. `make coverage` has never passed end to end, so the coverage step of
