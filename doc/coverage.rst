@@ -90,78 +90,65 @@ No line of the design itself is excluded.
 Results
 =======
 
-The run of this tree did not finish. ``make test COVERAGE=1 JOBS=2
-TEST_TIMEOUT=3600 BUILD_TIMEOUT=3600`` was started on commit ``e1c0236``
-(``rtl`` and ``dv`` are unchanged since) on a machine with a load average
-near 20 on eight cores. Building the 16 suites took most of the time (905 s
-for the top-level testbench alone), and by 03:06 only 35 of the
-345 runs had finished, all of them top-level runs and each with
-``TEST PASSED`` and no error line. The unit suites had not started their
-runs, and the migration engine testbench was still being built, so ``make
-coverage REPORT_ONLY=1`` could not be run. The figures
-below were made from the data files of the finished runs with the counting
-of ``scripts/coverage.py`` and its exclusions. They are a lower bound for
-the whole run, not a result of ``make coverage``, and the coverage step of
-``make ci`` has never passed.
+The figures below come from the test and coverage steps of one ``.ci/run``
+(``make test COVERAGE=1`` with four jobs, then ``make coverage
+REPORT_ONLY=1``), with an empty HOME on a fresh clone of commit ``6ab5c4d``.
+All 364 runs wrote their data: 358 passed, five were listed known issues
+that now pass (``tier_all_random`` seeds 1 to 5), and one failed as a listed
+known issue (``unit/bank/flip_error_host``, whose data is included). The step passed, with 99.9% of lines and
+99.3% of branches against the target of 90%.
 
-.. list-table:: Coverage per unit over the finished runs
+.. list-table:: Coverage per unit
    :header-rows: 1
 
    * - Unit
      - Lines
      - Branches
    * - bank
-     - 96.6% (1364/1412)
-     - 93.2% (384/412)
+     - 99.9% (1566/1567)
+     - 98.3% (409/416)
    * - ctrl
-     - 94.4% (391/414)
-     - 92.8% (78/84)
+     - 100% (424/424)
+     - 100% (86/86)
    * - frame
-     - 98.8% (743/752)
-     - 95.9% (236/246)
+     - 100% (803/803)
+     - 100% (268/268)
    * - host
-     - 99.1% (364/367)
-     - 99.2% (125/126)
+     - 100% (367/367)
+     - 100% (126/126)
    * - hot
-     - 99.2% (397/400)
+     - 99.5% (398/400)
      - 99.0% (103/104)
    * - ingress
-     - 98.8% (356/360)
-     - 96.5% (141/146)
+     - 100% (360/360)
+     - 99.3% (145/146)
    * - lane
-     - 99.3% (619/623)
-     - 98.0% (245/250)
+     - 100% (660/660)
+     - 100% (262/262)
    * - lib
-     - 100.0% (83/83)
-     - 100.0% (42/42)
+     - 100% (86/86)
+     - 100% (44/44)
    * - mem
-     - 100.0% (115/115)
-     - 100.0% (48/48)
+     - 100% (115/115)
+     - 100% (48/48)
    * - mig
-     - 96.7% (756/781)
-     - 94.8% (237/250)
+     - 99.8% (751/752)
+     - 99.1% (240/242)
    * - xbar
-     - 100.0% (60/60)
-     - 100.0% (18/18)
-   * - total
-     - 97.7% (5248/5367)
-     - 96.0% (1657/1726)
-
-Every figure comes from the top-level runs alone, and both totals are
-already above the target. The lowest units are the control unit (94.4% of
-lines and 92.8% of branches) and the bank (93.2% of branches). Their unit
-tests will add to these.
+     - 100% (60/60)
+     - 100% (18/18)
 
 Cover points
 ------------
 
-Every cover point of the test plan was reached in the finished runs. These
-cover properties were not, and they may be reached by the unit tests of the
-hotness tracker, which had not run.
-
-* cover properties: ``rtl/hot/akm_hot_chk.sv:102 cover_queue_full``,
-  ``rtl/hot/akm_hot_sub_chk.sv:48 cover_drop_backlog``,
-  ``rtl/hot/akm_hot_sub_chk.sv:90 cover_alloc_refused``
+Every cover point of the test plan and every cover property was reached in
+the same run. The rarest were ``mig_quota_hand_demotion``,
+``mig_copy_start_with_wb_held``, the ``mig_abort_*`` points and the reset
+points of the migration engine (once each), and
+``mig_demote_with_queued_promotion`` (twice). The hotness tracker's cover
+properties ``cover_queue_full``, ``cover_drop_backlog`` and
+``cover_alloc_refused``, which the top-level runs alone do not reach, were
+reached 101, 69 and 14,934 times.
 
 An earlier run, on commit ``f85bfdf`` before the tiering units ran at the
 top level, merged 142 of 156 runs (14 top-level tests hung and wrote no data)

@@ -834,32 +834,32 @@ logged at least one ``HOST_BIAS``. Without ``+FLIPS`` the host stays off the
 device-biased pages and any ``HOST_BIAS`` is an unexplained fault.
 
 ``tests.txt`` runs ``tier_all_random`` with ``+FLIPS`` on seeds 4 and 5 and
-``tier_reset_mid`` with ``+FLIPS`` on seed 3. The table gives the runs made
-on the current tree with the binary that ``make test SUITE=dv/top`` builds,
-started with the plusargs of ``tests.txt`` and the seed shown.
+``tier_reset_mid`` with ``+FLIPS`` on seed 3. In the last ``make test`` (run
+by ``.ci/run``) every ``tier_all_random`` and ``tier_reset_mid`` row of
+``tests.txt`` passed. Further seeds were run once outside ``tests.txt``, with
+the plusargs of its rows, on builds of this round's branches:
 
-.. list-table:: All-features results with flips
+.. list-table:: All-features results outside tests.txt
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``tier_all_random`` seeds 1 to 4 and 6, ``+FLIPS``
-     - pass, with 24 to 29 flips each way per run and 47 to 70 ``HOST_BIAS``
-       faults, each matched to a host request
-   * - ``tier_all_random`` seed 5 (with and without ``+FLIPS``) and seed 7
-       (``+FLIPS``)
-     - stops near cycle 42,000 on the frame allocator's assertion
-       ``drop_for_waiting``, a known issue (seed 7 passes with
-       ``+CYCLES=30000``)
-   * - ``tier_all_random`` seed 3, without ``+FLIPS``
-     - a tenant is given a frame beyond its FRAME_QUOTA while the frame of
-       its aborted promotion still has a valid entry, a known issue (see
-       Assumptions)
-   * - ``tier_reset_mid`` seeds 2 to 7, ``+FLIPS``
+   * - ``tier_all_random`` seeds 6, 8 and 10 with ``+FLIPS``, seed 7 with
+       ``+FLIPS`` after the frame allocator fix
      - pass
-   * - ``tier_reset_mid`` seed 1, ``+FLIPS``
-     - stops on ``drop_for_waiting`` near cycle 45,800, after the rebuild
-       that follows the reset in a flip
+   * - ``tier_reset_mid`` seeds 4 to 6, and seed 1 with ``+FLIPS`` after the
+       frame allocator fix
+     - pass
+   * - ``tier_all_random`` seed 9 with ``+FLIPS``
+     - failed the quota check before the frame quota rule of the
+       specification was followed (an aborted promotion's frame), not run
+       since
+
+Seed 4 with ``+FLIPS`` sits close to its activity minimum of 12 demotion
+commits: a build between this round's changes reached 11 and failed, and the
+final tree passes. Before the frame allocator fixes, seed 5 and seed 7 with
+``+FLIPS`` stopped on the allocator's assertion ``drop_for_waiting`` and seed
+3 gave a tenant a frame beyond its FRAME_QUOTA.
 
 Assumptions
 ~~~~~~~~~~~

@@ -123,7 +123,7 @@ repository, by the make target named beside it.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 331 passed, 0 failed, 8 runs of 4 listed known issues failed as listed (`unit/frame/bitmap_burst`, `unit/lane/mig_epoch_wake` four seeds, `top/iso_victim`, `top/tier_all_random` seeds 3 and 5) | `make test` |
+| unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 358 passed, 0 failed, 5 listed runs now pass (`top/tier_all_random` seeds 1 to 5), 1 listed known issue failed as listed (`unit/bank/flip_error_host`) | `make test` |
 | mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 38 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in about 37 minutes | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.658 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
@@ -134,8 +134,8 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
 | bias flip model, rumur | under five minutes, no error | 5,030,082 states, 169 s, no error, liveness proved | `make model` |
-| SymbiYosys proofs | every proof passes | 8 of 8 tasks (five full proofs, three bounded, `mig_commit` at depth 24), 1,806 s on a heavily loaded machine | `make formal` |
-| line and branch coverage of `rtl/` | 90% each, every test plan cover point | not measured whole; 97.7% of lines and 96.0% of branches over the first 35 of 345 runs, which reached every test plan cover point and missed 3 cover properties | `make test COVERAGE=1`, not finished |
+| SymbiYosys proofs | every proof passes | 8 of 8 tasks (five full proofs, three bounded, `mig_commit` at depth 24), 280 s | `make formal` |
+| line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 364 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9981 of solo, mean miss latency 1.1458 times solo (seed 2, run alone: 0.9995 and 1.1456) | `make test SUITE=dv/top TESTS=iso_victim` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9984 to 1.0035 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
@@ -189,15 +189,7 @@ its reason.
    the last `make model`).
 8. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
-9. `make coverage` has never passed end to end, so the coverage step of
-   `make ci` is not known to pass. The run of this tree (`make test
-   COVERAGE=1` with two jobs, then `make coverage REPORT_ONLY=1`) did not
-   finish in the time available on a heavily loaded machine, and the 35
-   top-level runs that had finished (of 345) give 97.7% of lines and 96.0% of
-   branches, a lower bound for the whole run. They reached every test plan
-   cover point but not 3 cover properties of the hotness tracker
-   (`doc/coverage.rst`).
-10. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
+9. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
     (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
     the slow corner: `akm_bank` by 250.63 ps (a buffer tree of ten levels
     fanning out the forwarded tracker index into the MSHR counts; it was
@@ -216,14 +208,14 @@ its reason.
     bias flips and the tenant hold, gives 3,487,555 cells and misses setup by
     7,349.85 ps at the slow corner before placement and buffering; its
     failing paths have not been read.
-11. A register stage in the hotness tracker that meets its timing (+143.33
+10. A register stage in the hotness tracker that meets its timing (+143.33
     ps at the slow corner after synthesis) is not in the design, because with
     it `tier_all_random` seed 2 returns wrong data on a host load (line
     47b50039 at cycle 29,671) and seed 1 falls short of its promotion count.
     With it, seed 1 falls short of its activity minimum (23 promotions and 11
     demotions where the test wants 24 and 12), because the injected errors
     then abort more copies, and seed 2 meets the case of the next item.
-12. After a dirty line is handed to the host with GO_E and its write-back to
+11. After a dirty line is handed to the host with GO_E and its write-back to
     memory is dropped with WB_ERR (its page's table walk failed), the host
     holds the newer data clean while memory keeps the older data. A later
     device read snoops the host, which answers clean, and the fill returns
@@ -232,7 +224,7 @@ its reason.
     holds. A run of `tier_all_random` seed 2 with the tracker stage above
     shows it. Back-invalidating the host on such a WB_ERR, or handing the
     line over dirty, would close it.
-13. `make ci` has not been timed whole since `make formal` and `make
+12. `make ci` has not been timed whole since `make formal` and `make
     coverage` joined it, and it is expected to take longer than the half
     hour it aims at. The last whole `.ci/run`, before they joined, took
     about 65 minutes. The tests are now built and run once for both the
@@ -240,16 +232,12 @@ its reason.
     stops at its first failing test. Simulating with `--threads 2` changed the result of
     `apb_smoke`, so all builds are single-threaded until that race is
     understood.
-14. The bank unit test `tenant_hold` checks the victim against a floor
+13. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
-15. `tier_all_random` seed 4 with `+FLIPS` falls short of its activity
-    minimum, 11 demotion commits where the test wants at least 12
-    (`top/tier_all_random`). The other seeds pass. Whether the seed or the
-    design slowed demotions has not been looked into.
-16. A host request parked in its tracker for a bias flip can hold its
+14. A host request parked in its tracker for a bias flip can hold its
     tenant's MSHRs for good (design review R2). With MSHR_MAX 2, two host
     RdShared of tenant T to a device-biased page park in their trackers, a
     device read of T waits in the replay queue for an MSHR, and reads of
@@ -257,7 +245,7 @@ its reason.
     `probe_only`. The woken trackers need more free replay entries than that
     to go again, so they never go and no entry of the queue issues. No test
     covers it.
-17. A flip that waits for its tenant's migration tokens can close a bank to
+15. A flip that waits for its tenant's migration tokens can close a bank to
     device traffic (design review R4). At MIG_RATE 1 tenant A's empty bucket
     holds its flip for up to 16,384 cycles, and every other flip waits
     behind it in the one flip slot. Host requests of any tenant that hit
@@ -265,13 +253,13 @@ its reason.
     host's 32 request credits, and are never held at the crossbar, so once 6
     or fewer entries are free the bank raises `probe_only` and takes no
     device request of any tenant until A's tokens arrive. No test covers it.
-18. A host request whose flip to host bias fails is not answered with GO_ERR,
+16. A host request whose flip to host bias fails is not answered with GO_ERR,
     as the specification says (design review R5). The bank cannot tell a
     failed flip from one that has not run yet, because the wake on
     `akm_flip_if` carries no error, so the request asks for a flip again
     after every failed one and charges its tenant 64 tokens each time
     (`unit/bank/flip_error_host`).
-19. A flip whose table write fails leaves the bank copies of the page with
+17. A flip whose table write fails leaves the bank copies of the page with
     the bias its drain probes gave them, while the table keeps the old bias.
     After a failed flip to device bias, a host request that hits such a line
     asks for a flip to host bias, which finds the table already host-biased
