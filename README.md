@@ -124,7 +124,7 @@ repository, by the make target named beside it.
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 358 passed, 0 failed, 5 listed runs now pass (`top/tier_all_random` seeds 1 to 5), 1 listed known issue failed as listed (`unit/bank/flip_error_host`) | `make test` |
-| mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 38 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in about 37 minutes | `make mutants` |
+| mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in 1,110 s | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.658 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 870 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -224,14 +224,14 @@ its reason.
     holds. A run of `tier_all_random` seed 2 with the tracker stage above
     shows it. Back-invalidating the host on such a WB_ERR, or handing the
     line over dirty, would close it.
-12. `make ci` has not been timed whole since `make formal` and `make
-    coverage` joined it, and it is expected to take longer than the half
-    hour it aims at. The last whole `.ci/run`, before they joined, took
-    about 65 minutes. The tests are now built and run once for both the
-    verdicts and the coverage, builds go through ccache, and a mutant run
-    stops at its first failing test. Simulating with `--threads 2` changed the result of
-    `apb_smoke`, so all builds are single-threaded until that race is
-    understood.
+12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
+    last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
+    steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
+    (elab), 280 s (formal), 7 s (coverage report) and 1,110 s (mutants). The
+    coverage build of the migration engine's testbench spends most of the
+    test step compiling one generated C++ file. Simulating with `--threads 2`
+    changed the result of `apb_smoke`, so all builds are single-threaded
+    until that race is understood.
 13. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
