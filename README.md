@@ -125,7 +125,7 @@ repository, by the make target named beside it.
 | --- | --- | --- | --- |
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 358 passed, 0 failed, 5 listed runs now pass (`top/tier_all_random` seeds 1 to 5), 1 listed known issue failed as listed (`unit/bank/flip_error_host`) | `make test` |
 | mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in 1,110 s | `make mutants` |
-| all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.658 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
+| all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.665 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 870 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
 | promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 917 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
