@@ -742,14 +742,9 @@ module tb_frame;
     check(drops[2] == 1 && offers.size() == 1, "extra drops or offers");
   endtask
 
-  // The engine holds the quota victim in its demotion slot, and the candidate
-  // keeps waiting until the victim's frame comes back
-  task automatic test_quota_victim_wait();
-    bit cleared[int];
-    int victim;
-    int frame;
-    bit granted;
-    int extra_offers;
+  // Tenant 1 at its quota and waiting, with tenants 0 and 2 below theirs,
+  // and the hand's first quota offer checked against the expected victim
+  task automatic quota_offer(ref bit cleared[int], output int victim);
     configure(200);
     place_frames(150, 3, 0);
     mig.tokens_ok  = 16'hFFFF;
@@ -765,6 +760,17 @@ module tb_frame;
     check(int'(mig.demote_frame) == victim && mig.demote_tenant == 4'd1, $sformatf(
           "quota victim %0d tenant %0d, expected %0d", mig.demote_frame, mig.demote_tenant, victim
           ));
+  endtask
+
+  // The engine holds the quota victim in its demotion slot, and the candidate
+  // keeps waiting until the victim's frame comes back
+  task automatic test_quota_victim_wait();
+    bit cleared[int];
+    int victim;
+    int frame;
+    bit granted;
+    int extra_offers;
+    quota_offer(cleared, victim);
     accept_offer();
 
     // Demotion slot busy, candidate still waiting
@@ -845,21 +851,7 @@ module tb_frame;
     int victim;
     int second;
     int waited;
-    configure(200);
-    place_frames(150, 3, 0);
-    mig.tokens_ok  = 16'hFFFF;
-    mig.quota_wait = '0;
-    reset_and_rebuild(3);
-    set_limits(0, held[0] + 10, 0);
-    set_limits(1, held[1], 0);
-    set_limits(2, held[2] + 10, 0);
-    cfg.cfg.demote_enable = 1'b1;
-    victim = expected_victim(int'(FIRST), 1, cleared);
-    mig.quota_wait[1] = 1'b1;
-    wait_offer(1);
-    check(int'(mig.demote_frame) == victim && mig.demote_tenant == 4'd1, $sformatf(
-          "quota victim %0d tenant %0d, expected %0d", mig.demote_frame, mig.demote_tenant, victim
-          ));
+    quota_offer(cleared, victim);
 
     // The quota is raised, so the candidate gets a frame and stops waiting
     repeat (50) @(negedge clk);
