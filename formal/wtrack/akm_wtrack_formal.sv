@@ -1,7 +1,8 @@
 // Formal harness for akm_ingress_wtrack: B order, response and delivery per AXI ID.
-// One burst is tracked, the n-th burst of one ID since reset, n and the ID chosen freely.
-// Its B must be the n-th B of that ID, must follow its last beat, must
-// carry its worst response, and must leave within a bounded number of cycles.
+// One burst is tracked, any burst the solver picks at its AW. Its B must be
+// the B of its ID that follows every earlier burst of that ID, must follow its
+// last beat, must carry its worst response, and must leave within a bounded
+// number of cycles.
 module akm_wtrack_formal
   import akm_pkg::*;
 #(
@@ -21,15 +22,16 @@ module akm_wtrack_formal
     input logic [NUM_BANKS-1:0][WR_SLOT_W-1:0] ack_slot,
     input logic [NUM_BANKS-1:0]                ack_err,
     input logic                                b_ready,
-    input logic [ AXI_ID_W-1:0]                tracked_id,
-    input logic [          4:0]                tracked_order
+    input logic                                tracked_pick
 );
 
-  localparam int unsigned BEATS_W = AXI_LEN_W + 1;
   localparam int unsigned OWED_W = $clog2(MAX_BEATS + 1);
-  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned COUNT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int unsigned ID_INDEX_W = (FORMAL_IDS > 1) ? $clog2(FORMAL_IDS) : 1;
   localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned WAIT_LIMIT = MAX_OUTSTANDING + OUT_DEPTH + 1;
+  localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
 
   logic free_any;
   logic [WR_SLOT_W-1:0] free_slot;
@@ -70,28 +72,13 @@ module akm_wtrack_formal
     end
   end
 
-  // Choice of the tracked burst, held for the whole run
-  logic [AXI_ID_W-1:0] tracked_id_held;
-  logic [4:0] tracked_order_held;
-
-  always_ff @(posedge clk) begin
-    tracked_id_held <= tracked_id;
-    tracked_order_held <= tracked_order;
-  end
-
-  always_comb begin
-    if (started) begin
-      assume (tracked_id == tracked_id_held);
-      assume (tracked_order == tracked_order_held);
-    end
-  end
-
-  // Beats owed per slot, as the burst splitter and the banks see them
+  // Beats owed per slot and bursts per ID, as the source sees them
   logic b_fire;
   logic [OWED_W-1:0] owed[WR_SLOTS];
   logic [OWED_W:0] done_beats[WR_SLOTS];
   logic [WR_SLOTS-1:0] slot_err;
   logic [COUNT_W-1:0] outstanding;
+  logic [COUNT_W-1:0] id_count[FORMAL_IDS];
 
   assign b_fire = b_valid && b_ready;
 
@@ -116,6 +103,9 @@ module akm_wtrack_formal
       for (int w = 0; w < WR_SLOTS; w++) begin
         owed[w] <= '0;
       end
+      for (int i = 0; i < FORMAL_IDS; i++) begin
+        id_count[i] <= '0;
+      end
       outstanding <= '0;
     end else begin
       for (int w = 0; w < WR_SLOTS; w++) begin
@@ -124,6 +114,10 @@ module akm_wtrack_formal
         end else begin
           owed[w] <= owed[w] - OWED_W'(done_beats[w]);
         end
+      end
+      for (int i = 0; i < FORMAL_IDS; i++) begin
+        id_count[i] <= id_count[i] + COUNT_W'(alloc && (alloc_id == AXI_ID_W'(i)))
+            - COUNT_W'(b_fire && (b_id == AXI_ID_W'(i)));
       end
       outstanding <= outstanding + COUNT_W'(alloc) - COUNT_W'(b_fire);
     end
@@ -138,7 +132,6 @@ module akm_wtrack_formal
     end
     assume (!beat_drop || (32'(beat_drop_slot) < MAX_OUTSTANDING));
     assume (32'(alloc_id) < FORMAL_IDS);
-    assume (32'(tracked_id) < FORMAL_IDS);
     assume (!alloc || ((alloc_beats != '0) && (32'(alloc_beats) <= MAX_BEATS)));
     if (rst_n) begin
       assume (!alloc || (free_any && (32'(outstanding) < MAX_OUTSTANDING)));
@@ -149,56 +142,64 @@ module akm_wtrack_formal
   end
 
   // Tracked burst
-  // The slot may be handed out again once the B is queued, so the tracked
-  // burst follows its slot only until its last beat is in.
-  logic [COUNT_W-1:0] alloc_count;
-  logic [COUNT_W-1:0] b_count;
+  // The solver picks it at its AW with tracked_pick, so every burst of every
+  // run can be the tracked one. We count the bursts of its ID ahead of it,
+  // and its B is the B of that ID that comes when the count is zero. The slot
+  // may be handed out again once the B is queued, so the harness follows the
+  // slot only until the last beat is in.
   logic tracked_alloc;
+  logic tracked_chosen;
   logic tracked_live;
+  logic [AXI_ID_W-1:0] tracked_id;
   logic [WR_SLOT_W-1:0] tracked_slot;
   logic [OWED_W-1:0] tracked_owed;
   logic [1:0] tracked_resp;
+  logic [COUNT_W-1:0] ahead;
+  logic tracked_id_b;
   logic tracked_b;
   logic tracked_due;
   logic tracked_due_before;
-  logic [3:0] wait_cycles;
+  logic [WAIT_W-1:0] wait_cycles;
 
-  assign tracked_alloc = alloc && (alloc_id == tracked_id) && (alloc_count == tracked_order);
-  assign tracked_b = b_fire && (b_id == tracked_id) && (b_count == tracked_order);
-  assign tracked_due = tracked_live && (tracked_owed == '0) && (b_count == tracked_order);
+  assign tracked_alloc = alloc && tracked_pick && !tracked_chosen;
+  assign tracked_id_b = b_fire && (b_id == tracked_id);
+  assign tracked_b = tracked_live && tracked_id_b && (ahead == '0);
+  assign tracked_due = tracked_live && (tracked_owed == '0) && (ahead == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      alloc_count <= '0;
-      b_count <= '0;
+      tracked_chosen <= 1'b0;
       tracked_live <= 1'b0;
+      tracked_id <= '0;
       tracked_slot <= '0;
       tracked_owed <= '0;
       tracked_resp <= AXI_RESP_OKAY;
+      ahead <= '0;
       tracked_due_before <= 1'b0;
       wait_cycles <= '0;
     end else begin
       tracked_due_before <= tracked_due && !tracked_b;
-      if (alloc && (alloc_id == tracked_id)) begin
-        alloc_count <= alloc_count + 1'b1;
-      end
-      if (b_fire && (b_id == tracked_id)) begin
-        b_count <= b_count + 1'b1;
-      end
 
       if (tracked_alloc) begin
+        tracked_chosen <= 1'b1;
         tracked_live <= 1'b1;
+        tracked_id <= alloc_id;
         tracked_slot <= free_slot;
         tracked_owed <= OWED_W'(alloc_beats);
         tracked_resp <= alloc_decerr ? AXI_RESP_DECERR : AXI_RESP_OKAY;
-      end else if (tracked_live && (tracked_owed != '0)) begin
-        tracked_owed <= tracked_owed - OWED_W'(done_beats[tracked_slot]);
-        if (slot_err[tracked_slot] && (tracked_resp == AXI_RESP_OKAY)) begin
-          tracked_resp <= AXI_RESP_SLVERR;
+        ahead <= id_count[ID_INDEX_W'(alloc_id)] - COUNT_W'(b_fire && (b_id == alloc_id));
+      end else if (tracked_live) begin
+        if (tracked_owed != '0) begin
+          tracked_owed <= tracked_owed - OWED_W'(done_beats[tracked_slot]);
+          if (slot_err[tracked_slot] && (tracked_resp == AXI_RESP_OKAY)) begin
+            tracked_resp <= AXI_RESP_SLVERR;
+          end
         end
-      end
-      if (tracked_b) begin
-        tracked_live <= 1'b0;
+        if (tracked_b) begin
+          tracked_live <= 1'b0;
+        end else if (tracked_id_b) begin
+          ahead <= ahead - 1'b1;
+        end
       end
 
       if (!tracked_due || tracked_b) begin
@@ -209,23 +210,236 @@ module akm_wtrack_formal
     end
   end
 
-  // Counters stay in range over the proof depth
-  always_comb begin
-    if (rst_n) begin
-      assume (alloc_count != '1);
-    end
-  end
-
   // Properties
   always_comb begin
     if (rst_n) begin
       alloc_free_slot : assert (!alloc || (owed[free_slot] == '0));
       alloc_lowest_slot : assert (!alloc || (32'(free_slot) < MAX_OUTSTANDING));
-      b_has_burst : assert (!(b_fire && (b_id == tracked_id)) || (b_count < alloc_count));
-      b_in_order : assert (!tracked_b || tracked_due);
+      b_has_burst :
+      assert (!b_fire || ((32'(b_id) < FORMAL_IDS) && (id_count[ID_INDEX_W'(b_id)] != '0)));
+      b_in_order : assert (!tracked_b || (tracked_owed == '0));
       b_resp_matches : assert (!tracked_b || (b_resp == tracked_resp));
       b_not_idle : assert (!(tracked_due && tracked_due_before) || b_valid);
       b_within_bound : assert (32'(wait_cycles) < WAIT_LIMIT);
+    end
+  end
+
+  // Induction strengthening
+  // Every burst in flight is either a B in the output queue or a used slot.
+  // The used slots of one ID form a chain from its head through slot_next to
+  // its tail, in AW order and after the queued B of that ID. The tracked burst
+  // sits in that order at its count of bursts ahead.
+  localparam int unsigned OUT_W = AXI_ID_W + 2;
+
+  logic [WR_SLOTS-1:0] used;
+  logic [WR_SLOTS-1:0] head;
+  logic [WR_SLOTS-1:0] tail;
+  logic [WR_SLOT_W-1:0] next_link[WR_SLOTS];
+  logic [AXI_ID_W-1:0] slot_id[WR_SLOTS];
+  logic [AXI_LEN_W:0] remaining[WR_SLOTS];
+  logic [1:0] slot_resp[WR_SLOTS];
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic out_read;
+  logic [OUT_W-1:0] out_storage[OUT_DEPTH];
+  logic [AXI_ID_W-1:0] out_id[OUT_DEPTH];
+  logic [1:0] out_resp[OUT_DEPTH];
+  logic [OUT_DEPTH-1:0] out_held;
+
+  assign used = u_wtrack.used;
+  assign head = u_wtrack.head;
+  assign tail = u_wtrack.tail;
+  assign out_count = u_wtrack.u_out.count;
+  assign out_read = u_wtrack.u_out.read_pointer;
+
+  // Copy the arrays entry by entry first, because a read of slot_next
+  // addressed by another read of slot_next is taken for a logic loop
+  for (genvar w = 0; w < WR_SLOTS; w++) begin : g_copy
+    assign next_link[w] = u_wtrack.slot_next[w];
+    assign slot_id[w] = u_wtrack.slot_id[w];
+    assign remaining[w] = u_wtrack.remaining[w];
+    assign slot_resp[w] = u_wtrack.slot_resp[w];
+  end
+
+  for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_out_copy
+    assign out_storage[k] = u_wtrack.u_out.storage[k];
+    assign {out_id[k], out_resp[k]} = out_storage[1'(out_read+1'(k))];
+    assign out_held[k] = (OUT_COUNT_W'(k) < out_count);
+  end
+
+  int unsigned used_total;
+
+  always_comb begin
+    used_total = 0;
+    for (int w = 0; w < WR_SLOTS; w++) begin
+      used_total += int'(used[w]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      out_pointers :
+      assert (u_wtrack.u_out.write_pointer == 1'(out_read + 1'(out_count)));
+      out_count_in_range : assert (32'(out_count) <= OUT_DEPTH);
+      in_flight_total : assert (used_total + 32'(out_count) == 32'(outstanding));
+      in_flight_bound : assert (32'(outstanding) <= MAX_OUTSTANDING);
+      unused_ids_idle : assert ((u_wtrack.id_busy >> FORMAL_IDS) == '0);
+    end
+  end
+
+  for (genvar w = 0; w < WR_SLOTS; w++) begin : g_slot
+    always_comb begin
+      if (rst_n) begin
+        if (32'(w) >= MAX_OUTSTANDING) begin
+          high_slot_unused : assert (!used[w]);
+        end
+        free_slot_owes_nothing : assert (used[w] || (owed[w] == '0));
+        free_slot_unlinked : assert (used[w] || (!head[w] && !tail[w]));
+        remaining_matches : assert (!used[w] || (32'(remaining[w]) == 32'(owed[w])));
+        slot_id_in_range : assert (!used[w] || (32'(slot_id[w]) < FORMAL_IDS));
+      end
+    end
+  end
+
+  for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_out
+    always_comb begin
+      if (rst_n) begin
+        out_id_in_range : assert (!out_held[k] || (32'(out_id[k]) < FORMAL_IDS));
+      end
+    end
+  end
+
+  // Chains per ID
+  logic [WR_SLOT_W-1:0] chain[FORMAL_IDS][MAX_OUTSTANDING];
+  logic [COUNT_W-1:0] listed[FORMAL_IDS];
+  logic [COUNT_W-1:0] queued[FORMAL_IDS];
+
+  for (genvar i = 0; i < FORMAL_IDS; i++) begin : g_id
+    int unsigned heads;
+    int unsigned tails;
+    int unsigned slots_of_id;
+    int unsigned queued_of_id;
+
+    always_comb begin
+      chain[i][0] = '0;
+      heads = 0;
+      tails = 0;
+      slots_of_id = 0;
+      for (int w = WR_SLOTS - 1; w >= 0; w--) begin
+        if (used[w] && (slot_id[w] == AXI_ID_W'(i))) begin
+          slots_of_id += 1;
+          heads += int'(head[w]);
+          tails += int'(tail[w]);
+          if (head[w]) begin
+            chain[i][0] = WR_SLOT_W'(w);
+          end
+        end
+      end
+      queued_of_id = 0;
+      for (int k = 0; k < OUT_DEPTH; k++) begin
+        queued_of_id += int'(out_held[k] && (out_id[k] == AXI_ID_W'(i)));
+      end
+    end
+
+    for (genvar k = 1; k < MAX_OUTSTANDING; k++) begin : g_link
+      assign chain[i][k] = next_link[chain[i][k-1]];
+    end
+
+    assign listed[i] = COUNT_W'(slots_of_id);
+    assign queued[i] = COUNT_W'(queued_of_id);
+
+    always_comb begin
+      if (rst_n) begin
+        id_count_matches : assert (32'(id_count[i]) == slots_of_id + queued_of_id);
+        one_head : assert (heads == int'(slots_of_id != 0));
+        one_tail : assert (tails == int'(slots_of_id != 0));
+        busy_iff_listed : assert (u_wtrack.id_busy[i] == (slots_of_id != 0));
+        tail_ends_chain :
+        assert (slots_of_id == 0 || (u_wtrack.id_tail[i] == chain[i][listed[i]-1'b1]));
+      end
+    end
+
+    for (genvar j = 0; j < MAX_OUTSTANDING; j++) begin : g_j
+      always_comb begin
+        if (rst_n && (COUNT_W'(j) < listed[i])) begin
+          chain_used : assert (used[chain[i][j]] && (slot_id[chain[i][j]] == AXI_ID_W'(i)));
+          chain_tail : assert (tail[chain[i][j]] == (COUNT_W'(j) == listed[i] - 1'b1));
+        end
+      end
+
+      for (genvar k = j + 1; k < MAX_OUTSTANDING; k++) begin : g_k
+        always_comb begin
+          if (rst_n && (COUNT_W'(k) < listed[i])) begin
+            chain_distinct : assert (chain[i][j] != chain[i][k]);
+          end
+        end
+      end
+    end
+  end
+
+  // Where the tracked burst is
+  logic [COUNT_W-1:0] tracked_queued;
+  logic [COUNT_W-1:0] tracked_place;
+  logic [WR_SLOT_W-1:0] tracked_chain_slot;
+  logic tracked_in_queue;
+  logic [OUT_COUNT_W-1:0] tracked_queue_place;
+  logic tracked_queue_found;
+  logic [1:0] tracked_queue_resp;
+  int unsigned to_go;
+
+  assign tracked_queued = queued[ID_INDEX_W'(tracked_id)];
+  assign tracked_in_queue = (ahead < tracked_queued);
+  assign tracked_place = ahead - tracked_queued;
+  assign tracked_chain_slot = chain[ID_INDEX_W'(tracked_id)][tracked_place];
+
+  always_comb begin
+    logic [COUNT_W-1:0] seen;
+
+    seen = '0;
+    tracked_queue_found = 1'b0;
+    tracked_queue_place = '0;
+    tracked_queue_resp = AXI_RESP_OKAY;
+    for (int k = 0; k < OUT_DEPTH; k++) begin
+      if (out_held[k] && (out_id[k] == tracked_id)) begin
+        if (seen == ahead) begin
+          tracked_queue_found = 1'b1;
+          tracked_queue_place = OUT_COUNT_W'(k);
+          tracked_queue_resp = out_resp[k];
+        end
+        seen += 1'b1;
+      end
+    end
+  end
+
+  // Cycles with BREADY high that can pass before the tracked B. From a slot
+  // it takes at most one pick and one pop for every other burst in flight,
+  // less the pops already owed to bursts in the queue, and one for itself.
+  always_comb begin
+    if (tracked_in_queue) begin
+      to_go = 32'(tracked_queue_place);
+    end else begin
+      to_go = 2 * (32'(outstanding) - 1) - 32'(out_count) + 1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      tracked_id_in_range : assert (!tracked_live || (32'(tracked_id) < FORMAL_IDS));
+      tracked_ahead_in_range :
+      assert (!tracked_live || (ahead < id_count[ID_INDEX_W'(tracked_id)]));
+      tracked_live_chosen : assert (!tracked_live || tracked_chosen);
+      if (tracked_live && tracked_in_queue) begin
+        tracked_queue_done : assert (tracked_owed == '0);
+        tracked_queue_entry : assert (tracked_queue_found && (tracked_queue_resp == tracked_resp));
+      end
+      if (tracked_live && !tracked_in_queue) begin
+        tracked_slot_in_chain : assert (tracked_chain_slot == tracked_slot);
+        tracked_slot_state :
+        assert (used[tracked_slot] && (32'(remaining[tracked_slot]) == 32'(tracked_owed))
+            && (slot_resp[tracked_slot] == tracked_resp));
+      end
+      wait_only_when_due : assert (tracked_due || (wait_cycles == '0));
+      due_before_still_due : assert (!tracked_due_before || tracked_due);
+      wait_measure : assert (!tracked_due || (32'(wait_cycles) + to_go <= 2 * MAX_OUTSTANDING - 1));
     end
   end
 

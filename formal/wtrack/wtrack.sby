@@ -2,15 +2,15 @@
 out2
 
 [options]
-mode bmc
-depth 12
-timeout 1500
+mode prove
+depth 1
+timeout 900
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -D AKM_CFG_REDUCED akm_pkg.sv akm_fifo.sv akm_ingress_pick.sv akm_ingress_wtrack.sv akm_wtrack_formal.sv --top akm_wtrack_formal -G FORMAL_IDS=2 -G MAX_BEATS=2 -G MAX_OUTSTANDING=2
+read_slang -D AKM_CFG_REDUCED akm_pkg.sv akm_fifo.sv akm_ingress_pick.sv akm_ingress_wtrack.sv akm_wtrack_formal.sv --top akm_wtrack_formal -G FORMAL_IDS=4 -G MAX_BEATS=4 -G MAX_OUTSTANDING=2
 prep -top akm_wtrack_formal
 
 [files]
