@@ -273,8 +273,10 @@ module akm_host_credit_formal
     end
   end
 
-  // Entry by entry and for write data, where induction would need the
-  // contents of every queue, so these are checked to the bounded depth only
+  // Entry by entry and for write data. Induction needs every used entry tied
+  // to exactly one queue word, which makes the solver count entries against
+  // queue words, and that step does not finish, so these are checked to the
+  // bounded depth only.
   if (SLOT_CHECKS) begin : g_slot_checks
     always_comb begin
       if (rst_n) begin
@@ -290,7 +292,9 @@ module akm_host_credit_formal
   end
 
   // Induction strengthening: the blocks count exactly the credits the host
-  // holds, and every used entry waits in one bank queue
+  // holds, the host counts stay in the counter ranges, a credit pulse of the
+  // last cycle is already with the host, and every used entry waits in one
+  // bank queue
   int unsigned queued_total;
 
   always_comb begin
@@ -331,6 +335,11 @@ module akm_host_credit_formal
       answers_match : assert (answers_owed == VIEW_W'(u_req_in.answers_reserved));
       queues_hold_slots : assert (queued_total == 32'(u_req_in.slots_used));
       req_seen_matches : assert (u_req_in.req_credit_seen == req_credit_before);
+      host_req_covers_seen : assert (host_req_credits >= VIEW_W'(req_credit_before));
+      host_req_in_range : assert (32'(host_req_credits) <= REQ_SLOTS);
+      host_rsp_in_range : assert (host_rsp_credits <= HOST_HOLD_MAX);
+      host_dat_in_range : assert (host_dat_credits <= HOST_HOLD_MAX);
+      host_snp_in_range : assert (host_snp_credits <= HOST_HOLD_MAX);
       wdat_seen_matches :
       assert (u_req_in.wdat_credit_seen == {wdat_credit_two_before, wdat_credit_before});
     end
