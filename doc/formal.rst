@@ -24,10 +24,11 @@ Reset is asserted in the first cycle and is free afterwards, so every proof
 also covers a reset at any point of a run. The harness models restart with the
 unit.
 
-A tracked value (a FIFO word, an ID, the n-th burst of one AXI ID) is a free
-input that an assumption holds constant over the run. The solver may pick any
-value, so the property holds for all of them. We do not use the ``anyconst``
-attribute because ``read_slang`` drops it.
+A tracked value (a FIFO word, an ID) is a free input that an assumption holds
+constant over the run. The solver may pick any value, so the property holds for
+all of them. We do not use the ``anyconst`` attribute because ``read_slang``
+drops it. A tracked event (one AXI write burst) is picked by a free input at
+the cycle it happens, so any one of them can be the tracked one.
 
 A full proof uses k-induction (``mode prove``). Where a property is not
 inductive on its own, the harness adds helper assertions over the internal
@@ -46,11 +47,17 @@ Results
 -------
 
 Run times are wall clock, measured by one whole ``make formal`` run on the
-tree of commit ``e1c0236`` (the RTL and harnesses are unchanged since). The
-machine was shared and heavily loaded (a load average of about 20 on eight
-cores), so the times are long. The whole target took 1,806 s, and the
-``mig_commit`` task alone 1,404 s, of which its solver used 295 s of
-processor time. Every task passed.
+tree of commit ``e1c0236``. The machine was shared and heavily loaded (a load
+average of about 20 on eight cores), so the times are long. The whole target
+took 1,806 s, and the ``mig_commit`` task alone 1,404 s, of which its solver
+used 295 s of processor time. Every task passed. The ``host_credit`` and
+``wtrack`` harnesses changed after that run, so their rows were measured again
+by running each task alone with ``sby`` (for example ``cd formal/wtrack && sby
+-f -d ../../build/formal/wtrack_out2 wtrack.sby out2``), at a load average of
+about 30, and every one passed. ``make formal`` as a whole was not run again.
+The ``slots`` task took 190 s in the earlier run, and we have not checked how
+much of its longer time is the load and how much the added helpers of the
+``prove`` task, which it also checks.
 
 .. list-table::
    :header-rows: 1
@@ -74,12 +81,12 @@ processor time. Every task passed.
      - ``akm_host_req_in``, ``akm_host_grant_out``, ``akm_host_snoop``
      - proof, k-induction depth 8
      - pass
-     - 24 s
+     - 18 s
    * - ``host_credit/slots``
      - the same, entry-level checks
      - bounded, depth 12
      - pass
-     - 190 s
+     - 526 s
    * - ``mem_ids/entries4``
      - ``akm_mem_id_pool`` and ``akm_mem_ready_lists``, 4 IDs, 3 sources
      - proof, k-induction depth 6
@@ -97,10 +104,11 @@ processor time. Every task passed.
      - pass
      - 3 s
    * - ``wtrack/out2``
-     - ``akm_ingress_wtrack`` at full size, constrained source
-     - bounded, depth 12
+     - ``akm_ingress_wtrack`` at full size, 4 IDs, bursts of up to 4 beats,
+       2 bursts in flight
+     - proof, k-induction depth 1
      - pass
-     - 101 s
+     - 108 s
 
 A cover run of the ``mig_commit`` harness first reaches a shootdown at step
 22, so depth 24 covers one whole operation from reset but not two in a row.
@@ -191,14 +199,40 @@ Verilator the properties are in ``akm_mem_id_pool_chk`` (``take_free_id``,
 ``write_release_answered``). The owner check is in
 ``rtl/mem/akm_mem_ids_sva.sv``, bound to ``akm_mem_port``.
 
+The shipped pools have 128 IDs and the lists serve 7 sources, so the question
+is whether 4 IDs and 3 sources are enough. The lists use an ID only as an index
+into ``next_id`` and as a value they store, so renaming the IDs maps every run
+onto another run, and the tracked ID, which the solver picks freely, stands for
+every ID. That symmetry does not carry the proof from 4 IDs to 128, for two
+reasons. The pool is not symmetric, because its fresh counter hands out IDs in
+index order. And the widths of the IDs, the list counts and the return FIFO
+pointers grow with the size, so a fault that needs more than four IDs in one
+list, or that sits in a count or pointer at a width the small build does not
+have, is not excluded. The proof covers every order of answers for up to four
+IDs over three sources, and no more.
+
+A larger size costs more than a task can take. With the helpers as they are,
+the 4-ID task also passes at induction depth 1 (111 s on the loaded machine).
+At 8 IDs the base case passes, but the induction step at depth 1 did not finish
+within the 600 s limit of ``mem_ids.sby``. Both were run with ``sby`` on a copy
+of ``mem_ids.sby`` with ``depth 1`` (and ``-G ENTRIES=8`` for the second). An
+earlier run at 8 IDs and depth 6 did not finish within ten minutes either.
+
 Device ingress write tracking
 -----------------------------
 
 ``akm_ingress_wtrack`` takes its sizes from ``akm_pkg`` (32 slots, 6-bit IDs),
-so it runs at full size with a constrained source. The harness tracks the n-th
-burst of one AXI ID since reset, with n and the ID free. A source model counts
-the beats owed per slot and acknowledges no more than that, from any bank or
-as a dropped beat, in any cycle.
+so it runs at full size with a constrained source. The source uses 4 IDs,
+bursts of one to four beats and at most two bursts in flight. A source model
+counts the beats owed per slot and acknowledges no more than that, from any
+bank or as a dropped beat, in any cycle.
+
+The harness tracks one burst, which the solver picks at its AW with the free
+input ``tracked_pick``, so every burst of every run can be the tracked one. At
+the pick the harness notes how many bursts of the same ID still wait for their
+B and counts that number down with every B of the ID. The tracked B is the B of
+the ID that comes when the count is zero. Because nothing counts bursts since
+reset, no run length has to be assumed.
 
 .. list-table::
    :header-rows: 1
@@ -206,29 +240,58 @@ as a dropped beat, in any cycle.
    * - Property
      - Meaning
    * - ``b_has_burst``
-     - No B for an ID without a burst of that ID outstanding.
+     - No B for an ID without a burst of that ID outstanding, for every ID.
    * - ``b_in_order``
-     - The n-th B of the ID comes after the last beat of its n-th burst.
+     - The tracked B comes after the last beat of the tracked burst.
    * - ``b_resp_matches``
      - It carries that burst's response (DECERR, else SLVERR after an error
        beat, else OKAY).
    * - ``b_not_idle``
-     - While the oldest burst of an ID has all its beats for a second cycle,
-       BVALID is high.
+     - While the tracked burst has all its beats and no earlier burst of its
+       ID is left, BVALID is high from the second cycle on.
    * - ``b_within_bound``
-     - That burst's B leaves before it has waited (bursts in flight + 3)
-       cycles with BREADY high.
+     - Its B leaves before it has waited (bursts in flight + 3) cycles with
+       BREADY high.
    * - ``alloc_free_slot``, ``alloc_lowest_slot``
      - A slot is never handed out with beats owed, and it is the lowest free
        one.
 
 ``b_in_order`` and ``b_resp_matches`` together mean that every burst gets
-exactly one B, in AW order per ID. The source is limited to two IDs, bursts of
-one or two beats and at most two bursts in flight, because the solver time
-grows about threefold per step. With more bursts in flight the depth that fits
-in the run time is too short to reach the wait bound. The concurrent SVA
-version, ``rtl/ingress/akm_wtrack_sva.sv``, checks every ID with the bound
-at 32 bursts in flight (35 cycles). It numbers every burst at its AW and keeps
+exactly one B, in AW order per ID. The task is a full proof at induction depth
+1 with these helpers:
+
+- Every burst in flight is either a used slot or a B in the output queue, in
+  total and per ID. Used slots lie below the in-flight limit, their
+  ``remaining`` equals the beats owed, and a free slot owes nothing and has
+  neither its head nor its tail flag set.
+- The used slots of one ID form one chain from its only head slot through
+  ``slot_next`` to its only tail slot, which ``id_tail`` names and ``id_busy``
+  marks. The output queue pointers match its count.
+- The tracked burst is the one at its count of earlier bursts in the order of
+  its ID, with the queued Bs of the ID first and then the chain. It carries the
+  tracked response there, and while it is in its slot it also has the tracked
+  beats owed.
+- The wait counter is zero unless the tracked burst is due, and while it is
+  due, the wait so far plus the BREADY cycles still needed is at most 2n - 1
+  for n bursts in flight at most. From the queue, the cycles still needed are
+  its place in the queue. From its slot, every other burst in flight can take
+  one pick and one pop ahead of it, the Bs already queued have had their pick,
+  and it needs one more for itself.
+
+The last helper is only sound for at most two bursts in flight. With three, a
+burst that arrives while the tracked one waits for room in the full output
+queue can be picked ahead of it, so the count would also have to follow the
+round-robin pointer, and we have not written that. The limit of two therefore
+stays as in the earlier bounded task, while the IDs went from two to four and
+the bursts from two beats to four.
+
+As a check that the properties can fail, a copy of the tracker with a
+deliberate test bug (every new slot marked as its list head, also when it is
+linked behind an older burst) was run against the properties without the
+helpers: ``b_in_order`` fails at step 5.
+
+The concurrent SVA version, ``rtl/ingress/akm_wtrack_sva.sv``, checks every
+ID with the bound at 32 bursts in flight (35 cycles). It numbers every burst at its AW and keeps
 completion and response per burst, because a slot can be handed out again
 while the B of its previous burst still waits in the output queue. It sees a
 burst as done one cycle after its last beat, still no later than the
@@ -265,10 +328,46 @@ counters.
      - A credited WRITE beat is never refused for lack of a credit.
 
 The first six are proved. The helpers equate the unit's credit counters with
-the host model and the request count with the bank queue contents. The
-entry-level and write-data checks need the contents of every queue for
-induction, so the ``slots`` task checks them to depth 12 only. The concurrent
-SVA versions are ``rtl/host/akm_host_credit_sva.sv`` (tx, bound to
+the host model and the request count with the bank queue contents. They also
+keep the host model's counts within the counter ranges and state that a credit
+pulse of the last cycle is already with the host, which makes the proof
+inductive at depth 1 (the task keeps depth 8).
+
+The entry-level and write-data checks are only bounded, at depth 12 (the
+``slots`` task), because we did not reach an inductive set of helpers for them.
+They need the link between the used entries and the five queues of slot numbers
+(one per bank and the wait queue for write data). We tried three sets of
+helpers at induction depth 1, where the other helpers are already inductive:
+
+- Every used entry sits at exactly one held word of the bank queues, every
+  write without data at exactly one held word of the wait queue, and the used,
+  waiting and stored entries are counted against ``slots_used``, the wait queue
+  count and ``wdat_stored``. With bitwuzla the induction step did not finish
+  within ten minutes. Shorter tries at depth 2 and 3, with yices, and with the
+  queue arrays mapped to flops (``memory_map``) did not finish before we
+  stopped them either.
+- The same link written with ghost registers that note, for every entry, the
+  bank queue and word it was written to. With yices the step did not finish
+  within ten minutes.
+- Only that every held word names a used entry, and no entry twice, without
+  the converse. Yices reports the step as failed within a minute, but the
+  first state of its counterexample, replayed with the Yosys ``sim`` command,
+  already breaks one of the assumed helpers (``queued_once``, one entry in two
+  bank queues). We do not trust that counterexample, and bitwuzla did not
+  finish on the same set.
+
+Property-directed reachability (``abc pdr``) on the slot checks without these
+helpers had not finished after 11 minutes when we stopped it.
+
+Each of these sets asks the solver to count used entries against queue words
+(for example, that 16 used entries cannot sit in 15 queue words). That is a
+pigeonhole argument, which SAT-based engines handle badly, and we take it to
+be why the steps did not finish. Note that the bounded task never sees a
+full buffer. The first credit leaves in step 2, credits leave one per cycle,
+and a request reaches the unit two cycles after its credit, so at most 8
+requests arrive within the 12 steps.
+
+The concurrent SVA versions are ``rtl/host/akm_host_credit_sva.sv`` (tx, bound to
 ``akm_host_agent`` at the link pins) and
 ``rtl/host/akm_host_credit_rx_sva.sv`` (rx, bound to
 ``akm_host_req_in``). Snoop data beats are not modelled, because they use the
@@ -284,8 +383,7 @@ same slot is not covered. The properties are those of
 copied and lane writes drained, destination reads only for copied lines,
 writes never to the destination alone, no copy read overlapping a source
 write), and each is also a concurrent assertion in the slot and lookup
-checkers. The memory port ID proof runs at 4 IDs only.
-At 8 IDs the induction step did not finish within ten minutes, so that task
-was left out. The ingress write tracker is only bounded,
-with the source limits above. The host agent is proved unit by unit with its
+checkers. The memory port ID proof runs at 4 IDs only, for the reasons given
+in its section. The ingress write tracker is proved with at most two bursts in
+flight. The host agent is proved unit by unit with its
 input registers modelled, not as the whole ``akm_host_agent``.

@@ -179,10 +179,12 @@ its reason.
 7. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
    depth 24, one operation from reset, and does not cover the retirement
    module split out of the engine. The host credit proof is bounded at depth
-   12 for its per-entry checks, the write-tracking proof is bounded at depth
-   12 with two IDs, and the memory ID proof covers 4 IDs. Bias flips and the
-   tenant hold have no proof, and the tenant hold is not in the Murphi
-   models. The bias flip model (`akm_flip.m`) starts a range flush only while
+   12 for its per-entry checks, which never fills the request buffer, because
+   no inductive set of helpers was found for them. The write-tracking proof is
+   complete but allows at most two bursts in flight. The memory ID proof
+   covers 4 IDs, and at 8 IDs its induction step did not finish in 600 s.
+   Bias flips and the tenant hold have no proof, and the tenant hold is not
+   in the Murphi models. The bias flip model (`akm_flip.m`) starts a range flush only while
    a flip reads the table and a host request is parked, and probes one line
    with it, to stay within five minutes. On an overloaded machine the bank
    pipeline model has run past its five-minute limit (353 s against 115 s in
