@@ -412,7 +412,9 @@ module akm_wtrack_formal
 
   // Cycles with BREADY high that can pass before the tracked B. From a slot
   // it takes at most one pick and one pop for every other burst in flight,
-  // less the pops already owed to bursts in the queue, and one for itself.
+  // less the picks already done for the Bs in the queue, and one for itself.
+  // This count only holds with at most two bursts in flight, because with
+  // more a later burst can be picked ahead while the queue is full.
   always_comb begin
     if (tracked_in_queue) begin
       to_go = 32'(tracked_queue_place);
