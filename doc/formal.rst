@@ -108,7 +108,7 @@ much of its longer time is the load and how much the added helpers of the
        2 bursts in flight
      - proof, k-induction depth 1
      - pass
-     - 108 s
+     - 90 s
 
 A cover run of the ``mig_commit`` harness first reaches a shootdown at step
 22, so depth 24 covers one whole operation from reset but not two in a row.
