@@ -340,12 +340,12 @@ They need the link between the used entries and the five queues of slot numbers
 helpers at induction depth 1, where the other helpers are already inductive:
 
 - Every used entry sits at exactly one held word of the bank queues, every
-  write without data at exactly one held word of the wait queue, and the used,
-  waiting and stored entries are counted against ``slots_used``, the wait queue
-  count and ``wdat_stored``. With bitwuzla the induction step did not finish
-  within ten minutes. Shorter tries at depth 2 and 3, with yices, and with the
-  queue arrays mapped to flops (``memory_map``) did not finish before we
-  stopped them either.
+  write without data at exactly one held word of the wait queue, and the used
+  and stored entries are counted against ``slots_used`` and ``wdat_stored``.
+  With bitwuzla the induction step did not finish within ten minutes. Shorter
+  tries, of three to seven minutes each, did not finish either: with the
+  waiting writes also counted against the wait queue count, with the queue
+  arrays mapped to flops (``memory_map``), at depth 2 and 3, and with yices.
 - The same link written with ghost registers that note, for every entry, the
   bank queue and word it was written to. With yices the step did not finish
   within ten minutes.
