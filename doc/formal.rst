@@ -343,7 +343,7 @@ helpers at induction depth 1, where the other helpers are already inductive:
   write without data at exactly one held word of the wait queue, and the used
   and stored entries are counted against ``slots_used`` and ``wdat_stored``.
   With bitwuzla the induction step did not finish within ten minutes. Shorter
-  tries, of three to seven minutes each, did not finish either: with the
+  tries, stopped after one to seven minutes, did not finish either: with the
   waiting writes also counted against the wait queue count, with the queue
   arrays mapped to flops (``memory_map``), at depth 2 and 3, and with yices.
 - The same link written with ghost registers that note, for every entry, the
