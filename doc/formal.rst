@@ -278,24 +278,25 @@ exactly one B, in AW order per ID. The task is a full proof at induction depth
   one pick and one pop ahead of it, the Bs already queued have had their pick,
   and it needs one more for itself.
 
-The last helper is only sound for at most two bursts in flight. With three, a
+The last helper is written for at most two bursts in flight. With three, a
 burst that arrives while the tracked one waits for room in the full output
-queue can be picked ahead of it, so the count would also have to follow the
-round-robin pointer, and we have not written that. The limit of two therefore
+queue can be picked ahead of it and the count as written can grow, so it would
+also have to follow the round-robin pointer, and we have not written that. The limit of two therefore
 stays as in the earlier bounded task, while the IDs went from two to four and
 the bursts from two beats to four.
 
 As a check that the properties can fail, a copy of the tracker with a
 deliberate test bug (every new slot marked as its list head, also when it is
 linked behind an older burst) was run against the properties without the
-helpers: ``b_in_order`` fails at step 5.
+helpers, as a bounded run of depth 10. ``b_in_order`` fails at step 5.
 
 The concurrent SVA version, ``rtl/ingress/akm_wtrack_sva.sv``, checks every
-ID with the bound at 32 bursts in flight (35 cycles). It numbers every burst at its AW and keeps
-completion and response per burst, because a slot can be handed out again
-while the B of its previous burst still waits in the output queue. It sees a
-burst as done one cycle after its last beat, still no later than the
-earliest B. ``akm_ingress_wtrack_chk`` adds the slot-level ``response_in_order``.
+ID with the bound at 32 bursts in flight (35 cycles). It numbers every burst
+at its AW and keeps completion and response per burst, because a slot can be
+handed out again while the B of its previous burst still waits in the output
+queue. It sees a burst as done one cycle after its last beat, still no later
+than the earliest B. ``akm_ingress_wtrack_chk`` adds the slot-level
+``response_in_order``.
 
 Host link credits
 -----------------
