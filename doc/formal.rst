@@ -386,5 +386,7 @@ writes never to the destination alone, no copy read overlapping a source
 write), and each is also a concurrent assertion in the slot and lookup
 checkers. The memory port ID proof runs at 4 IDs only, for the reasons given
 in its section. The ingress write tracker is proved with at most two bursts in
-flight. The host agent is proved unit by unit with its
-input registers modelled, not as the whole ``akm_host_agent``.
+flight. The per-entry and write-data credit checks of the host link are
+bounded at depth 12, which never fills the request buffer. The host agent is
+proved unit by unit with its input registers modelled, not as the whole
+``akm_host_agent``.
