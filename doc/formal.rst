@@ -346,10 +346,13 @@ helpers at induction depth 1, where the other helpers are already inductive:
   With bitwuzla the induction step did not finish within ten minutes. Shorter
   tries, stopped after one to seven minutes, did not finish either: with the
   waiting writes also counted against the wait queue count, with the queue
-  arrays mapped to flops (``memory_map``), at depth 2 and 3, and with yices.
+  arrays mapped to flops (``memory_map``), at depth 2 and 3, and with yices or
+  boolector.
 - The same link written with ghost registers that note, for every entry, the
   bank queue and word it was written to. With yices the step did not finish
-  within ten minutes.
+  within ten minutes. Cut down to the bank queues alone, with the used-entry
+  count and ``request_entry_free`` as the only entry-level check, it did not
+  finish within ten minutes with bitwuzla or yices either.
 - Only that every held word names a used entry, and no entry twice, without
   the converse. Yices reports the step as failed within a minute, but the
   first state of its counterexample, replayed with the Yosys ``sim`` command,
