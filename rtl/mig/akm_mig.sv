@@ -55,6 +55,8 @@ module akm_mig
   logic [NUM_BANKS-1:0] flip_req_ready;
   logic fence_valid;
   logic flip_wake;
+  logic flip_wake_failed;
+  logic flip_wake_to_device;
   logic flip_busy;
   logic flip_hold;
   logic [PAGE_W-1:0] flip_page;
@@ -85,6 +87,9 @@ module akm_mig
     assign flip[lane].fence_valid = fence_valid;
     assign flip[lane].fence_page = flip_page;
     assign flip[lane].wake = flip_wake;
+    assign flip[lane].wake_failed = flip_wake_failed;
+    assign flip[lane].wake_to_device = flip_wake_to_device;
+    assign flip[lane].req_refused = 1'b0;
     assign flip_req_valid[lane] = flip[lane].req_valid;
     assign flip_req_page[lane] = flip[lane].req_page;
     assign flip_req_tenant[lane] = flip[lane].req_tenant;
@@ -412,7 +417,9 @@ module akm_mig
       .fault_req(fault_req[MIG_FLIP_SLOT]),
       .fault_grant(fault_grant[MIG_FLIP_SLOT]),
       .fence_valid(fence_valid),
-      .wake(flip_wake)
+      .wake(flip_wake),
+      .wake_failed(flip_wake_failed),
+      .wake_to_device(flip_wake_to_device)
   );
 
   // Operation starts and frame takes

@@ -59,7 +59,9 @@ module akm_mig_flip
     input  logic fault_grant,
 
     output logic fence_valid,
-    output logic wake
+    output logic wake,
+    output logic wake_failed,
+    output logic wake_to_device
 );
 
   localparam int unsigned SOURCES = BANKS + 1;
@@ -132,6 +134,8 @@ module akm_mig_flip
   assign shot = (state == FLIP_SHOOT) && shoot_grant;
   assign fence_valid = rst_n && hold && !shot && (state != FLIP_END);
   assign wake = rst_n && (shot || (state == FLIP_END));
+  assign wake_failed = wake && failed;
+  assign wake_to_device = to_device;
   assign cmd_done = wake && software;
   assign cmd_err = cmd_done && failed;
 

@@ -23,6 +23,9 @@ module akm_bank_pnr
     input  logic                                      fence_valid,
     input  logic                    [     PAGE_W-1:0] fence_page,
     input  logic                                      flip_wake,
+    input  logic                                      flip_wake_failed,
+    input  logic                                      flip_wake_to_device,
+    input  logic                                      flip_req_refused,
     output logic                                      flip_req_valid,
     input  logic                                      flip_req_ready,
     output logic                    [     PAGE_W-1:0] flip_req_page,
@@ -86,6 +89,9 @@ module akm_bank_pnr
   assign flip_if.fence_valid = fence_valid;
   assign flip_if.fence_page = fence_page;
   assign flip_if.wake = flip_wake;
+  assign flip_if.wake_failed = flip_wake_failed;
+  assign flip_if.wake_to_device = flip_wake_to_device;
+  assign flip_if.req_refused = flip_req_refused;
   assign flip_if.req_ready = flip_req_ready;
   assign flip_req_valid = flip_if.req_valid;
   assign flip_req_page = flip_if.req_page;

@@ -24,6 +24,9 @@ module akm_mig_pnr
     output logic                                                   fence_valid,
     output logic                     [   PAGE_W-1:0]               fence_page,
     output logic                                                   flip_wake,
+    output logic                                                   flip_wake_failed,
+    output logic                                                   flip_wake_to_device,
+    output logic                     [NUM_BANKS-1:0]               flip_req_refused,
     input  logic                     [NUM_BANKS-1:0]               flip_req_valid,
     output logic                     [NUM_BANKS-1:0]               flip_req_ready,
     input  logic                     [NUM_BANKS-1:0][  PAGE_W-1:0] flip_req_page,
@@ -140,11 +143,14 @@ module akm_mig_pnr
   assign fence_valid = flip_if[0].fence_valid;
   assign fence_page = flip_if[0].fence_page;
   assign flip_wake = flip_if[0].wake;
+  assign flip_wake_failed = flip_if[0].wake_failed;
+  assign flip_wake_to_device = flip_if[0].wake_to_device;
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_flip
     assign flip_if[bank].req_valid = flip_req_valid[bank];
     assign flip_if[bank].req_page = flip_req_page[bank];
     assign flip_if[bank].req_tenant = flip_req_tenant[bank];
     assign flip_req_ready[bank] = flip_if[bank].req_ready;
+    assign flip_req_refused[bank] = flip_if[bank].req_refused;
   end
   assign flip_ctrl_if.cmd_valid = flip_cmd_valid;
   assign flip_ctrl_if.cmd_page = flip_cmd_page;

@@ -28,6 +28,9 @@ module tb_bank_smoke;
   assign flip.fence_valid = 1'b0;
   assign flip.fence_page = '0;
   assign flip.wake = 1'b0;
+  assign flip.wake_failed = 1'b0;
+  assign flip.wake_to_device = 1'b0;
+  assign flip.req_refused = 1'b0;
   assign flip.req_ready = 1'b1;
 
   akm_bank #(
