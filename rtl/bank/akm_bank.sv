@@ -162,6 +162,8 @@ module akm_bank
       .fence_valid(flip.fence_valid),
       .fence_page(flip.fence_page),
       .flip_wake(flip.wake),
+      .flip_wake_failed(flip.wake_failed),
+      .flip_wake_to_device(flip.wake_to_device),
       .flip_req_valid(flip.req_valid),
       .flip_req_ready(flip.req_ready),
       .flip_req_page(flip.req_page),

@@ -45,7 +45,12 @@ module akm_bank_chk
     input akm_fault_t pipe_fault,
     input logic       wb_fault_valid,
     input logic       fault_valid,
-    input akm_fault_t fault
+    input akm_fault_t fault,
+
+    input logic                       flip_req_valid,
+    input logic                       flip_req_ready,
+    input logic                       flip_req_refused,
+    input logic [PAGE_W+TENANT_W-1:0] flip_req
 );
 
   logic [NUM_DEV_PORTS-1:0][ROB_SLOTS*2-1:0] reads_open;
@@ -194,6 +199,22 @@ module akm_bank_chk
       .payload(lane_req)
   );
 
+  // The flip request is held until the engine takes it, and a refusal only
+  // comes with a take
+  akm_handshake_chk #(
+      .WIDTH(PAGE_W + TENANT_W)
+  ) u_flip_req_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(flip_req_valid),
+      .ready(flip_req_ready),
+      .payload(flip_req)
+  );
+
+  flip_refused_with_take :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_req_refused |-> flip_req_ready)
+  else $error("%m: flip request refused without req_ready");
+
 endmodule
 
 bind akm_bank akm_bank_chk u_akm_bank_chk (
@@ -233,5 +254,9 @@ bind akm_bank akm_bank_chk u_akm_bank_chk (
     .pipe_fault(pipe_fault),
     .wb_fault_valid(wb_fault_valid),
     .fault_valid(fault.valid),
-    .fault(fault.fault)
+    .fault(fault.fault),
+    .flip_req_valid(flip.req_valid),
+    .flip_req_ready(flip.req_ready),
+    .flip_req_refused(flip.req_refused),
+    .flip_req({flip.req_page, flip.req_tenant})
 );

@@ -80,7 +80,6 @@ module akm_bank_decide
   logic [WBB_W-1:0] release_idx;
   akm_data_action_t action;
   logic flip_ask;
-  logic park_trk;
   logic bias_logged;
   logic stat_hit;
   logic stat_miss;
@@ -240,7 +239,6 @@ module akm_bank_decide
     fault.line = op.ctl.line;
     probe_done_now = 1'b0;
     flip_ask = 1'b0;
-    park_trk = 1'b0;
     release_reservation = 1'b0;
     new_trk = '0;
     new_trk.op = op.ctl.op;
@@ -284,12 +282,19 @@ module akm_bank_decide
         end
 
         default: begin
-          if (!op.replay && !op.fill && !op.reissue && !is_probe_op(op.ctl.op)) begin
+          if (!op.replay && !op.fill && !op.park && !is_probe_op(op.ctl.op)) begin
             stat_hit  = hit;
             stat_miss = !hit;
           end
 
-          if (way_probe) begin
+          if (op.park_failed) begin
+            // Its flip to host bias failed, so it ends like a failed fill
+            done = 1'b1;
+            action.err = 1'b1;
+            action.grant = 1'b1;
+            action.grant_op = DRSP_GO_ERR;
+
+          end else if (way_probe) begin
             // Way probe: acts only on a valid line inside the flush range
             if (lookup.probe_in_range) begin
               if (op.ctl.op == OP_PRB_FLUSH_WAY && tag_cur.way[probe_way].dirty) begin
@@ -345,9 +350,10 @@ module akm_bank_decide
             end
 
           end else if (fence_park) begin
-            // Parked in the replay entry until the flip's wake. An op that
-            // meets a transaction on its line waits for it first, so reads
-            // behind a miss that started before the fence drain with it.
+            // Parked until the flip's wake, a device op in its replay entry
+            // and a host op in the park array. An op that meets a transaction
+            // on its line waits for it first, so reads behind a miss that
+            // started before the fence drain with it.
             wait_now = 1'b1;
             wait_kind = WAIT_FLIP;
             release_reservation = host_access;
@@ -373,19 +379,11 @@ module akm_bank_decide
                 end
               endcase
             end else if (host_access && trk.bias_dev) begin
-              // On a device-biased page the tracker gives up its filter slot
-              // and pin and keeps the request until the flip's wake
-              done = 1'b1;
-              park_trk = 1'b1;
-              trk_update_valid = 1'b1;
-              trk_update_entry.kind = TRK_PARKED;
-              trk_update_entry.from_wbb = 1'b0;
-              trk_update_entry.need_fill = 1'b0;
-              trk_update_entry.data_arrived = 1'b0;
-              trk_update_entry.bias_only = 1'b0;
-              trk_update_entry.bias_valid = 1'b0;
-              trk_update_entry.woken = 1'b0;
-              trk_update_entry.bias_logged = 1'b1;
+              // On a device-biased page the request frees its tracker, filter
+              // slot and pin and moves to the park array
+              wait_now = 1'b1;
+              wait_kind = WAIT_FLIP;
+              trk_free_valid = 1'b1;
               unpin_valid = trk.from_wbb;
               if (sf_hit) begin
                 sf_new.way[sf_way].lock = 1'b0;
@@ -495,12 +493,6 @@ module akm_bank_decide
           if (release_reservation && sf_hit && sf_state == HOST_NONE) begin
             sf_new.way[sf_way].lock = 1'b0;
           end
-
-          // A parked host request that went again frees its tracker here
-          if (op.reissue) begin
-            trk_free_valid = 1'b1;
-            trk_free_idx   = op.trk;
-          end
         end
       endcase
     end
@@ -541,7 +533,6 @@ module akm_bank_decide
     release_idx,
     action,
     flip_ask,
-    park_trk,
     bias_logged,
     stat_hit,
     stat_miss,

@@ -1,8 +1,9 @@
 // S0 of the bank pipeline: picks the one op that enters S1 this cycle. A
 // GoAck goes first, then a snoop result, then a fill whose data is in, then a
-// woken replay, and a new request from the crossbar only when none of those
-// is waiting. A new request is taken only with room left for it in the replay
-// queue, and a host op only with room for its grant.
+// woken host request from the park array, then a woken replay, and a new
+// request from the crossbar only when none of those is waiting. A new request
+// is taken only with room left for it in the replay queue, and a host op only
+// with room for its grant.
 module akm_bank_pick
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -20,10 +21,16 @@ module akm_bank_pick
     input  logic                         retry_valid,
     input  logic         [TRACKER_W-1:0] retry_idx,
     input  akm_req_ctl_t                 retry_ctl,
-    input  logic                         retry_reissue,
     input  logic                         retry_bias_logged,
     output logic                         retry_allow,
     output logic                         retry_take,
+
+    input  logic                      park_valid,
+    input  logic         [PARK_W-1:0] park_idx,
+    input  akm_req_ctl_t              park_ctl,
+    input  logic                      park_bias_logged,
+    input  logic                      park_failed,
+    output logic                      park_take,
 
     input  logic                              replay_valid,
     input  logic         [      REPLAY_W-1:0] replay_idx,
@@ -63,10 +70,12 @@ module akm_bank_pick
   logic [1:0] new_inflight;
   logic admit;
   logic admit_request;
-  logic retry_go;
+  logic park_allow;
+  logic park_go;
   logic new_room;
   logic snoop_set_busy;
   logic retry_set_busy;
+  logic park_set_busy;
   logic replay_set_busy;
   logic new_set_busy;
   logic take_goack;
@@ -95,7 +104,9 @@ module akm_bank_pick
   // can still load one request after two admissions have brought the queue
   // down to its margin. A parked host request that goes again may not take
   // that margin either, or a loaded request could wait for room that only a
-  // flip's wake gives back while the flip's probes wait behind it.
+  // flip's wake gives back while the flip's probes wait behind it. So a park
+  // entry goes only while room_low is clear, and S1 to S3 count it like a new
+  // request. One that is to be answered GO_ERR needs no entry.
   always_comb begin
     logic [REPLAY_COUNT_W:0] needed;
     needed = (REPLAY_COUNT_W + 1)'(new_inflight);
@@ -111,6 +122,7 @@ module akm_bank_pick
 
   assign snoop_set_busy = set_busy(bank_set_of(snoop_done.line));
   assign retry_set_busy = set_busy(bank_set_of(retry_ctl.line));
+  assign park_set_busy = set_busy(bank_set_of(park_ctl.line));
   assign replay_set_busy = set_busy(op_set_of(replay_ctl.op, replay_ctl.line));
   assign new_set_busy = set_busy(op_set_of(req.op, req.line));
 
@@ -118,9 +130,11 @@ module akm_bank_pick
   assign take_goack = init_done && goack_valid;
   assign take_snoop = init_done && !goack_valid && snoop_done_valid && !snoop_set_busy;
   assign retry_allow = init_done && !goack_valid && !snoop_done_valid && !slot_block;
-  assign retry_go = retry_valid && (!retry_reissue || !room_low);
-  assign retry_take = retry_go && !retry_set_busy;
-  assign replay_allow = retry_allow && !retry_go;
+  assign retry_take = retry_valid && !retry_set_busy;
+  assign park_allow = retry_allow && !retry_valid;
+  assign park_go = park_valid && grant_room && (park_failed || !room_low);
+  assign park_take = park_allow && park_go && !park_set_busy;
+  assign replay_allow = park_allow && !park_go;
   assign replay_take = replay_valid && !replay_set_busy;
   assign new_room = admit && (grant_room || !is_host_src(req.src));
   assign req_ready = replay_allow && !replay_valid && !new_set_busy && new_room;
@@ -147,12 +161,21 @@ module akm_bank_pick
       s0.valid = 1'b1;
       s0.kind = PIPE_REQUEST;
       s0.ctl = retry_ctl;
-      s0.fill = !retry_reissue;
-      s0.reissue = retry_reissue;
+      s0.fill = 1'b1;
       s0.bias_logged = retry_bias_logged;
       s0.trk = retry_idx;
       s0.writer = 1'b1;
       s0.host = is_host_src(retry_ctl.src);
+    end else if (park_take) begin
+      s0.valid = 1'b1;
+      s0.kind = PIPE_REQUEST;
+      s0.ctl = park_ctl;
+      s0.park = 1'b1;
+      s0.park_failed = park_failed;
+      s0.park_idx = park_idx;
+      s0.bias_logged = park_bias_logged;
+      s0.writer = 1'b1;
+      s0.host = 1'b1;
     end else if (replay_take) begin
       s0.valid = 1'b1;
       s0.kind = PIPE_REQUEST;

@@ -82,6 +82,8 @@ module akm_bank_pipe
     input  logic                   fence_valid,
     input  logic [     PAGE_W-1:0] fence_page,
     input  logic                   flip_wake,
+    input  logic                   flip_wake_failed,
+    input  logic                   flip_wake_to_device,
     output logic                   flip_req_valid,
     input  logic                   flip_req_ready,
     output logic [     PAGE_W-1:0] flip_req_page,
@@ -126,7 +128,6 @@ module akm_bank_pipe
   logic retry_allow;
   logic retry_valid;
   logic [TRACKER_W-1:0] retry_idx;
-  logic retry_reissue;
   logic retry_take;
   logic [TRACKER_W-1:0] fill_req_trk;
   logic fill_rsp_valid;
@@ -155,6 +156,19 @@ module akm_bank_pipe
   logic rq_pick_take;
   akm_payload_t rq_payload;
   logic [REPLAY_ENTRIES-1:0] rq_sleep;
+
+  logic host_park;
+  logic park_insert_valid;
+  logic park_keep_valid;
+  logic park_release_valid;
+  logic [PARK_ENTRIES-1:0] park_valid;
+  logic park_offer_valid;
+  logic [PARK_W-1:0] park_offer_idx;
+  akm_req_ctl_t park_offer_ctl;
+  logic park_offer_bias_logged;
+  logic park_offer_failed;
+  logic park_take;
+  akm_payload_t park_payload;
 
   logic [LINE_ADDR_W-1:0] wbb_lookup_line[3];
   logic wbb_lookup_hit[3];
@@ -217,14 +231,13 @@ module akm_bank_pipe
       .payload_we(decision.payload_save),
       .payload_waddr(decision.payload_idx),
       .payload_wdata(s3_payload),
-      .payload_re(rst_n && s2.valid && (s2.fill || s2.reissue)),
+      .payload_re(rst_n && s2.valid && s2.fill),
       .payload_raddr(s2.trk[MSHR_W-1:0]),
       .payload_rdata(fill_payload),
       .retry_allow(retry_allow),
       .retry_allow_host(grant_room),
       .retry_valid(retry_valid),
       .retry_idx(retry_idx),
-      .retry_reissue(retry_reissue),
       .retry_take(retry_take),
       .retry_back_valid(s3.valid && s3.fill),
       .retry_back_idx(s3.trk),
@@ -238,7 +251,6 @@ module akm_bank_pipe
       .fill_rsp_err(lane_rsp.err),
       .fill_rsp_data(lane_rsp.data),
       .fill_rsp_bias_dev(lane_rsp.bias_dev),
-      .flip_wake(flip_wake),
       .data_re(rst_n && s2.valid && s2.fill),
       .data_raddr(s2.trk[MSHR_W-1:0]),
       .data_rdata(fill_buffer_data),
@@ -285,7 +297,7 @@ module akm_bank_pipe
       .requeue_bias_logged(decision.bias_logged),
       .release_valid(rq_release_valid),
       .release_idx(s3.rq_idx),
-      .trk_event_valid(decision.trk_free_valid || decision.park_trk),
+      .trk_event_valid(decision.trk_free_valid),
       .trk_event_idx(decision.trk_free_idx),
       .resource_event(resource_event),
       .flip_wake(flip_wake),
@@ -304,6 +316,34 @@ module akm_bank_pipe
   );
 
   assign resource_event = decision.trk_free_valid || wbb_free_event;
+
+  akm_bank_park u_park (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(park_valid),
+      .insert_valid(park_insert_valid),
+      .insert_ctl(s3.ctl),
+      .insert_payload(s3_payload),
+      .insert_bias_logged(decision.bias_logged),
+      .keep_valid(park_keep_valid),
+      .keep_idx(s3.park_idx),
+      .keep_bias_logged(decision.bias_logged),
+      .release_valid(park_release_valid),
+      .release_idx(s3.park_idx),
+      .flip_wake(flip_wake),
+      .wake_failed(flip_wake_failed),
+      .wake_to_device(flip_wake_to_device),
+      .wake_page(fence_page),
+      .offer_valid(park_offer_valid),
+      .offer_idx(park_offer_idx),
+      .offer_ctl(park_offer_ctl),
+      .offer_bias_logged(park_offer_bias_logged),
+      .offer_failed(park_offer_failed),
+      .offer_take(park_take),
+      .payload_re(rst_n && s2.valid && s2.park),
+      .payload_raddr(s2.park_idx),
+      .payload_rdata(park_payload)
+  );
 
   akm_bank_fair u_fair (
       .clk(clk),
@@ -398,10 +438,15 @@ module akm_bank_pipe
         trk_entry[retry_idx].tenant,
         trk_entry[retry_idx].tag
       }),
-      .retry_reissue(retry_reissue),
       .retry_bias_logged(trk_entry[retry_idx].bias_logged),
       .retry_allow(retry_allow),
       .retry_take(retry_take),
+      .park_valid(park_offer_valid),
+      .park_idx(park_offer_idx),
+      .park_ctl(park_offer_ctl),
+      .park_bias_logged(park_offer_bias_logged),
+      .park_failed(park_offer_failed),
+      .park_take(park_take),
       .replay_valid(rq_pick_valid),
       .replay_idx(rq_pick_idx),
       .replay_ctl(rq_pick_ctl),
@@ -491,6 +536,7 @@ module akm_bank_pipe
       .rq_valid(rq_valid),
       .rq_has_next(rq_has_next),
       .rq_payload(rq_payload),
+      .park_payload(park_payload),
       .tail_valid(tail_valid),
       .tail_idx(tail_idx),
       .wbb_lookup_line(wbb_lookup_line),
@@ -565,10 +611,20 @@ module akm_bank_pipe
       flip_req_valid <= 1'b0;
     end
   end
+
+  // A host request that waits for a flip leaves its replay entry or tracker
+  // for the park array. A park entry is freed once its request has gone on.
+  assign host_park = s3.valid && s3.kind == PIPE_REQUEST && s3.host && decision.wait_now &&
+      decision.wait_kind == WAIT_FLIP;
+  assign park_insert_valid = host_park && !s3.park;
+  assign park_keep_valid = host_park && s3.park;
+  assign park_release_valid = s3.valid && s3.park && !host_park;
   assign rq_insert_valid = s3.valid && s3.kind == PIPE_REQUEST && decision.wait_now && !s3.replay &&
-      !s3.fill;
-  assign rq_requeue_valid = s3.valid && s3.kind == PIPE_REQUEST && decision.wait_now && s3.replay;
-  assign rq_release_valid = s3.valid && s3.kind == PIPE_REQUEST && decision.done && s3.replay;
+      !s3.fill && !host_park;
+  assign rq_requeue_valid = s3.valid && s3.kind == PIPE_REQUEST && decision.wait_now && s3.replay &&
+      !host_park;
+  assign rq_release_valid = s3.valid && s3.kind == PIPE_REQUEST && s3.replay &&
+      (decision.done || host_park);
 
   //--------------------------------------------------------------------------
   // S4 and S5: data array, write-back buffer and answers

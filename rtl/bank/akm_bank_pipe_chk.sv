@@ -51,7 +51,10 @@ module akm_bank_pipe_chk
     input logic                            grant_hit_bias_known,
     input logic                            grant_hit_bias_dev,
     input logic                            park_replay,
-    input logic                            park_trk,
+    input logic                            park_fill,
+    input logic            [TRACKER_W-1:0] park_fill_trk,
+    input logic                            trk_free_valid,
+    input logic            [TRACKER_W-1:0] trk_free_idx,
     input logic                            park_sf_hit,
     input logic                            park_sf_lock,
     input akm_op_e                         park_op,
@@ -60,14 +63,15 @@ module akm_bank_pipe_chk
     input logic                            unpin_valid,
     input logic                            pin_valid,
     input logic                            claim_any,
-    input logic                            fill_req_valid,
-    input logic            [TRACKER_W-1:0] fill_req_trk,
-    input logic                            snoop_req_valid,
-    input logic            [TRACKER_W-1:0] snoop_req_trk,
-    input logic                            flip_wake,
-    input logic                            retry_valid,
-    input logic            [TRACKER_W-1:0] retry_idx,
-    input logic                            retry_reissue
+
+    // Host park array and what its requests hold
+    input logic         [PARK_ENTRIES-1:0] park_valid,
+    input akm_req_ctl_t                    park_ctl        [PARK_ENTRIES],
+    input logic                            park_release,
+    input logic         [      PARK_W-1:0] park_release_idx,
+    input logic                            rq_insert,
+    input akm_op_e                         rq_insert_op,
+    input logic         [ LINE_ADDR_W-1:0] rq_insert_line
 );
 
   logic [BANK_WAYS-1:0] bank_exclusive_listed;
@@ -116,7 +120,7 @@ module akm_bank_pipe_chk
   always_comb begin
     alloc_line_busy = 1'b0;
     for (int i = 0; i < TRACKERS; i++) begin
-      if (trk_valid[i] && trk_entry[i].kind != TRK_PARKED && trk_entry[i].line == trk_alloc_line) begin
+      if (trk_valid[i] && trk_entry[i].line == trk_alloc_line) begin
         alloc_line_busy = 1'b1;
       end
     end
@@ -237,44 +241,45 @@ module akm_bank_pipe_chk
   replay_park_holds_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
       park_replay |-> !trk_alloc_valid && !claim_any && !pin_valid && !park_keeps_reservation)
-  else $error("%m: op parked in the replay queue took a tracker or buffer entry");
+  else $error("%m: parked op took a tracker or buffer entry");
 
-  tracker_park_holds_nothing :
+  // A host request whose fill found its page device-biased frees that tracker
+  // as it moves to the park array
+  fill_park_frees_tracker :
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_trk |-> !(park_sf_hit && park_sf_lock) && unpin_valid == park_from_wbb &&
-      !pin_valid && !claim_any)
-  else $error("%m: parked tracker kept its filter lock or buffer pin");
+      park_fill |-> trk_free_valid && trk_free_idx == park_fill_trk &&
+      !(park_sf_hit && park_sf_lock) && unpin_valid == park_from_wbb && !pin_valid && !claim_any &&
+      !trk_alloc_valid)
+  else $error("%m: host request parked from its fill kept its tracker, filter lock or pin");
 
-  parked_tracker_never_fills :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fill_req_valid |-> trk_entry[fill_req_trk].kind != TRK_PARKED)
-  else $error("%m: parked tracker issued to the lane");
-
-  parked_tracker_never_snoops :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snoop_req_valid |-> trk_entry[snoop_req_trk].kind != TRK_PARKED)
-  else $error("%m: parked tracker sent a snoop");
-
-  // The registered kind of the retry candidate is the kind of its tracker
-  retry_kind_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retry_valid |-> retry_reissue == (trk_entry[retry_idx].kind == TRK_PARKED))
-  else $error("%m: retry candidate %0d offered with a stale kind", retry_idx);
-
-  // Every tracker parked in the cycle of a wake may go in the next one
-  logic [TRACKERS-1:0] trk_parked;
+  // No parked host request holds a tracker, or gets a replay entry while it
+  // stays parked. Filter evictions carry the evicting request's op for
+  // another line, so they are left out.
+  logic [PARK_ENTRIES-1:0] park_with_tracker;
+  logic [PARK_ENTRIES-1:0] park_with_replay;
 
   always_comb begin
-    for (int i = 0; i < TRACKERS; i++) begin
-      trk_parked[i] = trk_valid[i] && trk_entry[i].kind == TRK_PARKED && !trk_entry[i].woken;
+    for (int p = 0; p < PARK_ENTRIES; p++) begin
+      park_with_tracker[p] = 1'b0;
+      for (int i = 0; i < TRACKERS; i++) begin
+        if (park_valid[p] && trk_valid[i] && trk_entry[i].kind != TRK_SF_EVICT && is_host_access_op(
+                trk_entry[i].op
+            ) && trk_entry[i].line == park_ctl[p].line) begin
+          park_with_tracker[p] = 1'b1;
+        end
+      end
+      park_with_replay[p] = park_valid[p] && rq_insert && is_host_access_op(rq_insert_op) &&
+          park_ctl[p].line == rq_insert_line && !(park_release && park_release_idx == PARK_W'(p));
     end
   end
 
-  parked_tracker_released_by_wake :
-  assert property (@(posedge clk) disable iff (!rst_n) flip_wake |=> (trk_parked & $past(
-      trk_parked
-  )) == '0)
-  else $error("%m: parked tracker not released by the wake");
+  parked_host_holds_no_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) park_with_tracker == '0)
+  else $error("%m: parked host request also holds a tracker (entries %h)", park_with_tracker);
+
+  parked_host_holds_no_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) park_with_replay == '0)
+  else $error("%m: parked host request also took a replay entry (entries %h)", park_with_replay);
 
   // Only a GoAck may follow an op of its own set directly
   same_set_only_goack :
@@ -332,7 +337,10 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .grant_hit_bias_known(s3_tag_base.way[s3_lookup.hit_way].bias_known),
     .grant_hit_bias_dev(s3_tag_base.way[s3_lookup.hit_way].bias_dev),
     .park_replay(s3.valid && decision.wait_now && decision.wait_kind == WAIT_FLIP),
-    .park_trk(decision.park_trk),
+    .park_fill(host_park && s3.fill),
+    .park_fill_trk(s3.trk),
+    .trk_free_valid(decision.trk_free_valid),
+    .trk_free_idx(decision.trk_free_idx),
     .park_sf_hit(s3_lookup.sf_hit),
     .park_sf_lock(decision.sf_new.way[s3_lookup.sf_way].lock),
     .park_op(s3.ctl.op),
@@ -341,12 +349,11 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .unpin_valid(decision.unpin_valid),
     .pin_valid(decision.pin_valid),
     .claim_any(decision.claim.valid),
-    .fill_req_valid(fill_req_valid),
-    .fill_req_trk(fill_req_trk),
-    .snoop_req_valid(snoop_req_valid),
-    .snoop_req_trk(snoop_trk_idx),
-    .flip_wake(flip_wake),
-    .retry_valid(retry_valid),
-    .retry_idx(retry_idx),
-    .retry_reissue(retry_reissue)
+    .park_valid(park_valid),
+    .park_ctl(u_park.ctl),
+    .park_release(park_release_valid),
+    .park_release_idx(s3.park_idx),
+    .rq_insert(rq_insert_valid),
+    .rq_insert_op(s3.ctl.op),
+    .rq_insert_line(s3.ctl.line)
 );

@@ -14,6 +14,12 @@ package akm_bank_pkg;
   localparam int unsigned REPLAY_PROBE_RESERVE = 4;
   localparam int unsigned REPLAY_COUNT_W = 6;
 
+  // Host park array: one entry for every host request that can be at a bank
+  // unanswered, which the host agent's 32 answer slots per port bound
+  localparam int unsigned HOST_ANSWER_SLOTS = 32;
+  localparam int unsigned PARK_ENTRIES = NUM_HOST_PORTS * HOST_ANSWER_SLOTS;
+  localparam int unsigned PARK_W = 6;
+
   // Outstanding snoops per bank, also the depth of the snoop result queue
   localparam int unsigned SNOOPS_MAX = 4;
   localparam int unsigned SNOOP_COUNT_W = 3;
@@ -71,15 +77,11 @@ package akm_bank_pkg;
     PIPE_SNOOP_DONE = 2'd2
   } akm_pipe_kind_e;
 
-  // A parked tracker holds a host request whose fill found its page
-  // device-biased. It keeps its MSHR and payload but no longer counts as a
-  // transaction on its line.
-  typedef enum logic [2:0] {
-    TRK_FILL = 3'd0,
-    TRK_GO_HOLD = 3'd1,
-    TRK_SNOOP = 3'd2,
-    TRK_SF_EVICT = 3'd3,
-    TRK_PARKED = 3'd4
+  typedef enum logic [1:0] {
+    TRK_FILL = 2'd0,
+    TRK_GO_HOLD = 2'd1,
+    TRK_SNOOP = 2'd2,
+    TRK_SF_EVICT = 2'd3
   } akm_trk_kind_e;
 
   typedef enum logic [1:0] {
@@ -95,6 +97,13 @@ package akm_bank_pkg;
     RQ_READY  = 2'd2,
     RQ_ISSUED = 2'd3
   } akm_rq_state_e;
+
+  typedef enum logic [1:0] {
+    PARK_IDLE   = 2'd0,
+    PARK_WAIT   = 2'd1,
+    PARK_READY  = 2'd2,
+    PARK_ISSUED = 2'd3
+  } akm_park_state_e;
 
   // Request fields without the payload
   typedef struct packed {
@@ -132,7 +141,6 @@ package akm_bank_pkg;
     logic bias_only;
     logic bias_valid;
     logic bias_dev;
-    logic woken;
     logic bias_logged;
     logic [SF_TAG_W-1:0] reserve_tag;
   } akm_trk_entry_t;
@@ -143,7 +151,9 @@ package akm_bank_pkg;
     akm_pipe_kind_e kind;
     akm_req_ctl_t ctl;
     logic replay;
-    logic reissue;
+    logic park;
+    logic park_failed;
+    logic [PARK_W-1:0] park_idx;
     logic bias_logged;
     logic [REPLAY_W-1:0] rq_idx;
     logic [TRACKER_W-1:0] trk;
@@ -268,7 +278,6 @@ package akm_bank_pkg;
     logic [WBB_W-1:0] release_idx;
     akm_data_action_t action;
     logic flip_ask;
-    logic park_trk;
     logic bias_logged;
     logic stat_hit;
     logic stat_miss;

@@ -57,6 +57,7 @@ module akm_bank_stages
     input logic [REPLAY_ENTRIES-1:0] rq_valid,
     input logic [REPLAY_ENTRIES-1:0] rq_has_next,
     input akm_payload_t rq_payload,
+    input akm_payload_t park_payload,
     output logic tail_valid,
     output logic [REPLAY_W-1:0] tail_idx,
 
@@ -194,8 +195,10 @@ module akm_bank_stages
   //--------------------------------------------------------------------------
 
   always_comb begin
-    if (s3.fill || s3.reissue) begin
+    if (s3.fill) begin
       s3_payload = fill_payload;
+    end else if (s3.park) begin
+      s3_payload = park_payload;
     end else if (s3.replay) begin
       s3_payload = rq_payload;
     end else begin

@@ -51,7 +51,6 @@ module akm_mshr_file
     input  logic                 retry_allow_host,
     output logic                 retry_valid,
     output logic [TRACKER_W-1:0] retry_idx,
-    output logic                 retry_reissue,
     input  logic                 retry_take,
     input  logic                 retry_back_valid,
     input  logic [TRACKER_W-1:0] retry_back_idx,
@@ -67,9 +66,6 @@ module akm_mshr_file
     input logic                 fill_rsp_err,
     input logic [   DATA_W-1:0] fill_rsp_data,
     input logic                 fill_rsp_bias_dev,
-
-    // End of a bias flip: every parked tracker may go again
-    input logic flip_wake,
 
     input  logic              data_re,
     input  logic [MSHR_W-1:0] data_raddr,
@@ -112,8 +108,6 @@ module akm_mshr_file
   logic [TRACKER_W-1:0] candidate_local_idx;
   logic next_any_valid;
   logic [TRACKER_W-1:0] next_any_idx;
-  logic next_any_reissue;
-  logic candidate_any_reissue;
   logic next_local_valid;
   logic [TRACKER_W-1:0] next_local_idx;
   logic [TRACKER_W-1:0] offer_idx;
@@ -126,7 +120,7 @@ module akm_mshr_file
   // Line compare
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
-      lookup_match[i] = valid[i] && entry[i].kind != TRK_PARKED && entry[i].line == lookup_line;
+      lookup_match[i] = valid[i] && entry[i].line == lookup_line;
     end
   end
 
@@ -227,8 +221,7 @@ module akm_mshr_file
       snoops_out   <= '0;
     end else begin
       logic [SNOOP_COUNT_W-1:0] snoops_next;
-      // A parked request that goes again frees its tracker in the cycle it may
-      // take a new one, so a take and a release of one tenant cancel
+      // A take and a release of one tenant in one cycle cancel
       if (alloc_tenant_pool && !(free_tenant_pool && free_tenant == alloc_entry.tenant)) begin
         tenant_count[alloc_entry.tenant] <= tenant_count[alloc_entry.tenant] + 1'b1;
       end
@@ -276,22 +269,11 @@ module akm_mshr_file
         entry[fill_rsp_idx].bias_valid <= 1'b1;
         entry[fill_rsp_idx].bias_dev <= fill_rsp_bias_dev;
       end
-      if (flip_wake) begin
-        for (int i = 0; i < TRACKERS; i++) begin
-          if (entry[i].kind == TRK_PARKED) begin
-            entry[i].woken <= 1'b1;
-          end
-        end
-      end
       if (hold_valid) begin
         entry[hold_idx].kind <= TRK_GO_HOLD;
       end
       if (update_valid) begin
         entry[update_idx] <= update_entry;
-        // A tracker parked in the cycle of a wake goes with that wake
-        if (update_entry.kind == TRK_PARKED && flip_wake) begin
-          entry[update_idx].woken <= 1'b1;
-        end
       end
       if (alloc_valid) begin
         entry[alloc_idx] <= alloc_entry;
@@ -318,9 +300,6 @@ module akm_mshr_file
         in_pipe[retry_back_idx] <= 1'b0;
         blocked[retry_back_idx] <= !retry_back_ready && !resource_event;
       end
-      if (update_valid && update_entry.kind == TRK_PARKED) begin
-        blocked[update_idx] <= 1'b0;
-      end
       if (alloc_valid) begin
         in_pipe[alloc_idx] <= 1'b0;
         blocked[alloc_idx] <= 1'b0;
@@ -345,10 +324,8 @@ module akm_mshr_file
 
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
-      retry_ready[i] = valid[i] && !in_pipe[i] && !blocked[i] &&
-          ((entry[i].kind == TRK_FILL &&
-            (entry[i].data_arrived || (entry[i].from_wbb && !entry[i].bias_only))) ||
-           (entry[i].kind == TRK_PARKED && entry[i].woken));
+      retry_ready[i] = valid[i] && !in_pipe[i] && !blocked[i] && entry[i].kind == TRK_FILL &&
+          (entry[i].data_arrived || (entry[i].from_wbb && !entry[i].bias_only));
       retry_local[i] = retry_ready[i] && entry[i].src != SRC_HOST;
     end
   end
@@ -361,8 +338,6 @@ module akm_mshr_file
     logic upper_local;
     logic [TRACKER_W-1:0] upper_any_idx;
     logic [TRACKER_W-1:0] upper_local_idx;
-    logic upper_any_reissue;
-    logic lower_any_reissue;
     offered = onehot(candidate_any_valid, candidate_any_idx) |
         onehot(candidate_local_valid, candidate_local_idx);
     any_ready = retry_ready & ~offered;
@@ -371,8 +346,6 @@ module akm_mshr_file
     upper_local = 1'b0;
     upper_any_idx = '0;
     upper_local_idx = '0;
-    upper_any_reissue = 1'b0;
-    lower_any_reissue = 1'b0;
     next_any_valid = 1'b0;
     next_local_valid = 1'b0;
     next_any_idx = '0;
@@ -380,12 +353,10 @@ module akm_mshr_file
     for (int i = TRACKERS - 1; i >= 0; i--) begin
       if (any_ready[i]) begin
         next_any_valid = 1'b1;
-        next_any_idx = TRACKER_W'(i);
-        lower_any_reissue = entry[i].kind == TRK_PARKED;
+        next_any_idx   = TRACKER_W'(i);
         if (TRACKER_W'(i) >= retry_pointer) begin
           upper_any = 1'b1;
           upper_any_idx = TRACKER_W'(i);
-          upper_any_reissue = entry[i].kind == TRK_PARKED;
         end
       end
       if (local_ready[i]) begin
@@ -397,10 +368,8 @@ module akm_mshr_file
         end
       end
     end
-    next_any_reissue = lower_any_reissue;
     if (upper_any) begin
       next_any_idx = upper_any_idx;
-      next_any_reissue = upper_any_reissue;
     end
     if (upper_local) begin
       next_local_idx = upper_local_idx;
@@ -411,13 +380,11 @@ module akm_mshr_file
     if (!rst_n) begin
       candidate_any_valid <= 1'b0;
       candidate_any_idx <= '0;
-      candidate_any_reissue <= 1'b0;
       candidate_local_valid <= 1'b0;
       candidate_local_idx <= '0;
     end else begin
       candidate_any_valid <= next_any_valid;
       candidate_any_idx <= next_any_idx;
-      candidate_any_reissue <= next_any_reissue;
       candidate_local_valid <= next_local_valid;
       candidate_local_idx <= next_local_idx;
     end
@@ -429,11 +396,6 @@ module akm_mshr_file
   assign retry_valid = offer_valid && retry_allow && retry_ready[offer_idx] &&
       (retry_allow_host || entry[offer_idx].src != SRC_HOST);
   assign retry_idx = offer_idx;
-
-  // A candidate keeps its kind while it stays ready, because a fill only
-  // parks in its own pass and a parked tracker is only freed by its own.
-  // Parked trackers hold host requests, so the local candidate is never one.
-  assign retry_reissue = retry_allow_host && candidate_any_reissue;
 
   // Lane reads and snoops waiting to go, round-robin by index
   always_comb begin

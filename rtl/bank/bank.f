@@ -4,6 +4,7 @@ rtl/bank/akm_bank_tags.sv
 rtl/bank/akm_mshr_file.sv
 rtl/bank/akm_wb_buffer.sv
 rtl/bank/akm_replay_queue.sv
+rtl/bank/akm_bank_park.sv
 rtl/bank/akm_bank_fair.sv
 rtl/bank/akm_bank_pick.sv
 rtl/bank/akm_bank_lookup.sv
