@@ -38,9 +38,9 @@ module tb_bank;
   assign flip_if.fence_valid = bus.fence_valid;
   assign flip_if.fence_page = bus.fence_page;
   assign flip_if.wake = bus.flip_wake;
-  assign flip_if.wake_failed = 1'b0;
-  assign flip_if.wake_to_device = 1'b0;
-  assign flip_if.req_refused = 1'b0;
+  assign flip_if.wake_failed = bus.flip_wake_failed;
+  assign flip_if.wake_to_device = bus.flip_wake_to_device;
+  assign flip_if.req_refused = bus.flip_req_refused;
   assign flip_if.req_ready = bus.flip_req_ready;
   assign bus.lane_req_valid_now = lane_if.req_valid;
   assign bus.lane_req_write_now = lane_if.req.write;
@@ -48,6 +48,9 @@ module tb_bank;
   assign bus.grant_valid_now = host_if.grant_valid;
   assign bus.hold_now = hold_if.hold;
   assign bus.probe_only_now = hold_if.probe_only;
+  assign bus.flip_req_valid_now = flip_if.req_valid;
+  assign bus.flip_req_page_now = flip_if.req_page;
+  assign bus.flip_req_tenant_now = flip_if.req_tenant;
 
   akm_bank #(
       .BANK_ID(BANK_ID)
@@ -96,6 +99,7 @@ module tb_bank;
     bus.m_fault <= fault_if.fault;
     bus.m_wbb_busy <= wbb_if.busy;
     bus.m_flip_req_fire <= flip_if.req_valid && flip_if.req_ready;
+    bus.m_flip_req_refused <= flip_if.req_refused;
     bus.m_flip_req_page <= flip_if.req_page;
     bus.m_flip_req_tenant <= flip_if.req_tenant;
   end

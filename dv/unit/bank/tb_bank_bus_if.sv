@@ -23,7 +23,10 @@ interface tb_bank_bus_if (
   logic fence_valid;
   logic [PAGE_W-1:0] fence_page;
   logic flip_wake;
+  logic flip_wake_failed;
+  logic flip_wake_to_device;
   logic flip_req_ready;
+  logic flip_req_refused;
 
   // The bank's outputs as they stand now, for backpressure and crossing sequences
   logic lane_req_valid_now;
@@ -32,6 +35,9 @@ interface tb_bank_bus_if (
   logic grant_valid_now;
   logic [NUM_TENANTS-1:0] hold_now;
   logic probe_only_now;
+  logic flip_req_valid_now;
+  logic [PAGE_W-1:0] flip_req_page_now;
+  logic [TENANT_W-1:0] flip_req_tenant_now;
 
   // Registered at the rising edge. The bank's outputs sampled at an edge follow a reset edge
   // when the edge before had rst_n low.
@@ -61,6 +67,7 @@ interface tb_bank_bus_if (
   akm_fault_t m_fault;
   logic m_wbb_busy;
   logic m_flip_req_fire;
+  logic m_flip_req_refused;
   logic [PAGE_W-1:0] m_flip_req_page;
   logic [TENANT_W-1:0] m_flip_req_tenant;
 endinterface

@@ -3,8 +3,15 @@
 // One bias flip for the migration engine model
 class flip_job;
   logic [PAGE_W-1:0] page;
+  tenant_t tenant;
   bit to_dev;
   bit from_bank;
+  // A failed table read ends the flip without a drain. A failed table write
+  // drains the page again the other way before the fence drops.
+  bit fail_read;
+  bit fail_write;
+  bit redrain;
+  bit failed;
 endclass
 
 class tb_env;
@@ -94,7 +101,10 @@ class tb_env;
   // Migration engine model for bias flips. It takes the bank's flip requests while
   // flip_auto is set, raises the fence, waits fence_delay cycles, sends one flip probe
   // per line of the page in this bank, waits for them, writes the bias into the lane
-  // model, waits table_delay cycles and drops the fence with a wake.
+  // model, waits table_delay cycles and drops the fence with a wake. Flips of the pages
+  // in read_fails and write_fails fail at their table read or write. With refuse_other
+  // set, a bank request is refused while its tenant has a flip of another page waiting
+  // to start, as the engine keeps one pending flip per tenant.
   typedef enum int {
     FLIP_IDLE,
     FLIP_FENCE,
@@ -103,6 +113,11 @@ class tb_env;
   } flip_state_e;
   bit flip_auto;
   bit flip_hold;
+  bit refuse_other;
+  bit read_fails[logic [PAGE_W-1:0]];
+  bit write_fails[logic [PAGE_W-1:0]];
+  int unsigned flip_refusals;
+  int unsigned flips_failed;
   flip_job flip_jobs[$];
   flip_job flip_now;
   flip_state_e flip_state;
@@ -319,6 +334,7 @@ class tb_env;
     end
     host_bias_faults = 0;
     flip_requests = 0;
+    flip_refusals = 0;
     flip_jobs.delete();
     flip_now   = null;
     flip_state = FLIP_IDLE;
@@ -348,7 +364,10 @@ class tb_env;
     bus.fence_valid = 1'b0;
     bus.fence_page = '0;
     bus.flip_wake = 1'b0;
+    bus.flip_wake_failed = 1'b0;
+    bus.flip_wake_to_device = 1'b0;
     bus.flip_req_ready = 1'b0;
+    bus.flip_req_refused = 1'b0;
   endfunction
 
   function void observe_request();
@@ -704,6 +723,11 @@ class tb_env;
   function void observe_flip_request();
     flip_job job;
     if (!bus.m_flip_req_fire) return;
+    if (bus.m_flip_req_refused) begin
+      flip_refusals++;
+      tb_log::count("bank flip requests refused");
+      return;
+    end
     flip_requests++;
     tb_log::count("bank flip requests");
     if (!lane.device_pages.exists(bus.m_flip_req_page)) begin
@@ -712,17 +736,43 @@ class tb_env;
     end
     job = new();
     job.page = bus.m_flip_req_page;
+    job.tenant = bus.m_flip_req_tenant;
     job.to_dev = 1'b0;
     job.from_bank = 1'b1;
     flip_jobs.push_back(job);
   endfunction
 
-  function void start_flip(logic [PAGE_W-1:0] page, bit to_dev);
+  // A bank request whose tenant already has a flip of another page waiting
+  function bit other_flip_waiting(logic [PAGE_W-1:0] page, tenant_t tenant);
+    foreach (flip_jobs[i]) begin
+      if (flip_jobs[i].from_bank && flip_jobs[i].tenant == tenant && flip_jobs[i].page != page) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void start_flip(logic [PAGE_W-1:0] page, bit to_dev, bit fail_read = 1'b0,
+                           bit fail_write = 1'b0);
     flip_job job;
     job = new();
     job.page = page;
     job.to_dev = to_dev;
+    job.fail_read = fail_read;
+    job.fail_write = fail_write;
     flip_jobs.push_back(job);
+  endfunction
+
+  function void send_flip_probes(bit to_dev);
+    line_t lines[$];
+    page_lines(flip_now.page, lines);
+    flip_probes.delete();
+    foreach (lines[i]) begin
+      flip_probes.push_back(try_probe(to_dev ? OP_PRB_FLIP_DEV : OP_PRB_FLIP_HOST, lines[i]));
+    end
+    tb_log::count("flip probes", lines.size());
+    flip_done_base = probe_done_seen;
+    flip_state = FLIP_DRAIN;
   endfunction
 
   function bit flip_busy();
@@ -744,14 +794,18 @@ class tb_env;
   endfunction
 
   function void drive_flip();
-    line_t lines[$];
     bit all_done;
     bus.flip_wake = 1'b0;
+    bus.flip_wake_failed = 1'b0;
     bus.flip_req_ready = flip_auto && chance(70);
+    bus.flip_req_refused = bus.flip_req_ready && bus.flip_req_valid_now === 1'b1 && refuse_other &&
+        other_flip_waiting(bus.flip_req_page_now, bus.flip_req_tenant_now);
     case (flip_state)
       FLIP_IDLE: begin
         if (flip_jobs.size() != 0 && !flip_hold) begin
           flip_now = flip_jobs.pop_front();
+          flip_now.fail_read |= read_fails.exists(flip_now.page);
+          flip_now.fail_write |= write_fails.exists(flip_now.page);
           flip_state = FLIP_FENCE;
           flip_wait = fence_delay;
           fence_up_cycle = cycle;
@@ -765,25 +819,27 @@ class tb_env;
       FLIP_FENCE: begin
         if (flip_wait != 0) begin
           flip_wait--;
+        end else if (flip_now.fail_read) begin
+          flip_now.failed = 1'b1;
+          flip_state = FLIP_TABLE;
+          flip_wait = table_delay;
         end else begin
-          page_lines(flip_now.page, lines);
-          flip_probes.delete();
-          foreach (lines[i]) begin
-            flip_probes.push_back(try_probe(
-                                  flip_now.to_dev ? OP_PRB_FLIP_DEV : OP_PRB_FLIP_HOST, lines[i]));
-          end
-          tb_log::count("flip probes", lines.size());
-          flip_done_base = probe_done_seen;
-          flip_state = FLIP_DRAIN;
+          send_flip_probes(flip_now.to_dev);
         end
       end
       FLIP_DRAIN: begin
         // Other probes may be in flight, so the count is taken from the start of this flip
         all_done = probe_done_seen - flip_done_base >= flip_probes.size();
         foreach (flip_probes[i]) if (!flip_probes[i].accepted) all_done = 1'b0;
-        if (all_done) begin
-          if (flip_now.to_dev) lane.device_pages[flip_now.page] = 1'b1;
-          else if (lane.device_pages.exists(flip_now.page)) lane.device_pages.delete(flip_now.page);
+        if (all_done && flip_now.fail_write && !flip_now.redrain) begin
+          flip_now.failed  = 1'b1;
+          flip_now.redrain = 1'b1;
+          send_flip_probes(!flip_now.to_dev);
+        end else if (all_done) begin
+          if (!flip_now.failed) begin
+            if (flip_now.to_dev) lane.device_pages[flip_now.page] = 1'b1;
+            else if (lane.device_pages.exists(flip_now.page)) lane.device_pages.delete(flip_now.page);
+          end
           flip_state = FLIP_TABLE;
           flip_wait  = table_delay;
         end
@@ -793,15 +849,18 @@ class tb_env;
           flip_wait--;
         end else begin
           bus.flip_wake = 1'b1;
+          bus.flip_wake_failed = flip_now.failed;
           flip_state = FLIP_IDLE;
           flips_done++;
+          if (flip_now.failed) flips_failed++;
           wake_cycle = cycle;
-          tb_log::count("flips done");
+          tb_log::count(flip_now.failed ? "flips failed" : "flips done");
         end
       end
     endcase
     bus.fence_valid = flip_state != FLIP_IDLE;
     bus.fence_page  = flip_now != null ? flip_now.page : '0;
+    bus.flip_wake_to_device = flip_now != null && flip_now.to_dev;
   endfunction
 
   function void drive();

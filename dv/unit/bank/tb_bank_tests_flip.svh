@@ -33,6 +33,13 @@ class tb_flip_tests extends tb_buffer_tests;
     if (!condition) tb_log::error(what);
   endfunction
 
+  // The reference model expects GO_ERR only for a failed fill, so a host request whose
+  // flips are made to fail is marked once the model has taken it
+  task automatic expect_flip_error(bank_op op);
+    wait_accepted(op);
+    op.expect_err = 1'b1;
+  endtask
+
   task automatic wait_flips_done(int unsigned limit = 20000);
     longint unsigned start;
     start = cycle;

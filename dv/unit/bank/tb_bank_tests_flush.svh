@@ -1,7 +1,7 @@
 // Requests that wait for a bias flip, against range flushes and a failing flip; this class is
 // the one the top runs
 
-class tb_tests extends tb_fair_tests;
+class tb_tests extends tb_park_tests;
 
   function new(virtual tb_bank_bus_if bus, int unsigned bank_id);
     super.new(bus, bank_id);
@@ -141,44 +141,45 @@ class tb_tests extends tb_fair_tests;
 
   // The table read of a flip that a host request asked for fails, so the flip ends without a
   // drain and the page stays device-biased. The request is answered with GO_ERR and does not
-  // ask again.
+  // ask again, first for a host hit on a device-biased line and then for a host miss whose
+  // fill said device.
   task automatic test_flip_error_host();
     logic [PAGE_W-1:0] page;
     line_t lines[$];
     bank_op op;
     bank_op request;
-    int unsigned failed;
+    int unsigned asked_before;
+    int unsigned failed_before;
     wait_init();
     cycle_limit = 40000;
     flip_auto = 1'b1;
-    fence_delay = 1_000_000;
     page = test_page(10);
     page_lines(page, lines);
     lane.device_pages[page] = 1'b1;
+    read_fails[page] = 1'b1;
 
     dev_read(op, 0, lines[0]);
     wait_op(op);
-    request = host.request(OP_H_RDSHARED, lines[0], 4);
-    request.expect_err = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      asked_before  = flip_requests;
+      failed_before = flips_failed;
+      request = host.request(OP_H_RDSHARED, lines[i], 4);
+      expect_flip_error(request);
 
-    // Every flip of the page fails before its drain, for at most four rounds
-    failed = 0;
-    while (host.busy(
-        lines[0]
-    ) && failed < 4) begin
-      if (flip_state == FLIP_FENCE && flip_now.page == page) begin
-        flip_state = FLIP_TABLE;
-        flip_wait  = table_delay;
-        failed++;
-      end
-      tick();
+      // Every flip of the page fails; give up after four of them
+      while (host.busy(lines[i]) && flips_failed - failed_before < 4) tick();
+      expect_true(!host.busy(lines[i]), $sformatf(
+                  "host request still waiting after %0d failed flips of its page",
+                  flips_failed - failed_before));
+      expect_true(request.got_err, "host request whose flip failed was not answered with GO_ERR");
+      expect_true(flip_requests - asked_before == 1, $sformatf(
+                  "%0d flip requests for one host request whose flip failed",
+                  flip_requests - asked_before));
+      wait_flips_done();
     end
-    expect_true(!host.busy(lines[0]), $sformatf(
-                "host request still waiting after %0d failed flips of its page", failed));
-    expect_true(request.got_err, "host request whose flip failed was not answered with GO_ERR");
-    expect_true(flip_requests == 1, $sformatf(
-                "%0d flip requests for one host request whose flip failed", flip_requests));
     expect_true(lane.device_pages.exists(page), "a failed flip changed the bias");
+    expect_true(lane.reads_of(lines[1]) == 1, "host miss whose flip failed read memory again");
+    read_fails.delete(page);
   endtask
 
 endclass
