@@ -1209,8 +1209,18 @@ read or write logs ``FLIP_ERR`` with the flip's tenant and the first line of
 the page, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
 software flip. When a flip of a page to host bias fails, every host request
 to that page that has logged ``HOST_BIAS`` and waits for the flip is answered
-with GO_ERR, as when a fill fails, and does not ask again. Other requests that
-waited under its fence go on under the bias it leaves.
+with GO_ERR, as when a fill fails, and does not ask again. ``FLIP_ERR`` is the
+only fault logged for it. Other requests that waited under its fence go on
+under the bias it leaves, and a failed flip to device bias answers no host
+request with GO_ERR. A host request that its bank is deciding again in the
+cycle the failed flip ends (for example because another flip ended a few
+cycles before) is not answered then, and asks for a flip again if it still
+finds its page device-biased.
+
+A host request that waits for a flip holds none of its tenant's MSHRs and no
+room in its bank's queues. Device requests of every tenant, the request's own
+tenant included, that do not wait for a flip themselves go on while it waits,
+however long its flip takes to start.
 
 Device-biased pages never get snoop-filter entries, so no snoop is ever sent
 for them. A range flush and a flip use one probe engine and run one at a time,

@@ -87,27 +87,35 @@ entries behind it wait only for trackers, which are all freed in bounded
 time, and host and probe requests are never held. A tenant below its minimum
 never waits for an MSHR, so it is never held.
 
-Requests parked under a bias flip keep their replay entries until the flip's
-wake, and the wake needs the flip's probes. A bank therefore never faces a
-request at its input that it cannot take. It raises ``probe_only`` while its
-replay queue has room only for probes, the crossbar then loads nothing but
-probes into that bank's output register, host requests included, and the
-bank keeps two entries for a request loaded before the crossbar saw the flag.
+Device requests parked under a bias flip keep their replay entries until the
+flip's wake, and the wake needs the flip's probes. A bank therefore never
+faces a request at its input that it cannot take. It raises ``probe_only``
+while its replay queue has room only for probes, the crossbar then loads
+nothing but probes into that bank's output register, host requests included,
+and the bank keeps two entries for a request loaded before the crossbar saw
+the flag. Host requests that wait for a flip hold no replay entry, tracker or
+MSHR. Each bank keeps them in a park array with an entry for every host
+request that can be unanswered, so they can neither fill the replay queue nor
+hold an MSHR that another request waits for. A woken host request goes back
+into the pipeline only while the replay queue has room for a new request, so
+it never takes the entries kept for probes or for the crossbar.
 
 Tenant isolation
 ================
 
 Every shared stage keeps one tenant from taking all of it. The ingress token
 buckets limit each tenant's request rate, the way masks and MSHR minimums
-split each bank, and the bank's tenant hold (above) keeps one tenant's
-waiting misses from closing the bank's input. Below the bank the misses of
-all tenants share one queue into each lane, so the lane gives every tenant a
-share of its translation resources. A tenant may hold six of the eight
-pending requests and six of the eight lookups of a lane, and once the
-translation buffer is full, a tenant with 12 of its 16 entries replaces its
-own. Across the four lanes one tenant then has at most 24 lookups out, fewer
-than the walker's 32 walks, so its walks cannot fill the remap unit's miss
-queues and stop the lookups of other tenants that hit in the remap cache.
+split each bank, and the bank's tenant hold (above) keeps one tenant's waiting
+misses from closing the bank's input. Host requests that wait for a flip sit
+in the bank's park array, so a tenant whose flips wait for its migration
+tokens cannot close a bank to the device requests of others. Below the bank
+the misses of all tenants share one queue into each lane, so the lane gives
+every tenant a share of its translation resources. A tenant may hold six of
+the eight pending requests and six of the eight lookups of a lane, and once
+the translation buffer is full, a tenant with 12 of its 16 entries replaces
+its own. Across the four lanes one tenant then has at most 24 lookups out,
+fewer than the walker's 32 walks, so its walks cannot fill the remap unit's
+miss queues and stop the lookups of other tenants that hit in the remap cache.
 
 A tenant that streams over fresh pages still waits in a lane's translate
 stage once it holds its share, and the requests behind it in the bank's lane
@@ -288,20 +296,29 @@ In the bank these ops park while the fence names their page:
 * a device write to a line held shared.
 
 Device hits on lines held E or M, host evictions and probes do not park, so
-the drain can take back what the host holds. A parked op that came from the
-crossbar or the replay queue waits in its replay entry, which it held before
-it took anything. A host request that learns from its fill that the page is
-device-biased frees its filter slot, asks for the flip, logs ``HOST_BIAS`` and
-parks in its tracker, which stops counting as a transaction on the line and
-keeps its MSHR. When woken, the tracker sends the request into the pipeline
-again as a new op once the replay queue has room for it, and is freed. A
-host request that finds the bias device on a hit asks for the flip, logs
-``HOST_BIAS`` and parks in its replay entry. Each bank holds one flip request
-at a time. A request that finds the register full parks without one and asks
-again after the next wake. Every host request logs ``HOST_BIAS`` once, the
-first time it finds its page device-biased, and not again when it asks again.
-Every wake releases every parked op of the bank, and an op that parks in the
-cycle of a wake is released with it.
+the drain can take back what the host holds. A parked device op waits in its
+replay entry, which it held before it took anything. A parked host op moves
+to the bank's host park array and gives up its replay entry, tracker, MSHR,
+filter slot and buffer pin. A host request parks there when the fence names
+its page, when it finds the bias device on a hit, and when it learns from its
+fill that the page is device-biased. In the last two cases it also logs
+``HOST_BIAS`` and asks for the flip. Each bank holds one flip request at a
+time. A request that finds the register full parks without one and asks
+again after the next wake, and so does a request that the engine refuses
+(``req_refused``) because its tenant already has a flip of another page
+pending. Every host request logs ``HOST_BIAS`` once, the first time it finds
+its page device-biased, and not again when it asks again. Every wake releases
+every parked op of the bank, and an op that parks in the cycle of a wake is
+released with it. A woken host request goes through the pipeline again as a
+new op, ahead of woken replays and new requests, and takes a replay entry
+only if it then has to wait for something other than a flip.
+
+The wake tells the banks whether the flip failed (``wake_failed``) and in
+which direction it ran (``wake_to_device``), with ``fence_page`` naming its
+page. When a flip to host bias fails, each parked host request of the page
+that has logged ``HOST_BIAS`` is answered GO_ERR and does not ask again. All
+other parked ops, and every op after a failed flip to device bias, go on
+under the bias the table kept.
 
 A flip probe waits like any other op for a transaction on its line that is
 not parked, so requests that passed their lookup before the fence retire

@@ -23,7 +23,8 @@ or back to its tracker, and comes back later as a new op.
    * - S0
      - ``akm_bank_pick``
      - Pick one op: GoAck, then snoop result, then a fill whose data is in,
-       then a woken replay, then a new request from ``req``.
+       then a woken host request from the park array, then a woken replay,
+       then a new request from ``req``.
    * - S1
      - ``akm_bank_tags``
      - Read the tag and snoop-filter sets (1R1W arrays).
@@ -32,7 +33,7 @@ or back to its tracker, and comes back later as a new op.
      - Compare 16 bank ways and 16 filter ways, choose both victims, compare
        the line against the 132 trackers, the 36 replay entries and the three
        buffer lines (own line, bank victim or probed line, filter victim).
-       Read the fill data and the payload of a replay or fill.
+       Read the fill data and the payload of a replay, park entry or fill.
    * - S3
      - ``akm_bank_fwd``, ``akm_bank_decide``, ``akm_bank_decide_op``
      - Correct the S2 compares for the decision made one cycle earlier, then
@@ -222,13 +223,14 @@ from the filled line, and merged writes are applied in arrival order.
    * - wait
      - woken by
    * - tracker
-     - that tracker being freed or parked
+     - that tracker being freed
    * - resource
      - any tracker freed, any buffer entry freed or written
    * - previous
      - the entry before it issuing or leaving
    * - flip
-     - the next ``flip.wake``, or the wake of the cycle it parks in
+     - the next ``flip.wake``, or the wake of the cycle it parks in (device
+       requests only, host requests wait in the park array)
    * - ready
      - nothing, it may issue at once (sub-bank conflict, buffered fill data
        now written)
@@ -252,10 +254,6 @@ from the filled line, and merged writes are applied in arrival order.
    * - filter eviction
      - a BISnpInv of a filter victim, kept for the request that evicted it
      - the snoop result
-   * - parked
-     - a host request whose fill found its page device-biased, with its
-       payload and MSHR, not matched by any lookup
-     - its own new pass after the wake
 
 MSHRs, buffer and queues
 ------------------------
@@ -272,6 +270,10 @@ MSHRs, buffer and queues
    * - snoop-filter eviction trackers
      - 4
      - no tenant can take them
+   * - host park array
+     - 64
+     - host requests waiting for a flip, one entry for each host answer slot
+       (32 per host port)
    * - replay queue
      - 36
      - 4 kept for probes, ``req.ready`` drops when the rest are taken, and
@@ -462,30 +464,25 @@ read.
 The migration engine raises the fence on ``akm_flip_if`` (port ``flip``).
 S2 compares the op's page against ``fence_page`` and registers the match,
 so an op decided one cycle after the fence rises is parked, and one decided
-in the cycle after it drops is not. A parked op waits in its replay entry
-with the flip wait, and an op that parks in the cycle of a wake is released
-by that wake. These park:
+in the cycle after it drops is not. A parked device op waits in its replay
+entry with the flip wait, a parked host op waits in the park array (below),
+and an op that parks in the cycle of a wake is released by that wake. These
+park:
 
 * host RdShared, RdOwn and WrLine,
 * device reads that miss, and device writes that miss or hit a line held S.
 
 A fill, a host eviction, a probe and a device hit on an E or M line never
-park. A host request that parks in its replay entry gives up a filter way
-kept for it by an eviction, and evicts again after the wake if it still
-needs one. An op that meets a transaction in flight on its line waits for that
+park. An op that meets a transaction in flight on its line waits for that
 tracker first and decides again when it is freed, so requests behind a miss
 that started before the fence drain with it.
 
-A host request whose hit line is known device-biased parks in its replay
-entry. A host request whose fill says device turns its tracker into a parked
-tracker. It unlocks its filter way, drops its buffer pin, wakes the requests
-that waited on the tracker and keeps the request and payload. After the wake
-the tracker offers the request to S0 as a new op, admitted like a request
-from ``req``, and that op frees the tracker in S3. Both kinds raise
-HOST_BIAS and ask for a flip when the bank's request register is empty. A
-request that finds the register taken parks without asking and asks again
-after its next pass. It raises HOST_BIAS only the first time, because the
-replay entry and the tracker keep a bit that says the request has logged.
+A host request also parks when its hit line is known device-biased, or when
+its fill says device. Both raise HOST_BIAS and ask for a flip to host bias
+when the bank's flip request register is empty. A request that finds the
+register taken parks without asking and asks again after its next pass. It
+raises HOST_BIAS only the first time, because the park entry, the replay
+entry and the tracker keep a bit that says the request has logged.
 
 .. list-table:: Flip port (``akm_flip_if.bank``)
    :header-rows: 1
@@ -498,7 +495,14 @@ replay entry and the tracker keep a bit that says the request has logged.
      - the page under a flip (ops decided from the next cycle on park)
    * - ``wake``
      - in
-     - one-cycle pulse that releases every parked op of the bank
+     - one-cycle pulse that releases every parked op of the bank, with
+       ``fence_page`` still naming the flip's page
+   * - ``wake_failed``
+     - in
+     - with ``wake``, the flip's table read or write failed
+   * - ``wake_to_device``
+     - in
+     - with ``wake``, the flip was to device bias
    * - ``req_valid``, ``req_page``, ``req_tenant``
      - out
      - flip to host bias asked for by a host request, held until
@@ -506,17 +510,69 @@ replay entry and the tracker keep a bit that says the request has logged.
    * - ``req_ready``
      - in
      - the engine takes the request
+   * - ``req_refused``
+     - in
+     - with ``req_ready``, the engine took the request without keeping it
 
-Parked ops keep their replay entries until the wake, and the wake needs the
-flip's probes, so the bank must never face a request at ``req`` that it
-cannot take. The bank registers ``probe_only`` (on ``akm_bank_hold_if``)
-high while the free replay entries, less the new requests in S1 to S3, are 6
-or fewer, and the crossbar then loads only probes. The crossbar sees the bit a
-cycle late, so it can still load one request after two more admissions,
-and the 2 entries above the probe reserve are kept for that request. A
-parked host request that goes again after a wake may not take them either.
-For example, of 40 device reads of a fenced page about 30 park, the rest wait
-in the crossbar, and the flip's probes use the free entries.
+Host park array
+~~~~~~~~~~~~~~~
+
+A host request that has to wait for a flip moves to the park array
+(``akm_bank_park``) in S3 and gives up everything it held there: its replay
+entry, its tracker and MSHR, a filter way kept for it by an eviction, and a
+buffer pin. It evicts again after the wake if it still needs a filter way. A
+fill pass that says device frees its tracker, which wakes the requests that
+waited on it. The array has 64 entries, one for every host
+request that can be at the bank unanswered, because the host agent answers at
+most 32 requests per port. So a park is never refused, and ``probe_only``
+never counts a parked host request. Each entry keeps the request and its
+HOST_BIAS bit in flops and the payload (a WrLine's data and byte enables) in a
+64-entry 1R1W RAM. S2 compares nothing against the array, so a parked request
+holds no place on its line. A device write that reaches the bank while it is
+parked is applied first, and the host request is served after it when it goes
+again.
+
+Every wake makes every entry ready, and an entry that parks in the cycle of a
+wake is ready at once. The array picks the next ready entry a cycle ahead,
+round-robin from the flops, and S0 takes it below fills and above woken
+replays and new requests, once per cycle. S0 takes it only while the grant
+queue has room and ``room_low`` is clear, and S1 to S3 count it like a new
+request. If it must then wait for something other than a flip (a busy line,
+an MSHR, a buffer entry), it takes a replay entry as a new request would,
+and the entries kept for probes and for the crossbar stay free. While
+``room_low`` is set a ready entry stays in the array and costs nothing. The
+new pass is decided like a request from ``req``, except that it raises no hit
+or miss count. If it has to wait for a flip again it stays in its own entry,
+and otherwise its S3 frees the entry, whether the request took a tracker or a
+replay entry or was answered. For example, a host RdShared that misses on a
+device-biased page parks when its fill says device. After the flip to host
+bias it misses again, takes a new MSHR and gets its GO_S from memory.
+
+A wake with ``wake_failed`` and without ``wake_to_device`` ends the wait of
+every request of the failed flip's page that has logged HOST_BIAS. Its entry
+is marked, and its next pass answers GO_ERR without a lookup and frees the
+entry. It raises no fault, because the migration engine logs FLIP_ERR. Every
+other parked request goes again under the bias the table kept, and a failed
+flip to device bias answers nothing. A request that is between S0 and S3 in
+the wake cycle is not marked, so if it finds the page device-biased again it
+asks for another flip.
+
+A refused request (``req_refused``) frees the flip request register like a
+taken one. Nothing else is needed, because the engine refuses only while the
+request's tenant has a flip of another page pending, and that flip ends with
+a wake. The parked request then goes again and asks again, as one that found
+the register full does.
+
+Device ops parked under a fence keep their replay entries until the wake, and
+the wake needs the flip's probes, so the bank must never face a request at
+``req`` that it cannot take. The bank registers ``probe_only`` (on
+``akm_bank_hold_if``) high while the free replay entries, less the new
+requests in S1 to S3, are 6 or fewer, and the crossbar then loads only
+probes. The crossbar sees the bit a cycle late, so it can still load one
+request after two more admissions, and the 2 entries above the probe reserve
+are kept for that request. For example, of 40 device reads of a fenced page
+about 30 park, the rest wait in the crossbar, and the flip's probes use the
+free entries.
 
 Flip probes arrive on the probe source and may use the replay entries kept
 for probes. They stay out of the per-line chains, because a chain whose head
@@ -530,10 +586,6 @@ exclusive. Its ``stat.probe_done`` pulses when the snoop result frees the
 tracker, after dirty data has gone to the buffer and the filter entry has
 been removed. Every other flip probe reports as it passes S3. Both kinds set
 the bias bits of a bank copy.
-
-A host request parked in its tracker no longer holds its place on the line.
-A device write that reaches the bank while it is parked is applied first,
-and the host request is served after it when it goes again.
 
 Checks and tests
 ----------------
@@ -554,9 +606,15 @@ indices are the ones the full match vectors, corrected in S3, would give.
 bits, and that every entry parked in the cycle of a wake is ready in the next
 cycle. ``akm_bank_pipe_chk`` also checks that a GO_S or GO_E, which lists
 the host in the filter, is only given with a known host bias, that a parked
-tracker never issues a fill or a snoop and is released by the next wake,
-that a parked op holds no tracker, filter lock, buffer claim or pin, and that
-the kind registered with the retry candidate is still its tracker's kind.
+op takes no tracker, filter lock, buffer claim or pin, that a host request
+parked from its fill frees that tracker, and that no parked host request
+holds a tracker or takes a replay entry while it stays parked.
+``akm_bank_park_chk`` checks that the park array never overflows, that an
+entry is freed or parked again only by its own pass, so exactly once, that no
+entry stays issued longer than S1 to S3, and that every entry waiting in the
+cycle of a wake is ready in the next one. ``akm_bank_chk`` checks that the
+flip request is held until the engine takes it and that ``req_refused`` comes
+only with ``req_ready``.
 ``akm_bank_fair_chk`` checks the per-tenant counts of marked entries
 against the marks, that only a tenant with marked entries is held, and that
 no sleeping entry is issued.
@@ -605,7 +663,11 @@ stand-in. The constrained-random bank testbench is separate
 The flip tests run in ``dv/unit/bank``, where a model of the migration
 engine takes the bank's flip requests, raises the fence, sends one flip
 probe per line of the page in the bank, writes the new bias into the lane
-model and pulses the wake.
+model and pulses the wake. It can also refuse a request while the request's
+tenant has a flip of another page waiting, and fail a flip at its table read
+(no drain) or its table write (the page is drained again the other way
+before the wake), with ``wake_failed`` and ``wake_to_device`` set as the
+flip ended.
 
 .. list-table::
    :header-rows: 1
@@ -617,7 +679,7 @@ model and pulses the wake.
        asked for by the bank, and hits without a memory read after it
    * - ``flip_host_miss``
      - host RdShared, RdOwn and partial and full-line WrLine misses to a
-       device-biased page parked in their trackers, two memory reads (or two
+       device-biased page parked after their fills, two memory reads (or two
        ``bias_only`` reads) each
    * - ``flip_host_wbb``
      - a miss filled from the write-back buffer on a device-biased page,
@@ -649,6 +711,29 @@ model and pulses the wake.
    * - ``flip_park_overflow``
      - more fenced device misses than the replay queue holds, with the
        flip's probes loaded past them under ``probe_only``
+   * - ``flip_park_mshr``
+     - two host reads of a tenant with MSHR_MAX 2 parked after their fills,
+       a device read of that tenant served while their flip is held back,
+       and 40 reads of other tenants to its line behind it
+   * - ``flip_refence_full``
+     - 16 host requests of one tenant woken by a flip to host bias while a
+       flip of the page back to device bias raises the fence at once, 30
+       device reads of another tenant parked in replay entries, and a device
+       read of the host tenant (MSHR_MAX 15) served before the first wake
+   * - ``host_park_iso``
+     - 30 host hits on device-biased lines of a tenant whose flips are held,
+       requests for its second page refused, and 200 device reads of another
+       tenant served with ``probe_only`` never raised
+   * - ``flip_error_host``
+     - a host hit and a host miss whose flips to host bias fail at the table
+       read, each answered GO_ERR after one flip request
+   * - ``flip_error_other_dir``
+     - a failed flip to device bias that wakes a host read waiting for host
+       bias without GO_ERR, then a failed flip to host bias that answers one
+   * - ``flip_write_error``
+     - a failed table write in each direction, drained again the other way,
+       then host and device hits on the page's lines served by the bias the
+       table kept
 
 Known limits
 ------------
@@ -671,5 +756,5 @@ Known limits
   decision's take and release. These figures predate the tenant hold, whose
   sleep bits add a 16-to-1 select per entry in front of the replay pick, and
   the page bias and flip logic, which adds the fence match to S2, the bias
-  checks and tracker parking to the S3 decision and the bias bits to the tag
-  RAM. The bank has not been synthesized since.
+  checks to the S3 decision, the bias bits to the tag RAM and the host park
+  array in front of S0. The bank has not been synthesized since.
