@@ -312,7 +312,7 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 53 lines of ``tests.txt``. All 53
+bank from the working tree and ran all 62 lines of ``tests.txt``. All 62
 passed.
 
 .. list-table::
@@ -348,6 +348,12 @@ passed.
      - pass
    * - wbb_claim_hit 48, host_mshr_limit 49, way_mask_zero 50,
        host_answer_unexpected 51
+     - pass
+   * - flip_flush_fence 48, flip_flush_hit 49, flush_no_mshr 50,
+       flip_error_host 51
+     - pass
+   * - flip_park_mshr 52, flip_refence_full 53, host_park_iso 54,
+       flip_error_other_dir 55, flip_write_error 56
      - pass
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
