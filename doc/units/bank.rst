@@ -725,8 +725,9 @@ flip ended.
        requests for its second page refused, and 200 device reads of another
        tenant served with ``probe_only`` never raised
    * - ``flip_error_host``
-     - a host hit and a host miss whose flips to host bias fail at the table
-       read, each answered GO_ERR after one flip request
+     - a host hit, a host miss and a partial WrLine miss whose flips to host
+       bias fail at the table read, each answered GO_ERR after one flip
+       request, with none of the WrLine's bytes written
    * - ``flip_error_other_dir``
      - a failed flip to device bias that wakes a host read waiting for host
        bias without GO_ERR, then a failed flip to host bias that answers one

@@ -94,7 +94,7 @@ These checks run in every test:
 * After every GO the host holds at most 16 lines of that snoop-filter set,
   because every line it holds needs an entry.
 * Grant types fit their request (GO_S or GO_ERR for RdShared, GO_E or GO_ERR
-  for RdOwn, Cmp for the rest).
+  for RdOwn, Cmp or GO_ERR for WrLine, Cmp for the rest).
 * At the lane, no two accesses to one line are in flight, every access is to
   a requested line of this bank, and no lane tag is reused while in flight.
 * Fills in flight per tenant never exceed ``MSHR_MAX``. Tenants above their

@@ -838,7 +838,8 @@ class tb_env;
         end else if (all_done) begin
           if (!flip_now.failed) begin
             if (flip_now.to_dev) lane.device_pages[flip_now.page] = 1'b1;
-            else if (lane.device_pages.exists(flip_now.page)) lane.device_pages.delete(flip_now.page);
+            else if (lane.device_pages.exists(flip_now.page))
+              lane.device_pages.delete(flip_now.page);
           end
           flip_state = FLIP_TABLE;
           flip_wait  = table_delay;
@@ -859,7 +860,7 @@ class tb_env;
       end
     endcase
     bus.fence_valid = flip_state != FLIP_IDLE;
-    bus.fence_page  = flip_now != null ? flip_now.page : '0;
+    bus.fence_page = flip_now != null ? flip_now.page : '0;
     bus.flip_wake_to_device = flip_now != null && flip_now.to_dev;
   endfunction
 

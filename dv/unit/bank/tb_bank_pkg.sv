@@ -850,6 +850,7 @@ package tb_bank_pkg;
       case (op.op)
         OP_H_RDSHARED: legal = grant.opcode == DRSP_GO_S || grant.opcode == DRSP_GO_ERR;
         OP_H_RDOWN: legal = grant.opcode == DRSP_GO_E || grant.opcode == DRSP_GO_ERR;
+        OP_H_WRLINE: legal = grant.opcode == DRSP_CMP || grant.opcode == DRSP_GO_ERR;
         default: legal = grant.opcode == DRSP_CMP;
       endcase
       if (!legal) begin
@@ -917,8 +918,8 @@ package tb_bank_pkg;
           tb_log::error($sformatf("GO_ERR with no fill error expected: %s", op.describe()));
           if (op.op == OP_H_RDOWN) model.release_host(line);
         end
-        // A RdOwn from S that fails leaves the host without its copy
-        if (op.op == OP_H_RDOWN) begin
+        // A RdOwn or WrLine from S that fails leaves the host without its copy
+        if (op.op == OP_H_RDOWN || op.op == OP_H_WRLINE) begin
           state[line] = HOST_I;
           copy_live[line] = 1'b0;
         end

@@ -141,8 +141,8 @@ class tb_tests extends tb_park_tests;
 
   // The table read of a flip that a host request asked for fails, so the flip ends without a
   // drain and the page stays device-biased. The request is answered with GO_ERR and does not
-  // ask again, first for a host hit on a device-biased line and then for a host miss whose
-  // fill said device.
+  // ask again: a host hit on a device-biased line, a host miss whose fill said device, and a
+  // partial WrLine miss, whose bytes must not be written.
   task automatic test_flip_error_host();
     logic [PAGE_W-1:0] page;
     line_t lines[$];
@@ -161,7 +161,7 @@ class tb_tests extends tb_park_tests;
     dev_read(op, 0, lines[0]);
     wait_op(op);
     for (int i = 0; i < 2; i++) begin
-      asked_before  = flip_requests;
+      asked_before = flip_requests;
       failed_before = flips_failed;
       request = host.request(OP_H_RDSHARED, lines[i], 4);
       expect_flip_error(request);
@@ -170,13 +170,31 @@ class tb_tests extends tb_park_tests;
       while (host.busy(lines[i]) && flips_failed - failed_before < 4) tick();
       expect_true(!host.busy(lines[i]), $sformatf(
                   "host request still waiting after %0d failed flips of its page",
-                  flips_failed - failed_before));
+                  flips_failed - failed_before
+                  ));
       expect_true(request.got_err, "host request whose flip failed was not answered with GO_ERR");
-      expect_true(flip_requests - asked_before == 1, $sformatf(
-                  "%0d flip requests for one host request whose flip failed",
-                  flip_requests - asked_before));
+      expect_true(
+          flip_requests - asked_before == 1, $sformatf(
+          "%0d flip requests for one host request whose flip failed", flip_requests - asked_before
+          ));
       wait_flips_done();
     end
+
+    // A partial WrLine miss: the model expects it to fail before the bank takes it, so
+    // that its bytes never become a version of the line
+    model.fill_fails[lines[2]] = 1'b1;
+    asked_before = flip_requests;
+    failed_before = flips_failed;
+    request = host.request(OP_H_WRLINE, lines[2], 5, be_t'(64'h0000_0000_ffff_0000), random_data());
+    while (host.busy(lines[2]) && flips_failed - failed_before < 4) tick();
+    model.fill_fails.delete(lines[2]);
+    expect_true(request.got_err, "WrLine whose flip failed was not answered with GO_ERR");
+    expect_true(flip_requests - asked_before == 1, $sformatf(
+                "%0d flip requests for one WrLine whose flip failed", flip_requests - asked_before
+                ));
+    expect_true(lane.writes_of(lines[2]) == 0, "bytes of a WrLine whose flip failed were written");
+    wait_flips_done();
+
     expect_true(lane.device_pages.exists(page), "a failed flip changed the bias");
     expect_true(lane.reads_of(lines[1]) == 1, "host miss whose flip failed read memory again");
     read_fails.delete(page);

@@ -22,9 +22,9 @@ class tb_park_tests extends tb_fair_tests;
     longint unsigned start;
     start = cycle;
     while (host_bias_faults < count && cycle - start < limit) tick();
-    expect_true(host_bias_faults >= count, $sformatf(
-                "%0d HOST_BIAS faults after %0d cycles, expected %0d", host_bias_faults, limit, count
-                ));
+    expect_true(
+        host_bias_faults >= count, $sformatf(
+        "%0d HOST_BIAS faults after %0d cycles, expected %0d", host_bias_faults, limit, count));
   endtask
 
   task automatic wait_answer(bank_op op, int unsigned limit);
@@ -67,7 +67,7 @@ class tb_park_tests extends tb_fair_tests;
       reads.push_back(op);
     end
     wait_answer(own, 3000);
-    expect_true(own.answered, "a device read found no MSHR of its tenant while the tenant's host requests waited for a flip");
+    expect_true(own.answered, "device read of the parked requests' tenant found no MSHR");
     expect_true(host.busy(lines[0]) && host.busy(lines[1]),
                 "a host request was answered before its flip");
 
@@ -114,7 +114,7 @@ class tb_park_tests extends tb_fair_tests;
     lane.hold_reads = 1'b1;
     for (int i = 1; i < count; i++) void'(host.request(OP_H_RDSHARED, lines[i], HOST_TENANT));
     tick(40);
-    flip_auto = 1'b1;
+    flip_auto   = 1'b1;
     fence_delay = 600;
     void'(host.request(OP_H_RDSHARED, lines[0], HOST_TENANT));
     while (!fenced(lines[0])) tick();
@@ -197,9 +197,10 @@ class tb_park_tests extends tb_fair_tests;
         if (bus.probe_only_now === 1'b1) probe_only_cycles++;
         tick();
       end
-      expect_true(reads[i].answered, $sformatf(
-                  "device read not served while host reads waited for a held flip: %s",
-                  reads[i].describe()));
+      expect_true(
+          reads[i].answered, $sformatf(
+          "device read not served while host reads waited for a held flip: %s", reads[i].describe()
+          ));
     end
     expect_true(probe_only_cycles == 0, $sformatf(
                 "probe_only high for %0d cycles while %0d host reads waited for a flip",
@@ -257,7 +258,8 @@ class tb_park_tests extends tb_fair_tests;
     request = host.request(OP_H_RDSHARED, lines[0], 5);
     expect_flip_error(request);
     while (host.busy(lines[0]) && flips_failed < 5) tick();
-    expect_true(request.got_err, "a failed flip to host bias did not end its host read with GO_ERR");
+    expect_true(request.got_err,
+                "a failed flip to host bias did not end its host read with GO_ERR");
     read_fails.delete(page);
     wait_flips_done();
   endtask
@@ -336,7 +338,7 @@ class tb_park_tests extends tb_fair_tests;
     expect_true(lane.writes_of(lines[2]) == 1, "dirty host data was not written back by the drain");
 
     faults_before = host_bias_faults;
-    asked_before = flip_requests;
+    asked_before  = flip_requests;
     void'(host.request(OP_H_RDSHARED, lines[1], 5));
     wait_host(lines[1]);
     expect_true(host_bias_faults == faults_before && flip_requests == asked_before,
