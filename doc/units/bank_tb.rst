@@ -94,7 +94,7 @@ These checks run in every test:
 * After every GO the host holds at most 16 lines of that snoop-filter set,
   because every line it holds needs an entry.
 * Grant types fit their request (GO_S or GO_ERR for RdShared, GO_E or GO_ERR
-  for RdOwn, Cmp for the rest).
+  for RdOwn, Cmp or GO_ERR for WrLine, Cmp for the rest).
 * At the lane, no two accesses to one line are in flight, every access is to
   a requested line of this bank, and no lane tag is reused while in flight.
 * Fills in flight per tenant never exceed ``MSHR_MAX``. Tenants above their
@@ -312,7 +312,7 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 53 lines of ``tests.txt``. All 53
+bank from the working tree and ran all 62 lines of ``tests.txt``. All 62
 passed.
 
 .. list-table::
@@ -348,6 +348,12 @@ passed.
      - pass
    * - wbb_claim_hit 48, host_mshr_limit 49, way_mask_zero 50,
        host_answer_unexpected 51
+     - pass
+   * - flip_flush_fence 48, flip_flush_hit 49, flush_no_mshr 50,
+       flip_error_host 51
+     - pass
+   * - flip_park_mshr 52, flip_refence_full 53, host_park_iso 54,
+       flip_error_other_dir 55, flip_write_error 56
      - pass
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
