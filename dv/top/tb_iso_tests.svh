@@ -77,6 +77,7 @@ endclass
 
 class tb_iso_tests extends tb_flip_tests;
   // Victim driver state
+  int unsigned victim_port;
   int unsigned victim_tenant;
   int unsigned victim_reads_max;
   int unsigned victim_write_percent;
@@ -98,7 +99,7 @@ class tb_iso_tests extends tb_flip_tests;
 
   task run_other(string name);
     case (name)
-      "iso_victim": iso_victim();
+      "iso_victim": iso_victim(256);
       "mig_bandwidth": mig_bandwidth();
       "mig_table_line": mig_table_line();
       default: super.run_other(name);
@@ -119,7 +120,7 @@ class tb_iso_tests extends tb_flip_tests;
 
   // One cycle of the victim: retire finished accesses into the phase, then keep its reads going
   function void victim_step();
-    tb_axi_master port = env.dev[0];
+    tb_axi_master port = env.dev[victim_port];
     int unsigned  reads_open = 0;
     int unsigned  writes_open = 0;
     for (int i = victim_open.size() - 1; i >= 0; i--) begin
@@ -223,9 +224,9 @@ class tb_iso_tests extends tb_flip_tests;
   endtask
 
   // A victim tenant alone, then with an aggressor on the other three ports
-  task iso_victim();
+  task iso_victim(int unsigned default_rate);
     int unsigned aggressor = 9;
-    int unsigned aggressor_rate = 256;
+    int unsigned aggressor_rate = default_rate;
     int unsigned aggressor_writes = 100;
     int unsigned aggressor_mshr_max = 96;
     int unsigned aggressor_pages = 4096;
@@ -243,6 +244,11 @@ class tb_iso_tests extends tb_flip_tests;
     void'($value$plusargs("AGGRESSOR_WRITES=%d", aggressor_writes));
     void'($value$plusargs("AGGRESSOR_MSHR_MAX=%d", aggressor_mshr_max));
     void'($value$plusargs("AGGRESSOR_PAGES=%d", aggressor_pages));
+    if (!$value$plusargs("VICTIM_PORT=%d", victim_port)) victim_port = 0;
+    if (victim_port >= NUM_DEV_PORTS) begin
+      tb_log::error($sformatf("+VICTIM_PORT=%0d, want a device port", victim_port));
+      return;
+    end
     victim_tenant = 3;
     victim_reads_max = 8;
     victim_write_percent = 3;
@@ -284,11 +290,13 @@ class tb_iso_tests extends tb_flip_tests;
     env.set_tenant(aggressor, ISO_TREG_INGRESS_RATE, aggressor_rate);
     env.set_tenant(aggressor, ISO_TREG_INGRESS_DEPTH, 64);
     $display(
-        "iso_victim: victim tenant %0d on port 0 (ways 0x000F, MSHR_MIN 16, %0d reads open, %0d%% writes, %0d lines), aggressor tenant %0d on ports 1 to 3 (ways 0xFFF0, MSHR_MAX %0d, INGRESS_RATE %0d, write chance %0d%%, %0d lines), 100-cycle memory",
-        victim_tenant, victim_reads_max, victim_write_percent, victim_lines.size(), aggressor,
-        aggressor_mshr_max, aggressor_rate, aggressor_writes, aggressor_set.lines.size());
+        "iso_victim: victim tenant %0d on port %0d (ways 0x000F, MSHR_MIN 16, %0d reads open, %0d%% writes, %0d lines), aggressor tenant %0d on the other three ports (ways 0xFFF0, MSHR_MAX %0d, INGRESS_RATE %0d, write chance %0d%%, %0d lines), 100-cycle memory",
+        victim_tenant, victim_port, victim_reads_max, victim_write_percent, victim_lines.size(),
+        aggressor, aggressor_mshr_max, aggressor_rate, aggressor_writes,
+        aggressor_set.lines.size());
 
-    for (int p = 1; p < NUM_DEV_PORTS; p++) begin
+    for (int p = 0; p < NUM_DEV_PORTS; p++) begin
+      if (p == victim_port) continue;
       env.dev[p].addr_set = aggressor_set;
       env.dev[p].random_tenant = 0;
       env.dev[p].tenant = aggressor;
@@ -310,7 +318,7 @@ class tb_iso_tests extends tb_flip_tests;
       begin
         env.cycles(warm_cycles);
         victim_measure(solo, phase_cycles);
-        for (int p = 1; p < NUM_DEV_PORTS; p++) env.dev[p].enabled = 1;
+        foreach (env.dev[p]) if (p != victim_port) env.dev[p].enabled = 1;
         $display("iso_victim: aggressor on from cycle %0d", env.now);
         env.cycles(warm_cycles);
         victim_measure(shared, phase_cycles);
@@ -320,9 +328,17 @@ class tb_iso_tests extends tb_flip_tests;
     env.drain(40000);
     solo.show();
     shared.show();
-    $display("iso_victim aggressor: %0d read beats, %0d write beats on ports 1 to 3",
-             env.dev[1].read_beats + env.dev[2].read_beats + env.dev[3].read_beats,
-             env.dev[1].write_beats + env.dev[2].write_beats + env.dev[3].write_beats);
+    begin
+      int unsigned read_beats = 0;
+      int unsigned write_beats = 0;
+      foreach (env.dev[p]) begin
+        if (p == victim_port) continue;
+        read_beats += env.dev[p].read_beats;
+        write_beats += env.dev[p].write_beats;
+      end
+      $display("iso_victim aggressor: %0d read beats, %0d write beats on its three ports",
+               read_beats, write_beats);
+    end
 
     // Figures against the targets
     if (solo.hits + solo.misses == 0 || solo.slow_reads < 100 || shared.slow_reads == 0) begin
