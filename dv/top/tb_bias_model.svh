@@ -61,6 +61,17 @@ class tb_bias_model;
     else if (!host_asked.exists(page)) to_host_asked.delete(page);
   endfunction
 
+  // A flip that host requests asked for ended with FLIP_ERR, so the page keeps its bias and a
+  // later table write needs a new request
+  function void flip_failed(longint unsigned page, bit to_device);
+    if (to_device) begin
+      to_device_asked.delete(page);
+    end else begin
+      to_host_asked.delete(page);
+      host_asked.delete(page);
+    end
+  endfunction
+
   function int unsigned host_open_on(longint unsigned page);
     return host_open.exists(page) ? host_open[page] : 0;
   endfunction

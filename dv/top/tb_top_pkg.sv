@@ -17,4 +17,5 @@ package tb_top_pkg;
   `include "tb_iso_tests.svh"
   `include "tb_all_tests.svh"
   `include "tb_verif_tests.svh"
+  `include "tb_close_tests.svh"
 endpackage
