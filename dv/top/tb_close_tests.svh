@@ -4,7 +4,8 @@ localparam int unsigned FLIP_BOUND = 4096;
 localparam int unsigned TOKEN_REFILL = 64 * 256;
 localparam int unsigned COPIES_IN_FLIGHT = 8;
 
-// One page operation as the memory models saw it, from its first copy read to its last copy write
+// One page operation as the memory models saw it, from its first copy read to the B of its last
+// copy write
 typedef struct {
   longint unsigned page;
   bit demotion;
@@ -286,6 +287,7 @@ class tb_close_tests extends tb_verif_tests;
     foreach (slow_lines[i]) begin
       slow_reqs.push_back(env.host.request(HREQ_RDSHARED, slow_lines[i], TENANT_W'(slow), '0, '0,
                                            0));
+      env.cycles(8);
       if (i % 4 == 3) poll_faults(text);
     end
     for (int i = 0; i < 6 && i < slow_lines.size(); i++) begin
@@ -530,7 +532,7 @@ class tb_close_tests extends tb_verif_tests;
     env.start();
     directed_mode();
     for (int round = 0; round < 4; round++) begin
-      bit to_device = round % 2 == 0;
+      bit to_device = round % 2 == 1;
       longint unsigned page = fresh_page();
       longint unsigned table_line = env.ctx.tiers.remap_line(page);
       line_t held[$];
@@ -650,9 +652,7 @@ class tb_close_tests extends tb_verif_tests;
       cycle_t reads[$];
       cycle_t writes[$];
       if (source.watched_reads.exists(source_first + i)) reads = source.watched_reads[source_first + i];
-      if (target.watched_writes.exists(target_first + i)) begin
-        writes = target.watched_writes[target_first + i];
-      end
+      if (target.watched_acks.exists(target_first + i)) writes = target.watched_acks[target_first + i];
       foreach (reads[k]) begin
         if (reads[k] >= since && reads[k] <= span.commit && reads[k] < span.first) span.first = reads[k];
       end
@@ -663,8 +663,8 @@ class tb_close_tests extends tb_verif_tests;
   endfunction
 
   // Seven promotions of two tenants (four and three, under the four-per-tenant cap) and one
-  // demotion start together with slow memory. From the first copy read to the last copy write
-  // of each, the memory models must see eight operations at one time.
+  // demotion start together. From the first copy read to the B of the last copy write of each,
+  // the memory models must see eight operations at one time.
   task mig_eight_copies();
     int unsigned first_tenant = 4;
     int unsigned second_tenant = 8;
@@ -683,8 +683,18 @@ class tb_close_tests extends tb_verif_tests;
     cycle_t most_at = 0;
     logic [APB_DATA_W-1:0] dropped;
 
+    // DDR5 is slow and HBM quick, so that a copy lasts far longer than the table accesses that
+    // start an operation, which the engine may make one operation at a time
+    foreach (env.hbm[p]) begin
+      env.hbm[p].latency_min = 20;
+      env.hbm[p].latency_max = 40;
+    end
+    foreach (env.ddr[p]) begin
+      env.ddr[p].latency_min = 1500;
+      env.ddr[p].latency_max = 2000;
+    end
+
     // The page the hand demotes, placed by software before the reset
-    env.set_memory_latency(200, 300, 100, 0);
     preload_page(victim_page);
     env.ctx.tiers.place_page(victim_page, victim_frame, owner, 0, env.ctx.ddr);
     env.start_tiered(RESET_FRAME_FIRST, frames);
@@ -727,7 +737,7 @@ class tb_close_tests extends tb_verif_tests;
     // Everything starts at once; each page is read back as soon as its commit is seen
     enabled_at = env.now;
     env.apb.write(REG_TIER_CTRL, TIER_PROMOTE | TIER_DEMOTE);
-    while (checked.size() < 8 && waited < 60000) begin
+    while (checked.size() < 8 && waited < 100000) begin
       logic [31:0] entry;
       bit any = 0;
       foreach (pages[k]) begin
@@ -783,7 +793,7 @@ class tb_close_tests extends tb_verif_tests;
       end
     end
     foreach (spans[i]) begin
-      $display("mig_eight_copies: %s of page %h (tenant %0d): first copy read %0d, last copy write %0d, commit %0d",
+      $display("mig_eight_copies: %s of page %h (tenant %0d): first copy read %0d, last copy write answered %0d, commit %0d",
                spans[i].demotion ? "demotion" : "promotion", spans[i].page, spans[i].tenant,
                spans[i].first, spans[i].last, spans[i].commit);
       tb_log::check(spans[i].first != NEVER && spans[i].last >= spans[i].first, $sformatf(

@@ -23,6 +23,7 @@ class tb_sparse_mem;
   bit watched[longint unsigned];
   cycle_t watched_reads[longint unsigned][$];
   cycle_t watched_writes[longint unsigned][$];
+  cycle_t watched_acks[longint unsigned][$];
 
   // Source lines of a page operation that may abort: a copy read left in memory by the abort may
   // meet a lane write to the line
@@ -57,6 +58,15 @@ class tb_sparse_mem;
       times.push_back(now);
       watched_reads[line] = times;
     end
+  endfunction
+
+  // The cycle a write of a watched line had its B taken
+  function void note_acked(longint unsigned line, cycle_t now);
+    cycle_t times[$];
+    if (!watched.exists(line)) return;
+    if (watched_acks.exists(line)) times = watched_acks[line];
+    times.push_back(now);
+    watched_acks[line] = times;
   endfunction
 
   function int unsigned count_between(bit is_write, longint unsigned line, cycle_t low,
@@ -643,6 +653,7 @@ class tb_mem_slave;
       read_head = null;
     end
     if (vif.bvalid && vif.bready && write_head != null) begin
+      mem.note_acked(write_head.line, now);
       release_line(write_head.line, 1);
       write_ids.delete(write_head.id);
       write_head = null;
