@@ -492,8 +492,8 @@ exactly 100 cycles and never hold ``READY`` low.
    :header-rows: 1
 
    * - Setting
-     - Victim (tenant 3, port 0)
-     - Aggressor (tenant 9, ports 1 to 3)
+     - Victim (tenant 3, port 0 or ``+VICTIM_PORT``)
+     - Aggressor (tenant 9, the other three ports)
    * - WAY_MASK
      - 0x000F
      - 0xFFF0 (every tenant but the victim)
@@ -502,7 +502,8 @@ exactly 100 cycles and never hold ``READY`` low.
      - 0, 96 (``+AGGRESSOR_MSHR_MAX``)
    * - INGRESS_RATE, INGRESS_DEPTH
      - 0 (unregulated)
-     - 256 (one line per cycle), 64 (``+AGGRESSOR_RATE``)
+     - 256 (one line per cycle), 64 (``+AGGRESSOR_RATE``); 0 (unregulated)
+       in ``iso_victim_full``
    * - working set
      - 128 pages (512 KiB), preloaded
      - 4,096 further pages (16 MiB), so nearly every access misses
@@ -527,7 +528,7 @@ measures again for 40,000 cycles. For each phase the test takes:
 * the hit rate, from the change of the victim's HITS and MISSES registers
   over the phase,
 * the latency of every victim read queued in the phase, from the cycle the
-  testbench queues it at port 0 to its ``R`` beat, and
+  testbench queues it at the victim's port to its ``R`` beat, and
 * the miss latency, the mean over the reads slower than 100 cycles. No read
   that goes to memory can be faster, because the memory alone takes 100
   cycles, and each read has its own ID, so no hit waits for an older miss in
@@ -1272,6 +1273,169 @@ Further seeds of the all-features tests
 
 None of these seeds was added to ``tests.txt``.
 
+Failed flips, parked requests, eight copies and lost write-backs
+-----------------------------------------------------------------
+
+These tests live in ``tb_close_tests.svh``. They take the failing cases of
+design review rows R2, R4, R5, R6 and T6 to the top level and check the rules
+the specification states for them. A flip to host bias that fails answers its
+host request with one GO_ERR and never asks again. A failed flip leaves no
+bank copy whose bias disagrees with the table. A flip never waits for another
+tenant's migration tokens, and a flip asked for by tenant B ends within 4,096
+cycles of B's host request while B's device reads in the same bank complete
+within 4,096 cycles. Up to eight page copies run at once. After a failed
+write-back every read of the line, from either side, returns what memory
+holds.
+
+.. list-table:: Tests of failed flips, token waits, eight copies and lost write-backs
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - ``flip_park_mshr``
+     - tenant 5 with MSHR_MAX 2 sends two host RdShared to untouched lines of
+       one bank on a device-biased page, and the flip's table write is held
+       at its HBM port until a device read of tenant 5 to another line of the
+       bank and 36 reads of other tenants to that line have reached the bank;
+       every access must then complete with OKAY, the host reads be granted
+       and the data match the model, four rounds
+     - design review R2
+   * - ``flip_token_wait``
+     - tenant 5 with MIG_RATE 1 spends its bucket on one flip, then sends host
+       RdShared to 24 device-biased lines that one bank holds (two pages) and
+       device reads chain behind six of them; tenant 6 then asks for four
+       flips by host requests (two in that bank) and keeps eight device reads
+       open in the bank. Each of tenant 6's flips must write the table within
+       4,096 cycles of its request and each of its reads complete within
+       4,096 cycles of being queued; tenant 5's two flips must not write the
+       table before its bucket could hold 64 tokens again (16,384 cycles per
+       flip after its first request) and its requests must be answered by
+       then plus 8,192 cycles; prints every figure
+     - design review R4, flip bound
+   * - ``flip_err_table_read``
+     - a host RdShared, RdOwn or WrLine hits a line the bank holds on a
+       device-biased page whose remap table line then answers reads with
+       SLVERR, and a device read misses on the page during the flip; the host
+       request gets exactly one GO_ERR, one ``HOST_BIAS`` and one ``FLIP_ERR``
+       (source 14, its tenant, first line of the page) are logged, the entry
+       is unchanged, the device read ends, and later device traffic and a new
+       host request (which flips the page) are exact, six rounds
+     - design review R5
+   * - ``flip_err_table_write_host``
+     - as ``flip_err_table_read``, with the flip's table write answered
+       SLVERR instead
+     - design review R5 and R6
+   * - ``flip_table_write_err``
+     - software flips to device bias (host holds eight lines M, E and S, the
+       bank eight M and E) and to host bias (the bank holds eight lines of
+       the device-biased page), each with the table write answered SLVERR;
+       FLIP_STATUS.ERROR, one ``FLIP_ERR`` and the entry unchanged, then host
+       reads and ownership of the lines the drain marked, device writes over
+       them, 3,000 cycles of random traffic from both sides, and the page
+       read back and found at its home; the bias model, the host-exclusive
+       check and the scoreboard run throughout
+     - design review R6
+   * - ``mig_eight_copies``
+     - DDR5 answers in 1,500 to 2,000 cycles and HBM in 20 to 40, twelve
+       usable frames; four candidates of tenant 4 and three of tenant 8 wait
+       while promotion is off, and a page of tenant 11 placed in a frame
+       before reset is the CLOCK hand's victim once demotion is on; both are
+       turned on together, every page is read back after its commit and found
+       at its home at the end. The span of each operation is taken from the
+       memory models, from its first copy read to the ``B`` of its last copy
+       write before its commit, and at least eight spans must overlap at one
+       cycle; prints ``copies_in_flight``
+     - eight page copies in flight
+   * - ``wb_err_after_grant``
+     - a partial device write makes a line dirty in the bank and a host RdOwn
+       is granted over it; the write-back then fails, because the page's
+       table line answers SLVERR after two flips took the translation out of
+       every cache (seed 1, ``+WB_FAIL=walk``), or because the line's memory
+       write is answered SLVERR (seed 2, ``+WB_FAIL=write``); one ``WB_ERR``
+       with the writer's tenant, memory unchanged, and after 500 cycles a load
+       from any host copy, device reads and a host RdOwn must all return what
+       memory holds, six rounds
+     - design review T6
+   * - ``iso_victim_full``
+     - ``iso_victim`` with the aggressor unregulated (INGRESS_RATE 0), seeds 1
+       to 3, and with the victim on port 3 and the aggressor on ports 0 to 2
+       (seed 4, ``+VICTIM_PORT=3``); both isolation figures are printed and
+       must meet their targets
+     - isolation target at full rate
+
+Results
+~~~~~~~
+
+The runs below are of ``make test SUITE=dv/top`` with ``TESTS`` naming these
+tests, on this tree, whose RTL does not follow these rules yet. The last
+versions of ``mig_eight_copies`` and ``flip_token_wait`` were run from their
+binary by hand, with the runner's command line, because the runner's build of
+them ran past its 1,800-second limit on the loaded machine (the binary was
+complete). Every test fails, and each failure is the case of its design review
+row or of its target. None of them is listed in the known issues yet.
+
+.. list-table:: Results of these tests on this tree
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``flip_park_mshr`` 1
+     - fails. In round 0 the two host reads of tenant 5 are sent at cycles
+       1,048 and 1,049 and the flip's table write is held from 1,245 to
+       1,675. At 21,675 neither host read is answered and none of the 37
+       device reads of the chained line has returned, and the watchdog stops
+       the run at 150,000
+   * - ``flip_token_wait`` 1
+     - fails. Tenant 6's first flip, asked at 2,263, writes no table entry
+       within 4,096 cycles and is answered only after both of tenant 5's
+       flips, whose table writes come 16,569 and 32,955 cycles after tenant
+       5's first request at 1,251. Tenant 6's reads in bank 0 queued at 2,261
+       take up to 15,813 cycles. Its later flips write the table 171 to 331
+       cycles after their requests
+   * - ``flip_err_table_read`` 1
+     - fails in all six rounds. The host request is not answered within
+       20,000 cycles, and the fault queue overflows with 15 ``FLIP_ERR``
+       entries, because the request asks for the flip again after each
+       failure
+   * - ``flip_err_table_write_host`` 1
+     - fails in all six rounds. In round 0 the RdShared of line ``4542b805``,
+       sent at 1,215, is granted at 1,346 while the remap entry holds device
+       bias, and a RdShared of line ``4542b814``, which the bank held, is
+       granted at 1,486 with no ``HOST_BIAS`` and no flip. In round 1 a snoop
+       reaches a line of the device-biased page at 1,989
+   * - ``flip_table_write_err`` 1
+     - fails. In round 0 (to host bias) seven host requests to lines the bank
+       held, sent at 1,411 to 1,414, are granted at 1,426 to 1,429 while the
+       entry holds device bias, and snoops reach lines of the device-biased
+       page at 1,443. In round 1 (to device bias) the host requests to the
+       lines the drain marked, sent at 5,863, are never answered, four
+       ``HOST_BIAS`` faults name the host-biased page, and the run hangs until
+       the watchdog
+   * - ``mig_eight_copies`` 1
+     - fails with ``copies_in_flight=7``. Six promotions and the demotion
+       overlap at cycle 19,451, when the seventh promotion starts its copy
+       after one of the first six has ended
+   * - ``wb_err_after_grant`` 1 and 2
+     - fail in all six rounds of both seeds. The host keeps its GO_E copy
+       after the ``WB_ERR``, and its load 500 cycles later returns the lost
+       write while memory and device reads return the older data (seed 1,
+       line ``46cabdb5`` at 2,173, and seed 2, line ``a47987e9`` at 1,716)
+   * - ``iso_victim_full`` 1, 2, 3 and 4
+     - seeds 1 to 3 fail the latency target. The hit rate kept is 0.9986,
+       0.9965 and 0.9993 of solo (target at least 0.95), and the mean miss
+       latency rises to 1.5241, 1.4731 and 1.5254 times solo (target at most
+       1.15). Seed 4 (victim on port 3) ran past the runner's 1,200-second
+       limit on the loaded machine, so it has no result
+
+The flip's end is not seen at the ports, so ``flip_token_wait`` takes the
+flip's table write as its end, which comes a little before the end itself.
+In ``wb_err_after_grant`` the host's copy is judged 500 cycles after the
+``WB_ERR`` entry is read from the fault queue, because the specification gives
+no time within which the block must act on the failure, and the rule cannot
+hold at the cycle of the failure itself while the host holds the granted
+line.
+
 Cover points
 ============
 
@@ -1460,10 +1624,11 @@ Limits of the environment
   allowed only on the source lines of pages where ``tier_all_random``
   injected an error, and there the model does not judge which of the two
   the memory saw first.
-* Bias flips and the ingress token buckets are not tested at the top level.
-  Only ``mig_data_random`` with ``+MIG_RATE`` regulates migration, and its
-  budget check counts committed operations, so an operation that started and
-  aborted is not charged against the bound.
+* The ingress token buckets are not checked at the top level. The budget
+  check of ``mig_data_random`` with ``+MIG_RATE`` counts committed
+  operations, so an operation that started and aborted is not charged
+  against the bound, and ``flip_token_wait`` checks only that a flip waits
+  for its own tenant's tokens.
 * The ports do not show which lines of a page are copied, so the routing
   cases of a page in flight are not covered one by one. They are reached by
   timing accesses against the page's frame table write and commit, and the
