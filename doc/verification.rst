@@ -1374,6 +1374,8 @@ binary by hand, with the runner's command line, because the runner's build of
 them ran past its 1,800-second limit on the loaded machine (the binary was
 complete). Every test fails, and each failure is the case of its design review
 row or of its target. None of them is listed in the known issues yet.
+``iso_victim`` seed 1 with today's aggressor rate of 256, run from the same
+binary by hand, still passes with the figures in Tenant targets.
 
 .. list-table:: Results of these tests on this tree
    :header-rows: 1
@@ -1422,11 +1424,12 @@ row or of its target. None of them is listed in the known issues yet.
        write while memory and device reads return the older data (seed 1,
        line ``46cabdb5`` at 2,173, and seed 2, line ``a47987e9`` at 1,716)
    * - ``iso_victim_full`` 1, 2, 3 and 4
-     - seeds 1 to 3 fail the latency target. The hit rate kept is 0.9986,
-       0.9965 and 0.9993 of solo (target at least 0.95), and the mean miss
-       latency rises to 1.5241, 1.4731 and 1.5254 times solo (target at most
-       1.15). Seed 4 (victim on port 3) ran past the runner's 1,200-second
-       limit on the loaded machine, so it has no result
+     - all four fail the latency target. The hit rate kept is 0.9986,
+       0.9965, 0.9993 and 0.9961 of solo (target at least 0.95), and the mean
+       miss latency rises to 1.5241, 1.4731, 1.5254 and 1.5164 times solo
+       (target at most 1.15). Seed 4 (victim on port 3) ran past the
+       runner's 1,200-second limit on the loaded machine and was run again
+       from its binary by hand, which gave these figures
 
 The flip's end is not seen at the ports, so ``flip_token_wait`` takes the
 flip's table write as its end, which comes a little before the end itself.
