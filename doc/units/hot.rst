@@ -37,7 +37,7 @@ waits.
 Sub-table pipeline
 ------------------
 
-Each sub-table runs one operation per cycle through five stages. An
+Each sub-table runs one operation per cycle through six stages. An
 operation is an update from a lane, a drop from the migration engine, or a
 sweep of one set.
 
@@ -50,31 +50,47 @@ sweep of one set.
      - The sweep slot goes first, then the drop queue, then the four lane
        queues round robin.
    * - Read
-     - The set is read from the RAM. An operation on the same set as the one
-       in the compare stage waits here one cycle, unless both are drops.
+     - The set is read from the RAM. An operation waits here while the
+       compare stage holds its set, or while the update stage holds its set
+       for a drop or an update that may cross its threshold. Drops behind
+       drops never wait.
    * - Compare
-     - The RAM data is replaced by the write stage's set or the set written
-       in the cycle before, when either has the same index. Then the 8 tags
-       are compared and the first free way is found. Three-level trees find
-       the lowest entry of the own tenant, of tenants over their quota and
-       of the whole set.
+     - The RAM data is replaced by the newest copy of the same set in the
+       decide stage, the write stage or the register behind it. Then the 8
+       tags are compared and the first free way is found. Three-level trees
+       find the lowest entry of the own tenant, of tenants over their quota
+       and of the whole set.
    * - Update
-     - The quota grant and the candidate answer come back from the shared
-       logic, and the new set, the candidate and the count events are formed.
+     - The quota grant comes back from the shared logic. The new set is
+       formed with the summed counter, and the entry count events leave.
+   * - Decide
+     - The candidate answer comes back from the candidate queue. A drop, or
+       a crossing without a place, sets the counter of its way to half the
+       threshold.
    * - Write
-     - The set is written to the RAM, the candidate is pushed and the count
-       events reach the entry counts.
+     - The set is written to the RAM and the candidate is pushed.
 
-The one-cycle wait in the read stage keeps the update stage out of the
-compare stage's timing path. A set updated back to back therefore costs one
-bubble. Drops are the exception, because a drop changes no tag and needs no
-victim. A drop right behind a drop of the same set goes on, and its update
-stage takes the set from the write stage instead of its own stale copy, so
-the engine's drops of one set are served at one per cycle. Two operations on one set with anything in between never wait,
-because the compare stage takes the newer set from the write stage or from
-the register behind it. The RAM returns the old set when a set is read in the
-cycle it is written, and the register behind the write stage covers that
-case.
+The grant and the candidate answer are settled in two different stages,
+because each ranks the requests of all four sub-tables and the two in
+series with the set update did not fit in one cycle at 480 MHz. The limits
+(HOT_QUOTA and HOT_THRESHOLD) are registered once in ``akm_hot`` for the
+same reason, so a register write reaches the tracker one cycle later.
+
+The waits in the read stage keep the later stages out of the compare
+stage's timing path. The compare stage can take a set from the decide stage
+only when nothing there is still open, so an update behind a possible
+crossing, and any operation but a drop behind a drop, waits until that
+operation reaches the write stage. A set updated back to back costs one bubble, or two when
+the first update may cross. For example, a stream of updates to one set that
+all cross their threshold runs at one per three cycles, and the ``drop_burst``
+test spaces its setup that way. Drops are the exception, because a drop
+changes no tag and needs no victim. A drop right behind a drop of the same
+set goes on, and in the decide stage it takes the newer set from the write
+stage or from the register behind it instead of its own stale copy, so the
+engine's drops of one set are served at one per cycle. Two operations on one
+set with two or more between them never wait. The RAM returns the old set
+when a set is read in the cycle it is written, and the register behind the
+write stage covers that case.
 
 Allocation and quotas
 ---------------------
@@ -88,7 +104,9 @@ simply replaced. Otherwise the tenant needs a grant from the entry counts
 (``akm_hot_quota``). Without a grant it takes its own lowest entry in the set
 if it has one, and else the access is not tracked and counts in UNTRACKED.
 
-The entry counts are 16 flop counters. A grant is given when the tenant's
+The entry counts are 16 flop counters. The grant is given in the update
+stage, and the entry events leave with it, one cycle ahead of the table
+write. A grant is given when the tenant's
 count, plus the grants of the cycle before that have not reached the count
 yet, plus the grants to lower-numbered sub-tables in the same cycle, is below
 HOT_QUOTA. No tenant can therefore pass its quota, even with four
@@ -108,8 +126,9 @@ goes to the queue of the entry's tenant.
 
 The candidate queue (``akm_hot_cand``) keeps four places per tenant in flops
 and shows every tenant's head on ``cand.head_valid`` and ``cand.head_page``
-one cycle after the push. The update stage asks for a place and gets its
-answer in the same cycle. A place is free when the tenant's queued
+one cycle after the push. The decide stage asks for a place and gets its
+answer in the same cycle, so a crossing reaches the head two cycles after
+its update stage. A place is free when the tenant's queued
 candidates, the pushes of the cycle before and the requests of lower-numbered
 sub-tables in this cycle leave room. A pop makes room from the next cycle
 on. Pushes of one cycle enter in sub-table order. A candidate without a
@@ -128,12 +147,14 @@ The epoch timer counts from the cycle ``stat.hot_ready`` rises and fires
 every EPOCH_CYCLES cycles. A value of zero stops it and clears the count. An
 epoch starts a sweep that offers one set to each of the four sub-tables in
 every eighth cycle, all at the same index. The offer waits in the sub-table
-until its pick stage takes it, which is at most two cycles later because the
-sweep goes first. The sweep halves every valid counter of the set and frees
+until its pick stage takes it, which is at most three cycles later because
+the sweep goes first and an operation waits in the read stage for at most
+two cycles. The sweep halves every valid counter of the set and frees
 the entries that reach zero, including entries at zero after a drop with a
-threshold of one. A sweep ends within 512 x 8 + 16 cycles of its epoch (the
-``sweep_load`` test saw 4,091 and 4,092 cycles under full load), well within
-the specification's 8 x 2,048.
+threshold of one. A sweep ends within 512 x 8 + 16 cycles of its epoch, well
+within the specification's 8 x 2,048. The ``sweep_load`` test saw 4,092 and
+4,093 cycles under full load, counted to the last sweep operation's update
+stage.
 
 Because the sweep is one operation in the sub-table's stream, an update that
 reaches the table before the sweep's operation on its set is halved with it
@@ -215,7 +236,7 @@ drops.
 The model is fed in one of two ways. The directed tests with quiet gaps
 (``counting``, ``threshold``, ``share_full``) feed it the reports as they are
 taken, so every expected value follows from the stimulus alone. The others
-feed it the operations as they enter each sub-table's compare stage, because
+feed it the operations as they enter each sub-table's update stage, because
 which updates meet the sweep first or get lost in a full queue depends on
 the traffic. The values still come from the model, and the lane-to-table
 path is covered by the combiner check above. These tests also check
@@ -285,7 +306,9 @@ expectations taken from the stimulus alone, as listed below.
 The bound checkers assert that no tenant's entry count grows past its quota,
 that no tenant has more than four candidates and the queue no more than 64,
 that pops only take a head that is there, that a sweep slot is taken before
-the next one, that no set is in the compare and update stages at once, that
+the next one, that no set is in the compare and update stages at once and
+none in the compare stage while the decide stage still changes it (both
+unless they are drops), that
 a page never sits in two ways, and that the drop queues never overflow.
 
 Known limits
@@ -295,12 +318,12 @@ Known limits
   be lost. We rely on this bound instead. The candidates of a sub-table's
   pages are made only by that sub-table, at most 72 can wait (64 queued and
   8 in the engine), and a drop is served in every cycle except a sweep slot
-  and at most one wait per other operation on its set, so a burst of drops
+  and at most two waits per other operation on its set, so a burst of drops
   leaves at most about ten in the queue. The checker flags every lost drop,
   and ``drop_burst`` drives the worst burst we know of.
-* Timing at 480 MHz has not been measured. The longest paths we expect are
-  the compare stage (RAM output, forwarding mux, tag compare and the
-  lowest-entry trees) and the candidate answer in the update stage (counter
-  add, threshold compare, ranking across the four sub-tables).
-* The top level does not instantiate the tracker yet, so ``make lint`` and
-  ``make elab`` do not reach it, and there is no layout wrapper for it.
+* Timing has been measured only after synthesis at the reduced size
+  (``make pnr PNR_TARGET=synth PNR_UNITS=akm_hot_pnr``), where setup is met
+  with 143.33 ps to spare at the slow corner. The worst path is the quota
+  grant in the update stage, from the tenant of the operation through the
+  ranking of the four sub-tables' requests to the new set. The tracker has
+  not been laid out.

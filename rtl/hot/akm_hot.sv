@@ -75,6 +75,8 @@ module akm_hot
   logic [HOT_SUBTABLES-1:0] event_dropped;
   logic [HOT_SUBTABLES-1:0] event_untracked;
 
+  logic [NUM_TENANTS-1:0][HOT_QUOTA_W-1:0] quota;
+  logic [NUM_TENANTS-1:0][HOT_COUNT_W-1:0] threshold;
   logic [NUM_TENANTS-1:0][HOT_QUOTA_W-1:0] entries;
   logic [NUM_TENANTS-1:0] over_quota;
   logic [NUM_TENANTS-1:0][$clog2(CANDIDATES_PER_TENANT):0] cand_depth;
@@ -213,6 +215,14 @@ module akm_hot
     end
   end
 
+  // Quota and threshold copies
+  // The per-tenant limits are registered here because they fan out to every
+  // sub-table's update stage and change only on a register write.
+  always_ff @(posedge clk) begin
+    quota <= cfg.cfg.hot_quota;
+    threshold <= cfg.cfg.hot_threshold;
+  end
+
   // Sub-tables
   for (genvar sub = 0; sub < HOT_SUBTABLES; sub++) begin : g_sub
     akm_hot_sub #(
@@ -232,7 +242,7 @@ module akm_hot
         .sweep_valid(sweep_slot),
         .sweep_set(sweep_set),
         .over_quota(over_quota),
-        .threshold(cfg.cfg.hot_threshold),
+        .threshold(threshold),
         .alloc_request(alloc_request[sub]),
         .alloc_tenant(alloc_tenant[sub]),
         .alloc_grant(alloc_grant[sub]),
@@ -254,7 +264,7 @@ module akm_hot
   akm_hot_quota u_quota (
       .clk(clk),
       .rst_n(rst_n),
-      .quota(cfg.cfg.hot_quota),
+      .quota(quota),
       .alloc_request(alloc_request),
       .alloc_tenant(alloc_tenant),
       .alloc_grant(alloc_grant),

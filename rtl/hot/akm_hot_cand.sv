@@ -1,6 +1,6 @@
 // Candidate queue: a four-deep queue per tenant, written by the four
 // sub-tables and popped by the migration engine.
-// A sub-table asks in its update stage and pushes one cycle later. The answer
+// A sub-table asks in its decide stage and pushes one cycle later. The answer
 // counts the queued candidates, the pushes of the cycle before and the
 // requests of lower sub-tables in this cycle, and a pop frees its place from
 // the next cycle on. Pushes of one cycle enter in sub-table order.

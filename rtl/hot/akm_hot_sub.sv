@@ -2,9 +2,8 @@
 // 1R1W RAM, updated by a read-modify-write pipeline at one operation per
 // cycle. An operation is picked from the sweep, the drop queue and four lane
 // queues, reads its set, compares the ways and picks a victim in the next
-// stage, computes the new set in the update stage and writes it one stage
-// later. The update stage settles quotas and candidates together with the
-// other sub-tables through the allocation and candidate handshakes.
+// stage, asks for an entry of its tenant's quota in the update stage, asks for
+// a candidate place in the decide stage and writes the set one stage later.
 module akm_hot_sub
   import akm_pkg::*;
   import akm_hot_pkg::*;
@@ -111,6 +110,8 @@ module akm_hot_sub
   logic read_valid;
   akm_hot_req_t read_req;
   logic hold;
+  logic wait_compare;
+  logic wait_update;
   akm_hot_set_t ram_rdata;
 
   // Compare stage
@@ -135,35 +136,54 @@ module akm_hot_sub
   // Update stage
   logic update_valid;
   akm_hot_req_t update_req;
-  akm_hot_set_t update_read_set;
-  logic update_behind;
   akm_hot_set_t update_set;
   logic update_hit;
   logic [HOT_WAY_W-1:0] update_hit_way;
   logic update_own_any;
   logic [HOT_WAY_W-1:0] update_own_way;
   logic [HOT_WAY_W-1:0] update_alloc_way;
+  logic update_victim_valid;
+  logic update_replace_own;
   logic [TENANT_W-1:0] hit_tenant;
   logic [HOT_COUNT_W-1:0] hit_count;
-  logic victim_valid;
   logic [TENANT_W-1:0] victim_tenant;
   logic is_update;
   logic is_drop;
   logic is_sweep;
-  logic replace_own;
   logic placed;
   logic counted;
   logic [HOT_WAY_W-1:0] target_way;
   logic [TENANT_W-1:0] entry_tenant;
   logic [HOT_COUNT_W-1:0] threshold_sel;
   logic [HOT_COUNT_W-1:0] old_count;
-  logic [HOT_COUNT_W-1:0] new_count;
+  logic [HOT_COUNT_W-1:0] sum_count;
+  logic [HOT_COUNT_W-1:0] half_count;
+  logic may_cross;
   logic crossed;
+  logic update_patch;
   akm_hot_set_t result_set;
   logic result_write;
   logic result_alloc;
   logic [HOT_WAYS-1:0] result_free;
   logic [HOT_WAYS-1:0][TENANT_W-1:0] result_free_tenant;
+
+  // Decide stage
+  logic decide_valid;
+  akm_hot_op_e decide_op;
+  logic [HOT_SET_W-1:0] decide_set_index;
+  akm_hot_set_t decide_set;
+  logic decide_behind_write;
+  logic decide_behind_written;
+  logic decide_write;
+  logic decide_patch;
+  logic [HOT_WAY_W-1:0] decide_way;
+  logic decide_crossed;
+  logic [TENANT_W-1:0] decide_tenant;
+  logic [PAGE_W-1:0] decide_page;
+  logic [HOT_COUNT_W-1:0] decide_sum;
+  logic [HOT_COUNT_W-1:0] decide_half;
+  akm_hot_set_t decide_base;
+  akm_hot_set_t decide_result;
 
   // Write stage and the cycle after it
   logic write_valid;
@@ -262,12 +282,17 @@ module akm_hot_sub
   end
 
   // Read stage
-  // An operation on the set of the one just ahead waits here a cycle, so the
-  // compare stage never needs the update stage's result in the same cycle.
-  // Drops change no tag, so a drop right behind a drop goes on and takes the
-  // set from the write stage when it reaches the update stage.
-  assign hold = read_valid && compare_valid && (read_req.set == compare_req.set)
+  // An operation on the set of the one in the compare stage waits here a
+  // cycle, and so does one behind a drop or a possible crossing in the update
+  // stage, whose counter is only known in the decide stage. The compare stage
+  // thus never needs a result that is still being formed. Drops change no
+  // tag, so a drop behind a drop goes on and takes the newer set from the
+  // write stage or the register behind it when it reaches the decide stage.
+  assign wait_compare = compare_valid && (read_req.set == compare_req.set)
       && !((read_req.op == HOT_OP_DROP) && (compare_req.op == HOT_OP_DROP));
+  assign wait_update = update_patch && (read_req.set == update_req.set)
+      && !((read_req.op == HOT_OP_DROP) && is_drop);
+  assign hold = read_valid && (wait_compare || wait_update);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -310,9 +335,11 @@ module akm_hot_sub
   end
 
   // The RAM still returns the old set when it was written in this cycle or
-  // the one before, so we take the newer copy from the write stage.
+  // the one before, so we take the newer copy from the decide or write stage.
   always_comb begin
-    if (write_valid && (write_set == compare_req.set)) begin
+    if (decide_valid && (decide_set_index == compare_req.set)) begin
+      compare_set = decide_set;
+    end else if (write_valid && (write_set == compare_req.set)) begin
       compare_set = write_data;
     end else if (written_valid && (written_set == compare_req.set)) begin
       compare_set = written_data;
@@ -375,45 +402,38 @@ module akm_hot_sub
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      update_behind <= 1'b0;
-    end else begin
-      update_behind <= compare_valid && update_valid && (compare_req.set == update_req.set);
-    end
-  end
-
+  // The victim is a way of the same tenant only when the set is full and no
+  // other tenant is over its quota.
   always_ff @(posedge clk) begin
     update_req <= compare_req;
-    update_read_set <= compare_set;
+    update_set <= compare_set;
     update_hit <= hit_any;
     update_hit_way <= hit_way;
     update_own_any <= own_lowest.found;
     update_own_way <= own_lowest.way;
     update_alloc_way <= alloc_way;
+    update_victim_valid <= !free_any;
+    update_replace_own <= !free_any && !over_lowest.found && own_mask[all_lowest.way];
   end
 
-  assign update_set = update_behind ? write_data : update_read_set;
   assign is_update = update_valid && (update_req.op == HOT_OP_UPDATE);
   assign is_drop = update_valid && (update_req.op == HOT_OP_DROP);
   assign is_sweep = update_valid && (update_req.op == HOT_OP_SWEEP);
   assign hit_tenant = update_set[update_hit_way].tenant;
   assign hit_count = update_set[update_hit_way].count;
-  assign victim_valid = update_set[update_alloc_way].valid;
   assign victim_tenant = update_set[update_alloc_way].tenant;
 
   // A miss that would take a way of its own tenant does not change the
   // tenant's entry count, so it needs no grant.
-  assign replace_own = victim_valid && (victim_tenant == update_req.update.tenant);
-  assign alloc_request = is_update && !update_hit && !replace_own;
+  assign alloc_request = is_update && !update_hit && !update_replace_own;
   assign alloc_tenant = update_req.update.tenant;
-  assign placed = is_update && !update_hit && (replace_own || alloc_grant || update_own_any);
+  assign placed = is_update && !update_hit && (update_replace_own || alloc_grant || update_own_any);
   assign counted = update_hit || placed;
 
   always_comb begin
     if (update_hit) begin
       target_way = update_hit_way;
-    end else if (replace_own || alloc_grant) begin
+    end else if (update_replace_own || alloc_grant) begin
       target_way = update_alloc_way;
     end else begin
       target_way = update_own_way;
@@ -423,21 +443,15 @@ module akm_hot_sub
   assign entry_tenant = (is_update && update_hit) ? hit_tenant : update_req.update.tenant;
   assign threshold_sel = threshold[entry_tenant];
   assign old_count = update_hit ? hit_count : '0;
-  assign crossed = is_update && counted && !update_req.update.in_hbm && (threshold_sel != '0)
+  assign sum_count = hot_saturate(HOT_SUM_W'(old_count) + HOT_SUM_W'(update_req.update.count));
+  assign half_count = threshold_sel >> 1;
+  assign may_cross = is_update && !update_req.update.in_hbm && (threshold_sel != '0)
       && (old_count < threshold_sel)
       && (hot_saturate(
       HOT_SUM_W'(old_count) + HOT_SUM_W'(update_req.update.count)
   ) >= threshold_sel);
-  assign cand_request = crossed;
-  assign cand_tenant = entry_tenant;
-
-  always_comb begin
-    if (is_drop || (crossed && !cand_accept)) begin
-      new_count = threshold_sel >> 1;
-    end else begin
-      new_count = hot_saturate(HOT_SUM_W'(old_count) + HOT_SUM_W'(update_req.update.count));
-    end
-  end
+  assign crossed = may_cross && counted;
+  assign update_patch = is_drop || may_cross;
 
   always_comb begin
     result_set = update_set;
@@ -459,18 +473,85 @@ module akm_hot_sub
       end
     end else if (is_drop && update_hit) begin
       result_write = 1'b1;
-      result_set[update_hit_way].count = new_count;
     end else if (is_update && counted) begin
       result_write = 1'b1;
       result_set[target_way].valid = 1'b1;
       result_set[target_way].tenant = entry_tenant;
-      result_set[target_way].count = new_count;
+      result_set[target_way].count = sum_count;
       result_set[target_way].tag = hot_tag_of(update_req.update.page);
-      if (!update_hit && !replace_own && alloc_grant) begin
+      if (!update_hit && !update_replace_own && alloc_grant) begin
         result_alloc = 1'b1;
-        result_free[target_way] = victim_valid;
+        result_free[target_way] = update_victim_valid;
         result_free_tenant[target_way] = victim_tenant;
       end
+    end
+  end
+
+  // Entry events leave with the grant, so the quota counts see them a cycle
+  // before the table write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_alloc <= 1'b0;
+      event_free <= '0;
+      event_untracked <= 1'b0;
+    end else begin
+      event_alloc <= result_alloc;
+      event_free <= result_free;
+      event_untracked <= is_update && !counted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_alloc_tenant <= update_req.update.tenant;
+    event_free_tenant  <= result_free_tenant;
+  end
+
+  // Decide stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decide_valid <= 1'b0;
+      decide_behind_write <= 1'b0;
+      decide_behind_written <= 1'b0;
+    end else begin
+      decide_valid <= update_valid;
+      decide_behind_write <= is_drop && decide_valid && (update_req.set == decide_set_index);
+      decide_behind_written <= is_drop && write_valid && (update_req.set == write_set);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    decide_op <= update_req.op;
+    decide_set_index <= update_req.set;
+    decide_set <= result_set;
+    decide_write <= result_write;
+    decide_patch <= (is_drop && update_hit) || crossed;
+    decide_way <= target_way;
+    decide_crossed <= crossed;
+    decide_tenant <= entry_tenant;
+    decide_page <= update_req.update.page;
+    decide_sum <= sum_count;
+    decide_half <= half_count;
+  end
+
+  // A drop sets the counter to half the threshold, and so does a crossing
+  // that finds its tenant's candidate places full
+  assign cand_request = decide_valid && decide_crossed;
+  assign cand_tenant  = decide_tenant;
+
+  always_comb begin
+    if (decide_behind_write) begin
+      decide_base = write_data;
+    end else if (decide_behind_written) begin
+      decide_base = written_data;
+    end else begin
+      decide_base = decide_set;
+    end
+  end
+
+  always_comb begin
+    decide_result = decide_base;
+    if (decide_patch) begin
+      decide_result[decide_way].count = (decide_crossed && cand_accept) ? decide_sum : decide_half;
     end
   end
 
@@ -479,29 +560,21 @@ module akm_hot_sub
     if (!rst_n) begin
       write_valid <= 1'b0;
       write_enable <= 1'b0;
-      event_alloc <= 1'b0;
-      event_free <= '0;
       event_push <= 1'b0;
       event_dropped <= 1'b0;
-      event_untracked <= 1'b0;
     end else begin
-      write_valid <= update_valid;
-      write_enable <= update_valid && result_write;
-      event_alloc <= result_alloc;
-      event_free <= result_free;
-      event_push <= crossed && cand_accept;
-      event_dropped <= crossed && !cand_accept;
-      event_untracked <= is_update && !counted;
+      write_valid <= decide_valid;
+      write_enable <= decide_valid && decide_write;
+      event_push <= cand_request && cand_accept;
+      event_dropped <= cand_request && !cand_accept;
     end
   end
 
   always_ff @(posedge clk) begin
-    write_set <= update_req.set;
-    write_data <= result_set;
-    event_alloc_tenant <= update_req.update.tenant;
-    event_free_tenant <= result_free_tenant;
-    event_push_tenant <= entry_tenant;
-    event_push_page <= update_req.update.page;
+    write_set <= decide_set_index;
+    write_data <= decide_result;
+    event_push_tenant <= decide_tenant;
+    event_push_page <= decide_page;
   end
 
   // The cycle after the write

@@ -19,6 +19,10 @@ module akm_hot_sub_chk
     input logic            [HOT_SET_W-1:0]      update_set,
     input akm_hot_op_e                          compare_op,
     input akm_hot_op_e                          update_op,
+    input logic                                 decide_valid,
+    input logic            [HOT_SET_W-1:0]      decide_set,
+    input akm_hot_op_e                          decide_op,
+    input logic                                 decide_patch,
     input logic            [ HOT_WAYS-1:0]      hit_mask,
     input logic                                 alloc_request,
     input logic                                 alloc_grant,
@@ -59,6 +63,14 @@ module akm_hot_sub_chk
   assert property (@(posedge clk) disable iff (!rst_n) compare_valid && update_valid
       && (compare_set == update_set) |-> (compare_op == HOT_OP_DROP) && (update_op == HOT_OP_DROP))
   else $error("%m: set %0d in the compare and update stages at once", compare_set);
+
+  // The compare stage takes a set from the decide stage only when it is
+  // final there, unless both are drops
+  no_patch_in_decide :
+  assert property (@(posedge clk) disable iff (!rst_n) compare_valid && decide_valid
+      && (compare_set == decide_set) && decide_patch
+      |-> (compare_op == HOT_OP_DROP) && (decide_op == HOT_OP_DROP))
+  else $error("%m: set %0d in the compare stage while the decide stage patches it", compare_set);
 
   // A set with no free way always has a lowest entry
   lowest_in_full_set :
@@ -111,6 +123,10 @@ bind akm_hot_sub akm_hot_sub_chk #(
     .update_set(update_req.set),
     .compare_op(compare_req.op),
     .update_op(update_req.op),
+    .decide_valid(decide_valid),
+    .decide_set(decide_set_index),
+    .decide_op(decide_op),
+    .decide_patch(decide_patch),
     .hit_mask(hit_mask),
     .alloc_request(alloc_request),
     .alloc_grant(alloc_grant),

@@ -14,7 +14,7 @@ module tb_hot;
 
   // How the model learns of table operations: from the reports as they are
   // taken (directed tests with quiet gaps), or from the operations as they
-  // enter the compare stage of each sub-table
+  // enter the update stage of each sub-table
   typedef enum {
     FEED_REPORTS,
     FEED_OPERATIONS
@@ -80,15 +80,15 @@ module tb_hot;
   longint sweep_done_cycle;
 
   // Taps on the design for the model feed and the conservation checks
-  logic [HOT_SUBTABLES-1:0] tap_compare_valid;
-  akm_hot_req_t tap_compare_req[HOT_SUBTABLES];
+  logic [HOT_SUBTABLES-1:0] tap_update_valid;
+  akm_hot_req_t tap_update_req[HOT_SUBTABLES];
   logic [NUM_BANKS-1:0] tap_combined_valid;
   logic [NUM_BANKS-1:0] tap_combined_taken;
   akm_hot_update_t [NUM_BANKS-1:0] tap_combined;
 
   for (genvar sub = 0; sub < HOT_SUBTABLES; sub++) begin : g_tap
-    assign tap_compare_valid[sub] = dut.g_sub[sub].u_sub.compare_valid;
-    assign tap_compare_req[sub]   = dut.g_sub[sub].u_sub.compare_req;
+    assign tap_update_valid[sub] = dut.g_sub[sub].u_sub.update_valid;
+    assign tap_update_req[sub]   = dut.g_sub[sub].u_sub.update_req;
 
     function automatic akm_hot_set_t peek(input int set);
       return dut.g_sub[sub].u_sub.u_table.g_behavioural.memory[set];
@@ -191,7 +191,7 @@ module tb_hot;
   end
 
   // Pops and table operations in cycle order. A pop of cycle c frees its
-  // place for the operations that enter the compare stage in cycle c.
+  // place for the operations that enter the update stage in cycle c.
   always @(posedge clk) begin
     if (rst_n) begin
       if (cand.pop_valid) begin
@@ -201,8 +201,8 @@ module tb_hot;
         model.drop(cand.drop_page, cand.drop_tenant);
       end
       for (int sub = 0; sub < HOT_SUBTABLES; sub++) begin
-        if (tap_compare_valid[sub]) begin
-          apply_operation(sub, tap_compare_req[sub]);
+        if (tap_update_valid[sub]) begin
+          apply_operation(sub, tap_update_req[sub]);
         end
       end
     end

@@ -535,7 +535,7 @@ task automatic test_sweep_load();
       $display("sweep_load: sweep done %0d cycles after the epoch (limit %0d)",
                sweep_done_cycle - epoch_cycle, DEADLINE);
       // The tracker's own bound: a slot every eight cycles per set, plus the
-      // wait for the first slot and the way into the compare stage
+      // wait for the first slot and the way into the update stage
       if (sweep_done_cycle - epoch_cycle > 8 * HOT_SETS_PER_SUB + 16) begin
         $display("ERROR sweep took %0d cycles, more than %0d", sweep_done_cycle - epoch_cycle,
                  8 * HOT_SETS_PER_SUB + 16);
@@ -821,11 +821,13 @@ task automatic test_drop_burst();
       cfg.cfg.epoch_cycles = EPOCH_W'(50);
     end
 
-    // Four candidates per tenant, all in one set
+    // Four candidates per tenant, all in one set. Every update crosses, so
+    // each one waits two cycles behind the one before it in the read stage.
     for (int index = 0; index < 4; index++) begin
       for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
         lane_queue[0].push_back(
             make_report(page_at(0, 77, 64 * round + 16 * index + tenant), 4'(tenant), 1'b0));
+        lane_queue[0].push_back(idle_report());
         lane_queue[0].push_back(idle_report());
       end
     end
