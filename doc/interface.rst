@@ -1151,7 +1151,10 @@ The accessed bitmap holds one bit per frame number, bit ``f % 8`` of byte
 ``f / 8`` of the region. Every lane access to an HBM frame sets the frame's
 bit. Bits are gathered on chip and written back as whole 64-byte lines, so a
 bit may reach memory some time after its access. They are all written back
-before the CLOCK hand reads the line.
+before the CLOCK hand reads the line. No bit is lost. When scattered HBM
+traffic sets bits in new lines faster than they can be read and written back
+for long, the lanes hold their memory accesses until the allocator catches
+up, so memory requests from the banks can wait on the bitmap.
 
 While TIER_CTRL.DEMOTE_ENABLE is set and fewer than FREE_WATERMARK frames are
 free, the CLOCK hand moves through the usable frames in order. It clears the

@@ -249,6 +249,16 @@ Frame allocator and migration engine
 * ``tokens_ok[t]`` is high while tenant ``t``'s migration bucket holds 64
   tokens. The hand skips the frames of other tenants.
 
+Lanes and frame allocator
+-------------------------
+
+``akm_accessed_if``, one per lane. The lane offers the frame of every HBM
+access as a valid and ready transfer, and keeps a refused report until it is
+taken. The allocator drops ``ready`` only when its queue for that lane is
+nearly full, and drains the queue without waiting on any lane, because the
+bitmap traffic goes out on its own memory source. A lane with three reports
+waiting queues no further memory access, to either tier, until one is taken.
+
 Bias flips
 ----------
 

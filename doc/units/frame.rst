@@ -125,15 +125,23 @@ reads the line, every report that was queued before the line came on chip
 has been placed. We count these down per lane from the queue's occupancy in
 the cycle the line arrives, so the hand waits for nothing queued later.
 
-Reports are queued rather than dropped because ``akm_accessed_if`` has no
-ready, and a lane's memory path must not wait for the bitmap. Scattered
-reports cost a fill and a write per line, far more than the lanes' rate, so
-the queues soak up a burst and drain at the rate the cache can turn its
-entries over. In ``bitmap_burst`` 2,000 reports to random frames over the
-whole range arrive at four a cycle, and every bit reaches memory (the test
-prints how long after the last report, and allows at most 40,000 cycles).
-A queue that is full when a report arrives still loses it, and the checker
-flags that (see the known limits).
+Scattered reports cost a fill and a write per line, far more than the
+lanes' rate, so the queues soak up a burst and drain at the rate the cache
+can turn its entries over. In ``bitmap_burst`` 2,000 reports to random frames
+over the whole range arrive at four a cycle, and every bit reaches memory
+(the test prints how long after the last report, and allows at most 40,000
+cycles).
+
+A longer burst fills a queue, and then the lane is held back. ``ready`` of a
+lane is registered. It falls in the cycle after the queue's count plus the
+report registered at its input reaches 511, so the report taken in that
+cycle still finds a place. The lane then holds its report, and with
+it its next HBM accesses (see the lane document). The queues drain through
+the cache, whose fills and write-backs use the allocator's own memory source,
+so they never wait for a lane. ``ready`` is low in reset and in the cycle of
+a restart. In ``bitmap_fill`` 8,000 reports to random frames arrive at four
+a cycle, every queue fills and its lane is held for about 30,000 cycles, and
+every bit reaches memory.
 
 CLOCK hand
 ----------
@@ -297,9 +305,9 @@ The specification leaves these to the unit, or says them loosely:
 * A quota sweep with ``DEMOTE_ENABLE`` clear drops the candidate at once.
 * A quota offer that has not been taken is withdrawn when its reason goes,
   which ``akm_frame_if`` otherwise treats as a held valid.
-* Lane reports are queued, not pushed back, because the report interface has
-  no ready. The queues spend 45,056 bits of RAM to cover a burst of scattered
-  reports.
+* Lane reports are queued deep and pushed back only when a queue is full.
+  The queues spend 45,056 bits of RAM so that a burst of scattered reports
+  does not hold the lanes.
 * A failed remap read in the rebuild keeps the frame, and failed frontier and
   rebuild table reads are retried without limit. A line that always fails
   therefore stops the rebuild or the frontier, logging a fault for every try.
@@ -318,8 +326,8 @@ that every handshake holds, that a victim's tenant was above its minimum,
 that a quota sweep's victim belongs to its tenant and that no quota sweep runs
 while its tenant's victim is on its way out, that an offer is held until it
 is taken unless it is a quota offer whose reason went, that no lane report is
-lost to a full queue and no bitmap line is cached twice, and that counts never
-wrap.
+lost to a full queue, that a lane keeps a refused report until it is taken,
+that no bitmap line is cached twice, and that counts never wrap.
 
 The testbench (``dv/unit/frame``) has a sparse HBM with random latency and
 order, backpressure, injected errors and its own check of one access per line
@@ -352,6 +360,12 @@ never be high for one it refuses.
    * - ``bitmap_burst``
      - The same scattered reports at full rate on four lanes all reach
        memory within 40,000 cycles of the last one (10,600 on seed 17).
+   * - ``bitmap_fill``
+     - 8,000 scattered reports at full rate on four lanes. Every queue must
+       reach at least 504 reports and every lane must be held back, and
+       every bit must reach memory within 40,000 cycles of the last report
+       taken (11,400 and 11,600 cycles on seeds 26 and 27, with each queue
+       at 512).
    * - ``clock``
      - The first two victims of a watermark sweep match the reference hand,
        skipping a tenant at its minimum and one without tokens, and the bits
@@ -405,11 +419,6 @@ never be high for one it refuses.
 Known limits
 ------------
 
-* A lane report that finds its queue full is still lost, and
-  ``akm_accessed_if`` has no ready to hold the lane back. A queue fills only
-  when scattered HBM traffic reaches new bitmap lines faster than the cache
-  can fill and write them for long enough to queue 512 reports on one lane.
-  No test does this, and the bound checker flags it (``report_kept``).
 * A free whose entry write fails ahead of the frontier leaves the entry as
   memory has it. If memory took part of the write, the frontier may find the
   frame free again, and the free count then stays one low until the next

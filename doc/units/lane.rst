@@ -124,6 +124,9 @@ too (see Known limits).
    * - Error queue
      - 3
      - write and failure flags, bank tag, bias and completion
+   * - Report queue
+     - 3
+     - frames of HBM accesses for the accessed bitmap
    * - Park places
      - 8
      - write data in an 8 x 512 RAM
@@ -339,6 +342,16 @@ route, and is sent once per request that goes to memory. Every access to an
 HBM frame is reported on ``accessed``, including the second write of a write
 to both places and a read from a destination frame.
 
+The frame allocator can refuse an accessed-bit report by holding ``ready``
+low. A report enters a three-entry queue in the cycle its access enters the
+memory queue, and the route stage is loaded only while the report queue, like
+the memory queue, has room for the route stage and a waiting second write. A
+second write to HBM also waits for room in it. So while the allocator holds
+reports back, the lane stops sending new accesses to memory, and at most
+three HBM accesses reach memory ahead of their reports. Memory answers keep
+flowing, and the allocator drains its queues through its own memory source,
+so the hold never waits on the lane.
+
 Tests
 -----
 
@@ -352,7 +365,15 @@ In the lane tests ``routing``, ``errors`` and ``bias_race``, 10% to 15% of
 the reads are bias-only, and one run each of ``mig_routing``,
 ``mig_park_wake``, ``mig_epoch``, ``random``, ``reset`` and ``mig_reset``
 makes 10% of its reads bias-only (``+BIAS_ONLY_PERCENT=10``), which must
-answer at least one. In the two reset runs the resets land in traffic that
+answer at least one.
+
+The testbench plays the frame allocator's side of ``accessed`` and counts a
+report only when it is taken. In one run each of ``random``, ``mig_routing``,
+``mig_epoch`` and ``reset`` it holds ``ready`` low for 1 to 200 cycles at a
+time (a hold starts with a chance of 1% or 0.5% per cycle,
+``+ACCESSED_HOLD``). It fails when more than three HBM accesses reach memory
+ahead of their reports, and these runs must reach three. The exact count of
+reports per frame is checked as in every other run. In the two reset runs the resets land in traffic that
 mixes bias-only reads in, though no run checks that one is in flight at the
 moment of a reset. The monitor fails a bias-only read that is looked
 up in the migration engine, that causes any memory request, or whose answer

@@ -59,6 +59,7 @@ module akm_frame
 
   // Lanes and hand into the bitmap
   logic [NUM_BANKS-1:0] lane_valid;
+  logic [NUM_BANKS-1:0] lane_ready;
   logic [NUM_BANKS-1:0][FRAME_W-1:0] lane_frame;
   logic hand_want;
   logic [BITMAP_LINE_W-1:0] hand_line;
@@ -120,6 +121,7 @@ module akm_frame
   for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_lane
     assign lane_valid[lane] = accessed[lane].valid;
     assign lane_frame[lane] = accessed[lane].frame;
+    assign accessed[lane].ready = lane_ready[lane] && unit_rst_n;
   end
 
   akm_frame_mem u_mem (
@@ -246,6 +248,7 @@ module akm_frame
       .rst_n(unit_rst_n),
       .bitmap_base(cfg.cfg.bitmap_base),
       .lane_valid(lane_valid),
+      .lane_ready(lane_ready),
       .lane_frame(lane_frame),
       .hand_want(hand_want),
       .hand_line(hand_line),

@@ -1,12 +1,12 @@
 // Write-combining cache of accessed-bitmap lines.
-// Every lane report goes through its lane's deep queue, and each cycle the
-// head of one queue is placed in one of eight on-chip lines together with
-// the heads of the other queues that fall in the same line. A line is
-// allocated on its first report, filled from memory while further bits
-// gather, and written back whole after it has gained no new bit for
-// QUIET_CYCLES or when its entry is wanted for another line. The CLOCK hand
-// reads and clears bits of the line it pins here, once every report queued
-// before the line was pinned has been placed.
+// Every lane report goes through its lane's deep queue, which holds the lane
+// back before it fills. Each cycle the head of one queue is placed in one of
+// eight on-chip lines together with the heads of the other queues that fall
+// in the same line. A line is allocated on its first report, filled from
+// memory while further bits gather, and written back whole after it has
+// gained no new bit for QUIET_CYCLES or when its entry is wanted for another
+// line. The CLOCK hand reads and clears bits of the line it pins here, once
+// every report queued before the line was pinned has been placed.
 module akm_frame_bitmap
   import akm_pkg::*;
   import akm_frame_pkg::*;
@@ -16,8 +16,9 @@ module akm_frame_bitmap
 
     input logic [FRAME_W-1:0] bitmap_base,
 
-    input logic [NUM_BANKS-1:0]              lane_valid,
-    input logic [NUM_BANKS-1:0][FRAME_W-1:0] lane_frame,
+    input  logic [NUM_BANKS-1:0]              lane_valid,
+    output logic [NUM_BANKS-1:0]              lane_ready,
+    input  logic [NUM_BANKS-1:0][FRAME_W-1:0] lane_frame,
 
     // CLOCK hand
     input  logic                              hand_want,
@@ -122,11 +123,18 @@ module akm_frame_bitmap
   endfunction
 
   // Lane reports, registered
+  // A report taken in this cycle is pushed in the next, so ready leaves room
+  // for it and for the one already registered.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       report_valid <= '0;
+      lane_ready   <= '0;
     end else begin
-      report_valid <= lane_valid;
+      report_valid <= lane_valid & lane_ready;
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        lane_ready[lane] <= ({1'b0, queue_count[lane]} + (REPORT_COUNT_W + 1)'(report_valid[lane]))
+            < (REPORT_COUNT_W + 1)'(REPORT_DEPTH - 1);
+      end
     end
   end
 

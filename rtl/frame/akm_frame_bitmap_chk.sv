@@ -5,6 +5,9 @@ module akm_frame_bitmap_chk
 (
     input logic                                         clk,
     input logic                                         rst_n,
+    input logic [     NUM_BANKS-1:0]                    lane_valid,
+    input logic [     NUM_BANKS-1:0]                    lane_ready,
+    input logic [     NUM_BANKS-1:0][      FRAME_W-1:0] lane_frame,
     input logic [     NUM_BANKS-1:0]                    report_push,
     input logic [     NUM_BANKS-1:0]                    queue_room,
     input logic [BITMAP_ENTRIES-1:0]                    entry_valid,
@@ -17,6 +20,19 @@ module akm_frame_bitmap_chk
   report_kept :
   assert property (@(posedge clk) disable iff (!rst_n) (report_push & ~queue_room) == '0)
   else $error("%m: accessed-bit report lost, queues %b full", report_push & ~queue_room);
+
+  // A lane holds a report that was refused
+  for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_lane
+    akm_handshake_chk #(
+        .WIDTH(FRAME_W)
+    ) u_report_chk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .valid(lane_valid[lane]),
+        .ready(lane_ready[lane]),
+        .payload(lane_frame[lane])
+    );
+  end
 
   // One entry per bitmap line
   for (genvar first = 0; first < BITMAP_ENTRIES; first++) begin : g_first
@@ -37,6 +53,9 @@ endmodule
 bind akm_frame_bitmap akm_frame_bitmap_chk u_akm_frame_bitmap_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .lane_valid(lane_valid),
+    .lane_ready(lane_ready),
+    .lane_frame(lane_frame),
     .report_push(report_push),
     .queue_room(queue_room),
     .entry_valid(entry_valid),

@@ -104,6 +104,9 @@ module akm_lane
   logic out_push;
   logic out_push_ready;
   logic [OUT_COUNT_W-1:0] out_count;
+  logic report_push;
+  logic report_push_ready;
+  logic [OUT_COUNT_W-1:0] report_count;
   logic err_push;
   logic err_push_ready;
   logic [OUT_COUNT_W-1:0] err_count;
@@ -197,12 +200,14 @@ module akm_lane
   end
 
   // Entry to the route stage
-  // Both output queues keep room for whatever is in the route stage or waits
+  // The output queues keep room for whatever is in the route stage or waits
   // to send the second write, so the route stage never stalls and the
   // migration answer is used in the cycle it arrives. A write to both places
   // holds the entry for one cycle, because the route stage then sends its
   // second write. Replays go first.
   assign route_room = ({1'b0, out_count} + ROOM_W'(route_valid) + ROOM_W'(second_valid)
+      < ROOM_W'(LANE_OUT_DEPTH))
+      && ({1'b0, report_count} + ROOM_W'(route_valid) + ROOM_W'(second_valid)
       < ROOM_W'(LANE_OUT_DEPTH))
       && ({1'b0, err_count} + ROOM_W'(route_valid) < ROOM_W'(LANE_OUT_DEPTH));
   assign route_hold = route_valid && route_req.write && mig.hit && mig.write_both
@@ -303,7 +308,7 @@ module akm_lane
 
   // The route registers still hold the write, because the route stage was
   // not loaded behind it
-  assign second_push = second_valid && out_push_ready;
+  assign second_push = second_valid && out_push_ready && (!second_in_hbm || report_push_ready);
 
   // Memory request
   assign out_push = first_push || second_push;
@@ -353,6 +358,27 @@ module akm_lane
       .pop_ready(err_pop),
       .pop_data(err_head),
       .count(err_count)
+  );
+
+  // Accessed-bit reports
+  // An HBM access is queued for memory and reported in the same cycle. The
+  // allocator may hold a report back, and the route room above then stops
+  // new accesses until the report queue drains.
+  assign report_push = out_push && push_in_hbm;
+
+  akm_fifo #(
+      .WIDTH(FRAME_W),
+      .DEPTH(LANE_OUT_DEPTH)
+  ) u_report_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(report_push),
+      .push_ready(report_push_ready),
+      .push_data(push_frame),
+      .pop_valid(accessed.valid),
+      .pop_ready(accessed.ready),
+      .pop_data(accessed.frame),
+      .count(report_count)
   );
 
   // Parked writes
@@ -407,17 +433,15 @@ module akm_lane
         || (second_valid && (second_colour == 1'(colour)));
   end
 
-  // Reports
+  // Hotness and fault reports
   // The hotness tracker sees one access per request with the page's home
-  // tier, and every HBM frame written or read is marked accessed.
+  // tier.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hot.valid <= 1'b0;
-      accessed.valid <= 1'b0;
+      hot.valid   <= 1'b0;
       fault.valid <= 1'b0;
     end else begin
-      hot.valid <= first_push;
-      accessed.valid <= out_push && push_in_hbm;
+      hot.valid   <= first_push;
       fault.valid <= route_valid && frame_bad && !route_walk_err;
     end
   end
@@ -431,9 +455,6 @@ module akm_lane
       fault.fault.source <= FAULT_SOURCE;
       fault.fault.tenant <= route_req.tenant;
       fault.fault.line <= route_req.line;
-    end
-    if (out_push) begin
-      accessed.frame <= push_frame;
     end
   end
 

@@ -15,6 +15,11 @@ module akm_lane_chk
     input logic                               out_push_ready,
     input logic                               err_push,
     input logic                               err_push_ready,
+    input logic                               report_push,
+    input logic                               report_push_ready,
+    input logic                               accessed_valid,
+    input logic                               accessed_ready,
+    input logic          [       FRAME_W-1:0] accessed_frame,
     input logic                               route_valid,
     input logic                               first_push,
     input logic                               err_push_tracked,
@@ -60,6 +65,10 @@ module akm_lane_chk
   err_never_refused :
   assert property (@(posedge clk) disable iff (!rst_n) err_push |-> err_push_ready)
   else $error("%m: error queue refused an answer");
+
+  report_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) report_push |-> report_push_ready)
+  else $error("%m: accessed-bit report queue refused a report");
 
   // Requests are full lines on the port of their address
   request_shape :
@@ -147,6 +156,16 @@ module akm_lane_chk
   );
 
   akm_handshake_chk #(
+      .WIDTH(FRAME_W)
+  ) u_accessed_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(accessed_valid),
+      .ready(accessed_ready),
+      .payload(accessed_frame)
+  );
+
+  akm_handshake_chk #(
       .WIDTH($bits(akm_mem_req_t))
   ) u_mem_req_chk (
       .clk(clk),
@@ -171,6 +190,11 @@ bind akm_lane akm_lane_chk u_akm_lane_chk (
     .out_push_ready(out_push_ready),
     .err_push(err_push),
     .err_push_ready(err_push_ready),
+    .report_push(report_push),
+    .report_push_ready(report_push_ready),
+    .accessed_valid(accessed.valid),
+    .accessed_ready(accessed.ready),
+    .accessed_frame(accessed.frame),
     .route_valid(route_valid),
     .first_push(first_push),
     .err_push_tracked(err_push && route_tracked),

@@ -3,8 +3,9 @@ interface akm_accessed_if;
   import akm_pkg::*;
 
   logic valid;
+  logic ready;
   logic [FRAME_W-1:0] frame;
 
-  modport lane(output valid, output frame);
-  modport alloc(input valid, input frame);
+  modport lane(output valid, input ready, output frame);
+  modport alloc(input valid, output ready, input frame);
 endinterface

@@ -8,6 +8,7 @@ module akm_frame_pnr
     input  logic                                    rst_n,
     input  akm_cfg_t                                cfg,
     input  akm_accessed_forward_t   [NUM_BANKS-1:0] accessed_forward,
+    output logic                    [NUM_BANKS-1:0] accessed_ready,
     input  akm_frame_forward_t                      mig_forward,
     output akm_frame_backward_t                     mig_backward,
     output akm_mem_forward_t                        mem_forward,
@@ -35,6 +36,7 @@ module akm_frame_pnr
   for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_lane
     assign accessed_if[lane].valid = accessed_forward[lane].valid;
     assign accessed_if[lane].frame = accessed_forward[lane].frame;
+    assign accessed_ready[lane] = accessed_if[lane].ready;
   end
 
   // Migration engine

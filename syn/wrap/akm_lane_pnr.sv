@@ -15,6 +15,7 @@ module akm_lane_pnr
     input  akm_mig_lookup_backward_t mig_backward,
     output akm_hot_report_forward_t  hot_forward,
     output akm_accessed_forward_t    accessed_forward,
+    input  logic                     accessed_ready,
     output akm_mem_forward_t         mem_forward,
     input  akm_mem_backward_t        mem_backward,
     output akm_fault_forward_t       fault_forward
@@ -46,6 +47,7 @@ module akm_lane_pnr
   assign mig_if.dest = mig_backward.dest;
   assign mig_if.wake = mig_backward.wake;
   assign mig_if.epoch = mig_backward.epoch;
+  assign accessed_if.ready = accessed_ready;
   assign mem_if.req_ready = mem_backward.req_ready;
   assign mem_if.rsp_valid = mem_backward.rsp_valid;
   assign mem_if.rsp = mem_backward.rsp;

@@ -9,6 +9,7 @@ module tb_frame;
   localparam bit [21:0] FIRST = 22'd69765;
   localparam int TAKE_WAIT = 3000;
   localparam int SCATTER_LIMIT = 40000;
+  localparam int REPORT_QUEUE = 512;
 
   logic clk;
   logic rst_n;
@@ -66,8 +67,13 @@ module tb_frame;
   int drops[NUM_TENANTS];
   int avail_early;
 
-  // Lane reports waiting to be driven
+  // Lane reports waiting to be driven, and the cycles in which the
+  // allocator held one back
   int lane_queue[NUM_BANKS][$];
+  bit report_taken[NUM_BANKS];
+  int report_refused[NUM_BANKS];
+  int queue_most[NUM_BANKS];
+  logic [NUM_BANKS-1:0] lane_offering;
 
   // Clock and cycle watchdog
   initial begin
@@ -371,11 +377,26 @@ module tb_frame;
     return list.size() == 0 ? -1 : list[$urandom_range(list.size()-1)];
   endfunction
 
-  // Lane reports, one per lane per cycle
+  // Lane reports, one per lane per cycle. A report the allocator does not
+  // take stays on the lane until it does.
   for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_lane
+    assign lane_offering[lane] = accessed[lane].valid;
+
+    always @(posedge clk) begin
+      report_taken[lane] = accessed[lane].valid && accessed[lane].ready;
+      if (rst_n && accessed[lane].valid && !accessed[lane].ready) begin
+        report_refused[lane]++;
+      end
+      if (int'(dut.u_bitmap.queue_count[lane]) > queue_most[lane]) begin
+        queue_most[lane] = int'(dut.u_bitmap.queue_count[lane]);
+      end
+    end
+
     always @(negedge clk) begin
       // A negative entry is an idle cycle
-      if (rst_n && lane_queue[lane].size() != 0 && lane_queue[lane][0] < 0) begin
+      if (rst_n && accessed[lane].valid && !report_taken[lane]) begin
+        accessed[lane].valid = 1'b1;
+      end else if (rst_n && lane_queue[lane].size() != 0 && lane_queue[lane][0] < 0) begin
         void'(lane_queue[lane].pop_front());
         accessed[lane].valid = 1'b0;
         accessed[lane].frame = '0;
@@ -588,7 +609,9 @@ module tb_frame;
       end
       expected[int'(FIRST)+frame] = 1'b1;
     end
-    while (lane_queue[0].size() != 0) @(negedge clk);
+    foreach (lane_queue[lane]) begin
+      while (lane_queue[lane].size() != 0 || lane_offering[lane]) @(negedge clk);
+    end
     repeat (600) @(negedge clk);
     lines  = 0;
     writes = 0;
@@ -603,21 +626,23 @@ module tb_frame;
       check(bitmap_bit(frame) == expected.exists(frame), $sformatf("bit of frame %0d", frame));
     end
     // Scattered reports over many lines, at full rate or spaced out
-    scatter(expected, full_rate ? 0 : 40);
+    scatter(expected, full_rate ? 0 : 40, 2000);
     check(faults == 0 && u_hbm.errors == 0, "faults or memory errors");
   endtask
 
-  task automatic scatter(ref bit expected[int], input int gap);
+  task automatic scatter(ref bit expected[int], input int gap, input int reports);
     int missing;
     int waited;
-    for (int index = 0; index < 2000; index++) begin
+    for (int index = 0; index < reports; index++) begin
       int frame;
       frame = $urandom_range(4194303);
       lane_queue[index%NUM_BANKS].push_back(frame);
       expected[frame] = 1'b1;
       repeat (gap) lane_queue[index%NUM_BANKS].push_back(-1);
     end
-    while (lane_queue[0].size() != 0) @(negedge clk);
+    foreach (lane_queue[lane]) begin
+      while (lane_queue[lane].size() != 0 || lane_offering[lane]) @(negedge clk);
+    end
     // Scattered lines cost a fill and a write each, so the last bits land
     // well after the last report; give them up to SCATTER_LIMIT cycles
     waited = 0;
@@ -633,6 +658,26 @@ module tb_frame;
              gap, waited);
     check(missing == 0, $sformatf(
           "%0d of %0d reported frames have no bit in memory", missing, expected.size()));
+  endtask
+
+  // Scattered reports at full rate on four lanes, far more than the cache
+  // can turn over, so that every lane's queue fills and the allocator holds
+  // the lanes back. No report may be lost.
+  task automatic test_bitmap_fill();
+    bit expected[int];
+    configure(600);
+    reset_and_rebuild(3);
+    foreach (queue_most[lane]) queue_most[lane] = 0;
+    foreach (report_refused[lane]) report_refused[lane] = 0;
+    scatter(expected, 0, 8000);
+    foreach (queue_most[lane]) begin
+      $display("lane %0d: queue held up to %0d reports, %0d cycles held back", lane,
+               queue_most[lane], report_refused[lane]);
+      check(queue_most[lane] >= REPORT_QUEUE - 8, $sformatf(
+            "lane %0d queue reached only %0d of %0d", lane, queue_most[lane], REPORT_QUEUE));
+      check(report_refused[lane] != 0, $sformatf("lane %0d was never held back", lane));
+    end
+    check(faults == 0 && u_hbm.errors == 0, "faults or memory errors");
   endtask
 
   task automatic test_clock();
@@ -1281,6 +1326,7 @@ module tb_frame;
       "frontier": test_frontier();
       "bitmap": test_bitmap(1'b0);
       "bitmap_burst": test_bitmap(1'b1);
+      "bitmap_fill": test_bitmap_fill();
       "clock": test_clock();
       "quota_sweep": test_quota_sweep();
       "quota_victim_wait": test_quota_victim_wait();

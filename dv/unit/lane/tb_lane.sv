@@ -8,6 +8,7 @@ module tb_lane;
   localparam bit [21:0] REMAP_BASE = 22'h00400;
   localparam bit [21:0] FRAME_FIRST = 22'h20000;
   localparam bit [22:0] FRAME_COUNT = 23'h00100;
+  localparam int REPORTS_WAITING = 3;
 
   logic clk;
   logic rst_n;
@@ -157,6 +158,14 @@ module tb_lane;
   int unsigned frame_expected[bit [21:0]];
   int unsigned frame_seen[bit [21:0]];
   int unsigned log_index;
+
+  // The allocator's hold on accessed-bit reports: the chance per thousand
+  // cycles that a hold of 1 to 200 cycles starts (+ACCESSED_HOLD)
+  int unsigned accessed_hold_permille;
+  int unsigned accessed_hold_left;
+  int unsigned accessed_held_cycles;
+  int hbm_ahead;
+  int hbm_ahead_max;
 
   // Clock and cycle watchdog
   initial begin
@@ -968,13 +977,55 @@ module tb_lane;
     end
   end
 
+  // Allocator ready for accessed-bit reports, low in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accessed.ready <= 1'b0;
+      accessed_hold_left = 0;
+    end else if (accessed_hold_left != 0) begin
+      accessed.ready <= 1'b0;
+      accessed_hold_left--;
+    end else if ($urandom_range(999) < accessed_hold_permille) begin
+      accessed.ready <= 1'b0;
+      accessed_hold_left = $urandom_range(199);
+    end else begin
+      accessed.ready <= 1'b1;
+    end
+  end
+
+  // An HBM access reaches memory at most REPORTS_WAITING reports ahead of
+  // the allocator, because the lane holds its accesses behind a full report
+  // queue
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hbm_ahead = 0;
+    end else begin
+      if (lane_mem.req_valid && lane_mem.req_ready && (lane_mem.req.port < NUM_HBM_PORTS)) begin
+        hbm_ahead++;
+      end
+      if (accessed.valid && accessed.ready) begin
+        hbm_ahead--;
+      end
+      if (accessed.valid && !accessed.ready) begin
+        accessed_held_cycles++;
+      end
+      if (hbm_ahead > hbm_ahead_max) begin
+        hbm_ahead_max = hbm_ahead;
+      end
+      if (hbm_ahead > REPORTS_WAITING) begin
+        $display("ERROR %0d HBM accesses at memory ahead of their accessed-bit reports", hbm_ahead);
+        errors++;
+      end
+    end
+  end
+
   // Reports and faults
   always @(posedge clk) begin
     if (rst_n) begin
       if (hot.valid) begin
         hot_seen[hot_key(hot.page, hot.tenant, hot.in_hbm)]++;
       end
-      if (accessed.valid) begin
+      if (accessed.valid && accessed.ready) begin
         frame_seen[accessed.frame]++;
       end
       if (lane_fault.valid) begin
@@ -1006,7 +1057,7 @@ module tb_lane;
     int unsigned waited;
     traffic_on = 1'b0;
     waited = 0;
-    while ((open_count != 0) || bank.req_valid) begin
+    while ((open_count != 0) || bank.req_valid || accessed.valid) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
@@ -1658,8 +1709,12 @@ module tb_lane;
     min_latency = 20;
     max_latency = 80;
     stall_percent = 10;
+    accessed_hold_permille = 0;
+    accessed_held_cycles = 0;
+    hbm_ahead_max = 0;
 
     void'($value$plusargs("BIAS_ONLY_PERCENT=%d", bias_only_percent));
+    void'($value$plusargs("ACCESSED_HOLD=%d", accessed_hold_permille));
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1690,6 +1745,11 @@ module tb_lane;
 
     check_reports();
     errors += u_lane_mem.errors + u_walk_mem.errors;
+    if (accessed_hold_permille != 0) begin
+      $display("accessed-bit reports held for %0d cycles, HBM accesses at most %0d ahead",
+               accessed_held_cycles, hbm_ahead_max);
+      require(hbm_ahead_max == REPORTS_WAITING, "a full accessed-bit report queue in the lane");
+    end
     if (bias_only_percent != 0) begin
       $display("%0d bias-only answers, %0d of them err", bias_only_answers, bias_only_errors);
       if (bias_only_answers == 0) begin

@@ -163,12 +163,6 @@ its reason.
    the write-back buffer is full, and a tenant with MSHR_MAX 0 holds its own
    port queues for a bank after its first miss there (the specification now
    asks for MSHR_MAX of at least 1).
-4. A lane's accessed-bit report that finds the lane's 512-entry queue full
-   is lost, because `akm_accessed_if` has no ready to hold the lane back. A
-   queue fills only under scattered HBM traffic that reaches new bitmap lines
-   faster than the cache can fill and write them, for long enough to queue
-   512 reports on one lane. No test does this, and the allocator's checker
-   flags it. A lost bit only makes a hot frame look cold to the CLOCK hand.
 5. A bank that writes one line back without pause can hold off that line's
    copy, because a copy read waits while the bank's write-back buffer holds a
    write of the line. The migration model proves only that completion can
