@@ -146,12 +146,12 @@ produce the figure.
      - 609.28
      - pass
    * - ``akm_hot``
-     - 90,119
-     - 11,616
+     - 95,576
+     - 13,248
      - 16
-     - -708.66
-     - 304.70
-     - fail, setup at WC
+     - 143.33
+     - 961.21
+     - pass
    * - ``akm_host_agent``
      - 110,178
      - \-
@@ -195,9 +195,11 @@ produce the figure.
      - \-
      - not finished, see below
 
-The rows of ``akm_ingress_regulator``, ``akm_hot`` and ``akm_frame`` were
-measured after the tiering units joined the top level, with
-``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>`` for one wrapper at a time.
+The rows of ``akm_ingress_regulator`` and ``akm_frame`` were measured after
+the tiering units joined the top level, with ``make pnr PNR_TARGET=synth
+PNR_UNITS=<wrapper>`` for one wrapper at a time. The ``akm_hot`` row was
+measured the same way on the current tree, after the change described
+below.
 The ``akm_ctrl`` and ``akm_mig`` rows were measured the same way on the tree
 with bias flips, after the timing changes described below, and so were the
 ``akm_req_xbar`` and ``akm_bank`` rows, on the tree with bias flips and the
@@ -246,13 +248,21 @@ after synthesis started at ``s1[77]`` in ``akm_bank_pipe`` and ended at
 ``in_pipe[88]`` in ``akm_mshr_file``, 68 cells deep with an arrival of
 3,195 ps, through the round-robin tracker search and back into the MSHR file.
 
-The worst path of ``akm_hot`` starts at the configuration input ``cfg[1776]``
-and ends at ``write_data[218]`` of subtable 3. It runs through the entry
-quota check in ``akm_hot_quota`` (26 cells), the allocation logic of
-subtable 1, the accept of the candidate queue in ``akm_hot_cand`` and the
-write data of subtable 3, with an arrival of 2,723 ps. The quota grant and
-the candidate accept are both settled in the cycle of the table update, so
-the tracker needs another register stage on this path.
+The ``akm_hot`` row comes from ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_hot_pnr`` after two changes to the tracker. HOT_QUOTA and
+HOT_THRESHOLD are registered once at the tracker's input, and the candidate
+answer moved from the update stage to a new decide stage, so the quota grant
+and the candidate answer no longer sit in series in one cycle. Before them,
+the worst path started at the configuration input ``cfg[1776]`` and ended at
+``write_data[218]`` of sub-table 3, through the quota check in
+``akm_hot_quota`` (26 cells), the allocation of sub-table 1, the candidate
+answer in ``akm_hot_cand`` and the write data of sub-table 3, and missed
+setup at WC by 708.66 ps (90,119 cells, 11,616 flip-flops). The worst path
+is now the quota grant alone. It starts at the update-stage tenant of
+sub-table 0 (``alloc_tenant[0]``) and ends at ``decide_set[25]`` of the same
+sub-table, 40 cells (28 of them in ``akm_hot_quota``, most of them a buffer
+tree on the tenant select) with an arrival of 1,870 ps and 143.33 ps to
+spare.
 
 ``akm_mig`` used to miss setup at WC by 341.25 ps. That path started at the
 page input of lane 3's in-flight lookup and ran through the page compare in

@@ -184,15 +184,14 @@ its reason.
 8. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 9. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
-    (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
+    (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
     the slow corner: `akm_bank` by 250.63 ps (a buffer tree of ten levels
     fanning out the forwarded tracker index into the MSHR counts; it was
     -67.62 ps before bias flips and the tenant hold, and two attempts have
-    been made), `akm_hot` by 708.66 ps (quota grant and candidate accept in
-    the update cycle), `akm_frame` by 572.35 ps (the CLOCK hand's line
+    been made), `akm_frame` by 572.35 ps (the CLOCK hand's line
     evaluation and clear mask into the bitmap cache's quiet counters).
-    `akm_mig`, `akm_ctrl`, `akm_lane`, `akm_req_xbar` and the remap unit meet
-    setup. `akm_mem_ports` holds
+    `akm_mig`, `akm_ctrl`, `akm_lane`, `akm_req_xbar`, `akm_hot` and the remap
+    unit meet setup. `akm_mem_ports` holds
     787,738 cells, far too many to lay out, because its per-source write
     queues hold full 623-bit entries. Of the unit layouts only
     `akm_ingress_regulator` has finished (`make pnr
@@ -202,21 +201,15 @@ its reason.
     bias flips and the tenant hold, gives 3,487,555 cells and misses setup by
     7,349.85 ps at the slow corner before placement and buffering; its
     failing paths have not been read.
-10. A register stage in the hotness tracker that meets its timing (+143.33
-    ps at the slow corner after synthesis) is not in the design, because with
-    it `tier_all_random` seed 2 returns wrong data on a host load (line
-    47b50039 at cycle 29,671) and seed 1 falls short of its promotion count.
-    With it, seed 1 falls short of its activity minimum (23 promotions and 11
-    demotions where the test wants 24 and 12), because the injected errors
-    then abort more copies, and seed 2 meets the case of the next item.
 11. After a dirty line is handed to the host with GO_E and its write-back to
     memory is dropped with WB_ERR (its page's table walk failed), the host
     holds the newer data clean while memory keeps the older data. A later
     device read snoops the host, which answers clean, and the fill returns
     the older data while the host keeps reading the newer. The specification
     says later reads return what memory holds, but not what the host's copy
-    holds. A run of `tier_all_random` seed 2 with the tracker stage above
-    shows it. Back-invalidating the host on such a WB_ERR, or handing the
+    holds. A run of `tier_all_random` seed 2 on an earlier tree with the
+    hotness tracker's decide stage showed it (line 47b50039 at cycle
+    29,671). Back-invalidating the host on such a WB_ERR, or handing the
     line over dirty, would close it.
 12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
     last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
