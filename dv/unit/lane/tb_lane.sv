@@ -977,6 +977,11 @@ module tb_lane;
     end
   end
 
+  // No random number is drawn without holds, so other runs keep their traffic
+  function automatic bit hold_starts();
+    return (accessed_hold_permille != 0) && ($urandom_range(999) < accessed_hold_permille);
+  endfunction
+
   // Allocator ready for accessed-bit reports, low in reset
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -985,7 +990,7 @@ module tb_lane;
     end else if (accessed_hold_left != 0) begin
       accessed.ready <= 1'b0;
       accessed_hold_left--;
-    end else if ($urandom_range(999) < accessed_hold_permille) begin
+    end else if (hold_starts()) begin
       accessed.ready <= 1'b0;
       accessed_hold_left = $urandom_range(199);
     end else begin
