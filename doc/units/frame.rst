@@ -125,6 +125,17 @@ reads the line, every report that was queued before the line came on chip
 has been placed. We count these down per lane from the queue's occupancy in
 the cycle the line arrives, so the hand waits for nothing queued later.
 
+The hand's clear is registered and reaches the line one cycle after the hand
+decides it, to keep the line evaluation and the line update in separate
+cycles. The registered mask leaves out the bits that reports set in the
+deciding cycle, so those reports still win, and the line stays pinned until
+the clear is applied.
+
+Each cached line, with its sets, clears and fill merge, is a module of its
+own (``akm_frame_bitmap_line``). Synthesis keeps the eight lines as separate
+modules and maps each one alone, which is far quicker than mapping all
+4,096 bits and their logic as one module (see the layout document).
+
 Scattered reports cost a fill and a write per line, far more than the
 lanes' rate, so the queues soak up a burst and drain at the rate the cache
 can turn its entries over. In ``bitmap_burst`` 2,000 reports to random frames
@@ -158,6 +169,10 @@ Within the line it takes the frames from the hand position onwards and:
   ``tokens_ok`` is low,
 * offers the first other frame on ``demote_*`` with the page and tenant from
   its entry.
+
+Because its clear lands a cycle late, the hand never evaluates a line in the
+cycle right after it evaluated the same line. That only happens when the
+usable frames fit in one table line, and it costs a cycle per revolution.
 
 After an offer is taken the hand restarts its window after the victim. The
 entries it evaluates may be a few hundred cycles old, which only matters for

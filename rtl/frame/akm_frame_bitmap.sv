@@ -6,7 +6,8 @@
 // memory while further bits gather, and written back whole after it has
 // gained no new bit for QUIET_CYCLES or when its entry is wanted for another
 // line. The CLOCK hand reads and clears bits of the line it pins here, once
-// every report queued before the line was pinned has been placed.
+// every report queued before the line was pinned has been placed, and a clear
+// takes effect one cycle after the hand decides it.
 module akm_frame_bitmap
   import akm_pkg::*;
   import akm_frame_pkg::*;
@@ -43,6 +44,8 @@ module akm_frame_bitmap
     output logic [HBM_LINE_W-1:0] fault_line
 );
 
+  localparam int unsigned CHUNKS = BITS_PER_LINE / ENTRIES_PER_TABLE_LINE;
+
   typedef enum logic [1:0] {
     LINE_INVALID,
     LINE_FILL,
@@ -53,6 +56,7 @@ module akm_frame_bitmap
   akm_bitmap_state_e [BITMAP_ENTRIES-1:0] state;
   logic [BITMAP_ENTRIES-1:0][BITMAP_LINE_W-1:0] tag;
   logic [BITMAP_ENTRIES-1:0][BITS_PER_LINE-1:0] bits;
+  logic [BITMAP_ENTRIES-1:0][ENTRIES_PER_TABLE_LINE-1:0] chunk_bits;
   logic [BITMAP_ENTRIES-1:0] entry_valid;
   logic [BITMAP_ENTRIES-1:0] dirty;
   logic [BITMAP_ENTRIES-1:0] need_fill;
@@ -82,6 +86,13 @@ module akm_frame_bitmap
   logic [BITMAP_ENTRIES-1:0] hand_match;
   logic hand_present;
   logic [BITMAP_ENTRY_W-1:0] hand_entry;
+  logic [ENTRIES_PER_TABLE_LINE-1:0] hand_set;
+
+  // Clear from the hand, one cycle behind its decision
+  logic clear_valid;
+  logic [BITMAP_ENTRY_W-1:0] clear_entry;
+  logic [CHUNK_W-1:0] clear_chunk;
+  logic [ENTRIES_PER_TABLE_LINE-1:0] clear_mask;
 
   // The winner's index is enough, every head of its line goes with it
   // verilator lint_off UNUSEDSIGNAL
@@ -104,9 +115,13 @@ module akm_frame_bitmap
   logic alloc_new;
   logic [BITS_PER_LINE-1:0] place_bits;
 
-  logic [BITMAP_ENTRIES-1:0][BITS_PER_LINE-1:0] set_bits;
-  logic [BITMAP_ENTRIES-1:0][BITS_PER_LINE-1:0] clear_bits;
+  logic [BITMAP_ENTRIES-1:0] entry_place;
+  logic [BITMAP_ENTRIES-1:0] entry_direct;
+  logic [BITMAP_ENTRIES-1:0] entry_clear;
+  logic [BITMAP_ENTRIES-1:0] entry_allocate;
+  logic [BITMAP_ENTRIES-1:0] entry_fill;
   logic [BITMAP_ENTRIES-1:0] gained;
+  logic [BITMAP_ENTRIES-1:0] fill_new;
 
   logic [BITMAP_ENTRIES-1:0] send_fill;
   logic [BITMAP_ENTRIES-1:0] send_write;
@@ -118,8 +133,23 @@ module akm_frame_bitmap
   logic answer_fill;
   logic [BITMAP_ENTRY_W-1:0] answer_entry;
 
+  // One-hot of a bit in a line, as a chunk decode times a decode within the
+  // chunk, which maps to fewer gates than a 512-bit shift
   function automatic logic [BITS_PER_LINE-1:0] bit_of(input logic [BIT_IDX_W-1:0] index);
-    return BITS_PER_LINE'(1) << index;
+    logic [CHUNKS-1:0] chunk_hot;
+    logic [ENTRIES_PER_TABLE_LINE-1:0] low_hot;
+    logic [BITS_PER_LINE-1:0] onehot;
+    chunk_hot = CHUNKS'(1) << index[BIT_IDX_W-1:ENTRY_IDX_W];
+    low_hot   = ENTRIES_PER_TABLE_LINE'(1) << index[ENTRY_IDX_W-1:0];
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      onehot[ENTRIES_PER_TABLE_LINE*chunk+:ENTRIES_PER_TABLE_LINE] = chunk_hot[chunk] ? low_hot : '0;
+    end
+    return onehot;
+  endfunction
+
+  function automatic logic [ENTRIES_PER_TABLE_LINE-1:0] chunk_bit_of(
+      input logic [ENTRY_IDX_W-1:0] index);
+    return ENTRIES_PER_TABLE_LINE'(1) << index;
   endfunction
 
   // Lane reports, registered
@@ -228,8 +258,15 @@ module akm_frame_bitmap
 
   assign owed_clear = tracking && (owed == '0);
   assign hand_ready = hand_want && hand_present && (state[hand_entry] == LINE_VALID) && owed_clear;
-  assign hand_bits = bits[hand_entry][ENTRIES_PER_TABLE_LINE*hand_chunk+:ENTRIES_PER_TABLE_LINE];
-  assign entry_pinned = hand_want ? hand_match : '0;
+  assign hand_bits  = chunk_bits[hand_entry];
+
+  // A line with a clear still to apply stays pinned for that cycle
+  always_comb begin
+    for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
+      entry_pinned[entry] = (hand_want && hand_match[entry])
+          || (clear_valid && (clear_entry == BITMAP_ENTRY_W'(entry)));
+    end
+  end
 
   // Allocation: the hand first, then the lane queues in turn
   assign alloc_is_hand = hand_want && !hand_present;
@@ -299,21 +336,66 @@ module akm_frame_bitmap
 
   assign head_pop   = (alloc_done && !alloc_is_hand) ? head_same : '0;
 
-  // Bit updates: sets win over a clear in the same cycle
+  // Hand clear
+  // The clear is registered to keep the hand's line evaluation out of the
+  // quiet counters' path. Reports that set a bit of the hand's chunk in the
+  // deciding cycle win over the clear, so their bits leave the mask.
   always_comb begin
-    for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
-      set_bits[entry] = (alloc_set && alloc_hit[entry]) ? place_bits : '0;
-      if (hand_want && hand_present && (hand_entry == BITMAP_ENTRY_W'(entry))) begin
-        set_bits[entry] = set_bits[entry] | direct_bits;
+    hand_set = '0;
+    for (int lane = 0; lane < NUM_BANKS; lane++) begin
+      if (alloc_set && head_same[lane] && (alloc_line == hand_line)
+          && (head_frame[lane][BIT_IDX_W-1:ENTRY_IDX_W] == hand_chunk)) begin
+        hand_set = hand_set | chunk_bit_of(head_frame[lane][ENTRY_IDX_W-1:0]);
       end
-      clear_bits[entry] = '0;
-      if (hand_clear && hand_ready && (hand_entry == BITMAP_ENTRY_W'(entry))) begin
-        clear_bits[entry][ENTRIES_PER_TABLE_LINE*hand_chunk+:ENTRIES_PER_TABLE_LINE] =
-            hand_clear_mask;
+      if (report_direct[lane] && (report_frame[lane][BIT_IDX_W-1:ENTRY_IDX_W] == hand_chunk)) begin
+        hand_set = hand_set | chunk_bit_of(report_frame[lane][ENTRY_IDX_W-1:0]);
       end
-      gained[entry] = ((set_bits[entry] & ~bits[entry]) != '0)
-          || ((clear_bits[entry] & bits[entry]) != '0);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_valid <= 1'b0;
+    end else begin
+      clear_valid <= hand_clear && hand_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clear_entry <= hand_entry;
+    clear_chunk <= hand_chunk;
+    clear_mask  <= hand_clear_mask & ~hand_set;
+  end
+
+  // Lines
+  for (genvar entry = 0; entry < BITMAP_ENTRIES; entry++) begin : g_line
+    assign entry_allocate[entry] = alloc_new && (victim == BITMAP_ENTRY_W'(entry));
+    assign entry_place[entry] = alloc_set && alloc_hit[entry];
+    assign entry_direct[entry] = hand_want && hand_present
+        && (hand_entry == BITMAP_ENTRY_W'(entry));
+    assign entry_clear[entry] = clear_valid && (clear_entry == BITMAP_ENTRY_W'(entry));
+    assign entry_fill[entry] = answer_fill && (answer_entry == BITMAP_ENTRY_W'(entry))
+        && !answer_err;
+
+    akm_frame_bitmap_line u_line (
+        .clk(clk),
+        .allocate(entry_allocate[entry]),
+        .allocate_empty(alloc_is_hand),
+        .place(entry_place[entry]),
+        .place_bits(place_bits),
+        .direct(entry_direct[entry]),
+        .direct_bits(direct_bits),
+        .clear(entry_clear[entry]),
+        .clear_chunk(clear_chunk),
+        .clear_mask(clear_mask),
+        .fill(entry_fill[entry]),
+        .fill_data(answer_data),
+        .read_chunk(hand_chunk),
+        .bits(bits[entry]),
+        .chunk_bits(chunk_bits[entry]),
+        .gained(gained[entry]),
+        .fill_new(fill_new[entry])
+    );
   end
 
   // Memory: fills first, then write-backs
@@ -385,7 +467,7 @@ module akm_frame_bitmap
             state[entry] <= LINE_VALID;
             // A failed fill keeps the bits gathered so far and writes them
             // back whole, so the line in memory becomes known again
-            dirty[entry] <= answer_err || ((bits[entry] & ~answer_data) != '0) || gained[entry];
+            dirty[entry] <= answer_err || fill_new[entry] || gained[entry];
           end else if (written) begin
             dirty[entry] <= gained[entry];
           end else if (gained[entry]) begin
@@ -415,12 +497,7 @@ module akm_frame_bitmap
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < BITMAP_ENTRIES; entry++) begin
       if (alloc_new && (victim == BITMAP_ENTRY_W'(entry))) begin
-        tag[entry]  <= alloc_line;
-        bits[entry] <= alloc_is_hand ? '0 : place_bits;
-      end else if (answer_fill && (answer_entry == BITMAP_ENTRY_W'(entry)) && !answer_err) begin
-        bits[entry] <= bits[entry] | answer_data | set_bits[entry];
-      end else begin
-        bits[entry] <= (bits[entry] & ~clear_bits[entry]) | set_bits[entry];
+        tag[entry] <= alloc_line;
       end
     end
   end

@@ -84,6 +84,7 @@ module akm_frame_hand
   logic [NUM_TENANTS-1:0] tenant_ok;
   logic [NUM_TENANTS-1:0] quota_ask;
   logic low_free;
+  logic [FRAME_W-1:0] first_frame;
   logic [FRAME_W-1:0] last_frame;
   logic [TABLE_LINE_W:0] total_lines;
 
@@ -111,6 +112,8 @@ module akm_frame_hand
   logic [ENTRY_IDX_W-1:0] victim;
   logic [ENTRIES_PER_TABLE_LINE-1:0] passed;
   logic evaluate;
+  logic evaluated;
+  logic [TABLE_LINE_W-1:0] evaluated_line;
   logic line_done;
   logic take_victim;
   logic revolution_done;
@@ -125,7 +128,7 @@ module akm_frame_hand
   logic hand_error;
   logic restart;
 
-  assign first_line  = frame_first[FRAME_W-1:ENTRY_IDX_W];
+  assign first_line  = first_frame[FRAME_W-1:ENTRY_IDX_W];
   assign last_line   = last_frame[FRAME_W-1:ENTRY_IDX_W];
   assign head_line   = hand_frame[FRAME_W-1:ENTRY_IDX_W];
   assign issue_slot  = issue_seq[HAND_WINDOW_W-1:0];
@@ -133,7 +136,10 @@ module akm_frame_hand
   assign answer_slot = answer_ctx;
 
   // Conditions
+  // The range is registered, so its compares start from flops. A change of
+  // the range restarts the unit, so the copies are never a cycle stale in use.
   always_ff @(posedge clk) begin
+    first_frame <= frame_first;
     last_frame <= FRAME_W'(FRAME_COUNT_W'(frame_first) + frame_count - 1'b1);
     total_lines <= (TABLE_LINE_W + 1)'(last_line) - (TABLE_LINE_W + 1)'(first_line) + 1'b1;
     low_free <= demote_enable && (free_frames < free_watermark);
@@ -169,7 +175,7 @@ module akm_frame_hand
   always_comb begin
     for (int index = 0; index < ENTRIES_PER_TABLE_LINE; index++) begin
       in_range[index] = 1'b1;
-      if ((head_line == first_line) && (ENTRY_IDX_W'(index) < frame_first[ENTRY_IDX_W-1:0])) begin
+      if ((head_line == first_line) && (ENTRY_IDX_W'(index) < first_frame[ENTRY_IDX_W-1:0])) begin
         in_range[index] = 1'b0;
       end
       if ((head_line == last_line) && (ENTRY_IDX_W'(index) > last_frame[ENTRY_IDX_W-1:0])) begin
@@ -198,9 +204,25 @@ module akm_frame_hand
     end
   end
 
+  // The bitmap cache applies a clear one cycle after it is decided, so a line
+  // is not evaluated in the cycle right after its own evaluation. That only
+  // happens when the usable frames fit in one table line.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evaluated <= 1'b0;
+    end else begin
+      evaluated <= evaluate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    evaluated_line <= head_line;
+  end
+
   assign hand_error = answer_valid && answer_err && (slot_state[answer_slot] == SLOT_WAIT);
   assign evaluate = active && !stop && !demote_valid && !hand_error
-      && (slot_state[head_slot] == SLOT_READY) && bitmap_ready;
+      && (slot_state[head_slot] == SLOT_READY) && bitmap_ready
+      && !(evaluated && (evaluated_line == head_line));
   assign take_victim = evaluate && victim_found;
   assign line_done = evaluate && !victim_found;
   assign revolution_done = line_done && (lines_left == (TABLE_LINE_W + 1)'(1));
@@ -265,9 +287,9 @@ module akm_frame_hand
 
       if (take_victim) begin
         hand_frame <= ({head_line, victim} == last_frame)
-            ? frame_first : {head_line, victim} + 1'b1;
+            ? first_frame : {head_line, victim} + 1'b1;
       end else if (line_done) begin
-        hand_frame <= (head_line == last_line) ? frame_first : {head_line + 1'b1, ENTRY_IDX_W'(0)};
+        hand_frame <= (head_line == last_line) ? first_frame : {head_line + 1'b1, ENTRY_IDX_W'(0)};
         lines_left <= lines_left - 1'b1;
       end
 

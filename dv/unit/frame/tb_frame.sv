@@ -725,6 +725,47 @@ module tb_frame;
     check(offers.size() == 2, $sformatf("%0d offers", offers.size()));
   endtask
 
+  // All usable frames in one table line and every bit set. The hand passes
+  // them all, evaluates the same line again once its clears have landed, and
+  // offers the reference hand's victim well before a rest would end.
+  task automatic test_clock_one_line();
+    bit cleared  [int];
+    int expected;
+    int waited;
+    configure(10);
+    place_frames(10, 2, 0);
+    for (int index = 0; index < 10; index++) set_bitmap_bit(int'(FIRST) + index, 1'b1);
+    mig.tokens_ok  = 16'hFFFF;
+    mig.quota_wait = '0;
+    reset_and_rebuild(3);
+    set_limits(0, 100, 0);
+    set_limits(1, 100, 0);
+    expected = expected_victim(int'(FIRST), -1, cleared);
+    cfg.cfg.free_watermark = 23'(free_ref + 1);
+    cfg.cfg.demote_enable = 1'b1;
+    mig.demote_ready = 1'b0;
+    waited = 0;
+    while (!mig.demote_valid && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(mig.demote_valid, "no offer within 2,000 cycles");
+    check(int'(mig.demote_frame) == expected, $sformatf(
+          "victim %0d, expected %0d", mig.demote_frame, expected));
+    $display("clock_one_line: victim %0d offered %0d cycles after demotion was enabled",
+             mig.demote_frame, waited);
+    cfg.cfg.demote_enable = 1'b0;
+    accept_offer();
+    repeat (600) @(negedge clk);
+    for (int index = 0; index < 10; index++) begin
+      int frame;
+      frame = int'(FIRST) + index;
+      check(bitmap_bit(frame) == !cleared.exists(frame), $sformatf(
+            "accessed bit of frame %0d", frame));
+    end
+    check(offers.size() == 1, $sformatf("%0d offers", offers.size()));
+  endtask
+
   task automatic wait_offer(input bit expect_one);
     int waited;
     waited = 0;
@@ -1328,6 +1369,7 @@ module tb_frame;
       "bitmap_burst": test_bitmap(1'b1);
       "bitmap_fill": test_bitmap_fill();
       "clock": test_clock();
+      "clock_one_line": test_clock_one_line();
       "quota_sweep": test_quota_sweep();
       "quota_victim_wait": test_quota_victim_wait();
       "quota_disable": test_quota_disable();
