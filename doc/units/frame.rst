@@ -385,6 +385,11 @@ never be high for one it refuses.
      - The first two victims of a watermark sweep match the reference hand,
        skipping a tenant at its minimum and one without tokens, and the bits
        passed are cleared in memory and no others.
+   * - ``clock_one_line``
+     - All ten usable frames sit in one table line and every bit is set. The
+       hand passes them all and must offer the reference victim within 2,000
+       cycles, which needs the line's second evaluation to see its own clears
+       (116 cycles on seed 28). Exactly the passed bits are cleared in memory.
    * - ``quota_sweep``
      - A quota sweep demotes the first cold frame of its tenant and clears only
        that tenant's bits. A tenant at its minimum gets one ``quota_drop``
