@@ -188,17 +188,17 @@ produce the figure.
      - 656.32
      - pass, far too large to lay out
    * - ``akm_frame``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - not finished, see below
+     - 148,116
+     - 15,537
+     - 32
+     - 3.41
+     - 630.65
+     - pass
 
-The rows of ``akm_ingress_regulator`` and ``akm_frame`` were measured after
-the tiering units joined the top level, with ``make pnr PNR_TARGET=synth
-PNR_UNITS=<wrapper>`` for one wrapper at a time. The ``akm_hot`` row was
-measured the same way on the current tree, after the change described
+The row of ``akm_ingress_regulator`` was measured after the tiering units
+joined the top level, with ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``
+for one wrapper at a time. The ``akm_hot`` and ``akm_frame`` rows were
+measured the same way on the current tree, after the changes described
 below.
 The ``akm_ctrl`` and ``akm_mig`` rows were measured the same way on the tree
 with bias flips, after the timing changes described below, and so were the
@@ -295,11 +295,31 @@ ranking behind a flop, and the worst path is now the APB read, from
 30.47 ps to spare. The post-synthesis hold figures of this run are -58.08 ps
 (WC) and -102.65 ps (BC), both on the ``io_clock`` paths that layout repairs.
 
-The ``akm_frame`` run was stopped after 17 minutes in which Yosys was still
-mapping ``akm_frame_bitmap`` with ABC, so it has no figures. That module
-keeps eight 512-bit bitmap lines in flops and sets and clears their bits from
-the four lanes, the hand and the fill data in one cycle. Why its mapping
-takes this long has not been looked into yet.
+The ``akm_frame`` row comes from ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_frame_pnr`` after two changes. Before them the unit gave
+141,912 cells and missed setup at WC by 572.35 ps, on a path from the
+``FRAME_FIRST`` input through the CLOCK hand's line evaluation (range check,
+first victim, clear mask) into the quiet counters of the bitmap cache. The
+hand's clear is now registered in the bitmap cache and applied one cycle
+later, and the hand registers the start of the usable range, so the
+evaluation and the line update sit in different cycles. The worst path is
+now elsewhere, from the engine's input ``mig_forward[23]`` through the hand's
+memory request, the arbitration of the allocator's memory source and the
+issue of the rebuild into ``issue_line[17]`` of ``u_rebuild``, with an
+arrival of 2,021 ps and 3.41 ps to spare. This is the first attempt at the
+unit's timing, and the margin is thin.
+
+Synthesis used to spend most of its time in ABC on ``akm_frame_bitmap``,
+which held the eight 512-bit lines and all their per-bit logic (sets from
+four lanes, the hand's clear, the fill merge and the change detection) as one
+module of about 98,000 generic gates after techmap. The flow maps every kept
+module alone, and ABC's run time grows faster than the size of the module.
+Each line is now a module of its own (``akm_frame_bitmap_line``, about
+11,000 gates), and the cache module keeps about 19,000. In a run of the
+flow's ABC script on one line module alone, outside the flow, ABC took 21 s
+of CPU time. The whole Yosys step of the run above took 711 s of CPU time
+(58 minutes on a machine loaded far beyond its cores). The old module was
+not mapped to the end again for comparison, so no figure for it is given.
 
 .. list-table:: After layout, measured by ``make pnr``
    :header-rows: 1

@@ -445,12 +445,11 @@ Known limits
   rebuild. The same holds for a failed orphan clear.
 * The adds of the unused-minimum tree grow to 27 bits, a little over the
   24-bit guide. At the reduced size (``make pnr PNR_TARGET=synth
-  PNR_UNITS=akm_frame_pnr``) the unit gives 141,912 cells, 15,462 flops and
-  32 RAM macros and misses setup by 572.35 ps at the slow corner before
-  placement. The failing path starts at the ``FRAME_FIRST`` input, runs
-  through the hand's line evaluation (range check, first victim, clear mask)
-  and ends in the bitmap cache's quiet counters, so the clear wants a
-  register stage of its own.
+  PNR_UNITS=akm_frame_pnr``) the unit gives 148,116 cells, 15,537 flops and
+  32 RAM macros and meets setup at the slow corner before placement with
+  only 3.41 ps to spare. That path runs from the engine's input through the
+  hand's memory request and the memory source's arbitration into the
+  rebuild's issue.
 * A take costs the round trip of its entry write, about 100 cycles with
   100-cycle memory, which the promotion budget of the microarchitecture does
   not list separately.

@@ -184,14 +184,12 @@ its reason.
 8. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 9. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
-    (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
+    (`make pnr PNR_TARGET=synth`, before placement) one unit misses setup at
     the slow corner: `akm_bank` by 250.63 ps (a buffer tree of ten levels
     fanning out the forwarded tracker index into the MSHR counts; it was
     -67.62 ps before bias flips and the tenant hold, and two attempts have
-    been made), `akm_frame` by 572.35 ps (the CLOCK hand's line
-    evaluation and clear mask into the bitmap cache's quiet counters).
-    `akm_mig`, `akm_ctrl`, `akm_lane`, `akm_req_xbar`, `akm_hot` and the remap
-    unit meet setup. `akm_mem_ports` holds
+    been made). `akm_mig`, `akm_ctrl`, `akm_lane`, `akm_req_xbar`, `akm_hot`,
+    `akm_frame` (by 3.41 ps) and the remap unit meet setup. `akm_mem_ports` holds
     787,738 cells, far too many to lay out, because its per-source write
     queues hold full 623-bit entries. Of the unit layouts only
     `akm_ingress_regulator` has finished (`make pnr
