@@ -319,7 +319,9 @@ Each line is now a module of its own (``akm_frame_bitmap_line``, about
 flow's ABC script on one line module alone, outside the flow, ABC took 21 s
 of CPU time. The whole Yosys step of the run above took 711 s of CPU time
 (58 minutes on a machine loaded far beyond its cores). The old module was
-not mapped to the end again for comparison, so no figure for it is given.
+not mapped to the end again for comparison. A run of the same script on it
+outside the flow, at low priority on the loaded machine, was stopped by its
+one-hour time-out before it finished, so no figure for it is given.
 
 .. list-table:: After layout, measured by ``make pnr``
    :header-rows: 1
