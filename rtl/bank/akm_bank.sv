@@ -69,10 +69,6 @@ module akm_bank
   logic probe_done_ack;
   logic pipe_fault_valid;
   akm_fault_t pipe_fault;
-  logic wb_fault_valid;
-  logic [LINE_ADDR_W-1:0] wb_fault_line;
-  logic [TENANT_W-1:0] wb_fault_tenant;
-  logic wb_fault_take;
 
   // Queue status, watched by the checker
   logic goack_queue_ready;
@@ -152,10 +148,6 @@ module akm_bank
       .probe_done_ack(probe_done_ack),
       .fault_valid(pipe_fault_valid),
       .fault(pipe_fault),
-      .wb_fault_valid(wb_fault_valid),
-      .wb_fault_line(wb_fault_line),
-      .wb_fault_tenant(wb_fault_tenant),
-      .wb_fault_take(wb_fault_take),
       .wbb_query_valid(wbb.valid),
       .wbb_query_line(wbb.line),
       .wbb_query_busy(wbb.busy),
@@ -336,27 +328,14 @@ module akm_bank
   end
 
   // Faults. The pipeline decides one op per cycle, so it raises at most one
-  // fault per cycle and always goes out first. A failed write-back keeps its
-  // buffer entry until a cycle without a pipeline fault reports it.
-  akm_fault_t wb_fault;
-
-  always_comb begin
-    wb_fault = '0;
-    wb_fault.kind = FLT_WB_ERR;
-    wb_fault.source = FSRC_BANK0 + FAULT_SRC_W'(BANK_ID);
-    wb_fault.tenant = wb_fault_tenant;
-    wb_fault.line = wb_fault_line;
-  end
-
-  assign wb_fault_take = wb_fault_valid && !pipe_fault_valid;
-
+  // fault per cycle, WB_ERR included, and they never queue.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault.valid <= 1'b0;
       fault.fault <= '0;
     end else begin
-      fault.valid <= pipe_fault_valid || wb_fault_valid;
-      fault.fault <= pipe_fault_valid ? pipe_fault : wb_fault;
+      fault.valid <= pipe_fault_valid;
+      fault.fault <= pipe_fault;
     end
   end
 

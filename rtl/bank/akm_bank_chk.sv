@@ -37,13 +37,8 @@ module akm_bank_chk
     input logic          lane_push,
     input logic          lane_queue_ready,
 
-    input logic lane_rsp_valid,
-    input logic lane_rsp_write,
-    input logic lane_rsp_err,
-
     input logic       pipe_fault_valid,
     input akm_fault_t pipe_fault,
-    input logic       wb_fault_valid,
     input logic       fault_valid,
     input akm_fault_t fault
 );
@@ -92,8 +87,7 @@ module akm_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) snoop_done_push |-> snoop_done_queue_ready)
   else $error("%m: snoop result lost");
 
-  // No fault is dropped: a pipeline fault goes out the next cycle, and a
-  // failed write-back is held until a free cycle reports it
+  // No fault is dropped: a pipeline fault goes out the next cycle
   akm_fault_t pipe_fault_last;
 
   always @(posedge clk) begin
@@ -104,16 +98,6 @@ module akm_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_fault_valid |=> fault_valid && fault == pipe_fault_last)
   else $error("%m: pipeline fault not sent");
-
-  wb_error_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_rsp_valid && lane_rsp_write && lane_rsp_err |=> wb_fault_valid)
-  else $error("%m: failed write-back not held for its report");
-
-  wb_fault_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wb_fault_valid && !pipe_fault_valid |=> fault_valid && fault.kind == FLT_WB_ERR)
-  else $error("%m: write-back fault not sent");
 
   lane_never_refused :
   assert property (@(posedge clk) disable iff (!rst_n) lane_push |-> lane_queue_ready)
@@ -226,12 +210,8 @@ bind akm_bank akm_bank_chk u_akm_bank_chk (
     .lane_req(lane.req),
     .lane_push(lane_push),
     .lane_queue_ready(lane_queue_ready),
-    .lane_rsp_valid(lane.rsp_valid),
-    .lane_rsp_write(lane.rsp.write),
-    .lane_rsp_err(lane.rsp.err),
     .pipe_fault_valid(pipe_fault_valid),
     .pipe_fault(pipe_fault),
-    .wb_fault_valid(wb_fault_valid),
     .fault_valid(fault.valid),
     .fault(fault.fault)
 );

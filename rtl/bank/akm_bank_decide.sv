@@ -253,8 +253,8 @@ module akm_bank_decide
     if (op.valid) begin
       case (op.kind)
 
-        // Host messages
-        PIPE_GOACK, PIPE_SNOOP_DONE: begin
+        // Host messages and write-back scrubs
+        PIPE_GOACK, PIPE_SNOOP_DONE, PIPE_SCRUB: begin
           {
             done,
             wait_now,

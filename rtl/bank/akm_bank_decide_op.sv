@@ -1,5 +1,6 @@
 // The part of the S3 decision that needs no wait: host GoAck and snoop
-// results, and a request with nothing ahead of it on its line. A host request
+// results, write-back scrubs, and a request with nothing ahead of it on its
+// line. A host request
 // has its page bias checked first, then every op is decided from the tag and
 // filter sets and the free trackers and buffer entries.
 module akm_bank_decide_op
@@ -171,10 +172,59 @@ module akm_bank_decide_op
           end
         end
 
+        // Scrub of a failed write-back: a clean bank copy may hold the lost
+        // data, so it goes. A dirty one is newer and stays. A host copy listed
+        // in the filter is back-invalidated by a tracker of its own, and the
+        // scrub ends with that snoop.
+        PIPE_SCRUB: begin
+          if (trk_hit) begin
+            wait_now = 1'b1;
+          end else if (sf_hit && sf_state != HOST_NONE) begin
+            if (special_free_any && snoop_room) begin
+              done = 1'b1;
+              trk_alloc_valid = 1'b1;
+              trk_alloc_idx = special_free_idx;
+              new_trk.kind = TRK_SCRUB;
+              new_trk.snoop_op = DSNP_INV;
+              new_trk.need_snoop = 1'b1;
+              new_trk.wbb_valid = 1'b1;
+              new_trk.wbb_idx = wbb_idx[0];
+              sf_new.way[sf_way].lock = 1'b1;
+              claim = claim_at(0, op.ctl.line, sf_cur.way[sf_way].tenant);
+            end else begin
+              wait_now = 1'b1;
+            end
+          end else begin
+            done = 1'b1;
+            fault_valid = 1'b1;
+            fault.kind = FLT_WB_ERR;
+          end
+          if (done && hit && !tag_cur.way[hit_way].dirty) begin
+            tag_new.way[hit_way] = '0;
+          end
+        end
+
         // Snoop result: update the filter, buffer dirty data, free the tracker
         PIPE_SNOOP_DONE: begin
           done = 1'b1;
-          if (trk_hit && (trk.kind == TRK_SNOOP || trk.kind == TRK_SF_EVICT)) begin
+          if (trk_hit && trk.kind == TRK_SCRUB) begin
+            // The host's dirty data is newer than the lost write and goes
+            // into the same entry, which writes it back as usual
+            trk_free_valid = 1'b1;
+            if (sf_hit) begin
+              sf_new.way[sf_way].lock  = 1'b0;
+              sf_new.way[sf_way].state = HOST_NONE;
+            end
+            if (op.snoop_dirty) begin
+              action.wbb_write = 1'b1;
+              action.wbb_idx   = trk.wbb_idx;
+            end else begin
+              release_valid = 1'b1;
+            end
+            fault_valid = 1'b1;
+            fault.kind = FLT_WB_ERR;
+            fault.tenant = trk.tenant;
+          end else if (trk_hit && (trk.kind == TRK_SNOOP || trk.kind == TRK_SF_EVICT)) begin
             if (sf_hit) begin
               sf_new.way[sf_way].lock = 1'b0;
               if (op.snoop_shared && trk.snoop_op == DSNP_DATA) begin

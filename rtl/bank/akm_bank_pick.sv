@@ -1,8 +1,9 @@
 // S0 of the bank pipeline: picks the one op that enters S1 this cycle. A
-// GoAck goes first, then a snoop result, then a fill whose data is in, then a
-// woken replay, and a new request from the crossbar only when none of those
-// is waiting. A new request is taken only with room left for it in the replay
-// queue, and a host op only with room for its grant.
+// GoAck goes first, then a snoop result, then a fill whose data is in, then
+// the scrub of a failed write-back, then a woken replay, and a new request
+// from the crossbar only when none of those is waiting. A new request is
+// taken only with room left for it in the replay queue, and a host op only
+// with room for its grant.
 module akm_bank_pick
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -24,6 +25,11 @@ module akm_bank_pick
     input  logic                         retry_bias_logged,
     output logic                         retry_allow,
     output logic                         retry_take,
+
+    input  logic                   scrub_valid,
+    input  logic [LINE_ADDR_W-1:0] scrub_line,
+    input  logic [   TENANT_W-1:0] scrub_tenant,
+    output logic                   scrub_take,
 
     input  logic                              replay_valid,
     input  logic         [      REPLAY_W-1:0] replay_idx,
@@ -67,6 +73,7 @@ module akm_bank_pick
   logic new_room;
   logic snoop_set_busy;
   logic retry_set_busy;
+  logic scrub_set_busy;
   logic replay_set_busy;
   logic new_set_busy;
   logic take_goack;
@@ -111,6 +118,7 @@ module akm_bank_pick
 
   assign snoop_set_busy = set_busy(bank_set_of(snoop_done.line));
   assign retry_set_busy = set_busy(bank_set_of(retry_ctl.line));
+  assign scrub_set_busy = set_busy(bank_set_of(scrub_line));
   assign replay_set_busy = set_busy(op_set_of(replay_ctl.op, replay_ctl.line));
   assign new_set_busy = set_busy(op_set_of(req.op, req.line));
 
@@ -120,7 +128,11 @@ module akm_bank_pick
   assign retry_allow = init_done && !goack_valid && !snoop_done_valid && !slot_block;
   assign retry_go = retry_valid && (!retry_reissue || !room_low);
   assign retry_take = retry_go && !retry_set_busy;
-  assign replay_allow = retry_allow && !retry_go;
+
+  // A scrub uses no data sub-bank, so the slot after a writer is open to it
+  assign scrub_take = init_done && !goack_valid && !snoop_done_valid &&
+      !(retry_allow && retry_go) && scrub_valid && !scrub_set_busy;
+  assign replay_allow = retry_allow && !retry_go && !scrub_valid;
   assign replay_take = replay_valid && !replay_set_busy;
   assign new_room = admit && (grant_room || !is_host_src(req.src));
   assign req_ready = replay_allow && !replay_valid && !new_set_busy && new_room;
@@ -153,6 +165,11 @@ module akm_bank_pick
       s0.trk = retry_idx;
       s0.writer = 1'b1;
       s0.host = is_host_src(retry_ctl.src);
+    end else if (scrub_take) begin
+      s0.valid = 1'b1;
+      s0.kind = PIPE_SCRUB;
+      s0.ctl.line = scrub_line;
+      s0.ctl.tenant = scrub_tenant;
     end else if (replay_take) begin
       s0.valid = 1'b1;
       s0.kind = PIPE_REQUEST;

@@ -70,11 +70,6 @@ module akm_bank_pipe
     output logic       fault_valid,
     output akm_fault_t fault,
 
-    output logic                   wb_fault_valid,
-    output logic [LINE_ADDR_W-1:0] wb_fault_line,
-    output logic [   TENANT_W-1:0] wb_fault_tenant,
-    input  logic                   wb_fault_take,
-
     input  logic                   wbb_query_valid,
     input  logic [LINE_ADDR_W-1:0] wbb_query_line,
     output logic                   wbb_query_busy,
@@ -171,6 +166,15 @@ module akm_bank_pipe
   logic s2_wbb_read;
   logic [WBB_W-1:0] s2_wbb_idx;
   logic wbb_free_event;
+  logic scrub_valid;
+  logic [LINE_ADDR_W-1:0] scrub_line;
+  logic [TENANT_W-1:0] scrub_tenant;
+  logic scrub_take;
+  logic scrub_back_valid;
+  logic scrub_end_valid;
+  logic [WBB_W-1:0] scrub_end_idx;
+  logic scrub_end_rewrite;
+  logic scrub_snoop_done;
 
   logic trk_hit;
   logic [TRACKER_W-1:0] trk_idx;
@@ -368,10 +372,16 @@ module akm_bank_pipe
       .ack_err(lane_rsp.err),
       .probe_ack(probe_done_ack),
       .free_event(wbb_free_event),
-      .fault_valid(wb_fault_valid),
-      .fault_line(wb_fault_line),
-      .fault_tenant(wb_fault_tenant),
-      .fault_take(wb_fault_take),
+      .scrub_valid(scrub_valid),
+      .scrub_line(scrub_line),
+      .scrub_tenant(scrub_tenant),
+      .scrub_take(scrub_take),
+      .scrub_back_valid(scrub_back_valid),
+      .scrub_back_idx(wbb_idx[0]),
+      .scrub_end_valid(scrub_end_valid),
+      .scrub_end_idx(scrub_end_idx),
+      .scrub_end_rewrite(scrub_end_rewrite),
+      .resource_event(resource_event),
       .query_valid(wbb_query_valid),
       .query_line(wbb_query_line),
       .query_busy(wbb_query_busy)
@@ -402,6 +412,10 @@ module akm_bank_pipe
       .retry_bias_logged(trk_entry[retry_idx].bias_logged),
       .retry_allow(retry_allow),
       .retry_take(retry_take),
+      .scrub_valid(scrub_valid),
+      .scrub_line(scrub_line),
+      .scrub_tenant(scrub_tenant),
+      .scrub_take(scrub_take),
       .replay_valid(rq_pick_valid),
       .replay_idx(rq_pick_idx),
       .replay_ctl(rq_pick_ctl),
@@ -565,6 +579,17 @@ module akm_bank_pipe
       flip_req_valid <= 1'b0;
     end
   end
+
+  // Write-back scrubs. One ends in its own pass when no host copy is listed,
+  // otherwise when its snoop result frees the scrub tracker.
+  assign scrub_snoop_done = s3.valid && s3.kind == PIPE_SNOOP_DONE && decision.trk_free_valid &&
+      trk_entry[decision.trk_free_idx].kind == TRK_SCRUB;
+  assign scrub_back_valid = s3.valid && s3.kind == PIPE_SCRUB && decision.wait_now;
+  assign scrub_end_valid = scrub_snoop_done ||
+      (s3.valid && s3.kind == PIPE_SCRUB && decision.done && !decision.trk_alloc_valid);
+  assign scrub_end_idx = scrub_snoop_done ? trk_entry[decision.trk_free_idx].wbb_idx : wbb_idx[0];
+  assign scrub_end_rewrite = scrub_snoop_done && decision.action.wbb_write;
+
   assign rq_insert_valid = s3.valid && s3.kind == PIPE_REQUEST && decision.wait_now && !s3.replay &&
       !s3.fill;
   assign rq_requeue_valid = s3.valid && s3.kind == PIPE_REQUEST && decision.wait_now && s3.replay;

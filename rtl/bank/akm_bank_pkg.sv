@@ -68,18 +68,21 @@ package akm_bank_pkg;
   typedef enum logic [1:0] {
     PIPE_REQUEST = 2'd0,
     PIPE_GOACK = 2'd1,
-    PIPE_SNOOP_DONE = 2'd2
+    PIPE_SNOOP_DONE = 2'd2,
+    PIPE_SCRUB = 2'd3
   } akm_pipe_kind_e;
 
   // A parked tracker holds a host request whose fill found its page
   // device-biased. It keeps its MSHR and payload but no longer counts as a
-  // transaction on its line.
+  // transaction on its line. A scrub tracker back-invalidates the host copy
+  // of a line whose write-back failed.
   typedef enum logic [2:0] {
     TRK_FILL = 3'd0,
     TRK_GO_HOLD = 3'd1,
     TRK_SNOOP = 3'd2,
     TRK_SF_EVICT = 3'd3,
-    TRK_PARKED = 3'd4
+    TRK_PARKED = 3'd4,
+    TRK_SCRUB = 3'd5
   } akm_trk_kind_e;
 
   typedef enum logic [1:0] {
@@ -284,6 +287,11 @@ package akm_bank_pkg;
 
   function automatic logic [LANE_TAG_W-1:0] wb_lane_tag(input logic [WBB_W-1:0] index);
     return {1'b1, (LANE_TAG_W - 1 - WBB_W)'(0), index};
+  endfunction
+
+  // Trackers with a snoop to the host outstanding or answered
+  function automatic logic is_snoop_kind(input akm_trk_kind_e kind);
+    return kind == TRK_SNOOP || kind == TRK_SF_EVICT || kind == TRK_SCRUB;
   endfunction
 
   function automatic logic is_host_src(input logic [SRC_W-1:0] src);

@@ -210,15 +210,11 @@ module akm_mshr_file
   // Counters
   assign alloc_tenant_pool = alloc_valid && alloc_idx < TRACKER_W'(MSHRS);
   assign free_tenant_pool = free_valid && free_idx < TRACKER_W'(MSHRS);
-  assign alloc_snoop_kind = alloc_valid && (alloc_entry.kind == TRK_SNOOP ||
-                                            alloc_entry.kind == TRK_SF_EVICT);
-  assign free_snoop_kind = free_valid && (entry[free_idx].kind == TRK_SNOOP ||
-                                          entry[free_idx].kind == TRK_SF_EVICT);
+  assign alloc_snoop_kind = alloc_valid && is_snoop_kind(alloc_entry.kind);
+  assign free_snoop_kind = free_valid && is_snoop_kind(entry[free_idx].kind);
   assign free_tenant = entry[free_idx].tenant;
-  assign update_from_snoop = update_valid && (entry[update_idx].kind == TRK_SNOOP ||
-                                              entry[update_idx].kind == TRK_SF_EVICT);
-  assign update_to_snoop = update_valid && (update_entry.kind == TRK_SNOOP ||
-                                            update_entry.kind == TRK_SF_EVICT);
+  assign update_from_snoop = update_valid && is_snoop_kind(entry[update_idx].kind);
+  assign update_to_snoop = update_valid && is_snoop_kind(update_entry.kind);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -2,8 +2,9 @@
 // per line, each kept until the lane returns its B. The pipeline compares
 // lines in S2 and claims an entry in S3 (hold set), and the data lands two
 // stages later, or the entry waits for snoop data. Read misses of a buffered
-// line are filled from here (pin), and a B with an error keeps its entry until
-// its WB_ERR report has gone out.
+// line are filled from here (pin). A B with an error keeps its entry valid,
+// still serving fills, until the pipeline has scrubbed the line, and a dirty
+// host answer to the scrub goes back into the entry as a new write.
 module akm_wb_buffer
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -53,10 +54,16 @@ module akm_wb_buffer
     output logic             probe_ack,
     output logic             free_event,
 
-    output logic                   fault_valid,
-    output logic [LINE_ADDR_W-1:0] fault_line,
-    output logic [   TENANT_W-1:0] fault_tenant,
-    input  logic                   fault_take,
+    output logic                   scrub_valid,
+    output logic [LINE_ADDR_W-1:0] scrub_line,
+    output logic [   TENANT_W-1:0] scrub_tenant,
+    input  logic                   scrub_take,
+    input  logic                   scrub_back_valid,
+    input  logic [      WBB_W-1:0] scrub_back_idx,
+    input  logic                   scrub_end_valid,
+    input  logic [      WBB_W-1:0] scrub_end_idx,
+    input  logic                   scrub_end_rewrite,
+    input  logic                   resource_event,
 
     input  logic                   query_valid,
     input  logic [LINE_ADDR_W-1:0] query_line,
@@ -70,6 +77,9 @@ module akm_wb_buffer
   logic [WBB_ENTRIES-1:0] pinned;
   logic [WBB_ENTRIES-1:0] acked;
   logic [WBB_ENTRIES-1:0] fault_wait;
+  logic [WBB_ENTRIES-1:0] scrub_busy;
+  logic [WBB_ENTRIES-1:0] scrub_blocked;
+  logic [WBB_ENTRIES-1:0] scrub_ready;
   logic [WBB_ENTRIES-1:0] issuable;
   logic [WBB_W-1:0] issue_pointer;
   logic issue_candidate_valid;
@@ -112,14 +122,17 @@ module akm_wb_buffer
     end
   end
 
-  // An entry retires once its B is in, no fill has it pinned and any error
-  // report has gone out. A pin in the cycle of the B keeps the entry.
+  // An entry retires once its B is in, no fill has it pinned and a failed
+  // write has been scrubbed. A pin in the cycle of the B keeps the entry, and
+  // a scrub that rewrites the entry waits for the B of the new write.
   always_comb begin
     for (int i = 0; i < WBB_ENTRIES; i++) begin
-      acked_next[i] = acked[i] || (ack_valid && ack_idx == WBB_W'(i));
+      acked_next[i] = (acked[i] && !(scrub_end_valid && scrub_end_rewrite &&
+                                     scrub_end_idx == WBB_W'(i))) ||
+          (ack_valid && ack_idx == WBB_W'(i));
       pinned_next[i] = (pinned[i] && !(unpin_valid && unpin_idx == WBB_W'(i))) ||
           (pin_valid && pin_idx == WBB_W'(i));
-      fault_wait_next[i] = (fault_wait[i] && !(fault_take && fault_idx == WBB_W'(i))) ||
+      fault_wait_next[i] = (fault_wait[i] && !(scrub_end_valid && scrub_end_idx == WBB_W'(i))) ||
           (ack_valid && ack_err && ack_idx == WBB_W'(i));
       retire[i] = valid[i] && acked_next[i] && !pinned_next[i] && !fault_wait_next[i];
     end
@@ -140,6 +153,8 @@ module akm_wb_buffer
       acked <= '0;
       fault_wait <= '0;
       probe_wait <= '0;
+      scrub_busy <= '0;
+      scrub_blocked <= '0;
     end else begin
       valid <= valid & ~retire;
       acked <= acked_next;
@@ -147,6 +162,22 @@ module akm_wb_buffer
       fault_wait <= fault_wait_next;
       if (issue_valid && issue_take) begin
         issued[issue_idx] <= 1'b1;
+      end
+      if (resource_event) begin
+        scrub_blocked <= '0;
+      end
+      if (scrub_valid && scrub_take) begin
+        scrub_busy[fault_idx] <= 1'b1;
+      end
+      if (scrub_back_valid) begin
+        scrub_busy[scrub_back_idx] <= 1'b0;
+        scrub_blocked[scrub_back_idx] <= !resource_event;
+      end
+      if (scrub_end_valid) begin
+        scrub_busy[scrub_end_idx] <= 1'b0;
+        if (scrub_end_rewrite) begin
+          issued[scrub_end_idx] <= 1'b0;
+        end
       end
       if (ack_valid) begin
         probe_wait[ack_idx] <= 1'b0;
@@ -173,6 +204,8 @@ module akm_wb_buffer
           pinned[claim.idx] <= 1'b0;
           acked[claim.idx] <= 1'b0;
           fault_wait[claim.idx] <= 1'b0;
+          scrub_busy[claim.idx] <= 1'b0;
+          scrub_blocked[claim.idx] <= 1'b0;
         end
       end
     end
@@ -250,7 +283,10 @@ module akm_wb_buffer
     end
   end
 
-  // Failed writes waiting to be reported, round-robin by index
+  // Failed writes waiting for their scrub, round-robin by index. A scrub that
+  // had to wait is offered again after a tracker or buffer entry is freed.
+  assign scrub_ready = fault_wait & ~scrub_busy & ~scrub_blocked;
+
   always_comb begin
     logic upper_found;
     logic lower_found;
@@ -261,7 +297,7 @@ module akm_wb_buffer
     upper_idx   = '0;
     lower_idx   = '0;
     for (int i = WBB_ENTRIES - 1; i >= 0; i--) begin
-      if (fault_wait[i]) begin
+      if (scrub_ready[i]) begin
         lower_found = 1'b1;
         lower_idx   = WBB_W'(i);
         if (WBB_W'(i) >= fault_pointer) begin
@@ -270,17 +306,17 @@ module akm_wb_buffer
         end
       end
     end
-    fault_valid = lower_found;
+    scrub_valid = lower_found;
     fault_idx   = upper_found ? upper_idx : lower_idx;
   end
 
-  assign fault_line   = line[fault_idx];
-  assign fault_tenant = tenant[fault_idx];
+  assign scrub_line   = line[fault_idx];
+  assign scrub_tenant = tenant[fault_idx];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault_pointer <= '0;
-    end else if (fault_valid && fault_take) begin
+    end else if (scrub_valid && scrub_take) begin
       fault_pointer <= fault_idx + 1'b1;
     end
   end

@@ -5,3 +5,4 @@ rtl/bank/akm_wb_buffer_chk.sv
 rtl/bank/akm_replay_queue_chk.sv
 rtl/bank/akm_bank_chk.sv
 rtl/bank/akm_bank_fair_chk.sv
+rtl/bank/akm_bank_scrub_chk.sv

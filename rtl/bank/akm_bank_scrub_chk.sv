@@ -1,0 +1,72 @@
+// Write-back scrub rules, bound into every akm_bank_pipe
+module akm_bank_scrub_chk
+  import akm_pkg::*;
+  import akm_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   s3_valid,
+    input akm_pipe_kind_e         s3_kind,
+    input akm_op_e                s3_op,
+    input logic [LINE_ADDR_W-1:0] s3_line,
+    input logic                   s3_done,
+    input logic                   s3_wbb_hit,
+    input logic                   s3_fault_valid,
+    input akm_fault_e             s3_fault_kind,
+
+    input logic           [TRACKERS-1:0] trk_valid,
+    input akm_trk_entry_t                trk_entry[TRACKERS],
+
+    input logic scrub_end_valid
+);
+
+  logic line_scrubbed;
+
+  always_comb begin
+    line_scrubbed = 1'b0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (trk_valid[i] && trk_entry[i].kind == TRK_SCRUB && trk_entry[i].line == s3_line) begin
+        line_scrubbed = 1'b1;
+      end
+    end
+  end
+
+  // A way probe acts on its way without a tracker compare, so it is left out
+  no_request_past_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_kind == PIPE_REQUEST && !is_way_probe_op(s3_op) && line_scrubbed |-> !s3_done)
+  else $error("%m: request to line %h decided while its scrub runs", s3_line);
+
+  scrub_finds_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_kind == PIPE_SCRUB |-> s3_wbb_hit)
+  else $error("%m: scrub of line %h finds no buffer entry", s3_line);
+
+  wb_error_at_scrub_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_fault_valid && s3_fault_kind == FLT_WB_ERR |-> scrub_end_valid)
+  else $error("%m: WB_ERR for line %h outside a scrub end", s3_line);
+
+  scrub_end_reports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_end_valid |-> s3_fault_valid && s3_fault_kind == FLT_WB_ERR)
+  else $error("%m: scrub of line %h ended without WB_ERR", s3_line);
+
+endmodule
+
+bind akm_bank_pipe akm_bank_scrub_chk u_akm_bank_scrub_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s3_valid(s3.valid),
+    .s3_kind(s3.kind),
+    .s3_op(s3.ctl.op),
+    .s3_line(s3.ctl.line),
+    .s3_done(decision.done),
+    .s3_wbb_hit(wbb_hit[0]),
+    .s3_fault_valid(decision.fault_valid),
+    .s3_fault_kind(decision.fault.kind),
+    .trk_valid(trk_valid),
+    .trk_entry(trk_entry),
+    .scrub_end_valid(scrub_end_valid)
+);
