@@ -56,13 +56,16 @@ class tb_env;
   int unsigned queries_busy;
 
   // Failed write-backs waiting for their WB_ERR report, by buffer entry (the low bits of
-  // the lane tag), with the step whose B carried the error. Reports that wait together go
-  // out round-robin by entry, starting after the entry reported last.
+  // the lane tag), with the step whose B carried the error. Scrubs that wait together start
+  // round-robin by entry, after the entry scrubbed last, and a scrub that needs no snoop and
+  // meets nothing on its line reports as it passes the pipeline. A test whose scrubs have to
+  // wait clears wb_err_in_order, and then only the failed entry is matched.
   line_t wb_tag_line[int unsigned];
   longint unsigned wb_err_step[int unsigned];
   line_t wb_err_line[int unsigned];
   int unsigned wb_err_pointer;
   int unsigned wb_err_checked;
+  bit wb_err_in_order;
 
   // Stray GoAcks, one per cycle, which keep the pipeline raising faults
   int unsigned stray_goacks;
@@ -135,6 +138,7 @@ class tb_env;
     dev_tenant_hi = 3;
     grant_ready_pct = 100;
     snoop_ready_pct = 100;
+    wb_err_in_order = 1'b1;
     cfg = '0;
     cfg.remap_base = RESET_REMAP_BASE;
     cfg.frame_table_base = RESET_FRAME_TABLE_BASE;
@@ -628,8 +632,8 @@ class tb_env;
     wb_err_line[entry] = wb_tag_line[entry];
   endfunction
 
-  // The report seen now was picked two cycles ago, among the entries whose error B had been
-  // taken by then (driven at least three steps ago) and were not yet reported
+  // The report seen now was picked for its scrub five cycles ago, among the entries whose
+  // error B had been taken by then (driven at least six steps ago) and were not yet reported
   function void check_wb_error_order(line_t line);
     int expected;
     int reported;
@@ -638,11 +642,12 @@ class tb_env;
     reported = -1;
     for (int i = 0; i < WBB_ENTRIES; i++) begin
       entry = (wb_err_pointer + i) % WBB_ENTRIES;
-      if (wb_err_step.exists(entry) && wb_err_step[entry] + 3 <= cycle) begin
+      if (wb_err_step.exists(entry) && wb_err_step[entry] + 6 <= cycle) begin
         if (expected < 0) expected = entry;
         if (wb_err_line[entry] == line && reported < 0) reported = entry;
       end
     end
+    if (!wb_err_in_order) expected = reported;
     if (reported < 0) begin
       tb_log::error($sformatf("WB_ERR for line %08h, which has no failed write-back waiting", line
                     ));

@@ -1101,6 +1101,7 @@ package tb_bank_pkg;
   `include "tb_bank_tests_order.svh"
   `include "tb_bank_tests_corner.svh"
   `include "tb_bank_tests_fair.svh"
+  `include "tb_bank_tests_scrub.svh"
   `include "tb_bank_tests_flush.svh"
 
 endpackage

@@ -1,0 +1,268 @@
+// Failed write-backs: the scrub of the line, and the value that host and device read afterwards
+
+class tb_scrub_tests extends tb_fair_tests;
+
+  function new(virtual tb_bank_bus_if bus, int unsigned bank_id);
+    super.new(bus, bank_id);
+  endfunction
+
+  virtual task automatic run_test();
+    case (test_name)
+      "wb_err_host_rdown": test_wb_err_host_rdown();
+      "wb_err_scrub_cross": test_wb_err_scrub_cross();
+      "wb_err_merged_write": test_wb_err_merged_write();
+      "wb_err_burst": test_wb_err_burst();
+      default: super.run_test();
+    endcase
+  endtask
+
+  // The testbench does not see a write-back in the buffer, so a test that expects one waits
+  // for its B
+  task automatic wait_writes_done(line_t line, int unsigned count, int unsigned limit = 2000);
+    longint unsigned start;
+    start = cycle;
+    while (lane.writes_done_of(line) < count && cycle - start < limit) tick();
+  endtask
+
+  task automatic wait_wb_errors(int unsigned count, string what, int unsigned limit = 20000);
+    longint unsigned start;
+    start = cycle;
+    while (tb_log::seen("fault FLT_WB_ERR") < count && cycle - start < limit) tick();
+    if (tb_log::seen("fault FLT_WB_ERR") < count) begin
+      tb_log::error($sformatf(
+                    "%s: %0d WB_ERR faults after %0d cycles, %0d expected",
+                    what,
+                    tb_log::seen(
+                        "fault FLT_WB_ERR"
+                    ),
+                    limit,
+                    count
+                    ));
+    end
+  endtask
+
+  // A dirty line of known bias, so that host requests use the bank copy
+  task automatic dirty_known(line_t line, int unsigned port);
+    bank_op op;
+    dev_read(op, port, line);
+    wait_op(op);
+    dev_write(op, port, line, random_be(), random_data());
+    wait_op(op);
+  endtask
+
+  // Once the WB_ERR of a line is out and the line is quiet, the host holds no copy other than
+  // the line as the model has it, and a device read and a host RdShared return the same data,
+  // which is what memory holds. The model takes memory's value for the line if the host
+  // wrote nothing since, because the failed write-back lost the rest.
+  task automatic check_one_value(line_t line, bit host_wrote, string what);
+    bank_op device;
+    bank_op shared;
+    if (!host_wrote) model.set_value(line, lane.read_mem(line));
+    if (host.state_of(line) != HOST_I) begin
+      if (host.copy_data[line] != model.get(line)) begin
+        tb_log::error($sformatf(
+                      "%s: after WB_ERR the host holds line %08h %s with data other than memory's%s:%s",
+                      what,
+                      line,
+                      host.state_of(
+                          line
+                      ).name(),
+                      model.whose(
+                          host.copy_data[line]
+                      ),
+                      data_diff(
+                          host.copy_data[line], lane.read_mem(line)
+                      )
+                      ));
+      end
+      return;
+    end
+    if (lane.read_mem(line) != model.get(line)) begin
+      tb_log::error($sformatf(
+                    "%s: memory does not hold the newest data of line %08h%s",
+                    what,
+                    line,
+                    model.whose(
+                        lane.read_mem(line)
+                    )
+                    ));
+    end
+    dev_read(device, 3, line);
+    wait_op(device);
+    shared = host.request(OP_H_RDSHARED, line, 4);
+    wait_host(line);
+    if (device.answered && shared.answered && device.got_data != shared.got_data) begin
+      tb_log::error($sformatf(
+                    "%s: device read and host RdShared of line %08h return different data:%s",
+                    what,
+                    line,
+                    data_diff(
+                        device.got_data, shared.got_data
+                    )
+                    ));
+    end
+  endtask
+
+  // A device write makes the line dirty, a host RdOwn takes it with GO_E and its write-back
+  // fails. In the first round the host keeps its copy clean. In the second the B is held
+  // while the host writes its copy, so the scrub's BISnpInv brings newer data, which is
+  // written back through the same entry.
+  task automatic test_wb_err_host_rdown();
+    line_t line;
+    int unsigned writes_before;
+    wait_init();
+    for (int round = 0; round < 4; round++) begin
+      line = bank_line(560 + round, 1);
+      dirty_known(line, round % NUM_DEV_PORTS);
+      writes_before = lane.writes_of(line);
+      lane.fail_writes[line] = 1;
+      if (round % 2 == 1) lane.hold_writes = 1'b1;
+      void'(host.request(OP_H_RDOWN, line, 4));
+      wait_host(line);
+      if (host.state_of(line) != HOST_E) begin
+        tb_log::error($sformatf(
+                      "RdOwn of dirty line %08h left the host in %s",
+                      line,
+                      host.state_of(
+                          line
+                      ).name()
+                      ));
+      end
+      if (round % 2 == 1) begin
+        wait_write_back(line, writes_before + 1);
+        host.modify(line);
+        tick(20);
+        lane.hold_writes = 1'b0;
+      end
+      wait_wb_errors(round + 1, "RdOwn write-back");
+      if (round % 2 == 1) wait_writes_done(line, writes_before + 2);
+      wait_idle("scrub");
+      expect_true(host.state_of(line) == HOST_I, $sformatf(
+                  "round %0d: the host still holds line %08h after its WB_ERR", round, line));
+      if (round % 2 == 1) begin
+        expect_true(lane.writes_of(line) == writes_before + 2, $sformatf(
+                    "round %0d: the host's newer data of line %08h was not written back", round,
+                    line));
+      end
+      check_one_value(line, round % 2 == 1, $sformatf("round %0d", round));
+    end
+  endtask
+
+  // A device read of a line the host holds after RdOwn holds the snoop tracker while the
+  // write-back of the line fails. The read may return the lost data, since it reached the
+  // bank before the WB_ERR. Once the WB_ERR is out, host and device agree with memory.
+  task automatic test_wb_err_scrub_cross();
+    line_t line;
+    bank_op read;
+    wait_init();
+    for (int round = 0; round < 4; round++) begin
+      line = bank_line(580 + round, 1);
+      dirty_known(line, 0);
+      lane.fail_writes[line] = 1;
+      lane.hold_writes = 1'b1;
+      void'(host.request(OP_H_RDOWN, line, 4));
+      wait_host(line);
+      snoop_ready_pct = 0;
+      dev_read(read, 1, line);
+      wait_snoop_offered("device read of a host-owned line");
+      lane.hold_writes = 1'b0;
+      tick(40 + round * 30);
+      if (round % 2 == 0) begin
+        expect_true(tb_log::seen("fault FLT_WB_ERR") == round, $sformatf(
+                    "round %0d: WB_ERR of line %08h before the device read's snoop was answered",
+                    round, line));
+      end
+      snoop_ready_pct = 100;
+      wait_op(read);
+      wait_wb_errors(round + 1, "write-back crossing a snoop");
+      wait_idle("scrub after the snoop");
+      check_one_value(line, 1'b0, $sformatf("round %0d", round));
+    end
+  endtask
+
+  // Two device writes go into one write-back. A one-way tenant's eviction leaves the first in
+  // the buffer unsent, a partial write of another tenant fills from that entry, and a host
+  // RdOwn of the line, whose bias is then unknown, moves the merged line back into the same
+  // entry. The write-back fails, so both writes are lost, and the host's copy with them.
+  task automatic test_wb_err_merged_write();
+    line_t line;
+    bank_op op;
+    wait_init();
+    cfg.way_mask[5] = 16'h0001;
+    cfg.way_mask[6] = 16'h0002;
+    line = bank_line(590, 1);
+    for (int i = 0; i < 8; i++) begin
+      dev_write(op, i % NUM_DEV_PORTS, bank_line(595, 1 + i), FULL_BE, random_data());
+      wait_op(op);
+    end
+    wait_idle("setup");
+
+    // The flushed lines fill the lane queue, so the line's own entry stays unsent
+    lane.block_writes = 1'b1;
+    for (int i = 0; i < 8; i++) void'(try_probe(OP_PRB_FLUSH_LINE, bank_line(595, 1 + i)));
+    tick(100);
+    dev_write(op, 0, line, FULL_BE, random_data(), 5);
+    wait_op(op);
+    dev_write(op, 1, bank_line(590, 2), FULL_BE, random_data(), 5);
+    wait_op(op);
+    dev_write(op, 2, line, random_be(), random_data(), 6);
+    wait_op(op);
+    void'(host.request(OP_H_RDOWN, line, 4));
+    tick(100);
+    expect_true(lane.writes_of(line) == 0,
+                "the merged line was written back while the lane refuses writes");
+    lane.fail_writes[line] = 1;
+    lane.block_writes = 1'b0;
+    wait_host(line);
+    wait_probes();
+    wait_wb_errors(1, "merged write-back");
+    wait_idle("scrub of the merged line");
+    expect_true(lane.writes_of(line) == 1, $sformatf(
+                "line %08h was written back %0d times, once expected", line, lane.writes_of(line)));
+    expect_true(lane.read_mem(line) == initial_data(line),
+                "memory holds data of a failed write-back");
+    check_one_value(line, 1'b0, "merged write");
+  endtask
+
+  // Failed write-backs of a dozen host-listed lines at once, more than the eviction trackers
+  // and snoops the scrubs can use at a time. Every third line the host holds after RdOwn and
+  // keeps clean, every third it writes, and every third it holds shared beside a dirty bank
+  // copy that a flush writes back.
+  task automatic test_wb_err_burst();
+    localparam int unsigned LINES = 12;
+    line_t lines[LINES];
+    int unsigned writes_before[LINES];
+    wait_init();
+    wb_err_in_order = 1'b0;
+    host.snoop_delay_max = 40;
+    lane.hold_writes = 1'b1;
+    for (int i = 0; i < LINES; i++) begin
+      lines[i] = bank_line(600 + i, 1);
+      dirty_known(lines[i], i % NUM_DEV_PORTS);
+      writes_before[i] = lane.writes_of(lines[i]);
+      lane.fail_writes[lines[i]] = 1;
+      void'(host.request(i % 3 == 2 ? OP_H_RDSHARED : OP_H_RDOWN, lines[i], tenant_t'(4 + i % 2)));
+      wait_host(lines[i]);
+      if (i % 3 == 1) host.modify(lines[i]);
+      if (i % 3 == 2) void'(try_probe(OP_PRB_FLUSH_LINE, lines[i]));
+    end
+    for (int i = 0; i < LINES; i++) wait_write_back(lines[i], writes_before[i] + 1);
+    lane.hold_writes = 1'b0;
+    wait_probes();
+    wait_wb_errors(LINES, "burst");
+    for (int i = 1; i < LINES; i += 3) wait_writes_done(lines[i], writes_before[i] + 2);
+    wait_idle("burst scrubs");
+    for (int i = 0; i < LINES; i++) begin
+      expect_true(host.state_of(lines[i]) == HOST_I, $sformatf(
+                  "the host still holds line %08h after its WB_ERR", lines[i]));
+      expect_true(lane.writes_of(lines[i]) == writes_before[i] + (i % 3 == 1 ? 2 : 1),
+                  $sformatf("line %08h written back %0d times", lines[i],
+                            lane.writes_of(lines[i]) - writes_before[i]));
+    end
+    host.snoop_delay_max = 6;
+    for (int i = 0; i < LINES; i++) begin
+      check_one_value(lines[i], i % 3 == 1, $sformatf("burst line %0d", i));
+    end
+  endtask
+
+endclass
