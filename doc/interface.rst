@@ -589,6 +589,10 @@ Crossings
        if the host later drops the clean line.
    * - device requests to one line from several ports
      - ordered by their arrival at the bank, which is free
+   * - failed write-back of a line the host holds
+     - The bank back-invalidates the host copy before it logs ``WB_ERR``, and
+       requests to the line wait for that snoop. A dirty answer is written
+       back (see lost write-backs).
    * - host request to a device-biased page against device requests to the
        same line
      - The host request waits for its flip, and device requests that reach
@@ -639,16 +643,47 @@ flight with it, and either order is allowed.
 
 An error response (SLVERR or DECERR) is returned to the unit that made the
 access. On a fill, the line is not installed and the requester gets SLVERR or
-GO_ERR. On a write-back, the data is lost and a ``WB_ERR`` fault is logged. On
-a table walk, the access fails as a fill error and ``WALK_ERR`` is logged.
+GO_ERR. On a write-back, the data is lost, the line is scrubbed and a
+``WB_ERR`` fault is logged (see lost write-backs below). On a table walk, the
+access fails as a fill error and ``WALK_ERR`` is logged.
 
 A dirty write-back needs its page's translation too, and when that walk fails
 the write-back is dropped as if its memory write had failed. ``WB_ERR`` is
-logged with the line and the tenant of the bank line, beside the walk's
-``WALK_ERR``. Nothing of the line reaches memory, so later reads of the line
-return the data that memory holds. For example, a line that the device wrote
-and that is flushed while its page's table line cannot be read goes back to
-its value from before that write.
+then logged beside the walk's ``WALK_ERR``. For example, a line that the
+device wrote and that is flushed while its page's table line cannot be read
+goes back to its value from before that write.
+
+Lost write-backs
+----------------
+
+Every write whose data went into a failed write-back is lost with it. That
+includes a newer write that was merged into the buffered line before the
+write-back was sent. Copies of the lost data may still sit in the bank or at
+the host, so before it logs ``WB_ERR`` the line's bank scrubs the line:
+
+* A host copy that the snoop filter lists is back-invalidated with BISnpInv.
+  Dirty data in the host's answer is newer than the lost data and is written
+  back to memory like any other write-back.
+* A clean bank copy is invalidated. A dirty bank copy holds a write that
+  reached the bank after the lost one, and it stays.
+
+The scrub starts once every transaction that was in flight on the line when
+the write-back failed has finished, and requests to the line that reach the
+bank during the scrub wait for it. ``WB_ERR`` is logged, with the line and
+the tenant of the failed write, when the scrub ends. A request that reached
+the bank before then may have been served with the lost data. A read that
+reaches the block after the line's ``WB_ERR`` is in the fault queue returns
+what memory holds, with any write that the scrub left in a dirty bank copy
+on top. The host and the device never read different values of the line at
+the same time.
+
+For example, a device write makes line X dirty in the bank and a host RdOwn
+takes it with GO_E, which writes X back. If that write-back fails, the bank
+back-invalidates the host's clean copy and then logs ``WB_ERR``. Later device
+reads and host reads of X both return the value from before the device
+write. Had the host written its copy in the meantime, its answer would carry
+that data, X would be written back again, and both sides would read the
+host's data.
 
 Registers
 =========
@@ -869,7 +904,8 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
      - bank (source 4 to 7), memory error on a fill
    * - WB_ERR
      - 3
-     - bank, memory error or failed table walk on a write-back
+     - bank, memory error or failed table walk on a write-back, logged when
+       the bank has scrubbed the line
    * - WALK_ERR
      - 4
      - remap unit (source 13), memory error on a table walk

@@ -23,7 +23,8 @@ or back to its tracker, and comes back later as a new op.
    * - S0
      - ``akm_bank_pick``
      - Pick one op: GoAck, then snoop result, then a fill whose data is in,
-       then a woken replay, then a new request from ``req``.
+       then the scrub of a failed write-back, then a woken replay, then a new
+       request from ``req``.
    * - S1
      - ``akm_bank_tags``
      - Read the tag and snoop-filter sets (1R1W arrays).
@@ -252,6 +253,10 @@ from the filled line, and merged writes are applied in arrival order.
    * - filter eviction
      - a BISnpInv of a filter victim, kept for the request that evicted it
      - the snoop result
+   * - scrub
+     - a BISnpInv of a host copy of a line whose write-back failed, with the
+       line's buffer entry
+     - the snoop result, which ends the scrub
    * - parked
      - a host request whose fill found its page device-biased, with its
        payload and MSHR, not matched by any lookup
@@ -271,7 +276,7 @@ MSHRs, buffer and queues
      - misses, grants waiting for GoAck, snoops of device and host requests
    * - snoop-filter eviction trackers
      - 4
-     - no tenant can take them
+     - no tenant can take them, and scrubs use them too
    * - replay queue
      - 36
      - 4 kept for probes, ``req.ready`` drops when the rest are taken, and
@@ -305,6 +310,38 @@ newer write to a line whose entry has been sent waits until its B returns. A
 read miss of a buffered line is filled from the buffer, which is pinned until
 the fill is taken, and a pin in the cycle of the entry's B keeps the entry.
 
+Write-back errors
+-----------------
+
+When a write-back's B carries an error, the entry stays valid. It still
+serves fills and answers ``busy`` to the migration engine, and it is not
+writable, so every request to the line sees the same lost data until the
+line has been scrubbed. The buffer offers its failed entries to S0 as scrub
+ops, round-robin by entry and starting after the entry offered last. S0 takes
+a scrub after the fills and before replays and new requests. The scrub needs
+no data sub-bank, so it may also use the slot after a writer.
+
+The scrub decides in S3 like any op of its line. If the line has a tracker,
+the scrub goes back to its entry and is offered again after a tracker or
+buffer entry is freed. Otherwise a clean bank copy is invalidated (a dirty one
+is newer and stays) and the filter is checked. With no host copy listed, the
+scrub ends at once and raises WB_ERR. With a host copy listed, it takes an
+eviction tracker, locks the filter entry, claims its own buffer entry (so the
+entry cannot issue its old data) and sends BISnpInv. Requests to the line then
+wait on that tracker. When the snoop result comes in, the filter entry is
+removed and WB_ERR is raised. A dirty answer is written into the same entry,
+which then goes to the lane as a new write-back. A clean answer releases the
+claim, and the entry retires. When no eviction tracker or snoop slot is free,
+the scrub waits in its entry like a tracker wait.
+
+For example, a host RdOwn of a dirty line X grants GO_E and moves the data to
+entry 3. A device read of X then snoops the host with BISnpData and holds a
+snoop tracker when the B of entry 3 returns an error. The scrub waits for that
+tracker. The host answers clean, so the read fills from entry 3 and returns
+the lost data, and the bank keeps a clean S copy. The scrub then sends BISnpInv
+to the host, drops the clean bank copy and raises WB_ERR, and the next read of
+X reads memory.
+
 Buffer query
 ------------
 
@@ -312,8 +349,8 @@ The migration engine asks each bank whether its write-back buffer holds a
 line, on ``akm_wbb_query_if`` (port ``wbb``). ``busy`` answers one cycle after
 the query and is high if the buffer held an entry for the line in the query
 cycle, whatever the entry's state: claimed and waiting for its data, waiting
-to go to the lane, sent and waiting for its B, or kept for a pin or a WB_ERR
-report.
+to go to the lane, sent and waiting for its B, or kept for a pin or for the
+scrub of a failed write.
 
 .. list-table::
    :header-rows: 1
@@ -391,7 +428,7 @@ Every fault of a bank carries source ``4 + BANK_ID``.
      - the request that owns a failed fill is answered (SLVERR or GO_ERR)
      - of that request
    * - WB_ERR
-     - a write-back's B carries an error
+     - the scrub of a line whose write-back's B carried an error ends
      - of the buffer entry
    * - HOST_UNEXPECTED
      - a GoAck or snoop result finds no tracker, a DirtyEvict finds the
@@ -402,17 +439,17 @@ Every fault of a bank carries source ``4 + BANK_ID``.
      - a host request finds its page device-biased, once per request
      - of the request
 
-The fault port takes one report per cycle and has no ready. All pipeline
-faults, FILL_ERR included, come from the S3 decision, which decides one op
-per cycle, so they go straight into the output register and never queue. A
-write-back whose B carries an error keeps its buffer entry until its report
-has gone out in a cycle without a pipeline fault. Reports that wait together
-go out round-robin by buffer entry, starting after the entry reported last,
-so an entry that fails again waits behind every other failure. A write-back
-carries its buffer entry in the low five bits of its lane tag, which is how
-the testbench follows this order. No fault is dropped in the
-bank. A host that sends a stray GoAck every cycle delays the WB_ERR reports
-and keeps their entries busy for as long as it does so.
+The fault port takes one report per cycle and has no ready. Every fault,
+FILL_ERR and WB_ERR included, comes from the S3 decision, which decides one
+op per cycle, so faults go straight into the output register and never
+queue. No fault is dropped in the bank. Failed write-backs that wait together
+start their scrubs round-robin by buffer entry, so an entry that fails again
+waits behind every other failure, and a scrub that needs no snoop and meets
+no tracker raises its WB_ERR as it passes S3. A write-back carries its buffer
+entry in the low five bits of its lane tag, which is how the testbench
+follows this order. A host that sends a stray GoAck every cycle keeps every
+scrub out of S0, which delays the WB_ERR reports and keeps their entries busy
+for as long as it does so.
 
 Probes
 ------
@@ -559,7 +596,13 @@ that a parked op holds no tracker, filter lock, buffer claim or pin, and that
 the kind registered with the retry candidate is still its tracker's kind.
 ``akm_bank_fair_chk`` checks the per-tenant counts of marked entries
 against the marks, that only a tenant with marked entries is held, and that
-no sleeping entry is issued.
+no sleeping entry is issued. ``akm_wb_buffer_chk`` also checks that an entry
+whose write failed is freed only after its scrub has ended, that the scrub
+ends once per failure, and that only failed entries are offered for a scrub.
+``akm_bank_scrub_chk`` checks that no request to a line is decided while the
+line's scrub tracker is valid (way probes, which compare no trackers, are left
+out), that a scrub finds its line's buffer entry, and that WB_ERR is raised
+exactly at a scrub's end.
 
 The tenant limits are checked in ``akm_bank_pipe_chk``. A line is installed
 only in a way of its tenant's mask as it stood at the victim choice (a mask
@@ -654,6 +697,11 @@ Known limits
 ------------
 
 * Partial writes, fills and replays take two pipeline slots.
+* A scrub waits for every tracker on its line. If all 32 buffer entries held
+  failed writes and the line of every one had a fill waiting for a buffer
+  entry for its dirty victim, no entry would be freed and the bank would hang.
+  That needs 32 failed write-backs at once, each with a miss of its own line
+  behind it. No test covers it.
 * The tenant hold counts only entries that wait for an MSHR. Requests chained
   behind them on the same line wait as ``previous`` and are not counted, so a
   tenant that sends many requests to the lines of its own waiting misses can

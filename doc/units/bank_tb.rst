@@ -112,10 +112,12 @@ These checks run in every test:
 * The grant, snoop and lane request channels hold valid and payload while
   stalled (``akm_handshake_chk``), and the bank's outputs are never X out of
   reset.
-* Every WB_ERR report names the failed write-back that comes first in
-  round-robin order of buffer entry (the low bits of the lane tag) after the
-  entry reported last, among those whose error B the bank had taken when it
-  picked the report.
+* Every WB_ERR report names a failed write-back whose error B was driven at
+  least six cycles before. Unless the test's scrubs have to wait for a snoop
+  or a tracker, it names the one that comes first in round-robin order of
+  buffer entry (the low bits of the lane tag) after the entry reported last,
+  among those whose error B the bank had taken when it picked the scrub, five
+  cycles before the report.
 * In the random tests the testbench queries the write-back buffer with a
   random line in half of the cycles. ``busy`` must be high when the lane held
   a write of the line in the query cycle, low when nobody has ever written the
@@ -307,6 +309,32 @@ every event of one line.
        HOST_UNEXPECTED, and the data must not reach memory. A CleanEvict of
        a line with no filter entry gets Cmp and no fault
      - unexpected messages
+   * - ``wb_err_host_rdown``
+     - a device write makes a line dirty, a host RdOwn takes it with GO_E
+       and its write-back fails. After the WB_ERR the host holds no copy, and
+       a device read and a host RdShared return the same data, memory's. In
+       two of four rounds the host writes its copy while the B is held, and
+       its data must be written back a second time through the same entry
+     - design review T6
+   * - ``wb_err_scrub_cross``
+     - a device read holds a BISnpData to a line the host took with RdOwn
+       while the write-back of the line fails. No WB_ERR may come before the
+       snoop is answered (checked in two of four rounds), the read returns the
+       lost data, and after the WB_ERR host and device agree with memory
+     - design review T6, the window before the scrub
+   * - ``wb_err_merged_write``
+     - two device writes merge into one unsent buffer entry, and a host RdOwn
+       of the line, whose bias is then unknown, moves it back into the same
+       entry. The write-back fails, so memory keeps the data from before both
+       writes, the line is written back once and the host's copy is gone
+     - lost write-backs, merged writes
+   * - ``wb_err_burst``
+     - twelve failed write-backs of host-listed lines at once, more than the
+       four eviction trackers: lines the host took with RdOwn and kept clean
+       or wrote, and lines it holds shared beside a flushed dirty bank copy.
+       Each is reported once, the host holds none of them afterwards, and
+       the host's writes are written back
+     - lost write-backs, scrubs that wait for a tracker
 
 Results
 -------

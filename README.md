@@ -215,15 +215,14 @@ its reason.
     With it, seed 1 falls short of its activity minimum (23 promotions and 11
     demotions where the test wants 24 and 12), because the injected errors
     then abort more copies, and seed 2 meets the case of the next item.
-11. After a dirty line is handed to the host with GO_E and its write-back to
-    memory is dropped with WB_ERR (its page's table walk failed), the host
-    holds the newer data clean while memory keeps the older data. A later
-    device read snoops the host, which answers clean, and the fill returns
-    the older data while the host keeps reading the newer. The specification
-    says later reads return what memory holds, but not what the host's copy
-    holds. A run of `tier_all_random` seed 2 with the tracker stage above
-    shows it. Back-invalidating the host on such a WB_ERR, or handing the
-    line over dirty, would close it.
+11. A line whose write-back fails is now scrubbed before its WB_ERR is
+    logged, and the scrub back-invalidates a host copy of the lost data, so
+    the case that `tier_all_random` seed 2 met with the tracker stage above
+    (design review T6) is closed in the bank tests. That run has not been
+    repeated. A scrub waits for every transaction on its line. If all 32
+    entries of a bank's write-back buffer held failed writes and every one of
+    their lines had a fill waiting for a buffer entry for its dirty victim,
+    the bank would hang. No test builds that case.
 12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
     last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
     steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
