@@ -48,7 +48,8 @@ module akm_bank_decide
     input logic fenced,
     input logic flip_req_busy,
 
-    output akm_decision_t decision
+    output akm_decision_t decision,
+    output logic          mshr_wait
 );
 
   logic done;
@@ -110,6 +111,7 @@ module akm_bank_decide
   logic fence_park;
   logic release_reservation;
   akm_op_decision_t op_decision;
+  logic op_mshr_wait;
 
   assign way_probe = is_way_probe_op(op.ctl.op);
   assign line_tag = bank_tag_of(op.ctl.line);
@@ -194,7 +196,8 @@ module akm_bank_decide
       .wbb_ok(wbb_ok),
       .wbb_free_idx(wbb_free_idx),
       .flip_req_busy(flip_req_busy),
-      .decision(op_decision)
+      .decision(op_decision),
+      .mshr_wait(op_mshr_wait)
   );
 
   always_comb begin
@@ -242,6 +245,7 @@ module akm_bank_decide
     flip_ask = 1'b0;
     park_trk = 1'b0;
     release_reservation = 1'b0;
+    mshr_wait = 1'b0;
     new_trk = '0;
     new_trk.op = op.ctl.op;
     new_trk.src = op.ctl.src;
@@ -448,6 +452,7 @@ module akm_bank_decide
             end
 
           end else begin
+            mshr_wait = op_mshr_wait;
             {
               done,
               wait_now,

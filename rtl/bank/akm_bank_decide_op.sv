@@ -32,7 +32,8 @@ module akm_bank_decide_op
 
     input logic flip_req_busy,
 
-    output akm_op_decision_t decision
+    output akm_op_decision_t decision,
+    output logic             mshr_wait
 );
 
   logic [BANK_TAG_W-1:0] line_tag;
@@ -152,6 +153,7 @@ module akm_bank_decide_op
     new_trk.tag = op.ctl.tag;
     new_trk.bias_logged = op.bias_logged;
     need_data = 1'b0;
+    mshr_wait = 1'b0;
     sf_slot = sf_hit ? sf_way : lookup.sf_free_way;
     sf_slot_ok = sf_hit || lookup.sf_free_any;
 
@@ -343,7 +345,8 @@ module akm_bank_decide_op
                     trk_alloc_valid = 1'b1;
                     sf_new.way[sf_way].lock = 1'b1;
                   end else begin
-                    wait_now = 1'b1;
+                    wait_now  = 1'b1;
+                    mshr_wait = !(quota_ok && tenant_free_any);
                   end
                 end else if (quota_ok && tenant_free_any) begin
                   done = 1'b1;
@@ -353,7 +356,8 @@ module akm_bank_decide_op
                     sf_new.way[sf_way].lock = 1'b1;
                   end
                 end else begin
-                  wait_now = 1'b1;
+                  wait_now  = 1'b1;
+                  mshr_wait = 1'b1;
                 end
               end
 
@@ -368,6 +372,8 @@ module akm_bank_decide_op
                     sf_new.way[sf_way].lock = 1'b1;
                     wait_kind = WAIT_TRACKER;
                     wait_trk = tenant_free_idx;
+                  end else begin
+                    mshr_wait = !(quota_ok && tenant_free_any);
                   end
                   wait_now = 1'b1;
                 end else if (hit) begin
@@ -412,14 +418,16 @@ module akm_bank_decide_op
                   new_trk.kind = TRK_FILL;
                   trk_alloc_valid = 1'b1;
                 end else begin
-                  wait_now = 1'b1;
+                  wait_now  = 1'b1;
+                  mshr_wait = 1'b1;
                 end
               end
 
               OP_H_RDSHARED, OP_H_RDOWN: begin
                 need_data = op.ctl.op == OP_H_RDOWN && hit && tag_cur.way[hit_way].dirty;
                 if (!quota_ok || !tenant_free_any) begin
-                  wait_now = 1'b1;
+                  wait_now  = 1'b1;
+                  mshr_wait = 1'b1;
                 end else if (!sf_slot_ok) begin
                   // Filter set full: evict a victim with BISnpInv first. The
                   // freed way is kept for this request.

@@ -1,9 +1,11 @@
 // Tenant fairness of one bank's replay queue. We mark every replay entry that
-// waits because its tenant cannot take an MSHR, count the marks per tenant and
-// raise the tenant's hold to the crossbar when it has more than its share, so
-// the replay queue keeps room for every other tenant. A marked entry also
-// sleeps until its tenant could take an MSHR, so a freed tracker does not wake
-// a whole tenant's worth of replays that would only wait again.
+// waits because its tenant cannot take an MSHR, and charge every entry chained
+// behind a marked or charged one on its line to the marked entry's tenant. We
+// count marks and charges per tenant and raise the tenant's hold to the
+// crossbar when it has more than its share, so the replay queue keeps room for
+// every other tenant. A marked entry also sleeps until its tenant could take
+// an MSHR, so a freed tracker does not wake a whole tenant's worth of replays
+// that would only wait again.
 module akm_bank_fair
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -23,12 +25,13 @@ module akm_bank_fair
     input logic      [REPLAY_W-1:0] decide_idx,
     input logic                     insert_valid,
     input logic      [REPLAY_W-1:0] insert_idx,
+    input logic                     insert_prev_valid,
+    input logic      [REPLAY_W-1:0] insert_prev_idx,
     input logic                     requeue_valid,
     input logic                     release_valid,
     input akm_wait_e                wait_kind,
     input logic                     wait_ready,
-    input logic                     mshr_ok,
-    input logic                     buffer_ok,
+    input logic                     mshr_wait,
 
     // S0 pick
     input logic                pick_valid,
@@ -47,7 +50,9 @@ module akm_bank_fair
   localparam int unsigned RESERVED_W = MSHR_COUNT_W + TENANT_W;
 
   logic [REPLAY_ENTRIES-1:0] marked;
+  logic [REPLAY_ENTRIES-1:0] charged;
   logic [TENANT_W-1:0] entry_tenant[REPLAY_ENTRIES];
+  logic [TENANT_W-1:0] charge_tenant[REPLAY_ENTRIES];
   logic [NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] waiting;
   logic [REPLAY_COUNT_W-1:0] waiting_total;
 
@@ -55,8 +60,13 @@ module akm_bank_fair
   logic [REPLAY_W-1:0] mark_idx;
   logic mark_new;
   logic mark_old;
-  logic count_up;
-  logic count_down;
+  logic charge_new;
+  logic charge_old;
+  logic [TENANT_W-1:0] new_tenant;
+  logic [TENANT_W-1:0] old_tenant;
+  logic count_new;
+  logic count_old;
+  logic count_keep;
 
   logic [RESERVED_W-1:0] reserved;
   logic [NUM_TENANTS-1:0] can_take;
@@ -65,32 +75,57 @@ module akm_bank_fair
   logic [1:0] done_delay;
   logic [TENANT_W-1:0] done_tenant[2];
 
-  // Marks change only at the S3 decision of their own entry. A resource wait
-  // while a buffer claim would also fail is left unmarked, because it may be
-  // waiting for the buffer alone (a full-line write with a dirty victim, for
-  // example), and a sleeping entry of a tenant at MSHR_MAX 0 would never wake.
+  // Marks and charges change only at the S3 decision of their own entry. Only
+  // a wait for the op's own MSHR is marked, so a wait for the buffer alone (a
+  // full-line write with a dirty victim, for example) never sleeps. A new entry
+  // chained behind a marked or charged tail is charged to that tail's tenant,
+  // and a requeued entry that still waits for the one ahead keeps its charge.
   assign mark_write = insert_valid || requeue_valid || release_valid;
   assign mark_idx = insert_valid ? insert_idx : decide_idx;
   assign mark_new = (insert_valid || requeue_valid) && wait_kind == WAIT_RESOURCE &&
-      !wait_ready && !mshr_ok && buffer_ok;
+      !wait_ready && mshr_wait;
   assign mark_old = (requeue_valid || release_valid) && marked[decide_idx];
-  assign count_up = mark_new && !mark_old;
-  assign count_down = mark_old && !mark_new;
+  assign charge_old = (requeue_valid || release_valid) && charged[decide_idx];
+  always_comb begin
+    charge_new = 1'b0;
+    new_tenant = decide_tenant;
+    if (insert_valid && wait_kind == WAIT_PREVIOUS && insert_prev_valid) begin
+      charge_new = marked[insert_prev_idx] || charged[insert_prev_idx];
+      new_tenant = marked[insert_prev_idx] ? entry_tenant[insert_prev_idx] :
+          charge_tenant[insert_prev_idx];
+    end else if (requeue_valid && wait_kind == WAIT_PREVIOUS) begin
+      charge_new = charged[decide_idx];
+      new_tenant = charge_tenant[decide_idx];
+    end
+  end
+  assign old_tenant = mark_old ? decide_tenant : charge_tenant[decide_idx];
+
+  // One entry changes per cycle. It may move from one tenant's count to
+  // another's, for example when a charged entry now waits for its own MSHR.
+  assign count_new = mark_new || charge_new;
+  assign count_old = mark_old || charge_old;
+  assign count_keep = count_new && count_old && new_tenant == old_tenant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       marked <= '0;
+      charged <= '0;
       waiting <= '0;
       waiting_total <= '0;
     end else begin
       if (mark_write) begin
-        marked[mark_idx] <= mark_new;
+        marked[mark_idx]  <= mark_new;
+        charged[mark_idx] <= charge_new;
       end
-      if (count_up) begin
-        waiting[decide_tenant] <= waiting[decide_tenant] + 1'b1;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (!count_keep) begin
+          waiting[t] <= waiting[t] + REPLAY_COUNT_W'(count_new && new_tenant == TENANT_W'(t)) -
+              REPLAY_COUNT_W'(count_old && old_tenant == TENANT_W'(t));
+        end
+      end
+      if (count_new && !count_old) begin
         waiting_total <= waiting_total + 1'b1;
-      end else if (count_down) begin
-        waiting[decide_tenant] <= waiting[decide_tenant] - 1'b1;
+      end else if (count_old && !count_new) begin
         waiting_total <= waiting_total - 1'b1;
       end
     end
@@ -99,6 +134,9 @@ module akm_bank_fair
   always_ff @(posedge clk) begin
     if (insert_valid) begin
       entry_tenant[insert_idx] <= decide_tenant;
+    end
+    if (mark_write) begin
+      charge_tenant[mark_idx] <= new_tenant;
     end
   end
 

@@ -6,7 +6,9 @@ module akm_bank_fair_chk
     input logic                                          clk,
     input logic                                          rst_n,
     input logic [REPLAY_ENTRIES-1:0]                     marked,
+    input logic [REPLAY_ENTRIES-1:0]                     charged,
     input logic [      TENANT_W-1:0]                     entry_tenant [REPLAY_ENTRIES],
+    input logic [      TENANT_W-1:0]                     charge_tenant[REPLAY_ENTRIES],
     input logic [   NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] waiting,
     input logic [REPLAY_COUNT_W-1:0]                     waiting_total,
     input logic [   NUM_TENANTS-1:0]                     hold,
@@ -26,14 +28,22 @@ module akm_bank_fair_chk
         recount[entry_tenant[i]] = recount[entry_tenant[i]] + 1'b1;
         recount_total = recount_total + 1'b1;
       end
+      if (charged[i]) begin
+        recount[charge_tenant[i]] = recount[charge_tenant[i]] + 1'b1;
+        recount_total = recount_total + 1'b1;
+      end
     end
   end
 
-  // Counts against the marks
+  // Counts against the marks and charges
   waiting_matches_marks :
   assert property (@(posedge clk) disable iff (!rst_n)
       waiting == recount && waiting_total == recount_total)
-  else $error("%m: waiting counts disagree with the marked replay entries");
+  else $error("%m: waiting counts disagree with the marked and charged replay entries");
+
+  marked_or_charged :
+  assert property (@(posedge clk) disable iff (!rst_n) (marked & charged) == '0)
+  else $error("%m: a replay entry both marked and charged");
 
   // Only a tenant with waiting entries is held
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_hold
@@ -57,7 +67,9 @@ bind akm_bank_fair akm_bank_fair_chk u_akm_bank_fair_chk (
     .clk(clk),
     .rst_n(rst_n),
     .marked(marked),
+    .charged(charged),
     .entry_tenant(entry_tenant),
+    .charge_tenant(charge_tenant),
     .waiting(waiting),
     .waiting_total(waiting_total),
     .hold(hold),

@@ -102,6 +102,7 @@ module akm_bank_pipe
   logic [DATA_W-1:0] s3_fill_data;
   logic tags_init_done;
   akm_decision_t decision;
+  logic decision_mshr_wait;
   logic s4_host;
   logic s5_host;
   logic data_busy;
@@ -322,12 +323,13 @@ module akm_bank_pipe
       .decide_idx(s3.rq_idx),
       .insert_valid(rq_insert_valid),
       .insert_idx(rq_free_idx),
+      .insert_prev_valid(decision.wait_prev_valid),
+      .insert_prev_idx(decision.wait_prev_idx),
       .requeue_valid(rq_requeue_valid),
       .release_valid(rq_release_valid),
       .wait_kind(decision.wait_kind),
       .wait_ready(decision.wait_ready),
-      .mshr_ok(quota_ok && tenant_free_any),
-      .buffer_ok(wbb_ok[0] && wbb_ok[1] && wbb_ok[2]),
+      .mshr_wait(decision_mshr_wait),
       .pick_valid(rq_pick_valid),
       .pick_take(rq_pick_take),
       .pick_idx(rq_pick_idx),
@@ -555,7 +557,8 @@ module akm_bank_pipe
       .data_busy_group(data_busy_group),
       .fenced(s3_fenced_q),
       .flip_req_busy(flip_req_valid),
-      .decision(decision)
+      .decision(decision),
+      .mshr_wait(decision_mshr_wait)
   );
 
   assign stat_tenant = s3.ctl.tenant;
