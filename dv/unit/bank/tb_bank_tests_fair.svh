@@ -23,6 +23,8 @@ class tb_fair_tests extends tb_corner_tests;
   virtual task automatic run_test();
     case (test_name)
       "tenant_hold": test_tenant_hold();
+      "tenant_hold_chain": test_tenant_hold_chain();
+      "tenant_hold_wbb_full": test_tenant_hold_wbb_full();
       default: super.run_test();
     endcase
   endtask
@@ -194,6 +196,109 @@ class tb_fair_tests extends tb_corner_tests;
       tb_log::error($sformatf(
                     "aggressor fills peaked at %0d with MSHR_MAX 4", lane.fills_peak[AGGRESSOR]));
     end
+  endtask
+
+  // Victim reads to lines it holds, sent while the aggressor's fills are held at the lane.
+  // Every one must be answered, which needs room in the replay queue.
+  task automatic victim_reads_through(string what);
+    bank_op ops[$];
+    bank_op op;
+    for (int i = 0; i < 16; i++) begin
+      dev_read(op, VICTIM_PORT, hot_lines[i % hot_lines.size()], VICTIM);
+      ops.push_back(op);
+    end
+    foreach (ops[i]) wait_op(ops[i], 3000);
+    foreach (ops[i]) begin
+      if (!ops[i].answered) begin
+        tb_log::error($sformatf("%s: victim read %0d not answered", what, i));
+        break;
+      end
+    end
+  endtask
+
+  // Waits until the bank holds the aggressor, or reports that it never did
+  task automatic expect_held(string what, int unsigned limit = 2000);
+    longint unsigned start;
+    start = cycle;
+    while (bus.hold_now[AGGRESSOR] !== 1'b1 && cycle - start < limit) tick();
+    if (bus.hold_now[AGGRESSOR] !== 1'b1) begin
+      tb_log::error($sformatf("%s: the aggressor was never held", what));
+    end
+  endtask
+
+  function void hold_setup();
+    port_arbiter = 1'b1;
+    next_tag = 16;
+    cfg.mshr_max[AGGRESSOR] = 4;
+    cfg.way_mask[AGGRESSOR] = 16'h00FF;
+    cfg.way_mask[VICTIM] = 16'hFF00;
+  endfunction
+
+  task automatic warm_victim();
+    bank_op op;
+    for (int i = 0; i < 8; i++) begin
+      hot_lines.push_back(bank_line(i * 5 % BANK_SETS, 9));
+      dev_read(op, VICTIM_PORT, hot_lines[i], VICTIM);
+    end
+    wait_idle("warm-up");
+  endtask
+
+  // The aggressor's four fills are held, two more misses wait for an MSHR, and 40 reads to
+  // those two lines chain behind them. The chained reads count toward the aggressor's hold,
+  // so the victim's reads still find room.
+  task automatic test_tenant_hold_chain();
+    line_t waiting[2];
+    hold_setup();
+    wait_init();
+    warm_victim();
+    lane.hold_reads = 1'b1;
+    for (int i = 0; i < 4; i++) void'(try_device(1'b0, i % 3, fresh_line(), AGGRESSOR));
+    tick(50);
+    for (int i = 0; i < 2; i++) begin
+      waiting[i] = fresh_line();
+      void'(try_device(1'b0, i, waiting[i], AGGRESSOR));
+    end
+    tick(50);
+    for (int i = 0; i < 40; i++) void'(try_device(1'b0, i % 3, waiting[i % 2], AGGRESSOR));
+    expect_held("chained reads");
+    tick(200);
+    victim_reads_through("chained reads");
+    tb_log::info($sformatf("aggressor requests accepted while held back: %0d",
+                           requests[AGGRESSOR]));
+    lane.hold_reads = 1'b0;
+  endtask
+
+  // A third tenant's flushes fill the write-back buffer, whose B are held, while the
+  // aggressor's misses wait for an MSHR. Those waits are marked although a buffer claim would
+  // fail, so the aggressor is held and the victim's reads still find room.
+  task automatic test_tenant_hold_wbb_full();
+    bank_op op;
+    line_t dirty[$];
+    longint unsigned start;
+    hold_setup();
+    wait_init();
+    warm_victim();
+    for (int i = 0; i < WBB_ENTRIES + 2; i++) begin
+      dirty.push_back(bank_line(300 + i, 1));
+      dev_write(op, i % NUM_DEV_PORTS, dirty[i], FULL_BE, random_data(), 3);
+    end
+    wait_idle("dirty lines");
+    lane.hold_writes = 1'b1;
+    foreach (dirty[i]) void'(try_probe(OP_PRB_FLUSH_LINE, dirty[i]));
+    start = cycle;
+    while (lane.writes_out != WBB_ENTRIES && cycle - start < 2000) tick();
+    if (lane.writes_out != WBB_ENTRIES) begin
+      tb_log::error($sformatf("%0d write-backs at the lane, %0d expected", lane.writes_out,
+                              WBB_ENTRIES));
+    end
+    lane.hold_reads = 1'b1;
+    for (int i = 0; i < 40; i++) void'(try_device(1'b0, i % 3, fresh_line(), AGGRESSOR));
+    expect_held("misses beside a full buffer");
+    tick(200);
+    victim_reads_through("misses beside a full buffer");
+    lane.hold_reads  = 1'b0;
+    lane.hold_writes = 1'b0;
+    wait_probes();
   endtask
 
 endclass
