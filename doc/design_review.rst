@@ -214,5 +214,5 @@ and ``tb_top`` tests in ``dv/top``.
    * - T6
      - A host RdOwn hits a dirty line, the bank grants it with GO_E and hands the data to its lane as a write-back. The page's table walk fails, so the lane drops the write-back with WB_ERR, as the specification says. The host now holds the newer data clean and memory the older. A device read snoops the host, which answers clean, and its fill returns the older data, while host loads keep returning the newer.
      - Coherence under a memory error
-     - A failed write-back keeps its buffer entry, which goes on serving fills, and the bank scrubs the line. The scrub waits for every tracker on the line, back-invalidates a host copy that the filter lists (a dirty answer is written back through the same entry), drops a clean bank copy and keeps a dirty one, and only then raises WB_ERR. The specification (Lost write-backs) says which writes are lost and what reads return before and after the WB_ERR. A review of the fix found that a device read holding a snoop tracker on the line when the B fails would otherwise fill from memory while the host keeps the lost data, which is why the entry stays valid until the scrub ends.
+     - A failed write-back keeps its buffer entry, which goes on serving fills, and the bank scrubs the line. The scrub waits for every tracker on the line, back-invalidates a host copy that the filter lists (a dirty answer is written back through the same entry), drops a clean bank copy and keeps a dirty one, and only then raises WB_ERR. The specification (Lost write-backs) says which writes are lost and what reads return before and after the WB_ERR. The review of the plan for this fix found that a device read holding a snoop tracker on the line when the B fails would otherwise fill from memory while the host keeps the lost data, which is why the entry stays valid until the scrub ends.
      - ``tb_bank: wb_err_host_rdown``, ``wb_err_scrub_cross``, ``wb_err_merged_write``, ``wb_err_burst`` (each fails on the bank from before the fix)

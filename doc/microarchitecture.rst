@@ -80,8 +80,8 @@ A request that waits for an MSHR keeps a replay entry until one of its
 tenant's MSHRs, or one of the shared pool, is free. So that one tenant's
 waiting misses cannot fill a bank's replay queue and close the bank to the
 other tenants, each bank holds a tenant at the crossbar once it has 8 such
-entries, or when all tenants together have 16 (tenant hold in the cache bank
-section). The crossbar then skips that tenant's port queue heads for the
+entries, requests chained behind them on their lines included, or when all
+tenants together have 16 (tenant hold in the cache bank section). The crossbar then skips that tenant's port queue heads for the
 bank, and only those queues wait. The hold cannot deadlock, because the
 entries behind it wait only for trackers, which are all freed in bounded
 time, and host and probe requests are never held. A tenant below its minimum

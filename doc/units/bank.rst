@@ -111,20 +111,32 @@ input to every tenant until its own fills returned. ``akm_bank_fair`` keeps
 that from happening with a per-tenant hold to the crossbar
 (``akm_bank_hold_if``, port ``hold``).
 
-S3 marks a replay entry when it goes back to wait for a resource while its
-tenant could not take an MSHR and a write-back buffer claim would have
-succeeded, and clears the mark when the entry decides again. A wait that
-might be for the buffer alone stays unmarked and replays on every freed
-resource as before, so a full buffer turns the hold off rather than leaving
-an entry asleep for the wrong resource. The bank counts the marked entries per tenant and in all, and
-registers the hold bits from the counts. Tenant ``t`` is held while it has a
-marked entry and either holds 8 of them (a quarter of the 32 entries that
-are not kept for probes) or all tenants together hold 16. The crossbar then
-skips port heads of held tenants, so only that tenant's own (port, bank)
-queues stop. A tenant below its minimum never gets a mark, because the
-reservation rule always gives it an MSHR, and with at most 16 marked entries
-plus the few requests already past the crossbar, every other tenant still
-finds room in the queue.
+S3 marks a replay entry when it goes back to wait because the op could not
+take an MSHR (its tenant is at MSHR_MAX, above MSHR_MIN with the shared pool
+empty, or no tenant tracker is free), and clears the mark when the entry
+decides again. ``akm_bank_decide_op`` says which resource the op waited for,
+so a wait for the buffer alone (a full-line write with a dirty victim, for
+example) is never marked, and a full buffer leaves the hold on. A request
+that joins a line's chain behind a marked or charged entry is charged to that
+entry's tenant, because it cannot go before that tenant's miss does. It keeps
+the charge while it waits for the entry ahead of it and loses it when it
+decides any other way. The bank counts the marked and charged entries per
+tenant and in all, and registers the hold bits from the counts. Tenant ``t``
+is held while it has a marked or charged entry and either holds 8 of them (a
+quarter of the 32 entries that are not kept for probes) or all tenants
+together hold 16. The crossbar then skips port heads of held tenants, so only
+that tenant's own (port, bank) queues stop.
+
+A tenant below its minimum never gets a mark, because the reservation rule
+always gives it an MSHR, and with at most 16 marked or charged entries plus
+the few requests already past the crossbar, every other tenant still finds
+room in the queue.
+
+For example, tenant 1 has its 4 MSHRs in use and two more misses, of lines X
+and Y, waiting for one. Reads of X and Y that it sends next chain behind those
+misses and are charged to tenant 1, so it is held once 6 of them have
+arrived. A read of X by tenant 2 would be charged to tenant 1 as well, and
+holds tenant 1, not tenant 2.
 
 A marked entry also sleeps. It is woken by a freed tracker like any resource
 wait, but the replay queue only issues it once its tenant could take an MSHR
@@ -137,7 +149,9 @@ only delays the entry by a cycle or two.
 
 The hold cannot deadlock. A marked entry waits only for a tracker to be
 freed, and trackers are freed in bounded time (fills return, the host answers
-snoops and sends GoAck), so the tenant's count falls and its hold drops.
+snoops and sends GoAck), so the tenant's count falls and its hold drops. A
+charged entry waits for the entry ahead of it in its chain, which is marked or
+charged itself, so the same bound holds down the chain.
 Host and probe requests are never held, so they never wait behind a held
 head. Note that a tenant with MSHR_MAX 0 can never take an MSHR, so its first
 miss to a bank holds its port heads for that bank until the limit is raised.
@@ -594,10 +608,10 @@ the host in the filter, is only given with a known host bias, that a parked
 tracker never issues a fill or a snoop and is released by the next wake,
 that a parked op holds no tracker, filter lock, buffer claim or pin, and that
 the kind registered with the retry candidate is still its tracker's kind.
-``akm_bank_fair_chk`` checks the per-tenant counts of marked entries
-against the marks, that only a tenant with marked entries is held, and that
-no sleeping entry is issued. ``akm_wb_buffer_chk`` also checks that an entry
-whose write failed is freed only after its scrub has ended, that the scrub
+``akm_bank_fair_chk`` checks the per-tenant counts against the marked and
+charged entries, that no entry is both, that only a tenant with counted
+entries is held, and that no sleeping entry is issued. ``akm_wb_buffer_chk``
+also checks that an entry whose write failed is freed only after its scrub has ended, that the scrub
 ends once per failure, and that only failed entries are offered for a scrub.
 ``akm_bank_scrub_chk`` checks that no request to a line is decided while the
 line's scrub tracker is valid (way probes, which compare no trackers, are left
@@ -702,12 +716,10 @@ Known limits
   entry for its dirty victim, no entry would be freed and the bank would hang.
   That needs 32 failed write-backs at once, each with a miss of its own line
   behind it. No test covers it.
-* The tenant hold counts only entries that wait for an MSHR. Requests chained
-  behind them on the same line wait as ``previous`` and are not counted, so a
-  tenant that sends many requests to the lines of its own waiting misses can
-  still fill the replay queue. No test covers this.
-* While the write-back buffer is full, MSHR waits are left unmarked and the
-  hold is off.
+* A request is charged only when it joins a chain behind a marked or charged
+  entry. Entries that joined before their head was marked (the head first
+  waited for a tracker, then for an MSHR) are not charged while they wait
+  behind it. No test covers this.
 * Setup is not met yet. After synthesis at the reduced size the worst slack
   at the slow corner is -67.62 ps (``make pnr PNR_TARGET=synth
   PNR_UNITS=akm_bank_pnr``, before placement, data paths only), down from

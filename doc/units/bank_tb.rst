@@ -335,6 +335,17 @@ every event of one line.
        Each is reported once, the host holds none of them afterwards, and
        the host's writes are written back
      - lost write-backs, scrubs that wait for a tracker
+   * - ``tenant_hold_chain``
+     - an aggressor at MSHR_MAX 4 with its fills held has two more misses
+       waiting for an MSHR and sends 40 reads of those two lines. It must be
+       held, and 16 victim reads of lines the victim holds must all be
+       answered while the fills are still held
+     - tenant hold, chained requests
+   * - ``tenant_hold_wbb_full``
+     - a third tenant's flushes fill the write-back buffer with their B held,
+       and the aggressor sends 40 misses with its fills held. It must be
+       held, and the victim's reads must be answered
+     - tenant hold while the buffer is full
 
 Results
 -------

@@ -158,11 +158,10 @@ its reason.
 2. A host miss reserves its snoop-filter way before it learns its page's
    bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
-3. Limits of the bank's tenant hold: requests chained behind a held tenant's
-   waiting miss on the same line are not counted, waits are not marked while
-   the write-back buffer is full, and a tenant with MSHR_MAX 0 holds its own
-   port queues for a bank after its first miss there (the specification now
-   asks for MSHR_MAX of at least 1).
+3. A tenant with MSHR_MAX 0 holds its own port queues for a bank after its
+   first miss there (the specification now asks for MSHR_MAX of at least 1).
+   Requests of any tenant that chain behind a held tenant's waiting miss count
+   toward the held tenant, so they hold that tenant and not their own.
 4. A lane's accessed-bit report that finds the lane's 512-entry queue full
    is lost, because `akm_accessed_if` has no ready to hold the lane back. A
    queue fills only under scattered HBM traffic that reaches new bitmap lines
