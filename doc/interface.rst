@@ -667,15 +667,15 @@ the host, so before it logs ``WB_ERR`` the line's bank scrubs the line:
 * A clean bank copy is invalidated. A dirty bank copy holds a write that
   reached the bank after the lost one, and it stays.
 
-The scrub starts once every transaction that was in flight on the line when
-the write-back failed has finished, and requests to the line that reach the
-bank during the scrub wait for it. ``WB_ERR`` is logged, with the line and
-the tenant of the failed write, when the scrub ends. A request that reached
-the bank before then may have been served with the lost data. A read that
-reaches the block after the line's ``WB_ERR`` is in the fault queue returns
-what memory holds, with any write that the scrub left in a dirty bank copy
-on top. The host and the device never read different values of the line at
-the same time.
+The scrub waits until no transaction is in flight on the line, and requests
+to the line that reach the bank once it has started wait for it. ``WB_ERR``
+is logged, with the line and the tenant of the failed write, when the scrub
+ends. A request that reached the bank before then may have been served with
+the lost data. A read that reaches the block after the line's ``WB_ERR`` is
+in the fault queue returns what memory holds, unless the scrub left a dirty
+bank copy. That copy holds a later write merged over the line as the bank
+then had it, so the bytes the write did not cover may be lost data. The host
+and the device never read different values of the line at the same time.
 
 For example, a device write makes line X dirty in the bank and a host RdOwn
 takes it with GO_E, which writes X back. If that write-back fails, the bank

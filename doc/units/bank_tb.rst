@@ -351,8 +351,8 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 53 lines of ``tests.txt``. All 53
-passed.
+bank from the working tree and ran all 63 lines of ``tests.txt``. 62 passed,
+and ``flip_error_host`` failed as listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -388,6 +388,22 @@ passed.
    * - wbb_claim_hit 48, host_mshr_limit 49, way_mask_zero 50,
        host_answer_unexpected 51
      - pass
+   * - flip_flush_fence 48, flip_flush_hit 49, flush_no_mshr 50
+     - pass
+   * - flip_error_host 51
+     - fails, listed known issue
+   * - wb_err_host_rdown 52, wb_err_scrub_cross 53, wb_err_merged_write 54,
+       wb_err_burst 55
+     - pass
+   * - tenant_hold_chain 56, tenant_hold_wbb_full 57
+     - pass
+
+The four ``wb_err_*`` tests were also run on a copy of the tree from before
+the scrub, with the report-order check as it was then, and each failed: the
+host still held the lost data after the WB_ERR, and in ``wb_err_scrub_cross``
+the device read returned memory's older data. The two new ``tenant_hold_*``
+tests failed on a copy from before the hold change, where the aggressor was
+never held and the victim's reads were not answered.
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
 to reach the lane before they check it. The testbench cannot see a write-back
