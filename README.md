@@ -221,7 +221,10 @@ its reason.
     repeated. A scrub waits for every transaction on its line. If all 32
     entries of a bank's write-back buffer held failed writes and every one of
     their lines had a fill waiting for a buffer entry for its dirty victim,
-    the bank would hang. No test builds that case.
+    the bank would hang. No test builds that case. Since the scrub,
+    `tier_all_random` seed 1 falls short of its promotion and demotion
+    minimums (23 and 8 against 24 and 12), which is listed in
+    `dv/known_issues.txt` and has not been looked into.
 12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
     last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
     steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
