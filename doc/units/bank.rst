@@ -23,8 +23,8 @@ or back to its tracker, and comes back later as a new op.
    * - S0
      - ``akm_bank_pick``
      - Pick one op: GoAck, then snoop result, then a fill whose data is in,
-       then a woken host request from the park array, then a woken replay,
-       then a new request from ``req``.
+       then the scrub of a failed write-back, then a woken host request from
+       the park array, then a woken replay, then a new request from ``req``.
    * - S1
      - ``akm_bank_tags``
      - Read the tag and snoop-filter sets (1R1W arrays).
@@ -111,20 +111,32 @@ input to every tenant until its own fills returned. ``akm_bank_fair`` keeps
 that from happening with a per-tenant hold to the crossbar
 (``akm_bank_hold_if``, port ``hold``).
 
-S3 marks a replay entry when it goes back to wait for a resource while its
-tenant could not take an MSHR and a write-back buffer claim would have
-succeeded, and clears the mark when the entry decides again. A wait that
-might be for the buffer alone stays unmarked and replays on every freed
-resource as before, so a full buffer turns the hold off rather than leaving
-an entry asleep for the wrong resource. The bank counts the marked entries per tenant and in all, and
-registers the hold bits from the counts. Tenant ``t`` is held while it has a
-marked entry and either holds 8 of them (a quarter of the 32 entries that
-are not kept for probes) or all tenants together hold 16. The crossbar then
-skips port heads of held tenants, so only that tenant's own (port, bank)
-queues stop. A tenant below its minimum never gets a mark, because the
-reservation rule always gives it an MSHR, and with at most 16 marked entries
-plus the few requests already past the crossbar, every other tenant still
-finds room in the queue.
+S3 marks a replay entry when it goes back to wait because the op could not
+take an MSHR (its tenant is at MSHR_MAX, above MSHR_MIN with the shared pool
+empty, or no tenant tracker is free), and clears the mark when the entry
+decides again. ``akm_bank_decide_op`` says which resource the op waited for,
+so a wait for the buffer alone (a full-line write with a dirty victim, for
+example) is never marked, and a full buffer leaves the hold on. A request
+that joins a line's chain behind a marked or charged entry is charged to that
+entry's tenant, because it cannot go before that tenant's miss does. It keeps
+the charge while it waits for the entry ahead of it and loses it when it
+decides any other way. The bank counts the marked and charged entries per
+tenant and in all, and registers the hold bits from the counts. Tenant ``t``
+is held while it has a marked or charged entry and either holds 8 of them (a
+quarter of the 32 entries that are not kept for probes) or all tenants
+together hold 16. The crossbar then skips port heads of held tenants, so only
+that tenant's own (port, bank) queues stop.
+
+A tenant below its minimum never gets a mark, because the reservation rule
+always gives it an MSHR, and with at most 16 marked or charged entries plus
+the few requests already past the crossbar, every other tenant still finds
+room in the queue.
+
+For example, tenant 1 has its 4 MSHRs in use and two more misses, of lines X
+and Y, waiting for one. Reads of X and Y that it sends next chain behind those
+misses and are charged to tenant 1, so it is held once 6 of them have
+arrived. A read of X by tenant 2 would be charged to tenant 1 as well, and
+holds tenant 1, not tenant 2.
 
 A marked entry also sleeps. It is woken by a freed tracker like any resource
 wait, but the replay queue only issues it once its tenant could take an MSHR
@@ -137,7 +149,9 @@ only delays the entry by a cycle or two.
 
 The hold cannot deadlock. A marked entry waits only for a tracker to be
 freed, and trackers are freed in bounded time (fills return, the host answers
-snoops and sends GoAck), so the tenant's count falls and its hold drops.
+snoops and sends GoAck), so the tenant's count falls and its hold drops. A
+charged entry waits for the entry ahead of it in its chain, which is marked or
+charged itself, so the same bound holds down the chain.
 Host and probe requests are never held, so they never wait behind a held
 head. Note that a tenant with MSHR_MAX 0 can never take an MSHR, so its first
 miss to a bank holds its port heads for that bank until the limit is raised.
@@ -254,6 +268,10 @@ from the filled line, and merged writes are applied in arrival order.
    * - filter eviction
      - a BISnpInv of a filter victim, kept for the request that evicted it
      - the snoop result
+   * - scrub
+     - a BISnpInv of a host copy of a line whose write-back failed, with the
+       line's buffer entry
+     - the snoop result, which ends the scrub
 
 MSHRs, buffer and queues
 ------------------------
@@ -269,7 +287,7 @@ MSHRs, buffer and queues
      - misses, grants waiting for GoAck, snoops of device and host requests
    * - snoop-filter eviction trackers
      - 4
-     - no tenant can take them
+     - no tenant can take them, and scrubs use them too
    * - host park array
      - 64
      - host requests waiting for a flip, one entry for each host answer slot
@@ -307,6 +325,38 @@ newer write to a line whose entry has been sent waits until its B returns. A
 read miss of a buffered line is filled from the buffer, which is pinned until
 the fill is taken, and a pin in the cycle of the entry's B keeps the entry.
 
+Write-back errors
+-----------------
+
+When a write-back's B carries an error, the entry stays valid. It still
+serves fills and answers ``busy`` to the migration engine, and it is not
+writable, so every request to the line sees the same lost data until the
+line has been scrubbed. The buffer offers its failed entries to S0 as scrub
+ops, round-robin by entry and starting after the entry offered last. S0 takes
+a scrub after the fills and before replays and new requests. The scrub needs
+no data sub-bank, so it may also use the slot after a writer.
+
+The scrub decides in S3 like any op of its line. If the line has a tracker,
+the scrub goes back to its entry and is offered again after a tracker or
+buffer entry is freed. Otherwise a clean bank copy is invalidated (a dirty one
+is newer and stays) and the filter is checked. With no host copy listed, the
+scrub ends at once and raises WB_ERR. With a host copy listed, it takes an
+eviction tracker, locks the filter entry, claims its own buffer entry (so the
+entry cannot issue its old data) and sends BISnpInv. Requests to the line then
+wait on that tracker. When the snoop result comes in, the filter entry is
+removed and WB_ERR is raised. A dirty answer is written into the same entry,
+which then goes to the lane as a new write-back. A clean answer releases the
+claim, and the entry retires. When no eviction tracker or snoop slot is free,
+the scrub waits in its entry like a tracker wait.
+
+For example, a host RdOwn of a dirty line X grants GO_E and moves the data to
+entry 3. A device read of X then snoops the host with BISnpData and holds a
+snoop tracker when the B of entry 3 returns an error. The scrub waits for that
+tracker. The host answers clean, so the read fills from entry 3 and returns
+the lost data, and the bank keeps a clean S copy. The scrub then sends BISnpInv
+to the host, drops the clean bank copy and raises WB_ERR, and the next read of
+X reads memory.
+
 Buffer query
 ------------
 
@@ -314,8 +364,8 @@ The migration engine asks each bank whether its write-back buffer holds a
 line, on ``akm_wbb_query_if`` (port ``wbb``). ``busy`` answers one cycle after
 the query and is high if the buffer held an entry for the line in the query
 cycle, whatever the entry's state: claimed and waiting for its data, waiting
-to go to the lane, sent and waiting for its B, or kept for a pin or a WB_ERR
-report.
+to go to the lane, sent and waiting for its B, or kept for a pin or for the
+scrub of a failed write.
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +443,7 @@ Every fault of a bank carries source ``4 + BANK_ID``.
      - the request that owns a failed fill is answered (SLVERR or GO_ERR)
      - of that request
    * - WB_ERR
-     - a write-back's B carries an error
+     - the scrub of a line whose write-back's B carried an error ends
      - of the buffer entry
    * - HOST_UNEXPECTED
      - a GoAck or snoop result finds no tracker, a DirtyEvict finds the
@@ -404,17 +454,17 @@ Every fault of a bank carries source ``4 + BANK_ID``.
      - a host request finds its page device-biased, once per request
      - of the request
 
-The fault port takes one report per cycle and has no ready. All pipeline
-faults, FILL_ERR included, come from the S3 decision, which decides one op
-per cycle, so they go straight into the output register and never queue. A
-write-back whose B carries an error keeps its buffer entry until its report
-has gone out in a cycle without a pipeline fault. Reports that wait together
-go out round-robin by buffer entry, starting after the entry reported last,
-so an entry that fails again waits behind every other failure. A write-back
-carries its buffer entry in the low five bits of its lane tag, which is how
-the testbench follows this order. No fault is dropped in the
-bank. A host that sends a stray GoAck every cycle delays the WB_ERR reports
-and keeps their entries busy for as long as it does so.
+The fault port takes one report per cycle and has no ready. Every fault,
+FILL_ERR and WB_ERR included, comes from the S3 decision, which decides one
+op per cycle, so faults go straight into the output register and never
+queue. No fault is dropped in the bank. Failed write-backs that wait together
+start their scrubs round-robin by buffer entry, so an entry that fails again
+waits behind every other failure, and a scrub that needs no snoop and meets
+no tracker raises its WB_ERR as it passes S3. A write-back carries its buffer
+entry in the low five bits of its lane tag, which is how the testbench
+follows this order. A host that sends a stray GoAck every cycle keeps every
+scrub out of S0, which delays the WB_ERR reports and keeps their entries busy
+for as long as it does so.
 
 Probes
 ------
@@ -615,9 +665,15 @@ entry stays issued longer than S1 to S3, and that every entry waiting in the
 cycle of a wake is ready in the next one. ``akm_bank_chk`` checks that the
 flip request is held until the engine takes it and that ``req_refused`` comes
 only with ``req_ready``.
-``akm_bank_fair_chk`` checks the per-tenant counts of marked entries
-against the marks, that only a tenant with marked entries is held, and that
-no sleeping entry is issued.
+``akm_bank_fair_chk`` checks the per-tenant counts against the marked and
+charged entries, that no entry is both, that only a tenant with counted
+entries is held, and that no sleeping entry is issued. ``akm_wb_buffer_chk``
+also checks that an entry whose write failed is freed only after its scrub has ended, that the scrub
+ends once per failure, and that only failed entries are offered for a scrub.
+``akm_bank_scrub_chk`` checks that no request to a line is decided while the
+line's scrub tracker is valid (way probes, which compare no trackers, are left
+out), that a scrub finds its line's buffer entry, and that WB_ERR is raised
+exactly at a scrub's end.
 
 The tenant limits are checked in ``akm_bank_pipe_chk``. A line is installed
 only in a way of its tenant's mask as it stood at the victim choice (a mask
@@ -740,12 +796,15 @@ Known limits
 ------------
 
 * Partial writes, fills and replays take two pipeline slots.
-* The tenant hold counts only entries that wait for an MSHR. Requests chained
-  behind them on the same line wait as ``previous`` and are not counted, so a
-  tenant that sends many requests to the lines of its own waiting misses can
-  still fill the replay queue. No test covers this.
-* While the write-back buffer is full, MSHR waits are left unmarked and the
-  hold is off.
+* A scrub waits for every tracker on its line. If all 32 buffer entries held
+  failed writes and the line of every one had a fill waiting for a buffer
+  entry for its dirty victim, no entry would be freed and the bank would hang.
+  That needs 32 failed write-backs at once, each with a miss of its own line
+  behind it. No test covers it.
+* A request is charged only when it joins a chain behind a marked or charged
+  entry. Entries that joined before their head was marked (the head first
+  waited for a tracker, then for an MSHR) are not charged while they wait
+  behind it. No test covers this.
 * Setup is not met yet. After synthesis at the reduced size the worst slack
   at the slow corner is -67.62 ps (``make pnr PNR_TARGET=synth
   PNR_UNITS=akm_bank_pnr``, before placement, data paths only), down from

@@ -112,10 +112,12 @@ These checks run in every test:
 * The grant, snoop and lane request channels hold valid and payload while
   stalled (``akm_handshake_chk``), and the bank's outputs are never X out of
   reset.
-* Every WB_ERR report names the failed write-back that comes first in
-  round-robin order of buffer entry (the low bits of the lane tag) after the
-  entry reported last, among those whose error B the bank had taken when it
-  picked the report.
+* Every WB_ERR report names a failed write-back whose error B was driven at
+  least six cycles before. Unless the test's scrubs have to wait for a snoop
+  or a tracker, it names the one that comes first in round-robin order of
+  buffer entry (the low bits of the lane tag) after the entry reported last,
+  among those whose error B the bank had taken when it picked the scrub, five
+  cycles before the report.
 * In the random tests the testbench queries the write-back buffer with a
   random line in half of the cycles. ``busy`` must be high when the lane held
   a write of the line in the query cycle, low when nobody has ever written the
@@ -307,13 +309,49 @@ every event of one line.
        HOST_UNEXPECTED, and the data must not reach memory. A CleanEvict of
        a line with no filter entry gets Cmp and no fault
      - unexpected messages
+   * - ``wb_err_host_rdown``
+     - a device write makes a line dirty, a host RdOwn takes it with GO_E
+       and its write-back fails. After the WB_ERR the host holds no copy, and
+       a device read and a host RdShared return the same data, memory's. In
+       two of four rounds the host writes its copy while the B is held, and
+       its data must be written back a second time through the same entry
+     - design review T6
+   * - ``wb_err_scrub_cross``
+     - a device read holds a BISnpData to a line the host took with RdOwn
+       while the write-back of the line fails. No WB_ERR may come before the
+       snoop is answered (checked in two of four rounds), the read returns the
+       lost data, and after the WB_ERR host and device agree with memory
+     - design review T6, the window before the scrub
+   * - ``wb_err_merged_write``
+     - two device writes merge into one unsent buffer entry, and a host RdOwn
+       of the line, whose bias is then unknown, moves it back into the same
+       entry. The write-back fails, so memory keeps the data from before both
+       writes, the line is written back once and the host's copy is gone
+     - lost write-backs, merged writes
+   * - ``wb_err_burst``
+     - twelve failed write-backs of host-listed lines at once, more than the
+       four eviction trackers: lines the host took with RdOwn and kept clean
+       or wrote, and lines it holds shared beside a flushed dirty bank copy.
+       Each is reported once, the host holds none of them afterwards, and
+       the host's writes are written back
+     - lost write-backs, scrubs that wait for a tracker
+   * - ``tenant_hold_chain``
+     - an aggressor at MSHR_MAX 4 with its fills held has two more misses
+       waiting for an MSHR and sends 40 reads of those two lines. It must be
+       held, and 16 victim reads of lines the victim holds must all be
+       answered while the fills are still held
+     - tenant hold, chained requests
+   * - ``tenant_hold_wbb_full``
+     - a third tenant's flushes fill the write-back buffer with their B held,
+       and the aggressor sends 40 misses with its fills held. It must be
+       held, and the victim's reads must be answered
+     - tenant hold while the buffer is full
 
 Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 62 lines of ``tests.txt``. All 62
-passed.
+bank from the working tree and ran all 68 lines of ``tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -355,6 +393,18 @@ passed.
    * - flip_park_mshr 52, flip_refence_full 53, host_park_iso 54,
        flip_error_other_dir 55, flip_write_error 56
      - pass
+   * - wb_err_host_rdown 57, wb_err_scrub_cross 58, wb_err_merged_write 59,
+       wb_err_burst 60
+     - pass
+   * - tenant_hold_chain 61, tenant_hold_wbb_full 62
+     - pass
+
+The four ``wb_err_*`` tests were also run on a copy of the tree from before
+the scrub, with the report-order check as it was then, and each failed: the
+host still held the lost data after the WB_ERR, and in ``wb_err_scrub_cross``
+the device read returned memory's older data. The two new ``tenant_hold_*``
+tests failed on a copy from before the hold change, where the aggressor was
+never held and the victim's reads were not answered.
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
 to reach the lane before they check it. The testbench cannot see a write-back

@@ -1,5 +1,6 @@
 // The part of the S3 decision that needs no wait: host GoAck and snoop
-// results, and a request with nothing ahead of it on its line. A host request
+// results, write-back scrubs, and a request with nothing ahead of it on its
+// line. A host request
 // has its page bias checked first, then every op is decided from the tag and
 // filter sets and the free trackers and buffer entries.
 module akm_bank_decide_op
@@ -31,7 +32,8 @@ module akm_bank_decide_op
 
     input logic flip_req_busy,
 
-    output akm_op_decision_t decision
+    output akm_op_decision_t decision,
+    output logic             mshr_wait
 );
 
   logic [BANK_TAG_W-1:0] line_tag;
@@ -151,6 +153,7 @@ module akm_bank_decide_op
     new_trk.tag = op.ctl.tag;
     new_trk.bias_logged = op.bias_logged;
     need_data = 1'b0;
+    mshr_wait = 1'b0;
     sf_slot = sf_hit ? sf_way : lookup.sf_free_way;
     sf_slot_ok = sf_hit || lookup.sf_free_any;
 
@@ -171,10 +174,59 @@ module akm_bank_decide_op
           end
         end
 
+        // Scrub of a failed write-back: a clean bank copy may hold the lost
+        // data, so it goes. A dirty one is newer and stays. A host copy listed
+        // in the filter is back-invalidated by a tracker of its own, and the
+        // scrub ends with that snoop.
+        PIPE_SCRUB: begin
+          if (trk_hit) begin
+            wait_now = 1'b1;
+          end else if (sf_hit && sf_state != HOST_NONE) begin
+            if (special_free_any && snoop_room) begin
+              done = 1'b1;
+              trk_alloc_valid = 1'b1;
+              trk_alloc_idx = special_free_idx;
+              new_trk.kind = TRK_SCRUB;
+              new_trk.snoop_op = DSNP_INV;
+              new_trk.need_snoop = 1'b1;
+              new_trk.wbb_valid = 1'b1;
+              new_trk.wbb_idx = wbb_idx[0];
+              sf_new.way[sf_way].lock = 1'b1;
+              claim = claim_at(0, op.ctl.line, sf_cur.way[sf_way].tenant);
+            end else begin
+              wait_now = 1'b1;
+            end
+          end else begin
+            done = 1'b1;
+            fault_valid = 1'b1;
+            fault.kind = FLT_WB_ERR;
+          end
+          if (done && hit && !tag_cur.way[hit_way].dirty) begin
+            tag_new.way[hit_way] = '0;
+          end
+        end
+
         // Snoop result: update the filter, buffer dirty data, free the tracker
         PIPE_SNOOP_DONE: begin
           done = 1'b1;
-          if (trk_hit && (trk.kind == TRK_SNOOP || trk.kind == TRK_SF_EVICT)) begin
+          if (trk_hit && trk.kind == TRK_SCRUB) begin
+            // The host's dirty data is newer than the lost write and goes
+            // into the same entry, which writes it back as usual
+            trk_free_valid = 1'b1;
+            if (sf_hit) begin
+              sf_new.way[sf_way].lock  = 1'b0;
+              sf_new.way[sf_way].state = HOST_NONE;
+            end
+            if (op.snoop_dirty) begin
+              action.wbb_write = 1'b1;
+              action.wbb_idx   = trk.wbb_idx;
+            end else begin
+              release_valid = 1'b1;
+            end
+            fault_valid = 1'b1;
+            fault.kind = FLT_WB_ERR;
+            fault.tenant = trk.tenant;
+          end else if (trk_hit && (trk.kind == TRK_SNOOP || trk.kind == TRK_SF_EVICT)) begin
             if (sf_hit) begin
               sf_new.way[sf_way].lock = 1'b0;
               if (op.snoop_shared && trk.snoop_op == DSNP_DATA) begin
@@ -293,7 +345,8 @@ module akm_bank_decide_op
                     trk_alloc_valid = 1'b1;
                     sf_new.way[sf_way].lock = 1'b1;
                   end else begin
-                    wait_now = 1'b1;
+                    wait_now  = 1'b1;
+                    mshr_wait = !(quota_ok && tenant_free_any);
                   end
                 end else if (quota_ok && tenant_free_any) begin
                   done = 1'b1;
@@ -303,7 +356,8 @@ module akm_bank_decide_op
                     sf_new.way[sf_way].lock = 1'b1;
                   end
                 end else begin
-                  wait_now = 1'b1;
+                  wait_now  = 1'b1;
+                  mshr_wait = 1'b1;
                 end
               end
 
@@ -318,6 +372,8 @@ module akm_bank_decide_op
                     sf_new.way[sf_way].lock = 1'b1;
                     wait_kind = WAIT_TRACKER;
                     wait_trk = tenant_free_idx;
+                  end else begin
+                    mshr_wait = !(quota_ok && tenant_free_any);
                   end
                   wait_now = 1'b1;
                 end else if (hit) begin
@@ -362,14 +418,16 @@ module akm_bank_decide_op
                   new_trk.kind = TRK_FILL;
                   trk_alloc_valid = 1'b1;
                 end else begin
-                  wait_now = 1'b1;
+                  wait_now  = 1'b1;
+                  mshr_wait = 1'b1;
                 end
               end
 
               OP_H_RDSHARED, OP_H_RDOWN: begin
                 need_data = op.ctl.op == OP_H_RDOWN && hit && tag_cur.way[hit_way].dirty;
                 if (!quota_ok || !tenant_free_any) begin
-                  wait_now = 1'b1;
+                  wait_now  = 1'b1;
+                  mshr_wait = 1'b1;
                 end else if (!sf_slot_ok) begin
                   // Filter set full: evict a victim with BISnpInv first. The
                   // freed way is kept for this request.

@@ -1,8 +1,9 @@
 // S0 of the bank pipeline: picks the one op that enters S1 this cycle. A
-// GoAck goes first, then a snoop result, then a fill whose data is in, then a
-// woken host request from the park array, then a woken replay, and a new
-// request from the crossbar only when none of those is waiting. A new request
-// is taken only with room left for it in the replay queue, and a host op only
+// GoAck goes first, then a snoop result, then a fill whose data is in, then
+// the scrub of a failed write-back, then a woken host request from the park
+// array, then a woken replay, and a new request from the crossbar only when
+// none of those is waiting. A new request is taken only with room left for it
+// in the replay queue, and a host op only
 // with room for its grant.
 module akm_bank_pick
   import akm_pkg::*;
@@ -24,6 +25,11 @@ module akm_bank_pick
     input  logic                         retry_bias_logged,
     output logic                         retry_allow,
     output logic                         retry_take,
+
+    input  logic                   scrub_valid,
+    input  logic [LINE_ADDR_W-1:0] scrub_line,
+    input  logic [   TENANT_W-1:0] scrub_tenant,
+    output logic                   scrub_take,
 
     input  logic                      park_valid,
     input  logic         [PARK_W-1:0] park_idx,
@@ -76,6 +82,7 @@ module akm_bank_pick
   logic snoop_set_busy;
   logic retry_set_busy;
   logic park_set_busy;
+  logic scrub_set_busy;
   logic replay_set_busy;
   logic new_set_busy;
   logic take_goack;
@@ -123,6 +130,7 @@ module akm_bank_pick
   assign snoop_set_busy = set_busy(bank_set_of(snoop_done.line));
   assign retry_set_busy = set_busy(bank_set_of(retry_ctl.line));
   assign park_set_busy = set_busy(bank_set_of(park_ctl.line));
+  assign scrub_set_busy = set_busy(bank_set_of(scrub_line));
   assign replay_set_busy = set_busy(op_set_of(replay_ctl.op, replay_ctl.line));
   assign new_set_busy = set_busy(op_set_of(req.op, req.line));
 
@@ -131,7 +139,11 @@ module akm_bank_pick
   assign take_snoop = init_done && !goack_valid && snoop_done_valid && !snoop_set_busy;
   assign retry_allow = init_done && !goack_valid && !snoop_done_valid && !slot_block;
   assign retry_take = retry_valid && !retry_set_busy;
-  assign park_allow = retry_allow && !retry_valid;
+
+  // A scrub uses no data sub-bank, so the slot after a writer is open to it
+  assign scrub_take = init_done && !goack_valid && !snoop_done_valid &&
+      !(retry_allow && retry_valid) && scrub_valid && !scrub_set_busy;
+  assign park_allow = retry_allow && !retry_valid && !scrub_valid;
   assign park_go = park_valid && grant_room && (park_failed || !room_low);
   assign park_take = park_allow && park_go && !park_set_busy;
   assign replay_allow = park_allow && !park_go;
@@ -166,6 +178,11 @@ module akm_bank_pick
       s0.trk = retry_idx;
       s0.writer = 1'b1;
       s0.host = is_host_src(retry_ctl.src);
+    end else if (scrub_take) begin
+      s0.valid = 1'b1;
+      s0.kind = PIPE_SCRUB;
+      s0.ctl.line = scrub_line;
+      s0.ctl.tenant = scrub_tenant;
     end else if (park_take) begin
       s0.valid = 1'b1;
       s0.kind = PIPE_REQUEST;

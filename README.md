@@ -158,11 +158,10 @@ its reason.
 2. A host miss reserves its snoop-filter way before it learns its page's
    bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
-3. Limits of the bank's tenant hold: requests chained behind a held tenant's
-   waiting miss on the same line are not counted, waits are not marked while
-   the write-back buffer is full, and a tenant with MSHR_MAX 0 holds its own
-   port queues for a bank after its first miss there (the specification now
-   asks for MSHR_MAX of at least 1).
+3. A tenant with MSHR_MAX 0 holds its own port queues for a bank after its
+   first miss there (the specification now asks for MSHR_MAX of at least 1).
+   Requests of any tenant that chain behind a held tenant's waiting miss count
+   toward the held tenant, so they hold that tenant and not their own.
 5. A bank that writes one line back without pause can hold off that line's
    copy, because a copy read waits while the bank's write-back buffer holds a
    write of the line. The migration model proves only that completion can
@@ -201,16 +200,18 @@ its reason.
     bias flips and the tenant hold, gives 3,487,555 cells and misses setup by
     7,349.85 ps at the slow corner before placement and buffering; its
     failing paths have not been read.
-11. After a dirty line is handed to the host with GO_E and its write-back to
-    memory is dropped with WB_ERR (its page's table walk failed), the host
-    holds the newer data clean while memory keeps the older data. A later
-    device read snoops the host, which answers clean, and the fill returns
-    the older data while the host keeps reading the newer. The specification
-    says later reads return what memory holds, but not what the host's copy
-    holds. A run of `tier_all_random` seed 2 on an earlier tree with the
-    hotness tracker's decide stage showed it (line 47b50039 at cycle
-    29,671). Back-invalidating the host on such a WB_ERR, or handing the
-    line over dirty, would close it.
+11. A line whose write-back fails is now scrubbed before its WB_ERR is
+    logged, and the scrub back-invalidates a host copy of the lost data, so
+    the case that `tier_all_random` seed 2 met on an earlier tree with the hotness
+    tracker's decide stage
+    (design review T6) is closed in the bank tests. That run has not been
+    repeated. A scrub waits for every transaction on its line. If all 32
+    entries of a bank's write-back buffer held failed writes and every one of
+    their lines had a fill waiting for a buffer entry for its dirty victim,
+    the bank would hang. No test builds that case. Since the scrub,
+    `tier_all_random` seed 1 falls short of its promotion and demotion
+    minimums (23 and 8 against 24 and 12), which is listed in
+    `dv/known_issues.txt` and has not been looked into.
 12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
     last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
     steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
