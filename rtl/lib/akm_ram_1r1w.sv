@@ -3,10 +3,12 @@
 // in the macro. The behavioural body returns the old data, and users bypass
 // the write data themselves. A layout build with AKM_ASAP7_MACROS places
 // arrays over 4,096 bits in fakeregfile_64x64 macros, tiled by 64-bit columns
-// and 64-word rows.
+// and 64-word rows. FORCE_MACRO puts a smaller array in macros as well, for
+// narrow tables that would otherwise cost thousands of flops and muxes.
 module akm_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
+    parameter bit FORCE_MACRO = 1'b0,
     localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  clk,
@@ -19,7 +21,7 @@ module akm_ram_1r1w #(
 );
 
 `ifdef AKM_ASAP7_MACROS
-  localparam bit UseMacro = (WIDTH * DEPTH > 4096);
+  localparam bit UseMacro = FORCE_MACRO || (WIDTH * DEPTH > 4096);
 `else
   localparam bit UseMacro = 1'b0;
 `endif

@@ -5,6 +5,9 @@
 // EXOKAY, the HBM frame and hotness entry totals) are read only by the testbench
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/akm_pkg.sv"
 
+// FORCE_MACRO matters only in the layout build, which alone maps RAMs to macros
+lint_off -rule UNUSEDPARAM -file "*rtl/lib/akm_ram_1r1w.sv" -match "*FORCE_MACRO*"
+
 // Hash and field functions read only the address bits they hash
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/akm_pkg.sv" -match "*function variable*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/akm_lane_pkg.sv" -match "*function variable*"
