@@ -26,8 +26,11 @@ module akm_mem_ready_lists #(
   logic [ID_W-1:0] next_id[ENTRIES];
   logic [LISTS-1:0] push_here;
   logic [LISTS-1:0] pop_here;
+  logic [ID_W-1:0] pop_next;
 
-  assign pop_id = head[pop_list];
+  // One list pops per cycle, so one read of the links serves every head
+  assign pop_id   = head[pop_list];
+  assign pop_next = next_id[pop_id];
 
   always_comb begin
     for (int unsigned l = 0; l < LISTS; l++) begin
@@ -48,7 +51,7 @@ module akm_mem_ready_lists #(
     end else begin
       for (int unsigned l = 0; l < LISTS; l++) begin
         if (pop_here[l]) begin
-          head[l] <= next_id[head[l]];
+          head[l] <= pop_next;
         end
 
         // A push into a list that is or becomes empty starts it afresh
