@@ -13,9 +13,9 @@ module akm_mem_ids_sva
     input logic                 read_release,
     input logic [POOL_ID_W-1:0] read_release_id,
     input logic [MEM_SRC_W-1:0] read_offer_source,
-    input logic                 write_issue,
+    input logic                 write_take,
     input logic [POOL_ID_W-1:0] write_id,
-    input logic [MEM_SRC_W-1:0] write_issue_source,
+    input logic [MEM_SRC_W-1:0] write_take_source,
     input logic                 write_release,
     input logic [POOL_ID_W-1:0] write_release_id,
     input logic [MEM_SRC_W-1:0] write_offer_source
@@ -28,8 +28,8 @@ module akm_mem_ids_sva
     if (read_issue) begin
       read_taker[read_id] <= read_issue_source;
     end
-    if (write_issue) begin
-      write_taker[write_id] <= write_issue_source;
+    if (write_take) begin
+      write_taker[write_id] <= write_take_source;
     end
   end
 
@@ -56,9 +56,9 @@ bind akm_mem_port akm_mem_ids_sva #(
     .read_release(read_release),
     .read_release_id(read_release_id),
     .read_offer_source(read_offer_source),
-    .write_issue(write_issue),
+    .write_take(write_take),
     .write_id(write_id),
-    .write_issue_source(write_issue_source),
+    .write_take_source(write_accept_source),
     .write_release(write_release),
     .write_release_id(write_release_id),
     .write_offer_source(write_offer_source)

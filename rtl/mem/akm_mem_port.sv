@@ -1,10 +1,11 @@
 // One AXI4 master toward an HBM or DDR5 controller.
-// Each source has its own read and write queue here, and two round-robin
-// arbiters issue at most one AR and one AW with its W per cycle, each under an
-// ID from the channel's pool. Read data lands in the data RAM slot of its ID,
-// and answered IDs wait in per-source ready lists. Each cycle the port offers
-// one read and one write answer, each to one source, and akm_mem_ports
-// decides which offers the sources take.
+// A write is accepted one per cycle, round-robin over the sources, and takes
+// its write ID at once: its data goes into the write data RAM under that ID and
+// only its address waits in the source's queue. Reads wait whole in their own
+// queues. Two round-robin arbiters issue at most one AR and one AW per cycle,
+// and W beats are read from the RAM in AW order. Read data lands in the data
+// RAM slot of its ID, answered IDs wait in per-source ready lists, and each
+// cycle the port offers one read and one write answer to akm_mem_ports.
 module akm_mem_port
   import akm_pkg::*;
 (
@@ -70,6 +71,7 @@ module akm_mem_port
   localparam int unsigned POOL_ID_W = MEM_ID_W - 1;
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned W_ORDER_DEPTH = 4;
   localparam logic [2:0] AXI_SIZE_LINE = 3'd6;
 
   typedef struct packed {
@@ -79,9 +81,7 @@ module akm_mem_port
 
   typedef struct packed {
     logic [MEM_ADDR_W-1:0] addr;
-    logic [MEM_TAG_W-1:0]  tag;
-    logic [STRB_W-1:0]     strb;
-    logic [DATA_W-1:0]     data;
+    logic [POOL_ID_W-1:0]  id;
   } write_entry_t;
 
   typedef struct packed {
@@ -99,6 +99,40 @@ module akm_mem_port
     logic [DATA_W-1:0] data;
   } read_slot_t;
 
+  // Write acceptance
+  logic write_id_available;
+  logic [POOL_ID_W-1:0] write_id;
+  logic [NUM_MEM_SOURCES-1:0] write_room;
+  logic [NUM_MEM_SOURCES-1:0] write_accept;
+  logic [MEM_SRC_W-1:0] write_accept_source;
+  logic write_take;
+  write_beat_t accept_beat;
+  logic [MEM_TAG_W-1:0] accept_tag;
+
+  akm_rr_arb #(
+      .N(NUM_MEM_SOURCES)
+  ) u_write_accept_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(write_valid & write_room & {NUM_MEM_SOURCES{write_id_available}}),
+      .advance(1'b1),
+      .grant(write_accept),
+      .grant_idx(write_accept_source),
+      .grant_valid(write_take)
+  );
+
+  assign write_ready = write_accept;
+
+  always_comb begin
+    accept_beat = '0;
+    accept_tag  = '0;
+    for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
+      accept_beat.strb = accept_beat.strb | ({STRB_W{write_accept[s]}} & source_req[s].strb);
+      accept_beat.data = accept_beat.data | ({DATA_W{write_accept[s]}} & source_req[s].data);
+      accept_tag = accept_tag | ({MEM_TAG_W{write_accept[s]}} & source_req[s].tag);
+    end
+  end
+
   // Source queues
   logic [NUM_MEM_SOURCES-1:0] read_pending;
   logic [NUM_MEM_SOURCES-1:0] write_pending;
@@ -107,7 +141,8 @@ module akm_mem_port
   read_entry_t read_head[NUM_MEM_SOURCES];
   write_entry_t write_head[NUM_MEM_SOURCES];
   logic [NUM_MEM_SOURCES-1:0][1:0][1:0] unused_queue_count;
-  logic [2:0][1:0] unused_out_count;
+  logic [1:0][1:0] unused_out_count;
+  logic [2:0] unused_w_order_count;
 
   for (genvar s = 0; s < NUM_MEM_SOURCES; s++) begin : g_queue
     read_entry_t  read_entry;
@@ -116,9 +151,7 @@ module akm_mem_port
     assign read_entry.addr  = source_req[s].addr;
     assign read_entry.tag   = source_req[s].tag;
     assign write_entry.addr = source_req[s].addr;
-    assign write_entry.tag  = source_req[s].tag;
-    assign write_entry.strb = source_req[s].strb;
-    assign write_entry.data = source_req[s].data;
+    assign write_entry.id   = write_id;
 
     akm_fifo #(
         .WIDTH($bits(read_entry_t)),
@@ -141,8 +174,8 @@ module akm_mem_port
     ) u_write_queue (
         .clk(clk),
         .rst_n(rst_n),
-        .push_valid(write_valid[s]),
-        .push_ready(write_ready[s]),
+        .push_valid(write_accept[s]),
+        .push_ready(write_room[s]),
         .push_data(write_entry),
         .pop_valid(write_pending[s]),
         .pop_ready(write_grant[s]),
@@ -208,24 +241,21 @@ module akm_mem_port
       .count(unused_out_count[0])
   );
 
-  // Write issue, AW and W pushed together so W follows AW order
-  logic write_id_available;
-  logic [POOL_ID_W-1:0] write_id;
+  // Write issue. The AW carries the ID taken at acceptance, and the same ID
+  // joins the W order so that W beats follow AW order.
   logic aw_push_ready;
-  logic w_push_ready;
+  logic w_order_push_ready;
   logic write_can_issue;
   logic write_issue;
   logic [MEM_SRC_W-1:0] write_issue_source;
+  write_entry_t write_issue_entry;
   address_beat_t aw_push_beat;
   address_beat_t aw_beat;
-  write_beat_t w_push_beat;
-  write_beat_t w_beat;
   logic aw_valid;
-  logic w_valid;
   logic write_release;
   logic [POOL_ID_W-1:0] write_release_id;
 
-  assign write_can_issue = write_id_available && aw_push_ready && w_push_ready;
+  assign write_can_issue = aw_push_ready && w_order_push_ready;
 
   akm_rr_arb #(
       .N(NUM_MEM_SOURCES)
@@ -245,16 +275,15 @@ module akm_mem_port
       .clk(clk),
       .rst_n(rst_n),
       .available(write_id_available),
-      .take(write_issue),
+      .take(write_take),
       .id(write_id),
       .release_valid(write_release),
       .release_id(write_release_id)
   );
 
-  assign aw_push_beat.id   = {1'b1, write_id};
-  assign aw_push_beat.addr = write_head[write_issue_source].addr;
-  assign w_push_beat.strb  = write_head[write_issue_source].strb;
-  assign w_push_beat.data  = write_head[write_issue_source].data;
+  assign write_issue_entry = write_head[write_issue_source];
+  assign aw_push_beat.id   = {1'b1, write_issue_entry.id};
+  assign aw_push_beat.addr = write_issue_entry.addr;
 
   akm_fifo #(
       .WIDTH($bits(address_beat_t)),
@@ -271,19 +300,53 @@ module akm_mem_port
       .count(unused_out_count[1])
   );
 
+  // W beats
+  logic w_order_valid;
+  logic [POOL_ID_W-1:0] w_order_id;
+  logic w_step;
+  logic w_load;
+  logic w_loaded_q;
+  write_beat_t w_beat;
+
   akm_fifo #(
-      .WIDTH($bits(write_beat_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_w_out (
+      .WIDTH(POOL_ID_W),
+      .DEPTH(W_ORDER_DEPTH)
+  ) u_w_order (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(write_issue),
-      .push_ready(w_push_ready),
-      .push_data(w_push_beat),
-      .pop_valid(w_valid),
-      .pop_ready(axi_wready),
-      .pop_data(w_beat),
-      .count(unused_out_count[2])
+      .push_ready(w_order_push_ready),
+      .push_data(write_issue_entry.id),
+      .pop_valid(w_order_valid),
+      .pop_ready(w_step),
+      .pop_data(w_order_id),
+      .count(unused_w_order_count)
+  );
+
+  // The beat on W is the RAM output itself, which holds while no read is
+  // made, so the next beat is read only as the current one leaves
+  assign w_step = !w_loaded_q || axi_wready;
+  assign w_load = w_order_valid && w_step;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_loaded_q <= 1'b0;
+    end else if (w_step) begin
+      w_loaded_q <= w_order_valid;
+    end
+  end
+
+  akm_ram_1r1w #(
+      .WIDTH($bits(write_beat_t)),
+      .DEPTH(POOL_ENTRIES)
+  ) u_write_data (
+      .clk(clk),
+      .we(write_take),
+      .waddr(write_id),
+      .wdata(accept_beat),
+      .re(w_load),
+      .raddr(w_order_id),
+      .rdata(w_beat)
   );
 
   // AXI request channels, dropped at once when reset is asserted so that no
@@ -302,7 +365,7 @@ module akm_mem_port
   assign axi_awsize = AXI_SIZE_LINE;
   assign axi_awburst = AXI_BURST_INCR;
 
-  assign axi_wvalid = w_valid && rst_n;
+  assign axi_wvalid = w_loaded_q && rst_n;
   assign axi_wdata = w_beat.data;
   assign axi_wstrb = w_beat.strb;
   assign axi_wlast = 1'b1;
@@ -310,56 +373,71 @@ module akm_mem_port
   assign axi_rready = rst_n;
   assign axi_bready = rst_n;
 
-  // Owner of every ID in use
-  logic [MEM_SRC_W-1:0] read_owner[POOL_ENTRIES];
-  logic [MEM_SRC_W-1:0] write_owner[POOL_ENTRIES];
-  logic [1:0] write_status[POOL_ENTRIES];
-
-  always_ff @(posedge clk) begin
-    if (read_issue) begin
-      read_owner[read_id] <= read_issue_source;
-    end
-    if (write_issue) begin
-      write_owner[write_id] <= write_issue_source;
-    end
-  end
-
-  // Answer registers
+  // Answer arrival. Read data goes straight into the slot of its ID, and the
+  // owner of the ID is read in the same cycle.
+  logic r_fire;
+  logic b_fire;
   logic r_valid_q;
   logic [POOL_ID_W-1:0] r_id_q;
-  read_slot_t r_slot_q;
   logic b_valid_q;
   logic [POOL_ID_W-1:0] b_id_q;
   logic [1:0] b_resp_q;
+  logic [MEM_SRC_W-1:0] read_owner;
+  logic [MEM_SRC_W-1:0] write_owner;
+  read_slot_t arrival_slot;
   logic unused_id_msb;
   logic unused_rlast;
 
+  assign r_fire = axi_rvalid && axi_rready;
+  assign b_fire = axi_bvalid && axi_bready;
+  assign arrival_slot.resp = axi_rresp;
+  assign arrival_slot.data = axi_rdata;
   assign unused_id_msb = ^{axi_rid[MEM_ID_W-1], axi_bid[MEM_ID_W-1]};
-  assign unused_rlast  = axi_rlast;
+  assign unused_rlast = axi_rlast;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= axi_rvalid;
-      b_valid_q <= axi_bvalid;
+      r_valid_q <= r_fire;
+      b_valid_q <= b_fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    r_id_q <= axi_rid[POOL_ID_W-1:0];
-    r_slot_q.resp <= axi_rresp;
-    r_slot_q.data <= axi_rdata;
-    b_id_q <= axi_bid[POOL_ID_W-1:0];
+    r_id_q   <= axi_rid[POOL_ID_W-1:0];
+    b_id_q   <= axi_bid[POOL_ID_W-1:0];
     b_resp_q <= axi_bresp;
   end
 
-  always_ff @(posedge clk) begin
-    if (b_valid_q) begin
-      write_status[b_id_q] <= b_resp_q;
-    end
-  end
+  akm_ram_1r1w #(
+      .WIDTH(MEM_SRC_W),
+      .DEPTH(POOL_ENTRIES),
+      .FORCE_MACRO(1'b1)
+  ) u_read_owners (
+      .clk(clk),
+      .we(read_issue),
+      .waddr(read_id),
+      .wdata(read_issue_source),
+      .re(r_fire),
+      .raddr(axi_rid[POOL_ID_W-1:0]),
+      .rdata(read_owner)
+  );
+
+  akm_ram_1r1w #(
+      .WIDTH(MEM_SRC_W),
+      .DEPTH(POOL_ENTRIES),
+      .FORCE_MACRO(1'b1)
+  ) u_write_owners (
+      .clk(clk),
+      .we(write_take),
+      .waddr(write_id),
+      .wdata(write_accept_source),
+      .re(b_fire),
+      .raddr(axi_bid[POOL_ID_W-1:0]),
+      .rdata(write_owner)
+  );
 
   // Ready lists
   logic [NUM_MEM_SOURCES-1:0] read_answered;
@@ -379,7 +457,7 @@ module akm_mem_port
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(r_valid_q),
-      .push_list(read_owner[r_id_q]),
+      .push_list(read_owner),
       .push_id(r_id_q),
       .pop_valid(read_release),
       .pop_list(read_offer_source),
@@ -394,7 +472,7 @@ module akm_mem_port
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(b_valid_q),
-      .push_list(write_owner[b_id_q]),
+      .push_list(write_owner),
       .push_id(b_id_q),
       .pop_valid(write_release),
       .pop_list(write_offer_source),
@@ -430,19 +508,20 @@ module akm_mem_port
       .grant_valid(write_offer_valid)
   );
 
-  // Data and tags, read in the cycle of the accept
+  // Data, tags and write responses, read in the cycle of the accept
   read_slot_t read_slot;
   logic [MEM_TAG_W-1:0] read_tag;
   logic [MEM_TAG_W-1:0] write_tag;
+  logic [1:0] write_status;
 
   akm_ram_1r1w #(
       .WIDTH($bits(read_slot_t)),
       .DEPTH(POOL_ENTRIES)
   ) u_read_data (
       .clk(clk),
-      .we(r_valid_q),
-      .waddr(r_id_q),
-      .wdata(r_slot_q),
+      .we(r_fire),
+      .waddr(axi_rid[POOL_ID_W-1:0]),
+      .wdata(arrival_slot),
       .re(read_release),
       .raddr(read_pop_id),
       .rdata(read_slot)
@@ -450,7 +529,8 @@ module akm_mem_port
 
   akm_ram_1r1w #(
       .WIDTH(MEM_TAG_W),
-      .DEPTH(POOL_ENTRIES)
+      .DEPTH(POOL_ENTRIES),
+      .FORCE_MACRO(1'b1)
   ) u_read_tags (
       .clk(clk),
       .we(read_issue),
@@ -463,20 +543,33 @@ module akm_mem_port
 
   akm_ram_1r1w #(
       .WIDTH(MEM_TAG_W),
-      .DEPTH(POOL_ENTRIES)
+      .DEPTH(POOL_ENTRIES),
+      .FORCE_MACRO(1'b1)
   ) u_write_tags (
       .clk(clk),
-      .we(write_issue),
+      .we(write_take),
       .waddr(write_id),
-      .wdata(write_head[write_issue_source].tag),
+      .wdata(accept_tag),
       .re(write_release),
       .raddr(write_pop_id),
       .rdata(write_tag)
   );
 
-  // Answers, one cycle after the accept
-  logic [1:0] write_answer_status_q;
+  akm_ram_1r1w #(
+      .WIDTH(2),
+      .DEPTH(POOL_ENTRIES),
+      .FORCE_MACRO(1'b1)
+  ) u_write_status (
+      .clk(clk),
+      .we(b_valid_q),
+      .waddr(b_id_q),
+      .wdata(b_resp_q),
+      .re(write_release),
+      .raddr(write_pop_id),
+      .rdata(write_status)
+  );
 
+  // Answers, one cycle after the accept
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_answer_valid  <= 1'b0;
@@ -492,8 +585,7 @@ module akm_mem_port
       read_answer_source <= read_offer_source;
     end
     if (write_offer_accept) begin
-      write_answer_source   <= write_offer_source;
-      write_answer_status_q <= write_status[write_pop_id];
+      write_answer_source <= write_offer_source;
     end
   end
 
@@ -504,7 +596,7 @@ module akm_mem_port
 
   assign write_answer.write = 1'b1;
   assign write_answer.tag = write_tag;
-  assign write_answer.resp = write_answer_status_q;
+  assign write_answer.resp = write_status;
   assign write_answer.data = '0;
 
 endmodule

@@ -1,4 +1,4 @@
-// Checker bound to every akm_mem_port: AXI rules, ID use and answer timing.
+// Checker bound to every akm_mem_port: AXI rules, ID use, RAM use and answer timing.
 module akm_mem_port_chk
   import akm_pkg::*;
 #(
@@ -38,11 +38,22 @@ module akm_mem_port_chk
     input logic read_issue,
     input logic [POOL_ID_W-1:0] read_id,
     input logic [MEM_ADDR_W-1:0] read_addr,
-    input logic write_issue,
+    input logic [NUM_MEM_SOURCES-1:0] write_valid,
+    input logic [NUM_MEM_SOURCES-1:0] write_room,
+    input logic [NUM_MEM_SOURCES-1:0] write_accept,
+    input logic write_id_available,
+    input logic write_take,
     input logic [POOL_ID_W-1:0] write_id,
-    input logic [MEM_ADDR_W-1:0] write_addr,
     input logic [STRB_W-1:0] write_strb,
     input logic [DATA_W-1:0] write_data,
+    input logic write_issue,
+    input logic [POOL_ID_W-1:0] write_issue_id,
+    input logic [MEM_ADDR_W-1:0] write_addr,
+    input logic w_load,
+    input logic [POOL_ID_W-1:0] w_load_id,
+    input logic w_loaded_q,
+    input logic b_valid_q,
+    input logic [POOL_ID_W-1:0] b_id_q,
     input logic read_release,
     input logic [POOL_ID_W-1:0] read_release_id,
     input logic write_release,
@@ -120,7 +131,7 @@ module akm_mem_port_chk
         write_in_use[write_release_id]   <= 1'b0;
         write_answered[write_release_id] <= 1'b0;
       end
-      if (write_issue) begin
+      if (write_take) begin
         write_in_use[write_id] <= 1'b1;
       end
       if (aw_fire) begin
@@ -130,6 +141,15 @@ module akm_mem_port_chk
         write_at_memory[b_index] <= 1'b0;
         write_answered[b_index]  <= 1'b1;
       end
+    end
+  end
+
+  // Write data as accepted, by ID
+  write_beat_t accepted_beat[POOL_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (write_take) begin
+      accepted_beat[write_id] <= {write_strb, write_data};
     end
   end
 
@@ -172,8 +192,8 @@ module akm_mem_port_chk
         ar_order.push_back({1'b0, read_id, read_addr});
       end
       if (write_issue) begin
-        aw_order.push_back({1'b1, write_id, write_addr});
-        w_order.push_back({write_strb, write_data});
+        aw_order.push_back({1'b1, write_issue_id, write_addr});
+        w_order.push_back(accepted_beat[write_issue_id]);
       end
     end
   end
@@ -220,8 +240,80 @@ module akm_mem_port_chk
   else $error("%m: read ID %0d issued while in use", read_id);
 
   write_id_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) write_issue |-> !write_in_use[write_id])
-  else $error("%m: write ID %0d issued while in use", write_id);
+  assert property (@(posedge clk) disable iff (!rst_n) write_take |-> !write_in_use[write_id])
+  else $error("%m: write ID %0d taken while in use", write_id);
+
+  write_issue_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_issue |-> write_in_use[write_issue_id] && !write_at_memory[write_issue_id])
+  else $error("%m: write ID %0d issued without an accepted write", write_issue_id);
+
+  // Write acceptance: one source per cycle, only a requester with queue room
+  // and a free ID
+  accept_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_accept))
+  else $error("%m: more than one write accepted");
+
+  accept_to_requester :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (write_accept & ~(write_valid & write_room)) == '0)
+  else $error("%m: write accepted from a source without a request or room");
+
+  accept_with_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_take |-> write_id_available && write_accept != '0)
+  else $error("%m: write ID taken without an accepted write");
+
+  accept_when_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_id_available && (write_valid & write_room) != '0 |-> write_take)
+  else $error("%m: a write could be accepted but was not");
+
+  // W beats come from the RAM slot of an ID that is in use and not yet sent
+  w_load_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) w_load |-> write_in_use[w_load_id])
+  else $error("%m: W beat read for free ID %0d", w_load_id);
+
+  w_valid_is_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid == w_loaded_q)
+  else $error("%m: WVALID disagrees with the loaded beat");
+
+  // No RAM is read and written at one address in one cycle, where the macro
+  // would give undefined data
+  write_data_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_take && w_load |-> write_id != w_load_id)
+  else $error("%m: write data RAM read and written at ID %0d", write_id);
+
+  read_data_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire && read_release |-> r_index != read_release_id)
+  else $error("%m: read data RAM read and written at ID %0d", r_index);
+
+  read_tag_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue && read_release |-> read_id != read_release_id)
+  else $error("%m: read tag RAM read and written at ID %0d", read_id);
+
+  write_tag_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_take && write_release |-> write_id != write_release_id)
+  else $error("%m: write tag RAM read and written at ID %0d", write_id);
+
+  write_status_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q && write_release |-> b_id_q != write_release_id)
+  else $error("%m: write status RAM read and written at ID %0d", b_id_q);
+
+  read_owner_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue && r_fire |-> read_id != r_index)
+  else $error("%m: read owner RAM read and written at ID %0d", read_id);
+
+  write_owner_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_take && b_fire |-> write_id != b_index)
+  else $error("%m: write owner RAM read and written at ID %0d", write_id);
 
   ar_in_issue_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -352,11 +444,22 @@ bind akm_mem_port akm_mem_port_chk u_akm_mem_port_chk (
     .read_issue(read_issue),
     .read_id(read_id),
     .read_addr(ar_push_beat.addr),
-    .write_issue(write_issue),
+    .write_valid(write_valid),
+    .write_room(write_room),
+    .write_accept(write_accept),
+    .write_id_available(write_id_available),
+    .write_take(write_take),
     .write_id(write_id),
+    .write_strb(accept_beat.strb),
+    .write_data(accept_beat.data),
+    .write_issue(write_issue),
+    .write_issue_id(write_issue_entry.id),
     .write_addr(aw_push_beat.addr),
-    .write_strb(w_push_beat.strb),
-    .write_data(w_push_beat.data),
+    .w_load(w_load),
+    .w_load_id(w_order_id),
+    .w_loaded_q(w_loaded_q),
+    .b_valid_q(b_valid_q),
+    .b_id_q(b_id_q),
     .read_release(read_release),
     .read_release_id(read_release_id),
     .write_release(write_release),

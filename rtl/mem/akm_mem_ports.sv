@@ -361,14 +361,14 @@ module akm_mem_ports
 
   // One answer register per source. As an array of 524-bit words the
   // registers would be inferred as a memory over the flow's 4,096-bit limit.
+  // The register loads every cycle, without an enable, because rsp means
+  // nothing while rsp_valid is low and the enable would cost a mux per bit.
   for (genvar s = 0; s < NUM_MEM_SOURCES; s++) begin : g_answer_reg
     akm_mem_rsp_t rsp_q;
 
     always_ff @(posedge clk) begin
-      if (deliver_valid_q[s]) begin
-        rsp_q <= deliver_write_q[s] ? write_answer[deliver_port_q[s]]
-            : read_answer[deliver_port_q[s]];
-      end
+      rsp_q <= deliver_write_q[s] ? write_answer[deliver_port_q[s]]
+          : read_answer[deliver_port_q[s]];
     end
 
     assign src[s].rsp = rsp_q;
