@@ -557,6 +557,80 @@ module tb_mem;
     require(g_ddr[0].u_slave.most_writes_out == 128, "port 4 never had 128 writes outstanding");
   endtask
 
+  // Writes accepted by the block whose beat has not reached memory yet, per
+  // port, and the most seen since the last clear
+  bit watch_write_backlog = 1'b0;
+  int unsigned most_write_backlog[NUM_MEM_PORTS];
+
+  always @(posedge clk) begin
+    if (watch_write_backlog && rst_n) begin
+      int unsigned backlog[NUM_MEM_PORTS];
+      for (int p = 0; p < int'(NUM_MEM_PORTS); p++) begin
+        backlog[p] = 0;
+      end
+      for (int s = 0; s < int'(NUM_MEM_SOURCES); s++) begin
+        foreach (pending[s][tag]) begin
+          if (pending[s][tag].write && !pending[s][tag].at_memory) begin
+            backlog[pending[s][tag].port]++;
+          end
+        end
+      end
+      for (int p = 0; p < int'(NUM_MEM_PORTS); p++) begin
+        if (backlog[p] > most_write_backlog[p]) begin
+          most_write_backlog[p] = backlog[p];
+        end
+      end
+    end
+  end
+
+  // Every source writes to every port while W is held back, so the write
+  // queues, the W order and the write data RAM of each port stay full. The
+  // scoreboard checks every beat at the memory against the data its source
+  // sent, and reads in the second half return what the memory holds.
+  task automatic test_write_fill();
+    for (int p = 0; p < int'(NUM_MEM_PORTS); p++) begin
+      slave_ar_ready[p] = 100;
+      slave_aw_ready[p] = $urandom_range(100, 40);
+      slave_w_ready[p] = $urandom_range(20, 5);
+      slave_min_latency[p] = 20;
+      slave_max_latency[p] = 160;
+      slave_answer_percent[p] = 100;
+      slave_w_after_aw[p] = (p % 2 == 1);
+      most_write_backlog[p] = 0;
+    end
+    for (int s = 0; s < int'(NUM_MEM_SOURCES); s++) begin
+      source_rate[s] = 100;
+      source_write_percent[s] = 100;
+      source_ports[s] = '1;
+      source_max_outstanding[s] = 200;
+    end
+    watch_write_backlog = 1'b1;
+    run(6000);
+    for (int p = 0; p < int'(NUM_MEM_PORTS); p++) begin
+      $display("write_fill: port %0d held up to %0d writes short of memory", p,
+               most_write_backlog[p]);
+      require(most_write_backlog[p] >= 12, $sformatf(
+              "port %0d never held 12 writes short of memory", p));
+    end
+
+    for (int s = 0; s < int'(NUM_MEM_SOURCES); s++) begin
+      source_write_percent[s] = 60;
+    end
+    run(6000);
+    drain(8000);
+    watch_write_backlog = 1'b0;
+    for (int s = 0; s < int'(NUM_MEM_SOURCES); s++) begin
+      for (int p = 0; p < int'(NUM_MEM_PORTS); p++) begin
+        require(aw_count[p][s] > 0, $sformatf("source %0d never wrote port %0d", s, p));
+      end
+    end
+    $display("write_fill: %0d writes requested, %0d checked at memory", writes_requested,
+             writes_checked);
+    require(writes_requested > 2000, "too few writes");
+    require(writes_checked == writes_requested, "not every write was checked at memory");
+    require(answers == requests, "answers and requests differ");
+  endtask
+
   // Resets in mid-traffic, with requests waiting in the first cycle after each
   task automatic test_reset();
     randomize_memories(5);
@@ -590,6 +664,7 @@ module tb_mem;
       "saturate": test_saturate();
       "id_exhaust": test_id_exhaust();
       "reset": test_reset();
+      "write_fill": test_write_fill();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -41,6 +41,8 @@ package tb_mem_pkg;
   int unsigned requests;
   int unsigned answers;
   int unsigned error_answers;
+  int unsigned writes_requested;
+  int unsigned writes_checked;
   int unsigned ar_count[NUM_MEM_PORTS][NUM_MEM_SOURCES];
   int unsigned aw_count[NUM_MEM_PORTS][NUM_MEM_SOURCES];
   int unsigned answers_from_port[NUM_MEM_SOURCES][NUM_MEM_PORTS];
@@ -150,6 +152,7 @@ package tb_mem_pkg;
     pending[source][req.tag] = entry;
     owner_of_line[key] = source * 1024 + req.tag;
     requests++;
+    writes_requested += int'(req.write);
   endfunction
 
   function automatic bit find_access(int unsigned port, logic [MEM_ADDR_W-1:0] addr,
@@ -198,6 +201,8 @@ package tb_mem_pkg;
     end
     if (strb !== pending[source][tag].strb || data !== pending[source][tag].data) begin
       fail($sformatf("port %0d write %h carries the wrong data or strobes", port, addr));
+    end else begin
+      writes_checked++;
     end
     pending[source][tag].at_memory = 1'b1;
     aw_count[port][source]++;
