@@ -178,7 +178,6 @@ module akm_mem_ids_formal #(
       release_outstanding_id :
       assert (!release_valid || (in_use[release_id] && answered[release_id]));
       release_to_owner : assert (!release_valid || (owner[release_id] == pop_list));
-      release_never_refused : assert (!release_valid || u_pool.returned_ready);
       available_iff_free : assert (available == !(&in_use));
       tracked_in_turn : assert (!pop_request || ((pop_id == tracked_id) == tracked_due));
     end
@@ -193,51 +192,47 @@ module akm_mem_ids_formal #(
   end
 
   // Induction strengthening
-  // The pool holds every free ID exactly once, either above the fresh count
-  // or in its return FIFO. Each list is a chain from its head through
-  // next_id, and every answered ID sits exactly once in its owner's chain.
-  localparam int unsigned POOL_COUNT_W = $clog2(ENTRIES + 1);
-
-  logic [POOL_COUNT_W-1:0] fresh_count;
-  logic [ID_W-1:0] returned_read;
-  logic [POOL_COUNT_W-1:0] returned_count;
-  logic [ID_W-1:0] returned_word[ENTRIES];
-  logic [ID_W-1:0] returned_storage[ENTRIES];
+  // Every ID not in use is either free in the pool's bitmap or on offer, and
+  // never both. Each list is a chain from its head through the link RAM, its
+  // second ID (in flops or on the RAM output) is the head's link, and every
+  // answered ID sits exactly once in its owner's chain.
+  logic [ENTRIES-1:0] pool_free;
+  logic offer_valid;
+  logic [ID_W-1:0] offer_id;
   logic [ID_W-1:0] next_link[ENTRIES];
   logic [ID_W-1:0] chain[LISTS][ENTRIES];
+  logic [ID_W-1:0] dut_second[LISTS];
   logic [COUNT_W-1:0] dut_count[LISTS];
   logic [ID_W-1:0] dut_tail[LISTS];
-  int unsigned in_use_total;
+  logic [LISTS-1:0] fetched;
   int unsigned answered_total;
   int unsigned listed_total;
 
-  assign fresh_count = u_pool.fresh_count;
-  assign returned_read = u_pool.u_returned.read_pointer;
-  assign returned_count = u_pool.u_returned.count;
+  assign pool_free = u_pool.free;
+  assign offer_valid = u_pool.offer_valid;
+  assign offer_id = u_pool.offer_id;
+  assign fetched = u_lists.fetched;
 
-  // Copy the arrays entry by entry first, because a read of next_id
-  // addressed by another read of next_id is taken for a logic loop
+  // Copy the links entry by entry first, because a read of the link array
+  // addressed by another read of it is taken for a logic loop
   for (genvar k = 0; k < ENTRIES; k++) begin : g_copy
-    assign returned_storage[k] = u_pool.u_returned.storage[k];
-    assign next_link[k] = u_lists.next_id[k];
-    assign returned_word[k] = returned_storage[ID_W'(returned_read+ID_W'(k))];
+    assign next_link[k] = u_lists.u_links.g_behavioural.memory[k];
   end
 
   for (genvar l = 0; l < LISTS; l++) begin : g_chain
-    assign dut_count[l] = u_lists.count[l];
-    assign dut_tail[l]  = u_lists.tail[l];
-    assign chain[l][0]  = u_lists.head[l];
+    assign dut_count[l]  = u_lists.count[l];
+    assign dut_tail[l]   = u_lists.tail[l];
+    assign dut_second[l] = u_lists.second_now[l];
+    assign chain[l][0]   = u_lists.head[l];
     for (genvar k = 1; k < ENTRIES; k++) begin : g_link
       assign chain[l][k] = next_link[chain[l][k-1]];
     end
   end
 
   always_comb begin
-    in_use_total   = 0;
     answered_total = 0;
     listed_total   = 0;
     for (int i = 0; i < ENTRIES; i++) begin
-      in_use_total += int'(in_use[i]);
       answered_total += int'(answered[i]);
     end
     for (int l = 0; l < LISTS; l++) begin
@@ -247,11 +242,8 @@ module akm_mem_ids_formal #(
 
   always_comb begin
     if (rst_n) begin
-      pool_total :
-      assert (32'(fresh_count) <= ENTRIES
-          && (ENTRIES - 32'(fresh_count)) + 32'(returned_count) + in_use_total == ENTRIES);
-      returned_write_pointer :
-      assert (u_pool.u_returned.write_pointer == ID_W'(returned_read + ID_W'(returned_count)));
+      offer_not_free : assert (!offer_valid || (!pool_free[offer_id] && !in_use[offer_id]));
+      one_fetch : assert ((fetched & (fetched - 1'b1)) == '0);
       id_states : assert ((at_memory & answered) == '0 && in_use == (at_memory | answered));
       listed_matches_answered : assert (listed_total == answered_total);
       tracked_listed_iff_answered : assert (tracked_listed == answered[tracked_id]);
@@ -264,25 +256,10 @@ module akm_mem_ids_formal #(
   for (genvar i = 0; i < ENTRIES; i++) begin : g_id
     always_comb begin
       if (rst_n) begin
-        in_use_was_fresh : assert (!in_use[i] || (32'(i) < 32'(fresh_count)));
+        free_not_in_use : assert (!pool_free[i] || !in_use[i]);
+        unused_in_pool :
+        assert (in_use[i] || pool_free[i] || (offer_valid && (offer_id == ID_W'(i))));
         owner_in_range : assert (!in_use[i] || (32'(owner[i]) < LISTS));
-      end
-    end
-  end
-
-  for (genvar j = 0; j < ENTRIES; j++) begin : g_returned_j
-    always_comb begin
-      if (rst_n && (POOL_COUNT_W'(j) < returned_count)) begin
-        returned_was_used :
-        assert (32'(returned_word[j]) < 32'(fresh_count) && !in_use[returned_word[j]]);
-      end
-    end
-
-    for (genvar k = j + 1; k < ENTRIES; k++) begin : g_returned_k
-      always_comb begin
-        if (rst_n && (POOL_COUNT_W'(k) < returned_count)) begin
-          returned_distinct : assert (returned_word[j] != returned_word[k]);
-        end
       end
     end
   end
@@ -291,6 +268,9 @@ module akm_mem_ids_formal #(
     always_comb begin
       if (rst_n) begin
         count_matches : assert (dut_count[l] == list_count[l]);
+        fetched_long : assert (!fetched[l] || (list_count[l] >= COUNT_W'(2)));
+        second_is_link :
+        assert (list_count[l] < COUNT_W'(2) || (dut_second[l] == chain[l][1]));
         tail_ends_chain :
         assert (list_count[l] == '0 || (chain[l][list_count[l]-1'b1] == dut_tail[l]));
       end

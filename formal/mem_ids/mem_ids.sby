@@ -10,11 +10,11 @@ timeout 600
 smtbmc yices
 
 [script]
-entries4: read_slang akm_fifo.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=4 -G LISTS=3
+entries4: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=4 -G LISTS=3
 prep -top akm_mem_ids_formal
 
 [files]
-../../rtl/lib/akm_fifo.sv
+../../rtl/lib/akm_ram_1r1w.sv
 ../../rtl/mem/akm_mem_id_pool.sv
 ../../rtl/mem/akm_mem_ready_lists.sv
 akm_mem_ids_formal.sv

@@ -9,8 +9,7 @@ module akm_mem_id_pool_chk #(
     input logic            take,
     input logic [ID_W-1:0] id,
     input logic            release_valid,
-    input logic [ID_W-1:0] release_id,
-    input logic            returned_ready
+    input logic [ID_W-1:0] release_id
 );
 
   logic [ENTRIES-1:0] taken;
@@ -40,10 +39,6 @@ module akm_mem_id_pool_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> taken[release_id])
   else $error("%m: ID %0d released while free", release_id);
 
-  release_never_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> returned_ready)
-  else $error("%m: returned-ID FIFO full");
-
   available_iff_free :
   assert property (@(posedge clk) disable iff (!rst_n) available == !(&taken))
   else $error("%m: available disagrees with the IDs in use");
@@ -59,6 +54,5 @@ bind akm_mem_id_pool akm_mem_id_pool_chk #(
     .take(take),
     .id(id),
     .release_valid(release_valid),
-    .release_id(release_id),
-    .returned_ready(returned_ready)
+    .release_id(release_id)
 );

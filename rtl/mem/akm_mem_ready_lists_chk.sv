@@ -13,7 +13,12 @@ module akm_mem_ready_lists_chk #(
     input logic              pop_valid,
     input logic [LIST_W-1:0] pop_list,
     input logic [  ID_W-1:0] pop_id,
-    input logic [ LISTS-1:0] nonempty
+    input logic [ LISTS-1:0] nonempty,
+    input logic [  ID_W-1:0] second_now[LISTS],
+    input logic              link_write,
+    input logic [  ID_W-1:0] link_write_id,
+    input logic              link_read,
+    input logic [  ID_W-1:0] link_read_id
 );
 
   logic [ID_W-1:0] model[LISTS][$];
@@ -70,6 +75,26 @@ module akm_mem_ready_lists_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) nonempty == model_nonempty)
   else $error("%m: nonempty %b, model %b", nonempty, model_nonempty);
 
+  // The second ID kept in flops or on the link RAM output is the model's
+  for (genvar l = 0; l < LISTS; l++) begin : g_second
+    logic [ID_W-1:0] model_second;
+    logic model_long;
+
+    always_comb begin
+      model_long   = (model[l].size() >= 2);
+      model_second = model_long ? model[l][1] : '0;
+    end
+
+    second_matches :
+    assert property (@(posedge clk) disable iff (!rst_n) model_long |-> second_now[l] == model_second)
+    else $error("%m: list %0d second ID %0d, expected %0d", l, second_now[l], model_second);
+  end
+
+  link_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_write && link_read |-> link_write_id != link_read_id)
+  else $error("%m: link RAM read and written at ID %0d", link_read_id);
+
 endmodule
 
 bind akm_mem_ready_lists akm_mem_ready_lists_chk #(
@@ -84,5 +109,10 @@ bind akm_mem_ready_lists akm_mem_ready_lists_chk #(
     .pop_valid(pop_valid),
     .pop_list(pop_list),
     .pop_id(pop_id),
-    .nonempty(nonempty)
+    .nonempty(nonempty),
+    .second_now(second_now),
+    .link_write(link_write),
+    .link_write_id(tail[push_list]),
+    .link_read(link_read),
+    .link_read_id(link_read_id)
 );
