@@ -277,6 +277,9 @@ module akm_mem_ports
   logic [NUM_MEM_SOURCES-1:0] take_read;
   logic [NUM_MEM_SOURCES-1:0] take_write;
   logic [NUM_MEM_SOURCES-1:0] prefer_write;
+  logic unused_port_index;
+
+  assign unused_port_index = ^{read_port, write_port};
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
@@ -337,25 +340,26 @@ module akm_mem_ports
     end
   end
 
-  // Answers reach their sources two cycles after the accept
+  // Answers reach their sources two cycles after the accept. The port a
+  // source takes from is kept one-hot, so the answer register is fed by an
+  // AND-OR of the six read answers and the six write answers.
   logic [NUM_MEM_SOURCES-1:0] deliver_valid_q;
-  logic [NUM_MEM_SOURCES-1:0] deliver_write_q;
-  logic [NUM_MEM_SOURCES-1:0][MEM_PORT_W-1:0] deliver_port_q;
+  logic [NUM_MEM_SOURCES-1:0][NUM_MEM_PORTS-1:0] deliver_read_q;
+  logic [NUM_MEM_SOURCES-1:0][NUM_MEM_PORTS-1:0] deliver_write_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deliver_valid_q <= '0;
+      deliver_read_q <= '0;
+      deliver_write_q <= '0;
       rsp_valid_q <= '0;
     end else begin
       deliver_valid_q <= take_read | take_write;
+      for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
+        deliver_read_q[s]  <= read_chosen[s] & {NUM_MEM_PORTS{take_read[s]}};
+        deliver_write_q[s] <= write_chosen[s] & {NUM_MEM_PORTS{take_write[s]}};
+      end
       rsp_valid_q <= deliver_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
-      deliver_write_q[s] <= take_write[s];
-      deliver_port_q[s]  <= take_write[s] ? write_port[s] : read_port[s];
     end
   end
 
@@ -363,12 +367,25 @@ module akm_mem_ports
   // registers would be inferred as a memory over the flow's 4,096-bit limit.
   // The register loads every cycle, without an enable, because rsp means
   // nothing while rsp_valid is low and the enable would cost a mux per bit.
+  // Write answers carry no data, so only read answers feed the data field.
   for (genvar s = 0; s < NUM_MEM_SOURCES; s++) begin : g_answer_reg
+    akm_mem_rsp_t rsp_next;
     akm_mem_rsp_t rsp_q;
 
+    always_comb begin
+      rsp_next = '0;
+      rsp_next.write = |deliver_write_q[s];
+      for (int unsigned p = 0; p < NUM_MEM_PORTS; p++) begin
+        rsp_next.tag = rsp_next.tag | ({MEM_TAG_W{deliver_read_q[s][p]}} & read_answer[p].tag)
+            | ({MEM_TAG_W{deliver_write_q[s][p]}} & write_answer[p].tag);
+        rsp_next.resp = rsp_next.resp | ({2{deliver_read_q[s][p]}} & read_answer[p].resp)
+            | ({2{deliver_write_q[s][p]}} & write_answer[p].resp);
+        rsp_next.data = rsp_next.data | ({DATA_W{deliver_read_q[s][p]}} & read_answer[p].data);
+      end
+    end
+
     always_ff @(posedge clk) begin
-      rsp_q <= deliver_write_q[s] ? write_answer[deliver_port_q[s]]
-          : read_answer[deliver_port_q[s]];
+      rsp_q <= rsp_next;
     end
 
     assign src[s].rsp = rsp_q;

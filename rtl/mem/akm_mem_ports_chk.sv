@@ -12,8 +12,8 @@ module akm_mem_ports_chk
     input logic         [  NUM_MEM_PORTS-1:0]                 write_answer_valid,
     input logic         [  NUM_MEM_PORTS-1:0][ MEM_SRC_W-1:0] write_answer_source,
     input logic         [NUM_MEM_SOURCES-1:0]                 deliver_valid_q,
-    input logic         [NUM_MEM_SOURCES-1:0]                 deliver_write_q,
-    input logic         [NUM_MEM_SOURCES-1:0][MEM_PORT_W-1:0] deliver_port_q
+    input logic         [NUM_MEM_SOURCES-1:0][NUM_MEM_PORTS-1:0] deliver_read_q,
+    input logic         [NUM_MEM_SOURCES-1:0][NUM_MEM_PORTS-1:0] deliver_write_q
 );
 
   for (genvar s = 0; s < NUM_MEM_SOURCES; s++) begin : g_source
@@ -26,17 +26,25 @@ module akm_mem_ports_chk
     assert property (@(posedge clk) !rst_n |-> !source_ready[s])
     else $error("%m: source %0d ready in reset", s);
 
-    read_from_accepted_port :
+    one_answer_per_source :
     assert property (@(posedge clk) disable iff (!rst_n)
-        deliver_valid_q[s] && !deliver_write_q[s] |-> read_answer_valid[deliver_port_q[s]]
-        && read_answer_source[deliver_port_q[s]] == MEM_SRC_W'(s))
-    else $error("%m: source %0d got no read answer from port %0d", s, deliver_port_q[s]);
+        $onehot0({deliver_read_q[s], deliver_write_q[s]})
+        && deliver_valid_q[s] == ({deliver_read_q[s], deliver_write_q[s]} != '0))
+    else $error("%m: source %0d takes %b", s, {deliver_read_q[s], deliver_write_q[s]});
 
-    write_from_accepted_port :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        deliver_valid_q[s] && deliver_write_q[s] |-> write_answer_valid[deliver_port_q[s]]
-        && write_answer_source[deliver_port_q[s]] == MEM_SRC_W'(s))
-    else $error("%m: source %0d got no write answer from port %0d", s, deliver_port_q[s]);
+    for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_from
+      read_from_accepted_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          deliver_read_q[s][p] |-> read_answer_valid[p]
+          && read_answer_source[p] == MEM_SRC_W'(s))
+      else $error("%m: source %0d got no read answer from port %0d", s, p);
+
+      write_from_accepted_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          deliver_write_q[s][p] |-> write_answer_valid[p]
+          && write_answer_source[p] == MEM_SRC_W'(s))
+      else $error("%m: source %0d got no write answer from port %0d", s, p);
+    end
 
     akm_handshake_chk #(
         .WIDTH($bits(akm_mem_req_t))
@@ -58,10 +66,8 @@ module akm_mem_ports_chk
       read_claimed  = 1'b0;
       write_claimed = 1'b0;
       for (int s = 0; s < int'(NUM_MEM_SOURCES); s++) begin
-        if (deliver_valid_q[s] && deliver_port_q[s] == MEM_PORT_W'(p)) begin
-          read_claimed  = read_claimed || !deliver_write_q[s];
-          write_claimed = write_claimed || deliver_write_q[s];
-        end
+        read_claimed  = read_claimed || deliver_read_q[s][p];
+        write_claimed = write_claimed || deliver_write_q[s][p];
       end
     end
 
@@ -87,6 +93,6 @@ bind akm_mem_ports akm_mem_ports_chk u_akm_mem_ports_chk (
     .write_answer_valid(write_answer_valid),
     .write_answer_source(write_answer_source),
     .deliver_valid_q(deliver_valid_q),
-    .deliver_write_q(deliver_write_q),
-    .deliver_port_q(deliver_port_q)
+    .deliver_read_q(deliver_read_q),
+    .deliver_write_q(deliver_write_q)
 );
