@@ -174,22 +174,26 @@ through its list.
      - Every returned ID was taken and answered.
    * - ``release_to_owner``
      - It returns through the list of the source that took it.
-   * - ``release_never_refused``
-     - The pool always has room for a returned ID.
    * - ``available_iff_free``
      - The pool offers an ID exactly when one is free.
    * - ``tracked_in_turn``, ``nonempty_matches``
      - Each list hands out its IDs once each, in answer order.
 
-The helpers state that every free ID sits exactly once in the pool (above the
-fresh counter or in the return FIFO) and that each list is a chain from its
-head through ``next_id`` holding exactly the answered IDs of its source. In
-Verilator the properties are in ``akm_mem_id_pool_chk`` (``take_free_id``,
-``release_taken_id``, ``release_never_refused``, ``available_iff_free``),
-``akm_mem_ready_lists_chk`` (``pop_in_order``, ``push_unlisted_id``,
-``nonempty_matches``) and ``akm_mem_port_chk`` (``read_release_answered``,
+The helpers state that every ID not in use is either free in the pool's
+bitmap or on offer, never both, and that each list is a chain from its head
+through the link RAM holding exactly the answered IDs of its source, whose
+second ID (in flops or on the RAM output) is the head's link. In Verilator the
+properties are in ``akm_mem_id_pool_chk`` (``take_free_id``,
+``release_taken_id``, ``available_iff_free``), ``akm_mem_ready_lists_chk``
+(``pop_in_order``, ``push_unlisted_id``, ``nonempty_matches``,
+``second_matches``) and ``akm_mem_port_chk`` (``read_release_answered``,
 ``write_release_answered``). The owner check is in
 ``rtl/mem/akm_mem_ids_sva.sv``, bound to ``akm_mem_port``.
+
+The time in the table for ``mem_ids/entries4`` predates the bitmap pool and
+the link RAM. With them the task passed in 127 s when run alone with ``sby``
+on its own file. ``release_never_refused`` was dropped with the pool's return
+FIFO, which it guarded.
 
 Device ingress write tracking
 -----------------------------

@@ -181,12 +181,12 @@ produce the figure.
      - 573.15
      - fail, setup at WC
    * - ``akm_mem_ports``
-     - 787,738
-     - 115,743
-     - 108
-     - 38.33
-     - 656.32
-     - pass, far too large to lay out
+     - 148,486
+     - 17,783
+     - 300
+     - -98.08
+     - 364.18
+     - fail, setup at WC
    * - ``akm_frame``
      - \-
      - \-
@@ -203,7 +203,8 @@ with bias flips, after the timing changes described below, and so were the
 ``akm_req_xbar`` and ``akm_bank`` rows, on the tree with bias flips and the
 tenant hold but before the bank's modules were split, and the ``akm_lane``
 and ``akm_remap`` rows, after the lanes got their tenant shares and the
-walker 32 walks. The other rows come from
+walker 32 walks, and the ``akm_mem_ports`` row after its write data moved
+into RAMs. The other rows come from
 earlier runs on an older tree and were not repeated. Those runs did not count
 flip-flops.
 
@@ -218,12 +219,29 @@ registered state, and the install cycle only compares the installing tenant
 with it. The worst path now runs from ``remap_backward[61]`` to the install
 write enable ``entry_valid[13]``.
 
-``akm_mem_ports`` keeps one answer register per source, so the flow no longer
-infers its answers as one memory over the 4,096-bit limit. It is now accepted
-but holds 787,738 cells, mostly the per-(source, port) request queues whose
-write entries carry 623 bits each. Keeping write data once per source, as the
-crossbar does, is the next step. The crossbar now queues request headers only
-and keeps write data once per port in a 1R1W buffer, which took it from
+``akm_mem_ports`` held 787,738 cells (115,743 flip-flops) while every
+(source, port) write queue entry carried its 623-bit request. It now keeps
+each write's data once, in a 1R1W RAM per port indexed by write ID, and its
+source, tag, status and ready-list link tables are ``akm_ram_1r1w`` instances
+that are placed in fakeregfile_64x64 macros although they are smaller than
+4,096 bits (``FORCE_MACRO``). The ID pools are free bitmaps and the answer
+registers are loaded through a one-hot AND-OR. A first step, with the write
+RAM and the tables in macros but the pools and the ready-list links still in
+flops, gave 310,027 cells. With all of it the unit holds 148,486 cells,
+17,783 of them flip-flops, and 300 macros. That is still well above the
+40,000 cells up to which units are laid out in full here. Of the cells,
+19,092 are in ``akm_mem_ports`` itself (mostly the seven answer registers and
+their AND-OR), 12,654 to 15,106 in each ``akm_mem_port`` (queues, write
+acceptance and output FIFOs), 1,565 to 1,686 in each of the twelve ready-list
+sets and 965 in each of the twelve ID pools. Setup fails at the slow corner
+by 98.08 ps on a path to an output port (the ``io_clock`` group) and by
+50.55 ps inside the unit (``core_clock``). The earlier design met setup with
+38.33 ps to spare. The failing paths have not been read yet. We suspect the
+port path is a write's ``req_ready``, which now depends on every source's
+request through the round-robin acceptance, but that has not been checked.
+The unit has not been placed or routed.
+
+The crossbar now queues request headers only and keeps write data once per port in a 1R1W buffer, which took it from
 275,128 to 73,737 cells (11,632 flip-flops, down from 52,700); with the
 flip and hold ports it now holds 76,501 cells.
 

@@ -11,48 +11,81 @@ Request path
 ------------
 
 Each (source, port) pair has a read queue and a write queue of two entries.
-A request is accepted when the queue it belongs to has room, so a source
-whose backlog fills one port's queue can still send to the other ports, and
-it never sits in front of another source. Reads and writes are queued apart
-because they leave on different AXI channels.
+Reads and writes are queued apart because they leave on different AXI
+channels. A read is accepted when its queue has room. A read queue entry
+holds the address and the tag.
+
+Writes keep their data once, in a write data RAM of the port (128 x 576
+bits, ``akm_ram_1r1w``) indexed by write ID. Each port accepts at most one
+write per cycle, round-robin over the sources whose write queue at the port
+has room, and only while a write ID is free. The accepted write takes its ID
+at once. Its strobes and data go into the RAM slot of that ID, its source and
+tag into two 128-entry tables, and only the address and the ID go into the
+source's write queue. A source whose writes wait behind six others at one
+port therefore waits at most six cycles for its turn while its queue has
+room, and a source whose queue at one port is full can still send to the
+other ports. Because the acceptance looks at the requests of all seven
+sources, ``req_ready`` of a write depends combinationally on the other
+sources' requests in the same cycle, as every ``req_ready`` already depends
+on the source's own ``port`` and ``write`` fields.
 
 Each port has a read arbiter and a write arbiter, round-robin over the seven
-sources. The read arbiter issues one read per cycle when a read ID is free
-and the two-entry AR output FIFO has room. The write arbiter issues one write
-per cycle when a write ID is free and both the AW and the W output FIFO have
-room. AW and W are pushed in the same cycle, so W beats leave in AW order, and
-a W beat may be sent before its AW is accepted. A request accepted in cycle
-0 can raise ARVALID or AWVALID in cycle 2. Every access is one 64-byte beat
-(AxLEN 0, AxSIZE 6, INCR).
+source queues. The read arbiter issues one read per cycle when a read ID is
+free and the two-entry AR output FIFO has room. The write arbiter issues one
+write per cycle when the two-entry AW output FIFO and the W order FIFO (four
+IDs) have room. The issued ID joins the W order, and the W stage reads the
+slot of the oldest ID from the RAM. The RAM output is the W beat itself and
+holds while no read is made, so the next slot is read only in the cycle the
+current beat leaves. W beats therefore leave in AW order, and a W beat may be
+sent before its AW is accepted. A request accepted in cycle 0 can raise
+ARVALID or AWVALID in cycle 2, and the W beat of a write can raise WVALID in
+cycle 3. Every access is one 64-byte beat (AxLEN 0, AxSIZE 6, INCR).
 
 IDs
 ---
 
 Read IDs have bit 7 clear and write IDs have it set, so IDs are unique among
-all accesses of a port. Each channel has 128 IDs in a pool. After reset the
-pool hands out IDs 0 to 127 from a counter and afterwards takes returned IDs
-from a FIFO, so no clearing sweep is needed. An ID is taken at issue and
-returned when its answer is handed to the source. It remembers its source in
-flops and its tag in a small 1R1W RAM. With one access per cycle, 128 IDs
-cover about 120 cycles of memory latency before issue stalls.
+all accesses of a port. Each channel has 128 IDs in a pool, kept as a bitmap
+of free IDs. The lowest free ID is found one cycle ahead and held in an offer
+register, so a take is answered from flops. A freed ID goes straight into the
+offer register when the bitmap had none to give. After reset ID 0 is on
+offer and every other ID is free, so no clearing sweep is needed. A read ID
+is taken at issue and a write ID at acceptance, and both are returned when
+the answer is handed to the source. Every ID remembers its source and its tag in 128-entry tables.
+With one access per cycle, 128 IDs cover about 120 cycles of memory latency
+before issue stalls.
 
 Answer path
 -----------
 
-RREADY and BREADY are high whenever ``rst_n`` is high. R and B are
-registered on arrival. R data and RRESP go into the data RAM slot owned by
-the ID (128 x 514 bits), which was reserved at issue, and BRESP goes into a
-per-ID flop. The ID is then appended to the ready list of its source. The
-ready lists are linked lists threaded through a next-ID array, so all seven
-lists of a channel fit in 128 entries.
+RREADY and BREADY are high whenever ``rst_n`` is high. R data and RRESP are
+written on arrival into the data RAM slot owned by the ID (128 x 514 bits),
+which was reserved at issue, and in the same cycle the source of the ID is
+read from its table. In the next cycle the ID is appended to the ready list
+of that source. B is registered on arrival, its source is read the same way,
+and BRESP goes into a 128-entry status table.
+
+The ready lists are linked lists threaded through a link RAM indexed by ID,
+so all seven lists of a channel fit in 128 entries. Each list keeps its head
+and its second ID in flops, so a pop needs no RAM read in its own cycle. A
+pop from a list of three or more reads the link of the second ID, which
+becomes the new second one cycle later, straight from the RAM output if the
+list pops again at once. Only one list of a channel pops per cycle, so one
+read port is enough, and the link read is never the tail being written,
+because the list is longer than two. For example, a list holding IDs 5, 9
+and 2 pops 5, reads the link of 9 and has 9 and 2 as head and second in the
+next cycle.
 
 Every cycle each port offers one read answer and one write answer, each to
 one source chosen round-robin among the sources with answers waiting. Each
 source picks round-robin among the ports offering it a read and among those
 offering a write, then takes the read or the write winner in turn when both
 are there. An accepted offer pops the ready list, frees the ID and reads the
-data RAM and tag RAM. The answer reaches ``src[s].rsp`` two cycles after the
-accept. A source therefore gets at most one answer per cycle, and a port can
+data RAM, the tag table and, for a write, the status table. The answer
+reaches ``src[s].rsp`` two cycles after the accept. The port a source took
+from is registered one-hot, and the answer register is loaded through an
+AND-OR of the six read answers (tag, response and data) and the six write
+answers (tag and response). A source therefore gets at most one answer per cycle, and a port can
 return a read and a write in the same cycle. Answers come back in whatever
 order the memory gave them. SLVERR and DECERR are passed on in ``rsp.resp``.
 Write answers carry ``rsp.write`` = 1 and zero data.
@@ -60,6 +93,15 @@ Write answers carry ``rsp.write`` = 1 and zero data.
 Each source has its own 524-bit answer register, written in a generate loop
 rather than as one array. Yosys takes an array of seven such words as a
 memory of 4,192 bits, and the layout flow refuses memories over 4,096 bits.
+The register loads in every cycle, so ``rsp`` is defined only while
+``rsp_valid`` is high.
+
+None of the RAMs and tables is read and written at one address in the same
+cycle. A write slot is written at acceptance and read for W at least two
+cycles later, a read slot is written when R arrives and read only once the
+ID has reached a ready list, and a freed ID goes back to the pool in the
+cycle of its accept and can be taken again only in a later cycle. The
+checker asserts each of these.
 
 Sizes
 -----
@@ -67,14 +109,27 @@ Sizes
 =================================  ============================================
 Structure                          Size
 =================================  ============================================
-Request queues                     7 sources x 6 ports x (read, write), 2 each
-AR, AW and W output FIFOs          2 entries each, per port
-IDs                                128 read and 128 write per port
-Read data RAM                      128 x 514 bits per port (``akm_ram_1r1w``)
-Tag RAMs                           2 x 128 x 9 bits per port
-Ready lists                        7 per channel per port, 128 links
+Read queues                        7 sources x 6 ports, 2 x 47 bits each
+Write queues                       7 sources x 6 ports, 2 x 45 bits each
+AR and AW output FIFOs             2 entries each, per port
+W order FIFO                       4 IDs per port
+ID pools                           2 x 128-bit free bitmaps per port
+Write data RAM                     128 x 576 bits per port
+Read data RAM                      128 x 514 bits per port
+Source tables                      2 x 128 x 3 bits per port
+Tag tables                         2 x 128 x 9 bits per port
+Write status table                 128 x 2 bits per port
+Ready lists                        7 per channel, 2 x 128 x 7-bit link RAM
+                                   per port
 Answer registers                   7 x 524 bits, flops
 =================================  ============================================
+
+All RAMs and tables are ``akm_ram_1r1w`` instances. The source, tag,
+status and link tables are far below the wrapper's 4,096-bit limit, and we set
+``FORCE_MACRO`` on them so that the layout build places them in
+fakeregfile_64x64 macros. In flops, one 128 x 7 array with its write enables
+and its read multiplexer took 4,768 cells (the return FIFO of an earlier ID
+pool, in an intermediate synthesis with the make target below).
 
 Decisions
 ---------
@@ -86,6 +141,9 @@ The specification leaves these choices to the unit:
   in flight.
 * AR, AW and W VALID and RREADY and BREADY are gated with ``rst_n``, so no
   transfer completes on the clock edge that starts a reset.
+* A write takes its ID when it is accepted, not when it is issued, because
+  the ID is also the address of its data. A write waiting in a queue
+  therefore holds an ID, and at most 14 of a port's 128 write IDs wait there.
 * A request whose ``port`` field is 6 or 7 is never accepted and the bound
   checker flags it.
 * A reset drops all accesses in flight. The memory controllers must be reset
@@ -97,10 +155,16 @@ Checks and tests
 
 Bound checkers (``akm_mem_port_chk``, ``akm_mem_ports_chk``,
 ``akm_mem_id_pool_chk``, ``akm_mem_ready_lists_chk``) check AXI handshake
-stability, single-beat format, AR, AW and W in issue order, ID uniqueness,
-that every R and B matches an outstanding ID whose slot is free, that every
-ready list behaves as a FIFO, and that every source request is held until
-accepted.
+stability, single-beat format, AR, AW and W in issue order, that every W beat
+carries the data accepted under its ID, ID uniqueness, that every R and B
+matches an outstanding ID whose slot is free, that every ready list behaves
+as a FIFO, and that every source request is held until accepted. For the
+write acceptance they check that at most one write is accepted per cycle,
+only from a requesting source with queue room and a free ID, and always when
+one could be. For the RAMs they check that none is read and written at one
+address in the same cycle, that W reads only slots of IDs in use, and that the
+second ID of every ready list, from flops or from the link RAM, is the one
+the list model holds.
 
 The testbench ``tb_mem`` drives all seven sources with random requests (each
 source keeps one access per line in flight) into six AXI memory models with
@@ -120,17 +184,20 @@ answer_fairness    answers held at six ports reach one source in turn, reads
 saturate           one AR per cycle, one AW and W per cycle, both at once
 id_exhaust         all 128 IDs of a channel outstanding at 300 to 400 cycles
 reset              six resets in mid-traffic, requests in the first cycle after
+write_fill         every source writes to every port with W ready 5 to 20% and
+                   W after AW on odd ports, every port holds at least 12
+                   writes short of memory, then 60% writes, every W beat is
+                   checked at the memory model against its source's data
 =================  ============================================================
 
 Synthesis at the reduced size (``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_mem_ports_pnr``) gives 787,738 standard cells, of which
-115,743 are flip-flops, and 108 fakeregfile_64x64 macros (the six read data
-RAMs). The worst setup slack before placement is 38.33 ps at the slow corner
-and 656.32 ps at the fast corner. The worst path runs from a read ready list
-count through the answer matching to the read tag RAM of port 4. Most of the
-flops are the per-source request queues, whose write entries hold 623 bits
-each (7 sources x 6 ports x 2 entries), so the unit is far above the size at
-which full layout runs are kept.
+PNR_UNITS=akm_mem_ports_pnr``) gives 148,486 standard cells, of which 17,783
+are flip-flops, and 300 fakeregfile_64x64 macros. The worst setup slack
+before placement is -98.08 ps at the slow corner, on a path to an output
+port, and 364.18 ps at the fast corner. Inside the unit the worst setup slack
+at the slow corner is -50.55 ps. The failing paths have not been read. Before
+the write data moved into the RAM the unit held 787,738 cells, 115,743 of
+them flip-flops, mostly in write queue entries of 623 bits each.
 
 Results from ``make test SUITE=dv/unit/mem`` (60-cycle memory, 4,000 cycles
 each, after a 500-cycle warm-up). The specification allows one AR, one AW

@@ -190,7 +190,7 @@ its reason.
 8. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 9. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
-    (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
+    (`make pnr PNR_TARGET=synth`, before placement) four units miss setup at
     the slow corner: `akm_bank` by 250.63 ps (a buffer tree of ten levels
     fanning out the forwarded tracker index into the MSHR counts; it was
     -67.62 ps before bias flips and the tenant hold, and two attempts have
@@ -199,8 +199,10 @@ its reason.
     evaluation and clear mask into the bitmap cache's quiet counters).
     `akm_mig`, `akm_ctrl`, `akm_lane`, `akm_req_xbar` and the remap unit meet
     setup. `akm_mem_ports` holds
-    787,738 cells, far too many to lay out, because its per-source write
-    queues hold full 623-bit entries. Of the unit layouts only
+    148,486 cells (787,738 before its write data moved into one RAM per
+    port) and misses setup at the slow corner by 98.08 ps on a path to an
+    output port (50.55 ps inside the unit); its failing paths have not been
+    read. Of the unit layouts only
     `akm_ingress_regulator` has finished (`make pnr
     PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC error,
     worst setup and hold slack 0.08 ps). The gate-level checks
