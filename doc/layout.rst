@@ -181,7 +181,7 @@ produce the figure.
      - 573.15
      - fail, setup at WC
    * - ``akm_mem_ports``
-     - 148,486
+     - 148,186
      - 17,783
      - 300
      - -98.08
@@ -227,10 +227,10 @@ that are placed in fakeregfile_64x64 macros although they are smaller than
 4,096 bits (``FORCE_MACRO``). The ID pools are free bitmaps and the answer
 registers are loaded through a one-hot AND-OR. A first step, with the write
 RAM and the tables in macros but the pools and the ready-list links still in
-flops, gave 310,027 cells. With all of it the unit holds 148,486 cells,
-17,783 of them flip-flops, and 300 macros. That is still well above the
-40,000 cells up to which units are laid out in full here. Of the cells,
-19,092 are in ``akm_mem_ports`` itself (mostly the seven answer registers and
+flops, gave 309,751 standard cells. With all of it the unit holds 148,186
+standard cells, 17,783 of them flip-flops, and 300 macros. That is still well
+above the 40,000 cells up to which units are laid out in full here. Among the
+cells, 19,092 are in ``akm_mem_ports`` itself (mostly the seven answer registers and
 their AND-OR), 12,654 to 15,106 in each ``akm_mem_port`` (queues, write
 acceptance and output FIFOs), 1,565 to 1,686 in each of the twelve ready-list
 sets and 965 in each of the twelve ID pools. Setup fails at the slow corner

@@ -191,7 +191,7 @@ write_fill         every source writes to every port with W ready 5 to 20% and
 =================  ============================================================
 
 Synthesis at the reduced size (``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_mem_ports_pnr``) gives 148,486 standard cells, of which 17,783
+PNR_UNITS=akm_mem_ports_pnr``) gives 148,186 standard cells, of which 17,783
 are flip-flops, and 300 fakeregfile_64x64 macros. The worst setup slack
 before placement is -98.08 ps at the slow corner, on a path to an output
 port, and 364.18 ps at the fast corner. Inside the unit the worst setup slack

@@ -199,7 +199,7 @@ its reason.
     evaluation and clear mask into the bitmap cache's quiet counters).
     `akm_mig`, `akm_ctrl`, `akm_lane`, `akm_req_xbar` and the remap unit meet
     setup. `akm_mem_ports` holds
-    148,486 cells (787,738 before its write data moved into one RAM per
+    148,186 cells (787,738 before its write data moved into one RAM per
     port) and misses setup at the slow corner by 98.08 ps on a path to an
     output port (50.55 ps inside the unit); its failing paths have not been
     read. Of the unit layouts only
