@@ -182,20 +182,19 @@ through its list.
      - Every returned ID was taken and answered.
    * - ``release_to_owner``
      - It returns through the list of the source that took it.
-   * - ``release_never_refused``
-     - The pool always has room for a returned ID.
    * - ``available_iff_free``
      - The pool offers an ID exactly when one is free.
    * - ``tracked_in_turn``, ``nonempty_matches``
      - Each list hands out its IDs once each, in answer order.
 
-The helpers state that every free ID sits exactly once in the pool (above the
-fresh counter or in the return FIFO) and that each list is a chain from its
-head through ``next_id`` holding exactly the answered IDs of its source. In
-Verilator the properties are in ``akm_mem_id_pool_chk`` (``take_free_id``,
-``release_taken_id``, ``release_never_refused``, ``available_iff_free``),
-``akm_mem_ready_lists_chk`` (``pop_in_order``, ``push_unlisted_id``,
-``nonempty_matches``) and ``akm_mem_port_chk`` (``read_release_answered``,
+The helpers state that every ID not in use is either free in the pool's
+bitmap or on offer, never both, and that each list is a chain from its head
+through the link RAM holding exactly the answered IDs of its source, whose
+second ID (in flops or on the RAM output) is the head's link. In Verilator the
+properties are in ``akm_mem_id_pool_chk`` (``take_free_id``,
+``release_taken_id``, ``available_iff_free``), ``akm_mem_ready_lists_chk``
+(``pop_in_order``, ``push_unlisted_id``, ``nonempty_matches``,
+``second_matches``) and ``akm_mem_port_chk`` (``read_release_answered``,
 ``write_release_answered``). The owner check is in
 ``rtl/mem/akm_mem_ids_sva.sv``, bound to ``akm_mem_port``.
 
@@ -204,9 +203,9 @@ is whether 4 IDs and 3 sources are enough. The lists use an ID only as an index
 into ``next_id`` and as a value they store, so renaming the IDs maps every run
 onto another run, and the tracked ID, which the solver picks freely, stands for
 every ID. That symmetry does not carry the proof from 4 IDs to 128, for two
-reasons. The pool is not symmetric, because its fresh counter hands out IDs in
-index order. And the widths of the IDs, the list counts and the return FIFO
-pointers grow with the size, so a fault that needs more than four IDs in one
+reasons. The pool is not symmetric, because it hands out the lowest free ID
+first. And the widths of the IDs, the list counts and the link RAM
+addresses grow with the size, so a fault that needs more than four IDs in one
 list, or that sits in a count or pointer at a width the small build does not
 have, is not excluded. The proof covers every order of answers for up to four
 IDs over three sources, and no more.
@@ -217,6 +216,11 @@ At 8 IDs the base case passes, but the induction step at depth 1 did not finish
 within the 600 s limit of ``mem_ids.sby``. Both were run with ``sby`` on a copy
 of ``mem_ids.sby`` with ``depth 1`` (and ``-G ENTRIES=8`` for the second). An
 earlier run at 8 IDs and depth 6 did not finish within ten minutes either.
+
+The time in the table for ``mem_ids/entries4`` predates the bitmap pool and
+the link RAM. With them the task passed in 127 s when run alone with ``sby``
+on its own file. ``release_never_refused`` was dropped with the pool's return
+FIFO, which it guarded.
 
 Device ingress write tracking
 -----------------------------
