@@ -1,6 +1,6 @@
 // Migration engine: promotions from the candidate queue, demotions from the
 // CLOCK hand, bias flips, and the lanes' view of pages in flight.
-// Seven slots copy pages (six promote, one demotes) and the eighth flips a
+// Eight slots copy pages (seven promote, one demotes) and the ninth flips a
 // page's bias. They share one memory source (akm_mig_copy), the starts and
 // frame takes (akm_mig_start), and the table-write, shootdown, drop and fault
 // ports (akm_mig_retire).
@@ -249,15 +249,9 @@ module akm_mig
     );
   end
 
-  assign slot_busy = {OPS{1'b1}} & ~{
-      slot_state[6] == SLOT_IDLE,
-      slot_state[5] == SLOT_IDLE,
-      slot_state[4] == SLOT_IDLE,
-      slot_state[3] == SLOT_IDLE,
-      slot_state[2] == SLOT_IDLE,
-      slot_state[1] == SLOT_IDLE,
-      slot_state[0] == SLOT_IDLE
-  };
+  for (genvar index = 0; index < OPS; index++) begin : g_busy
+    assign slot_busy[index] = (slot_state[index] != SLOT_IDLE);
+  end
 
   // A page is in flight in at most one slot; the younger duplicate drops
   always_comb begin

@@ -38,8 +38,16 @@ module akm_mig_chk
     input logic             [NUM_TENANTS-1:0]               avail,
     input logic                                             pop_valid,
     input logic             [   TENANT_W-1:0]               pop_tenant,
-    input logic             [NUM_TENANTS-1:0]               head_valid
+    input logic             [NUM_TENANTS-1:0]               head_valid,
+    input logic                                             table_grant,
+    input logic             [ MIG_SLOT_W-1:0]               table_grant_slot
 );
+
+  // Every copy slot and the flip slot's table code fit the memory tag
+  if ((COPY_SLOT_W + LINE_IN_PAGE_W > MEM_TAG_W) ||
+      (COPY_SLOT_W + 2 + BUFFER_W > MEM_TAG_W) || ((1 << COPY_SLOT_W) < OPS)) begin : g_tag_width
+    $error("memory tag of %0d bits cannot name %0d copy slots", MEM_TAG_W, OPS);
+  end
 
   // At most four operations per tenant
   for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_tenant
@@ -59,7 +67,7 @@ module akm_mig_chk
     else $error("%m: tenant %0d runs %0d operations", tenant, count);
   end
 
-  // Slot 6 demotes, the others promote
+  // The demotion slot demotes, the others promote
   for (genvar index = 0; index < OPS; index++) begin : g_slot
     slot_kind :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -116,9 +124,9 @@ module akm_mig_chk
 
   assign table_read_now = mem_req_valid && mem_req_ready && !mem_req.write &&
       mem_req.tag[TAG_TABLE_BIT];
-  assign table_read_slot = mem_req.tag[MEM_TAG_W-1:TAG_SLOT_LSB];
+  assign table_read_slot = table_tag_slot(mem_req.tag);
   assign table_answer_now = mem_rsp_valid && !mem_rsp_write && mem_rsp_tag[TAG_TABLE_BIT];
-  assign table_answer_slot = mem_rsp_tag[MEM_TAG_W-1:TAG_SLOT_LSB];
+  assign table_answer_slot = table_tag_slot(mem_rsp_tag);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -162,6 +170,28 @@ module akm_mig_chk
   else
     $error(
         "%m: table read of slot mask %b and table write of one line in flight", read_meets_write
+    );
+
+  // Only one table read is out, so its answer must name the slot it was
+  // granted to, the flip slot included
+  logic [MIG_SLOT_W-1:0] table_owner;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_owner <= '0;
+    end else if (table_grant) begin
+      table_owner <= table_grant_slot;
+    end
+  end
+
+  table_answer_to_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_answer_now |-> (table_answer_slot == table_owner))
+  else
+    $error(
+        "%m: table answer tagged for slot %0d, read granted to slot %0d",
+        table_answer_slot,
+        table_owner
     );
 
   one_table_read_per_slot :
@@ -248,5 +278,7 @@ bind akm_mig akm_mig_chk u_akm_mig_chk (
     .avail(frame.avail),
     .pop_valid(cand.pop_valid),
     .pop_tenant(cand.pop_tenant),
-    .head_valid(cand.head_valid)
+    .head_valid(cand.head_valid),
+    .table_grant(u_copy.grant_table),
+    .table_grant_slot(u_copy.table_index)
 );

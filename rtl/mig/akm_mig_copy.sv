@@ -62,7 +62,7 @@ module akm_mig_copy
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned RAM_DEPTH = OPS * MIG_COPY_BUFFERS;
-  localparam int unsigned RAM_ADDR_W = MIG_SLOT_W + BUFFER_W;
+  localparam int unsigned RAM_ADDR_W = COPY_SLOT_W + BUFFER_W;
   localparam int unsigned HBM_LINE_W = FRAME_W + LINE_IN_PAGE_W;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES_PER_TABLE_LINE);
   localparam int unsigned TABLE_LOW = ENTRY_W + LINE_IN_PAGE_W;
@@ -126,7 +126,8 @@ module akm_mig_copy
 
   logic rsp_valid;
   akm_mem_rsp_t rsp;
-  logic [MIG_SLOT_W-1:0] rsp_slot;
+  logic [COPY_SLOT_W-1:0] rsp_slot;
+  logic [MIG_SLOT_W-1:0] rsp_table_slot;
   logic rsp_table;
 
   // Grant: table reads first, then writes to free buffers, then reads
@@ -272,7 +273,13 @@ module akm_mig_copy
       if (first.kind == KIND_TABLE) begin
         second_req.port <= hbm_port(table_line);
         second_req.addr <= MEM_ADDR_W'({table_line, LINE_OFFSET_W'(0)});
-        second_req.tag  <= {first.slot, 1'b1, (TAG_TABLE_BIT)'(0)};
+        if (first.slot == MIG_SLOT_W'(MIG_FLIP_SLOT)) begin
+          second_req.tag <= MEM_TAG_W'((1 << TAG_TABLE_BIT) | (1 << TAG_FLIP_BIT));
+        end else begin
+          second_req.tag <= {
+            first.slot[COPY_SLOT_W-1:0], 1'b1, (TAG_TABLE_BIT)'(0)
+          };
+        end
       end else begin
         if (to_hbm) begin
           second_req.port <= hbm_port(frame_line);
@@ -282,9 +289,9 @@ module akm_mig_copy
           second_req.addr <= MEM_ADDR_W'({flat_line, LINE_OFFSET_W'(0)});
         end
         if (first.kind == KIND_WRITE) begin
-          second_req.tag <= {first.slot, first.line};
+          second_req.tag <= {first.slot[COPY_SLOT_W-1:0], first.line};
         end else begin
-          second_req.tag <= {first.slot, 1'b0, first.buffer, 1'b0};
+          second_req.tag <= {first.slot[COPY_SLOT_W-1:0], 1'b0, first.buffer, 1'b0};
         end
       end
     end
@@ -304,7 +311,7 @@ module akm_mig_copy
 
   always_comb begin
     query_done = '0;
-    query_done[second.slot] = second.valid && (second.kind == KIND_READ);
+    query_done[COPY_SLOT_W'(second.slot)] = second.valid && (second.kind == KIND_READ);
   end
 
   assign query_busy   = wbb_busy[second_bank] || second.raced;
@@ -340,7 +347,7 @@ module akm_mig_copy
       .waddr(RAM_ADDR_W'({rsp_slot, rsp.tag[TAG_BUFFER_LSB+:BUFFER_W]})),
       .wdata(rsp.data),
       .re(rst_n && first.valid && (first.kind == KIND_WRITE)),
-      .raddr(RAM_ADDR_W'({first.slot, first.buffer})),
+      .raddr(RAM_ADDR_W'({first.slot[COPY_SLOT_W-1:0], first.buffer})),
       .rdata(ram_rdata)
   );
 
@@ -360,22 +367,23 @@ module akm_mig_copy
   end
 
   assign rsp_slot = rsp.tag[MEM_TAG_W-1:TAG_SLOT_LSB];
+  assign rsp_table_slot = table_tag_slot(rsp.tag);
   assign rsp_table = !rsp.write && rsp.tag[TAG_TABLE_BIT];
   assign rsp_err = (rsp.resp != AXI_RESP_OKAY);
   assign rsp_buffer = rsp.tag[TAG_BUFFER_LSB+:BUFFER_W];
   assign rsp_line = rsp.tag[LINE_IN_PAGE_W-1:0];
 
-  // Only table reads carry the flip slot's number
+  // Only table reads can belong to the flip slot
   always_comb begin
     logic [ENTRY_W-1:0] entry_index;
     table_rsp_valid = '0;
-    table_rsp_valid[rsp_slot] = rsp_valid && rsp_table;
+    table_rsp_valid[rsp_table_slot] = rsp_valid && rsp_table;
     for (int index = 0; index < int'(OPS); index++) begin
       read_rsp_valid[index] = rsp_valid && !rsp.write && !rsp_table &&
-          (rsp_slot == MIG_SLOT_W'(index));
-      write_rsp_valid[index] = rsp_valid && rsp.write && (rsp_slot == MIG_SLOT_W'(index));
+          (rsp_slot == COPY_SLOT_W'(index));
+      write_rsp_valid[index] = rsp_valid && rsp.write && (rsp_slot == COPY_SLOT_W'(index));
     end
-    entry_index = slot_page[rsp_slot][ENTRY_W-1:0];
+    entry_index = slot_page[rsp_table_slot][ENTRY_W-1:0];
     rsp_entry   = rsp.data[32*entry_index+:32];
   end
 

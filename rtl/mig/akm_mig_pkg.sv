@@ -2,9 +2,10 @@
 package akm_mig_pkg;
   import akm_pkg::*;
 
-  // Slots 0 to 5 promote, slot 6 demotes, and slot 7 (akm_mig_flip) flips
+  // Slots 0 to 6 promote, slot 7 demotes, and slot 8 (akm_mig_flip) flips
   localparam int unsigned OPS = MIG_FLIP_SLOT;
   localparam int unsigned PROMOTE_SLOTS = MIG_DEMOTE_SLOT;
+  localparam int unsigned COPY_SLOT_W = $clog2(OPS);
   localparam int unsigned BUFFER_W = $clog2(MIG_COPY_BUFFERS);
   localparam int unsigned TENANT_CAP = 4;
   localparam int unsigned PAGE_TOKENS = LINES_PER_PAGE;
@@ -13,11 +14,14 @@ package akm_mig_pkg;
   // Copy reads and writes in flight per slot: every buffer and every line
   localparam int unsigned OUTSTANDING_W = $clog2(MIG_COPY_BUFFERS + LINES_PER_PAGE + 1);
 
-  // Memory tag: the slot on top, then the line for a write, or a kind bit
-  // and the buffer for a read
-  localparam int unsigned TAG_SLOT_LSB = MEM_TAG_W - MIG_SLOT_W;
+  // Memory tag: a copy slot on top, then the line for a write, or a kind bit
+  // and the buffer for a read. The flip slot has no number in the tag. Its
+  // table read is the table code with the low bit set, which is free because
+  // only one table read is ever in flight.
+  localparam int unsigned TAG_SLOT_LSB = MEM_TAG_W - COPY_SLOT_W;
   localparam int unsigned TAG_TABLE_BIT = TAG_SLOT_LSB - 1;
   localparam int unsigned TAG_BUFFER_LSB = 1;
+  localparam int unsigned TAG_FLIP_BIT = 0;
 
   typedef enum logic [3:0] {
     SLOT_IDLE = 4'd0,
@@ -60,6 +64,14 @@ package akm_mig_pkg;
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [TABLE_LINE_W-1:0] table_line_of(input logic [PAGE_W-1:0] page);
     return page[PAGE_W-1-:TABLE_LINE_W];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Slot of a table read's tag
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [MIG_SLOT_W-1:0] table_tag_slot(input logic [MEM_TAG_W-1:0] tag);
+    return tag[TAG_FLIP_BIT] ? MIG_SLOT_W'(MIG_FLIP_SLOT) :
+        MIG_SLOT_W'(tag[MEM_TAG_W-1:TAG_SLOT_LSB]);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

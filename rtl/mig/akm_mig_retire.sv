@@ -173,7 +173,7 @@ module akm_mig_retire
 
   always_comb begin
     drop_grant = '0;
-    drop_grant[drop_index] = drop_any;
+    drop_grant[COPY_SLOT_W'(drop_index)] = drop_any;
     fault_grant = '0;
     fault_grant[fault_index] = fault_any;
   end
@@ -236,7 +236,7 @@ module akm_mig_retire
 
   always_comb begin
     free_grant = '0;
-    free_grant[free_slot] = free_busy && free_ready;
+    free_grant[COPY_SLOT_W'(free_slot)] = free_busy && free_ready;
   end
 
   always_ff @(posedge clk) begin

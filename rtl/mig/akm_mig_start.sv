@@ -71,10 +71,10 @@ module akm_mig_start
   logic [NUM_TENANTS-1:0] eligible;
   logic [NUM_TENANTS-1:0] frame_wait;
   logic promote_slot_free;
-  logic [MIG_SLOT_W-1:0] promote_slot;
+  logic [COPY_SLOT_W-1:0] promote_slot;
 
   assign promote_slot_free = !(&slot_busy[PROMOTE_SLOTS-1:0]);
-  assign promote_slot = first_slot(MIG_SLOTS'(~slot_busy[PROMOTE_SLOTS-1:0]));
+  assign promote_slot = COPY_SLOT_W'(first_slot(MIG_SLOTS'(~slot_busy[PROMOTE_SLOTS-1:0])));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -237,10 +237,10 @@ module akm_mig_start
 
   // Frame takes, one at a time
   logic take_busy;
-  logic [MIG_SLOT_W-1:0] take_slot;
+  logic [COPY_SLOT_W-1:0] take_slot;
   logic [OPS-1:0] take_ready;
   logic take_any;
-  logic [MIG_SLOT_W-1:0] take_index;
+  logic [COPY_SLOT_W-1:0] take_index;
 
   always_comb begin
     for (int index = 0; index < int'(OPS); index++) begin
@@ -249,7 +249,7 @@ module akm_mig_start
   end
 
   assign take_any   = |take_ready;
-  assign take_index = first_slot(MIG_SLOTS'(take_ready));
+  assign take_index = COPY_SLOT_W'(first_slot(MIG_SLOTS'(take_ready)));
 
   always_comb begin
     take_grant = '0;

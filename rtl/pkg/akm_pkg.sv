@@ -132,11 +132,11 @@ package akm_pkg;
   localparam int unsigned CANDIDATES_PER_TENANT = 4;
 
   // Page operations
-  localparam int unsigned MIG_SLOTS = 8;
-  localparam int unsigned MIG_SLOT_W = 3;
+  localparam int unsigned MIG_SLOTS = 9;
+  localparam int unsigned MIG_SLOT_W = 4;
   localparam int unsigned MIG_COPY_BUFFERS = 16;
-  localparam int unsigned MIG_DEMOTE_SLOT = 6;
-  localparam int unsigned MIG_FLIP_SLOT = 7;
+  localparam int unsigned MIG_DEMOTE_SLOT = 7;
+  localparam int unsigned MIG_FLIP_SLOT = 8;
   localparam int unsigned TOKEN_W = 16;
   localparam int unsigned EPOCH_W = 24;
 

@@ -23,7 +23,7 @@ module tb_mig;
     longint ready_at;
     int state;
     bit hit;
-    bit [2:0] slot;
+    bit [MIG_SLOT_W-1:0] slot;
     bit proceed;
     int colour;
     int parts;
@@ -443,7 +443,7 @@ module tb_mig;
   endfunction
 
   // Route an answered lookup the way a lane does
-  function automatic void route(input int id, input bit hit, input bit [2:0] slot,
+  function automatic void route(input int id, input bit hit, input bit [MIG_SLOT_W-1:0] slot,
                                 input bit read_dest, input bit write_both, input bit write_wait,
                                 input akm_remap_entry_t dest, input akm_remap_entry_t translated);
     access_t access;
@@ -452,7 +452,7 @@ module tb_mig;
     latency = longint'($urandom_range(lane_max_latency, lane_min_latency));
     accesses[id].hit = hit;
     accesses[id].slot = slot;
-    if (hit && slot == 3'(MIG_FLIP_SLOT)) begin
+    if (hit && slot == MIG_SLOT_W'(MIG_FLIP_SLOT)) begin
       $display("ERROR lookup of line %h hit the flip slot", access.line);
       errors++;
     end
@@ -1731,7 +1731,7 @@ module tb_mig;
   // Operations in flight per tenant and in total, seen from the ports
   int inflight_max[NUM_TENANTS];
   int promotions_max;
-  bit demotion_beside_six;
+  bit demotion_beside_seven;
 
   task automatic watch_inflight(output int per_tenant[NUM_TENANTS], output int promotions);
     per_tenant = '{default: 0};
@@ -1790,7 +1790,7 @@ module tb_mig;
       errors++;
     end
 
-    // Three tenants share the six promotion slots in turn, and the
+    // Three tenants share the seven promotion slots in turn, and the
     // demotion slot stays free for the CLOCK hand
     take_latency_min = 300;
     take_latency_max = 300;
@@ -1805,11 +1805,11 @@ module tb_mig;
     while (!queues_empty()) begin
       @(posedge clk);
       watch_inflight(per_tenant, promotions);
-      if (promotions == 6 && demote_frames.size() == 0 && demotes_taken == 0) begin
+      if (promotions == 7 && demote_frames.size() == 0 && demotes_taken == 0) begin
         offer_demotion(home[victim].frame, victim, 12);
       end
-      if (promotions == 6 && demotes_taken != 0) begin
-        demotion_beside_six = 1'b1;
+      if (promotions == 7 && demotes_taken != 0) begin
+        demotion_beside_seven = 1'b1;
       end
       if (first_tenants.size() < 3 && cand.pop_valid) begin
         first_tenants.push_back(int'(cand.pop_tenant));
@@ -1818,12 +1818,12 @@ module tb_mig;
     wait_idle(60000);
     $display("caps: at most %0d of one tenant alone, %0d, %0d, %0d of three, %0d promotions",
              inflight_max[0], inflight_max[4], inflight_max[5], inflight_max[6], promotions_max);
-    if (promotions_max != 6) begin
-      $display("ERROR %0d promotions at once, expected a limit of six", promotions_max);
+    if (promotions_max != 7) begin
+      $display("ERROR %0d promotions at once, expected a limit of seven", promotions_max);
       errors++;
     end
-    if (!demotion_beside_six || demotions_seen[12] != 1) begin
-      $display("ERROR the demotion slot was not free beside six promotions");
+    if (!demotion_beside_seven || demotions_seen[12] != 1) begin
+      $display("ERROR the demotion slot was not free beside seven promotions");
       errors++;
     end
     if (first_tenants.size() != 3 || first_tenants[0] == first_tenants[1] ||
