@@ -53,6 +53,7 @@ module akm_mig
   logic [NUM_BANKS-1:0][PAGE_W-1:0] flip_req_page;
   logic [NUM_BANKS-1:0][TENANT_W-1:0] flip_req_tenant;
   logic [NUM_BANKS-1:0] flip_req_ready;
+  logic [NUM_BANKS-1:0] flip_req_refused;
   logic fence_valid;
   logic flip_wake;
   logic flip_wake_failed;
@@ -89,7 +90,7 @@ module akm_mig
     assign flip[lane].wake = flip_wake;
     assign flip[lane].wake_failed = flip_wake_failed;
     assign flip[lane].wake_to_device = flip_wake_to_device;
-    assign flip[lane].req_refused = 1'b0;
+    assign flip[lane].req_refused = flip_req_refused[lane];
     assign flip_req_valid[lane] = flip[lane].req_valid;
     assign flip_req_page[lane] = flip[lane].req_page;
     assign flip_req_tenant[lane] = flip[lane].req_tenant;
@@ -345,6 +346,8 @@ module akm_mig
 
   // Tokens
   logic [NUM_TENANTS-1:0] tokens_ok;
+  logic [NUM_TENANTS-1:0] tokens_rich;
+  logic [NUM_TENANTS-1:0] tokens_ready;
   logic charge_valid;
   logic [TENANT_W-1:0] charge_tenant;
   logic refund_valid;
@@ -359,13 +362,18 @@ module akm_mig
       .charge_tenant(charge_tenant),
       .refund_valid(refund_valid),
       .refund_tenant(refund_tenant),
-      .tokens_ok(tokens_ok)
+      .tokens_ok(tokens_ok),
+      .tokens_rich(tokens_rich)
   );
 
-  assign frame.tokens_ok = tokens_ok;
+  assign frame.tokens_ok = tokens_ready;
 
   // Bias flips
   logic flip_start;
+  logic [TENANT_W-1:0] flip_start_tenant;
+  logic [FLIP_PENDING-1:0] claim_valid;
+  logic [FLIP_PENDING-1:0][PAGE_W-1:0] claim_page;
+  logic [NUM_TENANTS-1:0] tenant_pending;
   logic alloc_last;
 
   akm_mig_flip u_flip (
@@ -375,6 +383,7 @@ module akm_mig
       .bank_req_page(flip_req_page),
       .bank_req_tenant(flip_req_tenant),
       .bank_req_ready(flip_req_ready),
+      .bank_req_refused(flip_req_refused),
       .cmd_valid(flip_ctrl.cmd_valid),
       .cmd_page(flip_ctrl.cmd_page),
       .cmd_to_device(flip_ctrl.cmd_to_device),
@@ -387,11 +396,15 @@ module akm_mig
       .alloc_last(alloc_last),
       .tokens_ok(tokens_ok),
       .start(flip_start),
+      .start_tenant(flip_start_tenant),
       .busy(flip_busy),
       .hold(flip_hold),
       .page(flip_page),
       .tenant(flip_tenant),
       .dest(flip_dest),
+      .claim_valid(claim_valid),
+      .claim_page(claim_page),
+      .tenant_pending(tenant_pending),
       .table_req(table_req[MIG_FLIP_SLOT]),
       .table_grant(table_grant[MIG_FLIP_SLOT]),
       .table_rsp_valid(table_rsp_valid[MIG_FLIP_SLOT]),
@@ -447,11 +460,15 @@ module akm_mig
       .slot_page(slot_page),
       .slot_tenant(slot_tenant),
       .tokens_ok(tokens_ok),
+      .tokens_rich(tokens_rich),
       .drop_req(drop_req),
       .flip_start(flip_start),
+      .flip_start_tenant(flip_start_tenant),
       .flip_busy(flip_busy),
       .flip_page(flip_page),
-      .flip_tenant(flip_tenant),
+      .claim_valid(claim_valid),
+      .claim_page(claim_page),
+      .tenant_pending(tenant_pending),
       .alloc(alloc),
       .alloc_demote(alloc_demote),
       .alloc_page(alloc_page),
@@ -460,6 +477,7 @@ module akm_mig
       .alloc_last(alloc_last),
       .charge_valid(charge_valid),
       .charge_tenant(charge_tenant),
+      .tokens_ready(tokens_ready),
       .quota_drop_head(quota_drop_head),
       .quota_drop_tenant(quota_drop_tenant),
       .take_req(take_req),

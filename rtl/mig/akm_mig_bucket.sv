@@ -17,13 +17,15 @@ module akm_mig_bucket
     input logic                refund_valid,
     input logic [TENANT_W-1:0] refund_tenant,
 
-    output logic [NUM_TENANTS-1:0] tokens_ok
+    output logic [NUM_TENANTS-1:0] tokens_ok,
+    output logic [NUM_TENANTS-1:0] tokens_rich
 );
 
   localparam int unsigned FRACTION_W = 8;
   localparam int unsigned SUM_W = TOKEN_W + 2;
   localparam logic [TOKEN_W-1:0] MIN_DEPTH = TOKEN_W'(PAGE_TOKENS);
   localparam logic signed [SUM_W-1:0] PAGE = SUM_W'(PAGE_TOKENS);
+  localparam logic signed [SUM_W-1:0] RICH = SUM_W'(RICH_TOKENS);
 
   logic [NUM_TENANTS-1:0][TOKEN_W-1:0] tokens;
   logic [NUM_TENANTS-1:0][FRACTION_W-1:0] fraction;
@@ -43,6 +45,8 @@ module akm_mig_bucket
     logic full_charged;
     logic ok_kept;
     logic ok_charged;
+    logic rich_kept;
+    logic rich_charged;
     logic reached_full;
     logic charged;
     logic refunded;
@@ -71,6 +75,8 @@ module akm_mig_bucket
     assign tokens_charged = (sum_charged < 0) ? '0 : sum_charged[TOKEN_W-1:0];
     assign ok_kept = (sum_kept >= PAGE);
     assign ok_charged = (sum_charged >= PAGE);
+    assign rich_kept = (sum_kept >= RICH);
+    assign rich_charged = (sum_charged >= RICH);
     assign reached_full = charged ? full_charged : full_kept;
 
     // A zero rate means unregulated, and the bucket stays full
@@ -82,24 +88,29 @@ module akm_mig_bucket
         rate_seen[tenant] <= '0;
         depth_seen[tenant] <= '0;
         tokens_ok[tenant] <= 1'b0;
+        tokens_rich[tenant] <= 1'b0;
       end else begin
         rate_seen[tenant]  <= rate[tenant];
         depth_seen[tenant] <= depth[tenant];
+        // An unregulated tenant counts as rich whatever its depth
         if (rewritten || (rate[tenant] == '0)) begin
           tokens[tenant] <= full;
           fraction[tenant] <= '0;
           carry[tenant] <= 1'b0;
           tokens_ok[tenant] <= 1'b1;
+          tokens_rich[tenant] <= (rate[tenant] == '0) || ($signed({2'b00, full}) >= RICH);
         end else if (reached_full) begin
           tokens[tenant] <= full;
           fraction[tenant] <= '0;
           carry[tenant] <= 1'b0;
           tokens_ok[tenant] <= 1'b1;
+          tokens_rich[tenant] <= ($signed({2'b00, full}) >= RICH);
         end else begin
           tokens[tenant] <= charged ? tokens_charged : tokens_kept;
           fraction[tenant] <= fraction_sum[FRACTION_W-1:0];
           carry[tenant] <= fraction_sum[FRACTION_W];
           tokens_ok[tenant] <= charged ? ok_charged : ok_kept;
+          tokens_rich[tenant] <= charged ? rich_charged : rich_kept;
         end
       end
     end

@@ -1,9 +1,10 @@
 // Bias flip slot of the migration engine.
-// Requests from the banks and from FLIP_CMD are taken round robin while the
-// slot is free, and a request for the running flip's page and direction is
-// merged into it. A flip starts once no other slot holds its page and its
-// tenant has a page of tokens, then reads the remap entry, has control drain
-// the page, writes the new bias and shoots the page down under the fence.
+// Each tenant keeps one pending flip from the banks and control keeps one of
+// its own, and a request that matches a pending or running flip is merged
+// into it. The slot starts the pending flips round robin, each once no copy
+// slot holds its page and its tenant has a page of tokens, then reads the
+// remap entry, has control drain the page, writes the new bias and shoots
+// the page down under the fence.
 module akm_mig_flip
   import akm_pkg::*;
   import akm_mig_pkg::*;
@@ -17,6 +18,7 @@ module akm_mig_flip
     input  logic [BANKS-1:0][  PAGE_W-1:0] bank_req_page,
     input  logic [BANKS-1:0][TENANT_W-1:0] bank_req_tenant,
     output logic [BANKS-1:0]               bank_req_ready,
+    output logic [BANKS-1:0]               bank_req_refused,
 
     input  logic                cmd_valid,
     input  logic [  PAGE_W-1:0] cmd_page,
@@ -26,16 +28,20 @@ module akm_mig_flip
     output logic                cmd_done,
     output logic                cmd_err,
 
-    input  logic             [        OPS-1:0]             slot_busy,
-    input  logic             [        OPS-1:0][PAGE_W-1:0] slot_page,
-    input  logic                                           alloc_last,
-    input  logic             [NUM_TENANTS-1:0]             tokens_ok,
-    output logic                                           start,
-    output logic                                           busy,
-    output logic                                           hold,
-    output logic             [     PAGE_W-1:0]             page,
-    output logic             [   TENANT_W-1:0]             tenant,
-    output akm_remap_entry_t                               dest,
+    input  logic             [        OPS-1:0]               slot_busy,
+    input  logic             [        OPS-1:0][  PAGE_W-1:0] slot_page,
+    input  logic                                             alloc_last,
+    input  logic             [NUM_TENANTS-1:0]               tokens_ok,
+    output logic                                             start,
+    output logic             [   TENANT_W-1:0]               start_tenant,
+    output logic                                             busy,
+    output logic                                             hold,
+    output logic             [     PAGE_W-1:0]               page,
+    output logic             [   TENANT_W-1:0]               tenant,
+    output akm_remap_entry_t                                 dest,
+    output logic             [ FLIP_PENDING-1:0]             claim_valid,
+    output logic             [ FLIP_PENDING-1:0][PAGE_W-1:0] claim_page,
+    output logic             [NUM_TENANTS-1:0]               tenant_pending,
 
     output logic             table_req,
     input  logic             table_grant,
@@ -64,9 +70,7 @@ module akm_mig_flip
     output logic wake_to_device
 );
 
-  localparam int unsigned SOURCES = BANKS + 1;
-  localparam int unsigned CMD_SOURCE = BANKS;
-  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned INTAKE_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   akm_flip_state_e state;
   akm_flip_state_e state_next;
@@ -74,65 +78,168 @@ module akm_mig_flip
   logic software;
   logic failed;
   logic table_sent;
-  logic checked;
-  logic held;
-  logic held_now;
   akm_remap_entry_t entry;
-
-  logic [SOURCES-1:0] source_req;
-  logic [SOURCES-1:0] source_grant;
-  logic [SOURCE_W-1:0] source_index;
-  logic source_any;
-  logic accept;
-  logic mergeable;
-  logic [BANKS-1:0] bank_merge;
-  logic cmd_merge;
   logic shot;
+  logic [PAGE_W-1:0] start_page;
 
-  // Intake
-  assign source_req = {cmd_valid, bank_req_valid};
-  assign accept = (state == FLIP_IDLE) && source_any && rst_n;
+  // Pending flips: one per tenant (always to host bias) and control's
+  logic [NUM_TENANTS-1:0] pending;
+  logic [NUM_TENANTS-1:0][PAGE_W-1:0] pending_page;
+  logic [NUM_TENANTS-1:0] pending_software;
+  logic control_pending;
+  logic [PAGE_W-1:0] control_page;
+  logic control_to_device;
+  logic [TENANT_W-1:0] control_tenant;
+
+  logic [FLIP_PENDING-1:0] entry_valid;
+  logic [FLIP_PENDING-1:0][PAGE_W-1:0] entry_page;
+  logic [FLIP_PENDING-1:0][TENANT_W-1:0] entry_tenant;
+
+  always_comb begin
+    for (int index = 0; index < int'(NUM_TENANTS); index++) begin
+      entry_valid[index]  = pending[index];
+      entry_page[index]   = pending_page[index];
+      entry_tenant[index] = TENANT_W'(index);
+    end
+    entry_valid[FLIP_CONTROL]  = control_pending;
+    entry_page[FLIP_CONTROL]   = control_page;
+    entry_tenant[FLIP_CONTROL] = control_tenant;
+  end
+
+  // Bank intake, one request per cycle
+  logic [BANKS-1:0] bank_grant;
+  logic [INTAKE_W-1:0] bank_index;
+  logic bank_any;
+  logic [PAGE_W-1:0] intake_page;
+  logic [TENANT_W-1:0] intake_tenant;
+  logic intake_merged;
+  logic intake_keep;
+  logic [NUM_TENANTS-1:0] intake_match;
 
   akm_rr_arb #(
-      .N(SOURCES)
+      .N(BANKS)
   ) u_intake_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(source_req),
-      .advance(accept),
-      .grant(source_grant),
-      .grant_idx(source_index),
-      .grant_valid(source_any)
+      .req(bank_req_valid),
+      .advance(rst_n),
+      .grant(bank_grant),
+      .grant_idx(bank_index),
+      .grant_valid(bank_any)
   );
 
-  // Merges, never in a cycle that can end the flip
-  assign mergeable = (state == FLIP_WAIT) || (state == FLIP_READ) || (state == FLIP_DRAIN) ||
-      (state == FLIP_DRAINING) || (state == FLIP_COMMIT) || (state == FLIP_COMMIT_WAIT);
+  assign intake_page   = bank_req_page[bank_index];
+  assign intake_tenant = bank_req_tenant[bank_index];
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    assign bank_merge[bank] = mergeable && !to_device && (bank_req_page[bank] == page);
-    assign bank_req_ready[bank] = rst_n && (bank_merge[bank] || (accept && source_grant[bank]));
+  always_comb begin
+    for (int index = 0; index < int'(NUM_TENANTS); index++) begin
+      intake_match[index] = pending[index] && (pending_page[index] == intake_page);
+    end
   end
 
-  assign cmd_merge = mergeable && !software && (cmd_to_device == to_device) && (cmd_page == page);
-  assign cmd_ready = rst_n && (cmd_merge || (accept && source_grant[CMD_SOURCE]));
+  // A bank request for the running flip's page and host bias is merged up
+  // to the wake cycle itself, because the bank is woken by that same wake
+  assign intake_merged = (busy && !to_device && (page == intake_page)) || (intake_match != '0) ||
+      (control_pending && !control_to_device && (control_page == intake_page));
+  assign intake_keep = bank_any && !intake_merged && !pending[intake_tenant];
 
-  // Start
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    assign bank_req_ready[bank] = rst_n && bank_grant[bank];
+    assign bank_req_refused[bank] = rst_n && bank_grant[bank] && !intake_merged &&
+        pending[intake_tenant];
+  end
+
+  // Control intake. A command merges into the running flip only while its
+  // cmd_done is still ahead, and into a tenant's pending flip of its page.
+  logic cmd_merge_running;
+  logic [NUM_TENANTS-1:0] cmd_match;
+  logic cmd_new;
+  logic mergeable;
+
+  assign mergeable = (state == FLIP_READ) || (state == FLIP_DRAIN) ||
+      (state == FLIP_DRAINING) || (state == FLIP_COMMIT) || (state == FLIP_COMMIT_WAIT);
+  assign cmd_merge_running = mergeable && !software && (cmd_to_device == to_device) &&
+      (cmd_page == page);
+
   always_comb begin
-    held_now = 1'b0;
-    for (int index = 0; index < int'(OPS); index++) begin
-      if (slot_busy[index] && (slot_page[index] == page)) begin
-        held_now = 1'b1;
+    for (int index = 0; index < int'(NUM_TENANTS); index++) begin
+      cmd_match[index] = !cmd_to_device && pending[index] && !pending_software[index] &&
+          (pending_page[index] == cmd_page);
+    end
+  end
+
+  // A bank request kept in this cycle for the same page is merged next cycle
+  assign cmd_new = !cmd_merge_running && (cmd_match == '0) && !control_pending &&
+      !(intake_keep && !cmd_to_device && (intake_page == cmd_page));
+  assign cmd_ready = rst_n && (cmd_merge_running || (cmd_match != '0) || cmd_new);
+
+  // Page hold of every pending flip, registered. An entry is trusted from
+  // the second cycle after it was written.
+  logic [FLIP_PENDING-1:0] held;
+  logic [FLIP_PENDING-1:0] checked;
+  logic [FLIP_PENDING-1:0] eligible;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int index = 0; index < int'(FLIP_PENDING); index++) begin
+        logic hit;
+        hit = 1'b0;
+        for (int slot = 0; slot < int'(OPS); slot++) begin
+          if (slot_busy[slot] && (slot_page[slot] == entry_page[index])) begin
+            hit = 1'b1;
+          end
+        end
+        held[index] <= hit;
       end
     end
   end
 
-  assign start = (state == FLIP_WAIT) && checked && !held && tokens_ok[tenant] && !alloc_last;
+  always_comb begin
+    for (int index = 0; index < int'(FLIP_PENDING); index++) begin
+      claim_valid[index] = entry_valid[index] && tokens_ok[entry_tenant[index]];
+      eligible[index] = claim_valid[index] && checked[index] && !held[index];
+    end
+    claim_page = entry_page;
+    tenant_pending = pending;
+    tenant_pending[control_tenant] = pending[control_tenant] || control_pending;
+  end
+
+  // Round robin over the eligible pending flips
+  logic [FLIP_PENDING_W-1:0] pick_pointer;
+  logic [FLIP_PENDING_W-1:0] pick;
+  logic pick_any;
+
+  always_comb begin
+    logic upper_found;
+    logic [FLIP_PENDING_W-1:0] upper;
+    logic [FLIP_PENDING_W-1:0] lower;
+    upper_found = 1'b0;
+    pick_any = 1'b0;
+    upper = '0;
+    lower = '0;
+    for (int index = int'(FLIP_PENDING) - 1; index >= 0; index--) begin
+      if (eligible[index]) begin
+        pick_any = 1'b1;
+        lower = FLIP_PENDING_W'(index);
+        if (FLIP_PENDING_W'(index) >= pick_pointer) begin
+          upper_found = 1'b1;
+          upper = FLIP_PENDING_W'(index);
+        end
+      end
+    end
+    pick = upper_found ? upper : lower;
+  end
+
+  assign start = (state == FLIP_IDLE) && pick_any && !alloc_last && rst_n;
+  assign start_page = entry_page[pick];
+  assign start_tenant = entry_tenant[pick];
 
   assign busy = (state != FLIP_IDLE);
-  assign hold = busy && (state != FLIP_WAIT);
+  assign hold = busy;
   assign shot = (state == FLIP_SHOOT) && shoot_grant;
-  assign fence_valid = rst_n && hold && !shot && (state != FLIP_END);
+  assign fence_valid = rst_n && busy && !shot && (state != FLIP_END);
   assign wake = rst_n && (shot || (state == FLIP_END));
   assign wake_failed = wake && failed;
   assign wake_to_device = to_device;
@@ -157,11 +264,6 @@ module akm_mig_flip
     state_next = state;
     unique case (state)
       FLIP_IDLE: begin
-        if (accept) begin
-          state_next = FLIP_WAIT;
-        end
-      end
-      FLIP_WAIT: begin
         if (start) begin
           state_next = FLIP_READ;
         end
@@ -221,35 +323,26 @@ module akm_mig_flip
       software <= 1'b0;
       failed <= 1'b0;
       table_sent <= 1'b0;
-      checked <= 1'b0;
-      held <= 1'b0;
       entry <= '0;
     end else begin
       state <= state_next;
 
-      // Bank requests always ask for host bias
-      if (accept) begin
-        if (source_grant[CMD_SOURCE]) begin
-          page <= cmd_page;
-          tenant <= cmd_tenant;
-          to_device <= cmd_to_device;
-          software <= 1'b1;
+      if (start) begin
+        page <= start_page;
+        tenant <= start_tenant;
+        if (pick == FLIP_PENDING_W'(FLIP_CONTROL)) begin
+          to_device <= control_to_device;
+          software  <= 1'b1;
         end else begin
-          page <= bank_req_page[source_index];
-          tenant <= bank_req_tenant[source_index];
           to_device <= 1'b0;
-          software <= 1'b0;
+          software  <= pending_software[pick[TENANT_W-1:0]] ||
+              (cmd_valid && cmd_match[pick[TENANT_W-1:0]]);
         end
         failed <= 1'b0;
         table_sent <= 1'b0;
-      end else if (cmd_valid && cmd_merge) begin
+      end else if (cmd_valid && cmd_merge_running) begin
         software <= 1'b1;
       end
-
-      // The hold check describes the page of the previous cycle, so it is
-      // trusted from the second cycle of the wait on
-      checked <= (state == FLIP_WAIT);
-      held <= held_now;
 
       if (table_req && table_grant) begin
         table_sent <= 1'b1;
@@ -261,6 +354,54 @@ module akm_mig_flip
           ((state == FLIP_COMMIT_WAIT) && commit_done && commit_err)) begin
         failed <= 1'b1;
       end
+    end
+  end
+
+  // Pending flips
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+      pending_page <= '0;
+      pending_software <= '0;
+      control_pending <= 1'b0;
+      control_page <= '0;
+      control_to_device <= 1'b0;
+      control_tenant <= '0;
+      checked <= '0;
+      pick_pointer <= '0;
+    end else begin
+      if (start) begin
+        if (pick == FLIP_PENDING_W'(FLIP_CONTROL)) begin
+          control_pending <= 1'b0;
+        end else begin
+          pending[pick[TENANT_W-1:0]] <= 1'b0;
+          pending_software[pick[TENANT_W-1:0]] <= 1'b0;
+        end
+        pick_pointer <= (pick == FLIP_PENDING_W'(FLIP_PENDING - 1)) ? '0 : pick + 1'b1;
+      end
+
+      if (intake_keep) begin
+        pending[intake_tenant] <= 1'b1;
+        pending_page[intake_tenant] <= intake_page;
+        pending_software[intake_tenant] <= 1'b0;
+      end
+
+      if (cmd_valid && cmd_ready && !cmd_merge_running) begin
+        if (cmd_match != '0) begin
+          for (int index = 0; index < int'(NUM_TENANTS); index++) begin
+            if (cmd_match[index] && !(start && (pick == FLIP_PENDING_W'(index)))) begin
+              pending_software[index] <= 1'b1;
+            end
+          end
+        end else begin
+          control_pending <= 1'b1;
+          control_page <= cmd_page;
+          control_to_device <= cmd_to_device;
+          control_tenant <= cmd_tenant;
+        end
+      end
+
+      checked <= entry_valid;
     end
   end
 

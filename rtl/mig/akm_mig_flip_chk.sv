@@ -1,5 +1,5 @@
 // Checker bound to the migration engine: the flip slot's fence, wake, drain
-// order and tokens
+// order, pending flips and tokens
 module akm_mig_flip_chk
   import akm_pkg::*;
   import akm_mig_pkg::*;
@@ -7,15 +7,21 @@ module akm_mig_flip_chk
     input logic                              clk,
     input logic                              rst_n,
     input logic                              flip_start,
+    input logic [    PAGE_W-1:0]             start_page,
+    input logic [  TENANT_W-1:0]             start_tenant,
     input logic                              flip_hold,
     input logic [    PAGE_W-1:0]             flip_page,
-    input logic [  TENANT_W-1:0]             flip_tenant,
     input logic                              fence_valid,
     input logic                              wake,
     input logic [       OPS-1:0]             slot_busy,
     input logic [       OPS-1:0][PAGE_W-1:0] slot_page,
     input logic [       OPS-1:0]             alloc,
     input logic [    PAGE_W-1:0]             alloc_page,
+    input logic [  TENANT_W-1:0]             alloc_tenant,
+    input logic [NUM_TENANTS-1:0]            tenant_pending,
+    input logic [NUM_TENANTS-1:0]            tokens_rich,
+    input logic [NUM_TENANTS-1:0]            pending,
+    input logic [NUM_TENANTS-1:0][PAGE_W-1:0] pending_page,
     input logic                              charge_valid,
     input logic [  TENANT_W-1:0]             charge_tenant,
     input logic                              drain_valid,
@@ -27,12 +33,14 @@ module akm_mig_flip_chk
     input logic [MIG_SLOT_W-1:0]             commit_slot,
     input logic                              cmd_ready,
     input logic                              cmd_done,
-    input logic [ NUM_BANKS-1:0]             req_ready
+    input logic [ NUM_BANKS-1:0]             req_ready,
+    input logic [ NUM_BANKS-1:0]             req_refused
 );
 
   logic running;
   logic drained;
   logic [OPS-1:0] same_page;
+  logic [OPS-1:0] start_same_page;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -53,6 +61,7 @@ module akm_mig_flip_chk
 
   for (genvar index = 0; index < OPS; index++) begin : g_slot
     assign same_page[index] = slot_busy[index] && (slot_page[index] == flip_page);
+    assign start_same_page[index] = slot_busy[index] && (slot_page[index] == start_page);
   end
 
   // Fence and wake
@@ -83,12 +92,12 @@ module akm_mig_flip_chk
 
   // Page ownership
   start_on_free_page :
-  assert property (@(posedge clk) disable iff (!rst_n) flip_start |-> (same_page == '0))
-  else $error("%m: flip of page %h starts while another slot holds it", flip_page);
+  assert property (@(posedge clk) disable iff (!rst_n) flip_start |-> (start_same_page == '0))
+  else $error("%m: flip of page %h starts while another slot holds it", start_page);
 
   no_copy_under_fence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (alloc != '0) && (running || flip_start) |-> (alloc_page != flip_page))
+      (alloc != '0) && running |-> (alloc_page != flip_page))
   else $error("%m: promotion or demotion of the fenced page %h starts", flip_page);
 
   no_copy_beside_flip :
@@ -108,8 +117,30 @@ module akm_mig_flip_chk
   // Tokens
   charge_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flip_start |-> !running && charge_valid && (charge_tenant == flip_tenant) && (alloc == '0))
+      flip_start |-> !running && charge_valid && (charge_tenant == start_tenant) && (alloc == '0))
   else $error("%m: flip start without exactly its own charge");
+
+  // A tenant with a pending flip starts copies only beyond the flip's tokens
+  copy_leaves_flip_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc != '0) && tenant_pending[alloc_tenant] |-> tokens_rich[alloc_tenant])
+  else $error("%m: tenant %0d starts a copy with a flip pending and fewer than %0d tokens",
+              alloc_tenant, RICH_TOKENS);
+
+  // Pending flips
+  refused_when_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_refused & ~req_ready) == '0)
+  else $error("%m: refusal without a take");
+
+  for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_pending
+    for (genvar other = tenant + 1; other < NUM_TENANTS; other++) begin : g_other
+      pending_pages_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(pending[tenant] && pending[other] && (pending_page[tenant] == pending_page[other])))
+      else $error("%m: tenants %0d and %0d both hold a pending flip of page %h", tenant, other,
+                  pending_page[tenant]);
+    end
+  end
 
   // Nothing is taken in reset
   idle_in_reset :
@@ -133,15 +164,21 @@ bind akm_mig akm_mig_flip_chk u_akm_mig_flip_chk (
     .clk(clk),
     .rst_n(rst_n),
     .flip_start(flip_start),
+    .start_page(u_flip.start_page),
+    .start_tenant(flip_start_tenant),
     .flip_hold(flip_hold),
     .flip_page(flip_page),
-    .flip_tenant(flip_tenant),
     .fence_valid(fence_valid),
     .wake(flip_wake),
     .slot_busy(slot_busy),
     .slot_page(slot_page),
     .alloc(alloc),
     .alloc_page(alloc_page),
+    .alloc_tenant(alloc_tenant),
+    .tenant_pending(tenant_pending),
+    .tokens_rich(tokens_rich),
+    .pending(u_flip.pending),
+    .pending_page(u_flip.pending_page),
     .charge_valid(charge_valid),
     .charge_tenant(charge_tenant),
     .drain_valid(flip_ctrl.drain_valid),
@@ -153,5 +190,6 @@ bind akm_mig akm_mig_flip_chk u_akm_mig_flip_chk (
     .commit_slot(u_retire.commit_slot),
     .cmd_ready(flip_ctrl.cmd_ready),
     .cmd_done(flip_ctrl.cmd_done),
-    .req_ready(flip_req_ready)
+    .req_ready(flip_req_ready),
+    .req_refused(flip_req_refused)
 );

@@ -8,6 +8,12 @@ package akm_mig_pkg;
   localparam int unsigned COPY_SLOT_W = $clog2(OPS);
   localparam int unsigned BUFFER_W = $clog2(MIG_COPY_BUFFERS);
   localparam int unsigned TENANT_CAP = 4;
+  localparam int unsigned RICH_TOKENS = 2 * LINES_PER_PAGE;
+
+  // Pending flips: one per tenant, then control's
+  localparam int unsigned FLIP_PENDING = NUM_TENANTS + 1;
+  localparam int unsigned FLIP_CONTROL = NUM_TENANTS;
+  localparam int unsigned FLIP_PENDING_W = $clog2(FLIP_PENDING);
   localparam int unsigned PAGE_TOKENS = LINES_PER_PAGE;
   localparam int unsigned TABLE_LINE_W = PAGE_W - $clog2(ENTRIES_PER_TABLE_LINE);
 
@@ -42,15 +48,14 @@ package akm_mig_pkg;
 
   typedef enum logic [3:0] {
     FLIP_IDLE = 4'd0,
-    FLIP_WAIT = 4'd1,
-    FLIP_READ = 4'd2,
-    FLIP_DRAIN = 4'd3,
-    FLIP_DRAINING = 4'd4,
-    FLIP_COMMIT = 4'd5,
-    FLIP_COMMIT_WAIT = 4'd6,
-    FLIP_SHOOT = 4'd7,
-    FLIP_FAULT = 4'd8,
-    FLIP_END = 4'd9
+    FLIP_READ = 4'd1,
+    FLIP_DRAIN = 4'd2,
+    FLIP_DRAINING = 4'd3,
+    FLIP_COMMIT = 4'd4,
+    FLIP_COMMIT_WAIT = 4'd5,
+    FLIP_SHOOT = 4'd6,
+    FLIP_FAULT = 4'd7,
+    FLIP_END = 4'd8
   } akm_flip_state_e;
 
   // What a slot leaving through SLOT_DROP still owes

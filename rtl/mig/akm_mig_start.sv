@@ -38,12 +38,16 @@ module akm_mig_start
     input logic           [        OPS-1:0][  PAGE_W-1:0] slot_page,
     input logic           [        OPS-1:0][TENANT_W-1:0] slot_tenant,
     input logic           [NUM_TENANTS-1:0]               tokens_ok,
+    input logic           [NUM_TENANTS-1:0]               tokens_rich,
     input logic           [        OPS-1:0]               drop_req,
 
-    input logic                flip_start,
-    input logic                flip_busy,
-    input logic [  PAGE_W-1:0] flip_page,
-    input logic [TENANT_W-1:0] flip_tenant,
+    input logic                                 flip_start,
+    input logic [    TENANT_W-1:0]              flip_start_tenant,
+    input logic                                 flip_busy,
+    input logic [      PAGE_W-1:0]              flip_page,
+    input logic [FLIP_PENDING-1:0]              claim_valid,
+    input logic [FLIP_PENDING-1:0][PAGE_W-1:0] claim_page,
+    input logic [ NUM_TENANTS-1:0]              tenant_pending,
 
     output logic [     OPS-1:0] alloc,
     output logic                alloc_demote,
@@ -53,6 +57,7 @@ module akm_mig_start
     output logic                alloc_last,
     output logic                charge_valid,
     output logic [TENANT_W-1:0] charge_tenant,
+    output logic [NUM_TENANTS-1:0] tokens_ready,
 
     output logic                quota_drop_head,
     output logic [TENANT_W-1:0] quota_drop_tenant,
@@ -74,6 +79,29 @@ module akm_mig_start
   logic [COPY_SLOT_W-1:0] promote_slot;
 
   assign promote_slot_free = !(&slot_busy[PROMOTE_SLOTS-1:0]);
+
+  // A tenant with a flip pending keeps a page of tokens for it
+  assign tokens_ready = tokens_rich | (tokens_ok & ~tenant_pending);
+
+  // Heads whose page a pending flip with its tokens waits for, registered
+  logic [NUM_TENANTS-1:0] head_claimed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_claimed <= '0;
+    end else begin
+      for (int tenant = 0; tenant < int'(NUM_TENANTS); tenant++) begin
+        logic hit;
+        hit = 1'b0;
+        for (int index = 0; index < int'(FLIP_PENDING); index++) begin
+          if (claim_valid[index] && (claim_page[index] == head_page[tenant])) begin
+            hit = 1'b1;
+          end
+        end
+        head_claimed[tenant] <= hit;
+      end
+    end
+  end
   assign promote_slot = COPY_SLOT_W'(first_slot(MIG_SLOTS'(~slot_busy[PROMOTE_SLOTS-1:0])));
 
   always_ff @(posedge clk) begin
@@ -109,8 +137,9 @@ module akm_mig_start
         // A head whose page has a flip waiting or running stays queued until
         // the flip ends, so a stream of copies cannot keep the flip out.
         head_ready = head_valid[tenant] && promote_enable &&
-            (count < COUNT_W'(TENANT_CAP)) && tokens_ok[tenant] && !before_frame &&
-            promote_slot_free && !(flip_busy && (head_page[tenant] == flip_page));
+            (count < COUNT_W'(TENANT_CAP)) && tokens_ready[tenant] && !before_frame &&
+            promote_slot_free && !(flip_busy && (head_page[tenant] == flip_page)) &&
+            !head_claimed[tenant];
         under_cap[tenant] <= (count < COUNT_W'(TENANT_CAP));
         taking[tenant] <= waits_frame;
         eligible[tenant] <= head_ready && avail[tenant];
@@ -154,9 +183,20 @@ module akm_mig_start
 
   // Flips, demotions and promotions start in different cycles, never back to
   // back, and a flip goes first
+  logic demote_claimed;
+
+  always_comb begin
+    demote_claimed = 1'b0;
+    for (int index = 0; index < int'(FLIP_PENDING); index++) begin
+      if (claim_valid[index] && (claim_page[index] == demote_page)) begin
+        demote_claimed = 1'b1;
+      end
+    end
+  end
+
   assign demote_ready = demote_enable && !slot_busy[MIG_DEMOTE_SLOT] &&
-      !alloc_last && !flip_start && tokens_ok[demote_tenant] &&
-      under_cap[demote_tenant] && !(flip_busy && (demote_page == flip_page));
+      !alloc_last && !flip_start && tokens_ready[demote_tenant] &&
+      under_cap[demote_tenant] && !(flip_busy && (demote_page == flip_page)) && !demote_claimed;
   assign demote_take = demote_valid && demote_ready;
 
   // Candidates the allocator gave up on
@@ -221,7 +261,7 @@ module akm_mig_start
   assign pop_valid = (promote_take || quota_drop_head) && rst_n;
   assign pop_tenant = quota_drop_head ? quota_drop_tenant : pick_tenant;
   assign charge_valid = flip_start || demote_take || promote_take;
-  assign charge_tenant = flip_start ? flip_tenant : alloc_tenant;
+  assign charge_tenant = flip_start ? flip_start_tenant : alloc_tenant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
