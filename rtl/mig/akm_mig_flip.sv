@@ -4,7 +4,7 @@
 // into it. The slot starts the pending flips round robin, each once no copy
 // slot holds its page and its tenant has a page of tokens, then reads the
 // remap entry, has control drain the page, writes the new bias and shoots
-// the page down under the fence.
+// the page down under the fence. A failed table write drains the page back.
 module akm_mig_flip
   import akm_pkg::*;
   import akm_mig_pkg::*;
@@ -77,6 +77,7 @@ module akm_mig_flip
   logic to_device;
   logic software;
   logic failed;
+  logic write_failed;
   logic table_sent;
   akm_remap_entry_t entry;
   logic shot;
@@ -246,10 +247,11 @@ module akm_mig_flip
   assign cmd_done = wake && software;
   assign cmd_err = cmd_done && failed;
 
+  // The second drain of a failed table write goes the other way
   assign table_req = (state == FLIP_READ) && !table_sent;
-  assign drain_valid = rst_n && (state == FLIP_DRAIN);
+  assign drain_valid = rst_n && ((state == FLIP_DRAIN) || (state == FLIP_REDRAIN));
   assign drain_page = page;
-  assign drain_to_device = to_device;
+  assign drain_to_device = (state == FLIP_REDRAIN) ? !to_device : to_device;
   assign commit_req = (state == FLIP_COMMIT);
   assign shoot_req = (state == FLIP_SHOOT);
   assign fault_req = (state == FLIP_FAULT);
@@ -306,6 +308,16 @@ module akm_mig_flip
       end
       FLIP_FAULT: begin
         if (fault_grant) begin
+          state_next = write_failed ? FLIP_REDRAIN : FLIP_END;
+        end
+      end
+      FLIP_REDRAIN: begin
+        if (drain_ready) begin
+          state_next = FLIP_REDRAINING;
+        end
+      end
+      FLIP_REDRAINING: begin
+        if (drain_done) begin
           state_next = FLIP_END;
         end
       end
@@ -322,6 +334,7 @@ module akm_mig_flip
       to_device <= 1'b0;
       software <= 1'b0;
       failed <= 1'b0;
+      write_failed <= 1'b0;
       table_sent <= 1'b0;
       entry <= '0;
     end else begin
@@ -339,6 +352,7 @@ module akm_mig_flip
               (cmd_valid && cmd_match[pick[TENANT_W-1:0]]);
         end
         failed <= 1'b0;
+        write_failed <= 1'b0;
         table_sent <= 1'b0;
       end else if (cmd_valid && cmd_merge_running) begin
         software <= 1'b1;
@@ -350,9 +364,12 @@ module akm_mig_flip
       if ((state == FLIP_READ) && table_rsp_valid) begin
         entry <= table_rsp_entry;
       end
-      if (((state == FLIP_READ) && table_rsp_valid && table_rsp_err) ||
-          ((state == FLIP_COMMIT_WAIT) && commit_done && commit_err)) begin
+      if ((state == FLIP_READ) && table_rsp_valid && table_rsp_err) begin
         failed <= 1'b1;
+      end
+      if ((state == FLIP_COMMIT_WAIT) && commit_done && commit_err) begin
+        failed <= 1'b1;
+        write_failed <= 1'b1;
       end
     end
   end

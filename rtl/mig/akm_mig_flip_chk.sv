@@ -1,5 +1,5 @@
-// Checker bound to the migration engine: the flip slot's fence, wake, drain
-// order, pending flips and tokens
+// Checker bound to the migration engine: the flip slot's fence, wake, drains,
+// pending flips and tokens
 module akm_mig_flip_chk
   import akm_pkg::*;
   import akm_mig_pkg::*;
@@ -11,6 +11,7 @@ module akm_mig_flip_chk
     input logic [  TENANT_W-1:0]             start_tenant,
     input logic                              flip_hold,
     input logic [    PAGE_W-1:0]             flip_page,
+    input logic                              flip_to_device,
     input logic                              fence_valid,
     input logic                              wake,
     input logic [       OPS-1:0]             slot_busy,
@@ -30,6 +31,8 @@ module akm_mig_flip_chk
     input logic                              drain_to_device,
     input logic                              drain_done,
     input logic                              write_valid,
+    input logic                              write_done,
+    input logic                              write_err,
     input logic [MIG_SLOT_W-1:0]             commit_slot,
     input logic                              cmd_ready,
     input logic                              cmd_done,
@@ -39,6 +42,9 @@ module akm_mig_flip_chk
 
   logic running;
   logic drained;
+  logic write_failed;
+  logic redrain_asked;
+  logic redrained;
   logic [OPS-1:0] same_page;
   logic [OPS-1:0] start_same_page;
 
@@ -46,15 +52,30 @@ module akm_mig_flip_chk
     if (!rst_n) begin
       running <= 1'b0;
       drained <= 1'b0;
+      write_failed <= 1'b0;
+      redrain_asked <= 1'b0;
+      redrained <= 1'b0;
     end else begin
       if (flip_start) begin
         running <= 1'b1;
         drained <= 1'b0;
+        write_failed <= 1'b0;
+        redrain_asked <= 1'b0;
+        redrained <= 1'b0;
       end else if (wake) begin
         running <= 1'b0;
       end
       if (running && drain_done) begin
         drained <= 1'b1;
+        if (redrain_asked) begin
+          redrained <= 1'b1;
+        end
+      end
+      if (running && write_done && write_err && (commit_slot == MIG_SLOT_W'(MIG_FLIP_SLOT))) begin
+        write_failed <= 1'b1;
+      end
+      if (drain_valid && drain_ready && drained) begin
+        redrain_asked <= 1'b1;
       end
     end
   end
@@ -111,8 +132,20 @@ module akm_mig_flip_chk
   else $error("%m: flip writes the table of page %h before its drain is done", flip_page);
 
   drain_under_fence :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> running && !drained)
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> running &&
+      (!drained || (write_failed && !redrain_asked)))
   else $error("%m: drain asked for outside a flip");
+
+  drain_direction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid |-> (drain_to_device == (drained ? !flip_to_device : flip_to_device)))
+  else $error("%m: drain of page %h goes the wrong way", drain_page);
+
+  // A failed table write is drained back before the fence drops
+  wake_after_second_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) wake && write_failed |-> redrained)
+  else $error("%m: flip of page %h ends after a failed table write without a second drain",
+              flip_page);
 
   // Tokens
   charge_once :
@@ -168,6 +201,7 @@ bind akm_mig akm_mig_flip_chk u_akm_mig_flip_chk (
     .start_tenant(flip_start_tenant),
     .flip_hold(flip_hold),
     .flip_page(flip_page),
+    .flip_to_device(u_flip.to_device),
     .fence_valid(fence_valid),
     .wake(flip_wake),
     .slot_busy(slot_busy),
@@ -187,6 +221,8 @@ bind akm_mig akm_mig_flip_chk u_akm_mig_flip_chk (
     .drain_to_device(flip_ctrl.drain_to_device),
     .drain_done(flip_ctrl.drain_done),
     .write_valid(shootdown.write_valid),
+    .write_done(shootdown.write_done),
+    .write_err(shootdown.write_err),
     .commit_slot(u_retire.commit_slot),
     .cmd_ready(flip_ctrl.cmd_ready),
     .cmd_done(flip_ctrl.cmd_done),

@@ -55,7 +55,9 @@ package akm_mig_pkg;
     FLIP_COMMIT_WAIT = 4'd5,
     FLIP_SHOOT = 4'd6,
     FLIP_FAULT = 4'd7,
-    FLIP_END = 4'd8
+    FLIP_REDRAIN = 4'd8,
+    FLIP_REDRAINING = 4'd9,
+    FLIP_END = 4'd10
   } akm_flip_state_e;
 
   // What a slot leaving through SLOT_DROP still owes
