@@ -905,6 +905,9 @@ module tb_mig;
         write_pending = 1'b0;
         shootdown.write_done <= 1'b1;
         shootdown.write_err  <= write_fail_now;
+        if (write_fail_now && write_by_flip) begin
+          flip_write_failed = 1'b1;
+        end
         if (!write_fail_now) begin
           set_table_entry(write_page_held, write_entry_held);
           written[write_page_held] = write_entry_held;
@@ -981,39 +984,55 @@ module tb_mig;
   end
 
   // ------------------------------------------------------------ bias flips
-  // Banks ask for host bias and hold a request until it is taken; control
-  // sends FLIP_CMD and answers drains. The model keeps the flip that runs and
-  // the requests merged into it.
+  // Banks ask for host bias, hold a request until it is taken and ask again
+  // after the next wake when it was refused. Control sends FLIP_CMD and
+  // answers drains. The model keeps every pending flip (entries 0 to 15 for
+  // the tenants, 16 for control) and the flip that runs.
+  localparam int CONTROL_ENTRY = NUM_TENANTS;
+
   typedef struct {
+    bit valid;
     bit [25:0] page;
     bit to_device;
     bit software;
+    // A FLIP_CMD taken while a flip of its page and side ran is merged into
+    // that flip or kept here, and the wake's cmd_done tells which
+    bit maybe_merged;
     int tenant;
     longint accepted;
-  } flip_req_t;
+  } flip_entry_t;
 
   logic bank_req_valid[LANES];
   logic [PAGE_W-1:0] bank_req_page[LANES];
   logic [TENANT_W-1:0] bank_req_tenant[LANES];
   logic bank_req_ready[LANES];
+  logic bank_req_refused[LANES];
   logic fence_seen[LANES];
   logic [PAGE_W-1:0] fence_page_seen[LANES];
   logic wake_seen_bank[LANES];
+  logic wake_failed_seen[LANES];
+  logic wake_to_device_seen[LANES];
 
   for (genvar bank = 0; bank < LANES; bank++) begin : g_flip
     assign flip_port[bank].req_valid = bank_req_valid[bank];
     assign flip_port[bank].req_page = bank_req_page[bank];
     assign flip_port[bank].req_tenant = bank_req_tenant[bank];
     assign bank_req_ready[bank] = flip_port[bank].req_ready;
+    assign bank_req_refused[bank] = flip_port[bank].req_refused;
     assign fence_seen[bank] = flip_port[bank].fence_valid;
     assign fence_page_seen[bank] = flip_port[bank].fence_page;
     assign wake_seen_bank[bank] = flip_port[bank].wake;
+    assign wake_failed_seen[bank] = flip_port[bank].wake_failed;
+    assign wake_to_device_seen[bank] = flip_port[bank].wake_to_device;
   end
 
   bit bank_want[LANES];
   bit [25:0] bank_want_page[LANES];
   int bank_want_tenant[LANES];
   longint bank_taken_cycle[LANES];
+  longint bank_asked_cycle[LANES];
+  bit bank_refused[LANES];
+  longint bank_refused_cycle[LANES];
   bit cmd_want;
   bit [25:0] cmd_want_page;
   bit cmd_want_to_device;
@@ -1025,14 +1044,17 @@ module tb_mig;
   int unsigned drain_min_latency = 20;
   int unsigned drain_max_latency = 200;
 
-  // Model of the flip slot
+  flip_entry_t flip_pending[NUM_TENANTS + 1];
   bit flip_running;
-  flip_req_t flip_reqs[$];
+  bit flip_known;
+  flip_entry_t flip_run;
   bit flip_fenced;
   bit flip_drain_asked;
   bit flip_drained;
-  bit flip_drain_to_device;
+  bit flip_redrain_asked;
+  bit flip_redrained;
   bit flip_failed;
+  bit flip_write_failed;
   bit flip_wrote;
   bit flip_bias_at_start;
   bit drain_pending;
@@ -1043,10 +1065,20 @@ module tb_mig;
   int unsigned flips_unchanged;
   int unsigned flip_faults;
   int unsigned drains;
+  int unsigned redrains;
   int unsigned merges;
+  int unsigned refusals;
   int unsigned flip_writes;
+  int unsigned wakes_failed;
   longint fence_rise[$];
+  bit [25:0] fence_pages[$];
+  int fence_tenants[$];
   longint flip_end_cycle[$];
+  bit [25:0] wake_pages[$];
+  bit wake_failed_log[$];
+  bit wake_to_device_log[$];
+  longint drain_cycles[$];
+  bit drain_directions[$];
   longint flip_wait_total;
   longint flip_wait_max;
   bit fence_was;
@@ -1057,54 +1089,241 @@ module tb_mig;
     return entry.bias_dev;
   endfunction
 
-  function automatic void flip_accept(input bit [25:0] page, input bit to_device,
-                                      input bit software, input int tenant);
-    flip_req_t request;
-    request.page = page;
-    request.to_device = to_device;
-    request.software = software;
-    request.tenant = tenant;
-    request.accepted = cycle;
-    if (flip_running) begin
-      if (page != flip_reqs[0].page || to_device != flip_reqs[0].to_device) begin
-        $display("ERROR flip request for page %h (to device %0d) taken while page %h runs", page,
-                 to_device, flip_reqs[0].page);
-        errors++;
+  function automatic void clear_flip_model();
+    foreach (flip_pending[index]) begin
+      flip_pending[index].valid = 1'b0;
+      flip_pending[index].maybe_merged = 1'b0;
+    end
+    flip_running = 1'b0;
+    flip_known = 1'b0;
+    flip_fenced = 1'b0;
+    flip_drain_asked = 1'b0;
+    flip_drained = 1'b0;
+    flip_redrain_asked = 1'b0;
+    flip_redrained = 1'b0;
+    flip_failed = 1'b0;
+    flip_write_failed = 1'b0;
+    flip_wrote = 1'b0;
+  endfunction
+
+  function automatic bit pending_flips_empty();
+    foreach (flip_pending[index]) begin
+      if (flip_pending[index].valid) begin
+        return 1'b0;
       end
-      merges++;
+    end
+    return 1'b1;
+  endfunction
+
+  // A pending or running flip that a request of this page and side joins
+  function automatic bit merge_target(input bit [25:0] page, input bit to_device);
+    if (flip_running && flip_known && flip_run.page == page && flip_run.to_device == to_device) begin
+      return 1'b1;
+    end
+    foreach (flip_pending[index]) begin
+      if (flip_pending[index].valid && flip_pending[index].page == page &&
+          flip_pending[index].to_device == to_device) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The running flip's entry, once its direction or tenant is known
+  function automatic void flip_take_entry(input int index);
+    flip_run = flip_pending[index];
+    flip_pending[index].valid = 1'b0;
+    flip_known = 1'b1;
+    flip_wait_total += cycle - flip_run.accepted;
+    if (cycle - flip_run.accepted > flip_wait_max) begin
+      flip_wait_max = cycle - flip_run.accepted;
+    end
+    fence_tenants.push_back(flip_run.tenant);
+  endfunction
+
+  // Two pending flips of the fenced page exist only in opposite directions
+  function automatic void flip_settle(input int by_direction, input int by_tenant);
+    int found;
+    int count;
+    if (flip_known) begin
+      return;
+    end
+    count = 0;
+    found = -1;
+    foreach (flip_pending[index]) begin
+      if (flip_pending[index].valid && flip_pending[index].page == fence_pages[$] &&
+          (by_direction < 0 || int'(flip_pending[index].to_device) == by_direction) &&
+          (by_tenant < 0 || flip_pending[index].tenant == by_tenant)) begin
+        count++;
+        found = index;
+      end
+    end
+    if (count == 1) begin
+      flip_take_entry(found);
+    end else if (count == 0) begin
+      $display("ERROR flip of page %h matches no pending flip", fence_pages[$]);
+      errors++;
+    end
+  endfunction
+
+  function automatic void flip_fence(input bit [25:0] page);
+    int count;
+    int found;
+    fence_rise.push_back(cycle);
+    fence_pages.push_back(page);
+    flips_started++;
+    if (flip_running) begin
+      $display("ERROR fence for page %h at %0d while a flip runs", page, cycle);
+      errors++;
+    end
+    count = 0;
+    found = -1;
+    foreach (flip_pending[index]) begin
+      if (flip_pending[index].valid && flip_pending[index].page == page) begin
+        count++;
+        found = index;
+      end
     end
     flip_running = 1'b1;
-    flip_reqs.push_back(request);
+    flip_fenced = 1'b1;
+    flip_known = 1'b0;
+    flip_bias_at_start = table_bias(page);
+    if (count == 0 || count > 2) begin
+      $display("ERROR fence for page %h at %0d with %0d pending flips of it", page, cycle, count);
+      errors++;
+      flip_run.valid = 1'b1;
+      flip_run.page = page;
+      flip_run.software = 1'b0;
+      flip_known = 1'b1;
+    end else if (count == 1) begin
+      flip_take_entry(found);
+    end
+  endfunction
+
+  function automatic void bank_taken(input int bank, input bit refused);
+    bit [25:0] page;
+    int tenant;
+    page = bank_req_page[bank];
+    tenant = int'(bank_req_tenant[bank]);
+    bank_want[bank] = 1'b0;
+    bank_taken_cycle[bank] = cycle;
+    if (refused) begin
+      refusals++;
+      if (merge_target(page, 1'b0) || !flip_pending[tenant].valid) begin
+        $display("ERROR bank %0d request of tenant %0d for page %h refused, %s", bank, tenant,
+                 page, merge_target(page, 1'b0) ? "though a flip of it is pending or running" :
+                 "though the tenant holds no pending flip");
+        errors++;
+      end
+      bank_refused[bank] = 1'b1;
+      bank_refused_cycle[bank] = cycle;
+    end else if (merge_target(page, 1'b0)) begin
+      merges++;
+    end else if (!flip_pending[tenant].valid) begin
+      flip_pending[tenant].valid = 1'b1;
+      flip_pending[tenant].page = page;
+      flip_pending[tenant].to_device = 1'b0;
+      flip_pending[tenant].software = 1'b0;
+      flip_pending[tenant].maybe_merged = 1'b0;
+      flip_pending[tenant].tenant = tenant;
+      flip_pending[tenant].accepted = cycle;
+    end else begin
+      $display("ERROR bank %0d request for page %h kept while tenant %0d holds page %h", bank,
+               page, tenant, flip_pending[tenant].page);
+      errors++;
+    end
+  endfunction
+
+  function automatic void cmd_taken();
+    bit [25:0] page;
+    bit to_device;
+    int matched;
+    bit running_match;
+    page = flip_ctrl.cmd_page;
+    to_device = flip_ctrl.cmd_to_device;
+    cmd_want = 1'b0;
+    cmd_taken_cycle = cycle;
+    matched = -1;
+    for (int index = 0; index < NUM_TENANTS; index++) begin
+      if (!to_device && flip_pending[index].valid && flip_pending[index].page == page) begin
+        matched = index;
+      end
+    end
+    running_match = flip_running && flip_known && !flip_run.software && flip_run.page == page &&
+        flip_run.to_device == to_device;
+    if (running_match || matched >= 0) begin
+      merges++;
+    end
+    if (matched >= 0) begin
+      if (running_match) begin
+        flip_pending[matched].maybe_merged = 1'b1;
+      end else begin
+        flip_pending[matched].software = 1'b1;
+      end
+    end else begin
+      if (flip_pending[CONTROL_ENTRY].valid) begin
+        $display("ERROR FLIP_CMD taken while control's flip of page %h is pending",
+                 flip_pending[CONTROL_ENTRY].page);
+        errors++;
+      end
+      flip_pending[CONTROL_ENTRY].valid = 1'b1;
+      flip_pending[CONTROL_ENTRY].page = page;
+      flip_pending[CONTROL_ENTRY].to_device = to_device;
+      flip_pending[CONTROL_ENTRY].software = 1'b1;
+      flip_pending[CONTROL_ENTRY].maybe_merged = running_match;
+      flip_pending[CONTROL_ENTRY].tenant = int'(flip_ctrl.cmd_tenant);
+      flip_pending[CONTROL_ENTRY].accepted = cycle;
+    end
   endfunction
 
   // A flip ends at a wake: it set its bias, found it set, or failed
-  function automatic void flip_end(input bit cmd_done_now, input bit cmd_err_now);
-    bit software;
+  function automatic void flip_end(input bit cmd_done_now, input bit cmd_err_now,
+                                   input bit failed_now, input bit to_device_now,
+                                   input bit [25:0] page_now);
     bit bias;
+    bit maybe;
+    int maybe_index;
     if (!flip_running || !flip_fenced) begin
       $display("ERROR wake at %0d without a fenced flip", cycle);
       errors++;
       return;
     end
-    software = 1'b0;
-    foreach (flip_reqs[index]) begin
-      software |= flip_reqs[index].software;
+    flip_settle(int'(to_device_now), -1);
+    wake_pages.push_back(page_now);
+    wake_failed_log.push_back(failed_now);
+    wake_to_device_log.push_back(to_device_now);
+    if (failed_now) begin
+      wakes_failed++;
     end
-    bias = table_bias(flip_reqs[0].page);
+    if (page_now != flip_run.page || to_device_now != flip_run.to_device ||
+        failed_now != flip_failed) begin
+      $display("ERROR wake of page %h: page %h, to device %0d, failed %0d, wanted %0d and %0d",
+               flip_run.page, page_now, to_device_now, failed_now, flip_run.to_device,
+               flip_failed);
+      errors++;
+    end
+    bias = table_bias(flip_run.page);
     if (flip_failed) begin
       if (bias != flip_bias_at_start) begin
-        $display("ERROR failed flip of page %h changed its bias", flip_reqs[0].page);
+        $display("ERROR failed flip of page %h changed its bias", flip_run.page);
+        errors++;
+      end
+      // A failed table write is drained back, a failed table read is not
+      if (flip_write_failed != flip_redrained || (!flip_write_failed && flip_drain_asked)) begin
+        $display("ERROR failed flip of page %h: table write failed %0d, drains %0d and %0d",
+                 flip_run.page, flip_write_failed, flip_drain_asked, flip_redrained);
         errors++;
       end
     end else begin
-      if (bias != flip_reqs[0].to_device) begin
-        $display("ERROR flip of page %h ended with bias %0d, wanted %0d", flip_reqs[0].page, bias,
-                 flip_reqs[0].to_device);
+      if (bias != flip_run.to_device) begin
+        $display("ERROR flip of page %h ended with bias %0d, wanted %0d", flip_run.page, bias,
+                 flip_run.to_device);
         errors++;
       end
-      if (flip_drain_asked != flip_wrote || flip_drain_asked == (flip_bias_at_start == bias)) begin
+      if (flip_drain_asked != flip_wrote || flip_drain_asked == (flip_bias_at_start == bias) ||
+          flip_redrain_asked) begin
         $display("ERROR flip of page %h: drain %0d, table write %0d, bias %0d to %0d",
-                 flip_reqs[0].page, flip_drain_asked, flip_wrote, flip_bias_at_start, bias);
+                 flip_run.page, flip_drain_asked, flip_wrote, flip_bias_at_start, bias);
         errors++;
       end
       if (flip_wrote) begin
@@ -1113,9 +1332,31 @@ module tb_mig;
         flips_unchanged++;
       end
     end
-    if (cmd_done_now != software || cmd_err_now != (software && flip_failed)) begin
+
+    // A command that may have joined this flip
+    maybe = 1'b0;
+    maybe_index = -1;
+    foreach (flip_pending[index]) begin
+      if (flip_pending[index].valid && flip_pending[index].maybe_merged) begin
+        maybe = 1'b1;
+        maybe_index = index;
+      end
+    end
+    if (cmd_done_now && !flip_run.software && maybe) begin
+      flip_run.software = 1'b1;
+      if (maybe_index == CONTROL_ENTRY) begin
+        flip_pending[maybe_index].valid = 1'b0;
+      end
+      flip_pending[maybe_index].maybe_merged = 1'b0;
+    end else if (maybe) begin
+      if (maybe_index != CONTROL_ENTRY) begin
+        flip_pending[maybe_index].software = 1'b1;
+      end
+      flip_pending[maybe_index].maybe_merged = 1'b0;
+    end
+    if (cmd_done_now != flip_run.software || cmd_err_now != (flip_run.software && flip_failed)) begin
       $display("ERROR flip end of page %h: cmd_done %0d cmd_err %0d, software %0d failed %0d",
-               flip_reqs[0].page, cmd_done_now, cmd_err_now, software, flip_failed);
+               flip_run.page, cmd_done_now, cmd_err_now, flip_run.software, flip_failed);
       errors++;
     end
     if (cmd_done_now) begin
@@ -1123,21 +1364,32 @@ module tb_mig;
       cmd_failed   = cmd_err_now;
     end
     flip_end_cycle.push_back(cycle);
-    flip_reqs.delete();
     flip_running = 1'b0;
     flip_fenced = 1'b0;
+    flip_known = 1'b0;
     flip_drain_asked = 1'b0;
     flip_drained = 1'b0;
+    flip_redrain_asked = 1'b0;
+    flip_redrained = 1'b0;
     flip_failed = 1'b0;
+    flip_write_failed = 1'b0;
     flip_wrote = 1'b0;
     flips_ended++;
+
+    // Refused banks ask again
+    for (int bank = 0; bank < LANES; bank++) begin
+      if (bank_refused[bank] && bank_refused_cycle[bank] != cycle) begin
+        bank_refused[bank] = 1'b0;
+        bank_want[bank] = 1'b1;
+      end
+    end
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int bank = 0; bank < LANES; bank++) begin
         if (bank_req_ready[bank] === 1'b1 || fence_seen[bank] === 1'b1 ||
-            wake_seen_bank[bank] === 1'b1) begin
+            wake_seen_bank[bank] === 1'b1 || bank_req_refused[bank] === 1'b1) begin
           $display("ERROR flip port of bank %0d active in reset", bank);
           errors++;
         end
@@ -1157,13 +1409,7 @@ module tb_mig;
       flip_ctrl.drain_ready <= 1'b0;
       flip_ctrl.drain_done <= 1'b0;
       drain_pending = 1'b0;
-      flip_running = 1'b0;
-      flip_fenced = 1'b0;
-      flip_drain_asked = 1'b0;
-      flip_drained = 1'b0;
-      flip_failed = 1'b0;
-      flip_wrote = 1'b0;
-      flip_reqs.delete();
+      clear_flip_model();
       fence_was = 1'b0;
     end else begin
       bit wake_now;
@@ -1172,72 +1418,74 @@ module tb_mig;
       fence_now = fence_seen[0];
       for (int bank = 1; bank < LANES; bank++) begin
         if (wake_seen_bank[bank] !== wake_now || fence_seen[bank] !== fence_now ||
-            (fence_now && fence_page_seen[bank] !== fence_page_seen[0])) begin
+            ((fence_now || wake_now) && fence_page_seen[bank] !== fence_page_seen[0]) ||
+            (wake_now && (wake_failed_seen[bank] !== wake_failed_seen[0] ||
+                          wake_to_device_seen[bank] !== wake_to_device_seen[0]))) begin
           $display("ERROR banks see different fences or wakes");
           errors++;
         end
       end
+      if (wake_failed_seen[0] === 1'b1 && !wake_now) begin
+        $display("ERROR wake_failed without a wake at %0d", cycle);
+        errors++;
+      end
 
-      // FLIP_ERR arrives with the wake that ends its flip
+      // Fence first, because a request taken in the fence's first cycle
+      // already finds its tenant's entry free
+      if (fence_now && !fence_was) begin
+        flip_fence(fence_page_seen[0]);
+      end
+      if (!wake_now && fence_was && !fence_now) begin
+        $display("ERROR fence dropped at %0d without a wake", cycle);
+        errors++;
+      end
+      if (wake_now && (fence_now || !fence_was)) begin
+        $display("ERROR wake at %0d is not where the fence drops", cycle);
+        errors++;
+      end
+
+      // FLIP_ERR arrives before the wake that ends its flip
       if (fault.valid && fault.fault.kind == FLT_FLIP_ERR) begin
         flip_faults++;
+        if (flip_running && !flip_known) begin
+          flip_settle(-1, int'(fault.fault.tenant));
+        end
         if (!flip_running || !flip_fenced || fault.fault.source != FSRC_MIG ||
-            fault.fault.line != {flip_reqs[0].page, 6'd0} ||
-            int'(fault.fault.tenant) != flip_reqs[0].tenant) begin
+            fault.fault.line != {flip_run.page, 6'd0} ||
+            int'(fault.fault.tenant) != flip_run.tenant) begin
           $display("ERROR fault %p is not the running flip's FLIP_ERR", fault.fault);
           errors++;
         end
         flip_failed = 1'b1;
       end
 
-      // Fence and end of the running flip
-      if (fence_now && !fence_was) begin
-        fence_rise.push_back(cycle);
-        flips_started++;
-        if (!flip_running || flip_fenced || fence_page_seen[0] != flip_reqs[0].page) begin
-          $display("ERROR fence for page %h at %0d, no such flip waiting", fence_page_seen[0],
-                   cycle);
+      // Requests taken, then the wake, which answers requests of its own cycle
+      for (int bank = 0; bank < LANES; bank++) begin
+        if (bank_req_refused[bank] === 1'b1 && !(bank_req_valid[bank] && bank_req_ready[bank])) begin
+          $display("ERROR refusal at bank %0d without a take", bank);
           errors++;
-        end else begin
-          flip_fenced = 1'b1;
-          flip_bias_at_start = table_bias(flip_reqs[0].page);
-          flip_wait_total += cycle - flip_reqs[0].accepted;
-          if (cycle - flip_reqs[0].accepted > flip_wait_max) begin
-            flip_wait_max = cycle - flip_reqs[0].accepted;
-          end
+        end
+        if (bank_req_valid[bank] && bank_req_ready[bank]) begin
+          bank_taken(bank, bank_req_refused[bank]);
         end
       end
-      if (wake_now && (fence_now || !fence_was)) begin
-        $display("ERROR wake at %0d is not where the fence drops", cycle);
-        errors++;
-      end
-      if (!wake_now && fence_was && !fence_now) begin
-        $display("ERROR fence dropped at %0d without a wake", cycle);
-        errors++;
+      if (flip_ctrl.cmd_valid && flip_ctrl.cmd_ready) begin
+        cmd_taken();
       end
       if (wake_now) begin
-        flip_end(flip_ctrl.cmd_done, flip_ctrl.cmd_err);
+        flip_end(flip_ctrl.cmd_done, flip_ctrl.cmd_err, wake_failed_seen[0],
+                 wake_to_device_seen[0], fence_page_seen[0]);
       end else if (flip_ctrl.cmd_done === 1'b1) begin
         $display("ERROR cmd_done at %0d without a flip end", cycle);
         errors++;
       end
       fence_was = fence_now;
 
-      // Requests taken
-      for (int bank = 0; bank < LANES; bank++) begin
-        if (bank_req_valid[bank] && bank_req_ready[bank]) begin
-          flip_accept(bank_req_page[bank], 1'b0, 1'b0, int'(bank_req_tenant[bank]));
-          bank_want[bank] = 1'b0;
-          bank_taken_cycle[bank] = cycle;
-        end
-      end
-      if (flip_ctrl.cmd_valid && flip_ctrl.cmd_ready) begin
-        flip_accept(flip_ctrl.cmd_page, flip_ctrl.cmd_to_device, 1'b1, int'(flip_ctrl.cmd_tenant));
-        cmd_want = 1'b0;
-        cmd_taken_cycle = cycle;
-      end
       for (int bank = 0; bank < LANES; bank++) begin
         if (!(bank_req_valid[bank] && !bank_req_ready[bank])) begin
+          if (bank_want[bank]) begin
+            bank_asked_cycle[bank] = cycle + 1;
+          end
           bank_req_valid[bank]  <= bank_want[bank];
           bank_req_page[bank]   <= bank_want_page[bank];
           bank_req_tenant[bank] <= 4'(bank_want_tenant[bank]);
@@ -1250,24 +1498,46 @@ module tb_mig;
         flip_ctrl.cmd_tenant <= 4'(cmd_want_tenant);
       end
 
-      // Drains
+      // Drains: the flip's own, and after a failed table write one back
       flip_ctrl.drain_done <= 1'b0;
       if (flip_ctrl.drain_valid && flip_ctrl.drain_ready) begin
-        drains++;
-        if (!fence_now || flip_ctrl.drain_page != fence_page_seen[0] || !flip_running ||
-            flip_ctrl.drain_to_device != flip_reqs[0].to_device || flip_drain_asked) begin
+        if (flip_running && !flip_known) begin
+          flip_settle(int'(flip_ctrl.drain_to_device), -1);
+        end
+        drain_cycles.push_back(cycle);
+        drain_directions.push_back(flip_ctrl.drain_to_device);
+        if (!fence_now || flip_ctrl.drain_page != fence_page_seen[0] || !flip_running) begin
           $display("ERROR drain of page %h (to device %0d) is not the fenced flip's",
                    flip_ctrl.drain_page, flip_ctrl.drain_to_device);
           errors++;
+        end else if (!flip_drain_asked) begin
+          drains++;
+          if (flip_ctrl.drain_to_device != flip_run.to_device) begin
+            $display("ERROR first drain of page %h goes to device %0d, the flip to %0d",
+                     flip_ctrl.drain_page, flip_ctrl.drain_to_device, flip_run.to_device);
+            errors++;
+          end
+        end else begin
+          redrains++;
+          if (!flip_write_failed || flip_redrain_asked || !flip_drained ||
+              flip_ctrl.drain_to_device == flip_run.to_device) begin
+            $display("ERROR second drain of page %h (to device %0d): write failed %0d",
+                     flip_ctrl.drain_page, flip_ctrl.drain_to_device, flip_write_failed);
+            errors++;
+          end
+          flip_redrain_asked = 1'b1;
         end
         flip_drain_asked = 1'b1;
-        flip_drain_to_device = flip_ctrl.drain_to_device;
         drain_pending = 1'b1;
         drain_due = cycle + longint'($urandom_range(drain_max_latency, drain_min_latency));
       end
       if (drain_pending && drain_due <= cycle) begin
         drain_pending = 1'b0;
-        flip_drained  = 1'b1;
+        if (flip_redrain_asked) begin
+          flip_redrained = 1'b1;
+        end else begin
+          flip_drained = 1'b1;
+        end
         flip_ctrl.drain_done <= 1'b1;
       end
       flip_ctrl.drain_ready <= !drain_pending && ($urandom_range(99) < drain_ready_percent);
@@ -1277,11 +1547,11 @@ module tb_mig;
   // A flip's table write: the entry it read with only the bias changed, after the drain
   function automatic bit flip_write(input bit [25:0] page, input akm_remap_entry_t entry);
     akm_remap_entry_t wanted;
-    if (!(fence_was && flip_running && flip_fenced && page == flip_reqs[0].page)) begin
+    if (!(fence_was && flip_running && flip_fenced && flip_known && page == flip_run.page)) begin
       return 1'b0;
     end
     wanted = table_entry(page);
-    wanted.bias_dev = flip_reqs[0].to_device;
+    wanted.bias_dev = flip_run.to_device;
     if (entry != wanted || !flip_drained || flip_wrote) begin
       $display("ERROR flip table write of page %h: %h, wanted %h after a drain (drained %0d)",
                page, entry, wanted, flip_drained);
@@ -1321,9 +1591,10 @@ module tb_mig;
 
   function automatic bit flips_idle();
     bit idle;
-    idle = !flip_running && !cmd_want && !dut.flip_busy && !drain_pending;
+    idle = !flip_running && !cmd_want && !dut.flip_busy && !drain_pending &&
+        pending_flips_empty();
     for (int bank = 0; bank < LANES; bank++) begin
-      idle &= !bank_want[bank] && !bank_req_valid[bank];
+      idle &= !bank_want[bank] && !bank_req_valid[bank] && !bank_refused[bank];
     end
     return idle;
   endfunction
@@ -1487,7 +1758,7 @@ module tb_mig;
       end
     end
     if (!flips_idle()) begin
-      $display("ERROR flip requests left: %0d in the running flip", flip_reqs.size());
+      $display("ERROR flips left: running %0d, pending %0d", flip_running, !pending_flips_empty());
       errors++;
     end
     if (expect_drops >= 0 && dropped_count != expect_drops) begin
@@ -1930,6 +2201,7 @@ module tb_mig;
     cmd_want = 1'b0;
     cmd_finished = 1'b1;
     bank_want = '{default: 1'b0};
+    bank_refused = '{default: 1'b0};
     // Homes come from the table, and the allocator rebuilds its frames
     free_list.delete();
     owner_tenant.delete();
@@ -2124,7 +2396,7 @@ module tb_mig;
     drain_min_latency = 300;
     drain_max_latency = 300;
     // Two banks ask for the same page together, a third while its flip is
-    // fenced, and a fourth for another page meanwhile
+    // fenced, and a fourth for another page meanwhile, which is kept pending
     bank_flip(0, page[0], 3);
     bank_flip(1, page[0], 4);
     wait_cycles(1);
@@ -2139,8 +2411,8 @@ module tb_mig;
       $display("ERROR a bank request for the fenced page was not merged at once");
       errors++;
     end
-    if (!bank_want[3] && !bank_req_valid[3]) begin
-      $display("ERROR a request for another page was taken while a flip ran");
+    if (bank_want[3] || bank_req_valid[3]) begin
+      $display("ERROR a request of another tenant for another page was not taken at once");
       errors++;
     end
     // A software flip to the same side merges too, and one to the other side waits
@@ -2253,9 +2525,9 @@ module tb_mig;
     table_write_fail_once = 1'b1;
     soft_flip(page, 1'b1, 11);
     wait_soft_flip(3000);
-    if (!cmd_failed || flip_faults != 2 || drains != 1) begin
-      $display("ERROR table write error: cmd_err %0d, %0d faults, %0d drains", cmd_failed,
-               flip_faults, drains);
+    if (!cmd_failed || flip_faults != 2 || drains != 1 || redrains != 1) begin
+      $display("ERROR table write error: cmd_err %0d, %0d faults, %0d drains, %0d drained back",
+               cmd_failed, flip_faults, drains, redrains);
       errors++;
     end
     expect_bias(page, 1'b0, "flip with a table write error");
@@ -2601,6 +2873,581 @@ module tb_mig;
     expect_drops = int'(pops) - 1;
   endtask
 
+  // ------------------------------------------------- pending flips, nine slots
+  // A bank that is free takes the request
+  task automatic ask_flip(input bit [25:0] page, input int tenant, output int bank);
+    bank = -1;
+    while (bank < 0) begin
+      for (int index = 0; index < LANES; index++) begin
+        if (bank < 0 && !bank_want[index] && !bank_req_valid[index] && !bank_refused[index]) begin
+          bank = index;
+        end
+      end
+      if (bank < 0) begin
+        @(posedge clk);
+      end
+    end
+    bank_flip(bank, page, tenant);
+  endtask
+
+  task automatic wait_fence(input bit [25:0] page, input int limit, output longint at);
+    int waited;
+    int seen;
+    seen = fence_pages.size();
+    waited = 0;
+    at = -1;
+    while (at < 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      for (int index = seen; index < fence_pages.size(); index++) begin
+        if (fence_pages[index] == page && at < 0) begin
+          at = fence_rise[index];
+        end
+      end
+    end
+    if (at < 0) begin
+      $display("ERROR no flip of page %h started within %0d cycles", page, limit);
+      errors++;
+    end
+  endtask
+
+  // A tenant at 64 tokens per bucket spends them on an unchanged flip
+  task automatic empty_bucket(input int tenant, input bit [15:0] rate);
+    bit [25:0] page;
+    cfg.cfg.mig_rate[tenant]  = rate;
+    cfg.cfg.mig_depth[tenant] = 16'd0;
+    wait_cycles(4);
+    page = biased_page(1'b0, 0, 1'b0);
+    soft_flip(page, 1'b0, tenant);
+    wait_soft_flip(3000);
+  endtask
+
+  // Promotions and demotions in flight, seen from the ports
+  function automatic int demotions_in_flight();
+    int count;
+    count = int'(demotes_taken);
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      count -= int'(demotions_seen[tenant]);
+    end
+    return count;
+  endfunction
+
+  task automatic test_flip_bound();
+    bit [25:0] page[20];
+    bit [25:0] late;
+    longint at;
+    int bank;
+    int first_fence;
+    int ahead;
+    // Tenants 1 and 2 hold pending flips without tokens. Tenant 5's flip
+    // must start within 10 cycles of its request anyway.
+    empty_bucket(1, 16'd1);
+    empty_bucket(2, 16'd1);
+    for (int index = 0; index < 20; index++) begin
+      page[index] = biased_page(1'b0, 0, 1'b1);
+    end
+    ask_flip(page[0], 1, bank);
+    ask_flip(page[1], 2, bank);
+    wait_cycles(60);
+    if (fence_pages.size() != 2) begin
+      $display("ERROR a flip of a tenant without tokens started");
+      errors++;
+    end
+    ask_flip(page[2], 5, bank);
+    wait_cycles(1);
+    wait_fence(page[2], 400, at);
+    $display("flip bound: start %0d cycles after the request, two flips without tokens pending",
+             at - 1 - bank_asked_cycle[bank]);
+    if (at >= 0 && at - 1 - bank_asked_cycle[bank] > 10) begin
+      $display("ERROR flip started %0d cycles after its request, bound 10",
+               at - 1 - bank_asked_cycle[bank]);
+      errors++;
+    end
+    wait_idle_flips(3000);
+    cfg.cfg.mig_rate[1] = 16'd0;
+    cfg.cfg.mig_rate[2] = 16'd0;
+    wait_idle(20000);
+
+    // Every other tenant and FLIP_CMD pend while tenant 0's first flip
+    // drains, and tenant 0 asks again just behind the round-robin pointer
+    drain_min_latency = 300;
+    drain_max_latency = 300;
+    first_fence = fence_pages.size();
+    ask_flip(page[3], 0, bank);
+    wait_fence(page[3], 200, at);
+    for (int tenant = 1; tenant < NUM_TENANTS; tenant++) begin
+      ask_flip(page[3+tenant], tenant, bank);
+      wait_cycles(1);
+    end
+    soft_flip(page[19], 1'b0, 9);
+    wait_cycles(8);
+    late = biased_page(1'b0, 0, 1'b1);
+    ask_flip(late, 0, bank);
+    wait_cycles(1);
+    wait_fence(late, 40000, at);
+    ahead = 0;
+    for (int index = first_fence; index < fence_pages.size(); index++) begin
+      if (fence_rise[index] > bank_asked_cycle[bank] && fence_pages[index] != late &&
+          fence_rise[index] < at) begin
+        ahead++;
+      end
+    end
+    $display("flip bound: %0d other flips started ahead of the late request, %0d refused",
+             ahead, refusals);
+    if (ahead > 16 || refusals != 0) begin
+      $display("ERROR %0d flips ahead of one taken request (bound 16), %0d refusals", ahead,
+               refusals);
+      errors++;
+    end
+    wait_idle(60000);
+    expect_commit = 1'b0;
+  endtask
+
+  task automatic wait_idle_flips(input int limit);
+    int waited;
+    waited = 0;
+    while (dut.flip_busy && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Other tenants keep the flip slot busy while tenant 3 waits for tokens
+  bit churn_on;
+
+  task automatic test_flip_tokens_vs_promote();
+    bit [25:0] page;
+    longint asked;
+    longint at;
+    int bank;
+    int popped_between;
+    drain_min_latency = 600;
+    drain_max_latency = 600;
+    empty_bucket(3, 16'd64);
+    churn_on = 1'b1;
+    wait_cycles(20);
+    // Ask just after another flip started, so that the slot stays busy
+    begin
+      int seen;
+      seen = fence_pages.size();
+      while (fence_pages.size() == seen) begin
+        @(posedge clk);
+      end
+    end
+    for (int index = 0; index < CANDIDATES_PER_TENANT; index++) begin
+      push_candidate(3, ddr_page());
+    end
+    page = biased_page(1'b0, 0, 1'b1);
+    bank_flip(0, page, 3);
+    wait_cycles(1);
+    asked = bank_asked_cycle[0];
+    wait_fence(page, 30000, at);
+    churn_on = 1'b0;
+    popped_between = 0;
+    foreach (pop_cycle[3][index]) begin
+      if (pop_cycle[3][index] >= asked && pop_cycle[3][index] < at) begin
+        popped_between++;
+      end
+    end
+    $display("flip tokens vs promote: flip start %0d cycles after the request, %0d promotions of its tenant between",
+             at - 1 - asked, popped_between);
+    if (popped_between != 0) begin
+      $display("ERROR %0d promotions of a tenant with a flip pending took its tokens",
+               popped_between);
+      errors++;
+    end
+    wait_idle(60000);
+    if (pop_cycle[3].size() != CANDIDATES_PER_TENANT) begin
+      $display("ERROR %0d of the tenant's promotions ran after its flip", pop_cycle[3].size());
+      errors++;
+    end
+    expect_drops = -1;
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (churn_on) begin
+        for (int bank = 1; bank < LANES; bank++) begin
+          if (!bank_want[bank] && !bank_req_valid[bank] && !bank_refused[bank] &&
+              !flip_pending[7 + bank].valid) begin
+            bank_flip(bank, biased_page(1'b0, 0, 1'b1), 7 + bank);
+          end
+        end
+      end
+    end
+  end
+
+  task automatic test_flip_merge_tenants();
+    bit [25:0] blocker;
+    bit [25:0] page[2];
+    longint at;
+    longint pushed;
+    int tenants[4];
+    int delay[4];
+    tenants = '{1, 2, 4, 7};
+    foreach (tenants[index]) begin
+      cfg.cfg.mig_rate[tenants[index]]  = 16'd4;
+      cfg.cfg.mig_depth[tenants[index]] = 16'd0;
+    end
+    wait_cycles(4);
+    drain_min_latency = 500;
+    drain_max_latency = 500;
+    blocker = biased_page(1'b0, 0, 1'b1);
+    page[0] = biased_page(1'b0, 0, 1'b1);
+    page[1] = biased_page(1'b0, 0, 1'b1);
+    bank_flip(3, blocker, 12);
+    wait_cycles(1);
+    wait_fence(blocker, 200, at);
+    // Tenants 1 and 2 ask for one page, tenant 4 and FLIP_CMD of tenant 7
+    // for another, while the slot is busy
+    bank_flip(0, page[0], 1);
+    wait_cycles(1);
+    bank_flip(1, page[0], 2);
+    bank_flip(2, page[1], 4);
+    wait_cycles(3);
+    soft_flip(page[1], 1'b0, 7);
+    wait_cycles(6);
+    for (int bank = 0; bank < 3; bank++) begin
+      if (bank_want[bank] || bank_req_valid[bank] || bank_refused[bank] ||
+          bank_taken_cycle[bank] - bank_asked_cycle[bank] > 3) begin
+        $display("ERROR bank %0d request not taken within four cycles", bank);
+        errors++;
+      end
+    end
+    if (cmd_want) begin
+      $display("ERROR FLIP_CMD not taken at once");
+      errors++;
+    end
+    wait_soft_flip(6000);
+    wait_idle(20000);
+    expect_bias(page[0], 1'b0, "flip asked for by two tenants");
+    expect_bias(page[1], 1'b0, "flip asked for by a tenant and FLIP_CMD");
+    if (flips_started != 3 || drains != 3 || merges != 2) begin
+      $display("ERROR merge across tenants: %0d flips, %0d drains, %0d merges", flips_started,
+               drains, merges);
+      errors++;
+    end
+
+    // Only the tenants whose entries started were charged
+    pushed = cycle;
+    foreach (tenants[index]) begin
+      push_candidate(tenants[index], ddr_page());
+    end
+    wait_cycles(300);
+    foreach (tenants[index]) begin
+      delay[index] = (pop_cycle[tenants[index]].size() != 0) ?
+          int'(pop_cycle[tenants[index]][0] - pushed) : -1;
+    end
+    $display("flip merge tenants: promotion waits of tenants 1, 2, 4, 7: %0d %0d %0d %0d",
+             delay[0], delay[1], delay[2], delay[3]);
+    if (delay[0] >= 0 || delay[2] >= 0 || delay[1] < 0 || delay[1] > 30 || delay[3] < 0 ||
+        delay[3] > 30) begin
+      $display("ERROR a merged request was charged, or a flip went uncharged");
+      errors++;
+    end
+    foreach (tenants[index]) begin
+      cfg.cfg.mig_rate[tenants[index]] = 16'd0;
+    end
+    wait_idle(20000);
+    expect_drops = -1;
+  endtask
+
+  // Fill every copy slot, then flip another page
+  task automatic fill_copy_slots(input int first_tenant, output bit full);
+    bit [25:0] victim;
+    int per_tenant[NUM_TENANTS];
+    int promotions;
+    int waited;
+    victim = hbm_page(first_tenant + 2);
+    for (int index = 0; index < 4; index++) begin
+      push_candidate(first_tenant, ddr_page());
+    end
+    for (int index = 0; index < 3; index++) begin
+      push_candidate(first_tenant + 1, ddr_page());
+    end
+    offer_demotion(home[victim].frame, victim, first_tenant + 2);
+    full = 1'b0;
+    waited = 0;
+    while (!full && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+      watch_inflight(per_tenant, promotions);
+      full = (promotions == 7) && (demotions_in_flight() == 1);
+    end
+    if (!full) begin
+      $display("ERROR seven promotions and a demotion never ran at once");
+      errors++;
+    end
+  endtask
+
+  task automatic test_flip_with_eight_copies();
+    bit [25:0] page;
+    bit full;
+    int per_tenant[NUM_TENANTS];
+    int promotions;
+    longint at;
+    min_latency = 300;
+    max_latency = 400;
+    take_latency_min = 5;
+    take_latency_max = 10;
+    page = biased_page(1'b0, 0, 1'b0);
+    fill_copy_slots(0, full);
+    soft_flip(page, 1'b1, 3);
+    wait_fence(page, 400, at);
+    watch_inflight(per_tenant, promotions);
+    if (promotions != 7 || demotions_in_flight() != 1) begin
+      $display("ERROR flip started beside %0d promotions and %0d demotions", promotions,
+               demotions_in_flight());
+      errors++;
+    end
+    wait_soft_flip(12000);
+    watch_inflight(per_tenant, promotions);
+    $display("flip with eight copies: flip ended %0d cycles after its start, with %0d promotions and %0d demotions in flight",
+             cycle - at, promotions, demotions_in_flight());
+    if (cmd_failed) begin
+      $display("ERROR flip beside eight copies failed");
+      errors++;
+    end
+    expect_bias(page, 1'b1, "flip beside eight copies");
+    wait_idle(60000);
+    expect_drops = 0;
+  endtask
+
+  // Seven promotions from four tenants in turn, a demotion and a flip
+  task automatic test_round_robin_nine();
+    bit [25:0] victim;
+    bit [25:0] page;
+    int first_tenants[$];
+    int per_tenant[NUM_TENANTS];
+    int promotions;
+    int bank;
+    bit flip_beside;
+    bit asked;
+    longint at;
+    min_latency = 250;
+    max_latency = 300;
+    take_latency_min = 5;
+    take_latency_max = 10;
+    victim = hbm_page(9);
+    page = biased_page(1'b0, 0, 1'b1);
+    for (int tenant = 0; tenant < 4; tenant++) begin
+      for (int index = 0; index < 4; index++) begin
+        push_candidate(tenant, ddr_page());
+      end
+    end
+    flip_beside = 1'b0;
+    asked = 1'b0;
+    while (!queues_empty()) begin
+      @(posedge clk);
+      watch_inflight(per_tenant, promotions);
+      if (first_tenants.size() < 4 && cand.pop_valid) begin
+        first_tenants.push_back(int'(cand.pop_tenant));
+      end
+      if (promotions == 7 && demote_frames.size() == 0 && demotes_taken == 0) begin
+        offer_demotion(home[victim].frame, victim, 9);
+      end
+      if (promotions == 7 && demotions_in_flight() == 1 && !asked) begin
+        bank_flip(0, page, 10);
+        asked = 1'b1;
+      end
+      if (fence_now_page(page) && promotions == 7 && demotions_in_flight() == 1) begin
+        flip_beside = 1'b1;
+      end
+    end
+    wait_idle(60000);
+    $display("round robin nine: first tenants %p, at most %0d promotions, %0d of one tenant",
+             first_tenants, promotions_max, inflight_max[0]);
+    if (promotions_max != 7 || !flip_beside || demotions_seen[9] != 1) begin
+      $display("ERROR %0d promotions at most, flip beside seven and a demotion %0d, demotions %0d",
+               promotions_max, flip_beside, demotions_seen[9]);
+      errors++;
+    end
+    for (int tenant = 0; tenant < 4; tenant++) begin
+      if (inflight_max[tenant] > 4) begin
+        $display("ERROR tenant %0d ran %0d operations", tenant, inflight_max[tenant]);
+        errors++;
+      end
+    end
+    if (first_tenants.size() != 4 || first_tenants[0] == first_tenants[1] ||
+        first_tenants[0] == first_tenants[2] || first_tenants[0] == first_tenants[3] ||
+        first_tenants[1] == first_tenants[2] || first_tenants[1] == first_tenants[3] ||
+        first_tenants[2] == first_tenants[3]) begin
+      $display("ERROR the first four starts were not from four tenants: %p", first_tenants);
+      errors++;
+    end
+    expect_bias(page, 1'b0, "flip beside eight copies");
+    expect_drops = 0;
+  endtask
+
+  function automatic bit fence_now_page(input bit [25:0] page);
+    return fence_seen[0] === 1'b1 && fence_page_seen[0] == page;
+  endfunction
+
+  // A failed table write drains the page back, even behind a busy probe engine
+  task automatic test_flip_write_error_drain();
+    bit [25:0] page[2];
+    int bank;
+    longint held_from;
+    page[0] = biased_page(1'b0, 0, 1'b0);
+    page[1] = biased_page(1'b1, 6, 1'b1);
+    for (int round = 0; round < 2; round++) begin
+      int first;
+      first = drain_directions.size();
+      table_write_fail_once = 1'b1;
+      if (round == 0) begin
+        soft_flip(page[0], 1'b1, 4);
+      end else begin
+        ask_flip(page[1], 6, bank);
+      end
+      // Control holds the second drain off for a while, as behind a flush
+      while (!flip_drained) begin
+        @(posedge clk);
+      end
+      drain_ready_percent = 0;
+      while (flip_faults == round) begin
+        @(posedge clk);
+      end
+      held_from = cycle;
+      while (cycle < held_from + 400) begin
+        @(posedge clk);
+        if (fence_seen[0] !== 1'b1) begin
+          $display("ERROR fence dropped while the second drain waited");
+          errors++;
+          break;
+        end
+      end
+      drain_ready_percent = 60;
+      wait_idle(20000);
+      $display("flip write error, round %0d: drains to device so far %p", round,
+               drain_directions);
+      if (drain_directions.size() != first + 2) begin
+        $display("ERROR failed table write of round %0d: %0d drains", round,
+                 drain_directions.size() - first);
+        errors++;
+      end else if (drain_directions[first] != (round == 0) ||
+                   drain_directions[first+1] != (round != 0) || !wake_failed_log[$] ||
+                   wake_to_device_log[$] != (round == 0)) begin
+        $display("ERROR failed table write of round %0d: wake failed %0d to device %0d", round,
+                 wake_failed_log[$], wake_to_device_log[$]);
+        errors++;
+      end
+    end
+    expect_bias(page[0], 1'b0, "failed flip to device");
+    expect_bias(page[1], 1'b1, "failed flip to host");
+    if (redrains != 2 || flip_faults != 2) begin
+      $display("ERROR %0d second drains and %0d FLIP_ERR for two failed table writes", redrains,
+               flip_faults);
+      errors++;
+    end
+    expect_flip_faults = 2;
+    expect_commit = 1'b0;
+  endtask
+
+  // wake_failed and wake_to_device for every way a flip ends
+  task automatic test_flip_wake_bits();
+    bit [25:0] page[4];
+    key_t key;
+    int bank;
+    bit want_failed[$];
+    bit want_to_device[$];
+    page[0] = biased_page(1'b0, 0, 1'b0);
+    page[1] = biased_page(1'b0, 0, 1'b1);
+    page[2] = biased_page(1'b1, 2, 1'b0);
+    page[3] = biased_page(1'b0, 0, 1'b1);
+    soft_flip(page[0], 1'b1, 1);
+    wait_soft_flip(3000);
+    want_failed.push_back(0);
+    want_to_device.push_back(1);
+    ask_flip(page[1], 2, bank);
+    wait_idle(20000);
+    want_failed.push_back(0);
+    want_to_device.push_back(0);
+    soft_flip(page[2], 1'b0, 1);
+    wait_soft_flip(3000);
+    want_failed.push_back(0);
+    want_to_device.push_back(0);
+    key = table_key(page[2]);
+    read_error_key[key] = 1'b1;
+    soft_flip(page[2], 1'b1, 1);
+    wait_soft_flip(3000);
+    want_failed.push_back(1);
+    want_to_device.push_back(1);
+    key = table_key(page[3]);
+    read_error_key[key] = 1'b1;
+    ask_flip(page[3], 3, bank);
+    wait_idle(20000);
+    want_failed.push_back(1);
+    want_to_device.push_back(0);
+    read_error_key.delete(table_key(page[2]));
+    read_error_key.delete(table_key(page[3]));
+    table_write_fail_once = 1'b1;
+    ask_flip(page[3], 3, bank);
+    wait_idle(20000);
+    want_failed.push_back(1);
+    want_to_device.push_back(0);
+    $display("flip wake bits: failed %p, to device %p", wake_failed_log, wake_to_device_log);
+    if (wake_failed_log.size() != want_failed.size()) begin
+      $display("ERROR %0d wakes, expected %0d", wake_failed_log.size(), want_failed.size());
+      errors++;
+    end else begin
+      foreach (want_failed[index]) begin
+        if (wake_failed_log[index] != want_failed[index] ||
+            wake_to_device_log[index] != want_to_device[index]) begin
+          $display("ERROR wake %0d: failed %0d to device %0d", index, wake_failed_log[index],
+                   wake_to_device_log[index]);
+          errors++;
+        end
+      end
+    end
+    if (redrains != 1 || wakes_failed != 3) begin
+      $display("ERROR wake bits: failed %p to device %p, wanted %p and %p, %0d drained back",
+               wake_failed_log, wake_to_device_log, want_failed, want_to_device, redrains);
+      errors++;
+    end
+    expect_flip_faults = 3;
+    expect_commit = 1'b0;
+  endtask
+
+  // A tenant with a flip pending is refused a second one, and its bank asks
+  // again after each wake
+  task automatic test_flip_refused();
+    bit [25:0] page[3];
+    longint at;
+    empty_bucket(4, 16'd1);
+    for (int index = 0; index < 3; index++) begin
+      page[index] = biased_page(1'b0, 0, 1'b1);
+    end
+    bank_flip(0, page[0], 4);
+    wait_cycles(10);
+    bank_flip(1, page[1], 4);
+    wait_cycles(10);
+    if (refusals != 1 || !bank_refused[1]) begin
+      $display("ERROR second flip of a tenant with one pending: %0d refusals", refusals);
+      errors++;
+    end
+    // Another tenant's flip wakes the bank, which is refused again
+    bank_flip(2, page[2], 9);
+    wait_cycles(1);
+    wait_fence(page[2], 200, at);
+    wait_idle_flips(3000);
+    wait_cycles(10);
+    if (refusals != 2 || !bank_refused[1]) begin
+      $display("ERROR refused bank did not ask again after the wake: %0d refusals", refusals);
+      errors++;
+    end
+    cfg.cfg.mig_rate[4] = 16'd0;
+    wait_idle(20000);
+    expect_bias(page[0], 1'b0, "pending flip");
+    expect_bias(page[1], 1'b0, "flip refused twice");
+    $display("flip refused: %0d refusals, %0d flips", refusals, flips_ended);
+    if (refusals != 2) begin
+      $display("ERROR %0d refusals, expected 2", refusals);
+      errors++;
+    end
+    expect_commit = 1'b0;
+  endtask
+
   // Each flip test runs in a process of its own, because the C++ compiler
   // slows down sharply on one very long coroutine
   int flip_test;
@@ -2668,6 +3515,54 @@ module tb_mig;
   initial begin
     wait (flip_test == 10);
     test_commit_first();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 11);
+    test_flip_bound();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 12);
+    test_flip_tokens_vs_promote();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 13);
+    test_flip_merge_tenants();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 14);
+    test_flip_with_eight_copies();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 15);
+    test_round_robin_nine();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 16);
+    test_flip_write_error_drain();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 17);
+    test_flip_wake_bits();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
+    wait (flip_test == 18);
+    test_flip_refused();
     flip_test_done = 1'b1;
   end
 
@@ -2740,6 +3635,14 @@ module tb_mig;
       "flip_random": run_flip_test(8);
       "table_line": run_flip_test(9);
       "commit_first": run_flip_test(10);
+      "flip_bound": run_flip_test(11);
+      "flip_tokens_vs_promote": run_flip_test(12);
+      "flip_merge_tenants": run_flip_test(13);
+      "flip_with_eight_copies": run_flip_test(14);
+      "round_robin_nine": run_flip_test(15);
+      "flip_write_error_drain": run_flip_test(16);
+      "flip_wake_bits": run_flip_test(17);
+      "flip_refused": run_flip_test(18);
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
