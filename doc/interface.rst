@@ -1048,15 +1048,17 @@ Migration
 ---------
 
 A promotion copies a page from its DDR5 home into a free HBM frame, and a
-demotion copies it back. Up to eight page operations are in flight. Slot 6 is
-kept for demotions and slot 7 for bias flips, so at most six promotions run
-at once. A tenant runs at most four operations at once.
+demotion copies it back. Up to eight page copies are in flight. One of the
+eight copy slots is kept for demotions, so at most seven promotions run at
+once, and bias flips run in a ninth slot of their own. A tenant runs at most
+four promotions and demotions at once.
 
 Promotions are taken from the candidate queue while TIER_CTRL.PROMOTE_ENABLE
 is set, round robin across the tenants whose head candidate can start. A head
 candidate can start when a promotion slot is free, its tenant is under its
-slot cap, its tenant's migration bucket holds 64 tokens and a frame is free
-for the tenant within its FRAME_QUOTA (see Frames). The candidate then leaves
+slot cap, its tenant's migration bucket holds 64 tokens (128 while the tenant
+has a flip pending, see Bias flips) and a frame is free for the tenant within
+its FRAME_QUOTA (see Frames). The candidate then leaves
 the queue. The engine reads the page's remap entry from the table in HBM, and
 if the page is already in HBM or is in flight, the candidate is dropped and
 counted. Otherwise the frame is taken and the 64 tokens are charged. The frame
@@ -1066,7 +1068,8 @@ awaited before the copy starts. A failed frame-table write logs
 next rebuild.
 
 Demotions are chosen by the CLOCK hand (see Frames). A demotion is charged to
-the frame's tenant, needs the demotion slot and 64 tokens, and is dropped
+the frame's tenant, needs the demotion slot and 64 tokens (128 while the
+tenant has a flip pending), and is dropped
 without a count if its page is in flight or its remap entry no longer names
 the frame.
 
@@ -1157,7 +1160,8 @@ While TIER_CTRL.DEMOTE_ENABLE is set and fewer than FREE_WATERMARK frames are
 free, the CLOCK hand moves through the usable frames in order. It clears the
 bit of an accessed frame and passes it. It skips a frame that is free, in
 flight, held by a tenant at or below its FRAME_MIN, or held by a tenant whose
-migration bucket lacks 64 tokens. The first other frame becomes a demotion.
+migration bucket lacks the tokens of a demotion. The first other frame
+becomes a demotion.
 
 When a tenant at its quota has a head candidate waiting only for a frame, the
 hand looks only at that tenant's frames, with the same rules, and demotes the
@@ -1176,16 +1180,63 @@ and a frame whose entry could not be written is never handed out.
 Bias flips
 ----------
 
-A flip is a page operation in slot 7, one at a time. It starts once no
-promotion or demotion holds the page and its tenant's migration bucket holds
-64 tokens, which it is charged. A software flip is charged to FLIP_CMD.TENANT
-and a flip asked for by a host request to the request's tenant. Writing
-FLIP_CMD with START while FLIP_STATUS.BUSY is set is ignored. FLIP_STATUS
-tracks software flips only. A flip of a page that already has the wanted bias
-ends without touching memory, and a flip asked for while one of the same page
-and direction is running is merged into it. A flip in the other direction
-waits and runs after it.
-While a flip holds the page, no promotion or demotion of the page starts.
+A flip changes a page's bias. It runs in a slot of its own, one flip at a
+time, beside the eight copy slots. A software flip is charged to
+FLIP_CMD.TENANT and a flip asked for by a host request to the request's
+tenant. Writing FLIP_CMD with START while FLIP_STATUS.BUSY is set is ignored.
+FLIP_STATUS tracks software flips only.
+
+Flips wait as pending flips. Each tenant has one for the flips to host bias
+that its host requests ask for, and control has one for FLIP_CMD. The engine
+takes one bank request per cycle, round robin over the banks, so every
+request is taken within four cycles of being asked. A request is handled in
+this order:
+
+* It is merged into a pending or running flip of the same page and direction,
+  whatever that flip's tenant, and gets no flip and no charge of its own. A
+  bank request is merged into a running flip up to and including the cycle of
+  its wake. A FLIP_CMD is merged into a running flip when it is taken no
+  later than the cycle in which the flip's last table access is answered (its
+  table write, or its table read when the flip writes nothing), and is not
+  merged when it is taken two or more cycles after that answer. In the cycle
+  between, either may happen. A FLIP_CMD to host bias is merged into a
+  tenant's pending flip of its page, and ``cmd_done`` answers it at that
+  flip's wake.
+* Otherwise a bank request becomes its tenant's pending flip if that is
+  empty, and a FLIP_CMD becomes control's pending flip.
+* A bank request whose tenant's pending flip holds another page is refused
+  (``req_refused`` with ``req_ready``). The bank asks again after the next
+  wake. A FLIP_CMD is never refused, because control sends one at a time.
+
+For example, if tenants 1 and 2 ask for host bias of page P while another
+flip runs, tenant 1's request becomes its pending flip, tenant 2's is merged
+into it, and only tenant 1 is charged. A FLIP_CMD that asks for host bias of
+P meanwhile is merged too, and its ``cmd_done`` comes with P's wake.
+
+The slot starts the pending flips round robin, tenants 0 to 15 and then
+control. A pending flip can start when the slot is free, no promotion or
+demotion holds its page, and its tenant's migration bucket holds 64 tokens.
+The 64 tokens are charged at the start, exactly once, even when the flip
+fails or finds the bias already set. A pending flip whose tenant lacks the
+tokens never holds the slot and never delays another flip. Once the engine
+has taken tenant B's request, while no promotion or demotion holds B's page,
+no range flush is running or queued ahead of it and B's bucket holds 64
+tokens, B's flip starts after at most 16 other flips, and within 10 cycles of
+``req_valid`` when no other pending flip can start. A flip raises its fence in
+the cycle after its start. B's device requests to
+pages that are not fenced are never held or refused because of another
+tenant's flip.
+
+A pending flip whose tenant holds 64 tokens keeps new promotions and
+demotions off its page from the third cycle after it was taken, and a running
+flip keeps them off from its start, so a run of copies cannot hold the flip
+off. A copy that already holds the page makes the flip wait. While a tenant
+has a flip pending, its own promotions and demotions start only when its
+bucket holds at least 128 tokens, so that they cannot keep taking the tokens
+its flip needs. A tenant with a RATE of zero is not limited by this rule, and
+a tenant whose DEPTH is below 128 starts no copy while it has a flip pending.
+A flip of a page that already has the wanted bias ends without touching
+memory.
 
 From the cycle a flip starts until it ends, every RdShared, RdOwn and WrLine
 from the host, every device read or write that misses and every device write
@@ -1200,14 +1251,21 @@ invalidates every cached translation of the page, and the waiting requests go
 on under the new bias.
 
 A host request to a device-biased page logs ``HOST_BIAS`` with its tenant and
-line, starts a flip to host bias charged to its tenant, and is answered once
+line, asks for a flip to host bias charged to its tenant, and is answered once
 the flip has ended. Each host request logs ``HOST_BIAS`` once, even when it
 asks for a flip again. A host request that reaches its bank while a flip of
 its page runs waits, goes on under the bias that the flip leaves, and logs
 ``HOST_BIAS`` only if that bias is device. A memory error on the flip's table
 read or write logs ``FLIP_ERR`` with the flip's tenant and the first line of
 the page, leaves the bias unchanged and sets FLIP_STATUS.ERROR for a
-software flip. When a flip of a page to host bias fails, every host request
+software flip. A failed table write comes after the drain has changed the
+bank's copies of the page, so the flip drains the page again in the other
+direction before the fence drops. A failed flip to device bias drains with
+the probes of a flip to host bias, and a failed flip to host bias with those
+of a flip to device bias. A failed table read needs no second drain. The
+wake that ends a flip carries ``wake_failed`` when the flip failed and
+``wake_to_device`` with its direction, and ``fence_page`` still names the
+page in that cycle. When a flip of a page to host bias fails, every host request
 to that page that has logged ``HOST_BIAS`` and waits for the flip is answered
 with GO_ERR, as when a fill fails, and does not ask again. Other requests that
 waited under its fence go on under the bias it leaves.
@@ -1216,7 +1274,10 @@ Device-biased pages never get snoop-filter entries, so no snoop is ever sent
 for them. A range flush and a flip use one probe engine and run one at a time,
 in the order they were started. A software flip started while a flush runs
 waits until FLUSH_BUSY clears before it drains its page, and FLIP_STATUS.BUSY
-stays set all that time. A flip that a host request asks for meanwhile waits
-behind both, because the flip slot is taken. A FLUSH_CMD START written while a flip drains
-a page is kept, with FLUSH_BUSY set, and runs when the drain has finished, and
-when both start in one cycle the flip drains first.
+stays set all that time. A flip that a host request asks for meanwhile stays
+pending until the running flip has ended. A FLUSH_CMD START written while a
+flip drains a page is kept, with FLUSH_BUSY set, and runs when the drain has
+finished, and when both start in one cycle the flip drains first. The second
+drain of a failed table write is asked for like any other drain, so it queues
+behind a flush started meanwhile, and the fence stays up until it has
+finished, so nothing changes under it.

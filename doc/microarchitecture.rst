@@ -155,8 +155,9 @@ Tiering
 
 Three units sit beside the lanes. The hotness tracker (``akm_hot``) counts the
 lanes' memory accesses per page and queues promotion candidates. The
-migration engine (``akm_mig``) runs up to eight page operations, answers the
-lanes' lookups of pages in flight and commits through the remap unit. The
+migration engine (``akm_mig``) runs up to eight page copies and one flip,
+answers the lanes' lookups of pages in flight and commits through the remap
+unit. The
 frame allocator (``akm_frame``) hands out HBM frames, keeps the accessed
 bitmap and runs the CLOCK hand. Each has its own memory source (the migration
 engine source 5 and the allocator source 6), so copies and table traffic never
@@ -246,20 +247,28 @@ Frame allocator and migration engine
   waits only for a frame and the tenant holds its full quota, which starts the
   hand on that tenant's frames. ``quota_drop[t]`` pulses after a revolution
   without a victim, and the engine drops the head candidate.
-* ``tokens_ok[t]`` is high while tenant ``t``'s migration bucket holds 64
-  tokens. The hand skips the frames of other tenants.
+* ``tokens_ok[t]`` is high while tenant ``t``'s migration bucket holds the
+  tokens of a demotion, 64 or, while ``t`` has a flip pending, 128. The hand
+  skips the frames of other tenants.
 
 Bias flips
 ----------
 
-A flip runs in the migration engine's slot 7, one flip at a time. It is asked
-for by FLIP_CMD or by a bank whose host request found its page device-biased.
-The engine starts it once no other operation holds the page and the tenant's
-migration bucket holds a page of tokens, which are charged at the start like
-those of a promotion. A flip asked for while one of the same page and
-direction runs is merged into it, and one in the other direction waits. While
-a flip waits for its page, no new promotion or demotion of that page starts,
-so a run of copies cannot hold the flip off.
+A flip runs in the migration engine's ninth slot, one flip at a time, beside
+the eight copy slots. It is asked for by FLIP_CMD or by a bank whose host
+request found its page device-biased. Every tenant has one pending flip for
+its bank requests and control has one for FLIP_CMD. A request joins any
+pending or running flip of the same page and direction, whatever its tenant.
+Otherwise it fills its tenant's pending flip, and a bank request whose tenant
+already holds another page is refused and asks again after the next wake.
+The slot starts the pending flips round robin, each once no copy holds its
+page and its tenant's migration bucket holds a page of tokens, which are
+charged at the start like those of a promotion. A flip whose tenant has no
+tokens just stays pending, so it never holds up other tenants' flips. While a
+flip with its tokens waits for its page, no new promotion or demotion of that
+page starts, and while a tenant has a flip pending its own copies need twice
+the tokens, so neither other copies nor the tenant's own can hold the flip
+off.
 
 The flip reads the page's remap entry and raises the fence, ``akm_flip_if``
 to every bank, with the page. If the entry already has the wanted bias the
@@ -269,7 +278,13 @@ of the page (``OP_PRB_FLIP_DEV`` or ``OP_PRB_FLIP_HOST`` through
 the remap unit, waits for its ``B``, and shoots the page down. The fence drops
 and ``wake`` pulses in the cycle the shootdown is accepted. A flip whose table
 read or write fails logs ``FLIP_ERR``, leaves the bias as it was and still
-drops the fence with a wake.
+drops the fence with a wake, whose ``wake_failed`` and ``wake_to_device`` tell
+the banks how the flip ended. A failed table write comes after the drain has
+marked the bank copies with the new bias, so the flip first drains the page
+again the other way, with the fence still up. For example, a flip of P to
+host bias drains P with ``OP_PRB_FLIP_HOST``, its table write fails, and P is
+drained again with ``OP_PRB_FLIP_DEV``, which takes back what the host may
+have been granted meanwhile and marks the bank copies device-biased again.
 
 The bank keeps the page's bias beside each line's state, with a bit that says
 whether it is known. A fill brings it from the lane, a flip probe that finds

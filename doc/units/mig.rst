@@ -9,8 +9,9 @@ remap entry through the remap unit. While a page is in flight, every lane asks
 the engine where each access to the page must go, and the engine answers from
 the page's line bitmaps.
 
-Eight slots run page operations. Slots 0 to 5 promote and slot 6 demotes.
-Slot 7 (``akm_mig_flip``) flips a page's bias, one page at a time. A demotion
+Nine slots run page operations. Slots 0 to 6 promote and slot 7 demotes, so
+up to eight page copies are in flight. Slot 8 (``akm_mig_flip``) flips a
+page's bias, one page at a time, and keeps the pending flips. A demotion
 never uses a promotion slot.
 
 Each slot is an ``akm_mig_slot``. Around them, ``akm_mig_start`` starts
@@ -54,7 +55,8 @@ A slot walks the following steps. Each step is one state of
 
 A promotion starts when its tenant's head candidate can start: promotion
 enabled, a promotion slot free, the tenant below four operations, its bucket
-holding 64 tokens, ``frame.avail`` high for it, and no other promotion of the
+holding 64 tokens (128 while the tenant has a flip pending), ``frame.avail``
+high for it, and no other promotion of the
 same tenant still waiting for its frame. The last rule means that the frame
 offered to a tenant is still free for it when the take is made. Eligibility
 is computed per tenant into flops, and a round-robin pointer picks among the
@@ -72,8 +74,9 @@ slot waits at the frame port (one take in flight for the whole engine) until
 tokens kept).
 
 A demotion offered on ``frame.demote_*`` is accepted when demotion is
-enabled, slot 6 is idle, the frame's tenant holds 64 tokens and is below its
-cap. The 64 tokens are charged at acceptance. If the page is in flight in
+enabled, slot 7 is idle, the frame's tenant holds 64 tokens (128 while it has
+a flip pending) and is below its cap, and no pending flip with its tokens
+waits for the page. The 64 tokens are charged at acceptance. If the page is in flight in
 another slot, or its entry does not name the offered frame in HBM, the
 demotion is dropped without a count or a report and the tokens are refunded.
 Otherwise the page is copied from the frame to its DDR5 home.
@@ -153,7 +156,7 @@ is dropped two cycles later, and line 9 is copied after the write's
 Every grant reaches the queue exactly two cycles later, and a grant is made
 only when the queue has room for it and for the grants still in the pipeline,
 so the queue never refuses a push. Read data is written into the copy buffer
-RAM (``akm_ram_1r1w``, 112 x 512 bits, 16 buffers per slot). A buffer is held
+RAM (``akm_ram_1r1w``, 128 x 512 bits, 16 buffers per copy slot). A buffer is held
 from the read grant until its write has been read out of the RAM into the
 queue. A line counts as copied when its destination write returns OKAY.
 
@@ -164,9 +167,14 @@ looked up earlier either set the lane-write bit (and the line is not copied
 until its ``wdone``) or missed because the slot was not visible yet, in which
 case the bank still holds it and the query holds the copy back.
 
-Memory tags are ``{slot, line}`` for a copy write, ``{slot, 0, buffer, 0}``
-for a copy read and ``{slot, 1, 0}`` for a table read. At most one table read
-is in flight, and a slot never has two accesses to one data line in flight.
+Memory tags are 9 bits. They are ``{slot, line}`` for a copy write,
+``{slot, 0, buffer, 0}`` for a copy read and ``{slot, 1, 0}`` for a copy
+slot's table read, with the 3-bit number of a copy slot. The flip slot's
+number does not fit, so its table read is tagged ``{0, 1, 0, 1}``, a code no
+copy slot uses. That is enough because at most one table read is in flight,
+and ``akm_mig_chk`` asserts that every table answer goes to the slot its read
+was granted to (``table_answer_to_owner``). A slot never has two accesses to
+one data line in flight.
 Reads of the source and writes of the destination are different memory lines.
 
 Table reads and table writes (commits and flips) of one table line
@@ -254,33 +262,65 @@ gains RATE tokens every 256 cycles, spread evenly. The bucket stops at DEPTH
 refund adds 64, and both use the same adder. A change of either register's
 value, seen as a difference from the value of the previous cycle, fills the
 bucket, as does reset. A rate of zero keeps the bucket full. ``tokens_ok``
-is a flop of ``tokens >= 64``.
+is a flop of ``tokens >= 64`` and ``tokens_rich`` one of ``tokens >= 128``,
+which is also high at a rate of zero.
 
 Bias flips
 ----------
 
-The flip slot takes requests from the four banks (``flip[b].req_*``, always
-to host bias) and from control (``flip_ctrl.cmd_*``). While the slot is free
-it takes one of them round robin, with control as the fifth requester. While
-a flip is waiting or running, a request for the same page and the same
-direction is taken at once and merged into it, so it gets no flip of its own.
-The merge window closes when the flip reaches its shootdown or its last
-cycle, and a request that comes later starts a new flip, which normally finds
-the bias already set. Any other request is held off until the slot is free.
+The flip slot keeps one pending flip per tenant (a page, always to host bias)
+for the banks' requests (``flip[b].req_*``) and one more for control
+(``flip_ctrl.cmd_*``, page, direction and tenant). Each cycle it takes one
+bank request, round robin over the banks, and compares its page with every
+pending flip and with the running one. A match of page and direction merges
+the request, whatever the tenants. Otherwise the request fills its tenant's
+pending flip, or is refused (``req_refused`` with ``req_ready``) when that
+holds another page. A bank request merges into the running flip up to its
+wake cycle. FLIP_CMD merges into the running flip while that is between its
+table read and its table write's ``write_done``, before it has a software
+request, because ``cmd_done`` must come with the wake. A FLIP_CMD to host
+bias merges into a tenant's pending flip of its page, which then carries a
+software bit, and otherwise fills control's pending flip. Control sends one
+command at a time, so its pending flip is always free when a command comes.
+A command that matches a bank request being kept in the same cycle waits one
+cycle and then merges.
 
-A flip starts when no copy slot holds its page and its tenant's bucket holds
-64 tokens. The 64 tokens are charged at the start through the bucket's one
-charge port, and are never refunded, even when the flip finds nothing to do.
-The hold check is a registered compare of the flip's page against every busy
-slot, so it is trusted from the second cycle after the request was taken. A
-start blocks every promotion and demotion in its own cycle and, like any
-start, in the next cycle. While a flip waits or runs, no new promotion or
-demotion of its page starts: a candidate head with that page is not eligible
-and stays in its queue, and a CLOCK-hand offer of that page is not accepted.
-A promotion or demotion that already holds the page makes the flip wait, so
-each side waits for the other and both complete. Blocking new copies of the
-page while the flip waits keeps a run of promotions and demotions of one page
-from holding the flip off for ever.
+For example, tenant 3's bank asks for page P while tenant 5's flip of Q runs.
+The request fills tenant 3's entry. A request of tenant 4 for P, a cycle
+later, merges into it, and a second request of tenant 3 for R is refused. The
+bank of R asks again after Q's wake, and is refused again until P's flip has
+started.
+
+A pending flip is eligible when its tenant's bucket holds 64 tokens and no
+copy slot holds its page. The hold is a registered compare of every pending
+page against every busy copy slot, so it is trusted from the second cycle
+after the entry was written. While the slot is free, a round-robin pointer
+over the 17 entries (tenants 0 to 15, then control) picks an eligible one, and
+the start charges its tenant 64 tokens through the bucket's one charge port.
+The tokens are never refunded, even when the flip finds nothing to do or
+fails. A start blocks every promotion and demotion in its own cycle and, like
+any start, in the next cycle. A pending flip whose tenant has no tokens is
+never picked, so it holds nothing.
+
+Copies of a page keep off while a flip of it is pending with its tokens or
+running. The pending pages with their tokens (``claim_*``) are compared with
+every tenant's head candidate into a register, and a head that matches is not
+eligible and stays in its queue. The demotion offer is compared with them in
+its own cycle, and is not accepted while it matches. The running flip's page
+is compared with the heads and the offer as before. A copy that already holds
+the page makes the flip wait, so each side waits for the other and both
+complete. While a tenant has a flip pending (``tenant_pending``), its
+promotions and demotions need ``tokens_rich`` (128 tokens) instead of
+``tokens_ok``, and the allocator's ``tokens_ok`` follows the same rule, so
+the CLOCK hand skips the tenant's frames.
+
+Once B's request is taken, it is pending in the next cycle, its hold is known
+one cycle later, and a start can be blocked for one cycle by a copy's start,
+so with nothing else eligible B's flip starts at most 6 cycles after
+``req_valid`` (3 cycles for the bank round robin, 1 to write the entry, 1 for
+the hold compare, 1 after a copy's start). The specification gives 10 cycles.
+With every entry eligible, the pointer passes each other entry at most once
+before it reaches B's, so at most 16 flips start ahead of it.
 
 .. list-table:: Flip states
    :header-rows: 1
@@ -288,12 +328,9 @@ from holding the flip off for ever.
    * - State
      - What the flip slot does
    * - idle
-     - takes a request
-   * - wait
-     - waits until the page is free and the tokens are there, then charges
-       them
+     - starts an eligible pending flip
    * - read
-     - reads the page's table line, as the copy slots do, with tag slot 7
+     - reads the page's table line, as the copy slots do, with the flip tag
    * - drain, draining
      - asks control to drain the page (``drain_*``) and waits for
        ``drain_done``
@@ -304,17 +341,23 @@ from holding the flip off for ever.
      - sends the shootdown
    * - fault
      - reports ``FLIP_ERR`` (source 14, the page's first line, the tenant)
+   * - redrain, redraining
+     - after a failed table write, drains the page the other way and waits
+       for ``drain_done``
    * - end
      - one cycle that ends a flip without a shootdown
 
 The fence (``fence_valid``, ``fence_page``) is up in every bank from the
 cycle after the start. It drops, and ``wake`` pulses for one cycle, in the
 cycle the shootdown is accepted, or in the end cycle when the flip found its
-bias already set or failed. A table read or write error goes through the
-fault state and then the end cycle, and leaves the bias as it was. A flip
-with a software request in it pulses ``cmd_done`` with the wake, and
-``cmd_err`` with it when the flip failed. The lanes never see the flip slot in
-their lookups, because a flip does not change where a line lives.
+bias already set or failed. ``wake_failed`` and ``wake_to_device`` come with
+the wake. A table read error goes through the fault state and then the end
+cycle. A table write error goes through the fault state, the second drain
+and then the end cycle, so the fence stays up until the bank copies carry the
+old bias again. Both leave the table as it was. A flip with a software
+request in it pulses ``cmd_done`` with the wake, and ``cmd_err`` with it when
+the flip failed. The lanes never see the flip slot in their lookups, because
+a flip does not change where a line lives.
 
 The flip's table write and shootdown share the commit port with the copy
 slots, and its fault shares the fault register. In each arbiter the flip slot
@@ -348,13 +391,15 @@ design.
   low, including the first cycle, before any flop has been reset.
 * A write of a bucket register that leaves its value unchanged does not
   refill the bucket, because the engine sees values, not writes.
-* A bank request for a page that a promotion or demotion holds is taken into
-  the flip slot, which then waits for the page. Other flip requests wait
-  behind it.
+* A bank request for a page that a promotion or demotion holds is kept
+  pending, and other pending flips start past it.
 * A flip and a promotion or demotion never start in the same cycle, and the
   flip goes first.
 * A FLIP_CMD is merged only into a flip that has no software request yet, so
   every ``cmd_done`` answers exactly one command.
+* A pending flip blocks new copies of its page only while its tenant holds
+  64 tokens, so a tenant without tokens cannot keep another tenant's page in
+  place.
 
 Structures and sizes
 --------------------
@@ -366,14 +411,17 @@ Structures and sizes
      - Size
      - Notes
    * - Slots
-     - 8
-     - 0 to 5 promote, 6 demotes, 7 flips
+     - 9
+     - 0 to 6 promote, 7 demotes, 8 flips
+   * - Pending flips
+     - 17
+     - one page per tenant, and page, direction and tenant for control
    * - Line bitmaps per slot
      - 64 bits each
      - copied, copy in flight, lane write, parked, held (two kinds)
    * - Copy buffers
-     - 16 per slot
-     - one RAM of 112 x 512 bits behind ``akm_ram_1r1w``
+     - 16 per copy slot
+     - one RAM of 128 x 512 bits behind ``akm_ram_1r1w``
    * - Request queue
      - 4
      - full memory requests, flops
@@ -395,8 +443,12 @@ feed only the registered answers, the slots' bitmap updates and the raced
 mark of a copy read, the line pick of each slot is registered before the
 grant, the table-line compares between slots are registered before they hold
 table reads back, and the copy addresses are formed in the stage after the
-grant. The widest adds are the 22-bit table
-line address and the 18-bit bucket sum.
+grant. The pending flips' pages are compared with the copy slots and with the
+head candidates into registers. The bank intake compares one request with
+the 17 pending pages and the running one in its take cycle, and the demotion
+offer is compared with them in its own cycle, each a 26-bit compare ahead of
+a short OR. The widest adds are the 22-bit table line address and the 18-bit
+bucket sum.
 
 Proof
 -----
@@ -428,8 +480,13 @@ drops a read its slot marked as raced), and asserts:
 * ``hit_matches``: the answer's hit is the table as of the lookup cycle.
 
 The proof is bounded (``mode bmc``, depth 24, engine ``abc bmc3``) and
-passes in about 10 minutes on a loaded machine (5 minutes of process time), run with ``sby`` on
-``formal/mig_commit/mig_commit.sby``. The shortest path from reset to a shootdown is 22 cycles, found by running the
+passed in about 10 minutes on a loaded machine (5 minutes of process time), run with ``sby`` on
+``formal/mig_commit/mig_commit.sby``, before the engine grew to nine slots.
+The harness reads only the slot and the lookup, so the change reaches it only
+through the wider slot number of the lookup answer. Run again after the
+change, on a machine with a load of 20 to 29, it built and found no
+counterexample up to step 22, and then stopped at its own 1,500 s timeout, so
+the depth-24 result has not been repeated for the nine-slot engine. The shortest path from reset to a shootdown is 22 cycles, found by running the
 same harness in cover mode (``commit_reached``), so the bound covers at least
 one whole operation but not two in a row. The same properties run as
 concurrent SVA in ``akm_mig_slot_chk`` (``commit_after_copy``,
@@ -441,8 +498,8 @@ concurrent SVA in ``akm_mig_slot_chk`` (``commit_after_copy``,
 Known limits
 ------------
 
-* One flip runs at a time, and a flip waiting for a page held by a copy
-  keeps every other flip waiting.
+* One flip runs at a time. A tenant has one pending flip from the banks, and
+  a second page it asks for is refused until the first has started.
 * The proof is bounded at depth 24, which covers one operation from reset.
 * A bank that writes one line without pause can hold that line's copy off,
   as described above.
@@ -475,24 +532,32 @@ never has two accesses to one line in flight, counting a table write from its
 acceptance at the remap port until its ``write_done``. ``akm_mig_chk``
 asserts the same for table lines at the engine's ports (``table_line_alone``).
 
-For flips, each bank model holds a flip request until it is taken and
-checks that all four banks see the same fence and wake. The control model
-sends FLIP_CMD and answers each drain after a random latency. A flip model
-keeps the running flip and the requests merged into it, and flags a request
-taken for another page or direction while a flip runs. At every wake it
-checks the outcome from the table in memory: the wanted bias after a
-success, with a drain and a table write exactly when the bias changed, the
-old bias after a ``FLIP_ERR``, and ``cmd_done`` and ``cmd_err`` for the
-software requests. A flip's table write must be the entry as read with only
-the bias changed, after ``drain_done``, and its shootdown must come with the
-wake. No lane lookup may hit slot 7.
+For flips, each bank model holds a flip request until it is taken, asks
+again after the next wake when it was refused, and checks that all four banks
+see the same fence, wake and wake bits. The control model sends FLIP_CMD and
+answers each drain after a random latency. A flip model keeps every pending
+flip and the running one. It checks each take against the specification's
+rules (merged, kept or refused), that every fence names a pending flip, and
+at every wake the page, ``wake_failed``, ``wake_to_device`` and the outcome
+from the table in memory: the wanted bias after a success, with a drain and a
+table write exactly when the bias changed, the old bias after a ``FLIP_ERR``,
+a second drain the other way exactly when the table write failed, and
+``cmd_done`` and ``cmd_err`` for the software requests. A FLIP_CMD taken while
+a flip of its page and direction runs may be merged or kept, and the model
+learns which from ``cmd_done`` at that flip's wake. A flip's table write must
+be the entry as read with only the bias changed, after ``drain_done``, and its
+shootdown must come with the wake. No lane lookup may hit the flip slot.
 
 ``akm_mig_flip_chk`` is bound to the engine in every simulation. It asserts
 that the fence is up exactly from the cycle after a start until the wake,
 that a wake ends a started flip, that no copy slot holds the flipped page and
 no promotion or demotion of it starts, that the flip writes the table only
-after its drain is done, and that a start comes with its own charge of the
-flip's tenant and no other start.
+after its drain is done, that a second drain follows only a failed table
+write and goes the other way and comes before the wake, that a start comes
+with its own charge of the flip's tenant and no other start, that no two
+tenants hold pending flips of one page, that a refusal comes only with a
+take, and that a tenant with a flip pending starts a copy only with 128
+tokens.
 
 ``akm_mig_retire_chk`` asserts that each grant of the commit, shootdown,
 drop, fault and frame-return ports goes to one requesting slot, that a commit
@@ -529,8 +594,8 @@ line starts while a commit of that line has waited for a cycle
        apart, and an unregulated tenant is not held back
    * - ``round_robin_caps``
      - one tenant reaches four operations and another starts beside it, three
-       tenants start in turn, at most six promotions run, and a demotion
-       starts beside six promotions
+       tenants start in turn, at most seven promotions run, and a demotion
+       starts beside seven promotions
    * - ``quota_drop``
      - a tenant with a quota of one frame gets one promotion and two dropped
        candidates
@@ -552,8 +617,8 @@ line starts while a commit of that line has waited for a cycle
        one table read each, no drain and no table write
    * - ``flip_merge``
      - two bank requests of one page together, a third and a software flip
-       while it is fenced, all merged into one flip, and a request for another
-       page that waits for the slot
+       while it is fenced, all merged into one flip, and a request of another
+       tenant for another page that is taken at once and kept pending
    * - ``flip_promote``
      - a flip and a promotion of one page asked for together, a flip asked
        for during a promotion's copy, a promotion asked for during a flip,
@@ -561,8 +626,8 @@ line starts while a commit of that line has waited for a cycle
        complete and the table holds the new tier and the new bias
    * - ``flip_table_error``
      - a table read error and a table write error each give one
-       ``FLIP_ERR`` and ``cmd_err`` and keep the bias, and the flip succeeds
-       afterwards
+       ``FLIP_ERR`` and ``cmd_err`` and keep the bias, the write error with
+       a second drain, and the flip succeeds afterwards
    * - ``flip_tokens``
      - at 64 tokens per 256 cycles a tenant's second flip and then its
        promotion each start about 256 cycles after the previous start
@@ -583,14 +648,48 @@ line starts while a commit of that line has waited for a cycle
        slots keep a table read of the line ready. The commit must reach the
        remap port within 500 cycles of asking, with 100-cycle memory and a
        104-cycle table write
+   * - ``flip_bound``
+     - two tenants without tokens hold pending flips, and a third tenant's
+       flip starts at most 10 cycles after its request, then 15 tenants and
+       FLIP_CMD pend while tenant 0 asks again just behind the round-robin
+       pointer, and at most 16 flips start ahead of it
+   * - ``flip_tokens_vs_promote``
+     - three tenants keep the flip slot busy while a tenant at 64 tokens per
+       256 cycles has a flip and four promotion candidates, and none of its
+       promotions starts before its flip
+   * - ``flip_merge_tenants``
+     - two tenants ask for one page and a tenant and FLIP_CMD for another
+       while a flip runs, every request is taken within four cycles, two
+       flips run, and only the tenants whose flips started are charged
+   * - ``flip_with_eight_copies``
+     - seven promotions and a demotion in flight, then a software flip whose
+       table read must come back to the flip slot
+   * - ``round_robin_nine``
+     - four tenants with four candidates each start in turn, at most seven
+       promotions run, and a demotion and a bank flip run beside them
+   * - ``flip_write_error_drain``
+     - a failed table write in each direction, with the second drain held
+       off for 400 cycles while the fence stays up
+   * - ``flip_wake_bits``
+     - ``wake_failed`` and ``wake_to_device`` for flips that succeed, find
+       the bias set, fail their table read in each direction or fail their
+       table write
+   * - ``flip_refused``
+     - a tenant without tokens asks for a second page, is refused, is refused
+       again after another tenant's wake, and gets its flip once it has
+       tokens
 
-All 33 runs of ``tests.txt`` pass with the bound checkers on
-(``make test SUITE=dv/unit/mig``). In ``flip_random`` seeds 28 and 29 ended
-149 and 127 flips (45 and 38 of them changed the bias, none failed), with 35
-and 21 merges. In ``commit_first`` seeds 32 and 33 the commit reached the
-remap port 131 and 126 cycles after it asked, after seven table reads of its
-line had run while the page was copied. On a copy of the RTL without the
-hold on table reads (and without ``akm_mig_retire_chk``), both seeds fail
-because the commit has not reached the remap port 5,000 cycles after asking. The build of this testbench takes
-about 15 minutes on a lightly loaded machine and up to 25 minutes on a busy
-one, and the runs take a few seconds.
+The last ``make test SUITE=dv/unit/mig`` ran the 41 runs of ``tests.txt``
+with the bound checkers on, and 39 passed. ``flip_random`` seed 28 and
+``flip_tokens_vs_promote`` fail and are listed in ``dv/known_issues.txt``
+with their causes. In ``flip_bound`` the flip started 2 cycles after its
+request while two flips without tokens were pending, and 16 other flips
+started ahead of the late request, none refused. In ``flip_merge_tenants``
+the promotions of the two tenants whose requests were merged started 2 and 4
+cycles after their candidates, and those of the two charged tenants did not
+start within 300 cycles. In ``flip_with_eight_copies`` the flip ended 1,170
+cycles after its start, and in ``round_robin_nine`` the first four starts
+came from tenants 0 to 3. The new tests were not run on the RTL from before
+the pending flips and the ninth slot. The build of this testbench takes about
+15 minutes on a lightly loaded machine and took 79 minutes at a load of 20
+to 29, almost all of it in one function, and the runs take a few seconds.
