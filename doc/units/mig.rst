@@ -484,9 +484,11 @@ passed in about 10 minutes on a loaded machine (5 minutes of process time), run 
 ``formal/mig_commit/mig_commit.sby``, before the engine grew to nine slots.
 The harness reads only the slot and the lookup, so the change reaches it only
 through the wider slot number of the lookup answer. Run again after the
-change, on a machine with a load of 20 to 29, it built and found no
-counterexample up to step 22, and then stopped at its own 1,500 s timeout, so
-the depth-24 result has not been repeated for the nine-slot engine. The shortest path from reset to a shootdown is 22 cycles, found by running the
+change, on a machine with a load of 20 to 29, the task found no
+counterexample up to step 22 and then stopped at its own 1,500 s timeout,
+which fails it. A copy of the ``.sby`` file with the timeout raised to
+7,000 s, run outside the repository on the same machine, passed at depth 24
+in 3,459 s (931 s of process time). The shortest path from reset to a shootdown is 22 cycles, found by running the
 same harness in cover mode (``commit_reached``), so the bound covers at least
 one whole operation but not two in a row. The same properties run as
 concurrent SVA in ``akm_mig_slot_chk`` (``commit_after_copy``,
