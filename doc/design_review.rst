@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed and R3 is settled by a configuration rule. R2, R4 and R5 are not fixed in the RTL.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed and R3 is settled by a configuration rule. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -189,8 +189,8 @@ and ``tb_top`` tests in ``dv/top``.
    * - R2
      - Tenant T has MSHR_MAX 2. Two host RdShared of T to lines of a device-biased page miss in bank 0, their fills say device, and both park in their trackers, keeping T's two MSHRs. A device read of T to line Y misses and waits in the replay queue for an MSHR of T. Device reads of other tenants to Y are chained behind it until the free replay entries fall to 6 and the bank raises ``probe_only``. The flip ends on its probes and wakes the trackers, but a woken tracker goes again only when more entries than that are free. So it never goes, T's MSHRs are never freed, and no entry in the queue ever issues.
      - Deadlock
-     - Not fixed, listed in the README's known issues. A woken tracker could go back into the pipeline without a replay entry, as a fill pass does, or have replay entries kept for it. Counting chained entries in the tenant hold would also bound the queue.
-     - none yet
+     - Fixed. A host request that waits for a flip moves into the bank's host park array (one entry for each host answer slot, 64 in all) and gives up its replay entry, tracker, MSHR and filter way, so tenant T's MSHRs are free again as soon as its requests park. After the wake a park entry goes back into the pipeline from the array, and takes a replay entry only when one is free beyond the probe reserve (row V1).
+     - ``tb_bank: flip_park_mshr`` and ``flip_refence_full`` (each fails on the bank from before the fix), ``tb_top: flip_park_mshr``
    * - R3
      - Tenant T has MSHR_MAX 0, or MSHR_MIN 0 while the other tenants' minimums add up to 128, so T can never take an MSHR. A device read of T to line Y misses in bank 0 and sleeps in the replay queue for good. Every later request to Y, whatever its tenant, is chained behind it, and so is the line probe of a range flush over Y, so FLUSH_BUSY never clears. Every flip drain asked for after that flush waits behind it, those flips never end, and every request parked under their fences or waiting for them hangs. A host request of T is never answered either, because host requests are never held and still need an MSHR of their tenant.
      - Deadlock
@@ -199,20 +199,75 @@ and ``tb_top`` tests in ``dv/top``.
    * - R4
      - Tenant A's migration bucket is empty at MIG_RATE 1, which refills 64 tokens in 16,384 cycles. A host request of A to a device-biased page takes the flip slot, which waits for A's tokens, and every other flip waits behind it. Meanwhile host requests of any tenant that hit device-biased lines in bank 0 park in their replay entries, up to the host's 32 request credits, and are never held, and device requests to those lines are chained behind them. Once 6 or fewer replay entries are free the bank raises ``probe_only``, and no device request of any tenant enters bank 0 until A's tokens arrive and the flips end.
      - Isolation
-     - Not fixed, listed in the README's known issues. A host request that hits a device-biased line could park in its tracker like a miss, so that its tenant's MSHR limit bounds it, and a flip that waits for tokens could let flips that have them run first.
-     - none yet
+     - Fixed. Parked host requests sit in the park array and hold no replay entry, so they never bring the bank to ``probe_only`` (rows V2 and V3). The engine keeps one pending flip per tenant and one for FLIP_CMD, merges a request into any pending or running flip of its page and direction, refuses a bank's request whose tenant already waits for another page (the bank asks again after the next wake), and starts, round robin, only a pending flip whose tenant's bucket holds 64 tokens. The specification (Bias flips) states the start bound.
+     - ``tb_bank: host_park_iso``, ``tb_mig: flip_bound``, ``flip_merge_tenants``, ``flip_refused``, ``tb_top: flip_token_wait``
    * - R5
      - The remap-table line of device-biased page P answers every read with SLVERR. A host RdShared of P asks for a flip to host bias, the flip's table read fails, ``FLIP_ERR`` is logged, the bias stays device and the wake sends the request on. It finds the page device-biased again and asks again, as the specification says. The loop never ends, so the host request is never answered, while a fill error would have ended it with GO_ERR. Each round charges 64 tokens to the request's tenant and fills the fault queue.
      - Hang under a memory error
-     - The specification (Bias flips) now says that a host request whose flip to host bias fails is answered with GO_ERR and does not ask again. The RTL does not follow it yet, because ``akm_flip_if`` does not tell the banks that a flip failed. Listed in the README's known issues.
-     - ``tb_bank: flip_error_host`` fails (listed known issue)
+     - Fixed. ``akm_flip_if`` carries ``wake_failed`` and ``wake_to_device`` with the wake, and ``fence_page`` still names the flip's page in that cycle. A parked host request of that page that logged HOST_BIAS, woken by a failed flip to host bias, is answered GO_ERR and does not ask again, so its tenant is charged for one flip.
+     - ``tb_bank: flip_error_host``, ``flip_error_other_dir``, ``tb_mig: flip_wake_bits``, ``flip_table_error``, ``tb_top: flip_err_table_read``, ``flip_err_table_write_host``
    * - R6
      - A flip of page P to host bias drains P, and its probes mark the bank copies of P host-biased. The remap-table write of the new bias then fails, so the table keeps device bias and the flip ends with ``FLIP_ERR``. A host RdShared hits one of the marked lines and is granted it. Once that bank copy is evicted, device requests to P go by the table's device bias and skip the snoop filter, so the host's copy is not invalidated when the device writes the line. After a failed flip to device bias the marked lines instead send every host request that hits them into a new flip, which finds the table host-biased and ends without probes, for as long as the lines stay in the bank.
      - Coherence under a memory error
-     - Not fixed, listed in the README's known issues. Found by reasoning while R5 was fixed. The bank copies of P could lose their known bias when a flip fails, which needs the failure on ``akm_flip_if`` as R5 does.
-     - none yet
+     - Fixed. A flip whose table write fails drains its page again in the other direction before it drops the fence, so the bank copies get back the bias that the table keeps, and then wakes with ``wake_failed``. A failed table read needs no second drain, because no probe has run.
+     - ``tb_bank: flip_write_error``, ``tb_mig: flip_write_error_drain``, ``tb_top: flip_table_write_err``
    * - T6
      - A host RdOwn hits a dirty line, the bank grants it with GO_E and hands the data to its lane as a write-back. The page's table walk fails, so the lane drops the write-back with WB_ERR, as the specification says. The host now holds the newer data clean and memory the older. A device read snoops the host, which answers clean, and its fill returns the older data, while host loads keep returning the newer.
      - Coherence under a memory error
-     - A failed write-back keeps its buffer entry, which goes on serving fills, and the bank scrubs the line. The scrub waits for every tracker on the line, back-invalidates a host copy that the filter lists (a dirty answer is written back through the same entry), drops a clean bank copy and keeps a dirty one, and only then raises WB_ERR. The specification (Lost write-backs) says which writes are lost and what reads return before and after the WB_ERR. The review of the plan for this fix found that a device read holding a snoop tracker on the line when the B fails would otherwise fill from memory while the host keeps the lost data, which is why the entry stays valid until the scrub ends.
-     - ``tb_bank: wb_err_host_rdown``, ``wb_err_scrub_cross``, ``wb_err_merged_write``, ``wb_err_burst`` (each fails on the bank from before the fix)
+     - A failed write-back keeps its buffer entry, which goes on serving fills, and the bank scrubs the line. The scrub waits for every tracker on the line, back-invalidates a host copy that the filter lists (a dirty answer is written back through the same entry), drops a clean bank copy and keeps a dirty one, and only then raises WB_ERR. The specification (Lost write-backs) says which writes are lost and what reads return before and after the WB_ERR. The entry stays valid until the scrub ends because of row V10.
+     - ``tb_bank: wb_err_host_rdown``, ``wb_err_scrub_cross``, ``wb_err_merged_write``, ``wb_err_burst`` (each fails on the bank from before the fix), ``tb_top: wb_err_after_grant``
+   * - V1
+     - Parked host requests keep their trackers and, when woken, need a replay entry to go again. Sixteen host requests of page Q park in their trackers while 30 device reads of another tenant park in replay entries and raise ``probe_only``. The flip ends, a software flip of Q in the other direction starts at once, and the 16 woken requests decide under its fence with only 6 entries free, 4 of them kept for probes. The queue overflows or the second flip's probes never get in, and 46 ops hang.
+     - Deadlock
+     - A host request that waits for a flip holds neither a tracker nor a replay entry. It parks in the bank's host park array, which has an entry for every host request that can be at the bank, and a woken entry enters the pipeline only while the replay queue has room beyond the probe reserve.
+     - ``tb_bank: flip_refence_full``
+   * - V2
+     - A tenant with an empty migration bucket sends 30 host reads to device-biased pages before any fill returns. The fills park 30 trackers, and counting parked trackers into the room rule closes the bank to every device request for about 16,384 cycles.
+     - Isolation
+     - Parked host requests are in the park array and are never counted into ``probe_only``.
+     - ``tb_bank: host_park_iso`` (fails on the bank from before the fix)
+   * - V3
+     - Holding a tenant's host requests at the crossbar stops its bank's in-order host queue, so every tenant's host requests to that bank wait, the host port's request buffer fills and the whole port stalls, for as long as the tenant's flip waits for tokens or for its page.
+     - Isolation
+     - Host requests are never held at the crossbar. The park array bounds what host requests that wait for flips can hold.
+     - ``tb_bank: host_park_iso``, ``tb_top: flip_token_wait``
+   * - V4
+     - Parked trackers counted in the all-tenant total of the tenant hold let one tenant's parks hold another tenant whose first miss waits for an MSHR.
+     - Isolation
+     - Parked host requests hold no MSHR and are not counted by the tenant hold at all.
+     - No test of its own. With the park array the counted case cannot arise.
+   * - V5
+     - While the flip slot is busy with other tenants, tenant B's own promotions and CLOCK demotions take its 64 tokens each time its bucket refills, so B's pending flip never finds its tokens.
+     - Hang of a host request
+     - While a tenant has a pending flip, its promotions and demotions start only when its bucket holds at least 128 tokens.
+     - ``tb_mig: flip_tokens_vs_promote``
+   * - V6
+     - Tenants A and B each have a pending flip of page P to host bias. A's runs, then B's runs too, fences P again and charges B a page of tokens. A FLIP_CMD whose tenant already waits for another flip would be refused with no status to show it.
+     - Minor
+     - A request is merged into any pending or running flip of its page and direction, whatever its tenant. FLIP_CMD has a pending register of its own and is never refused.
+     - ``tb_mig: flip_merge_tenants``
+   * - V7
+     - A host request waits for a flip of P to host bias while a software flip of P to device bias runs first and its table read fails. A failure bit without a direction would answer the host request GO_ERR although its own flip has not run.
+     - Minor
+     - The wake also carries ``wake_to_device``, and GO_ERR is given only after a failed flip to host bias of the request's page.
+     - ``tb_bank: flip_error_other_dir``
+   * - V8
+     - The second drain of a failed table write has no stated place in control's probe engine when a range flush was started during the first drain.
+     - Minor
+     - The specification (Bias flips) says that the second drain is an ordinary drain request and waits behind a flush started meanwhile. The fence stays up all that time, so nothing changes under it.
+     - ``tb_mig: flip_write_error_drain`` (holds the second drain off for 400 cycles and checks that the fence stays up)
+   * - V9
+     - The memory tag is 9 bits and holds a 3-bit slot number. A table read of the flip in slot 8 would come back as slot 0's, the flip would never leave its read state, and everything parked under its fence would hang.
+     - Deadlock
+     - Copy slots 0 to 7 keep 3-bit numbers in their tags, and the flip's table read has a code point of its own. A checker asserts that every table answer reaches the slot whose read was granted.
+     - ``tb_mig: flip_with_eight_copies``
+   * - V10
+     - A device read holds a snoop tracker on line X when the write-back of X fails. If the failed entry left the buffer at once, the read's fill would find nothing there and return memory's older data while the host still loads the lost data.
+     - Coherence under a memory error
+     - The failed entry stays valid, serving fills and answering the engine's buffer queries, until the line's scrub has ended, and WB_ERR is logged at that end.
+     - ``tb_bank: wb_err_scrub_cross``
+   * - V11
+     - A newer write of X merged into X's buffer entry before it was sent is lost with the entry, although it reached the block after the lost write.
+     - Minor
+     - The specification (Lost write-backs) says that every write whose data went into the failed write-back is lost.
+     - ``tb_bank: wb_err_merged_write``

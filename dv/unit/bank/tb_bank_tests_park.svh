@@ -80,7 +80,7 @@ class tb_park_tests extends tb_fair_tests;
                 "host reads did not miss again after their flip");
   endtask
 
-  // Reviewer case P1-1. Tenant 4 (MSHR_MIN and MSHR_MAX 15) has fifteen host reads missing
+  // Design review V1. Tenant 4 (MSHR_MIN and MSHR_MAX 15) has fifteen host reads missing
   // on a device-biased page with their fills held, and a host hit on the page asks for
   // flip F1 to host bias. A software flip F2 of the page back to device bias waits behind
   // F1. A device read of tenant 4 to another page and 30 device reads of tenant 1 (MSHR_MIN
@@ -219,7 +219,7 @@ class tb_park_tests extends tb_fair_tests;
     refuse_other = 1'b0;
   endtask
 
-  // Reviewer case P3-1. A host read that asked for a flip to host bias is woken by a
+  // Design review V7. A host read that asked for a flip to host bias is woken by a
   // software flip of its page to device bias whose table read fails. That wake is not for
   // its direction, so the read goes again and is served after its own flip. A read of
   // another page whose own flip to host bias fails is then answered GO_ERR.
