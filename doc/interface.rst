@@ -841,11 +841,19 @@ Counters wrap at 2^32. Every bank counts a request once, at its first lookup.
 
 The ingress and migration buckets work the same way. A bucket gains RATE
 tokens every 256 cycles, spread evenly, and holds at most DEPTH tokens, where
-a depth below 64 acts as 64. It starts full after reset and after a write to
-either register of the pair. A rate of zero means the tenant is not
-regulated. A device line request takes one ingress token, and a page
-operation takes 64 migration tokens when it starts, so over any window of
-``n`` cycles a tenant moves at most ``DEPTH + RATE * n / 256`` lines.
+a depth below 64 acts as 64. It starts full after reset and after every write
+to either register of the pair, also one that writes the value the register
+already holds. A rate of zero means the tenant is not regulated. A device
+line request takes one ingress token, and a page operation takes 64
+migration tokens when it starts, so over any window of ``n`` cycles a tenant
+moves at most ``DEPTH + RATE * n / 256`` lines.
+
+The refill takes effect in the cycle after the write's access phase. In that
+cycle the bucket still follows the old rate and depth, and what it grants then
+is taken from the refilled bucket. For example, a write of an unchanged
+INGRESS_RATE to a tenant whose bucket of depth 200 is empty lets it admit 200
+lines at once, and a page operation that starts in the cycle after a write of
+MIG_DEPTH leaves ``max(DEPTH, 64) - 64`` tokens.
 
 Fault queue
 -----------

@@ -35,7 +35,13 @@ Configuration
 
 The region registers, the tiering registers and the per-tenant tables drive
 ``cfg`` directly (TIER_CTRL bit 0 is ``promote_enable`` and bit 1
-``demote_enable``). A way
+``demote_enable``). Every write of INGRESS_RATE or INGRESS_DEPTH raises the
+tenant's ``ingress_rate[t].refill`` for one cycle, the cycle after the access
+phase, in which ``cfg`` already shows the new value, and MIG_RATE and
+MIG_DEPTH do the same with ``mig_rate[t].refill``. The strobe rides in the
+rate field so that every unit that takes a bucket's rate also takes its
+refills. It is raised for every write, whether or not the value changes,
+because the buckets refill on the strobe alone. A way
 mask of zero is sent to the banks as 0xFFFF, while the register reads back
 the value written. ``cfg.flush_lo`` and ``cfg.flush_hi`` carry the range
 latched by the last START, not the FLUSH_LO and FLUSH_HI registers, so that
@@ -196,7 +202,8 @@ never outstanding together.
 
 The testbench ``tb_ctrl`` holds a register model typed in from the register
 tables of the specification, a cycle-level model of the fault capture rules
-above, hit, miss and tiering counter models, bank models that stall probes
+above, a monitor that expects a refill strobe in the cycle after every
+bucket register write and at no other time, hit, miss and tiering counter models, bank models that stall probes
 at random and return ``probe_done`` after random delays, and a migration
 engine model that takes flip commands with random stalls, ends them after a
 random delay with a random ``cmd_err``, and raises drains. The bank models
@@ -209,6 +216,9 @@ regs_reset         reset value of every register and of ``cfg``
 regs_rw            random RW, RO, reserved and unmapped accesses against the
                    model, ``cfg`` after every access (FLIP_CMD is written
                    without START)
+bucket_refill      writes of the four bucket registers with old and new
+                   values, back to back, beside writes of another register,
+                   with the strobe monitor on
 startup            link up, host ready memory and traffic enable, cycle by cycle
 faults             order, all sources in one cycle, random bursts with pops
 fault_overflow     full queue, drops while popping, clear racing a drop,

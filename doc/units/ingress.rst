@@ -133,12 +133,15 @@ a tenant take more than an ideal bucket would. The testbench checks exactly
 this against its own model of the bucket described in the register
 specification.
 
-The block copies INGRESS_RATE and INGRESS_DEPTH into registers and compares
-them with the configuration every cycle. A new value of either refills the
-bucket in the next cycle, and so does reset. A write that leaves both values
-unchanged is not seen, because the configuration carries no write strobe, so
-such a write does not refill the bucket. This differs from the register
-specification, which refills the bucket on every write of either register.
+The block keeps copies of INGRESS_RATE and INGRESS_DEPTH and loads them on
+reset and on the tenant's refill strobe (``cfg.ingress_rate[t].refill``),
+which control raises for one cycle after every write of either register,
+also a write of the value already held. The load fills the bucket, so the
+refill lands at the end of the strobe cycle. The strobe cycle's grants were
+made from the old level under the old copies, and they become the pending
+count of the full bucket, so they are still charged. A tenant that was not
+regulated before the write is charged nothing for that cycle, because its
+grants are never counted.
 
 Sizes
 -----
@@ -190,7 +193,9 @@ sources hold their requests the way the port's request register does, a
 crossbar stand-in takes them with random ready, and a reference bucket per
 tenant follows the register specification: it gains RATE 256ths of a token
 every cycle up to ``max(DEPTH, 64)``, starts full after reset, and refills in
-the cycle after a new rate or depth. Every cycle in which a request first
+the cycle that shows a refill strobe, taking that cycle's admissions of a
+tenant that was regulated from the full bucket. Every change of a rate or
+depth in the testbench comes with a strobe, as it does from control. Every cycle in which a request first
 shows valid toward the crossbar takes one token from its tenant's reference
 bucket, and the test fails if the bucket did not hold it. Unregulated
 tenants must pass in the cycle they arrive.
@@ -211,6 +216,9 @@ isolation              tenants on ports 1 to 3 move at least 97% as many
                        free
 shared                 one tenant on all four ports gets its rate in total and
                        each port 22% to 28% of it
+refill_same            a tenant that drained its bucket of 200 gets no lines
+                       from a write of another tenant, and 200 lines at once
+                       from a write of its own unchanged rate and depth
 random                 random tenants per request, rates, depths, demand and
                        ready, with the configuration rewritten 10 times
 reset_midtraffic       five resets under random traffic, with requests in the

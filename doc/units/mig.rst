@@ -251,10 +251,26 @@ fraction. Every cycle the fraction gains ``RATE[7:0]`` and the tokens gain
 ``RATE[15:8]`` plus the fraction's carry of the previous cycle, so the bucket
 gains RATE tokens every 256 cycles, spread evenly. The bucket stops at DEPTH
 (below 64 acts as 64) and drops the fraction there. A start charges 64, a
-refund adds 64, and both use the same adder. A change of either register's
-value, seen as a difference from the value of the previous cycle, fills the
-bucket, as does reset. A rate of zero keeps the bucket full. ``tokens_ok``
-is a flop of ``tokens >= 64``.
+refund adds 64, and both use the same adder. Reset fills the bucket, and so
+does the refill strobe that control sends with the rate
+(``cfg.mig_rate[t].refill``) for one cycle after every write of MIG_RATE or
+MIG_DEPTH, whether or not the value changed. A start in the strobe cycle is
+charged to the full bucket unless a refund meets it. A rate of zero keeps
+the bucket full. ``tokens_ok`` is a flop of ``tokens >= 64``.
+
+The buckets have a small testbench of their own in ``dv/unit/mig_bucket``,
+because the engine's testbench takes long to build. An engine stand-in
+starts an operation for a tenant that asks whenever ``tokens_ok`` is high,
+one per cycle in round robin, with random refunds, and a reference bucket
+per tenant follows the register specification in 256ths of a token. Every
+start must find 64 tokens in the reference, and ``tokens_ok`` may not stay
+low while the reference holds 67 or more (the late carry lags by less).
+``refill_same`` drains a bucket of depth 256 at rate 1, checks that a
+write of another tenant gives it nothing and that a write of its own
+unchanged values gives four starts within 12 cycles, twice. ``rate`` checks
+that four tenants that always ask get their budget over 60,000 cycles, and
+``random`` rewrites random tenants with new or unchanged values under random
+demand and refunds, with resets.
 
 Bias flips
 ----------
@@ -346,8 +362,6 @@ design.
   four operations.
 * Every request and handshake valid of the engine is low while ``rst_n`` is
   low, including the first cycle, before any flop has been reset.
-* A write of a bucket register that leaves its value unchanged does not
-  refill the bucket, because the engine sees values, not writes.
 * A bank request for a page that a promotion or demotion holds is taken into
   the flip slot, which then waits for the page. Other flip requests wait
   behind it.

@@ -308,6 +308,27 @@ module akm_ctrl
     end
   end
 
+  // Refill strobes, one cycle after every write of a bucket register, in
+  // step with its new value
+  logic [NUM_TENANTS-1:0] ingress_refill;
+  logic [NUM_TENANTS-1:0] mig_refill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ingress_refill <= '0;
+      mig_refill <= '0;
+    end else begin
+      ingress_refill <= '0;
+      mig_refill <= '0;
+      if (tenant_write) begin
+        ingress_refill[tenant_index] <= (tenant_offset == TENANT_INGRESS_RATE)
+            || (tenant_offset == TENANT_INGRESS_DEPTH);
+        mig_refill[tenant_index] <= (tenant_offset == TENANT_MIG_RATE)
+            || (tenant_offset == TENANT_MIG_DEPTH);
+      end
+    end
+  end
+
   // Counters
   logic [APB_DATA_W-1:0] counter_value;
 
@@ -562,9 +583,13 @@ module akm_ctrl
     cfg.cfg.hot_quota = hot_quota;
     cfg.cfg.frame_quota = frame_quota;
     cfg.cfg.frame_min = frame_min;
-    cfg.cfg.ingress_rate = ingress_rate;
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      cfg.cfg.ingress_rate[t].rate = ingress_rate[t];
+      cfg.cfg.ingress_rate[t].refill = ingress_refill[t];
+      cfg.cfg.mig_rate[t].rate = mig_rate[t];
+      cfg.cfg.mig_rate[t].refill = mig_refill[t];
+    end
     cfg.cfg.ingress_depth = ingress_depth;
-    cfg.cfg.mig_rate = mig_rate;
     cfg.cfg.mig_depth = mig_depth;
   end
 

@@ -26,7 +26,7 @@ module akm_ingress_regulator
   // Configuration copies
   logic [NUM_TENANTS-1:0][TOKEN_W-1:0] rate_q;
   logic [NUM_TENANTS-1:0][TOKEN_W-1:0] depth_q;
-  logic [NUM_TENANTS-1:0] changed;
+  logic [NUM_TENANTS-1:0] refill;
   logic [NUM_TENANTS-1:0] regulated;
   logic [NUM_TENANTS-1:0][TOKEN_W-1:0] limit;
   logic [NUM_TENANTS-1:0][TOKEN_W-1:0] new_limit;
@@ -64,8 +64,7 @@ module akm_ingress_regulator
     logic [TOKEN_W-1:0] level_tokens;
     logic [  LEVEL_W:0] sum;
 
-    assign changed[t] = (cfg.cfg.ingress_rate[t] != rate_q[t])
-        || (cfg.cfg.ingress_depth[t] != depth_q[t]);
+    assign refill[t] = cfg.cfg.ingress_rate[t].refill;
     assign regulated[t] = (rate_q[t] != '0);
     assign limit[t] = (depth_q[t] < MIN_DEPTH) ? MIN_DEPTH : depth_q[t];
     assign new_limit[t] = (cfg.cfg.ingress_depth[t] < MIN_DEPTH) ? MIN_DEPTH
@@ -85,13 +84,20 @@ module akm_ingress_regulator
     assign sum = (LEVEL_W + 1)'(level_q[t]) - (LEVEL_W + 1)'({taken_q[t], FRACTION_W'(0)})
         + (LEVEL_W + 1)'(rate_q[t]);
 
-    // Buckets start full after reset and after a new rate or depth
+    // Buckets start full after reset and after every write of their rate or
+    // depth. This cycle's grants were made under the old copy and are
+    // charged to the full bucket.
     always_ff @(posedge clk) begin
-      if (!rst_n || changed[t]) begin
-        rate_q[t]  <= cfg.cfg.ingress_rate[t];
+      if (!rst_n) begin
+        rate_q[t]  <= cfg.cfg.ingress_rate[t].rate;
         depth_q[t] <= cfg.cfg.ingress_depth[t];
         level_q[t] <= {new_limit[t], FRACTION_W'(0)};
         taken_q[t] <= '0;
+      end else if (refill[t]) begin
+        rate_q[t]  <= cfg.cfg.ingress_rate[t].rate;
+        depth_q[t] <= cfg.cfg.ingress_depth[t];
+        level_q[t] <= {new_limit[t], FRACTION_W'(0)};
+        taken_q[t] <= granted_count[t];
       end else if (regulated[t]) begin
         level_q[t] <= (sum[LEVEL_W:FRACTION_W] >= (TOKEN_W + 1)'(limit[t]))
             ? {limit[t], FRACTION_W'(0)} : sum[LEVEL_W-1:0];

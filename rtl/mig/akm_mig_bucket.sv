@@ -9,7 +9,7 @@ module akm_mig_bucket
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_TENANTS-1:0][TOKEN_W-1:0] rate,
+    input akm_bucket_rate_t [NUM_TENANTS-1:0] rate,
     input logic [NUM_TENANTS-1:0][TOKEN_W-1:0] depth,
 
     input logic                charge_valid,
@@ -28,8 +28,6 @@ module akm_mig_bucket
   logic [NUM_TENANTS-1:0][TOKEN_W-1:0] tokens;
   logic [NUM_TENANTS-1:0][FRACTION_W-1:0] fraction;
   logic [NUM_TENANTS-1:0] carry;
-  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] rate_seen;
-  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] depth_seen;
 
   for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_tenant
     logic [TOKEN_W-1:0] full;
@@ -46,16 +44,18 @@ module akm_mig_bucket
     logic reached_full;
     logic charged;
     logic refunded;
-    logic rewritten;
+    logic unregulated;
+    logic [TOKEN_W-1:0] tokens_refilled;
+    logic ok_refilled;
 
     assign full = (depth[tenant] < MIN_DEPTH) ? MIN_DEPTH : depth[tenant];
     assign charged = charge_valid && (charge_tenant == TENANT_W'(tenant));
     assign refunded = refund_valid && (refund_tenant == TENANT_W'(tenant));
-    assign rewritten = (rate[tenant] != rate_seen[tenant]) || (depth[tenant] != depth_seen[tenant]);
-    assign fraction_sum = {1'b0, fraction[tenant]} + {1'b0, rate[tenant][FRACTION_W-1:0]};
+    assign unregulated = (rate[tenant].rate == '0);
+    assign fraction_sum = {1'b0, fraction[tenant]} + {1'b0, rate[tenant].rate[FRACTION_W-1:0]};
 
     always_comb begin
-      delta = SUM_W'(rate[tenant][TOKEN_W-1:FRACTION_W]) + SUM_W'(carry[tenant]);
+      delta = SUM_W'(rate[tenant].rate[TOKEN_W-1:FRACTION_W]) + SUM_W'(carry[tenant]);
       if (refunded) begin
         delta = delta + PAGE;
       end
@@ -73,23 +73,28 @@ module akm_mig_bucket
     assign ok_charged = (sum_charged >= PAGE);
     assign reached_full = charged ? full_charged : full_kept;
 
+    // A refill still takes a charge of its own cycle, unless a refund meets it
+    assign tokens_refilled = (charged && !refunded) ? full - MIN_DEPTH : full;
+    assign ok_refilled = (tokens_refilled >= MIN_DEPTH);
+
     // A zero rate means unregulated, and the bucket stays full
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        tokens[tenant] <= '0;
+        tokens[tenant] <= full;
         fraction[tenant] <= '0;
         carry[tenant] <= 1'b0;
-        rate_seen[tenant] <= '0;
-        depth_seen[tenant] <= '0;
-        tokens_ok[tenant] <= 1'b0;
+        tokens_ok[tenant] <= 1'b1;
       end else begin
-        rate_seen[tenant]  <= rate[tenant];
-        depth_seen[tenant] <= depth[tenant];
-        if (rewritten || (rate[tenant] == '0)) begin
+        if (unregulated) begin
           tokens[tenant] <= full;
           fraction[tenant] <= '0;
           carry[tenant] <= 1'b0;
           tokens_ok[tenant] <= 1'b1;
+        end else if (rate[tenant].refill) begin
+          tokens[tenant] <= tokens_refilled;
+          fraction[tenant] <= '0;
+          carry[tenant] <= 1'b0;
+          tokens_ok[tenant] <= ok_refilled;
         end else if (reached_full) begin
           tokens[tenant] <= full;
           fraction[tenant] <= '0;

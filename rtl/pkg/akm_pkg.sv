@@ -369,6 +369,13 @@ package akm_pkg;
     logic [LINE_ADDR_W-1:0] line;
   } akm_fault_t;
 
+  // A bucket's rate travels with a strobe that control raises for one cycle
+  // after every write of the bucket's rate or depth register
+  typedef struct packed {
+    logic refill;
+    logic [TOKEN_W-1:0] rate;
+  } akm_bucket_rate_t;
+
   // Configuration from control
   typedef struct packed {
     logic traffic_enable;
@@ -390,9 +397,9 @@ package akm_pkg;
     logic [NUM_TENANTS-1:0][HOT_QUOTA_W-1:0] hot_quota;
     logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_quota;
     logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min;
-    logic [NUM_TENANTS-1:0][TOKEN_W-1:0] ingress_rate;
+    akm_bucket_rate_t [NUM_TENANTS-1:0] ingress_rate;
     logic [NUM_TENANTS-1:0][TOKEN_W-1:0] ingress_depth;
-    logic [NUM_TENANTS-1:0][TOKEN_W-1:0] mig_rate;
+    akm_bucket_rate_t [NUM_TENANTS-1:0] mig_rate;
     logic [NUM_TENANTS-1:0][TOKEN_W-1:0] mig_depth;
   } akm_cfg_t;
 

@@ -566,11 +566,11 @@ module tb_ctrl;
               "%s: cfg frame_quota of tenant %0d", when, t));
       require(32'(cfg.frame_min[t]) == model_value[tenant_addr(t, 'h2C)], $sformatf(
               "%s: cfg frame_min of tenant %0d", when, t));
-      require(32'(cfg.ingress_rate[t]) == model_value[tenant_addr(t, 'h30)], $sformatf(
+      require(32'(cfg.ingress_rate[t].rate) == model_value[tenant_addr(t, 'h30)], $sformatf(
               "%s: cfg ingress_rate of tenant %0d", when, t));
       require(32'(cfg.ingress_depth[t]) == model_value[tenant_addr(t, 'h34)], $sformatf(
               "%s: cfg ingress_depth of tenant %0d", when, t));
-      require(32'(cfg.mig_rate[t]) == model_value[tenant_addr(t, 'h38)], $sformatf(
+      require(32'(cfg.mig_rate[t].rate) == model_value[tenant_addr(t, 'h38)], $sformatf(
               "%s: cfg mig_rate of tenant %0d", when, t));
       require(32'(cfg.mig_depth[t]) == model_value[tenant_addr(t, 'h3C)], $sformatf(
               "%s: cfg mig_depth of tenant %0d", when, t));
@@ -668,6 +668,39 @@ module tb_ctrl;
     for (int t = 0; t < int'(NUM_TENANTS); t++) begin
       expect_read(tenant_addr(t, 'h0C), 32'h0, "reserved tenant field");
     end
+  endtask
+
+  // Every write of a bucket register raises the refill strobe, unchanged
+  // values included, which the strobe monitor checks cycle by cycle
+  task automatic test_bucket_refill();
+    int unsigned offsets[4] = '{'h30, 'h34, 'h38, 'h3C};
+    build_register_model();
+    for (int step = 0; step < 200; step++) begin
+      int unsigned t;
+      int unsigned offset;
+      logic [15:0] addr;
+      logic [31:0] value;
+      t = $urandom_range(NUM_TENANTS - 1);
+      offset = offsets[$urandom_range(3)];
+      addr = tenant_addr(t, offset);
+      value = ($urandom_range(1) == 0) ? model_value[addr] : 32'($urandom_range(65535));
+      if ($urandom_range(3) == 0) begin
+        // Back-to-back writes of one register
+        apb_write(addr, value);
+      end
+      apb_write(addr, value);
+      model_value[addr] = value & 32'hFFFF;
+      if ($urandom_range(4) == 0) begin
+        // Another register of the tenant raises no strobe
+        value = $urandom;
+        apb_write(tenant_addr(t, 'h20), value);
+        model_value[tenant_addr(t, 'h20)] = value & 32'hFF;
+      end
+      check_cfg("after a bucket write");
+    end
+    run(2);
+    require(refills_checked >= 200, $sformatf("only %0d refill strobes checked", refills_checked));
+    check_all_rw("after bucket writes");
   endtask
 
   // Start-up gating
@@ -818,6 +851,44 @@ module tb_ctrl;
       end
       if (fault_burst != 0) begin
         fault_burst--;
+      end
+    end
+  end
+
+  // Refill strobes: every write of a bucket register raises its tenant's
+  // strobe in the cycle after the access phase, for one cycle, whatever the
+  // value, and nothing else raises one
+  logic [NUM_TENANTS-1:0] ingress_refill_due;
+  logic [NUM_TENANTS-1:0] mig_refill_due;
+  int unsigned refills_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ingress_refill_due <= '0;
+      mig_refill_due <= '0;
+    end else begin
+      logic [NUM_TENANTS-1:0] ingress_seen;
+      logic [NUM_TENANTS-1:0] mig_seen;
+      bit bucket_write;
+      for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+        ingress_seen[t] = cfg_if.cfg.ingress_rate[t].refill;
+        mig_seen[t] = cfg_if.cfg.mig_rate[t].refill;
+      end
+      require(ingress_seen == ingress_refill_due, $sformatf(
+              "ingress refill strobes %h, expected %h", ingress_seen, ingress_refill_due));
+      require(mig_seen == mig_refill_due, $sformatf(
+              "migration refill strobes %h, expected %h", mig_seen, mig_refill_due));
+      refills_checked += $countones(ingress_refill_due) + $countones(mig_refill_due);
+
+      bucket_write = apb_psel && apb_penable && apb_pready && apb_pwrite
+          && (apb_paddr[15:10] == 6'b000100);
+      ingress_refill_due <= '0;
+      mig_refill_due <= '0;
+      if (bucket_write && (apb_paddr[5:0] == 6'h30 || apb_paddr[5:0] == 6'h34)) begin
+        ingress_refill_due[apb_paddr[9:6]] <= 1'b1;
+      end
+      if (bucket_write && (apb_paddr[5:0] == 6'h38 || apb_paddr[5:0] == 6'h3C)) begin
+        mig_refill_due[apb_paddr[9:6]] <= 1'b1;
       end
     end
   end
@@ -1952,6 +2023,7 @@ module tb_ctrl;
     case (test_name)
       "regs_reset": test_regs_reset();
       "regs_rw": test_regs_rw();
+      "bucket_refill": test_bucket_refill();
       "startup": test_startup();
       "faults": test_faults();
       "fault_overflow": test_fault_overflow();

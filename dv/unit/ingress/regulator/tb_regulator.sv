@@ -17,9 +17,13 @@ module tb_regulator;
   akm_line_req_if port_in[NUM_DEV_PORTS] ();
   akm_line_req_if port_out[NUM_DEV_PORTS] ();
 
-  // Knobs
+  // Knobs, applied at the next clock edge as a register write would be
   logic [NUM_TENANTS-1:0][TOKEN_W-1:0] rate;
   logic [NUM_TENANTS-1:0][TOKEN_W-1:0] depth;
+  logic [NUM_TENANTS-1:0] refill;
+  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] next_rate;
+  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] next_depth;
+  logic [NUM_TENANTS-1:0] next_refill;
   int unsigned demand_percent[NUM_DEV_PORTS];
   int unsigned ready_percent;
   logic [TENANT_W-1:0] port_tenant[NUM_DEV_PORTS];
@@ -47,12 +51,25 @@ module tb_regulator;
   longint model_level[NUM_TENANTS];
   longint model_rate[NUM_TENANTS];
   longint model_limit[NUM_TENANTS];
+  int unsigned refills_seen[NUM_TENANTS];
 
   always_comb begin
     cfg_if.cfg = '0;
     cfg_if.cfg.traffic_enable = 1'b1;
-    cfg_if.cfg.ingress_rate = rate;
+    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+      cfg_if.cfg.ingress_rate[t].rate = rate[t];
+      cfg_if.cfg.ingress_rate[t].refill = refill[t];
+    end
     cfg_if.cfg.ingress_depth = depth;
+  end
+
+  // Every write raises the tenant's refill strobe for one cycle, whether or
+  // not it changes a value
+  always @(posedge clk) begin
+    rate <= next_rate;
+    depth <= next_depth;
+    refill <= next_refill;
+    next_refill = '0;
   end
 
   akm_ingress_regulator u_regulator (
@@ -159,8 +176,9 @@ module tb_regulator;
 
   // Admissions against the reference buckets. A tenant's bucket gains RATE
   // 256ths of a token every cycle up to its depth, and a request may take its
-  // token only from a bucket holding a whole one. A new rate or depth seen in
-  // one cycle refills the bucket for the next.
+  // token only from a bucket holding a whole one. The cycle that shows a
+  // write's refill strobe still follows the old values, and the lines of a
+  // regulated tenant admitted in it are taken from the refilled bucket.
   always @(posedge clk) begin
     cycle_now++;
     if (cycle_now > cycle_limit) begin
@@ -204,7 +222,9 @@ module tb_regulator;
       end
 
       for (int t = 0; t < int'(NUM_TENANTS); t++) begin
-        if (model_rate[t] != 0) begin
+        bit was_regulated;
+        was_regulated = (model_rate[t] != 0);
+        if (was_regulated) begin
           if (longint'(admitted[t]) * RATE_PERIOD > model_level[t]) begin
             fail($sformatf(
                  "tenant %0d: %0d lines admitted with %0.2f tokens in the bucket",
@@ -215,10 +235,14 @@ module tb_regulator;
           end
           model_level[t] -= longint'(admitted[t]) * RATE_PERIOD;
         end
-        if (longint'(rate[t]) != model_rate[t] || depth_of(depth[t]) != model_limit[t]) begin
+        if (refill[t]) begin
           model_rate[t]  = longint'(rate[t]);
           model_limit[t] = depth_of(depth[t]);
           model_level[t] = model_limit[t] * RATE_PERIOD;
+          if (was_regulated) begin
+            model_level[t] -= longint'(admitted[t]) * RATE_PERIOD;
+          end
+          refills_seen[t]++;
         end else if (model_rate[t] != 0) begin
           model_level[t] += model_rate[t];
           if (model_level[t] > model_limit[t] * RATE_PERIOD) begin
@@ -253,8 +277,9 @@ module tb_regulator;
   endtask
 
   function automatic void set_bucket(int tenant, int unsigned new_rate, int unsigned new_depth);
-    rate[tenant]  = TOKEN_W'(new_rate);
-    depth[tenant] = TOKEN_W'(new_depth);
+    next_rate[tenant] = TOKEN_W'(new_rate);
+    next_depth[tenant] = TOKEN_W'(new_depth);
+    next_refill[tenant] = 1'b1;
   endfunction
 
   function automatic void set_ports(int t0, int t1, int t2, int t3);
@@ -398,6 +423,44 @@ module tb_regulator;
     end
   endtask
 
+  // A write of the values a bucket already has refills it. Tenant 11 drains
+  // its bucket of 200 on three ports, then a write of tenant 12's unchanged
+  // values must leave it empty and a write of its own unchanged values must
+  // give it 200 lines at once.
+  task automatic run_refill_same();
+    longint unsigned start;
+    longint unsigned count;
+    longint unsigned window;
+    real bound;
+    window = 150;
+    bound = 1.0 + 4.0 * real'(window) / real'(RATE_PERIOD);
+
+    wait_cycles(400);
+    start = admitted_tenant[11];
+    set_bucket(12, 0, 100);
+    wait_cycles(int'(window));
+    count = admitted_tenant[11] - start;
+    $display("tenant 11: %0d lines after a write of tenant 12", count);
+    if (real'(count) > bound) begin
+      fail($sformatf("tenant 11: %0d lines after another tenant's write, at most %0.1f", count,
+                     bound));
+    end
+
+    start = admitted_tenant[11];
+    set_bucket(11, 4, 200);
+    wait_cycles(int'(window));
+    count = admitted_tenant[11] - start;
+    $display("tenant 11: %0d lines after a write of its own unchanged values", count);
+    if (count < 200 || real'(count) > 200.0 + bound) begin
+      fail($sformatf("tenant 11: %0d lines after its refill, expected 200 to %0.1f", count,
+                     200.0 + bound));
+    end
+    if (refills_seen[11] != 1 || refills_seen[12] != 1) begin
+      fail($sformatf("refill strobes seen: %0d for tenant 11 and %0d for tenant 12, expected 1",
+                     refills_seen[11], refills_seen[12]));
+    end
+  endtask
+
   function automatic void random_buckets();
     for (int t = 0; t < int'(NUM_TENANTS); t++) begin
       case ($urandom_range(
@@ -437,8 +500,9 @@ module tb_regulator;
   endtask
 
   function automatic void configure(string name);
-    rate = '0;
-    depth = '0;
+    next_rate = '0;
+    next_depth = '0;
+    next_refill = '0;
     ready_percent = 100;
     random_tenants = 1'b0;
     foreach (demand_percent[p]) demand_percent[p] = 100;
@@ -475,6 +539,11 @@ module tb_regulator;
         set_ports(2, 2, 2, 2);
         set_bucket(2, 256, 64);
       end
+      "refill_same": begin
+        set_ports(11, 11, 11, 12);
+        set_bucket(11, 4, 200);
+        set_bucket(12, 0, 100);
+      end
       "random", "reset_midtraffic": begin
         random_tenants = 1'b1;
         random_buckets();
@@ -504,6 +573,7 @@ module tb_regulator;
       "unregulated": run_unregulated();
       "isolation": run_isolation();
       "shared": run_shared();
+      "refill_same": run_refill_same();
       "random": run_random();
       "reset_midtraffic": run_reset_midtraffic();
       default: ;

@@ -173,10 +173,7 @@ its reason.
    copy, because a copy read waits while the bank's write-back buffer holds a
    write of the line. The migration model proves only that completion can
    always be reached.
-6. The ingress and migration buckets refill on a change of the rate or depth
-   register, so a write of the same value does not refill them as the
-   specification says.
-7. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
+6. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
    depth 24, one operation from reset, and does not cover the retirement
    module split out of the engine. The host credit proof is bounded at depth
    12 for its per-entry checks, the write-tracking proof is bounded at depth
@@ -187,9 +184,9 @@ its reason.
    with it, to stay within five minutes. On an overloaded machine the bank
    pipeline model has run past its five-minute limit (353 s against 115 s in
    the last `make model`).
-8. Device partial-line writes take two bank pipeline slots, because the data
+7. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
-9. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
+8. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
     (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
     the slow corner: `akm_bank` by 250.63 ps (a buffer tree of ten levels
     fanning out the forwarded tracker index into the MSHR counts; it was
@@ -208,14 +205,14 @@ its reason.
     bias flips and the tenant hold, gives 3,487,555 cells and misses setup by
     7,349.85 ps at the slow corner before placement and buffering; its
     failing paths have not been read.
-10. A register stage in the hotness tracker that meets its timing (+143.33
+9. A register stage in the hotness tracker that meets its timing (+143.33
     ps at the slow corner after synthesis) is not in the design, because with
     it `tier_all_random` seed 2 returns wrong data on a host load (line
     47b50039 at cycle 29,671) and seed 1 falls short of its promotion count.
     With it, seed 1 falls short of its activity minimum (23 promotions and 11
     demotions where the test wants 24 and 12), because the injected errors
     then abort more copies, and seed 2 meets the case of the next item.
-11. After a dirty line is handed to the host with GO_E and its write-back to
+10. After a dirty line is handed to the host with GO_E and its write-back to
     memory is dropped with WB_ERR (its page's table walk failed), the host
     holds the newer data clean while memory keeps the older data. A later
     device read snoops the host, which answers clean, and the fill returns
@@ -224,7 +221,7 @@ its reason.
     holds. A run of `tier_all_random` seed 2 with the tracker stage above
     shows it. Back-invalidating the host on such a WB_ERR, or handing the
     line over dirty, would close it.
-12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
+11. `make ci` takes about 59 minutes, past the half hour it aims at. In the
     last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
     steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
     (elab), 280 s (formal), 7 s (coverage report) and 1,110 s (mutants). The
@@ -232,12 +229,12 @@ its reason.
     test step compiling one generated C++ file. Simulating with `--threads 2`
     changed the result of `apb_smoke`, so all builds are single-threaded
     until that race is understood.
-13. The bank unit test `tenant_hold` checks the victim against a floor
+12. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
-14. A host request parked in its tracker for a bias flip can hold its
+13. A host request parked in its tracker for a bias flip can hold its
     tenant's MSHRs for good (design review R2). With MSHR_MAX 2, two host
     RdShared of tenant T to a device-biased page park in their trackers, a
     device read of T waits in the replay queue for an MSHR, and reads of
@@ -245,7 +242,7 @@ its reason.
     `probe_only`. The woken trackers need more free replay entries than that
     to go again, so they never go and no entry of the queue issues. No test
     covers it.
-15. A flip that waits for its tenant's migration tokens can close a bank to
+14. A flip that waits for its tenant's migration tokens can close a bank to
     device traffic (design review R4). At MIG_RATE 1 tenant A's empty bucket
     holds its flip for up to 16,384 cycles, and every other flip waits
     behind it in the one flip slot. Host requests of any tenant that hit
@@ -253,13 +250,13 @@ its reason.
     host's 32 request credits, and are never held at the crossbar, so once 6
     or fewer entries are free the bank raises `probe_only` and takes no
     device request of any tenant until A's tokens arrive. No test covers it.
-16. A host request whose flip to host bias fails is not answered with GO_ERR,
+15. A host request whose flip to host bias fails is not answered with GO_ERR,
     as the specification says (design review R5). The bank cannot tell a
     failed flip from one that has not run yet, because the wake on
     `akm_flip_if` carries no error, so the request asks for a flip again
     after every failed one and charges its tenant 64 tokens each time
     (`unit/bank/flip_error_host`).
-17. A flip whose table write fails leaves the bank copies of the page with
+16. A flip whose table write fails leaves the bank copies of the page with
     the bias its drain probes gave them, while the table keeps the old bias.
     After a failed flip to device bias, a host request that hits such a line
     asks for a flip to host bias, which finds the table already host-biased
