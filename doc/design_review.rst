@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed and R3 is settled by a configuration rule. R2, R4 and R5 are not fixed in the RTL.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. R2, R4 and R5 are not fixed in the RTL.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -194,8 +194,8 @@ and ``tb_top`` tests in ``dv/top``.
    * - R3
      - Tenant T has MSHR_MAX 0, or MSHR_MIN 0 while the other tenants' minimums add up to 128, so T can never take an MSHR. A device read of T to line Y misses in bank 0 and sleeps in the replay queue for good. Every later request to Y, whatever its tenant, is chained behind it, and so is the line probe of a range flush over Y, so FLUSH_BUSY never clears. Every flip drain asked for after that flush waits behind it, those flips never end, and every request parked under their fences or waiting for them hangs. A host request of T is never answered either, because host requests are never held and still need an MSHR of their tenant.
      - Deadlock
-     - The specification (MSHR reservation) now requires that every tenant that issues requests can take an MSHR: MSHR_MAX at least 1, and MSHR_MIN at least 1 or the minimums adding up to at most 127. It says that otherwise the tenant's misses, and later requests of any tenant to their lines, wait for good. Since the fix of R1 a flush's line probe passes such a waiting request, so the flush, and the flips behind it, still end. The random configurations of ``tb_top: tier_all_random`` keep the rule.
-     - ``tb_bank: flush_no_mshr`` (a flush over a line that waits for a tenant with MSHR_MAX 0)
+     - Every tenant must be able to take an MSHR: MSHR_MAX at least 1, and MSHR_MIN at least 1 or the minimums adding up to at most 127. The rule was first left to software. Control now refuses a register write that would break it, with PSLVERR, the old value kept and a ``CFG_REFUSED`` fault, so one tenant's configuration can no longer stall another (specification, Configuration limits). The sum of the frame minimums is held to FRAME_COUNT in the same way. Since the fix of R1 a flush's line probe also passes such a waiting request, so the flush, and the flips behind it, would still end.
+     - ``tb_ctrl: config_limits`` and ``tb_ctrl: regs_rw`` (refused and accepted writes), ``tb_bank: flush_no_mshr`` (a flush over a line that waits for a tenant with MSHR_MAX 0, driven into the bank directly)
    * - R4
      - Tenant A's migration bucket is empty at MIG_RATE 1, which refills 64 tokens in 16,384 cycles. A host request of A to a device-biased page takes the flip slot, which waits for A's tokens, and every other flip waits behind it. Meanwhile host requests of any tenant that hit device-biased lines in bank 0 park in their replay entries, up to the host's 32 request credits, and are never held, and device requests to those lines are chained behind them. Once 6 or fewer replay entries are free the bank raises ``probe_only``, and no device request of any tenant enters bank 0 until A's tokens arrive and the flips end.
      - Isolation

@@ -80,7 +80,7 @@ index.
    * - ``apb_pready``, ``apb_pslverr``
      - out
      - 1
-     - always ready; error for an unmapped address
+     - always ready; error for an unmapped address or a refused write
    * - ``irq``
      - out
      - 1
@@ -655,7 +655,9 @@ Registers
 
 The register file is an APB3 slave with 16-bit byte addresses and 32-bit
 registers. ``apb_pready`` is always high, and an access to an unmapped address
-completes with ``apb_pslverr``. Reserved bits read zero and ignore writes.
+completes with ``apb_pslverr``. So does a write that would break one of the
+configuration limits below, which leaves its register unchanged. Reserved
+bits read zero and ignore writes.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -721,7 +723,7 @@ completes with ``apb_pslverr``. Reserved bits read zero and ignore writes.
      - FAULT_INFO
      - RO
      - 0
-     - head entry: [3:0] type, [11:8] source, [19:16] tenant, [31] valid
+     - head entry: [3:0] type, [12:8] source, [19:16] tenant, [31] valid
    * - 0x048
      - FAULT_LINE
      - RO
@@ -855,12 +857,44 @@ INGRESS_RATE to a tenant whose bucket of depth 200 is empty lets it admit 200
 lines at once, and a page operation that starts in the cycle after a write of
 MIG_DEPTH leaves ``max(DEPTH, 64) - 64`` tokens.
 
+Configuration limits
+--------------------
+
+Control refuses a write that would leave some tenant unable to make progress,
+whatever the other tenants do. The rules hold at every moment:
+
+* MSHR_MAX of every tenant is at least 1.
+* The MSHR_MIN values of all tenants add up to at most 128, and when they
+  add up to exactly 128 none of them is 0.
+* The FRAME_MIN values of all tenants add up to at most FRAME_COUNT.
+
+A refused write completes with ``apb_pslverr``, leaves the register unchanged
+and logs ``CFG_REFUSED`` in the fault queue with the written tenant (0 for
+FRAME_COUNT) and the register's byte address in FAULT_LINE. The reset values
+keep all three rules. Software that moves MSHRs or frames from one tenant to
+another lowers the first tenant's minimum before it raises the second's.
+
+The other per-tenant fields cannot stop another tenant:
+
+* A WAY_MASK of 0 acts as 0xFFFF, so every tenant has a way to allocate.
+* A small INGRESS_RATE or MIG_RATE holds its tenant's own requests, which
+  can delay other tenants behind them on the same device port or in the
+  flip slot. The wait is bounded, because even a rate of 1 gains a token in
+  256 cycles and 64 tokens in 16,384.
+* An MSHR_MIN above MSHR_MAX reserves MSHRs that its tenant can never use.
+  They count in the sum of the minimums like any other.
+* HOT_THRESHOLD, HOT_QUOTA and FRAME_QUOTA decide only which pages of their
+  own tenant are tracked or promoted. A candidate that cannot start waits
+  among its tenant's four places in the candidate queue, and the others are
+  chosen round robin past it.
+
 Fault queue
 -----------
 
 The fault queue holds 16 entries in arrival order. Every source may report one
 fault per cycle, and all faults of one cycle enter the queue together one
-cycle later, in order of their source number. A fault that finds the queue full is dropped and
+cycle later, in order of their source number. Control itself is source 16,
+and a refused write counts as its report in the write's access cycle. A fault that finds the queue full is dropped and
 sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
 
 .. list-table:: Fault types and sources
@@ -899,6 +933,10 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
      - 10
      - migration engine (source 14), memory error on a flip's table read or
        write; the bias is unchanged
+   * - CFG_REFUSED
+     - 11
+     - control (source 16), a register write refused by the configuration
+       limits (Configuration limits)
    * - FRAME_ERR
      - 9
      - frame allocator (source 15), memory error on a frame-table or bitmap
@@ -909,20 +947,19 @@ MSHR reservation
 
 In every bank, tenant ``t`` may take an MSHR while it holds fewer than
 ``MSHR_MAX[t]`` and either holds fewer than ``MSHR_MIN[t]`` or a free MSHR
-remains beyond the unused reservations of all tenants. Software keeps the sum
-of the minimums at or below 128. A tenant is never denied its minimum and
-never exceeds its limit. Probes and snoop-filter evictions use trackers of
-their own that no tenant can take.
+remains beyond the unused reservations of all tenants. The sum of the
+minimums is at most 128 (Configuration limits). A tenant is never denied its
+minimum and never exceeds its limit. Probes and snoop-filter evictions use
+trackers of their own that no tenant can take.
 
 Every tenant that issues requests, from a device port or from the host, must
-be able to take an MSHR. Its MSHR_MAX must therefore be at least 1, and either
-its MSHR_MIN is at least 1 or the minimums of all tenants add up to at most
-127. With MSHR_MAX 0, or with MSHR_MIN 0 while the other minimums add up to
-128, a miss of that tenant waits at its bank for good, and so does every later
-request of any tenant to the same line, host requests included. A host request
-of that tenant that misses is never answered. A range flush over such a line
-still ends, because its probe passes the waiting requests (Range flush and
-invalidate).
+be able to take an MSHR, because a miss that can never take one waits at its
+bank for good, and so does every later request of any tenant to the same line.
+Control therefore refuses a write of MSHR_MAX 0, and a write of MSHR_MIN that
+would make the minimums add up to 128 while some tenant's minimum is 0. For
+example, with fifteen tenants at MSHR_MIN 8 the sixteenth may be set to 8 but
+not to 9, and once all sixteen are at 8 none of them may be set to 0 until
+another one has been lowered.
 
 Range flush and invalidate
 --------------------------
@@ -1142,8 +1179,8 @@ of free frames, counting the frontier.
 A tenant may hold frames up to its FRAME_QUOTA, and FRAME_MIN frames are kept
 for it. A frame is free for tenant ``t`` when ``t`` holds fewer than
 FRAME_QUOTA, and either holds fewer than FRAME_MIN or a free frame remains
-beyond the unused minimums of all tenants. Software keeps the sum of the
-minimums at or below the number of usable frames.
+beyond the unused minimums of all tenants. The sum of the minimums is at most
+FRAME_COUNT (Configuration limits).
 
 A frame counts against its tenant's FRAME_QUOTA, and towards its FRAME_MIN,
 from the take that allocates it until it is back on the free list, which is

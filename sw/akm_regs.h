@@ -53,7 +53,7 @@
 #define AKM_FAULT_DEPTH              16u
 #define AKM_FAULT_COUNT_MASK         0x1Fu
 #define AKM_FAULT_INFO_TYPE(v)       ((v) & 0xFu)
-#define AKM_FAULT_INFO_SOURCE(v)     (((v) >> 8) & 0xFu)
+#define AKM_FAULT_INFO_SOURCE(v)     (((v) >> 8) & 0x1Fu)
 #define AKM_FAULT_INFO_TENANT(v)     (((v) >> 16) & 0xFu)
 #define AKM_FAULT_INFO_VALID         (1u << 31)
 
@@ -67,11 +67,13 @@ enum akm_fault_type {
   AKM_FLT_HOST_UNEXPECTED = 6,
   AKM_FLT_COPY_ERR = 7,
   AKM_FLT_HOST_BIAS = 8,
-  AKM_FLT_FRAME_ERR = 9
+  AKM_FLT_FRAME_ERR = 9,
+  AKM_FLT_FLIP_ERR = 10,
+  AKM_FLT_CFG_REFUSED = 11
 };
 
 /* Fault sources: ingress port p, bank b, host agent, lane b, remap unit,
-   migration engine, frame allocator */
+   migration engine, frame allocator, and control for refused writes */
 #define AKM_FSRC_INGRESS(p)          (0u + (p))
 #define AKM_FSRC_BANK(b)             (4u + (b))
 #define AKM_FSRC_HOST                8u
@@ -79,6 +81,7 @@ enum akm_fault_type {
 #define AKM_FSRC_REMAP               13u
 #define AKM_FSRC_MIG                 14u
 #define AKM_FSRC_FRAME               15u
+#define AKM_FSRC_CTRL                16u
 #define AKM_NUM_FAULT_SOURCES        16u
 
 /* FLUSH_CMD */

@@ -16,10 +16,37 @@ two cycles. Read data and PSLVERR are captured at the end of the setup phase
 and presented in the access phase, and a write takes effect at the end of
 the access phase. A read therefore shows the state of the setup cycle.
 PSLVERR is returned for an address that is not in the map, including any
-address whose low two bits are not zero. Writes to read-only registers and
-to reserved per-tenant fields are ignored without an error, and reads of
-write-only registers return 0. The whole 64-byte block of each tenant is
-mapped, so offset 0x0C reads 0.
+address whose low two bits are not zero, and for a write refused by the
+configuration limits. Writes to read-only registers and to reserved
+per-tenant fields are ignored without an error, and reads of write-only
+registers return 0. The whole 64-byte block of each tenant is mapped, so
+offset 0x0C reads 0.
+
+Configuration limits
+--------------------
+
+``akm_ctrl_limits`` judges every write of MSHR_MIN, MSHR_MAX, FRAME_MIN and
+FRAME_COUNT against the rules of the specification. Summing 16 minimums on
+every write would put a tree of adds behind the address decode, so we keep
+running sums instead (12 bits for the MSHR minimums, 27 bits for the frame
+minimums). A write of tenant ``t`` is judged on ``sum - min[t] + value``,
+one three-input add, and a write of FRAME_COUNT on a compare with the frame
+sum. For the rule that the MSHR minimums may take all 128 only when none is
+0, a 16-bit vector of zero minimums with the written tenant's bit replaced
+is enough.
+
+The verdict is formed in the setup phase and registered with the read data,
+so the access phase only gates the write strobe and raises PSLVERR. The
+registers cannot change between the two phases, because a write lands only
+at the end of an access phase. The sums are updated with the write they
+belong to.
+
+A refused write is reported to the fault queue through a register of its
+own, as the other sources are, so it enters the queue in the cycle after the
+access phase, behind the faults that the 16 sources reported in the access
+cycle. Its entry carries type ``CFG_REFUSED``, source field 0 with a flag
+that makes FAULT_INFO show source 16, the tenant of the register (0 for
+FRAME_COUNT) and the register address in the line field.
 
 Start-up
 --------
@@ -51,7 +78,8 @@ lines that way probes act on.
 Fault queue
 -----------
 
-All 16 fault sources may report in one cycle. Control registers every
+All 16 fault sources may report in one cycle, and control's own refusal
+report comes after them as a seventeenth input. Control registers every
 report at its input, and the faults of one cycle enter the 16-entry queue
 together in the next cycle, in order of source number. Each fault's slot is
 the queue tail plus the number of lower-numbered sources reporting in that
@@ -177,7 +205,8 @@ INT_STATUS.
 =================================  ========================================
 Structure                          Size
 =================================  ========================================
-Fault queue                        16 entries of 44 bits
+Fault queue                        16 entries of 45 bits
+Configuration limit sums           12 bits and 27 bits
 Hit and miss counters              16 tenants x 2 x 32 bits
 Tiering counters                   16 tenants x 2 x 32 bits, 2 x 32 bits
 Outstanding probe counters         16 bits per bank
@@ -188,9 +217,11 @@ Checks and tests
 ----------------
 
 Bound checkers (``akm_ctrl_chk``, ``akm_fault_queue_chk``,
-``akm_ctrl_flush_chk``) check PREADY and the probe valid in reset, probe
-handshake stability, the start-up order, that every way mask sent is
-non-zero, that exactly the faults that fit are taken and the dropped ones
+``akm_ctrl_flush_chk``, ``akm_ctrl_limits_chk``) check PREADY and the probe
+valid in reset, probe handshake stability, the start-up order, that every way
+mask sent is non-zero, that no MSHR limit sent is 0, that the running sums
+equal the sums of the registers and that the configuration keeps the limits
+in every cycle, that exactly the faults that fit are taken and the dropped ones
 are the newest of their cycle, that every drop is reported, that line probes
 stay inside the latched range and go to their own bank, and that FLUSH_DONE
 comes only with no probe outstanding. For flips they check the command
@@ -201,8 +232,9 @@ drain request is held until taken, and that flush probes and flip probes are
 never outstanding together.
 
 The testbench ``tb_ctrl`` holds a register model typed in from the register
-tables of the specification, a cycle-level model of the fault capture rules
-above, a monitor that expects a refill strobe in the cycle after every
+tables of the specification with its own model of the configuration limits,
+a cycle-level model of the fault capture rules above including refused
+writes, a monitor that expects a refill strobe in the cycle after every
 bucket register write and at no other time, hit, miss and tiering counter models, bank models that stall probes
 at random and return ``probe_done`` after random delays, and a migration
 engine model that takes flip commands with random stalls, ends them after a
@@ -215,7 +247,13 @@ Test               What it checks
 regs_reset         reset value of every register and of ``cfg``
 regs_rw            random RW, RO, reserved and unmapped accesses against the
                    model, ``cfg`` after every access (FLIP_CMD is written
-                   without START)
+                   without START), PSLVERR of every limited write against the
+                   model of the limits, and the refusals in the fault queue
+config_limits      reset values written back, MSHR_MAX 0 and 1, one minimum
+                   of 127 and 128, sixteen minimums of 8 and the refusals
+                   around 128, frame minimums up to FRAME_COUNT and
+                   FRAME_COUNT below them, each refusal with PSLVERR, the old
+                   value kept and its fault, 17 refusals overflowing the queue
 bucket_refill      writes of the four bucket registers with old and new
                    values, back to back, beside writes of another register,
                    with the strobe monitor on

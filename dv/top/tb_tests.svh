@@ -173,10 +173,24 @@ class tb_tests;
 
   // -------------------------------------------------------------------------
 
+  // Every fault queued is a refused write, and there are as many as expected
+  task expect_refusals(int unsigned count);
+    tb_fault_t faults[$];
+    env.cycles(4);
+    env.read_faults(faults);
+    tb_log::check(faults.size() == count, $sformatf(
+                  "%0d faults after %0d refused writes", faults.size(), count));
+    foreach (faults[i]) begin
+      tb_log::check(faults[i].kind == FLT_CFG_REFUSED, $sformatf(
+                    "fault %s where a refused write was expected", faults[i].kind.name()));
+    end
+  endtask
+
   task apb_smoke();
     logic [APB_DATA_W-1:0] data;
     logic [APB_DATA_W-1:0] unused;
     bit slverr;
+    int unsigned refusals = 0;
     line_t lines[$];
     tb_axi_txn txns[$];
     logic [APB_ADDR_W-1:0] tenant_regs[$] = '{16'h00, 16'h04, 16'h08, 16'h10, 16'h14};
@@ -246,15 +260,25 @@ class tb_tests;
                            ));
         env.apb.write(regs[i], old);
       end
+      // With every other minimum at 0, an MSHR_MIN above 127 or an MSHR_MAX
+      // of 0 breaks the configuration limits and is refused
       for (int t = 0; t < NUM_TENANTS; t += 5) begin
         foreach (tenant_regs[i]) begin
           logic [APB_ADDR_W-1:0] addr = REG_TENANT_BASE + TENANT_STRIDE * t + tenant_regs[i];
           logic [APB_DATA_W-1:0] value = $urandom;
-          env.apb.write(addr, value);
-          env.apb.expect_reg(addr, value & tenant_masks[i], $sformatf("tenant register %h", addr));
+          bit refused = (tenant_regs[i] == 16'h04 && value[7:0] > 8'd127)
+              || (tenant_regs[i] == 16'h08 && value[7:0] == 8'd0);
+          env.apb.access(1, addr, value, unused, slverr);
+          tb_log::check(slverr == refused, $sformatf(
+                        "write of %h to tenant register %h answered PSLVERR %0d", value, addr,
+                        slverr));
+          env.apb.expect_reg(addr, refused ? tenant_resets[i] : value & tenant_masks[i],
+                             $sformatf("tenant register %h", addr));
           env.apb.write(addr, tenant_resets[i]);
+          refusals += int'(refused);
         end
       end
+      expect_refusals(refusals);
     end
 
     // Unmapped addresses answer PSLVERR
@@ -298,6 +322,7 @@ class tb_tests;
 
   // Tiering registers: reset values and field masks
   task apb_tiering();
+    int unsigned refusals = 0;
     logic [APB_ADDR_W-1:0] global_regs[$] = '{
         REG_ALLOC_STATUS,
         REG_FLIP_PAGE,
@@ -406,16 +431,26 @@ class tb_tests;
                          $sformatf("tiering register %h after writing %h", global_regs[i], value));
       env.apb.write(global_regs[i], old);
     end
+    // A FRAME_MIN above the 256 usable frames breaks the configuration limits
+    // and is refused
     for (int t = 0; t < NUM_TENANTS; t += 3) begin
       foreach (tenant_regs[i]) begin
         logic [APB_ADDR_W-1:0] addr = REG_TENANT_BASE + TENANT_STRIDE * t + tenant_regs[i];
         logic [APB_DATA_W-1:0] value = $urandom;
-        env.apb.write(addr, value);
-        env.apb.expect_reg(addr, value & tenant_masks[i], $sformatf(
+        logic [APB_DATA_W-1:0] unused;
+        bit slverr;
+        bit refused = (tenant_regs[i] == 16'h2C) && ((value & 32'h7F_FFFF) > 32'd256);
+        env.apb.access(1, addr, value, unused, slverr);
+        tb_log::check(slverr == refused, $sformatf(
+                      "write of %h to tenant register %h answered PSLVERR %0d", value, addr,
+                      slverr));
+        env.apb.expect_reg(addr, refused ? tenant_resets[i] : value & tenant_masks[i], $sformatf(
                            "tenant register %h after writing %h", addr, value));
         env.apb.write(addr, tenant_resets[i]);
+        refusals += int'(refused);
       end
     end
+    expect_refusals(refusals);
     env.apb.expect_reg(REG_FLIP_STATUS, 32'h0, "FLIP_STATUS with no flip started");
   endtask
 

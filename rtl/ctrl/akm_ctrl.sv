@@ -45,6 +45,8 @@ module akm_ctrl
   localparam int unsigned FLIP_BUSY = 0;
   localparam int unsigned FLIP_DONE = 1;
   localparam int unsigned FLIP_ERROR = 2;
+  localparam int unsigned QUEUE_INPUTS = NUM_FAULT_SOURCES + 1;
+  localparam int unsigned QUEUE_WIDTH = $bits(akm_fault_t) + 1;
 
   // Flattened unit interfaces
   logic [NUM_BANKS-1:0] bank_hit;
@@ -58,6 +60,8 @@ module akm_ctrl
   logic [NUM_FAULT_SOURCES-1:0] fault_valid;
   logic [NUM_FAULT_SOURCES-1:0] fault_marker;
   akm_fault_t [NUM_FAULT_SOURCES-1:0] fault_in;
+  logic refusal_valid;
+  akm_fault_t refusal;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign bank_hit[b] = stat[b].hit;
@@ -98,22 +102,26 @@ module akm_ctrl
   logic [APB_DATA_W-1:0] read_data;
   logic address_mapped;
   logic slverr_q;
+  logic limit_refused;
+  logic refused_q;
 
   assign apb_pready = apb_enable_q && rst_n;
   assign transfer_done = apb_psel && apb_penable && apb_pready;
-  assign write_strobe = transfer_done && apb_pwrite && address_mapped;
+  assign write_strobe = transfer_done && apb_pwrite && address_mapped && !refused_q;
   assign capture = apb_psel && !transfer_done;
-  assign apb_pslverr = transfer_done && slverr_q;
+  assign apb_pslverr = transfer_done && (slverr_q || refused_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       apb_enable_q <= 1'b0;
       slverr_q <= 1'b0;
+      refused_q <= 1'b0;
       apb_prdata <= '0;
     end else begin
       apb_enable_q <= 1'b1;
       if (capture) begin
         slverr_q   <= !address_mapped;
+        refused_q  <= apb_pwrite && limit_refused;
         apb_prdata <= (address_mapped && !apb_pwrite) ? read_data : '0;
       end
     end
@@ -329,6 +337,40 @@ module akm_ctrl
     end
   end
 
+  // Configuration limits
+  akm_ctrl_limits u_limits (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mshr_min(mshr_min),
+      .frame_min(frame_min),
+      .frame_count(frame_count),
+      .tenant(tenant_index),
+      .value(apb_pwdata[FRAME_COUNT_W-1:0]),
+      .write_mshr_min(tenant_space && (tenant_offset == TENANT_MSHR_MIN)),
+      .write_mshr_max(tenant_space && (tenant_offset == TENANT_MSHR_MAX)),
+      .write_frame_min(tenant_space && (tenant_offset == TENANT_FRAME_MIN)),
+      .write_frame_count(apb_paddr == ADDR_FRAME_COUNT),
+      .commit(write_strobe),
+      .refused(limit_refused)
+  );
+
+  // A refused write is logged like a fault of one more source after the
+  // sixteen, registered in the same way
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refusal_valid <= 1'b0;
+    end else begin
+      refusal_valid <= transfer_done && apb_pwrite && refused_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    refusal.kind <= FLT_CFG_REFUSED;
+    refusal.source <= '0;
+    refusal.tenant <= tenant_space ? tenant_index : '0;
+    refusal.line <= LINE_ADDR_W'(apb_paddr);
+  end
+
   // Counters
   logic [APB_DATA_W-1:0] counter_value;
 
@@ -400,26 +442,38 @@ module akm_ctrl
   logic fault_pop;
   logic fault_head_valid;
   akm_fault_t fault_head;
+  logic fault_head_refusal;
   logic [FAULT_COUNT_W-1:0] fault_count;
   logic fault_overflow;
+  logic [QUEUE_INPUTS-1:0] queue_valid;
+  logic [QUEUE_INPUTS-1:0][QUEUE_WIDTH-1:0] queue_report;
 
   assign fault_pop = write_strobe && (apb_paddr == ADDR_FAULT_POP) && fault_head_valid;
 
   logic queue_overflow;
 
+  // Entries carry a flag that marks control's own refusals, which read as
+  // source 16
+  for (genvar i = 0; i < NUM_FAULT_SOURCES; i++) begin : g_queue_input
+    assign queue_valid[i]  = fault_valid[i];
+    assign queue_report[i] = {1'b0, fault_in[i]};
+  end
+  assign queue_valid[NUM_FAULT_SOURCES]  = refusal_valid;
+  assign queue_report[NUM_FAULT_SOURCES] = {1'b1, refusal};
+
   akm_fault_queue #(
-      .WIDTH($bits(akm_fault_t)),
-      .INPUTS(NUM_FAULT_SOURCES),
+      .WIDTH(QUEUE_WIDTH),
+      .INPUTS(QUEUE_INPUTS),
       .DEPTH(FAULT_DEPTH),
       .POP_FREES_NOW(1'b0)
   ) u_faults (
       .clk(clk),
       .rst_n(rst_n),
-      .report_valid(fault_valid),
-      .report(fault_in),
+      .report_valid(queue_valid),
+      .report(queue_report),
       .pop(fault_pop),
       .head_valid(fault_head_valid),
-      .head(fault_head),
+      .head({fault_head_refusal, fault_head}),
       .count(fault_count),
       .overflow(queue_overflow)
   );
@@ -534,6 +588,7 @@ module akm_ctrl
           if (fault_head_valid) begin
             read_data[31] = 1'b1;
             read_data[19:16] = fault_head.tenant;
+            read_data[12] = fault_head_refusal;
             read_data[11:8] = fault_head.source;
             read_data[3:0] = fault_head.kind;
           end

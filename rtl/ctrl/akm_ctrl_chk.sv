@@ -19,6 +19,7 @@ module akm_ctrl_chk
     input logic          [     NUM_BANKS-1:0]                probe_ready,
     input akm_line_req_t                                     probe_req         [NUM_BANKS],
     input logic          [   NUM_TENANTS-1:0][BANK_WAYS-1:0] cfg_way_mask,
+    input logic [NUM_TENANTS-1:0][MSHR_COUNT_W-1:0] cfg_mshr_max,
     input logic                                              flip_cmd_valid,
     input logic                                              flip_cmd_ready,
     input logic          [        PAGE_W-1:0]                flip_cmd_page,
@@ -77,6 +78,10 @@ module akm_ctrl_chk
     way_mask_never_empty :
     assert property (@(posedge clk) disable iff (!rst_n) cfg_way_mask[t] != '0)
     else $error("%m: tenant %0d has no way", t);
+
+    mshr_limit_never_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) cfg_mshr_max[t] != '0)
+    else $error("%m: tenant %0d has an MSHR limit of 0", t);
   end
 
   // Software flips: one command at a time, and BUSY covers it from START to
@@ -136,6 +141,7 @@ bind akm_ctrl akm_ctrl_chk u_akm_ctrl_chk (
     .probe_ready(probe_ready),
     .probe_req(probe_req),
     .cfg_way_mask(cfg.cfg.way_mask),
+    .cfg_mshr_max(cfg.cfg.mshr_max),
     .flip_cmd_valid(flip.cmd_valid),
     .flip_cmd_ready(flip.cmd_ready),
     .flip_cmd_page(flip.cmd_page),

@@ -350,7 +350,8 @@ package akm_pkg;
     FLT_COPY_ERR = 4'd7,
     FLT_HOST_BIAS = 4'd8,
     FLT_FRAME_ERR = 4'd9,
-    FLT_FLIP_ERR = 4'd10
+    FLT_FLIP_ERR = 4'd10,
+    FLT_CFG_REFUSED = 4'd11
   } akm_fault_e;
 
   localparam logic [FAULT_SRC_W-1:0] FSRC_INGRESS0 = 4'd0;

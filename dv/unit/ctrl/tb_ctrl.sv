@@ -532,6 +532,64 @@ module tb_ctrl;
     endcase
   endfunction
 
+  // Configuration limits of the specification: MSHR_MAX at least 1, the
+  // MSHR minimums at most 128 in all and, when they take all 128, none of
+  // them 0, and the frame minimums at most FRAME_COUNT in all
+  function automatic bit write_refused(logic [15:0] addr, logic [31:0] value);
+    longint unsigned sum;
+    bit zero;
+    if (addr == ADDR_FRAME_COUNT) begin
+      sum = 0;
+      for (int u = 0; u < int'(NUM_TENANTS); u++) begin
+        sum += model_value[tenant_addr(u, 'h2C)];
+      end
+      return sum > longint'(value & 32'h007F_FFFF);
+    end
+    if (addr[15:10] != 6'b000100) begin
+      return 1'b0;
+    end
+    case (addr[5:0])
+      6'h08: return (value & 32'hFF) == 0;
+      6'h04: begin
+        sum  = 0;
+        zero = 1'b0;
+        for (int u = 0; u < int'(NUM_TENANTS); u++) begin
+          longint unsigned minimum;
+          minimum = (u == int'(addr[9:6])) ? longint'(value & 32'hFF)
+              : longint'(model_value[tenant_addr(u, 'h04)]);
+          sum += minimum;
+          zero |= (minimum == 0);
+        end
+        return (sum > 128) || (sum == 128 && zero);
+      end
+      6'h2C: begin
+        sum = 0;
+        for (int u = 0; u < int'(NUM_TENANTS); u++) begin
+          sum += (u == int'(addr[9:6])) ? longint'(value & 32'h007F_FFFF)
+              : longint'(model_value[tenant_addr(u, 'h2C)]);
+        end
+        return sum > longint'(model_value[ADDR_FRAME_COUNT]);
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // A write of a limited register, with the verdict checked against the
+  // model, and the model updated when it is taken
+  task automatic limited_write(input logic [15:0] addr, input logic [31:0] value,
+                               input logic [31:0] mask);
+    logic [31:0] rdata;
+    bit slverr;
+    bit refused;
+    refused = write_refused(addr, value);
+    apb_access(1'b1, addr, value, rdata, slverr);
+    require(slverr == refused, $sformatf(
+            "write of %h to %h answered PSLVERR %0d, expected %0d", value, addr, slverr, refused));
+    if (!refused) begin
+      model_value[addr] = value & mask;
+    end
+  endtask
+
   // Read every RW register and compare with the model
   task automatic check_all_rw(input string when);
     foreach (rw_regs[i]) begin
@@ -621,8 +679,7 @@ module tb_ctrl;
         if ($urandom_range(9) == 0) begin
           value = 0;
         end
-        apb_write(rw_regs[index].addr, value);
-        model_value[rw_regs[index].addr] = value & rw_regs[index].mask;
+        limited_write(rw_regs[index].addr, value, rw_regs[index].mask);
       end else if (choice < 75) begin
         int index = $urandom_range(rw_regs.size() - 1);
         expect_read(rw_regs[index].addr, model_value[rw_regs[index].addr], "RW register");
@@ -668,6 +725,105 @@ module tb_ctrl;
     for (int t = 0; t < int'(NUM_TENANTS); t++) begin
       expect_read(tenant_addr(t, 'h0C), 32'h0, "reserved tenant field");
     end
+    run(4);
+    check_and_empty_queue("refused writes of random accesses");
+  endtask
+
+  // One directed write of a limited register: the verdict is given by the
+  // test and must agree with the model of the rule
+  task automatic expect_limit(input logic [15:0] addr, input logic [31:0] value,
+                              input bit refused, input string what);
+    logic [31:0] old_value;
+    int unsigned queued;
+    require(write_refused(addr, value) == refused, {what, ": test and model of the rule disagree"});
+    old_value = model_value[addr];
+    queued = model_queue.size();
+    limited_write(addr, value, (addr == ADDR_FRAME_COUNT || addr[5:0] == 6'h2C) ? 32'h007F_FFFF
+                  : 32'h0000_00FF);
+    run(3);
+    if (refused) begin
+      expect_read(addr, old_value, {what, ": old value kept"});
+      require(model_queue.size() == queued + 1, {what, ": no fault logged"});
+      if (model_queue.size() == queued + 1) begin
+        require(model_refusal[queued] && model_queue[queued].kind == FLT_CFG_REFUSED
+                && model_queue[queued].line == 32'(addr), {what, ": wrong fault"});
+      end
+    end else begin
+      expect_read(addr, model_value[addr], {what, ": value taken"});
+      require(model_queue.size() == queued, {what, ": fault logged for a write taken"});
+    end
+    check_cfg(what);
+  endtask
+
+  // Writes that would leave a tenant without an MSHR or overbook the MSHRs
+  // or frames are refused, and the edge values are taken
+  task automatic test_config_limits();
+    build_register_model();
+    apb_write(ADDR_INT_ENABLE, 32'h1);
+
+    // Reset values keep the rules, so writing them back is accepted
+    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+      expect_limit(tenant_addr(t, 'h04), 0, 1'b0, "reset MSHR_MIN written back");
+      expect_limit(tenant_addr(t, 'h08), 128, 1'b0, "reset MSHR_MAX written back");
+      expect_limit(tenant_addr(t, 'h2C), 0, 1'b0, "reset FRAME_MIN written back");
+    end
+    expect_limit(ADDR_FRAME_COUNT, 32'(RESET_FRAME_COUNT), 1'b0, "reset FRAME_COUNT written back");
+    check_and_empty_queue("reset values");
+
+    // MSHR_MAX
+    expect_limit(tenant_addr(3, 'h08), 0, 1'b1, "MSHR_MAX 0");
+    expect_limit(tenant_addr(3, 'h08), 32'h100, 1'b1, "MSHR_MAX 0 in its field");
+    expect_limit(tenant_addr(3, 'h08), 1, 1'b0, "MSHR_MAX 1");
+    expect_limit(tenant_addr(3, 'h08), 255, 1'b0, "MSHR_MAX 255");
+    expect_limit(tenant_addr(15, 'h08), 0, 1'b1, "MSHR_MAX 0 of tenant 15");
+    require(irq, "no interrupt for a refused write");
+    check_and_empty_queue("MSHR_MAX");
+
+    // One tenant alone may reserve 127, but 128 leaves the others nothing
+    expect_limit(tenant_addr(2, 'h04), 128, 1'b1, "one MSHR_MIN of 128");
+    expect_limit(tenant_addr(2, 'h04), 255, 1'b1, "one MSHR_MIN of 255");
+    expect_limit(tenant_addr(2, 'h04), 127, 1'b0, "one MSHR_MIN of 127");
+    expect_limit(tenant_addr(5, 'h04), 1, 1'b1, "minimums of 128 with tenants at 0");
+    expect_limit(tenant_addr(2, 'h04), 0, 1'b0, "MSHR_MIN back to 0");
+
+    // All sixteen at 8 take 128, which is allowed only once none is 0
+    for (int t = 0; t < int'(NUM_TENANTS) - 1; t++) begin
+      expect_limit(tenant_addr(t, 'h04), 8, 1'b0, "MSHR_MIN 8");
+    end
+    expect_limit(tenant_addr(15, 'h04), 8, 1'b0, "sixteenth MSHR_MIN 8, 128 in all");
+    expect_limit(tenant_addr(7, 'h04), 9, 1'b1, "129 in all");
+    expect_limit(tenant_addr(7, 'h04), 0, 1'b1, "128 in all with tenant 7 at 0");
+    expect_limit(tenant_addr(7, 'h04), 8, 1'b0, "unchanged MSHR_MIN 8");
+    expect_limit(tenant_addr(7, 'h04), 7, 1'b0, "127 in all");
+    expect_limit(tenant_addr(9, 'h04), 0, 1'b0, "119 in all with tenant 9 at 0");
+    expect_limit(tenant_addr(7, 'h04), 17, 1'b1, "128 in all with tenant 9 at 0");
+    expect_limit(tenant_addr(7, 'h04), 16, 1'b0, "127 in all with tenant 9 at 0");
+    check_and_empty_queue("MSHR_MIN");
+
+    // Frame minimums against FRAME_COUNT
+    expect_limit(ADDR_FRAME_COUNT, 100, 1'b0, "FRAME_COUNT 100");
+    expect_limit(tenant_addr(0, 'h2C), 60, 1'b0, "FRAME_MIN 60");
+    expect_limit(tenant_addr(1, 'h2C), 40, 1'b0, "FRAME_MIN 40, 100 in all");
+    expect_limit(tenant_addr(2, 'h2C), 1, 1'b1, "101 frames in all");
+    expect_limit(ADDR_FRAME_COUNT, 99, 1'b1, "FRAME_COUNT below the minimums");
+    expect_limit(ADDR_FRAME_COUNT, 100, 1'b0, "FRAME_COUNT equal to the minimums");
+    expect_limit(tenant_addr(0, 'h2C), 61, 1'b1, "FRAME_MIN 61, 101 in all");
+    expect_limit(tenant_addr(0, 'h2C), 32'h0080_003B, 1'b0, "FRAME_MIN 59 with high bits");
+    expect_limit(ADDR_FRAME_COUNT, 0, 1'b1, "FRAME_COUNT 0");
+    expect_limit(tenant_addr(15, 'h2C), 32'h007F_FFFF, 1'b1, "largest FRAME_MIN");
+    expect_limit(tenant_addr(0, 'h2C), 0, 1'b0, "FRAME_MIN 0");
+    expect_limit(tenant_addr(1, 'h2C), 0, 1'b0, "FRAME_MIN 0 again");
+    expect_limit(ADDR_FRAME_COUNT, 0, 1'b0, "FRAME_COUNT 0 with no minimums");
+    check_and_empty_queue("frames");
+
+    // Seventeen refusals in a row overflow the queue
+    for (int i = 0; i < int'(FAULT_DEPTH) + 1; i++) begin
+      limited_write(tenant_addr(i % NUM_TENANTS, 'h08), 0, 32'hFF);
+    end
+    run(3);
+    require(model_overflow, "seventeen refusals did not overflow the queue");
+    check_and_empty_queue("seventeen refusals");
+    check_all_rw("after the limit tests");
   endtask
 
   // Every write of a bucket register raises the refill strobe, unchanged
@@ -757,6 +913,9 @@ module tb_ctrl;
   int unsigned fault_percent;
   logic [NUM_FAULT_SOURCES-1:0] fault_source_mask;
   akm_fault_t model_queue[$];
+  bit model_refusal[$];
+  bit refusal_captured;
+  akm_fault_t refusal_fault;
   bit model_overflow;
   int unsigned faults_sent;
   int unsigned faults_dropped;
@@ -786,6 +945,8 @@ module tb_ctrl;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_queue.delete();
+      model_refusal.delete();
+      refusal_captured = 1'b0;
       model_overflow = 1'b0;
       fault_valid_drive <= '0;
       fault_valid_captured = '0;
@@ -803,6 +964,7 @@ module tb_ctrl;
       size_before = model_queue.size();
       if (apb_write_done && apb_paddr == ADDR_FAULT_POP && size_before > 0) begin
         void'(model_queue.pop_front());
+        void'(model_refusal.pop_front());
       end
       taken = 0;
       for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
@@ -813,6 +975,7 @@ module tb_ctrl;
         end else if (fault_valid_captured[i]) begin
           if (size_before + taken < FAULT_DEPTH) begin
             model_queue.push_back(fault_captured[i]);
+            model_refusal.push_back(1'b0);
             taken++;
           end else begin
             dropped = 1'b1;
@@ -820,6 +983,25 @@ module tb_ctrl;
           end
         end
       end
+
+      // A refused write enters after the sixteen sources of its cycle
+      if (refusal_captured) begin
+        if (size_before + taken < FAULT_DEPTH) begin
+          model_queue.push_back(refusal_fault);
+          model_refusal.push_back(1'b1);
+          taken++;
+        end else begin
+          dropped = 1'b1;
+          faults_dropped++;
+        end
+      end
+      refusal_captured = apb_write_done && apb_pslverr && is_mapped(apb_paddr);
+      refusal_fault = '{
+          kind: FLT_CFG_REFUSED,
+          source: '0,
+          tenant: (apb_paddr[15:10] == 6'b000100) ? apb_paddr[9:6] : '0,
+          line: LINE_ADDR_W'(apb_paddr)
+      };
 
       if (dropped && apb_write_done && apb_paddr == ADDR_INT_STATUS && apb_pwdata[2]) begin
         overflow_clear_collision = 1'b1;
@@ -893,12 +1075,12 @@ module tb_ctrl;
     end
   end
 
-  function automatic logic [31:0] info_of(akm_fault_t f);
+  function automatic logic [31:0] info_of(akm_fault_t f, bit refusal = 1'b0);
     logic [31:0] info;
     info = '0;
     info[31] = 1'b1;
     info[19:16] = f.tenant;
-    info[11:8] = f.source;
+    info[12:8] = refusal ? 5'd16 : {1'b0, f.source};
     info[3:0] = f.kind;
     return info;
   endfunction
@@ -915,7 +1097,7 @@ module tb_ctrl;
     expect_read(ADDR_INT_STATUS, {29'b0, model_overflow, 1'b0, model_queue.size() != 0}, {
                 when, ": INT_STATUS"});
     while (model_queue.size() != 0) begin
-      expect_read(ADDR_FAULT_INFO, info_of(model_queue[0]), {when, ": FAULT_INFO"});
+      expect_read(ADDR_FAULT_INFO, info_of(model_queue[0], model_refusal[0]), {when, ": FAULT_INFO"});
       expect_read(ADDR_FAULT_LINE, model_queue[0].line, {when, ": FAULT_LINE"});
       apb_write(ADDR_FAULT_POP, $urandom);
     end
@@ -2023,6 +2205,7 @@ module tb_ctrl;
     case (test_name)
       "regs_reset": test_regs_reset();
       "regs_rw": test_regs_rw();
+      "config_limits": test_config_limits();
       "bucket_refill": test_bucket_refill();
       "startup": test_startup();
       "faults": test_faults();

@@ -159,10 +159,8 @@ its reason.
    bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
 3. Limits of the bank's tenant hold: requests chained behind a held tenant's
-   waiting miss on the same line are not counted, waits are not marked while
-   the write-back buffer is full, and a tenant with MSHR_MAX 0 holds its own
-   port queues for a bank after its first miss there (the specification now
-   asks for MSHR_MAX of at least 1).
+   waiting miss on the same line are not counted, and waits are not marked
+   while the write-back buffer is full.
 4. A lane's accessed-bit report that finds the lane's 512-entry queue full
    is lost, because `akm_accessed_if` has no ready to hold the lane back. A
    queue fills only under scattered HBM traffic that reaches new bitmap lines
