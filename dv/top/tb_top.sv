@@ -153,170 +153,212 @@ module tb_top;
   logic apb_pslverr;
   logic irq;
 
+  // Block inputs change at the falling edge and block outputs reach the
+  // interfaces one step later. The test classes run at the rising edge and
+  // touch only the interfaces, so they never read or write a signal that the
+  // block's own rising-edge logic is evaluating, which threaded simulation
+  // would otherwise race. Every value still crosses at the same rising edge
+  // as with direct wires.
+  logic dut_rst_n = 1'b0;
+
+  always @(negedge clk) begin
+    dut_rst_n <= u_apb_if.rst_n;
+  end
+
   // Device ports
   for (genvar p = 0; p < NUM_DEV_PORTS; p++) begin : gen_dev
-    assign s_axi_awid[p] = u_dev_if[p].awid[AXI_ID_W-1:0];
-    assign s_axi_awaddr[p] = u_dev_if[p].awaddr;
-    assign s_axi_awlen[p] = u_dev_if[p].awlen;
-    assign s_axi_awsize[p] = u_dev_if[p].awsize;
-    assign s_axi_awburst[p] = u_dev_if[p].awburst;
-    assign s_axi_awlock[p] = u_dev_if[p].awlock;
-    assign s_axi_awuser[p] = u_dev_if[p].awuser;
-    assign s_axi_awvalid[p] = u_dev_if[p].awvalid;
-    assign s_axi_wdata[p] = u_dev_if[p].wdata;
-    assign s_axi_wstrb[p] = u_dev_if[p].wstrb;
-    assign s_axi_wlast[p] = u_dev_if[p].wlast;
-    assign s_axi_wvalid[p] = u_dev_if[p].wvalid;
-    assign s_axi_bready[p] = u_dev_if[p].bready;
-    assign s_axi_arid[p] = u_dev_if[p].arid[AXI_ID_W-1:0];
-    assign s_axi_araddr[p] = u_dev_if[p].araddr;
-    assign s_axi_arlen[p] = u_dev_if[p].arlen;
-    assign s_axi_arsize[p] = u_dev_if[p].arsize;
-    assign s_axi_arburst[p] = u_dev_if[p].arburst;
-    assign s_axi_arlock[p] = u_dev_if[p].arlock;
-    assign s_axi_aruser[p] = u_dev_if[p].aruser;
-    assign s_axi_arvalid[p] = u_dev_if[p].arvalid;
-    assign s_axi_rready[p] = u_dev_if[p].rready;
-    assign s_axi_awcache[p] = 4'(p);
-    assign s_axi_arcache[p] = 4'(p + 1);
-    assign s_axi_awprot[p] = 3'(p);
-    assign s_axi_arprot[p] = 3'(p + 2);
-    assign s_axi_awqos[p] = 4'(p + 3);
-    assign s_axi_arqos[p] = 4'(p + 4);
-    assign u_dev_if[p].awready = s_axi_awready[p];
-    assign u_dev_if[p].wready = s_axi_wready[p];
-    assign u_dev_if[p].bid = MEM_ID_W'(s_axi_bid[p]);
-    assign u_dev_if[p].bresp = s_axi_bresp[p];
-    assign u_dev_if[p].bvalid = s_axi_bvalid[p];
-    assign u_dev_if[p].arready = s_axi_arready[p];
-    assign u_dev_if[p].rid = MEM_ID_W'(s_axi_rid[p]);
-    assign u_dev_if[p].rdata = s_axi_rdata[p];
-    assign u_dev_if[p].rresp = s_axi_rresp[p];
-    assign u_dev_if[p].rlast = s_axi_rlast[p];
-    assign u_dev_if[p].rvalid = s_axi_rvalid[p];
+    always @(negedge clk) begin
+      s_axi_awid[p] <= u_dev_if[p].awid[AXI_ID_W-1:0];
+      s_axi_awaddr[p] <= u_dev_if[p].awaddr;
+      s_axi_awlen[p] <= u_dev_if[p].awlen;
+      s_axi_awsize[p] <= u_dev_if[p].awsize;
+      s_axi_awburst[p] <= u_dev_if[p].awburst;
+      s_axi_awlock[p] <= u_dev_if[p].awlock;
+      s_axi_awuser[p] <= u_dev_if[p].awuser;
+      s_axi_awvalid[p] <= u_dev_if[p].awvalid;
+      s_axi_wdata[p] <= u_dev_if[p].wdata;
+      s_axi_wstrb[p] <= u_dev_if[p].wstrb;
+      s_axi_wlast[p] <= u_dev_if[p].wlast;
+      s_axi_wvalid[p] <= u_dev_if[p].wvalid;
+      s_axi_bready[p] <= u_dev_if[p].bready;
+      s_axi_arid[p] <= u_dev_if[p].arid[AXI_ID_W-1:0];
+      s_axi_araddr[p] <= u_dev_if[p].araddr;
+      s_axi_arlen[p] <= u_dev_if[p].arlen;
+      s_axi_arsize[p] <= u_dev_if[p].arsize;
+      s_axi_arburst[p] <= u_dev_if[p].arburst;
+      s_axi_arlock[p] <= u_dev_if[p].arlock;
+      s_axi_aruser[p] <= u_dev_if[p].aruser;
+      s_axi_arvalid[p] <= u_dev_if[p].arvalid;
+      s_axi_rready[p] <= u_dev_if[p].rready;
+      s_axi_awcache[p] <= 4'(p);
+      s_axi_arcache[p] <= 4'(p + 1);
+      s_axi_awprot[p] <= 3'(p);
+      s_axi_arprot[p] <= 3'(p + 2);
+      s_axi_awqos[p] <= 4'(p + 3);
+      s_axi_arqos[p] <= 4'(p + 4);
+    end
+
+    always @(negedge clk) begin
+      #1;
+      u_dev_if[p].awready <= s_axi_awready[p];
+      u_dev_if[p].wready <= s_axi_wready[p];
+      u_dev_if[p].bid <= MEM_ID_W'(s_axi_bid[p]);
+      u_dev_if[p].bresp <= s_axi_bresp[p];
+      u_dev_if[p].bvalid <= s_axi_bvalid[p];
+      u_dev_if[p].arready <= s_axi_arready[p];
+      u_dev_if[p].rid <= MEM_ID_W'(s_axi_rid[p]);
+      u_dev_if[p].rdata <= s_axi_rdata[p];
+      u_dev_if[p].rresp <= s_axi_rresp[p];
+      u_dev_if[p].rlast <= s_axi_rlast[p];
+      u_dev_if[p].rvalid <= s_axi_rvalid[p];
+    end
   end
 
   // HBM ports
   for (genvar p = 0; p < NUM_HBM_PORTS; p++) begin : gen_hbm
-    assign u_hbm_if[p].awid = hbm_axi_awid[p];
-    assign u_hbm_if[p].awaddr = AXI_ADDR_W'(hbm_axi_awaddr[p]);
-    assign u_hbm_if[p].awlen = hbm_axi_awlen[p];
-    assign u_hbm_if[p].awsize = hbm_axi_awsize[p];
-    assign u_hbm_if[p].awburst = hbm_axi_awburst[p];
-    assign u_hbm_if[p].awvalid = hbm_axi_awvalid[p];
-    assign u_hbm_if[p].wdata = hbm_axi_wdata[p];
-    assign u_hbm_if[p].wstrb = hbm_axi_wstrb[p];
-    assign u_hbm_if[p].wlast = hbm_axi_wlast[p];
-    assign u_hbm_if[p].wvalid = hbm_axi_wvalid[p];
-    assign u_hbm_if[p].bready = hbm_axi_bready[p];
-    assign u_hbm_if[p].arid = hbm_axi_arid[p];
-    assign u_hbm_if[p].araddr = AXI_ADDR_W'(hbm_axi_araddr[p]);
-    assign u_hbm_if[p].arlen = hbm_axi_arlen[p];
-    assign u_hbm_if[p].arsize = hbm_axi_arsize[p];
-    assign u_hbm_if[p].arburst = hbm_axi_arburst[p];
-    assign u_hbm_if[p].arvalid = hbm_axi_arvalid[p];
-    assign u_hbm_if[p].rready = hbm_axi_rready[p];
     assign u_hbm_if[p].awlock = 1'b0;
     assign u_hbm_if[p].arlock = 1'b0;
     assign u_hbm_if[p].awuser = '0;
     assign u_hbm_if[p].aruser = '0;
-    assign hbm_axi_awready[p] = u_hbm_if[p].awready;
-    assign hbm_axi_wready[p] = u_hbm_if[p].wready;
-    assign hbm_axi_bid[p] = u_hbm_if[p].bid;
-    assign hbm_axi_bresp[p] = u_hbm_if[p].bresp;
-    assign hbm_axi_bvalid[p] = u_hbm_if[p].bvalid;
-    assign hbm_axi_arready[p] = u_hbm_if[p].arready;
-    assign hbm_axi_rid[p] = u_hbm_if[p].rid;
-    assign hbm_axi_rdata[p] = u_hbm_if[p].rdata;
-    assign hbm_axi_rresp[p] = u_hbm_if[p].rresp;
-    assign hbm_axi_rlast[p] = u_hbm_if[p].rlast;
-    assign hbm_axi_rvalid[p] = u_hbm_if[p].rvalid;
+    always @(negedge clk) begin
+      hbm_axi_awready[p] <= u_hbm_if[p].awready;
+      hbm_axi_wready[p] <= u_hbm_if[p].wready;
+      hbm_axi_bid[p] <= u_hbm_if[p].bid;
+      hbm_axi_bresp[p] <= u_hbm_if[p].bresp;
+      hbm_axi_bvalid[p] <= u_hbm_if[p].bvalid;
+      hbm_axi_arready[p] <= u_hbm_if[p].arready;
+      hbm_axi_rid[p] <= u_hbm_if[p].rid;
+      hbm_axi_rdata[p] <= u_hbm_if[p].rdata;
+      hbm_axi_rresp[p] <= u_hbm_if[p].rresp;
+      hbm_axi_rlast[p] <= u_hbm_if[p].rlast;
+      hbm_axi_rvalid[p] <= u_hbm_if[p].rvalid;
+    end
+
+    always @(negedge clk) begin
+      #1;
+      u_hbm_if[p].awid <= hbm_axi_awid[p];
+      u_hbm_if[p].awaddr <= AXI_ADDR_W'(hbm_axi_awaddr[p]);
+      u_hbm_if[p].awlen <= hbm_axi_awlen[p];
+      u_hbm_if[p].awsize <= hbm_axi_awsize[p];
+      u_hbm_if[p].awburst <= hbm_axi_awburst[p];
+      u_hbm_if[p].awvalid <= hbm_axi_awvalid[p];
+      u_hbm_if[p].wdata <= hbm_axi_wdata[p];
+      u_hbm_if[p].wstrb <= hbm_axi_wstrb[p];
+      u_hbm_if[p].wlast <= hbm_axi_wlast[p];
+      u_hbm_if[p].wvalid <= hbm_axi_wvalid[p];
+      u_hbm_if[p].bready <= hbm_axi_bready[p];
+      u_hbm_if[p].arid <= hbm_axi_arid[p];
+      u_hbm_if[p].araddr <= AXI_ADDR_W'(hbm_axi_araddr[p]);
+      u_hbm_if[p].arlen <= hbm_axi_arlen[p];
+      u_hbm_if[p].arsize <= hbm_axi_arsize[p];
+      u_hbm_if[p].arburst <= hbm_axi_arburst[p];
+      u_hbm_if[p].arvalid <= hbm_axi_arvalid[p];
+      u_hbm_if[p].rready <= hbm_axi_rready[p];
+    end
   end
 
   // DDR ports
   for (genvar p = 0; p < NUM_DDR_PORTS; p++) begin : gen_ddr
-    assign u_ddr_if[p].awid = ddr_axi_awid[p];
-    assign u_ddr_if[p].awaddr = AXI_ADDR_W'(ddr_axi_awaddr[p]);
-    assign u_ddr_if[p].awlen = ddr_axi_awlen[p];
-    assign u_ddr_if[p].awsize = ddr_axi_awsize[p];
-    assign u_ddr_if[p].awburst = ddr_axi_awburst[p];
-    assign u_ddr_if[p].awvalid = ddr_axi_awvalid[p];
-    assign u_ddr_if[p].wdata = ddr_axi_wdata[p];
-    assign u_ddr_if[p].wstrb = ddr_axi_wstrb[p];
-    assign u_ddr_if[p].wlast = ddr_axi_wlast[p];
-    assign u_ddr_if[p].wvalid = ddr_axi_wvalid[p];
-    assign u_ddr_if[p].bready = ddr_axi_bready[p];
-    assign u_ddr_if[p].arid = ddr_axi_arid[p];
-    assign u_ddr_if[p].araddr = AXI_ADDR_W'(ddr_axi_araddr[p]);
-    assign u_ddr_if[p].arlen = ddr_axi_arlen[p];
-    assign u_ddr_if[p].arsize = ddr_axi_arsize[p];
-    assign u_ddr_if[p].arburst = ddr_axi_arburst[p];
-    assign u_ddr_if[p].arvalid = ddr_axi_arvalid[p];
-    assign u_ddr_if[p].rready = ddr_axi_rready[p];
     assign u_ddr_if[p].awlock = 1'b0;
     assign u_ddr_if[p].arlock = 1'b0;
     assign u_ddr_if[p].awuser = '0;
     assign u_ddr_if[p].aruser = '0;
-    assign ddr_axi_awready[p] = u_ddr_if[p].awready;
-    assign ddr_axi_wready[p] = u_ddr_if[p].wready;
-    assign ddr_axi_bid[p] = u_ddr_if[p].bid;
-    assign ddr_axi_bresp[p] = u_ddr_if[p].bresp;
-    assign ddr_axi_bvalid[p] = u_ddr_if[p].bvalid;
-    assign ddr_axi_arready[p] = u_ddr_if[p].arready;
-    assign ddr_axi_rid[p] = u_ddr_if[p].rid;
-    assign ddr_axi_rdata[p] = u_ddr_if[p].rdata;
-    assign ddr_axi_rresp[p] = u_ddr_if[p].rresp;
-    assign ddr_axi_rlast[p] = u_ddr_if[p].rlast;
-    assign ddr_axi_rvalid[p] = u_ddr_if[p].rvalid;
+    always @(negedge clk) begin
+      ddr_axi_awready[p] <= u_ddr_if[p].awready;
+      ddr_axi_wready[p] <= u_ddr_if[p].wready;
+      ddr_axi_bid[p] <= u_ddr_if[p].bid;
+      ddr_axi_bresp[p] <= u_ddr_if[p].bresp;
+      ddr_axi_bvalid[p] <= u_ddr_if[p].bvalid;
+      ddr_axi_arready[p] <= u_ddr_if[p].arready;
+      ddr_axi_rid[p] <= u_ddr_if[p].rid;
+      ddr_axi_rdata[p] <= u_ddr_if[p].rdata;
+      ddr_axi_rresp[p] <= u_ddr_if[p].rresp;
+      ddr_axi_rlast[p] <= u_ddr_if[p].rlast;
+      ddr_axi_rvalid[p] <= u_ddr_if[p].rvalid;
+    end
+
+    always @(negedge clk) begin
+      #1;
+      u_ddr_if[p].awid <= ddr_axi_awid[p];
+      u_ddr_if[p].awaddr <= AXI_ADDR_W'(ddr_axi_awaddr[p]);
+      u_ddr_if[p].awlen <= ddr_axi_awlen[p];
+      u_ddr_if[p].awsize <= ddr_axi_awsize[p];
+      u_ddr_if[p].awburst <= ddr_axi_awburst[p];
+      u_ddr_if[p].awvalid <= ddr_axi_awvalid[p];
+      u_ddr_if[p].wdata <= ddr_axi_wdata[p];
+      u_ddr_if[p].wstrb <= ddr_axi_wstrb[p];
+      u_ddr_if[p].wlast <= ddr_axi_wlast[p];
+      u_ddr_if[p].wvalid <= ddr_axi_wvalid[p];
+      u_ddr_if[p].bready <= ddr_axi_bready[p];
+      u_ddr_if[p].arid <= ddr_axi_arid[p];
+      u_ddr_if[p].araddr <= AXI_ADDR_W'(ddr_axi_araddr[p]);
+      u_ddr_if[p].arlen <= ddr_axi_arlen[p];
+      u_ddr_if[p].arsize <= ddr_axi_arsize[p];
+      u_ddr_if[p].arburst <= ddr_axi_arburst[p];
+      u_ddr_if[p].arvalid <= ddr_axi_arvalid[p];
+      u_ddr_if[p].rready <= ddr_axi_rready[p];
+    end
   end
 
   // Host link ports
   for (genvar p = 0; p < NUM_HOST_PORTS; p++) begin : gen_host
-    assign hl_host_ready[p] = u_host_if[p].host_ready;
-    assign hl_rx_req_valid[p] = u_host_if[p].rx_req_valid;
-    assign hl_rx_req_opcode[p] = u_host_if[p].rx_req_opcode;
-    assign hl_rx_req_line[p] = u_host_if[p].rx_req_line;
-    assign hl_rx_req_tenant[p] = u_host_if[p].rx_req_tenant;
-    assign hl_rx_rsp_valid[p] = u_host_if[p].rx_rsp_valid;
-    assign hl_rx_rsp_opcode[p] = u_host_if[p].rx_rsp_opcode;
-    assign hl_rx_rsp_dirty[p] = u_host_if[p].rx_rsp_dirty;
-    assign hl_rx_rsp_line[p] = u_host_if[p].rx_rsp_line;
-    assign hl_rx_dat_valid[p] = u_host_if[p].rx_dat_valid;
-    assign hl_rx_dat_kind[p] = u_host_if[p].rx_dat_kind;
-    assign hl_rx_dat_line[p] = u_host_if[p].rx_dat_line;
-    assign hl_rx_dat_be[p] = u_host_if[p].rx_dat_be;
-    assign hl_rx_dat_data[p] = u_host_if[p].rx_dat_data;
-    assign hl_tx_rsp_credit[p] = u_host_if[p].tx_rsp_credit;
-    assign hl_tx_dat_credit[p] = u_host_if[p].tx_dat_credit;
-    assign hl_tx_snp_credit[p] = u_host_if[p].tx_snp_credit;
-    assign u_host_if[p].link_up = hl_link_up[p];
-    assign u_host_if[p].rx_req_credit = hl_rx_req_credit[p];
-    assign u_host_if[p].rx_dat_credit = hl_rx_dat_credit[p];
-    assign u_host_if[p].tx_rsp_valid = hl_tx_rsp_valid[p];
-    assign u_host_if[p].tx_rsp_opcode = hl_tx_rsp_opcode[p];
-    assign u_host_if[p].tx_rsp_line = hl_tx_rsp_line[p];
-    assign u_host_if[p].tx_dat_valid = hl_tx_dat_valid[p];
-    assign u_host_if[p].tx_dat_line = hl_tx_dat_line[p];
-    assign u_host_if[p].tx_dat_data = hl_tx_dat_data[p];
-    assign u_host_if[p].tx_snp_valid = hl_tx_snp_valid[p];
-    assign u_host_if[p].tx_snp_opcode = hl_tx_snp_opcode[p];
-    assign u_host_if[p].tx_snp_line = hl_tx_snp_line[p];
+    always @(negedge clk) begin
+      hl_host_ready[p] <= u_host_if[p].host_ready;
+      hl_rx_req_valid[p] <= u_host_if[p].rx_req_valid;
+      hl_rx_req_opcode[p] <= u_host_if[p].rx_req_opcode;
+      hl_rx_req_line[p] <= u_host_if[p].rx_req_line;
+      hl_rx_req_tenant[p] <= u_host_if[p].rx_req_tenant;
+      hl_rx_rsp_valid[p] <= u_host_if[p].rx_rsp_valid;
+      hl_rx_rsp_opcode[p] <= u_host_if[p].rx_rsp_opcode;
+      hl_rx_rsp_dirty[p] <= u_host_if[p].rx_rsp_dirty;
+      hl_rx_rsp_line[p] <= u_host_if[p].rx_rsp_line;
+      hl_rx_dat_valid[p] <= u_host_if[p].rx_dat_valid;
+      hl_rx_dat_kind[p] <= u_host_if[p].rx_dat_kind;
+      hl_rx_dat_line[p] <= u_host_if[p].rx_dat_line;
+      hl_rx_dat_be[p] <= u_host_if[p].rx_dat_be;
+      hl_rx_dat_data[p] <= u_host_if[p].rx_dat_data;
+      hl_tx_rsp_credit[p] <= u_host_if[p].tx_rsp_credit;
+      hl_tx_dat_credit[p] <= u_host_if[p].tx_dat_credit;
+      hl_tx_snp_credit[p] <= u_host_if[p].tx_snp_credit;
+    end
+
+    always @(negedge clk) begin
+      #1;
+      u_host_if[p].link_up <= hl_link_up[p];
+      u_host_if[p].rx_req_credit <= hl_rx_req_credit[p];
+      u_host_if[p].rx_dat_credit <= hl_rx_dat_credit[p];
+      u_host_if[p].tx_rsp_valid <= hl_tx_rsp_valid[p];
+      u_host_if[p].tx_rsp_opcode <= hl_tx_rsp_opcode[p];
+      u_host_if[p].tx_rsp_line <= hl_tx_rsp_line[p];
+      u_host_if[p].tx_dat_valid <= hl_tx_dat_valid[p];
+      u_host_if[p].tx_dat_line <= hl_tx_dat_line[p];
+      u_host_if[p].tx_dat_data <= hl_tx_dat_data[p];
+      u_host_if[p].tx_snp_valid <= hl_tx_snp_valid[p];
+      u_host_if[p].tx_snp_opcode <= hl_tx_snp_opcode[p];
+      u_host_if[p].tx_snp_line <= hl_tx_snp_line[p];
+    end
   end
 
   // APB
-  assign apb_psel = u_apb_if.psel;
-  assign apb_penable = u_apb_if.penable;
-  assign apb_pwrite = u_apb_if.pwrite;
-  assign apb_paddr = u_apb_if.paddr;
-  assign apb_pwdata = u_apb_if.pwdata;
-  assign u_apb_if.prdata = apb_prdata;
-  assign u_apb_if.pready = apb_pready;
-  assign u_apb_if.pslverr = apb_pslverr;
-  assign u_apb_if.irq = irq;
+  always @(negedge clk) begin
+    apb_psel <= u_apb_if.psel;
+    apb_penable <= u_apb_if.penable;
+    apb_pwrite <= u_apb_if.pwrite;
+    apb_paddr <= u_apb_if.paddr;
+    apb_pwdata <= u_apb_if.pwdata;
+  end
+
+  always @(negedge clk) begin
+    #1;
+    u_apb_if.prdata <= apb_prdata;
+    u_apb_if.pready <= apb_pready;
+    u_apb_if.pslverr <= apb_pslverr;
+    u_apb_if.irq <= irq;
+  end
 
   akm_top u_dut (
       .clk(clk),
-      .rst_n(u_apb_if.rst_n),
+      .rst_n(dut_rst_n),
       .s_axi_awid(s_axi_awid),
       .s_axi_awaddr(s_axi_awaddr),
       .s_axi_awlen(s_axi_awlen),
