@@ -958,8 +958,8 @@ bank for good, and so does every later request of any tenant to the same line.
 Control therefore refuses a write of MSHR_MAX 0, and a write of MSHR_MIN that
 would make the minimums add up to 128 while some tenant's minimum is 0. For
 example, with fifteen tenants at MSHR_MIN 8 the sixteenth may be set to 8 but
-not to 9, and once all sixteen are at 8 none of them may be set to 0 until
-another one has been lowered.
+not to 9. Once all sixteen are at 8, one of them may be set back to 0, and the
+others may then grow by at most 7 in all.
 
 Range flush and invalidate
 --------------------------

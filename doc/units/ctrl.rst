@@ -250,8 +250,8 @@ regs_rw            random RW, RO, reserved and unmapped accesses against the
                    without START), PSLVERR of every limited write against the
                    model of the limits, and the refusals in the fault queue
 config_limits      reset values written back, MSHR_MAX 0 and 1, one minimum
-                   of 127 and 128, sixteen minimums of 8 and the refusals
-                   around 128, frame minimums up to FRAME_COUNT and
+                   of 127 and 128, sixteen minimums of 8, one of them set
+                   back to 0 and the others raised to 127 and 128, frame minimums up to FRAME_COUNT and
                    FRAME_COUNT below them, each refusal with PSLVERR, the old
                    value kept and its fault, 17 refusals overflowing the queue
 bucket_refill      writes of the four bucket registers with old and new

@@ -752,69 +752,101 @@ module tb_ctrl;
       expect_read(addr, model_value[addr], {what, ": value taken"});
       require(model_queue.size() == queued, {what, ": fault logged for a write taken"});
     end
-    check_cfg(what);
   endtask
 
   // Writes that would leave a tenant without an MSHR or overbook the MSHRs
-  // or frames are refused, and the edge values are taken
+  // or frames are refused, and the edge values are taken. The steps run from
+  // one table, so the simulator builds one copy of the checks.
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] value;
+    bit refused;
+    string what;
+  } limit_step_t;
+
+  limit_step_t limit_steps[$];
+
+  function automatic void limit_step(input logic [15:0] addr, input logic [31:0] value,
+                                     input bit refused, input string what);
+    limit_steps.push_back('{addr, value, refused, what});
+  endfunction
+
+  // A step at address 0 checks and empties the fault queue
+  function automatic void limit_drain(input string what);
+    limit_steps.push_back('{16'h0, 32'h0, 1'b0, {"queue: ", what}});
+  endfunction
+
   task automatic test_config_limits();
     build_register_model();
     apb_write(ADDR_INT_ENABLE, 32'h1);
+    model_value[ADDR_INT_ENABLE] = 32'h1;
+    limit_steps.delete();
 
     // Reset values keep the rules, so writing them back is accepted
     for (int t = 0; t < int'(NUM_TENANTS); t++) begin
-      expect_limit(tenant_addr(t, 'h04), 0, 1'b0, "reset MSHR_MIN written back");
-      expect_limit(tenant_addr(t, 'h08), 128, 1'b0, "reset MSHR_MAX written back");
-      expect_limit(tenant_addr(t, 'h2C), 0, 1'b0, "reset FRAME_MIN written back");
+      limit_step(tenant_addr(t, 'h04), 0, 1'b0, "reset MSHR_MIN written back");
+      limit_step(tenant_addr(t, 'h08), 128, 1'b0, "reset MSHR_MAX written back");
+      limit_step(tenant_addr(t, 'h2C), 0, 1'b0, "reset FRAME_MIN written back");
     end
-    expect_limit(ADDR_FRAME_COUNT, 32'(RESET_FRAME_COUNT), 1'b0, "reset FRAME_COUNT written back");
-    check_and_empty_queue("reset values");
+    limit_step(ADDR_FRAME_COUNT, 32'(RESET_FRAME_COUNT), 1'b0, "reset FRAME_COUNT written back");
+    limit_drain("reset values");
 
     // MSHR_MAX
-    expect_limit(tenant_addr(3, 'h08), 0, 1'b1, "MSHR_MAX 0");
-    expect_limit(tenant_addr(3, 'h08), 32'h100, 1'b1, "MSHR_MAX 0 in its field");
-    expect_limit(tenant_addr(3, 'h08), 1, 1'b0, "MSHR_MAX 1");
-    expect_limit(tenant_addr(3, 'h08), 255, 1'b0, "MSHR_MAX 255");
-    expect_limit(tenant_addr(15, 'h08), 0, 1'b1, "MSHR_MAX 0 of tenant 15");
-    require(irq, "no interrupt for a refused write");
-    check_and_empty_queue("MSHR_MAX");
+    limit_step(tenant_addr(3, 'h08), 0, 1'b1, "MSHR_MAX 0");
+    limit_step(tenant_addr(3, 'h08), 32'h100, 1'b1, "MSHR_MAX 0 in its field");
+    limit_step(tenant_addr(3, 'h08), 1, 1'b0, "MSHR_MAX 1");
+    limit_step(tenant_addr(3, 'h08), 255, 1'b0, "MSHR_MAX 255");
+    limit_step(tenant_addr(15, 'h08), 0, 1'b1, "MSHR_MAX 0 of tenant 15");
+    limit_drain("MSHR_MAX");
 
     // One tenant alone may reserve 127, but 128 leaves the others nothing
-    expect_limit(tenant_addr(2, 'h04), 128, 1'b1, "one MSHR_MIN of 128");
-    expect_limit(tenant_addr(2, 'h04), 255, 1'b1, "one MSHR_MIN of 255");
-    expect_limit(tenant_addr(2, 'h04), 127, 1'b0, "one MSHR_MIN of 127");
-    expect_limit(tenant_addr(5, 'h04), 1, 1'b1, "minimums of 128 with tenants at 0");
-    expect_limit(tenant_addr(2, 'h04), 0, 1'b0, "MSHR_MIN back to 0");
+    limit_step(tenant_addr(2, 'h04), 128, 1'b1, "one MSHR_MIN of 128");
+    limit_step(tenant_addr(2, 'h04), 255, 1'b1, "one MSHR_MIN of 255");
+    limit_step(tenant_addr(2, 'h04), 127, 1'b0, "one MSHR_MIN of 127");
+    limit_step(tenant_addr(5, 'h04), 1, 1'b1, "minimums of 128 with tenants at 0");
+    limit_step(tenant_addr(2, 'h04), 0, 1'b0, "MSHR_MIN back to 0");
 
     // All sixteen at 8 take 128, which is allowed only once none is 0
     for (int t = 0; t < int'(NUM_TENANTS) - 1; t++) begin
-      expect_limit(tenant_addr(t, 'h04), 8, 1'b0, "MSHR_MIN 8");
+      limit_step(tenant_addr(t, 'h04), 8, 1'b0, "MSHR_MIN 8");
     end
-    expect_limit(tenant_addr(15, 'h04), 8, 1'b0, "sixteenth MSHR_MIN 8, 128 in all");
-    expect_limit(tenant_addr(7, 'h04), 9, 1'b1, "129 in all");
-    expect_limit(tenant_addr(7, 'h04), 0, 1'b1, "128 in all with tenant 7 at 0");
-    expect_limit(tenant_addr(7, 'h04), 8, 1'b0, "unchanged MSHR_MIN 8");
-    expect_limit(tenant_addr(7, 'h04), 7, 1'b0, "127 in all");
-    expect_limit(tenant_addr(9, 'h04), 0, 1'b0, "119 in all with tenant 9 at 0");
-    expect_limit(tenant_addr(7, 'h04), 17, 1'b1, "128 in all with tenant 9 at 0");
-    expect_limit(tenant_addr(7, 'h04), 16, 1'b0, "127 in all with tenant 9 at 0");
-    check_and_empty_queue("MSHR_MIN");
+    limit_step(tenant_addr(15, 'h04), 8, 1'b0, "sixteenth MSHR_MIN 8, 128 in all");
+    limit_step(tenant_addr(7, 'h04), 9, 1'b1, "129 in all");
+    limit_step(tenant_addr(7, 'h04), 8, 1'b0, "unchanged MSHR_MIN 8");
+    limit_step(tenant_addr(7, 'h04), 0, 1'b0, "120 in all with tenant 7 at 0");
+    limit_step(tenant_addr(9, 'h04), 16, 1'b1, "128 in all with tenant 7 at 0");
+    limit_step(tenant_addr(9, 'h04), 15, 1'b0, "127 in all with tenant 7 at 0");
+    limit_step(tenant_addr(7, 'h04), 1, 1'b0, "128 in all with none at 0");
+    limit_step(tenant_addr(7, 'h04), 0, 1'b0, "127 in all with tenant 7 at 0 again");
+    limit_drain("MSHR_MIN");
 
     // Frame minimums against FRAME_COUNT
-    expect_limit(ADDR_FRAME_COUNT, 100, 1'b0, "FRAME_COUNT 100");
-    expect_limit(tenant_addr(0, 'h2C), 60, 1'b0, "FRAME_MIN 60");
-    expect_limit(tenant_addr(1, 'h2C), 40, 1'b0, "FRAME_MIN 40, 100 in all");
-    expect_limit(tenant_addr(2, 'h2C), 1, 1'b1, "101 frames in all");
-    expect_limit(ADDR_FRAME_COUNT, 99, 1'b1, "FRAME_COUNT below the minimums");
-    expect_limit(ADDR_FRAME_COUNT, 100, 1'b0, "FRAME_COUNT equal to the minimums");
-    expect_limit(tenant_addr(0, 'h2C), 61, 1'b1, "FRAME_MIN 61, 101 in all");
-    expect_limit(tenant_addr(0, 'h2C), 32'h0080_003B, 1'b0, "FRAME_MIN 59 with high bits");
-    expect_limit(ADDR_FRAME_COUNT, 0, 1'b1, "FRAME_COUNT 0");
-    expect_limit(tenant_addr(15, 'h2C), 32'h007F_FFFF, 1'b1, "largest FRAME_MIN");
-    expect_limit(tenant_addr(0, 'h2C), 0, 1'b0, "FRAME_MIN 0");
-    expect_limit(tenant_addr(1, 'h2C), 0, 1'b0, "FRAME_MIN 0 again");
-    expect_limit(ADDR_FRAME_COUNT, 0, 1'b0, "FRAME_COUNT 0 with no minimums");
-    check_and_empty_queue("frames");
+    limit_step(ADDR_FRAME_COUNT, 100, 1'b0, "FRAME_COUNT 100");
+    limit_step(tenant_addr(0, 'h2C), 60, 1'b0, "FRAME_MIN 60");
+    limit_step(tenant_addr(1, 'h2C), 40, 1'b0, "FRAME_MIN 40, 100 in all");
+    limit_step(tenant_addr(2, 'h2C), 1, 1'b1, "101 frames in all");
+    limit_step(ADDR_FRAME_COUNT, 99, 1'b1, "FRAME_COUNT below the minimums");
+    limit_step(ADDR_FRAME_COUNT, 100, 1'b0, "FRAME_COUNT equal to the minimums");
+    limit_step(tenant_addr(0, 'h2C), 61, 1'b1, "FRAME_MIN 61, 101 in all");
+    limit_step(tenant_addr(0, 'h2C), 32'h0080_003B, 1'b0, "FRAME_MIN 59 with high bits");
+    limit_step(ADDR_FRAME_COUNT, 0, 1'b1, "FRAME_COUNT 0");
+    limit_step(tenant_addr(15, 'h2C), 32'h007F_FFFF, 1'b1, "largest FRAME_MIN");
+    limit_step(tenant_addr(0, 'h2C), 0, 1'b0, "FRAME_MIN 0");
+    limit_step(tenant_addr(1, 'h2C), 0, 1'b0, "FRAME_MIN 0 again");
+    limit_step(ADDR_FRAME_COUNT, 0, 1'b0, "FRAME_COUNT 0 with no minimums");
+    limit_drain("frames");
+
+    foreach (limit_steps[i]) begin
+      if (limit_steps[i].addr == 16'h0) begin
+        require(irq || limit_steps[i].what == "queue: reset values", {
+                limit_steps[i].what, ": no interrupt for the faults queued"});
+        check_and_empty_queue(limit_steps[i].what);
+        check_cfg(limit_steps[i].what);
+      end else begin
+        expect_limit(limit_steps[i].addr, limit_steps[i].value, limit_steps[i].refused,
+                     limit_steps[i].what);
+      end
+    end
 
     // Seventeen refusals in a row overflow the queue
     for (int i = 0; i < int'(FAULT_DEPTH) + 1; i++) begin
