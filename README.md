@@ -224,9 +224,25 @@ its reason.
     steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
     (elab), 280 s (formal), 7 s (coverage report) and 1,110 s (mutants). The
     coverage build of the migration engine's testbench spends most of the
-    test step compiling one generated C++ file. Simulating with `--threads 2`
-    changed the result of `apb_smoke`, so all builds are single-threaded
-    until that race is understood.
+    test step compiling one generated C++ file. All builds are still
+    single-threaded. The race that made `apb_smoke` change its result under
+    `--threads 2` was in the top-level testbench, not in the RTL. The test
+    classes read and drove the block's ports through virtual interfaces at
+    the rising edge, in the same time step as the block's own logic, and a
+    threaded build does not keep the two apart. A threaded build of the
+    earlier tree failed `apb_smoke` on seeds 1 to 3 and with all-zero and
+    all-one initial values (the HBM model took an AR with an address beyond
+    HBM, and the memory port checker saw an R for a read it had not
+    issued), which fits a port read while the block was writing it.
+    `tb_top` now moves the block's inputs at the falling edge and its
+    outputs one time step later, so no class code touches a signal in the
+    time step in which the block evaluates it. The RTL passes
+    `verilator -Wall` and slang with no waiver of an ordering warning, and
+    no RTL race was found, so no lint rule was added. After the fix, a
+    threaded build passed `rand_coherence` seed 1, `host_vs_device_miss` and
+    `mig_promote_latency`, and `apb_smoke` got past the point where it had
+    failed. The whole top-level suite has not yet been run with and without
+    `--threads 2` to compare its verdicts test by test.
 12. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
