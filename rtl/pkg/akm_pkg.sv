@@ -350,7 +350,8 @@ package akm_pkg;
     FLT_COPY_ERR = 4'd7,
     FLT_HOST_BIAS = 4'd8,
     FLT_FRAME_ERR = 4'd9,
-    FLT_FLIP_ERR = 4'd10
+    FLT_FLIP_ERR = 4'd10,
+    FLT_CFG_REFUSED = 4'd11
   } akm_fault_e;
 
   localparam logic [FAULT_SRC_W-1:0] FSRC_INGRESS0 = 4'd0;
@@ -368,6 +369,13 @@ package akm_pkg;
     logic [TENANT_W-1:0] tenant;
     logic [LINE_ADDR_W-1:0] line;
   } akm_fault_t;
+
+  // A bucket's rate travels with a strobe that control raises for one cycle
+  // after every write of the bucket's rate or depth register
+  typedef struct packed {
+    logic refill;
+    logic [TOKEN_W-1:0] rate;
+  } akm_bucket_rate_t;
 
   // Configuration from control
   typedef struct packed {
@@ -390,9 +398,9 @@ package akm_pkg;
     logic [NUM_TENANTS-1:0][HOT_QUOTA_W-1:0] hot_quota;
     logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_quota;
     logic [NUM_TENANTS-1:0][FRAME_COUNT_W-1:0] frame_min;
-    logic [NUM_TENANTS-1:0][TOKEN_W-1:0] ingress_rate;
+    akm_bucket_rate_t [NUM_TENANTS-1:0] ingress_rate;
     logic [NUM_TENANTS-1:0][TOKEN_W-1:0] ingress_depth;
-    logic [NUM_TENANTS-1:0][TOKEN_W-1:0] mig_rate;
+    akm_bucket_rate_t [NUM_TENANTS-1:0] mig_rate;
     logic [NUM_TENANTS-1:0][TOKEN_W-1:0] mig_depth;
   } akm_cfg_t;
 

@@ -532,6 +532,64 @@ module tb_ctrl;
     endcase
   endfunction
 
+  // Configuration limits of the specification: MSHR_MAX at least 1, the
+  // MSHR minimums at most 128 in all and, when they take all 128, none of
+  // them 0, and the frame minimums at most FRAME_COUNT in all
+  function automatic bit write_refused(logic [15:0] addr, logic [31:0] value);
+    longint unsigned sum;
+    bit zero;
+    if (addr == ADDR_FRAME_COUNT) begin
+      sum = 0;
+      for (int u = 0; u < int'(NUM_TENANTS); u++) begin
+        sum += model_value[tenant_addr(u, 'h2C)];
+      end
+      return sum > longint'(value & 32'h007F_FFFF);
+    end
+    if (addr[15:10] != 6'b000100) begin
+      return 1'b0;
+    end
+    case (addr[5:0])
+      6'h08: return (value & 32'hFF) == 0;
+      6'h04: begin
+        sum  = 0;
+        zero = 1'b0;
+        for (int u = 0; u < int'(NUM_TENANTS); u++) begin
+          longint unsigned minimum;
+          minimum = (u == int'(addr[9:6])) ? longint'(value & 32'hFF)
+              : longint'(model_value[tenant_addr(u, 'h04)]);
+          sum += minimum;
+          zero |= (minimum == 0);
+        end
+        return (sum > 128) || (sum == 128 && zero);
+      end
+      6'h2C: begin
+        sum = 0;
+        for (int u = 0; u < int'(NUM_TENANTS); u++) begin
+          sum += (u == int'(addr[9:6])) ? longint'(value & 32'h007F_FFFF)
+              : longint'(model_value[tenant_addr(u, 'h2C)]);
+        end
+        return sum > longint'(model_value[ADDR_FRAME_COUNT]);
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // A write of a limited register, with the verdict checked against the
+  // model, and the model updated when it is taken
+  task automatic limited_write(input logic [15:0] addr, input logic [31:0] value,
+                               input logic [31:0] mask);
+    logic [31:0] rdata;
+    bit slverr;
+    bit refused;
+    refused = write_refused(addr, value);
+    apb_access(1'b1, addr, value, rdata, slverr);
+    require(slverr == refused, $sformatf(
+            "write of %h to %h answered PSLVERR %0d, expected %0d", value, addr, slverr, refused));
+    if (!refused) begin
+      model_value[addr] = value & mask;
+    end
+  endtask
+
   // Read every RW register and compare with the model
   task automatic check_all_rw(input string when);
     foreach (rw_regs[i]) begin
@@ -566,11 +624,11 @@ module tb_ctrl;
               "%s: cfg frame_quota of tenant %0d", when, t));
       require(32'(cfg.frame_min[t]) == model_value[tenant_addr(t, 'h2C)], $sformatf(
               "%s: cfg frame_min of tenant %0d", when, t));
-      require(32'(cfg.ingress_rate[t]) == model_value[tenant_addr(t, 'h30)], $sformatf(
+      require(32'(cfg.ingress_rate[t].rate) == model_value[tenant_addr(t, 'h30)], $sformatf(
               "%s: cfg ingress_rate of tenant %0d", when, t));
       require(32'(cfg.ingress_depth[t]) == model_value[tenant_addr(t, 'h34)], $sformatf(
               "%s: cfg ingress_depth of tenant %0d", when, t));
-      require(32'(cfg.mig_rate[t]) == model_value[tenant_addr(t, 'h38)], $sformatf(
+      require(32'(cfg.mig_rate[t].rate) == model_value[tenant_addr(t, 'h38)], $sformatf(
               "%s: cfg mig_rate of tenant %0d", when, t));
       require(32'(cfg.mig_depth[t]) == model_value[tenant_addr(t, 'h3C)], $sformatf(
               "%s: cfg mig_depth of tenant %0d", when, t));
@@ -621,8 +679,7 @@ module tb_ctrl;
         if ($urandom_range(9) == 0) begin
           value = 0;
         end
-        apb_write(rw_regs[index].addr, value);
-        model_value[rw_regs[index].addr] = value & rw_regs[index].mask;
+        limited_write(rw_regs[index].addr, value, rw_regs[index].mask);
       end else if (choice < 75) begin
         int index = $urandom_range(rw_regs.size() - 1);
         expect_read(rw_regs[index].addr, model_value[rw_regs[index].addr], "RW register");
@@ -668,6 +725,170 @@ module tb_ctrl;
     for (int t = 0; t < int'(NUM_TENANTS); t++) begin
       expect_read(tenant_addr(t, 'h0C), 32'h0, "reserved tenant field");
     end
+    run(4);
+    check_and_empty_queue("refused writes of random accesses");
+  endtask
+
+  // One directed write of a limited register: the verdict is given by the
+  // test and must agree with the model of the rule
+  task automatic expect_limit(input logic [15:0] addr, input logic [31:0] value,
+                              input bit refused, input string what);
+    logic [31:0] old_value;
+    int unsigned queued;
+    require(write_refused(addr, value) == refused, {what, ": test and model of the rule disagree"});
+    old_value = model_value[addr];
+    queued = model_queue.size();
+    limited_write(addr, value, (addr == ADDR_FRAME_COUNT || addr[5:0] == 6'h2C) ? 32'h007F_FFFF
+                  : 32'h0000_00FF);
+    run(3);
+    if (refused) begin
+      expect_read(addr, old_value, {what, ": old value kept"});
+      require(model_queue.size() == queued + 1, {what, ": no fault logged"});
+      if (model_queue.size() == queued + 1) begin
+        require(model_refusal[queued] && model_queue[queued].kind == FLT_CFG_REFUSED
+                && model_queue[queued].line == 32'(addr), {what, ": wrong fault"});
+      end
+    end else begin
+      expect_read(addr, model_value[addr], {what, ": value taken"});
+      require(model_queue.size() == queued, {what, ": fault logged for a write taken"});
+    end
+  endtask
+
+  // Writes that would leave a tenant without an MSHR or overbook the MSHRs
+  // or frames are refused, and the edge values are taken. The steps run from
+  // one table, so the simulator builds one copy of the checks.
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] value;
+    bit refused;
+    string what;
+  } limit_step_t;
+
+  limit_step_t limit_steps[$];
+
+  function automatic void limit_step(input logic [15:0] addr, input logic [31:0] value,
+                                     input bit refused, input string what);
+    limit_steps.push_back('{addr, value, refused, what});
+  endfunction
+
+  // A step at address 0 checks and empties the fault queue
+  function automatic void limit_drain(input string what);
+    limit_steps.push_back('{16'h0, 32'h0, 1'b0, {"queue: ", what}});
+  endfunction
+
+  task automatic test_config_limits();
+    build_register_model();
+    apb_write(ADDR_INT_ENABLE, 32'h1);
+    model_value[ADDR_INT_ENABLE] = 32'h1;
+    limit_steps.delete();
+
+    // Reset values keep the rules, so writing them back is accepted
+    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+      limit_step(tenant_addr(t, 'h04), 0, 1'b0, "reset MSHR_MIN written back");
+      limit_step(tenant_addr(t, 'h08), 128, 1'b0, "reset MSHR_MAX written back");
+      limit_step(tenant_addr(t, 'h2C), 0, 1'b0, "reset FRAME_MIN written back");
+    end
+    limit_step(ADDR_FRAME_COUNT, 32'(RESET_FRAME_COUNT), 1'b0, "reset FRAME_COUNT written back");
+    limit_drain("reset values");
+
+    // MSHR_MAX
+    limit_step(tenant_addr(3, 'h08), 0, 1'b1, "MSHR_MAX 0");
+    limit_step(tenant_addr(3, 'h08), 32'h100, 1'b1, "MSHR_MAX 0 in its field");
+    limit_step(tenant_addr(3, 'h08), 1, 1'b0, "MSHR_MAX 1");
+    limit_step(tenant_addr(3, 'h08), 255, 1'b0, "MSHR_MAX 255");
+    limit_step(tenant_addr(15, 'h08), 0, 1'b1, "MSHR_MAX 0 of tenant 15");
+    limit_drain("MSHR_MAX");
+
+    // One tenant alone may reserve 127, but 128 leaves the others nothing
+    limit_step(tenant_addr(2, 'h04), 128, 1'b1, "one MSHR_MIN of 128");
+    limit_step(tenant_addr(2, 'h04), 255, 1'b1, "one MSHR_MIN of 255");
+    limit_step(tenant_addr(2, 'h04), 127, 1'b0, "one MSHR_MIN of 127");
+    limit_step(tenant_addr(5, 'h04), 1, 1'b1, "minimums of 128 with tenants at 0");
+    limit_step(tenant_addr(2, 'h04), 0, 1'b0, "MSHR_MIN back to 0");
+
+    // All sixteen at 8 take 128, which is allowed only once none is 0
+    for (int t = 0; t < int'(NUM_TENANTS) - 1; t++) begin
+      limit_step(tenant_addr(t, 'h04), 8, 1'b0, "MSHR_MIN 8");
+    end
+    limit_step(tenant_addr(15, 'h04), 8, 1'b0, "sixteenth MSHR_MIN 8, 128 in all");
+    limit_step(tenant_addr(7, 'h04), 9, 1'b1, "129 in all");
+    limit_step(tenant_addr(7, 'h04), 8, 1'b0, "unchanged MSHR_MIN 8");
+    limit_step(tenant_addr(7, 'h04), 0, 1'b0, "120 in all with tenant 7 at 0");
+    limit_step(tenant_addr(9, 'h04), 16, 1'b1, "128 in all with tenant 7 at 0");
+    limit_step(tenant_addr(9, 'h04), 15, 1'b0, "127 in all with tenant 7 at 0");
+    limit_step(tenant_addr(7, 'h04), 1, 1'b0, "128 in all with none at 0");
+    limit_step(tenant_addr(7, 'h04), 0, 1'b0, "127 in all with tenant 7 at 0 again");
+    limit_drain("MSHR_MIN");
+
+    // Frame minimums against FRAME_COUNT
+    limit_step(ADDR_FRAME_COUNT, 100, 1'b0, "FRAME_COUNT 100");
+    limit_step(tenant_addr(0, 'h2C), 60, 1'b0, "FRAME_MIN 60");
+    limit_step(tenant_addr(1, 'h2C), 40, 1'b0, "FRAME_MIN 40, 100 in all");
+    limit_step(tenant_addr(2, 'h2C), 1, 1'b1, "101 frames in all");
+    limit_step(ADDR_FRAME_COUNT, 99, 1'b1, "FRAME_COUNT below the minimums");
+    limit_step(ADDR_FRAME_COUNT, 100, 1'b0, "FRAME_COUNT equal to the minimums");
+    limit_step(tenant_addr(0, 'h2C), 61, 1'b1, "FRAME_MIN 61, 101 in all");
+    limit_step(tenant_addr(0, 'h2C), 32'h0080_003B, 1'b0, "FRAME_MIN 59 with high bits");
+    limit_step(ADDR_FRAME_COUNT, 0, 1'b1, "FRAME_COUNT 0");
+    limit_step(tenant_addr(15, 'h2C), 32'h007F_FFFF, 1'b1, "largest FRAME_MIN");
+    limit_step(tenant_addr(0, 'h2C), 0, 1'b0, "FRAME_MIN 0");
+    limit_step(tenant_addr(1, 'h2C), 0, 1'b0, "FRAME_MIN 0 again");
+    limit_step(ADDR_FRAME_COUNT, 0, 1'b0, "FRAME_COUNT 0 with no minimums");
+    limit_drain("frames");
+
+    foreach (limit_steps[i]) begin
+      if (limit_steps[i].addr == 16'h0) begin
+        require(irq || limit_steps[i].what == "queue: reset values", {
+                limit_steps[i].what, ": no interrupt for the faults queued"});
+        check_and_empty_queue(limit_steps[i].what);
+        check_cfg(limit_steps[i].what);
+      end else begin
+        expect_limit(limit_steps[i].addr, limit_steps[i].value, limit_steps[i].refused,
+                     limit_steps[i].what);
+      end
+    end
+
+    // Seventeen refusals in a row overflow the queue
+    for (int i = 0; i < int'(FAULT_DEPTH) + 1; i++) begin
+      limited_write(tenant_addr(i % NUM_TENANTS, 'h08), 0, 32'hFF);
+    end
+    run(3);
+    require(model_overflow, "seventeen refusals did not overflow the queue");
+    check_and_empty_queue("seventeen refusals");
+    check_all_rw("after the limit tests");
+  endtask
+
+  // Every write of a bucket register raises the refill strobe, unchanged
+  // values included, which the strobe monitor checks cycle by cycle
+  task automatic test_bucket_refill();
+    int unsigned offsets[4] = '{'h30, 'h34, 'h38, 'h3C};
+    build_register_model();
+    for (int step = 0; step < 200; step++) begin
+      int unsigned t;
+      int unsigned offset;
+      logic [15:0] addr;
+      logic [31:0] value;
+      t = $urandom_range(NUM_TENANTS - 1);
+      offset = offsets[$urandom_range(3)];
+      addr = tenant_addr(t, offset);
+      value = ($urandom_range(1) == 0) ? model_value[addr] : 32'($urandom_range(65535));
+      if ($urandom_range(3) == 0) begin
+        // Back-to-back writes of one register
+        apb_write(addr, value);
+      end
+      apb_write(addr, value);
+      model_value[addr] = value & 32'hFFFF;
+      if ($urandom_range(4) == 0) begin
+        // Another register of the tenant raises no strobe
+        value = $urandom;
+        apb_write(tenant_addr(t, 'h20), value);
+        model_value[tenant_addr(t, 'h20)] = value & 32'hFF;
+      end
+      check_cfg("after a bucket write");
+    end
+    run(2);
+    require(refills_checked >= 200, $sformatf("only %0d refill strobes checked", refills_checked));
+    check_all_rw("after bucket writes");
   endtask
 
   // Start-up gating
@@ -724,6 +945,9 @@ module tb_ctrl;
   int unsigned fault_percent;
   logic [NUM_FAULT_SOURCES-1:0] fault_source_mask;
   akm_fault_t model_queue[$];
+  bit model_refusal[$];
+  bit refusal_captured;
+  akm_fault_t refusal_fault;
   bit model_overflow;
   int unsigned faults_sent;
   int unsigned faults_dropped;
@@ -753,6 +977,8 @@ module tb_ctrl;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_queue.delete();
+      model_refusal.delete();
+      refusal_captured = 1'b0;
       model_overflow = 1'b0;
       fault_valid_drive <= '0;
       fault_valid_captured = '0;
@@ -770,6 +996,7 @@ module tb_ctrl;
       size_before = model_queue.size();
       if (apb_write_done && apb_paddr == ADDR_FAULT_POP && size_before > 0) begin
         void'(model_queue.pop_front());
+        void'(model_refusal.pop_front());
       end
       taken = 0;
       for (int i = 0; i < int'(NUM_FAULT_SOURCES); i++) begin
@@ -780,6 +1007,7 @@ module tb_ctrl;
         end else if (fault_valid_captured[i]) begin
           if (size_before + taken < FAULT_DEPTH) begin
             model_queue.push_back(fault_captured[i]);
+            model_refusal.push_back(1'b0);
             taken++;
           end else begin
             dropped = 1'b1;
@@ -787,6 +1015,25 @@ module tb_ctrl;
           end
         end
       end
+
+      // A refused write enters after the sixteen sources of its cycle
+      if (refusal_captured) begin
+        if (size_before + taken < FAULT_DEPTH) begin
+          model_queue.push_back(refusal_fault);
+          model_refusal.push_back(1'b1);
+          taken++;
+        end else begin
+          dropped = 1'b1;
+          faults_dropped++;
+        end
+      end
+      refusal_captured = apb_write_done && apb_pslverr && is_mapped(apb_paddr);
+      refusal_fault = '{
+          kind: FLT_CFG_REFUSED,
+          source: '0,
+          tenant: (apb_paddr[15:10] == 6'b000100) ? apb_paddr[9:6] : '0,
+          line: LINE_ADDR_W'(apb_paddr)
+      };
 
       if (dropped && apb_write_done && apb_paddr == ADDR_INT_STATUS && apb_pwdata[2]) begin
         overflow_clear_collision = 1'b1;
@@ -822,12 +1069,50 @@ module tb_ctrl;
     end
   end
 
-  function automatic logic [31:0] info_of(akm_fault_t f);
+  // Refill strobes: every write of a bucket register raises its tenant's
+  // strobe in the cycle after the access phase, for one cycle, whatever the
+  // value, and nothing else raises one
+  logic [NUM_TENANTS-1:0] ingress_refill_due;
+  logic [NUM_TENANTS-1:0] mig_refill_due;
+  int unsigned refills_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ingress_refill_due <= '0;
+      mig_refill_due <= '0;
+    end else begin
+      logic [NUM_TENANTS-1:0] ingress_seen;
+      logic [NUM_TENANTS-1:0] mig_seen;
+      bit bucket_write;
+      for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+        ingress_seen[t] = cfg_if.cfg.ingress_rate[t].refill;
+        mig_seen[t] = cfg_if.cfg.mig_rate[t].refill;
+      end
+      require(ingress_seen == ingress_refill_due, $sformatf(
+              "ingress refill strobes %h, expected %h", ingress_seen, ingress_refill_due));
+      require(mig_seen == mig_refill_due, $sformatf(
+              "migration refill strobes %h, expected %h", mig_seen, mig_refill_due));
+      refills_checked += $countones(ingress_refill_due) + $countones(mig_refill_due);
+
+      bucket_write = apb_psel && apb_penable && apb_pready && apb_pwrite
+          && (apb_paddr[15:10] == 6'b000100);
+      ingress_refill_due <= '0;
+      mig_refill_due <= '0;
+      if (bucket_write && (apb_paddr[5:0] == 6'h30 || apb_paddr[5:0] == 6'h34)) begin
+        ingress_refill_due[apb_paddr[9:6]] <= 1'b1;
+      end
+      if (bucket_write && (apb_paddr[5:0] == 6'h38 || apb_paddr[5:0] == 6'h3C)) begin
+        mig_refill_due[apb_paddr[9:6]] <= 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [31:0] info_of(akm_fault_t f, bit refusal = 1'b0);
     logic [31:0] info;
     info = '0;
     info[31] = 1'b1;
     info[19:16] = f.tenant;
-    info[11:8] = f.source;
+    info[12:8] = refusal ? 5'd16 : {1'b0, f.source};
     info[3:0] = f.kind;
     return info;
   endfunction
@@ -844,7 +1129,7 @@ module tb_ctrl;
     expect_read(ADDR_INT_STATUS, {29'b0, model_overflow, 1'b0, model_queue.size() != 0}, {
                 when, ": INT_STATUS"});
     while (model_queue.size() != 0) begin
-      expect_read(ADDR_FAULT_INFO, info_of(model_queue[0]), {when, ": FAULT_INFO"});
+      expect_read(ADDR_FAULT_INFO, info_of(model_queue[0], model_refusal[0]), {when, ": FAULT_INFO"});
       expect_read(ADDR_FAULT_LINE, model_queue[0].line, {when, ": FAULT_LINE"});
       apb_write(ADDR_FAULT_POP, $urandom);
     end
@@ -1952,6 +2237,8 @@ module tb_ctrl;
     case (test_name)
       "regs_reset": test_regs_reset();
       "regs_rw": test_regs_rw();
+      "config_limits": test_config_limits();
+      "bucket_refill": test_bucket_refill();
       "startup": test_startup();
       "faults": test_faults();
       "fault_overflow": test_fault_overflow();

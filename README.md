@@ -166,10 +166,7 @@ its reason.
    copy, because a copy read waits while the bank's write-back buffer holds a
    write of the line. The migration model proves only that completion can
    always be reached.
-6. The ingress and migration buckets refill on a change of the rate or depth
-   register, so a write of the same value does not refill them as the
-   specification says.
-7. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
+6. The SymbiYosys proof of the copied-bitmap and commit logic is bounded at
    depth 24, one operation from reset, and does not cover the retirement
    module split out of the engine. The host credit proof is bounded at depth
    12 for its per-entry checks, which never fills the request buffer, because
@@ -182,7 +179,7 @@ its reason.
    with it, to stay within five minutes. On an overloaded machine the bank
    pipeline model has run past its five-minute limit (353 s against 115 s in
    the last `make model`).
-8. Device partial-line writes take two bank pipeline slots, because the data
+7. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 9. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
     (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
@@ -219,15 +216,31 @@ its reason.
     steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
     (elab), 280 s (formal), 7 s (coverage report) and 1,110 s (mutants). The
     coverage build of the migration engine's testbench spends most of the
-    test step compiling one generated C++ file. Simulating with `--threads 2`
-    changed the result of `apb_smoke`, so all builds are single-threaded
-    until that race is understood.
-13. The bank unit test `tenant_hold` checks the victim against a floor
+    test step compiling one generated C++ file. All builds are still
+    single-threaded. The race that made `apb_smoke` change its result under
+    `--threads 2` was in the top-level testbench, not in the RTL. The test
+    classes read and drove the block's ports through virtual interfaces at
+    the rising edge, in the same time step as the block's own logic, and a
+    threaded build does not keep the two apart. A threaded build of the
+    earlier tree failed `apb_smoke` on seeds 1 to 3 and with all-zero and
+    all-one initial values (the HBM model took an AR with an address beyond
+    HBM, and the memory port checker saw an R for a read it had not
+    issued), which fits a port read while the block was writing it.
+    `tb_top` now moves the block's inputs at the falling edge and its
+    outputs one time step later, so no class code touches a signal in the
+    time step in which the block evaluates it. The RTL passes
+    `verilator -Wall` and slang with no waiver of an ordering warning, and
+    no RTL race was found, so no lint rule was added. After the fix, a
+    threaded build passed `rand_coherence` seed 1, `host_vs_device_miss` and
+    `mig_promote_latency`, and `apb_smoke` got past the point where it had
+    failed. The whole top-level suite has not yet been run with and without
+    `--threads 2` to compare its verdicts test by test.
+12. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
-14. A host request parked in its tracker for a bias flip can hold its
+13. A host request parked in its tracker for a bias flip can hold its
     tenant's MSHRs for good (design review R2). With MSHR_MAX 2, two host
     RdShared of tenant T to a device-biased page park in their trackers, a
     device read of T waits in the replay queue for an MSHR, and reads of
@@ -235,7 +248,7 @@ its reason.
     `probe_only`. The woken trackers need more free replay entries than that
     to go again, so they never go and no entry of the queue issues. No test
     covers it.
-15. A flip that waits for its tenant's migration tokens can close a bank to
+14. A flip that waits for its tenant's migration tokens can close a bank to
     device traffic (design review R4). At MIG_RATE 1 tenant A's empty bucket
     holds its flip for up to 16,384 cycles, and every other flip waits
     behind it in the one flip slot. Host requests of any tenant that hit
@@ -243,13 +256,13 @@ its reason.
     host's 32 request credits, and are never held at the crossbar, so once 6
     or fewer entries are free the bank raises `probe_only` and takes no
     device request of any tenant until A's tokens arrive. No test covers it.
-16. A host request whose flip to host bias fails is not answered with GO_ERR,
+15. A host request whose flip to host bias fails is not answered with GO_ERR,
     as the specification says (design review R5). The bank cannot tell a
     failed flip from one that has not run yet, because the wake on
     `akm_flip_if` carries no error, so the request asks for a flip again
     after every failed one and charges its tenant 64 tokens each time
     (`unit/bank/flip_error_host`).
-17. A flip whose table write fails leaves the bank copies of the page with
+16. A flip whose table write fails leaves the bank copies of the page with
     the bias its drain probes gave them, while the table keeps the old bias.
     After a failed flip to device bias, a host request that hits such a line
     asks for a flip to host bias, which finds the table already host-biased
