@@ -26,7 +26,8 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
   from `AxUSER`, per-ID ordering of `R` and `B` through a reorder buffer of
   four per-bank arrays, DECERR past 256 GiB.
 - Per-tenant ingress token buckets shared by the four ports, so one tenant's
-  budget is the same whichever port it uses.
+  budget is the same whichever port it uses. Every write of a bucket
+  register refills the bucket.
 - A request crossbar with a header queue for every (port, bank) pair, write
   data held once per port, and round-robin arbitration per bank over the four
   ports, the host agent and the probe source. Each bank holds the port queues
@@ -35,7 +36,10 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 - Four 1 MiB, 16-way banks with a tag and data pipeline, MESI state, a dirty
   bit and the allocating tenant per line, per-tenant way masks with
   pseudo-LRU, 128 MSHRs per bank with per-tenant minimums and limits, a
-  32-entry write-back buffer, and a replay queue that keeps per-line order.
+  32-entry write-back buffer, a replay queue that keeps per-line order, and
+  a 64-entry host park array for host requests that wait for a bias flip.
+  A line whose write-back fails is scrubbed, so the host and the device
+  never read two values of it.
 - A 16K-entry, 16-way snoop-filter slice beside each bank (64K entries in
   all), with back-invalidation on eviction.
 - A two-port host link agent with credits on every channel, separate room for
@@ -52,23 +56,29 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
   queue with four places per tenant.
 - Page bias kept beside every bank line. A host request to a device-biased
   page logs `HOST_BIAS`, asks for a flip to host bias and waits, parked, for
-  it. Software flips either way through FLIP_PAGE, FLIP_CMD and FLIP_STATUS.
-  A flip runs in the migration engine's slot 7, fences its page in every
-  bank, drains it with one probe per line (back-invalidating host copies for
-  a flip to device bias), writes the new bias into the remap table and shoots
-  the page down.
-- A migration engine with six promotion slots and one demotion slot, 16 copy
-  buffers per operation, per-line copied, copy-in-flight and lane-write
+  it in the bank's park array. Software flips either way through FLIP_PAGE,
+  FLIP_CMD and FLIP_STATUS. The engine keeps one pending flip per tenant and
+  one for FLIP_CMD and starts, round robin, one whose tenant can pay. A flip
+  runs in the migration engine's ninth slot, fences its page in every bank,
+  drains it with one probe per line (back-invalidating host copies for a
+  flip to device bias), writes the new bias into the remap table and shoots
+  the page down. A flip whose table write fails drains the page back, and a
+  host request whose flip to host bias fails is answered GO_ERR.
+- A migration engine with seven promotion slots and one demotion slot, so
+  eight page copies in flight, 16 copy buffers per operation, per-line copied, copy-in-flight and lane-write
   bitmaps, per-tenant migration token buckets and slot caps, and a commit
   through the remap table with a shootdown of every cached translation.
 - A frame allocator with per-tenant frame quotas and minimums, a free list
-  linked through the frame table in HBM, an accessed-bit cache, a CLOCK hand
+  linked through the frame table in HBM, an accessed-bit cache whose lane
+  reports are held rather than dropped when its queues are full, a CLOCK hand
   for demotions and a rebuild from the frame table after reset.
 - Four HBM and two DDR5 AXI4 master ports with unique IDs, out-of-order
-  return and per-source queues.
+  return, per-source queues and each write's data kept once, in a RAM per
+  port.
 - An APB register file with per-tenant configuration and hit, miss, promotion
   and demotion counters, a 16-entry fault queue with an interrupt, and range
-  flush and invalidate.
+  flush and invalidate. Control refuses, with PSLVERR and a fault, a
+  configuration write that would let one tenant stall another.
 
 ## Repository
 
