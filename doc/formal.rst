@@ -97,7 +97,7 @@ much of its longer time is the load and how much the added helpers of the
        lanes
      - bounded, depth 24
      - pass
-     - 1,404 s
+     - 298 s (see below)
    * - ``rr_arb/n4``
      - ``akm_rr_arb``, N = 4
      - proof, k-induction depth 8
@@ -112,10 +112,48 @@ much of its longer time is the load and how much the added helpers of the
 
 A cover run of the ``mig_commit`` harness first reaches a shootdown at step
 22, so depth 24 covers one whole operation from reset but not two in a row.
-The script runs the tasks one after another. The ``mig_commit`` task is
-limited to 1,500 s by its own ``timeout`` option, and on this loaded machine
-it came within 100 s of that limit. If it runs out, the task and the target
-fail.
+
+The ``mig_commit`` row was measured again after the engine grew to nine
+slots, with the task run alone (``cd formal/mig_commit && sby -f -d
+../../build/formal/mig_commit mig_commit.sby bmc``) on the eight-core machine
+at a load average of 8 to 13. The harness and its depth are the same for
+every engine in the table below. The task used ``abc bmc3`` until then, and
+we moved it to ``smtbmc bitwuzla`` because that engine needs a quarter of the
+processor time. At about 220 s of processor time on one core, the task should
+stay well inside its own 1,500 s ``timeout`` and the 1,800 s wall limit per
+task of ``scripts/formal.sh`` on a two-core machine, although we have not
+run it on one. Each step of ``abc bmc3`` took about twice as long
+as the one before, so a little more load pushes it past the limit. After the
+change to nine slots and before this measurement, it ran past 1,500 s at a
+load of 20 to 29.
+
+.. list-table:: ``mig_commit/bmc`` by engine
+   :header-rows: 1
+
+   * - Engine
+     - Result
+     - Wall time
+     - Process time
+   * - ``smtbmc bitwuzla``
+     - pass
+     - 298 s
+     - 214 s
+   * - ``abc bmc3``
+     - pass
+     - 931 s
+     - 844 s
+   * - ``smtbmc yices``
+     - stopped by us while checking step 21
+     - more than 1,000 s
+     - not recorded
+
+The ``smtbmc bitwuzla`` row is the committed ``.sby`` file, and a second run
+of a copy with a longer timeout gave 269 s wall and 231 s of process time. The
+other two rows are copies of the ``.sby`` file with only the engine and the
+timeout changed, run outside the repository. To see that the new engine can
+fail the task, we ran it on a copy of ``akm_mig_slot`` whose commit no longer
+waits for lane writes (a deliberate test fault). It reported
+``commit_after_copy`` failed at step 20.
 
 FIFO
 ----

@@ -479,16 +479,9 @@ drops a read its slot marked as raced), and asserts:
   source is still in flight;
 * ``hit_matches``: the answer's hit is the table as of the lookup cycle.
 
-The proof is bounded (``mode bmc``, depth 24, engine ``abc bmc3``) and
-passed in about 10 minutes on a loaded machine (5 minutes of process time), run with ``sby`` on
-``formal/mig_commit/mig_commit.sby``, before the engine grew to nine slots.
-The harness reads only the slot and the lookup, so the change reaches it only
-through the wider slot number of the lookup answer. Run again after the
-change, on a machine with a load of 20 to 29, the task found no
-counterexample up to step 22 and then stopped at its own 1,500 s timeout,
-which fails it. A copy of the ``.sby`` file with the timeout raised to
-7,000 s, run outside the repository on the same machine, passed at depth 24
-in 3,459 s (931 s of process time). The shortest path from reset to a shootdown is 22 cycles, found by running the
+The proof is bounded (``mode bmc``, depth 24) and runs on the engine
+``smtbmc bitwuzla``, which passes it in about 5 minutes. The measured times
+and the engines we compared are in the formal document (Results). The shortest path from reset to a shootdown is 22 cycles, found by running the
 same harness in cover mode (``commit_reached``), so the bound covers at least
 one whole operation but not two in a row. The same properties run as
 concurrent SVA in ``akm_mig_slot_chk`` (``commit_after_copy``,

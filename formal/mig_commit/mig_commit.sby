@@ -7,7 +7,7 @@ depth 24
 timeout 1500
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D AKM_CFG_REDUCED akm_pkg.sv akm_mig_pkg.sv akm_mig_slot.sv akm_mig_lookup.sv akm_mig_commit_formal.sv --top akm_mig_commit_formal
