@@ -1032,6 +1032,9 @@ module tb_mig;
   longint bank_taken_cycle[LANES];
   longint bank_asked_cycle[LANES];
   bit bank_refused[LANES];
+  bit bank_reask[LANES];
+  bit [25:0] bank_refused_page[LANES];
+  int bank_refused_tenant[LANES];
   longint bank_refused_cycle[LANES];
   bit cmd_want;
   bit [25:0] cmd_want_page;
@@ -1166,6 +1169,31 @@ module tb_mig;
     end
   endfunction
 
+  // A request of a tenant whose own pending flip of the fenced page may be
+  // the running one. Kept, the tenant's entry was free, so that entry runs.
+  // Refused, the entry still holds the page, so the other one runs.
+  function automatic void flip_settle_by_request(input int tenant, input bit refused);
+    int found;
+    if (refused) begin
+      found = -1;
+      foreach (flip_pending[index]) begin
+        if (index != tenant && flip_pending[index].valid &&
+            flip_pending[index].page == fence_pages[$]) begin
+          found = index;
+        end
+      end
+      if (found < 0) begin
+        $display("ERROR refusal of tenant %0d leaves no pending flip of page %h to run", tenant,
+                 fence_pages[$]);
+        errors++;
+      end else begin
+        flip_take_entry(found);
+      end
+    end else begin
+      flip_take_entry(tenant);
+    end
+  endfunction
+
   function automatic void flip_fence(input bit [25:0] page);
     int count;
     int found;
@@ -1207,6 +1235,10 @@ module tb_mig;
     tenant = int'(bank_req_tenant[bank]);
     bank_want[bank] = 1'b0;
     bank_taken_cycle[bank] = cycle;
+    if (flip_running && !flip_known && !merge_target(page, 1'b0) && flip_pending[tenant].valid &&
+        flip_pending[tenant].page == fence_pages[$]) begin
+      flip_settle_by_request(tenant, refused);
+    end
     if (refused) begin
       refusals++;
       if (merge_target(page, 1'b0) || !flip_pending[tenant].valid) begin
@@ -1215,7 +1247,14 @@ module tb_mig;
                  "though the tenant holds no pending flip");
         errors++;
       end
+      if (bank_refused[bank]) begin
+        $display("ERROR bank %0d holds two refused requests", bank);
+        errors++;
+      end
       bank_refused[bank] = 1'b1;
+      bank_reask[bank] = 1'b0;
+      bank_refused_page[bank] = page;
+      bank_refused_tenant[bank] = tenant;
       bank_refused_cycle[bank] = cycle;
     end else if (merge_target(page, 1'b0)) begin
       merges++;
@@ -1376,11 +1415,10 @@ module tb_mig;
     flip_wrote = 1'b0;
     flips_ended++;
 
-    // Refused banks ask again
+    // Refused banks ask again once they hold no other request
     for (int bank = 0; bank < LANES; bank++) begin
       if (bank_refused[bank] && bank_refused_cycle[bank] != cycle) begin
-        bank_refused[bank] = 1'b0;
-        bank_want[bank] = 1'b1;
+        bank_reask[bank] = 1'b1;
       end
     end
   endfunction
@@ -1450,9 +1488,11 @@ module tb_mig;
         if (flip_running && !flip_known) begin
           flip_settle(-1, int'(fault.fault.tenant));
         end
+        // Both candidates can belong to the fault's tenant, and then the
+        // running flip stays open until its wake
         if (!flip_running || !flip_fenced || fault.fault.source != FSRC_MIG ||
-            fault.fault.line != {flip_run.page, 6'd0} ||
-            int'(fault.fault.tenant) != flip_run.tenant) begin
+            fault.fault.line != {(flip_known ? flip_run.page : fence_pages[$]), 6'd0} ||
+            (flip_known && int'(fault.fault.tenant) != flip_run.tenant)) begin
           $display("ERROR fault %p is not the running flip's FLIP_ERR", fault.fault);
           errors++;
         end
@@ -1483,6 +1523,13 @@ module tb_mig;
 
       for (int bank = 0; bank < LANES; bank++) begin
         if (!(bank_req_valid[bank] && !bank_req_ready[bank])) begin
+          if (bank_reask[bank] && !bank_want[bank]) begin
+            bank_reask[bank] = 1'b0;
+            bank_refused[bank] = 1'b0;
+            bank_want[bank] = 1'b1;
+            bank_want_page[bank] = bank_refused_page[bank];
+            bank_want_tenant[bank] = bank_refused_tenant[bank];
+          end
           if (bank_want[bank]) begin
             bank_asked_cycle[bank] = cycle + 1;
           end
@@ -2680,7 +2727,7 @@ module tb_mig;
       if ($urandom_range(999) < 8) begin
         int bank;
         bank = $urandom_range(LANES - 1);
-        if (!bank_want[bank] && !bank_req_valid[bank]) begin
+        if (!bank_want[bank] && !bank_req_valid[bank] && !bank_refused[bank]) begin
           bank_flip(bank, pages[$urandom_range(pages.size()-1)], $urandom_range(NUM_TENANTS - 1));
         end
       end
