@@ -3065,8 +3065,10 @@ module tb_mig;
   task automatic test_flip_tokens_vs_promote();
     bit [25:0] page;
     longint asked;
+    longint taken;
     longint at;
     int bank;
+    int popped_before;
     int popped_between;
     drain_min_latency = 600;
     drain_max_latency = 600;
@@ -3088,16 +3090,33 @@ module tb_mig;
     bank_flip(0, page, 3);
     wait_cycles(1);
     asked = bank_asked_cycle[0];
+    while (bank_want[0] || bank_req_valid[0]) begin
+      @(posedge clk);
+    end
+    taken = bank_taken_cycle[0];
+    if (bank_refused[0] || !flip_pending[3].valid) begin
+      $display("ERROR the tenant's flip request was not kept as its pending flip");
+      errors++;
+    end
     wait_fence(page, 30000, at);
     churn_on = 1'b0;
+
+    // The flip is pending from the cycle after the take, and promotions that
+    // start before that only need 64 tokens
+    popped_before = 0;
     popped_between = 0;
     foreach (pop_cycle[3][index]) begin
-      if (pop_cycle[3][index] >= asked && pop_cycle[3][index] < at) begin
+      if (pop_cycle[3][index] >= asked && pop_cycle[3][index] <= taken) begin
+        popped_before++;
+      end
+      if (pop_cycle[3][index] > taken && pop_cycle[3][index] < at) begin
         popped_between++;
       end
     end
-    $display("flip tokens vs promote: flip start %0d cycles after the request, %0d promotions of its tenant between",
-             at - 1 - asked, popped_between);
+    $display("flip tokens vs promote: request taken %0d cycles after it was asked, flip start %0d cycles after the take",
+             taken - asked, at - 1 - taken);
+    $display("flip tokens vs promote: %0d promotions of its tenant up to the take, %0d while the flip was pending",
+             popped_before, popped_between);
     if (popped_between != 0) begin
       $display("ERROR %0d promotions of a tenant with a flip pending took its tokens",
                popped_between);
