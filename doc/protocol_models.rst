@@ -237,9 +237,9 @@ Bias flip model
 
 The bias flip model (``akm_flip.m``) follows one page through its bias flips above the cache. It contains one host agent with its own cache (I, S, E, M, with silent drop of clean lines), one device requester with one request at a time, and the home bank with its bank state, the bias bits of each line, a snoop filter entry per line, a write-back buffer and the memory. Around them sit the page's remap entry with its bias, the flip slot of the migration engine with its fence and wake, the bank's flip request register, and control's probe engine, which runs range flushes of the page and the flip drains one at a time. The rules follow the bias flip sections of the microarchitecture (Bias flips, and Page bias and flips in the cache bank) and of the specification (Tiering, Bias flips).
 
-The page has two lines in one bank. Line 0 takes every host request, device reads and full-line device writes. Line 1 is only read shared by the host and dropped, so it meets line 0 in the flip, the drain, the flush and the wake. The bank can evict either line at any time, and the snoop filter can take either line back from the host with BISnpInv whenever nothing is in flight on it, as an eviction for another set would. The page starts host-biased or device-biased. Software asks for one flip in either direction in each run, and a host request asks for as many flips to host bias as it needs. Software starts a flush of line 0 while a flip reads the table and a host request to line 0 is parked in its replay entry, so that the flip's drain waits behind the flush, and may start another in a later flip.
+The page has two lines in one bank. Line 0 takes every host request, device reads and full-line device writes. Line 1 is only read shared by the host and dropped silently, so it meets line 0 in the flip, the drain, the flush and the wake. The bank can evict either line at any time, and the snoop filter can take either line back from the host with BISnpInv whenever nothing is in flight on it, as an eviction for another set would. The page starts host-biased or device-biased. Software asks for one flip in either direction in each run, and a host request asks for as many flips to host bias as it needs. Software starts a flush of line 0 while a flip reads the table and a host request to line 0 is parked in its replay entry, so that the flip's drain waits behind the flush, and may start another in a later flip.
 
-Each step is one event at the home, as in the message model. A flip starts by raising the fence, reads the table, and either ends at once because the page already has the wanted bias or asks the probe engine for a drain. A drain probe waits for a transaction on its line that is not parked and stays out of the line's chain. To device bias it back-invalidates a host copy that the snoop filter lists and sends dirty data to the write-back buffer. In both directions it sets the bias bits of a bank copy. The flip then writes the table, and in a later step shoots the page down, drops the fence and wakes every parked op. Between the table write and the shootdown a fill may still see the old bias, as from a cached translation. Under the fence, host RdShared and RdOwn park in their replay entry, and so do device reads that miss and device writes that miss or hit S. A host read that hits a line known device-biased asks for a flip and parks in its replay entry, and one whose fill says device-biased parks in its tracker and no longer holds the line. A host read that hits a line of unknown bias moves a dirty line to the write-back buffer, drops the bank copy and runs as a miss. A device request waits in the line's chain behind a host request parked in its replay entry. A flush probe writes back and invalidates the bank copy. Like a drain probe, it stays out of the line's chain and waits only for a transaction on its line, so it passes parked ops.
+Each step is one event at the home, as in the message model. A flip starts by raising the fence, reads the table, and either ends at once because the page already has the wanted bias or asks the probe engine for a drain. A drain probe waits for a transaction on its line that is not parked and stays out of the line's chain. To device bias it back-invalidates a host copy that the snoop filter lists and sends dirty data to the write-back buffer. In both directions it sets the bias bits of a bank copy. The flip then writes the table, and in a later step shoots the page down, drops the fence and wakes every parked op. Between the table write and the shootdown a fill may still see the old bias, as from a cached translation. Any table write may fail. The table then keeps the old bias, and the flip asks the probe engine for a second drain in the other direction, which takes the bias bits back and, after a failed flip to host bias, back-invalidates the host. The fence drops and the parked ops wake when that drain has finished. Under the fence, host RdShared and RdOwn park in their replay entry, and so do device reads that miss and device writes that miss or hit S. A host read that hits a line known device-biased asks for a flip and parks in its replay entry, and one whose fill says device-biased parks in its tracker and no longer holds the line. A host read that hits a line of unknown bias moves a dirty line to the write-back buffer, drops the bank copy and runs as a miss. A device request waits in the line's chain behind a host request parked in its replay entry. A flush probe writes back and invalidates the bank copy. Like a drain probe, it stays out of the line's chain and waits only for a transaction on its line, so it passes parked ops.
 
 For example, a flip to device bias can run like this. The host holds line 0 modified. Software asks for the flip, the fence rises and a device write to line 0 misses and parks. The drain's BISnpInv takes line 0 back from the host with its dirty data, which goes to the write-back buffer, and the filter entry is removed. The flip writes the table and shoots the page down, and the wake lets the device write go on, now without a snoop. The write allocated the line without a fill, so its bias is unknown in the bank. A host RdShared of line 0 then moves the line to the write-back buffer and runs as a miss, learns from the lane that the page is device-biased, asks for a flip to host bias and parks in its tracker until that flip's wake.
 
@@ -283,6 +283,8 @@ D1, range flush behind a parked op
 
 The model as first written let the flush start at any time and probe both lines. With rule 4 that version ran past five minutes, and so did one whose flush probed line 0 alone, after more than 10,000,000 states. The flush was therefore cut to the window in which D1 happens (see What the flip model leaves out). A copy of the cut model in which the flush probe again waits behind parked ops, run outside the repository, still reports D1 as a deadlock, after 15,074 states. Earlier, a copy of the first model whose flush never starts found no error in 3,680,202 states and proved the liveness property.
 
+The failed table write came in after that. A version that let one table write fail per run, with a flag to say whether it had, ran past five minutes after 9,670,000 states, because the flag splits every later state in two. Letting every table write fail needs no flag. That version, still with CleanEvict of line 1, passed in 300 s with 5,246,226 states, right at the limit on a machine with a load of about 11, so we took CleanEvict of line 1 out. A copy of the final model in which a failed table write ends the flip at once, without the second drain, fails the invariant that a known bias of a bank copy is the page's bias, after 17,932 states.
+
 We also ran copies of the flush-free model with deliberate faults, kept outside the repository, to see that the checks can fail. These are test faults, not design options.
 
 .. list-table:: Deliberate faults in copies of the flip model
@@ -309,14 +311,16 @@ What the flip model leaves out
 * It has no replay queue, MSHRs or tenants, so replay room, ``probe_only``, the tenant hold and MSHR limits are not in it. Design review findings R2 to R4 come from reading those rules, not from the model.
 * Each event at the home is atomic. The one-cycle delay of the fence compare in S2, an op that parks in the cycle of a wake, and the merge window that closes at the shootdown are not checked, and neither is the migration engine's exclusion of flips against promotions and demotions of the page.
 * The host sends no WrLine, and line 1 is never written and takes no RdOwn. Host messages travel in one slot per line and kind, so the message model's channel order and credits are not checked here.
-* There is one software flip per run, one bank, and no table read or write error, so ``FLIP_ERR`` is not checked. The flip's tokens and its wait for them are left out, so a flip may start at any time once asked for.
+* There is one software flip per run and one bank. The flip's tokens and its wait for them are left out, so a flip may start at any time once asked for.
+* Table writes may fail, but table reads do not, so a failed table read and its wake without a drain are not checked. A host request woken by a failed flip to host bias decides again and may ask for another flip. The GO_ERR that the specification gives it, and ``FLIP_ERR``, ``cmd_err`` and the wake bits, are not in the model. A software flip merges into a failed flip only up to its table write.
+* To keep the run within five minutes with the failed table write in, the host drops line 1 only silently and sends CleanEvict for line 0 alone. A CleanEvict of line 1 meeting a flip is therefore not checked, although line 0 still sends one.
 * A flush starts only while a flip reads the table and a host request to line 0 is parked in its replay entry, and it probes line 0 alone. A flush against plain traffic, a flush that meets only a parked device op or a flush of line 1, and a flush that waits behind a drain are not checked. A flush probe acts on its line as the bank's eviction does, which the model allows at any time, and the pipeline model checks a flush against traffic. A flush that walks ways, and invalidate, are left out.
 * Reset is not modelled.
 
 Results
 -------
 
-The figures below come from one ``make model`` run (``scripts/run_model.sh``), which runs each verifier with two threads and a limit of five minutes, on a machine with eight cores and a CI run beside it. All four models pass. An earlier run on a machine with a load of about 22 stopped the pipeline model at the limit after about 10,460,000 states, and the same model alone with the limit raised to 900 s then finished in 353 s, so the pipeline model is within the limit only on a machine that is not overloaded. The run that printed the flip model's deadlock D1 is described in its section.
+The figures below come from one ``make model`` run (``scripts/run_model.sh``), which runs each verifier with two threads and a limit of five minutes, on a machine with eight cores and a CI run beside it. All four models pass. An earlier run on a machine with a load of about 22 stopped the pipeline model at the limit after about 10,460,000 states, and the same model alone with the limit raised to 900 s then finished in 353 s, so the pipeline model is within the limit only on a machine that is not overloaded. The run that printed the flip model's deadlock D1 is described in its section. The flip model's row comes from a later run of that model alone (``MODELS=akm_flip scripts/run_model.sh``), after the failed table write was added, at a load of about 12 with a testbench build beside it. The other three models were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -342,9 +346,9 @@ The figures below come from one ``make model`` run (``scripts/run_model.sh``), w
      - 57 s
      - no error, liveness proved
    * - ``akm_flip.m``
-     - 5,030,082
-     - 29,021,922
-     - 169 s
+     - 3,977,502
+     - 22,606,774
+     - 227 s
      - no error, liveness proved
 
 What the models leave out

@@ -24,7 +24,7 @@ type
   -- host request at the home: waiting to decide, parked in its replay entry, or parked in its tracker
   HostSlot: enum {HS_NONE, HS_WAIT, HS_PARKED, HS_TRACKER};
 
-  FlipState: enum {F_IDLE, F_READ, F_DRAIN, F_COMMIT, F_SHOOT};
+  FlipState: enum {F_IDLE, F_READ, F_DRAIN, F_COMMIT, F_SHOOT, F_REDRAIN};
   ProbeKind: enum {PK_NONE, PK_FLUSH, PK_DRAIN};
   ProbeState: enum {PR_IDLE, PR_SENT, PR_DONE};
 
@@ -236,6 +236,16 @@ begin
   return bias_of(flip_to_dev);
 end;
 
+-- The second drain after a failed table write goes back the other way.
+function drain_to_dev(): boolean;
+begin
+  if flip = F_REDRAIN then
+    return !flip_to_dev;
+  else
+    return flip_to_dev;
+  end;
+end;
+
 -- start state
 
 ruleset v: Val; b: Bias do
@@ -321,8 +331,9 @@ ruleset l: Line do
     home[l].host_kind := RdOwn;
   end;
 
+  -- Line 1 drops its copy silently only, to keep the run within five minutes.
   rule "host sends CleanEvict"
-    (host[l].state = H_S | host[l].state = H_E) & !host[l].busy
+    l = DEVICE_LINE & (host[l].state = H_S | host[l].state = H_E) & !host[l].busy
   ==>
   begin
     host[l].state := H_I;
@@ -740,7 +751,7 @@ begin
 end;
 
 rule "flip slot takes the software request"
-  soft_req & (flip = F_IDLE | (flip != F_SHOOT & flip_to_dev = soft_to_dev))
+  soft_req & (flip = F_IDLE | (flip != F_SHOOT & flip != F_REDRAIN & flip_to_dev = soft_to_dev))
 ==>
 begin
   if flip = F_IDLE then
@@ -764,12 +775,21 @@ begin
   end;
 end;
 
-rule "flip writes the table"
-  flip = F_COMMIT
-==>
-begin
-  table_bias := flip_wanted();
-  flip := F_SHOOT;
+-- Any table write may fail. A failed write leaves the table as it was, and the flip then drains
+-- the page back the other way before the fence drops.
+ruleset fails: boolean do
+  rule "flip writes the table"
+    flip = F_COMMIT
+  ==>
+  begin
+    if fails then
+      flip := F_REDRAIN;
+      drain_waiting := true;
+    else
+      table_bias := flip_wanted();
+      flip := F_SHOOT;
+    end;
+  end;
 end;
 
 -- The shootdown, the fence drop and the wake fall in one cycle.
@@ -798,8 +818,12 @@ rule "probe engine finishes"
 ==>
 begin
   if probe_kind = PK_DRAIN then
-    assert flip = F_DRAIN "drain done with no flip draining";
-    flip := F_COMMIT;
+    assert flip = F_DRAIN | flip = F_REDRAIN "drain done with no flip draining";
+    if flip = F_DRAIN then
+      flip := F_COMMIT;
+    else
+      end_flip();
+    end;
   end;
   probe_kind := PK_NONE;
   for l: Line do
@@ -814,18 +838,21 @@ ruleset l: Line do
     probe_kind = PK_DRAIN & home[l].probe = PR_SENT & home[l].txn = T_IDLE
     & !host[l].snoop_valid
   ==>
+  var
+    to_dev: boolean;
   begin
-    if flip_to_dev & home[l].sf != SF_NONE then
+    to_dev := drain_to_dev();
+    if to_dev & home[l].sf != SF_NONE then
       send_snoop(l, BISnpInv, T_PRB_SNOOP);
     else
-      if flip_to_dev then
+      if to_dev then
         home[l].sf := SF_NONE;
       end;
       home[l].probe := PR_DONE;
     end;
     if home[l].bank_state != B_I then
       home[l].bias_known := true;
-      home[l].bias_dev := flip_to_dev;
+      home[l].bias_dev := to_dev;
     end;
   end;
 
