@@ -133,7 +133,7 @@ repository, by the make target named beside it.
 | message model, rumur | under five minutes | 558,964 states, 14 s, no error, liveness proved | `make model` |
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
-| bias flip model, rumur | under five minutes, no error | 5,030,082 states, 169 s, no error, liveness proved | `make model` |
+| bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
 | SymbiYosys proofs | every proof passes | 8 of 8 tasks (five full proofs, three bounded, `mig_commit` at depth 24), 280 s | `make formal` |
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 364 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9981 of solo, mean miss latency 1.1458 times solo (seed 2, run alone: 0.9995 and 1.1456) | `make test SUITE=dv/top TESTS=iso_victim` |
@@ -178,8 +178,9 @@ its reason.
    covers 4 IDs, and at 8 IDs its induction step did not finish in 600 s.
    Bias flips and the tenant hold have no proof, and the tenant hold is not
    in the Murphi models. The bias flip model (`akm_flip.m`) starts a range flush only while
-   a flip reads the table and a host request is parked, and probes one line
-   with it, to stay within five minutes. On an overloaded machine the bank
+   a flip reads the table and a host request is parked, probes one line
+   with it, and has the host drop line 1 only silently, to stay within five
+   minutes. It leaves out failed table reads and the GO_ERR of a failed flip. On an overloaded machine the bank
    pipeline model has run past its five-minute limit (353 s against 115 s in
    the last `make model`).
 8. Device partial-line writes take two bank pipeline slots, because the data
