@@ -12,6 +12,8 @@ class tb_scrub_tests extends tb_park_tests;
       "wb_err_scrub_cross": test_wb_err_scrub_cross();
       "wb_err_merged_write": test_wb_err_merged_write();
       "wb_err_burst": test_wb_err_burst();
+      "wb_err_full_scrub": test_full_buffer_fills(1'b1);
+      "wbb_full_pinned": test_full_buffer_fills(1'b0);
       default: super.run_test();
     endcase
   endtask
@@ -263,6 +265,73 @@ class tb_scrub_tests extends tb_park_tests;
     for (int i = 0; i < LINES; i++) begin
       check_one_value(lines[i], i % 3 == 1, $sformatf("burst line %0d", i));
     end
+  endtask
+
+  // Every buffer entry holds the write-back of a line that a miss then fills from that entry,
+  // and every fill has a dirty victim, because tenant 5 has one way. With failing writes each
+  // line also waits for its scrub. Without, the B return while the fills still pin their
+  // entries, and every odd line is a partial write. The watchdog ends a hang.
+  task automatic test_full_buffer_fills(bit failing);
+    localparam int unsigned LINES = WBB_ENTRIES;
+    line_t lines[LINES];
+    line_t victims[LINES];
+    bank_op misses[LINES];
+    bank_op op;
+    int unsigned answered;
+    wait_init();
+    cycle_limit = 60000;
+    wb_err_in_order = 1'b0;
+    cfg.way_mask[5] = 16'h0001;
+    for (int i = 0; i < LINES; i++) begin
+      lines[i] = bank_line(300 + i, 1);
+      victims[i] = bank_line(300 + i, 2);
+      dev_write(op, i % NUM_DEV_PORTS, lines[i], FULL_BE, random_data(), 5);
+    end
+    wait_idle("dirty lines");
+
+    // Each line leaves for the buffer, and its B is held
+    lane.hold_writes = 1'b1;
+    for (int i = 0; i < LINES; i++) begin
+      if (failing) lane.fail_writes[lines[i]] = 1;
+      dev_write(op, i % NUM_DEV_PORTS, victims[i], FULL_BE, random_data(), 5);
+    end
+    tick(300);
+
+    // Misses filled from the buffer, each evicting its dirty victim
+    for (int i = 0; i < LINES; i++) begin
+      if (!failing && i % 2 == 1) begin
+        dev_write(misses[i], i % NUM_DEV_PORTS, lines[i], random_be(), random_data(), 5);
+      end else begin
+        dev_read(misses[i], i % NUM_DEV_PORTS, lines[i], 5);
+      end
+    end
+    tick(300);
+    lane.hold_writes = 1'b0;
+
+    answered = 0;
+    while (answered < LINES) begin
+      tick();
+      answered = 0;
+      foreach (misses[i]) if (misses[i].answered) answered++;
+    end
+    if (failing) wait_wb_errors(LINES, "full buffer of failed write-backs");
+    wait_idle("fills and scrubs");
+    expect_true(lane.total_err_writes == (failing ? LINES : 0), $sformatf(
+                "%0d write-backs failed, %0d expected", lane.total_err_writes,
+                failing ? LINES : 0));
+
+    // Read back every line, a failed one after its WB_ERR from memory
+    for (int i = 0; i < LINES; i++) begin
+      if (failing) begin
+        check_one_value(lines[i], 1'b0, $sformatf("line %0d", i));
+      end else begin
+        dev_read(op, i % NUM_DEV_PORTS, lines[i]);
+        wait_op(op);
+      end
+      dev_read(op, i % NUM_DEV_PORTS, victims[i]);
+      wait_op(op);
+    end
+    wait_idle("read-back");
   endtask
 
 endclass
