@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer, and their fix has not had a review of its own.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -271,3 +271,13 @@ and ``tb_top`` tests in ``dv/top``.
      - Minor
      - The specification (Lost write-backs) says that every write whose data went into the failed write-back is lost.
      - ``tb_bank: wb_err_merged_write``
+   * - W1
+     - Tenant 5 has one way per set. Its dirty lines X0 to X31 are evicted into the 32 buffer entries, reads of them miss and are filled from those entries, and each fill must evict the dirty line tenant 5 wrote into the way since. The buffer is full, so every fill waits for an entry while it pins its own. When the 32 writes fail, every scrub waits for the fill on its line. Nothing is ever freed and the bank hangs.
+     - Hang under a memory error
+     - The last free buffer entry is kept for the dirty victim of a fill whose own line has a buffer entry with its B in, and every other claim needs two free entries. The fill that takes it frees its pin and tracker at once, so its line's entry retires or is scrubbed, and the B of a pinned or failed entry wakes waiting fills. A device read, a partial device write or a host WrLine that misses a line whose write has failed waits for the scrub instead of pinning the entry again.
+     - ``tb_bank: wb_err_full_scrub`` (fails on the bank from before the fix, by the watchdog)
+   * - W2
+     - The same as W1 with writes that succeed, half of the misses being partial writes. The B come back while the fills pin their entries, a pinned entry is kept after its B, and the bank hangs without any memory error.
+     - Hang
+     - The kept entry of W1.
+     - ``tb_bank: wbb_full_pinned`` (fails on the bank from before the fix, by the watchdog)

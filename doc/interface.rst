@@ -668,7 +668,10 @@ the host, so before it logs ``WB_ERR`` the line's bank scrubs the line:
   reached the bank after the lost one, and it stays.
 
 The scrub waits until no transaction is in flight on the line, and requests
-to the line that reach the bank once it has started wait for it. ``WB_ERR``
+to the line that reach the bank once it has started wait for it. A device
+read, a partial device write or a host WrLine that misses in the bank after
+the write-back has failed waits for the scrub too, so it never sees the lost
+data. ``WB_ERR``
 is logged, with the line and the tenant of the failed write, when the scrub
 ends. A request that reached the bank before then may have been served with
 the lost data. A read that reaches the block after the line's ``WB_ERR`` is

@@ -298,7 +298,8 @@ MSHRs, buffer and queues
        ``probe_only`` rises 2 entries earlier
    * - write-back buffer
      - 32
-     - one entry per line, kept until the write's B
+     - one entry per line, kept until the write's B, and the last free entry
+       kept for fills of buffered lines
    * - outstanding snoops
      - 4
      - also the depth of the snoop result queue
@@ -325,6 +326,23 @@ newer write to a line whose entry has been sent waits until its B returns. A
 read miss of a buffered line is filled from the buffer, which is pinned until
 the fill is taken, and a pin in the cycle of the entry's B keeps the entry.
 
+The last free entry is kept for the dirty victim of a fill whose own line has
+a buffer entry with its B in. Every other op that needs a new entry waits
+while fewer than two are free. Without this rule the buffer could fill with
+entries that are each pinned by a fill waiting for a victim entry, and none of
+them would ever be freed. A fill that takes the kept entry frees its tracker
+and its pin in the same decision, so its line's entry retires at once, or
+after its scrub if the write failed. A B that leaves its entry in place (it is
+pinned or its write failed) counts as a freed entry for the resource wakeups,
+because it can make a waiting fill eligible for the kept entry.
+
+For example, tenant 5 has one way in every set. Its dirty lines X0 to X30 have
+gone to the buffer and their B are held, and the next eviction waits for an
+entry. Reads of X0 to X30 miss, are filled from their entries, and each must
+evict the dirty line that tenant 5 wrote into the way since. Once the B are
+in, the fill of X0 takes the kept entry and the entry of X0 retires, so the
+fill of X1 takes that entry, and so on down the list.
+
 Write-back errors
 -----------------
 
@@ -338,7 +356,14 @@ no data sub-bank, so it may also use the slot after a writer.
 
 The scrub decides in S3 like any op of its line. If the line has a tracker,
 the scrub goes back to its entry and is offered again after a tracker or
-buffer entry is freed. Otherwise a clean bank copy is invalidated (a dirty one
+buffer entry is freed. That tracker can be a fill that takes its data from
+this very entry and waits for a victim entry, and the kept entry lets such a
+fill finish. A device read, a partial device write or a host WrLine that
+misses a line whose write has failed waits for the scrub instead of taking a
+tracker, because its fill would pin the failed entry and could then wait for
+a victim entry while the scrub waits for it. Host RdShared and RdOwn misses
+still fill from the failed entry, since they install nothing and need no
+victim entry. Otherwise a clean bank copy is invalidated (a dirty one
 is newer and stays) and the filter is checked. With no host copy listed, the
 scrub ends at once and raises WB_ERR. With a host copy listed, it takes an
 eviction tracker, locks the filter entry, claims its own buffer entry (so the
@@ -673,7 +698,10 @@ ends once per failure, and that only failed entries are offered for a scrub.
 ``akm_bank_scrub_chk`` checks that no request to a line is decided while the
 line's scrub tracker is valid (way probes, which compare no trackers, are left
 out), that a scrub finds its line's buffer entry, and that WB_ERR is raised
-exactly at a scrub's end.
+exactly at a scrub's end. It also checks that the last free buffer entry goes
+only to a fill of a buffered line whose B is in and which frees its tracker,
+and that only a host read pins a failed entry again. ``akm_wb_buffer_chk``
+checks the two-free signal against a count of the free entries.
 
 The tenant limits are checked in ``akm_bank_pipe_chk``. A line is installed
 only in a way of its tenant's mask as it stood at the victim choice (a mask
@@ -796,11 +824,15 @@ Known limits
 ------------
 
 * Partial writes, fills and replays take two pipeline slots.
-* A scrub waits for every tracker on its line. If all 32 buffer entries held
-  failed writes and the line of every one had a fill waiting for a buffer
-  entry for its dirty victim, no entry would be freed and the bank would hang.
-  That needs 32 failed write-backs at once, each with a miss of its own line
-  behind it. No test covers it.
+* That the buffer always drains is argued, not proved. The argument assumes
+  that the lane returns every B and every fill, and that the host answers
+  every snoop and sends every GoAck. The buffer fills up only when a fill
+  takes the kept entry, and that fill unpins an entry whose B is in. A good
+  entry then retires at once. A failed one waits for its scrub, which S0
+  offers ahead of every replay and new request. Device and WrLine misses of
+  the line wait for the scrub, so it meets only trackers that the lane or
+  the host ends. No formal proof covers the buffer, and the tests build only
+  the cases of design review W1 and W2 and a miss behind a waiting scrub.
 * A request is charged only when it joins a chain behind a marked or charged
   entry. Entries that joined before their head was marked (the head first
   waited for a tracker, then for an MSHR) are not charged while they wait

@@ -335,6 +335,18 @@ every event of one line.
        Each is reported once, the host holds none of them afterwards, and
        the host's writes are written back
      - lost write-backs, scrubs that wait for a tracker
+   * - ``wb_err_full_scrub``
+     - tenant 5 has one way per set. Its 32 dirty lines are evicted with
+       their B held and failing, and a read of each misses, fills from its
+       buffer entry and must evict a dirty line. Every read must be
+       answered, 32 WB_ERR reported, and each line then read back with
+       memory's data. The testbench's watchdog ends the test at 60,000
+       cycles
+     - design review W1, the buffer full of failed entries pinned by fills
+   * - ``wbb_full_pinned``
+     - the same with writes that succeed and every second miss a partial
+       write, so the B come back while the fills still pin their entries
+     - design review W2
    * - ``tenant_hold_chain``
      - an aggressor at MSHR_MAX 4 with its fills held has two more misses
        waiting for an MSHR and sends 40 reads of those two lines. It must be

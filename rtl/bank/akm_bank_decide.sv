@@ -38,6 +38,9 @@ module akm_bank_decide
     input logic                   wbb_ok      [3],
     input logic [WBB_ENTRIES-1:0] wbb_has_data,
     input logic [WBB_ENTRIES-1:0] wbb_hold,
+    input logic [WBB_ENTRIES-1:0] wbb_acked,
+    input logic [WBB_ENTRIES-1:0] wbb_fault_wait,
+    input logic                   wbb_free_any,
     input logic [      WBB_W-1:0] wbb_free_idx,
 
     // Data sub-bank written by the op ahead while this op reads
@@ -106,6 +109,9 @@ module akm_bank_decide
   logic fill_ready;
 
   logic port_conflict;
+  logic victim_spare;
+  logic fills_line;
+  logic scrub_first;
   logic host_access;
   logic fence_park;
   logic release_reservation;
@@ -148,6 +154,23 @@ module akm_bank_decide
   // A fill issued again by its own tracker
   assign fill_mine = op.fill && trk_hit && trk.kind == TRK_FILL && trk_idx == op.trk;
   assign fill_ready = trk.from_wbb ? wbb_fill_ready_q : fill_arrived_q;
+
+  // A fill of a buffered line whose B is in may take the entry kept back
+  // from wbb_ok
+  assign victim_spare = wbb_hit[0] && wbb_acked[wbb_idx[0]] && !wbb_hit[1] && wbb_free_any;
+
+  // A device miss or WrLine miss of a line whose write-back failed waits for
+  // the scrub. Its fill would pin the failed entry and could then wait for a
+  // victim entry while the scrub waits for it.
+  always_comb begin
+    case (op.ctl.op)
+      OP_DEV_RD, OP_H_WRLINE: fills_line = 1'b1;
+      OP_DEV_WR: fills_line = !(&be);
+      default: fills_line = 1'b0;
+    endcase
+  end
+
+  assign scrub_first = fills_line && !hit && wbb_hit[0] && wbb_fault_wait[wbb_idx[0]];
 
   // The op ahead writes this sub-bank while this op would use it
   always_comb begin
@@ -404,7 +427,7 @@ module akm_bank_decide
               action.grant = 1'b1;
               action.grant_op = (op.ctl.op == OP_H_RDOWN) ? DRSP_GO_E : DRSP_GO_S;
               action.rsp_from_fill = 1'b1;
-            end else if (!victim_dirty || wbb_ok[1]) begin
+            end else if (!victim_dirty || wbb_ok[1] || victim_spare) begin
               done = 1'b1;
               trk_free_valid = 1'b1;
               unpin_valid = trk.from_wbb;
@@ -448,6 +471,9 @@ module akm_bank_decide
             end else begin
               wait_now = 1'b1;
             end
+
+          end else if (scrub_first) begin
+            wait_now = 1'b1;
 
           end else begin
             mshr_wait = op_mshr_wait;

@@ -170,11 +170,14 @@ module akm_bank_pipe
   logic wbb_lookup_hit[3];
   logic [WBB_W-1:0] wbb_lookup_idx[3];
   logic wbb_free_any;
+  logic wbb_free_shared;
   logic [WBB_W-1:0] wbb_free_idx;
   logic [WBB_ENTRIES-1:0] wbb_valid;
   logic [WBB_ENTRIES-1:0] wbb_writable;
   logic [WBB_ENTRIES-1:0] wbb_has_data;
   logic [WBB_ENTRIES-1:0] wbb_hold;
+  logic [WBB_ENTRIES-1:0] wbb_acked;
+  logic [WBB_ENTRIES-1:0] wbb_fault_wait;
   logic wbb_write_valid;
   logic [WBB_W-1:0] wbb_write_idx;
   logic [DATA_W-1:0] wbb_write_data;
@@ -387,10 +390,13 @@ module akm_bank_pipe
       .lookup_idx(wbb_lookup_idx),
       .free_any(wbb_free_any),
       .free_idx(wbb_free_idx),
+      .free_shared(wbb_free_shared),
       .valid(wbb_valid),
       .writable(wbb_writable),
       .has_data(wbb_has_data),
       .hold(wbb_hold),
+      .acked(wbb_acked),
+      .fault_wait(wbb_fault_wait),
       .claim(decision.claim),
       .pin_valid(decision.pin_valid),
       .pin_idx(decision.pin_idx),
@@ -562,7 +568,7 @@ module akm_bank_pipe
       .wbb_writable(wbb_writable),
       .wbb_has_data(wbb_has_data),
       .wbb_hold(wbb_hold),
-      .wbb_free_any(wbb_free_any),
+      .wbb_free_any(wbb_free_shared),
       .wbb_read_data(wbb_read_data),
       .s2_wbb_read(s2_wbb_read),
       .s2_wbb_idx(s2_wbb_idx),
@@ -598,6 +604,9 @@ module akm_bank_pipe
       .wbb_ok(wbb_ok),
       .wbb_has_data(wbb_has_data),
       .wbb_hold(wbb_hold),
+      .wbb_acked(wbb_acked),
+      .wbb_fault_wait(wbb_fault_wait),
+      .wbb_free_any(wbb_free_any),
       .wbb_free_idx(wbb_free_idx),
       .data_busy(data_busy),
       .data_busy_group(data_busy_group),

@@ -8,10 +8,20 @@ module akm_bank_scrub_chk
 
     input logic                   s3_valid,
     input akm_pipe_kind_e         s3_kind,
+    input logic                   s3_fill,
     input akm_op_e                s3_op,
     input logic [LINE_ADDR_W-1:0] s3_line,
     input logic                   s3_done,
     input logic                   s3_wbb_hit,
+    input logic [      WBB_W-1:0] s3_wbb_idx,
+    input logic                   s3_trk_free,
+    input logic                   s3_claim_new,
+    input logic [LINE_ADDR_W-1:0] s3_claim_line,
+    input logic                   s3_pin_valid,
+    input logic [      WBB_W-1:0] s3_pin_idx,
+    input logic                   wbb_free_shared,
+    input logic [WBB_ENTRIES-1:0] wbb_acked,
+    input logic [WBB_ENTRIES-1:0] wbb_fault_wait,
     input logic                   s3_fault_valid,
     input akm_fault_e             s3_fault_kind,
 
@@ -53,6 +63,24 @@ module akm_bank_scrub_chk
       scrub_end_valid |-> s3_fault_valid && s3_fault_kind == FLT_WB_ERR)
   else $error("%m: scrub of line %h ended without WB_ERR", s3_line);
 
+  // The last free buffer entry goes only to a fill of a buffered line whose B
+  // is in, and the fill frees its tracker and pin in the same decision
+  spare_entry_for_buffered_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_claim_new && !wbb_free_shared |->
+      s3_kind == PIPE_REQUEST && s3_fill && s3_wbb_hit && wbb_acked[s3_wbb_idx] && s3_trk_free)
+  else $error("%m: last buffer entry taken for line %h by an op other than a buffered fill",
+              s3_claim_line);
+
+  // A failed entry is pinned again only by a host read, whose fill needs no
+  // victim entry. A device read's snoop that turns into a fill is not a request.
+  no_new_pin_on_failed_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_kind == PIPE_REQUEST && s3_pin_valid && wbb_fault_wait[s3_pin_idx] |->
+      s3_op inside {OP_H_RDSHARED, OP_H_RDOWN})
+  else $error("%m: %s of line %h pins the failed buffer entry %0d", s3_op.name(), s3_line,
+              s3_pin_idx);
+
 endmodule
 
 bind akm_bank_pipe akm_bank_scrub_chk u_akm_bank_scrub_chk (
@@ -60,10 +88,20 @@ bind akm_bank_pipe akm_bank_scrub_chk u_akm_bank_scrub_chk (
     .rst_n(rst_n),
     .s3_valid(s3.valid),
     .s3_kind(s3.kind),
+    .s3_fill(s3.fill),
     .s3_op(s3.ctl.op),
     .s3_line(s3.ctl.line),
     .s3_done(decision.done),
     .s3_wbb_hit(wbb_hit[0]),
+    .s3_wbb_idx(wbb_idx[0]),
+    .s3_trk_free(decision.trk_free_valid),
+    .s3_claim_new(decision.claim.valid && decision.claim.allocate),
+    .s3_claim_line(decision.claim.line),
+    .s3_pin_valid(decision.pin_valid),
+    .s3_pin_idx(decision.pin_idx),
+    .wbb_free_shared(wbb_free_shared),
+    .wbb_acked(wbb_acked),
+    .wbb_fault_wait(wbb_fault_wait),
     .s3_fault_valid(decision.fault_valid),
     .s3_fault_kind(decision.fault.kind),
     .trk_valid(trk_valid),

@@ -19,11 +19,14 @@ module akm_wb_buffer
     output logic [      WBB_W-1:0] lookup_idx [LOOKUPS],
     output logic                   free_any,
     output logic [      WBB_W-1:0] free_idx,
+    output logic                   free_shared,
 
     output logic [WBB_ENTRIES-1:0] valid,
     output logic [WBB_ENTRIES-1:0] writable,
     output logic [WBB_ENTRIES-1:0] has_data,
     output logic [WBB_ENTRIES-1:0] hold,
+    output logic [WBB_ENTRIES-1:0] acked,
+    output logic [WBB_ENTRIES-1:0] fault_wait,
 
     input akm_wbb_claim_t claim,
 
@@ -75,8 +78,6 @@ module akm_wb_buffer
   logic [WBB_ENTRIES-1:0] issued;
   logic [WBB_ENTRIES-1:0] probe_wait;
   logic [WBB_ENTRIES-1:0] pinned;
-  logic [WBB_ENTRIES-1:0] acked;
-  logic [WBB_ENTRIES-1:0] fault_wait;
   logic [WBB_ENTRIES-1:0] scrub_busy;
   logic [WBB_ENTRIES-1:0] scrub_blocked;
   logic [WBB_ENTRIES-1:0] scrub_ready;
@@ -122,6 +123,16 @@ module akm_wb_buffer
     end
   end
 
+  // The last free entry is kept for the dirty victim of a fill whose own line
+  // is buffered and has its B. Taking it frees that fill's tracker and pin,
+  // so the entry of its line retires at once or is scrubbed next. Without the
+  // spare, 32 entries pinned by fills that each wait for a victim entry would
+  // never drain.
+  logic [WBB_ENTRIES-1:0] free_entries;
+
+  assign free_entries = ~valid;
+  assign free_shared = (free_entries & (free_entries - 1'b1)) != '0;
+
   // An entry retires once its B is in, no fill has it pinned and a failed
   // write has been scrubbed. A pin in the cycle of the B keeps the entry, and
   // a scrub that rewrites the entry waits for the B of the new write.
@@ -139,7 +150,9 @@ module akm_wb_buffer
   end
 
   assign release_frees = release_valid && !has_data[release_idx];
-  assign free_event = (retire != '0) || release_frees || write_valid;
+  // A B that leaves its entry in place still wakes a fill that waits for the
+  // kept entry, since only a fill whose own entry has its B may take it
+  assign free_event = (retire != '0) || release_frees || write_valid || ack_valid;
   assign probe_ack = ack_valid && probe_wait[ack_idx];
 
   // Entry state

@@ -7,6 +7,7 @@ module akm_wb_buffer_chk
     input logic rst_n,
 
     input logic [WBB_ENTRIES-1:0] valid,
+    input logic                   free_shared,
     input logic [LINE_ADDR_W-1:0] line       [WBB_ENTRIES],
     input logic [WBB_ENTRIES-1:0] retire,
     input logic [WBB_ENTRIES-1:0] fault_wait,
@@ -49,6 +50,10 @@ module akm_wb_buffer_chk
   no_busy_without_query :
   assert property (@(posedge clk) disable iff (!rst_n) !query_valid |=> !query_busy)
   else $error("%m: busy without a query");
+
+  spare_count :
+  assert property (@(posedge clk) disable iff (!rst_n) free_shared == ($countones(~valid) >= 2))
+  else $error("%m: free_shared %0b with %0d entries free", free_shared, $countones(~valid));
 
   // One entry per line
   always @(posedge clk) begin
@@ -121,6 +126,7 @@ bind akm_wb_buffer akm_wb_buffer_chk u_akm_wb_buffer_chk (
     .clk(clk),
     .rst_n(rst_n),
     .valid(valid),
+    .free_shared(free_shared),
     .line(line),
     .retire(retire),
     .fault_wait(fault_wait),

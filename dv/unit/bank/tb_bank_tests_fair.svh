@@ -283,13 +283,14 @@ class tb_fair_tests extends tb_corner_tests;
       dev_write(op, i % NUM_DEV_PORTS, dirty[i], FULL_BE, random_data(), 3);
     end
     wait_idle("dirty lines");
+    // Flushes get every entry but the one kept for fills of buffered lines
     lane.hold_writes = 1'b1;
     foreach (dirty[i]) void'(try_probe(OP_PRB_FLUSH_LINE, dirty[i]));
     start = cycle;
-    while (lane.writes_out != WBB_ENTRIES && cycle - start < 2000) tick();
-    if (lane.writes_out != WBB_ENTRIES) begin
+    while (lane.writes_out != WBB_ENTRIES - 1 && cycle - start < 2000) tick();
+    if (lane.writes_out != WBB_ENTRIES - 1) begin
       tb_log::error($sformatf("%0d write-backs at the lane, %0d expected", lane.writes_out,
-                              WBB_ENTRIES));
+                              WBB_ENTRIES - 1));
     end
     lane.hold_reads = 1'b1;
     for (int i = 0; i < 40; i++) void'(try_device(1'b0, i % 3, fresh_line(), AGGRESSOR));

@@ -14,6 +14,7 @@ class tb_scrub_tests extends tb_park_tests;
       "wb_err_burst": test_wb_err_burst();
       "wb_err_full_scrub": test_full_buffer_fills(1'b1);
       "wbb_full_pinned": test_full_buffer_fills(1'b0);
+      "wb_err_miss_waits": test_wb_err_miss_waits();
       default: super.run_test();
     endcase
   endtask
@@ -332,6 +333,69 @@ class tb_scrub_tests extends tb_park_tests;
       wait_op(op);
     end
     wait_idle("read-back");
+  endtask
+
+  // Four scrubs of host-owned lines hold the eviction trackers while their snoops are held.
+  // Four more lines the host holds shared fail their write-backs too, and their scrubs wait
+  // for a tracker. Device reads of those lines miss in the bank after the failure, so they
+  // must wait for the scrubs and return what memory holds, not the lost data.
+  task automatic test_wb_err_miss_waits();
+    localparam int unsigned LINES = 4;
+    line_t owned[LINES];
+    line_t shared[LINES];
+    bank_op reads[LINES];
+    int unsigned answered;
+    wait_init();
+    wb_err_in_order = 1'b0;
+    for (int i = 0; i < LINES; i++) begin
+      owned[i]  = bank_line(640 + i, 1);
+      shared[i] = bank_line(650 + i, 1);
+      dirty_known(owned[i], i);
+      dirty_known(shared[i], i);
+      void'(host.request(OP_H_RDSHARED, shared[i], 4));
+      wait_host(shared[i]);
+    end
+
+    // The scrubs of the owned lines take every eviction tracker
+    snoop_ready_pct = 0;
+    foreach (owned[i]) begin
+      lane.fail_writes[owned[i]] = 1;
+      void'(host.request(OP_H_RDOWN, owned[i], 4));
+      wait_host(owned[i]);
+    end
+    wait_snoop_offered("scrub of an owned line");
+    tick(100);
+
+    // The shared lines leave the bank, and their write-backs fail
+    foreach (shared[i]) begin
+      lane.fail_writes[shared[i]] = 1;
+      void'(try_probe(OP_PRB_FLUSH_LINE, shared[i]));
+    end
+    foreach (shared[i]) wait_writes_done(shared[i], 1);
+    tick(50);
+    expect_true(tb_log::seen("fault FLT_WB_ERR") == 0,
+                "WB_ERR raised while every scrub waits for a snoop or a tracker");
+
+    foreach (shared[i]) begin
+      model.set_value(shared[i], lane.read_mem(shared[i]));
+      dev_read(reads[i], i, shared[i]);
+    end
+    tick(300);
+    answered = 0;
+    foreach (reads[i]) if (reads[i].answered) answered++;
+    expect_true(answered == 0, $sformatf(
+                "%0d device reads of lines with failed write-backs answered before their scrubs",
+                answered));
+
+    snoop_ready_pct = 100;
+    foreach (reads[i]) wait_op(reads[i]);
+    wait_probes();
+    wait_wb_errors(2 * LINES, "scrubs behind held snoops");
+    wait_idle("scrubs");
+    for (int i = 0; i < LINES; i++) begin
+      check_one_value(owned[i], 1'b0, $sformatf("owned line %0d", i));
+      check_one_value(shared[i], 1'b0, $sformatf("shared line %0d", i));
+    end
   endtask
 
 endclass

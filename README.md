@@ -210,18 +210,17 @@ its reason.
     bias flips and the tenant hold, gives 3,487,555 cells and misses setup by
     7,349.85 ps at the slow corner before placement and buffering; its
     failing paths have not been read.
-11. A line whose write-back fails is now scrubbed before its WB_ERR is
-    logged, and the scrub back-invalidates a host copy of the lost data, so
-    the case that `tier_all_random` seed 2 met on an earlier tree with the hotness
-    tracker's decide stage
-    (design review T6) is closed in the bank tests. That run has not been
-    repeated. A scrub waits for every transaction on its line. If all 32
-    entries of a bank's write-back buffer held failed writes and every one of
-    their lines had a fill waiting for a buffer entry for its dirty victim,
-    the bank would hang. No test builds that case. Since the scrub,
-    `tier_all_random` seed 1 falls short of its promotion and demotion
-    minimums (23 and 8 against 24 and 12), which is listed in
-    `dv/known_issues.txt` and has not been looked into.
+11. A line whose write-back fails is scrubbed before its WB_ERR is logged,
+    and the scrub back-invalidates a host copy of the lost data, so the case
+    that `tier_all_random` seed 2 met on an earlier tree with the hotness
+    tracker's decide stage (design review T6) is closed in the bank tests.
+    That run has not been repeated. A bank whose 32 write-back buffer
+    entries were each pinned by a fill waiting for a victim entry used to
+    hang, with failed writes waiting for their scrubs or without (design
+    review W1 and W2). The bank now keeps the last free entry for such
+    fills, and `wb_err_full_scrub` and `wbb_full_pinned` build both cases.
+    That the buffer always drains is argued in the bank document, not
+    proved, and the top-level tests have not been run since.
 12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
     last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
     steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
