@@ -275,7 +275,7 @@ and ``tb_top`` tests in ``dv/top``.
      - Tenant 5 has one way per set. Its dirty lines X0 to X31 are evicted into the 32 buffer entries, reads of them miss and are filled from those entries, and each fill must evict the dirty line tenant 5 wrote into the way since. The buffer is full, so every fill waits for an entry while it pins its own. When the 32 writes fail, every scrub waits for the fill on its line. Nothing is ever freed and the bank hangs.
      - Hang under a memory error
      - The last free buffer entry is kept for the dirty victim of a fill whose own line has a buffer entry with its B in, and every other claim needs two free entries. The fill that takes it frees its pin and tracker at once, so its line's entry retires or is scrubbed, and the B of a pinned or failed entry wakes waiting fills. A device read, a partial device write or a host WrLine that misses a line whose write has failed waits for the scrub instead of pinning the entry again.
-     - ``tb_bank: wb_err_full_scrub`` (fails on the bank from before the fix, by the watchdog)
+     - ``tb_bank: wb_err_full_scrub`` (fails on the bank from before the fix, by the watchdog), ``wb_err_miss_waits``
    * - W2
      - The same as W1 with writes that succeed, half of the misses being partial writes. The B come back while the fills pin their entries, a pinned entry is kept after its B, and the bank hangs without any memory error.
      - Hang

@@ -347,6 +347,13 @@ every event of one line.
      - the same with writes that succeed and every second miss a partial
        write, so the B come back while the fills still pin their entries
      - design review W2
+   * - ``wb_err_miss_waits``
+     - the scrubs of four host-owned lines hold every eviction tracker while
+       their snoops are held, and four lines the host holds shared fail their
+       write-backs too. Device reads of those four lines miss in the bank and
+       must not be answered until the snoops go on, and then return memory's
+       data. No WB_ERR may come while every scrub waits
+     - lost write-backs, misses after the failure wait for the scrub
    * - ``tenant_hold_chain``
      - an aggressor at MSHR_MAX 4 with its fills held has two more misses
        waiting for an MSHR and sends 40 reads of those two lines. It must be
