@@ -33,9 +33,9 @@ module akm_bank_decide
     input logic                      tail_valid,
     input logic [      REPLAY_W-1:0] tail_idx,
 
-    input logic                   wbb_hit     [3],
-    input logic [      WBB_W-1:0] wbb_idx     [3],
-    input logic                   wbb_ok      [3],
+    input logic                   wbb_hit       [3],
+    input logic [      WBB_W-1:0] wbb_idx       [3],
+    input logic                   wbb_ok        [3],
     input logic [WBB_ENTRIES-1:0] wbb_has_data,
     input logic [WBB_ENTRIES-1:0] wbb_hold,
     input logic [WBB_ENTRIES-1:0] wbb_acked,

@@ -568,6 +568,7 @@ module akm_bank_pipe
       .wbb_writable(wbb_writable),
       .wbb_has_data(wbb_has_data),
       .wbb_hold(wbb_hold),
+      // Only a fill of a buffered line may take the last free entry
       .wbb_free_any(wbb_free_shared),
       .wbb_read_data(wbb_read_data),
       .s2_wbb_read(s2_wbb_read),

@@ -131,7 +131,7 @@ module akm_wb_buffer
   logic [WBB_ENTRIES-1:0] free_entries;
 
   assign free_entries = ~valid;
-  assign free_shared = (free_entries & (free_entries - 1'b1)) != '0;
+  assign free_shared  = (free_entries & (free_entries - 1'b1)) != '0;
 
   // An entry retires once its B is in, no fill has it pinned and a failed
   // write has been scrubbed. A pin in the cycle of the B keeps the entry, and
@@ -150,6 +150,7 @@ module akm_wb_buffer
   end
 
   assign release_frees = release_valid && !has_data[release_idx];
+
   // A B that leaves its entry in place still wakes a fill that waits for the
   // kept entry, since only a fill whose own entry has its B may take it
   assign free_event = (retire != '0) || release_frees || write_valid || ack_valid;
