@@ -361,8 +361,9 @@ every event of one line.
        answered while the fills are still held
      - tenant hold, chained requests
    * - ``tenant_hold_wbb_full``
-     - a third tenant's flushes fill the write-back buffer with their B held,
-       and the aggressor sends 40 misses with its fills held. It must be
+     - a third tenant's flushes take every write-back buffer entry but the
+       one kept for fills, with their B held, and the aggressor sends 40
+       misses with its fills held. It must be
        held, and the victim's reads must be answered
      - tenant hold while the buffer is full
 
@@ -370,7 +371,7 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 68 lines of ``tests.txt``.
+bank from the working tree and ran all 71 lines of ``tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -417,6 +418,8 @@ bank from the working tree and ran all 68 lines of ``tests.txt``.
      - pass
    * - tenant_hold_chain 61, tenant_hold_wbb_full 62
      - pass
+   * - wb_err_full_scrub 63, wbb_full_pinned 64, wb_err_miss_waits 65
+     - pass
 
 The four ``wb_err_*`` tests were also run on a copy of the tree from before
 the scrub, with the report-order check as it was then, and each failed: the
@@ -424,6 +427,12 @@ host still held the lost data after the WB_ERR, and in ``wb_err_scrub_cross``
 the device read returned memory's older data. The two new ``tenant_hold_*``
 tests failed on a copy from before the hold change, where the aggressor was
 never held and the victim's reads were not answered.
+``wb_err_full_scrub`` and ``wbb_full_pinned`` were run on the bank from
+before the kept buffer entry, and the watchdog ended both at 60,000 cycles
+with misses unanswered (all 32 of them in ``wb_err_full_scrub``). ``wb_err_miss_waits`` was run on a copy whose
+misses did not wait for a pending scrub, and failed on the
+``no_new_pin_on_failed_entry`` assertion when a device read pinned a failed
+entry.
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
 to reach the lane before they check it. The testbench cannot see a write-back
