@@ -348,8 +348,8 @@ Write-back errors
 
 When a write-back's B carries an error, the entry stays valid. It still
 serves fills and answers ``busy`` to the migration engine, and it is not
-writable, so every request to the line sees the same lost data until the
-line has been scrubbed. The buffer offers its failed entries to S0 as scrub
+writable, so every fill from it sees the same lost data until the line has
+been scrubbed. The buffer offers its failed entries to S0 as scrub
 ops, round-robin by entry and starting after the entry offered last. S0 takes
 a scrub after the fills and before replays and new requests. The scrub needs
 no data sub-bank, so it may also use the slot after a writer.
@@ -358,13 +358,8 @@ The scrub decides in S3 like any op of its line. If the line has a tracker,
 the scrub goes back to its entry and is offered again after a tracker or
 buffer entry is freed. That tracker can be a fill that takes its data from
 this very entry and waits for a victim entry, and the kept entry lets such a
-fill finish. A device read, a partial device write or a host WrLine that
-misses a line whose write has failed waits for the scrub instead of taking a
-tracker, because its fill would pin the failed entry and could then wait for
-a victim entry while the scrub waits for it. Host RdShared and RdOwn misses
-still fill from the failed entry, since they install nothing and need no
-victim entry. Otherwise a clean bank copy is invalidated (a dirty one
-is newer and stays) and the filter is checked. With no host copy listed, the
+fill finish. With no tracker on the line, a clean bank copy is invalidated
+(a dirty one is newer and stays) and the filter is checked. With no host copy listed, the
 scrub ends at once and raises WB_ERR. With a host copy listed, it takes an
 eviction tracker, locks the filter entry, claims its own buffer entry (so the
 entry cannot issue its old data) and sends BISnpInv. Requests to the line then
@@ -373,6 +368,14 @@ removed and WB_ERR is raised. A dirty answer is written into the same entry,
 which then goes to the lane as a new write-back. A clean answer releases the
 claim, and the entry retires. When no eviction tracker or snoop slot is free,
 the scrub waits in its entry like a tracker wait.
+
+A device read, a partial device write or a host WrLine that misses a line
+whose write has failed waits for the scrub instead of taking a tracker,
+because its fill would pin the failed entry and could then wait for a victim
+entry while the scrub waits for it. It is woken when the entry is freed or
+written, and then fills from memory or from the host's newer data. Host
+RdShared and RdOwn misses still fill from the failed entry, since they
+install nothing and need no victim entry.
 
 For example, a host RdOwn of a dirty line X grants GO_E and moves the data to
 entry 3. A device read of X then snoops the host with BISnpData and holds a
