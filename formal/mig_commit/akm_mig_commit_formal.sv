@@ -1,6 +1,8 @@
 // Formal harness for the copied bitmaps, lookup answers and commit of the
-// migration engine: two slots of four lines each, two lanes, two buffers.
-// Every input is free; assumptions keep the neighbours to what they can send.
+// migration engine: eight copy slots of four lines, two lanes, two buffers
+// per slot, and the retirement ports. The copy path and the flip slot are
+// modelled here. Every input is free and assumptions keep the neighbours to
+// what they can send.
 module akm_mig_commit_formal
   import akm_pkg::*;
   import akm_mig_pkg::*;
@@ -8,26 +10,27 @@ module akm_mig_commit_formal
     input logic clk,
     input logic rst_n,
 
-    input logic [1:0]       alloc,
-    input logic [1:0]       alloc_demote,
-    input logic [1:0][25:0] alloc_page,
-    input logic [1:0][21:0] alloc_frame,
+    input logic [7:0]                          alloc,
+    input logic [7:0]                          alloc_demote,
+    input logic [7:0][25:0]                    alloc_page,
+    input logic [7:0][21:0]                    alloc_frame,
+    input logic [7:0]                          table_grant,
+    input logic [7:0]                          table_rsp_valid,
+    input logic                                table_rsp_err,
+    input akm_remap_entry_t                    table_entry,
+    input logic [7:0]                          take_grant,
+    input logic [7:0]                          take_refused,
+    input logic [7:0]                          take_done,
+    input logic                                take_err,
+    input logic [21:0]                         take_frame,
 
-    input logic [1:0] table_grant,
-    input logic [1:0] table_rsp_valid,
-    input logic       table_rsp_err,
-    input logic       table_in_hbm,
-    input logic [1:0] take_grant,
-    input logic [1:0] take_done,
-    input logic       take_err,
-
-    input logic [1:0] issue_grant,
+    input logic [7:0] issue_grant,
     input logic       query_busy,
-    input logic [1:0] read_rsp_valid,
+    input logic [7:0] read_rsp_valid,
     input logic [0:0] read_rsp_buffer,
     input logic       read_rsp_err,
-    input logic [1:0] write_grant,
-    input logic [1:0] write_rsp_valid,
+    input logic [7:0] write_grant,
+    input logic [7:0] write_rsp_valid,
     input logic [1:0] write_rsp_line,
     input logic       write_rsp_err,
 
@@ -36,21 +39,33 @@ module akm_mig_commit_formal
     input logic [1:0][ 1:0] lookup_line,
     input logic [1:0]       lookup_write,
     input logic [1:0]       wdone_valid,
-    input logic [1:0]       wdone_slot,
+    input logic [1:0][ 3:0] wdone_slot,
     input logic [1:0][ 1:0] wdone_line,
 
-    input logic [1:0] commit_grant,
-    input logic [1:0] commit_done,
-    input logic       commit_err,
-    input logic [1:0] shoot_grant,
-    input logic [1:0] drop_grant,
-    input logic [1:0] fault_grant,
-    input logic [1:0] flip,
+    input logic [7:0] flip,
     input logic       drain_done,
-    input logic [1:0] free_grant
+
+    input logic                          flip_commit_req,
+    input logic                          flip_shoot_req,
+    input logic                          flip_fault_req,
+    input logic             [25:0]       flip_page,
+    input logic             [ 3:0]       flip_tenant,
+    input akm_remap_entry_t              flip_dest,
+    input logic                          table_read_busy,
+    input logic             [21:0]       table_read_line,
+    input logic                          table_read_start,
+    input logic             [21:0]       table_start_line,
+    input logic                          quota_drop_head,
+    input logic             [ 3:0]       quota_drop_tenant,
+    input logic             [25:0]       quota_drop_page,
+    input logic                          free_ready,
+    input logic                          write_ready,
+    input logic                          write_done,
+    input logic                          write_err,
+    input logic                          shoot_ready
 );
 
-  localparam int unsigned SLOTS = 2;
+  localparam int unsigned SLOTS = OPS;
   localparam int unsigned LINES = 4;
   localparam int unsigned LANES = 2;
   localparam int unsigned BUFFERS = 2;
@@ -62,11 +77,14 @@ module akm_mig_commit_formal
   logic [SLOTS-1:0][FRAME_W-1:0] frame;
   logic [SLOTS-1:0] visible;
   akm_remap_entry_t [SLOTS-1:0] dest;
+  logic [SLOTS-1:0] busy;
+  logic [SLOTS-1:0] duplicate;
   logic [SLOTS-1:0] table_req;
   logic [SLOTS-1:0] take_req;
   logic [SLOTS-1:0] issue_req;
   logic [SLOTS-1:0][1:0] issue_line;
   logic [SLOTS-1:0][0:0] issue_buffer;
+  logic [SLOTS-1:0] issue_raced;
   logic [SLOTS-1:0] write_req;
   logic [SLOTS-1:0][0:0] write_buffer;
   logic [SLOTS-1:0][1:0] write_line;
@@ -75,14 +93,21 @@ module akm_mig_commit_formal
   logic [SLOTS-1:0] commit_req;
   logic [SLOTS-1:0] shoot_req;
   logic [SLOTS-1:0] drop_req;
+  akm_mig_drop_t [SLOTS-1:0] drop;
   logic [SLOTS-1:0] fault_req;
   logic [SLOTS-1:0] drain_req;
   logic [SLOTS-1:0] free_req;
-  logic [SLOTS-1:0] duplicate;
   logic [SLOTS-1:0][LANES-1:0] write_seen;
   logic [SLOTS-1:0][LANES-1:0] write_proceed;
   logic [SLOTS-1:0][LANES-1:0] write_park;
   logic [SLOTS-1:0][LANES-1:0] slot_wdone;
+
+  logic [MIG_SLOTS-1:0] commit_grant;
+  logic [MIG_SLOTS-1:0] commit_done;
+  logic [MIG_SLOTS-1:0] shoot_grant;
+  logic [SLOTS-1:0] drop_grant;
+  logic [MIG_SLOTS-1:0] fault_grant;
+  logic [SLOTS-1:0] free_grant;
 
   logic [LANES-1:0] hit;
   logic [LANES-1:0][MIG_SLOT_W-1:0] hit_slot;
@@ -91,32 +116,35 @@ module akm_mig_commit_formal
   logic [LANES-1:0] write_wait;
   akm_remap_entry_t [LANES-1:0] answer_dest;
 
-  // Bank query pipeline of the copy path: answer two cycles after the grant
+  // Copy path: a read asks the bank one cycle after its grant and is
+  // answered by the bank in the next
   logic [SLOTS-1:0] query_first;
   logic [SLOTS-1:0] query_second;
   logic [SLOTS-1:0][1:0] query_line_first;
   logic [SLOTS-1:0][1:0] query_line_second;
   logic [SLOTS-1:0][0:0] query_buffer_first;
   logic [SLOTS-1:0][0:0] query_buffer_second;
-  logic [SLOTS-1:0] issue_raced;
   logic [SLOTS-1:0] query_raced;
   logic [SLOTS-1:0] query_held;
   logic [SLOTS-1:0] race_seen;
 
-  akm_remap_entry_t table_entry;
+  for (genvar index = 0; index < SLOTS; index++) begin : g_dup
+    assign busy[index] = (state[index] != SLOT_IDLE);
 
-  always_comb begin
-    table_entry = '0;
-    table_entry.in_hbm = table_in_hbm;
-    table_entry.frame = '0;
+    always_comb begin
+      duplicate[index] = 1'b0;
+      for (int other = 0; other < int'(SLOTS); other++) begin
+        if ((other != index) && busy[other] && (page[other] == page[index])) begin
+          duplicate[index] = 1'b1;
+        end
+      end
+    end
   end
-
-  assign duplicate[0] = (state[1] != SLOT_IDLE) && (page[1] == page[0]);
-  assign duplicate[1] = (state[0] != SLOT_IDLE) && (page[0] == page[1]);
 
   for (genvar index = 0; index < SLOTS; index++) begin : g_slot
     for (genvar lane = 0; lane < LANES; lane++) begin : g_wdone
-      assign slot_wdone[index][lane] = wdone_valid[lane] && (wdone_slot[lane] == 1'(index));
+      assign slot_wdone[index][lane] = wdone_valid[lane] &&
+          (wdone_slot[lane] == MIG_SLOT_W'(index));
     end
 
     akm_mig_slot #(
@@ -147,10 +175,10 @@ module akm_mig_commit_formal
         .table_rsp_entry(table_entry),
         .take_req(take_req[index]),
         .take_grant(take_grant[index]),
-        .take_refused(1'b0),
+        .take_refused(take_refused[index]),
         .take_done(take_done[index]),
         .take_err(take_err),
-        .take_frame(FRAME_W'(index + 1)),
+        .take_frame(take_frame),
         .issue_req(issue_req[index]),
         .issue_line(issue_line[index]),
         .issue_buffer(issue_buffer[index]),
@@ -181,11 +209,11 @@ module akm_mig_commit_formal
         .commit_req(commit_req[index]),
         .commit_grant(commit_grant[index]),
         .commit_done(commit_done[index]),
-        .commit_err(commit_err),
+        .commit_err(write_err),
         .shoot_req(shoot_req[index]),
         .shoot_grant(shoot_grant[index]),
         .drop_req(drop_req[index]),
-        .drop(),
+        .drop(drop[index]),
         .drop_grant(drop_grant[index]),
         .fault_req(fault_req[index]),
         .fault_grant(fault_grant[index]),
@@ -225,6 +253,60 @@ module akm_mig_commit_formal
       .write_park(write_park)
   );
 
+  // Retirement, with the flip slot's requests free
+  akm_shootdown_if shootdown ();
+  akm_fault_if fault ();
+  akm_tier_stat_if stat ();
+
+  assign shootdown.write_ready = write_ready;
+  assign shootdown.write_done  = write_done;
+  assign shootdown.write_err   = write_err;
+  assign shootdown.shoot_ready = shoot_ready;
+
+  akm_mig_retire u_retire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .all_page({flip_page, page}),
+      .all_tenant({flip_tenant, tenant}),
+      .all_dest({flip_dest, dest}),
+      .all_demote({1'b0, demote}),
+      .slot_frame(frame),
+      .commit_req({flip_commit_req, commit_req}),
+      .commit_grant(commit_grant),
+      .commit_done(commit_done),
+      .shoot_req({flip_shoot_req, shoot_req}),
+      .shoot_grant(shoot_grant),
+      .table_read_busy(table_read_busy),
+      .table_read_line(table_read_line),
+      .table_read_start(table_read_start),
+      .table_start_line(table_start_line),
+      .table_read_hold(),
+      .table_write_busy(),
+      .table_write_line(),
+      .drop_req(drop_req),
+      .slot_drop(drop),
+      .drop_grant(drop_grant),
+      .refund_valid(),
+      .refund_tenant(),
+      .fault_req({flip_fault_req, fault_req}),
+      .fault_grant(fault_grant),
+      .quota_drop_head(quota_drop_head),
+      .quota_drop_tenant(quota_drop_tenant),
+      .quota_drop_page(quota_drop_page),
+      .drop_valid(),
+      .drop_tenant(),
+      .drop_page(),
+      .free_req(free_req),
+      .free_grant(free_grant),
+      .free_valid(),
+      .free_ready(free_ready),
+      .free_frame(),
+      .free_tenant(),
+      .shootdown(shootdown),
+      .fault(fault),
+      .stat(stat)
+  );
+
   // A raced read is dropped at the bank query like one the buffer holds
   assign query_held = {SLOTS{query_busy}} | query_raced;
 
@@ -248,7 +330,7 @@ module akm_mig_commit_formal
   logic [SLOTS-1:0][LINES-1:0] write_out;
   logic [SLOTS-1:0][LINES-1:0] lane_out;
   logic [SLOTS-1:0][LINES-1:0] source_only;
-  logic [SLOTS-1:0] commit_out;
+  logic table_write_out;
   logic [LANES-1:0] seen_hit;
   logic [LANES-1:0] seen_write;
   logic [LANES-1:0] seen_copied;
@@ -263,15 +345,21 @@ module akm_mig_commit_formal
       write_out <= '0;
       lane_out <= '0;
       source_only <= '0;
-      commit_out <= '0;
       query_first <= '0;
       query_second <= '0;
       query_raced <= '0;
       race_seen <= '0;
+      table_write_out <= 1'b0;
     end else begin
       query_first  <= issue_grant & issue_req;
       query_second <= query_first;
       query_raced  <= issue_raced;
+      if (shootdown.write_valid && write_ready) begin
+        table_write_out <= 1'b1;
+      end
+      if (write_done) begin
+        table_write_out <= 1'b0;
+      end
       for (int index = 0; index < int'(SLOTS); index++) begin
         query_line_first[index] <= issue_line[index];
         query_line_second[index] <= query_line_first[index];
@@ -291,12 +379,6 @@ module akm_mig_commit_formal
         end
         if (take_done[index]) begin
           take_out[index] <= 1'b0;
-        end
-        if (commit_req[index] && commit_grant[index]) begin
-          commit_out[index] <= 1'b1;
-        end
-        if (commit_done[index]) begin
-          commit_out[index] <= 1'b0;
         end
         if (query_second[index] && !query_held[index]) begin
           read_out[index][query_buffer_second[index]] <= 1'b1;
@@ -335,13 +417,10 @@ module akm_mig_commit_formal
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
       seen_hit[lane] <= 1'b0;
-      if (!rst_n) begin
-        seen_write[lane] <= 1'b0;
-      end
-      seen_write[lane]  <= lookup_write[lane];
+      seen_write[lane] <= lookup_write[lane];
       seen_copied[lane] <= 1'b0;
-      seen_busy[lane]   <= 1'b0;
-      seen_slot[lane]   <= '0;
+      seen_busy[lane] <= 1'b0;
+      seen_slot[lane] <= '0;
       for (int index = 0; index < int'(SLOTS); index++) begin
         if (rst_n && lookup_valid[lane] && visible[index] &&
             (lookup_page[lane] == page[index])) begin
@@ -354,43 +433,39 @@ module akm_mig_commit_formal
     end
   end
 
-  // What the neighbours can send: one grant and one memory answer per cycle
-  logic [3:0] grants;
-  logic [5:0] answers;
+  // What the neighbours can send: one copy grant and one memory answer per
+  // cycle over all slots
+  logic [2*SLOTS-1:0] grants;
+  logic [3*SLOTS-1:0] answers;
 
   assign grants  = {issue_grant, write_grant};
   assign answers = {read_rsp_valid, write_rsp_valid, table_rsp_valid};
 
   always_comb begin
     if (rst_n) begin
-      assume ((issue_grant & (issue_grant - 1'b1)) == '0);
       assume ((issue_grant & ~issue_req) == '0);
       assume ((write_grant & ~write_req) == '0);
       assume ((grants & (grants - 1'b1)) == '0);
       assume ((answers & (answers - 1'b1)) == '0);
       assume ((table_grant & ~table_req) == '0);
       assume ((take_grant & ~take_req) == '0);
-      assume ((commit_grant & ~commit_req) == '0);
-      assume ((shoot_grant & ~shoot_req) == '0);
-      assume ((drop_grant & ~drop_req) == '0);
-      assume ((fault_grant & ~fault_req) == '0);
-      assume ((free_grant & ~free_req) == '0);
+      assume ((take_refused & ~take_req) == '0);
       assume ((flip & ~drain_req) == '0);
       assume ((table_rsp_valid & ~table_out) == '0);
       assume ((take_done & ~take_out) == '0);
-      assume ((commit_done & ~commit_out) == '0);
+      assume (!write_done || table_write_out);
       for (int index = 0; index < int'(SLOTS); index++) begin
         assume (!alloc[index] || (state[index] == SLOT_IDLE));
-        assume (!alloc[index] || (alloc_demote[index] == (index == 1)));
         assume (!read_rsp_valid[index] || read_out[index][read_rsp_buffer]);
         assume (!write_rsp_valid[index] || write_out[index][write_rsp_line]);
       end
       for (int lane = 0; lane < int'(LANES); lane++) begin
-        assume (!wdone_valid[lane] || lane_out[wdone_slot[lane]][wdone_line[lane]]);
         assume (wdone_slot[lane] < SLOTS);
+        assume (!wdone_valid[lane] || lane_out[wdone_slot[lane]][wdone_line[lane]]);
       end
       assume (!(wdone_valid[0] && wdone_valid[1] && (wdone_slot[0] == wdone_slot[1]) &&
                 (wdone_line[0] == wdone_line[1])));
+
       // A bank has one access per line in flight
       for (int lane = 0; lane < int'(LANES); lane++) begin
         for (int index = 0; index < int'(SLOTS); index++) begin
@@ -403,13 +478,75 @@ module akm_mig_commit_formal
     end
   end
 
-  // Properties
+  // Properties and helpers of every slot
   for (genvar index = 0; index < SLOTS; index++) begin : g_slot_prop
+    akm_mig_state_e slot_state;
+    logic copying;
+    logic settled;
+    logic fresh;
+    logic committing;
+    logic [BUFFERS-1:0] free;
+    logic [BUFFERS-1:0] ready;
+    logic [BUFFERS-1:0][1:0] line;
+    logic [LINES-1:0] lane_busy;
+    logic [LINES-1:0] held_lines;
+    logic [LINES-1:0] raced_lines;
+    logic candidate_valid;
+    logic [1:0] candidate_line;
+    logic [OUTSTANDING_W-1:0] outstanding;
+    logic [OUTSTANDING_W-1:0] in_flight;
+
+    assign slot_state = state[index];
+    assign free = g_slot[index].u_slot.buffer_free;
+    assign ready = g_slot[index].u_slot.buffer_ready;
+    assign line = g_slot[index].u_slot.buffer_line;
+    assign lane_busy = g_slot[index].u_slot.lane_busy;
+    assign candidate_valid = g_slot[index].u_slot.candidate_valid;
+    assign candidate_line = g_slot[index].u_slot.candidate_line;
+    assign outstanding = g_slot[index].u_slot.outstanding;
+
+    assign copying = (slot_state == SLOT_COPY);
+    assign settled = (slot_state != SLOT_COPY) && (slot_state != SLOT_ABORT);
+    assign fresh = (slot_state == SLOT_CHECK) || (slot_state == SLOT_READ) ||
+        (slot_state == SLOT_TAKE) || (slot_state == SLOT_TAKE_WAIT);
+    assign committing = (slot_state == SLOT_COMMIT) || (slot_state == SLOT_COMMIT_WAIT) ||
+        (slot_state == SLOT_SHOOT);
+
+    always_comb begin
+      in_flight = '0;
+      for (int buffer = 0; buffer < int'(BUFFERS); buffer++) begin
+        in_flight = in_flight + OUTSTANDING_W'(read_out[index][buffer]);
+      end
+      for (int each = 0; each < int'(LINES); each++) begin
+        in_flight = in_flight + OUTSTANDING_W'(write_out[index][each]);
+      end
+    end
+
+    // Lines held by a copy: a taken buffer or a write to the destination
+    always_comb begin
+      held_lines = write_out[index];
+      for (int buffer = 0; buffer < int'(BUFFERS); buffer++) begin
+        if (!free[buffer]) begin
+          held_lines[line[buffer]] = 1'b1;
+        end
+      end
+    end
+
+    // Lines of a raced read still in the bank query
+    always_comb begin
+      raced_lines = '0;
+      if (issue_raced[index]) begin
+        raced_lines[query_line_first[index]] = 1'b1;
+      end
+      if (query_second[index] && query_raced[index]) begin
+        raced_lines[query_line_second[index]] = 1'b1;
+      end
+    end
+
     always_comb begin
       if (rst_n) begin
         commit_after_copy :
-        assert (!((state[index] == SLOT_COMMIT) || (state[index] == SLOT_COMMIT_WAIT) ||
-                  (state[index] == SLOT_SHOOT)) || ((&copied[index]) && (lane_out[index] == '0)));
+        assert (!committing || ((&copied[index]) && (lane_out[index] == '0)));
         copy_after_source_writes :
         assert (!(issue_req[index] && issue_grant[index]) ||
                 (!source_only[index][issue_line[index]] && !lane_out[index][issue_line[index]]));
@@ -420,12 +557,90 @@ module akm_mig_commit_formal
         no_write_lost : assert ((source_only[index] & copied[index]) == '0);
       end
     end
+
+    // Helpers
+    always_comb begin
+      if (rst_n) begin
+        state_known : assert (slot_state <= SLOT_FREE);
+        lane_out_matches : assert (lane_out[index] == lane_busy);
+        source_only_in_lane : assert ((source_only[index] & ~lane_out[index]) == '0);
+        race_seen_matches : assert (race_seen[index] == issue_raced[index]);
+        raced_in_query :
+        assert ((!issue_raced[index] || query_first[index]) &&
+                (!query_raced[index] || query_second[index]));
+        buffers_disjoint : assert ((free & ready) == '0);
+        read_out_held : assert ((read_out[index] & (free | ready)) == '0);
+        outstanding_count : assert (outstanding == in_flight);
+        query_first_held :
+        assert (!query_first[index] ||
+                (!free[query_buffer_first[index]] && !ready[query_buffer_first[index]] &&
+                 !read_out[index][query_buffer_first[index]] &&
+                 (line[query_buffer_first[index]] == query_line_first[index])));
+        query_second_held :
+        assert (!query_second[index] ||
+                (!free[query_buffer_second[index]] && !ready[query_buffer_second[index]] &&
+                 !read_out[index][query_buffer_second[index]] &&
+                 (line[query_buffer_second[index]] == query_line_second[index])));
+        query_stages_apart :
+        assert (!(query_first[index] && query_second[index]) ||
+                (query_buffer_first[index] != query_buffer_second[index]));
+        settled_quiet :
+        assert (!settled || ((&free) && (read_out[index] == '0) && (write_out[index] == '0) &&
+                             (lane_busy == '0)));
+        fresh_clear : assert (!fresh || ((copied[index] == '0) && (copy_busy[index] == '0)));
+        committing_clear : assert (!committing || (copy_busy[index] == '0));
+        copy_busy_held : assert (!copying || (copy_busy[index] == held_lines));
+        copied_not_busy : assert (!copying || ((copied[index] & copy_busy[index]) == '0));
+        candidate_fresh :
+        assert (!(copying && candidate_valid) ||
+                (!copied[index][candidate_line] && !copy_busy[index][candidate_line]));
+        write_alone : assert ((write_out[index] & lane_busy) == '0);
+        copy_lines_apart : assert (free[0] || free[1] || (line[0] != line[1]));
+      end
+    end
+
+    for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_buffer
+      always_comb begin
+        if (rst_n) begin
+          copy_not_written : assert (free[buffer] || !write_out[index][line[buffer]]);
+          copy_alone_unless_raced :
+          assert (free[buffer] || !lane_busy[line[buffer]] || raced_lines[line[buffer]]);
+        end
+      end
+    end
   end
 
-  // Reach of the bound: a commit is seen within the proof depth
+  // One table write in flight, owned by the slot waiting for it
+  for (genvar index = 0; index < SLOTS; index++) begin : g_retire_prop
+    always_comb begin
+      if (rst_n) begin
+        commit_owned :
+        assert ((state[index] == SLOT_COMMIT_WAIT) ==
+                (u_retire.commit_busy && (u_retire.commit_slot == MIG_SLOT_W'(index))));
+        shoot_owned :
+        assert (!(u_retire.shoot_busy && (u_retire.shoot_slot == MIG_SLOT_W'(index))) ||
+                (state[index] == SLOT_SHOOT));
+        free_owned :
+        assert (!(u_retire.free_busy && (u_retire.free_slot == MIG_SLOT_W'(index))) ||
+                (state[index] == SLOT_FREE));
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
-      commit_reached : cover ((state[0] == SLOT_SHOOT) || (state[1] == SLOT_SHOOT));
+      retire_slots_known :
+      assert ((u_retire.commit_slot < MIG_SLOTS) && (u_retire.shoot_slot < MIG_SLOTS) &&
+              (u_retire.free_slot < SLOTS));
+      table_write_sent : assert (!table_write_out || (u_retire.commit_busy && !u_retire.commit_sending));
+      table_write_sending : assert (!u_retire.commit_sending || u_retire.commit_busy);
+    end
+  end
+
+  // Reach: the cover task sees slot 0 commit
+  always_comb begin
+    if (rst_n) begin
+      commit_reached : cover (state[0] == SLOT_SHOOT);
     end
   end
 

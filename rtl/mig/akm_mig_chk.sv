@@ -6,6 +6,14 @@ module akm_mig_chk
     input logic                                             clk,
     input logic                                             rst_n,
     input logic             [        OPS-1:0]               slot_busy,
+    input akm_mig_state_e   [        OPS-1:0]               slot_state,
+    input logic                                             commit_busy,
+    input logic                                             commit_sending,
+    input logic             [ MIG_SLOT_W-1:0]               commit_slot,
+    input logic                                             shoot_busy,
+    input logic             [ MIG_SLOT_W-1:0]               shoot_slot,
+    input logic                                             free_busy,
+    input logic             [ MIG_SLOT_W-1:0]               free_slot,
     input logic             [        OPS-1:0]               slot_demote,
     input logic             [        OPS-1:0][TENANT_W-1:0] slot_tenant,
     input logic             [        OPS-1:0]               alloc,
@@ -200,6 +208,56 @@ module akm_mig_chk
       (table_answer_slot == table_read_slot)))
   else $error("%m: second table read of slot %0d", table_read_slot);
 
+  // One table write in flight, owned by the slot waiting for it. The same
+  // rules are the retirement helpers of the commit proof.
+  logic table_write_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_write_out <= 1'b0;
+    end else if (write_valid && write_ready) begin
+      table_write_out <= 1'b1;
+    end else if (write_done) begin
+      table_write_out <= 1'b0;
+    end
+  end
+
+  write_done_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) write_done |-> table_write_out)
+  else $error("%m: table write done without a write out");
+
+  table_write_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_write_out |-> commit_busy && !commit_sending)
+  else $error("%m: table write out while the commit is idle or still sending");
+
+  table_write_sending :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_sending |-> commit_busy)
+  else $error("%m: commit sending while idle");
+
+  retire_slots_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(commit_slot) < MIG_SLOTS) && (32'(shoot_slot) < MIG_SLOTS) && (32'(free_slot) < OPS))
+  else $error("%m: retirement slot out of range");
+
+  for (genvar index = 0; index < OPS; index++) begin : g_owner
+    commit_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (slot_state[index] == SLOT_COMMIT_WAIT) ==
+        (commit_busy && (commit_slot == MIG_SLOT_W'(index))))
+    else $error("%m: slot %0d in state %0d against the table write", index, slot_state[index]);
+
+    shoot_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shoot_busy && (shoot_slot == MIG_SLOT_W'(index)) |-> slot_state[index] == SLOT_SHOOT)
+    else $error("%m: shootdown for slot %0d in state %0d", index, slot_state[index]);
+
+    free_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_busy && (free_slot == MIG_SLOT_W'(index)) |-> slot_state[index] == SLOT_FREE)
+    else $error("%m: frame return for slot %0d in state %0d", index, slot_state[index]);
+  end
+
   akm_handshake_chk #(
       .WIDTH($bits(akm_mem_req_t))
   ) u_mem_chk (
@@ -246,6 +304,14 @@ bind akm_mig akm_mig_chk u_akm_mig_chk (
     .clk(clk),
     .rst_n(rst_n),
     .slot_busy(slot_busy),
+    .slot_state(slot_state),
+    .commit_busy(u_retire.commit_busy),
+    .commit_sending(u_retire.commit_sending),
+    .commit_slot(u_retire.commit_slot),
+    .shoot_busy(u_retire.shoot_busy),
+    .shoot_slot(u_retire.shoot_slot),
+    .free_busy(u_retire.free_busy),
+    .free_slot(u_retire.free_slot),
     .slot_demote(slot_demote),
     .slot_tenant(slot_tenant),
     .alloc(alloc),
