@@ -1,5 +1,5 @@
 // Formal harness for the copied bitmaps, lookup answers and commit of the
-// migration engine: eight copy slots of four lines, two lanes, two buffers
+// migration engine: eight copy slots of four lines, four lanes, two buffers
 // per slot, and the retirement ports. The copy path and the flip slot are
 // modelled here. Every input is free and assumptions keep the neighbours to
 // what they can send.
@@ -34,13 +34,13 @@ module akm_mig_commit_formal
     input logic [1:0] write_rsp_line,
     input logic       write_rsp_err,
 
-    input logic [1:0]       lookup_valid,
-    input logic [1:0][25:0] lookup_page,
-    input logic [1:0][ 1:0] lookup_line,
-    input logic [1:0]       lookup_write,
-    input logic [1:0]       wdone_valid,
-    input logic [1:0][ 3:0] wdone_slot,
-    input logic [1:0][ 1:0] wdone_line,
+    input logic [3:0]       lookup_valid,
+    input logic [3:0][25:0] lookup_page,
+    input logic [3:0][ 1:0] lookup_line,
+    input logic [3:0]       lookup_write,
+    input logic [3:0]       wdone_valid,
+    input logic [3:0][ 3:0] wdone_slot,
+    input logic [3:0][ 1:0] wdone_line,
 
     input logic [7:0] flip,
     input logic       drain_done,
@@ -67,7 +67,7 @@ module akm_mig_commit_formal
 
   localparam int unsigned SLOTS = OPS;
   localparam int unsigned LINES = 4;
-  localparam int unsigned LANES = 2;
+  localparam int unsigned LANES = NUM_BANKS;
   localparam int unsigned BUFFERS = 2;
 
   akm_mig_state_e [SLOTS-1:0] state;
@@ -365,9 +365,13 @@ module akm_mig_commit_formal
         query_line_second[index] <= query_line_first[index];
         query_buffer_first[index] <= issue_buffer[index];
         query_buffer_second[index] <= query_buffer_first[index];
-        race_seen[index] <= issue_req[index] && issue_grant[index] &&
-            ((write_seen[index][0] && (lookup_line[0] == issue_line[index])) ||
-             (write_seen[index][1] && (lookup_line[1] == issue_line[index])));
+        race_seen[index] <= 1'b0;
+        for (int lane = 0; lane < int'(LANES); lane++) begin
+          if (issue_req[index] && issue_grant[index] && write_seen[index][lane] &&
+              (lookup_line[lane] == issue_line[index])) begin
+            race_seen[index] <= 1'b1;
+          end
+        end
         if (table_req[index] && table_grant[index]) begin
           table_out[index] <= 1'b1;
         end
@@ -463,8 +467,16 @@ module akm_mig_commit_formal
         assume (wdone_slot[lane] < SLOTS);
         assume (!wdone_valid[lane] || lane_out[wdone_slot[lane]][wdone_line[lane]]);
       end
-      assume (!(wdone_valid[0] && wdone_valid[1] && (wdone_slot[0] == wdone_slot[1]) &&
-                (wdone_line[0] == wdone_line[1])));
+      for (int lane = 0; lane < int'(LANES); lane++) begin
+        for (int other = lane + 1; other < int'(LANES); other++) begin
+          assume (!(wdone_valid[lane] && wdone_valid[other] &&
+                    (wdone_slot[lane] == wdone_slot[other]) &&
+                    (wdone_line[lane] == wdone_line[other])));
+          assume (!(lookup_valid[lane] && lookup_valid[other] &&
+                    (lookup_page[lane] == lookup_page[other]) &&
+                    (lookup_line[lane] == lookup_line[other])));
+        end
+      end
 
       // A bank has one access per line in flight
       for (int lane = 0; lane < int'(LANES); lane++) begin
@@ -473,8 +485,6 @@ module akm_mig_commit_formal
                     (lookup_page[lane] == page[index]) && lane_out[index][lookup_line[lane]]));
         end
       end
-      assume (!(lookup_valid[0] && lookup_valid[1] && (lookup_page[0] == lookup_page[1]) &&
-                (lookup_line[0] == lookup_line[1])));
     end
   end
 
