@@ -7,3 +7,4 @@ rtl/bank/akm_bank_park_chk.sv
 rtl/bank/akm_bank_chk.sv
 rtl/bank/akm_bank_fair_chk.sv
 rtl/bank/akm_bank_scrub_chk.sv
+rtl/bank/akm_bank_fence_sva.sv
