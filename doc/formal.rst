@@ -40,8 +40,8 @@ The same properties are written again as concurrent SVA for Verilator.
 Most already sit in the unit checkers under ``rtl/``. The rest are in
 ``akm_<name>_sva.sv`` files in the units' RTL folders, which are bound checkers
 listed in the unit checker file lists (``rtl/mem/mem_chk.f``,
-``rtl/ingress/ingress_chk.f`` and ``rtl/host/host_chk.f``), so every unit and
-top-level test runs them.
+``rtl/ingress/ingress_chk.f``, ``rtl/host/host_chk.f`` and
+``rtl/bank/bank_chk.f``), so every unit and top-level test runs them.
 
 Results
 -------
@@ -109,51 +109,6 @@ much of its longer time is the load and how much the added helpers of the
      - proof, k-induction depth 1
      - pass
      - 90 s
-
-A cover run of the ``mig_commit`` harness first reaches a shootdown at step
-22, so depth 24 covers one whole operation from reset but not two in a row.
-
-The ``mig_commit`` row was measured again after the engine grew to nine
-slots, with the task run alone (``cd formal/mig_commit && sby -f -d
-../../build/formal/mig_commit mig_commit.sby bmc``) on the eight-core machine
-at a load average of 8 to 13. The harness and its depth are the same for
-every engine in the table below. The task used ``abc bmc3`` until then, and
-we moved it to ``smtbmc bitwuzla`` because that engine needs a quarter of the
-processor time. At about 220 s of processor time on one core, the task should
-stay well inside its own 1,500 s ``timeout`` and the 1,800 s wall limit per
-task of ``scripts/formal.sh`` on a two-core machine, although we have not
-run it on one. Each step of ``abc bmc3`` took about twice as long
-as the one before, so a little more load pushes it past the limit. After the
-change to nine slots and before this measurement, it ran past 1,500 s at a
-load of 20 to 29.
-
-.. list-table:: ``mig_commit/bmc`` by engine
-   :header-rows: 1
-
-   * - Engine
-     - Result
-     - Wall time
-     - Process time
-   * - ``smtbmc bitwuzla``
-     - pass
-     - 298 s
-     - 214 s
-   * - ``abc bmc3``
-     - pass
-     - 931 s
-     - 844 s
-   * - ``smtbmc yices``
-     - stopped by us while checking step 21
-     - more than 1,000 s
-     - not recorded
-
-The ``smtbmc bitwuzla`` row is the committed ``.sby`` file, and a second run
-of a copy with a longer timeout gave 269 s wall and 231 s of process time. The
-other two rows are copies of the ``.sby`` file with only the engine and the
-timeout changed, run outside the repository. To see that the new engine can
-fail the task, we ran it on a copy of ``akm_mig_slot`` whose commit no longer
-waits for lane writes (a deliberate test fault). It reported
-``commit_after_copy`` failed at step 20.
 
 FIFO
 ----
@@ -340,6 +295,148 @@ queue. It sees a burst as done one cycle after its last beat, still no later
 than the earliest B. ``akm_ingress_wtrack_chk`` adds the slot-level
 ``response_in_order``.
 
+Migration commit
+----------------
+
+The harness builds the engine's copy side as ``akm_mig`` does: eight
+``akm_mig_slot`` instances behind one ``akm_mig_lookup`` with four lanes, and
+their commit, shootdown, drop, fault and frame-return ports on
+``akm_mig_retire``. A slot has four lines and two copy buffers here, against
+64 lines and 16 buffers in the shipped engine. The rest of the engine and its
+neighbours are modelled in the harness:
+
+- The copy path grants at most one copy read or copy write per cycle over all
+  slots. A read reaches the bank query two cycles after its grant, as in
+  ``akm_mig_copy``, and is dropped there when it was raced by a lane write or
+  when a free input says that the write-back buffer holds its line.
+- Memory answers the reads and writes it holds in any order, at most one
+  answer per cycle over all slots, each with a free error bit. Table reads and
+  frame takes are answered at any time after their grant, with a free remap
+  entry, frame and error.
+- Any idle slot can start in any cycle, with a free page, kind and frame. The
+  pages are free 26-bit values, so two slots, or a slot and any lane, can name
+  one page. Two pages, the size the requirements name, is one case of this.
+- The flip slot's commit, shootdown and fault requests are free, and so are
+  the remap unit's ready, done and error bits, except that a table write is
+  done only after it was accepted. The epoch drain is free as well.
+- A lane has at most one write of a line in flight, reported back by its
+  ``wdone``, and two lanes never hold one line, because a line lives in one
+  bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``commit_after_copy``
+     - A slot commits only with every line copied and no lane write left.
+   * - ``copy_after_source_writes``
+     - A copy read is granted only when no lane write of its line is in
+       flight.
+   * - ``copy_read_raced_marked``, ``copy_read_sent_alone``
+     - A copy read granted beside a lane write of its line is marked, and
+       only unmarked reads with no lane write of their line leave the bank
+       query for memory.
+   * - ``no_write_lost``
+     - A line is never copied while a lane write that went to the source
+       alone is in flight, so that write is copied later.
+   * - ``read_dest_copied``, ``write_both_copied``, ``write_source_uncopied``, ``hit_matches``
+     - The lookup sends a read to the destination only for a copied line, a
+       write to both copies only for a copied line, and a write to the source
+       alone only for a line neither copied nor being copied. It hits exactly
+       when a visible slot holds the page.
+   * - ``commit_owned``, ``shoot_owned``, ``free_owned``
+     - The one table write in flight belongs to the slot that waits for it,
+       and the shootdown and frame return in flight belong to a slot in the
+       matching state.
+
+The task is a full proof at induction depth 2. The helpers, per slot, are
+these:
+
+- The state is a known one. Outside the copy and abort states every buffer is
+  free, nothing is at memory and no lane write is in flight. Before the copy
+  starts nothing is copied or busy, and while the slot commits no line is
+  busy.
+- ``outstanding`` equals the reads and writes at memory. A buffer is never
+  free and full at once, a buffer with a read at memory is neither, and a
+  read in the bank query holds a taken buffer that names its line.
+- While copying, a line is busy exactly when a taken buffer or a write at
+  memory holds it, no two of these hold one line, a copied line is not busy,
+  and the next candidate line is neither copied nor busy.
+- A lane write is never in flight beside a copy write of its line, and beside
+  a copy read of its line only while that read is a raced one still in the
+  bank query. The lane writes that went to the source alone are a subset of
+  the lane writes in flight, which match the slot's ``lane_busy``.
+
+For the retirement module the helpers state that the table write is out only
+while a commit is busy and no longer sending, and that its slot numbers are in
+range.
+
+The same helpers are concurrent assertions in ``akm_mig_slot_chk``, for all 64
+lines and 16 buffers of every slot, with the names used here. There they keep
+their own record of the reads and writes at memory and of the raced reads
+(one bit per buffer), where the harness uses its model of the copy path. The
+ownership rules and the table-write helpers are in ``akm_mig_chk``, with
+``write_done_after_write`` for the assumption on the remap unit. The
+harness-only helpers that compare the harness model with the slot
+(``lane_out_matches``, ``race_seen_matches``, ``raced_in_query``,
+``query_first_held``, ``query_second_held``, ``query_stages_apart``) have no
+counterpart in simulation.
+
+Flip fence
+----------
+
+While a flip runs, a device read that misses and a device write that misses
+or finds its line shared must not pass a bank on the flip's page. The rule
+sits in two places of the bank pipeline. S2 compares the op's page with
+``fence_page`` while ``fence_valid`` is up and registers the match
+(``akm_bank_stages``), and S3 parks a matched op instead of deciding it
+(``akm_bank_decide``). The lanes have no fence check of their own, because
+every device access reaches the bank pipeline. The harness therefore holds
+one bank's ``akm_bank_stages`` and ``akm_bank_decide`` (with
+``akm_bank_decide_op``, ``akm_bank_lookup``, ``akm_bank_fwd`` and
+``akm_bank_tags``), wired as in ``akm_bank_pipe``, in the reduced
+configuration (64 sets).
+
+Everything around them is a free input in every cycle: the op that enters S1
+(its kind, opcode, line, tenant and flags), the fence, every tracker entry
+and match, the replay queue and park array state and payloads, the
+write-back buffer, the data stage conflict and the flip request register.
+The tag array contents are left to the design, so the solver can start from
+any contents. The only assumption is that an op carrying a failed flip is a
+host RdShared, RdOwn or WrLine, because only host requests come back from
+the park array. ``failed_park_is_host`` checks that in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``fenced_device_miss_waits``
+     - An op in S3 whose page matched the fence in the cycle before (its S2
+       cycle), and that is a device read that misses or a device write that
+       misses or hits an S line, waits. It finishes nothing, takes no tracker
+       or buffer entry, touches no data RAM and sends no response.
+   * - ``fenced_wait_is_flip``
+     - When nothing else holds such an op (it is not a replay, no older
+       request to its line waits, and neither a tracker nor the data stage
+       holds it), it waits for the flip, so the wake releases it.
+
+Hit and shared are as S3 sees the line, which is what the specification
+means by a miss. The helpers state that the S3 fence flag is the fence of the
+previous cycle compared with the page of the op now in S3, and that the
+stage registers carry a failed flip only on host requests. The task is a
+full proof at induction depth 2.
+
+The proof does not cover the fence itself. That it is up in every bank from
+the cycle after a flip starts until its wake, and names the flip's page, is
+checked in simulation by ``akm_mig_flip_chk`` (``fence_while_running``,
+``fence_page_held``). Ops that passed S2 before the fence rose, device hits on
+E and M lines, fills, host evictions and probes are allowed to go on by the
+specification and are outside the property. The concurrent version,
+``fenced_device_miss_waits`` in ``rtl/bank/akm_bank_fence_sva.sv``, is bound
+to every ``akm_bank_pipe`` and listed in ``rtl/bank/bank_chk.f``.
+
 Host link credits
 -----------------
 
@@ -422,16 +519,17 @@ space reserved by the snoop and not the rx data credits.
 Not covered
 -----------
 
-The copied-bitmap and commit logic of the migration engine is proved only to
-depth 24, which is one operation from reset, so a second operation in the
-same slot is not covered. The properties are those of
-``formal/mig_commit/akm_mig_commit_formal.sv`` (commit only with every line
-copied and lane writes drained, destination reads only for copied lines,
-writes never to the destination alone, no copy read overlapping a source
-write), and each is also a concurrent assertion in the slot and lookup
-checkers. The memory port ID proof runs at 4 IDs only, for the reasons given
-in its section. The ingress write tracker is proved with at most two bursts in
-flight. The per-entry and write-data credit checks of the host link are
-bounded at depth 12, which never fills the request buffer. The host agent is
+The commit proof runs at four lines and two buffers per slot, and its copy
+path, memory, remap unit, flip slot and starts are models in the harness, not
+``akm_mig_copy``, ``akm_mig_start`` and ``akm_mig_flip``. A fault that needs
+more lines or buffers, or that sits in a count or index at a width the small
+slot does not have, is not excluded, although the concurrent versions of its
+helpers run at full size in every simulation. The fence proof covers one
+bank's S2 to S3 path and takes the fence itself from simulation. The memory
+port ID proof runs at 4 IDs only, for the reasons given in its section. The
+ingress write tracker is proved with at most two bursts in flight. The
+per-entry and write-data credit checks of the host link are bounded at depth
+12, which never fills the request buffer, for the reasons given in its
+section. The host agent is
 proved unit by unit with its input registers modelled, not as the whole
 ``akm_host_agent``.

@@ -527,6 +527,11 @@ park. An op that meets a transaction in flight on its line waits for that
 tracker first and decides again when it is freed, so requests behind a miss
 that started before the fence drain with it.
 
+SymbiYosys proves the device half of this rule, that a fenced device miss or
+device write to an S line waits, on the S2 compare and the S3 decision
+(``formal/fence``, described in the formal document under Flip fence).
+``akm_bank_fence_sva`` checks the same rule in every simulation.
+
 A host request also parks when its hit line is known device-biased, or when
 its fill says device. Both raise HOST_BIAS and ask for a flip to host bias
 when the bank's flip request register is empty. A request that finds the

@@ -467,11 +467,13 @@ bucket sum.
 Proof
 -----
 
-``formal/mig_commit`` runs SymbiYosys on two slots (``akm_mig_slot`` with
-four lines and two buffers) and the lookup (``akm_mig_lookup``, two lanes).
-Every input is free. Assumptions keep the neighbours honest: one grant and
-one memory answer per cycle, answers only for requests in flight, ``wdone``
-only for a lane write that proceeded, and a bank's one access per line. The
+``formal/mig_commit`` runs SymbiYosys on the copy side of the engine as
+``akm_mig`` wires it: eight slots (``akm_mig_slot`` with four lines and two
+buffers), the lookup (``akm_mig_lookup``, four lanes) and the retirement ports
+(``akm_mig_retire``). Every input is free. Assumptions keep the neighbours
+honest: one copy grant and one memory answer per cycle, answers only for
+requests in flight, ``wdone`` only for a lane write that proceeded, a bank's
+one access per line, and a table write done only after it was accepted. The
 harness keeps its own record of lane writes in flight and of writes that went
 to the source only, models the two-cycle bank query of the copy path (which
 drops a read its slot marked as raced), and asserts:
@@ -491,25 +493,30 @@ drops a read its slot marked as raced), and asserts:
   line in flight;
 * ``no_write_lost``: no line is copied while a write that went only to its
   source is still in flight;
-* ``hit_matches``: the answer's hit is the table as of the lookup cycle.
+* ``hit_matches``: the answer's hit is the table as of the lookup cycle;
+* ``commit_owned``, ``shoot_owned`` and ``free_owned``: the table write,
+  shootdown and frame return in flight each belong to one slot in the
+  matching state.
 
-The proof is bounded (``mode bmc``, depth 24) and runs on the engine
-``smtbmc bitwuzla``, which passes it in about 5 minutes. The measured times
-and the engines we compared are in the formal document (Results). The shortest path from reset to a shootdown is 22 cycles, found by running the
-same harness in cover mode (``commit_reached``), so the bound covers at least
-one whole operation but not two in a row. The same properties run as
+It is a full proof by k-induction at depth 2, so it covers every run from
+reset, any number of operations in a row and a reset at any point. The
+helpers that make it inductive (buffers, reads and writes at memory, busy
+lines and the candidate line against each other) are listed in the formal
+document (Migration commit). The same properties and helpers run as
 concurrent SVA in ``akm_mig_slot_chk`` (``commit_after_copy``,
 ``issue_without_lane_write``, ``raced_read_marked``, ``raced_read_dropped``,
-``no_write_lost``) and ``akm_mig_lookup_chk``
-(``hit_matches``, ``read_dest_copied``, ``write_both_copied``,
-``write_source_uncopied``) in every simulation.
+``no_write_lost`` and the helpers, at 64 lines and 16 buffers),
+``akm_mig_lookup_chk`` (``hit_matches``, ``read_dest_copied``,
+``write_both_copied``, ``write_source_uncopied``) and ``akm_mig_chk`` (the
+ownership rules) in every simulation.
 
 Known limits
 ------------
 
 * One flip runs at a time. A tenant has one pending flip from the banks, and
   a second page it asks for is refused until the first has started.
-* The proof is bounded at depth 24, which covers one operation from reset.
+* The commit proof runs at four lines and two buffers per slot, with the copy
+  path, memory and flip slot modelled in its harness.
 * A bank that writes one line without pause can hold that line's copy off,
   as described above.
 * The promotion latency of ``promote_latency`` (917 cycles with seed 4,
