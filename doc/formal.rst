@@ -46,18 +46,10 @@ listed in the unit checker file lists (``rtl/mem/mem_chk.f``,
 Results
 -------
 
-Run times are wall clock, measured by one whole ``make formal`` run on the
-tree of commit ``e1c0236``. The machine was shared and heavily loaded (a load
-average of about 20 on eight cores), so the times are long. The whole target
-took 1,806 s, and the ``mig_commit`` task alone 1,404 s, of which its solver
-used 295 s of processor time. Every task passed. The ``host_credit`` and
-``wtrack`` harnesses changed after that run, so their rows were measured again
-by running each task alone with ``sby`` (for example ``cd formal/wtrack && sby
--f -d ../../build/formal/wtrack_out2 wtrack.sby out2``), at a load average of
-about 30, and every one passed. ``make formal`` as a whole was not run again.
-The ``slots`` task took 190 s in the earlier run, and we have not checked how
-much of its longer time is the load and how much the added helpers of the
-``prove`` task, which it also checks.
+Run times are wall clock, from one whole ``make formal`` run on the tree of
+commit ``c098de7``. The machine was shared and heavily loaded (a load average
+of about 30 on eight cores), so the times are long. The whole target took
+853 s of wall clock and 189 s of processor time, and every task passed.
 
 .. list-table::
    :header-rows: 1
@@ -67,48 +59,59 @@ much of its longer time is the load and how much the added helpers of the
      - Mode
      - Result
      - Run time
+   * - ``fence/prove``
+     - ``akm_bank_stages`` and ``akm_bank_decide`` of one bank, reduced
+       configuration
+     - proof, k-induction depth 2
+     - pass
+     - 309 s
    * - ``fifo/depth3``
      - ``akm_fifo``, depth 3, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 5 s
+     - 6 s
    * - ``fifo/depth4``
      - ``akm_fifo``, depth 4, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 7 s
+     - 8 s
    * - ``host_credit/prove``
      - ``akm_host_req_in``, ``akm_host_grant_out``, ``akm_host_snoop``
      - proof, k-induction depth 8
      - pass
-     - 18 s
+     - 32 s
    * - ``host_credit/slots``
      - the same, entry-level checks
      - bounded, depth 12
      - pass
-     - 526 s
+     - 275 s
    * - ``mem_ids/entries4``
      - ``akm_mem_id_pool`` and ``akm_mem_ready_lists``, 4 IDs, 3 sources
      - proof, k-induction depth 6
      - pass
-     - 60 s
-   * - ``mig_commit/bmc``
-     - ``akm_mig_slot`` and ``akm_mig_lookup``, two slots, four lines, two
-       lanes
-     - bounded, depth 24
+     - 94 s
+   * - ``mig_commit/prove``
+     - eight ``akm_mig_slot`` (four lines, two buffers), ``akm_mig_lookup``
+       (four lanes) and ``akm_mig_retire``
+     - proof, k-induction depth 2
      - pass
-     - 298 s (see below)
+     - 42 s
    * - ``rr_arb/n4``
      - ``akm_rr_arb``, N = 4
      - proof, k-induction depth 8
      - pass
-     - 3 s
+     - 2 s
    * - ``wtrack/out2``
      - ``akm_ingress_wtrack`` at full size, 4 IDs, bursts of up to 4 beats,
        2 bursts in flight
      - proof, k-induction depth 1
      - pass
-     - 90 s
+     - 64 s
+
+Most of the ``fence/prove`` time is Yosys reading the bank stages, and its
+solver needed 43 s of processor time in a run of the task alone. The target
+stays inside the ten minutes that CI aims at only on a machine with fewer
+other jobs than this one had.
 
 FIFO
 ----
@@ -383,6 +386,35 @@ harness-only helpers that compare the harness model with the slot
 ``query_first_held``, ``query_second_held``, ``query_stages_apart``) have no
 counterpart in simulation.
 
+To see that the proof can fail, we ran it on copies of ``akm_mig_slot`` with
+one deliberate test bug each, outside the repository, both as the committed
+proof and as a bounded run (the same harness in ``mode bmc``, depth 24). The
+bugs are not switches in the design.
+
+.. list-table:: Deliberate test bugs in copies of ``akm_mig_slot``
+   :header-rows: 1
+
+   * - Change
+     - Proof
+     - Bounded run
+   * - ``commit_ready`` without ``lane_busy == '0``
+     - fails, ``commit_after_copy`` in the induction step
+     - no result: the run had reached step 16 without a failure when it was
+       stopped
+   * - ``issue_req`` without ``!lane_busy[candidate_line]``
+     - fails, ``copy_after_source_writes``
+     - ``copy_after_source_writes`` fails at step 6
+   * - ``issue_raced`` never set
+     - fails, ``copy_read_raced_marked``
+     - ``copy_read_raced_marked`` fails at step 7
+   * - the next candidate may be a line already being copied
+     - fails, ``candidate_fresh``
+     - ``candidate_fresh`` (a helper) fails at step 8
+
+In cover mode, an earlier version of the harness with two lanes reached a
+slot in its shootdown state at step 23 (``commit_reached``), so the
+assumptions leave room for a whole operation from reset.
+
 Flip fence
 ----------
 
@@ -436,6 +468,16 @@ E and M lines, fills, host evictions and probes are allowed to go on by the
 specification and are outside the property. The concurrent version,
 ``fenced_device_miss_waits`` in ``rtl/bank/akm_bank_fence_sva.sv``, is bound
 to every ``akm_bank_pipe`` and listed in ``rtl/bank/bank_chk.f``.
+
+The same kind of check was run on copies of the bank files, as bounded runs
+of depth 5. A device read that misses no longer parks
+(``fence_park = 1'b0`` for ``OP_DEV_RD``): ``fenced_wait_is_flip`` fails at
+step 4, and with that property and the helpers taken out,
+``fenced_device_miss_waits`` fails at step 4. The S2 compare takes the page of
+the op in S1: the helper ``fence_match_held`` fails at step 3, and without the
+helpers ``fenced_device_miss_waits`` fails at step 4. A replayed op skips the
+fence: ``fenced_device_miss_waits`` fails at step 4. In cover mode the harness
+reaches a fenced device miss in S3 at step 4.
 
 Host link credits
 -----------------
