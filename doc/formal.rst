@@ -399,8 +399,8 @@ bugs are not switches in the design.
      - Bounded run
    * - ``commit_ready`` without ``lane_busy == '0``
      - fails, ``commit_after_copy`` in the induction step
-     - no result: the run had reached step 16 without a failure when it was
-       stopped
+     - no result: it found no failure up to step 15 and stopped at its
+       2,400 s limit while checking step 16
    * - ``issue_req`` without ``!lane_busy[candidate_line]``
      - fails, ``copy_after_source_writes``
      - ``copy_after_source_writes`` fails at step 6
@@ -411,9 +411,14 @@ bugs are not switches in the design.
      - fails, ``candidate_fresh``
      - ``candidate_fresh`` (a helper) fails at step 8
 
-In cover mode, an earlier version of the harness with two lanes reached a
-slot in its shootdown state at step 23 (``commit_reached``), so the
-assumptions leave room for a whole operation from reset.
+The first bug needs a whole copy before the commit can go wrong, and the
+shortest such run is longer than the bounded run reached. The proof itself
+still fails on it, and only the induction step can fail there, since the
+base case of depth 2 is too short for any commit.
+
+In cover mode (the same harness in ``mode cover``, depth 24) slot 0 reaches
+its shootdown state at step 23 (``commit_reached``), in 254 s of wall clock,
+so the assumptions leave room for a whole operation from reset.
 
 Flip fence
 ----------
