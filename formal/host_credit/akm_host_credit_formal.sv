@@ -6,7 +6,8 @@
 module akm_host_credit_formal
   import akm_pkg::*;
 #(
-    parameter bit SLOT_CHECKS = 1'b0
+    parameter bit SLOT_CHECKS = 1'b0,
+    parameter bit ENTRY_CHECKS = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -273,10 +274,9 @@ module akm_host_credit_formal
     end
   end
 
-  // Entry by entry and for write data. Induction needs every used entry tied
-  // to exactly one queue word, which makes the solver count entries against
-  // queue words, and that step does not finish, so these are checked to the
-  // bounded depth only.
+  // Entry by entry and for write data, to the bounded depth. The entries
+  // task below proves the first two by induction. We found no inductive
+  // helpers for the write-data checks.
   if (SLOT_CHECKS) begin : g_slot_checks
     always_comb begin
       if (rst_n) begin
@@ -342,6 +342,66 @@ module akm_host_credit_formal
       host_snp_in_range : assert (host_snp_credits <= HOST_HOLD_MAX);
       wdat_seen_matches :
       assert (u_req_in.wdat_credit_seen == {wdat_credit_two_before, wdat_credit_before});
+    end
+  end
+
+  // Entry checks by induction. Each used entry notes the bank queue and the
+  // word it was written to, and every held queue word must name a used entry
+  // that points back at that word. Two held words can then never name one
+  // entry, without counting entries against words.
+  if (ENTRY_CHECKS) begin : g_entry_checks
+    localparam int unsigned POS_W = $clog2(REQ_SLOTS);
+    logic [REQ_SLOTS-1:0][BANK_W-1:0] entry_bank;
+    logic [REQ_SLOTS-1:0][POS_W-1:0] entry_word;
+    logic [NUM_BANKS-1:0][POS_W-1:0] write_word;
+    logic [NUM_BANKS-1:0][POS_W-1:0] read_word;
+    logic [NUM_BANKS-1:0][POS_W:0] held;
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      assign write_word[b] = u_req_in.g_queue[b].u_queue.write_pointer;
+      assign read_word[b] = u_req_in.g_queue[b].u_queue.read_pointer;
+      assign held[b] = u_req_in.g_queue[b].u_queue.count;
+    end
+
+    always_ff @(posedge clk) begin
+      if (u_req_in.req_accept) begin
+        entry_bank[u_req_in.free_slot] <= u_req_in.req_bank;
+        entry_word[u_req_in.free_slot] <= write_word[u_req_in.req_bank];
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        request_entry_free :
+        assert (!req_valid || (u_req_in.req_accept && !u_req_in.slot_valid[u_req_in.free_slot]));
+        slots_match : assert (slots_in_use == 32'(u_req_in.slots_used));
+      end
+    end
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_queue_words
+      always_comb begin
+        if (rst_n) begin
+          queue_pointers :
+          assert ((32'(held[b]) <= REQ_SLOTS) &&
+                  (write_word[b] == POS_W'(32'(read_word[b]) + 32'(held[b]))));
+        end
+      end
+
+      for (genvar word = 0; word < REQ_SLOTS; word++) begin : g_word
+        logic live;
+        logic [POS_W-1:0] entry;
+
+        assign live = (POS_W + 1)'(POS_W'(word - 32'(read_word[b]))) < held[b];
+        assign entry = u_req_in.g_queue[b].u_queue.storage[word];
+
+        always_comb begin
+          if (rst_n) begin
+            word_names_entry :
+            assert (!live || (u_req_in.slot_valid[entry] && (entry_bank[entry] == BANK_W'(b)) &&
+                              (entry_word[entry] == POS_W'(word))));
+          end
+        end
+      end
     end
   end
 

@@ -1,6 +1,7 @@
 [tasks]
 prove
 slots
+entries
 
 [options]
 prove:
@@ -11,6 +12,10 @@ slots:
 mode bmc
 depth 12
 --
+entries:
+mode prove
+depth 1
+--
 timeout 1200
 
 [engines]
@@ -19,6 +24,7 @@ smtbmc bitwuzla
 [script]
 prove: read_slang akm_pkg.sv akm_fifo.sv akm_rr_arb.sv akm_ram_1r1w.sv akm_host_req_in.sv akm_host_grant_out.sv akm_host_snoop.sv akm_host_credit_formal.sv --top akm_host_credit_formal
 slots: read_slang akm_pkg.sv akm_fifo.sv akm_rr_arb.sv akm_ram_1r1w.sv akm_host_req_in.sv akm_host_grant_out.sv akm_host_snoop.sv akm_host_credit_formal.sv --top akm_host_credit_formal -G SLOT_CHECKS=1
+entries: read_slang akm_pkg.sv akm_fifo.sv akm_rr_arb.sv akm_ram_1r1w.sv akm_host_req_in.sv akm_host_grant_out.sv akm_host_snoop.sv akm_host_credit_formal.sv --top akm_host_credit_formal -G ENTRY_CHECKS=1
 prep -top akm_host_credit_formal
 
 [files]
