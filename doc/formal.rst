@@ -81,10 +81,15 @@ of about 30 on eight cores), so the times are long. The whole target took
      - pass
      - 32 s
    * - ``host_credit/slots``
-     - the same, entry-level checks
+     - the same, entry-level and write-data checks
      - bounded, depth 12
      - pass
      - 275 s
+   * - ``host_credit/entries``
+     - the same, entry-level checks
+     - proof, k-induction depth 1
+     - pass
+     - 447 s (run alone, see below)
    * - ``mem_ids/entries4``
      - ``akm_mem_id_pool`` and ``akm_mem_ready_lists``, 4 IDs, 3 sources
      - proof, k-induction depth 6
@@ -108,7 +113,11 @@ of about 30 on eight cores), so the times are long. The whole target took
      - pass
      - 64 s
 
-Most of the ``fence/prove`` time is Yosys reading the bank stages, and its
+The ``host_credit/entries`` task was added after that run and was measured
+by running it alone with ``sby`` (``cd formal/host_credit && sby -f -d
+../../build/formal/entries host_credit.sby entries``) at the same load, where
+it used 207 s of processor time. ``make formal`` as a whole was not run again
+with it. Most of the ``fence/prove`` time is Yosys reading the bank stages, and its
 solver needed 43 s of processor time in a run of the task alone. The target
 stays inside the ten minutes that CI aims at only on a machine with fewer
 other jobs than this one had.
@@ -507,8 +516,9 @@ counters.
      - The same credits plus answers owed never exceed the 32 answer slots.
    * - ``request_has_credit``
      - A credited request is never refused for lack of a credit.
-   * - ``request_entry_free`` (bounded)
-     - A credited request with a known opcode always finds a free entry.
+   * - ``request_entry_free``, ``slots_match``
+     - A credited request with a known opcode always finds a free entry, and
+       ``slots_used`` counts the used entries.
    * - ``write_credits_bound`` (bounded)
      - Write-data credits out plus stored beats never exceed 16.
    * - ``write_beat_has_credit`` (bounded)
@@ -520,11 +530,26 @@ keep the host model's counts within the counter ranges and state that a credit
 pulse of the last cycle is already with the host, which makes the proof
 inductive at depth 1 (the task keeps depth 8).
 
-The entry-level and write-data checks are only bounded, at depth 12 (the
-``slots`` task), because we did not reach an inductive set of helpers for them.
-They need the link between the used entries and the five queues of slot numbers
-(one per bank and the wait queue for write data). We tried three sets of
-helpers at induction depth 1, where the other helpers are already inductive:
+The entry-level checks are proved by the ``entries`` task at induction depth
+1. Every used entry notes, in ghost registers of the harness, the bank queue
+and the queue word it was written to. The helpers state that every held word
+of a bank queue names a used entry that points back at that word
+(``word_names_entry``) and that each queue's write pointer is its read pointer
+plus its count (``queue_pointers``). Two held words can then never name one
+entry, because the entry points at only one of them, so the solver never has
+to count entries against words. The popcount of the used entries against
+``slots_used`` (``slots_match``) is inductive with these, since an issued entry
+is the head word's used entry and a new entry is a free one. These helpers
+have no concurrent counterpart. ``request_entry_free`` and
+``request_credits_bound`` (which counts the used entries with
+``$countones``) are in the rx SVA file.
+
+The write-data checks are only bounded, at depth 12 (the ``slots`` task, which
+checks the entry-level ones again), because we did not reach an inductive set
+of helpers for them. They need the same link for the wait queue of writes
+without data, and the stored beats counted against ``wdat_stored``, and we
+have not written that. The sets of helpers tried earlier for all five queues,
+at induction depth 1, were these:
 
 - Every used entry sits at exactly one held word of the bank queues, every
   write without data at exactly one held word of the wait queue, and the used
@@ -552,8 +577,9 @@ helpers had not finished after 11 minutes when we stopped it.
 Each of these sets asks the solver to count used entries against queue words
 (for example, that 16 used entries cannot sit in 15 queue words). That is a
 pigeonhole argument, which SAT-based engines handle badly, and we take it to
-be why the steps did not finish. Note that the bounded task never sees a
-full buffer. The first credit leaves in step 2, credits leave one per cycle,
+be why the steps did not finish. The ``entries`` task avoids it by stating
+the link from the words to the entries only, with the pointer back. Note that
+the bounded task never sees a full buffer. The first credit leaves in step 2, credits leave one per cycle,
 and a request reaches the unit two cycles after its credit, so at most 8
 requests arrive within the 12 steps.
 
