@@ -230,8 +230,12 @@ its reason.
     steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
     (elab), 280 s (formal), 7 s (coverage report) and 1,110 s (mutants). The
     coverage build of the migration engine's testbench spends most of the
-    test step compiling one generated C++ file. All builds are still
-    single-threaded. The race that made `apb_smoke` change its result under
+    test step compiling one generated C++ file. The plain build of the same
+    testbench, with the commit proof's helpers now in `akm_mig_slot_chk`,
+    took 2,930 s on a machine at a load average of about 30, past the 1,800 s
+    `BUILD_TIMEOUT`, so `make test SUITE=dv/unit/mig JOBS=2` passed there only
+    with `BUILD_TIMEOUT=5400`. How much of that time the added assertions
+    cost has not been measured. All builds are still single-threaded. The race that made `apb_smoke` change its result under
     `--threads 2` was in the top-level testbench, not in the RTL. The test
     classes read and drove the block's ports through virtual interfaces at
     the rising edge, in the same time step as the block's own logic, and a
