@@ -47,9 +47,9 @@ Results
 -------
 
 Run times are wall clock, from one whole ``make formal`` run on the tree of
-commit ``c098de7``. The machine was shared and heavily loaded (a load average
+commit ``7968f83``. The machine was shared and heavily loaded (a load average
 of about 30 on eight cores), so the times are long. The whole target took
-853 s of wall clock and 189 s of processor time, and every task passed.
+1,207 s of wall clock and 438 s of processor time, and every task passed.
 
 .. list-table::
    :header-rows: 1
@@ -64,7 +64,7 @@ of about 30 on eight cores), so the times are long. The whole target took
        configuration
      - proof, k-induction depth 2
      - pass
-     - 309 s
+     - 119 s
    * - ``fifo/depth3``
      - ``akm_fifo``, depth 3, 4-bit words
      - proof, k-induction depth 8
@@ -74,53 +74,51 @@ of about 30 on eight cores), so the times are long. The whole target took
      - ``akm_fifo``, depth 4, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 8 s
+     - 6 s
    * - ``host_credit/prove``
      - ``akm_host_req_in``, ``akm_host_grant_out``, ``akm_host_snoop``
      - proof, k-induction depth 8
      - pass
-     - 32 s
+     - 24 s
    * - ``host_credit/slots``
      - the same, entry-level and write-data checks
      - bounded, depth 12
      - pass
-     - 275 s
+     - 196 s
    * - ``host_credit/entries``
      - the same, entry-level checks
      - proof, k-induction depth 1
      - pass
-     - 447 s (run alone, see below)
+     - 686 s
    * - ``mem_ids/entries4``
      - ``akm_mem_id_pool`` and ``akm_mem_ready_lists``, 4 IDs, 3 sources
      - proof, k-induction depth 6
      - pass
-     - 94 s
+     - 59 s
    * - ``mig_commit/prove``
      - eight ``akm_mig_slot`` (four lines, two buffers), ``akm_mig_lookup``
        (four lanes) and ``akm_mig_retire``
      - proof, k-induction depth 2
      - pass
-     - 42 s
+     - 41 s
    * - ``rr_arb/n4``
      - ``akm_rr_arb``, N = 4
      - proof, k-induction depth 8
      - pass
-     - 2 s
+     - 3 s
    * - ``wtrack/out2``
      - ``akm_ingress_wtrack`` at full size, 4 IDs, bursts of up to 4 beats,
        2 bursts in flight
      - proof, k-induction depth 1
      - pass
-     - 64 s
+     - 54 s
 
-The ``host_credit/entries`` task was added after that run and was measured
-by running it alone with ``sby`` (``cd formal/host_credit && sby -f -d
-../../build/formal/entries host_credit.sby entries``) at the same load, where
-it used 207 s of processor time. ``make formal`` as a whole was not run again
-with it. Most of the ``fence/prove`` time is Yosys reading the bank stages, and its
-solver needed 43 s of processor time in a run of the task alone. The target
-stays inside the ten minutes that CI aims at only on a machine with fewer
-other jobs than this one had.
+The ``host_credit/entries`` proof and the Yosys elaboration of the bank
+stages for ``fence/prove`` take most of the time. The target stays inside the
+ten minutes that CI aims at only on a machine with fewer other jobs than this
+one had. The 438 s of processor time of the whole run are 249 s more than the 189 s of a
+whole run just before ``host_credit/entries`` was added, which is about the
+207 s of processor time the task needed when run alone.
 
 FIFO
 ----

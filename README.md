@@ -144,7 +144,7 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
-| SymbiYosys proofs | every proof passes | 9 of 9 tasks (eight full proofs by k-induction, the migration commit and bank fence proofs among them, and one bounded, `host_credit/slots` at depth 12), 853 s wall and 189 s of processor time at a load average of about 30 | `make formal` |
+| SymbiYosys proofs | every proof passes | 10 of 10 tasks (nine full proofs by k-induction, the migration commit, bank fence and host credit entry proofs among them, and one bounded, `host_credit/slots` at depth 12), 1,207 s wall and 438 s of processor time at a load average of about 30 | `make formal` |
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 364 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9981 of solo, mean miss latency 1.1458 times solo (seed 2, run alone: 0.9995 and 1.1456) | `make test SUITE=dv/top TESTS=iso_victim` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9984 to 1.0035 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
@@ -176,9 +176,11 @@ its reason.
    copy, because a copy read waits while the bank's write-back buffer holds a
    write of the line. The migration model proves only that completion can
    always be reached.
-6. The host credit proof is bounded at depth 12 for its per-entry checks,
-   which never fills the request buffer, because no inductive set of helpers
-   was found for them. The commit proof of the migration engine is complete
+6. The host credit proof is complete for the request entries but bounded at
+   depth 12 for its write-data checks, which never fills the write-data
+   buffer, because no inductive set of helpers was found for them. The whole
+   `make formal` took 1,207 s on a machine at a load average of about 30,
+   past the ten minutes CI aims at. The commit proof of the migration engine is complete
    over eight copy slots, four lanes and the retirement ports, but at four
    lines and two buffers per slot, with the copy path, memory, starts and
    flip slot modelled in its harness. The fence proof covers one bank's S2
