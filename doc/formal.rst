@@ -545,9 +545,15 @@ have no concurrent counterpart. ``request_entry_free`` and
 The write-data checks are only bounded, at depth 12 (the ``slots`` task, which
 checks the entry-level ones again), because we did not reach an inductive set
 of helpers for them. They need the same link for the wait queue of writes
-without data, and the stored beats counted against ``wdat_stored``, and we
-have not written that. The sets of helpers tried earlier for all five queues,
-at induction depth 1, were these:
+without data, and the stored beats counted against ``wdat_stored``. We wrote
+that on a copy of the ``entries`` task: every held word of the wait queue
+names a used write without data that points back at it, every such write is
+at its word, the wait queue pointers match its count, ``wdat_stored`` is the
+popcount of the used writes with data, and the host model's write-data
+credits cover the credit pulses of the last two cycles. With bitwuzla its
+induction step at depth 1 did not finish within the task's 1,200 s limit, at
+a load average of about 30. The sets of helpers tried earlier for all five
+queues, at induction depth 1, were these:
 
 - Every used entry sits at exactly one held word of the bank queues, every
   write without data at exactly one held word of the wait queue, and the used
