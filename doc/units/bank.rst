@@ -63,10 +63,15 @@ Trackers and replay entries allocated in S3 are visible in the flops one cycle
 later, so ``akm_bank_fwd`` registers the S2 compares and adds the previous
 decision's tracker, replay entry and new buffer entry to them. A line has at
 most one tracker and one replay chain tail, so S2 encodes the tracker and tail
-it found with an OR of the indices and registers the index. S3 then only
-checks that the entry is still valid and takes the previous decision's entry
-instead when it was made for the same line. A buffer entry found in S2 is
-checked again in S3, since its B may have freed it in between.
+it found with an OR of the indices and registers the index. The tracker is
+corrected before it is registered. The register takes the tracker that the
+decision of the same cycle allocates for the S2 line, and clears the hit when
+that decision frees the tracker S2 found. The S3 tracker index therefore
+comes straight from a flop, which matters because it selects every tracker
+field the decision reads. For the chain tail, S3 checks that the entry is
+still valid and takes the previous decision's entry instead when it was made
+for the same line. A buffer entry found in S2 is checked again in S3, since
+its B may have freed it in between.
 The S3 decision is split in two. ``akm_bank_decide`` keeps the per-line
 order and every wait (an older entry of the line, a sub-bank conflict, a busy
 line, the fence), way probes and the fill of an op's own miss.
@@ -651,7 +656,9 @@ grant, snoop and lane channels. ``akm_wb_buffer_chk`` checks that the buffer
 holds at most one entry per line and that ``busy`` matches the buffer as it
 was in the query cycle. ``akm_bank_fwd_chk`` checks that the S2 matches are
 one-hot and that the tracker and chain tail found through the registered
-indices are the ones the full match vectors, corrected in S3, would give.
+indices are the ones the full match vectors, corrected in S3 against the
+valid bits, would give. It is bound to ``akm_bank_pipe``, which holds the
+tracker valid bits that ``akm_bank_fwd`` no longer reads.
 ``akm_replay_queue_chk`` checks the free-entry counter against the valid
 bits, and that every entry parked in the cycle of a wake is ready in the next
 cycle. ``akm_bank_pipe_chk`` also checks that a GO_S or GO_E, which lists

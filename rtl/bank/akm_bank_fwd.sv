@@ -1,8 +1,8 @@
 // S3 view of the trackers, replay entries and write-back buffer entries that
 // S2 found for an op, with the decision of the cycle before added. The S2
 // compares are registered here. An entry found in S2 may have left since, and
-// one taken by the last decision was not there to be found, so both are
-// corrected against the flops as they are now.
+// one taken by the last decision was not there to be found. The tracker is
+// corrected on its way into the register, the others against the flops in S3.
 module akm_bank_fwd
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -16,7 +16,8 @@ module akm_bank_fwd
     input logic                      s2_wbb_hit  [3],
     input logic [         WBB_W-1:0] s2_wbb_idx  [3],
 
-    // Lines of the op now in S3
+    // Lines of the ops now in S2 and S3
+    input logic [LINE_ADDR_W-1:0] s2_line,
     input logic [LINE_ADDR_W-1:0] line,
     input logic [LINE_ADDR_W-1:0] victim_line,
     input logic [LINE_ADDR_W-1:0] sf_victim_line,
@@ -25,6 +26,8 @@ module akm_bank_fwd
     input logic                   trk_alloc_valid,
     input logic [  TRACKER_W-1:0] trk_alloc_idx,
     input logic [LINE_ADDR_W-1:0] trk_alloc_line,
+    input logic                   trk_free_valid,
+    input logic [  TRACKER_W-1:0] trk_free_idx,
     input logic                   rq_insert_valid,
     input logic [   REPLAY_W-1:0] rq_insert_idx,
     input logic                   claim_alloc_valid,
@@ -32,7 +35,6 @@ module akm_bank_fwd
     input logic [LINE_ADDR_W-1:0] claim_line,
 
     // Trackers
-    input  logic [ TRACKERS-1:0] trk_valid,
     output logic                 trk_hit,
     output logic [TRACKER_W-1:0] trk_idx,
 
@@ -53,6 +55,8 @@ module akm_bank_fwd
 
   logic s2_trk_hit;
   logic [TRACKER_W-1:0] s2_trk_idx;
+  logic alloc_same_line;
+  logic s2_trk_freed;
   logic s2_tail_hit;
   logic [REPLAY_W-1:0] s2_tail_idx;
   logic trk_hit_q;
@@ -62,9 +66,6 @@ module akm_bank_fwd
   logic wbb_hit_q[3];
   logic [WBB_W-1:0] wbb_idx_q[3];
 
-  logic last_trk_valid;
-  logic [TRACKER_W-1:0] last_trk_idx;
-  logic [LINE_ADDR_W-1:0] last_trk_line;
   logic last_rq_valid;
   logic [REPLAY_W-1:0] last_rq_idx;
   logic [LINE_ADDR_W-1:0] last_rq_line;
@@ -72,7 +73,6 @@ module akm_bank_fwd
   logic [WBB_W-1:0] last_claim_idx;
   logic [LINE_ADDR_W-1:0] last_claim_line;
 
-  logic last_trk_hit;
   logic last_rq_hit;
   logic [LINE_ADDR_W-1:0] wbb_line[3];
 
@@ -98,20 +98,25 @@ module akm_bank_fwd
     end
   end
 
+  // Trackers. The register takes the tracker that the decision of this cycle
+  // allocates for the S2 line, and drops the one found in S2 if the decision
+  // frees it. The tracker index then leaves a flop in S3, because it fans out
+  // to every tracker field the decision reads.
+  assign alloc_same_line = trk_alloc_valid && trk_alloc_line == s2_line;
+  assign s2_trk_freed = trk_free_valid && trk_free_idx == s2_trk_idx;
+
   // S2 results and the last decision
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       trk_hit_q <= 1'b0;
       tail_hit_q <= 1'b0;
       wbb_hit_q <= '{default: 1'b0};
-      last_trk_valid <= 1'b0;
       last_rq_valid <= 1'b0;
       last_claim_valid <= 1'b0;
     end else begin
-      trk_hit_q <= s2_trk_hit;
+      trk_hit_q <= alloc_same_line || (s2_trk_hit && !s2_trk_freed);
       tail_hit_q <= s2_tail_hit;
       wbb_hit_q <= s2_wbb_hit;
-      last_trk_valid <= trk_alloc_valid;
       last_rq_valid <= rq_insert_valid;
       last_claim_valid <= claim_alloc_valid;
     end
@@ -119,21 +124,16 @@ module akm_bank_fwd
 
   always_ff @(posedge clk) begin
     wbb_idx_q <= s2_wbb_idx;
-    trk_idx_q <= s2_trk_idx;
+    trk_idx_q <= alloc_same_line ? trk_alloc_idx : s2_trk_idx;
     tail_idx_q <= s2_tail_idx;
-    last_trk_idx <= trk_alloc_idx;
-    last_trk_line <= trk_alloc_line;
     last_rq_idx <= rq_insert_idx;
     last_rq_line <= line;
     last_claim_idx <= claim_idx;
     last_claim_line <= claim_line;
   end
 
-  // Trackers. The one found in S2 may have been freed by the last decision,
-  // and a tracker that decision took for this line was not there to be found.
-  assign last_trk_hit = last_trk_valid && last_trk_line == line;
-  assign trk_hit = last_trk_hit || (trk_hit_q && trk_valid[trk_idx_q]);
-  assign trk_idx = last_trk_hit ? last_trk_idx : trk_idx_q;
+  assign trk_hit = trk_hit_q;
+  assign trk_idx = trk_idx_q;
 
   // Replay entries: the tail of the line's chain. An entry the last decision
   // inserted for this line is the new tail, and a tail it released is gone.

@@ -1,4 +1,5 @@
-// S3 corrections, bound into every akm_bank_fwd
+// S3 corrections of akm_bank_fwd, bound into every akm_bank_pipe so that
+// the trackers are checked against their valid bits
 module akm_bank_fwd_chk
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -79,17 +80,17 @@ module akm_bank_fwd_chk
 
 endmodule
 
-bind akm_bank_fwd akm_bank_fwd_chk u_akm_bank_fwd_chk (
+bind akm_bank_pipe akm_bank_fwd_chk u_akm_bank_fwd_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .s2_trk_match(s2_trk_match),
-    .s2_rq_match(s2_rq_match),
-    .line(line),
-    .trk_alloc_valid(trk_alloc_valid),
-    .trk_alloc_idx(trk_alloc_idx),
-    .trk_alloc_line(trk_alloc_line),
-    .rq_insert_valid(rq_insert_valid),
-    .rq_insert_idx(rq_insert_idx),
+    .s2_trk_match(trk_lookup_match),
+    .s2_rq_match(rq_lookup_match),
+    .line(s3.ctl.line),
+    .trk_alloc_valid(decision.trk_alloc_valid),
+    .trk_alloc_idx(decision.trk_alloc_idx),
+    .trk_alloc_line(decision.trk_alloc_entry.line),
+    .rq_insert_valid(rq_insert_valid && !akm_bank_pkg::is_probe_op(s3.ctl.op)),
+    .rq_insert_idx(rq_free_idx),
     .trk_valid(trk_valid),
     .trk_hit(trk_hit),
     .trk_idx(trk_idx),
