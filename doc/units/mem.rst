@@ -27,7 +27,10 @@ room, and a source whose queue at one port is full can still send to the
 other ports. Because the acceptance looks at the requests of all seven
 sources, ``req_ready`` of a write depends combinationally on the other
 sources' requests in the same cycle, as every ``req_ready`` already depends
-on the source's own ``port`` and ``write`` fields.
+on the source's own ``port`` and ``write`` fields. To keep that path short,
+a write's ``req_ready`` is the OR of its acceptance at the six ports (only
+the named port can accept it), and the accepted strobes, data and tag are
+selected by the encoded grant rather than the one-hot one.
 
 Each port has a read arbiter and a write arbiter, round-robin over the seven
 source queues. The read arbiter issues one read per cycle when a read ID is
@@ -50,8 +53,11 @@ of free IDs. The lowest free ID is found one cycle ahead and held in an offer
 register, so a take is answered from flops. A freed ID goes straight into the
 offer register when the bitmap had none to give. After reset ID 0 is on
 offer and every other ID is free, so no clearing sweep is needed. A read ID
-is taken at issue and a write ID at acceptance, and both are returned when
-the answer is handed to the source. Every ID remembers its source and its tag in 128-entry tables.
+is taken at issue and a write ID at acceptance. Both are released when the
+answer is handed to the source and are free in the pool one cycle later,
+because the released ID is registered on its way back. The popped ID is only
+known late in the accept cycle, and the pool's bitmap update and refill do
+not fit behind it. Every ID remembers its source and its tag in 128-entry tables.
 With one access per cycle, 128 IDs cover about 120 cycles of memory latency
 before issue stalls.
 

@@ -123,15 +123,11 @@ module akm_mem_port
 
   assign write_ready = write_accept;
 
-  always_comb begin
-    accept_beat = '0;
-    accept_tag  = '0;
-    for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
-      accept_beat.strb = accept_beat.strb | ({STRB_W{write_accept[s]}} & source_req[s].strb);
-      accept_beat.data = accept_beat.data | ({DATA_W{write_accept[s]}} & source_req[s].data);
-      accept_tag = accept_tag | ({MEM_TAG_W{write_accept[s]}} & source_req[s].tag);
-    end
-  end
+  // The accepted write is selected by the encoded grant, which keeps the
+  // 590 select loads off the one-hot grant that returns as write_ready
+  assign accept_beat.strb = source_req[write_accept_source].strb;
+  assign accept_beat.data = source_req[write_accept_source].data;
+  assign accept_tag = source_req[write_accept_source].tag;
 
   // Source queues
   logic [NUM_MEM_SOURCES-1:0] read_pending;
@@ -196,6 +192,8 @@ module akm_mem_port
   logic ar_valid;
   logic read_release;
   logic [POOL_ID_W-1:0] read_release_id;
+  logic read_free_valid;
+  logic [POOL_ID_W-1:0] read_free_id;
 
   assign read_can_issue = read_id_available && ar_push_ready;
 
@@ -219,8 +217,8 @@ module akm_mem_port
       .available(read_id_available),
       .take(read_issue),
       .id(read_id),
-      .release_valid(read_release),
-      .release_id(read_release_id)
+      .release_valid(read_free_valid),
+      .release_id(read_free_id)
   );
 
   assign ar_push_beat.id   = {1'b0, read_id};
@@ -254,6 +252,8 @@ module akm_mem_port
   logic aw_valid;
   logic write_release;
   logic [POOL_ID_W-1:0] write_release_id;
+  logic write_free_valid;
+  logic [POOL_ID_W-1:0] write_free_id;
 
   assign write_can_issue = aw_push_ready && w_order_push_ready;
 
@@ -277,8 +277,8 @@ module akm_mem_port
       .available(write_id_available),
       .take(write_take),
       .id(write_id),
-      .release_valid(write_release),
-      .release_id(write_release_id)
+      .release_valid(write_free_valid),
+      .release_id(write_free_id)
   );
 
   assign write_issue_entry = write_head[write_issue_source];
@@ -449,6 +449,24 @@ module akm_mem_port
   assign write_release = write_offer_accept;
   assign read_release_id = read_pop_id;
   assign write_release_id = write_pop_id;
+
+  // Released IDs reach their pools one cycle later. The popped ID comes from
+  // the offer arbiter and the list heads late in the cycle, and the pool's
+  // bitmap decode and refill would not fit behind it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_free_valid  <= 1'b0;
+      write_free_valid <= 1'b0;
+    end else begin
+      read_free_valid  <= read_release;
+      write_free_valid <= write_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_free_id  <= read_release_id;
+    write_free_id <= write_release_id;
+  end
 
   akm_mem_ready_lists #(
       .LISTS  (NUM_MEM_SOURCES),
