@@ -67,6 +67,10 @@ module akm_bank_fair
   logic count_new;
   logic count_old;
   logic count_keep;
+  logic [NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] waiting_plus;
+  logic [NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] waiting_minus;
+  logic [NUM_TENANTS-1:0] waiting_up;
+  logic [NUM_TENANTS-1:0] waiting_down;
 
   logic [RESERVED_W-1:0] reserved;
   logic [NUM_TENANTS-1:0] can_take;
@@ -106,6 +110,17 @@ module akm_bank_fair
   assign count_old = mark_old || charge_old;
   assign count_keep = count_new && count_old && new_tenant == old_tenant;
 
+  // The counts step by a select between values summed from the flops, since
+  // the entry's change is known only late in the decision cycle
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      waiting_plus[t] = waiting[t] + 1'b1;
+      waiting_minus[t] = waiting[t] - 1'b1;
+      waiting_up[t] = !count_keep && count_new && new_tenant == TENANT_W'(t);
+      waiting_down[t] = !count_keep && count_old && old_tenant == TENANT_W'(t);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       marked <= '0;
@@ -118,9 +133,10 @@ module akm_bank_fair
         charged[mark_idx] <= charge_new;
       end
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (!count_keep) begin
-          waiting[t] <= waiting[t] + REPLAY_COUNT_W'(count_new && new_tenant == TENANT_W'(t)) -
-              REPLAY_COUNT_W'(count_old && old_tenant == TENANT_W'(t));
+        if (waiting_up[t]) begin
+          waiting[t] <= waiting_plus[t];
+        end else if (waiting_down[t]) begin
+          waiting[t] <= waiting_minus[t];
         end
       end
       if (count_new && !count_old) begin

@@ -79,6 +79,7 @@ module akm_mshr_file
     output logic [MSHR_COUNT_W-1:0] free_count
 );
 
+  logic [NUM_TENANTS-1:0] tenant_quota_ok;
   logic [MSHR_COUNT_W-1:0] reserved_count;
   logic [MSHR_COUNT_W-1:0] reserved_now;
   logic [MSHR_COUNT_W+TENANT_W-1:0] reserved_total;
@@ -146,15 +147,17 @@ module akm_mshr_file
 
   // Tenant reservation rule. The reserved total is summed over a cycle, so
   // it is corrected by the one take and one release of the cycle before.
+  // Every tenant's rule is evaluated from the flops and the S3 tenant selects
+  // one bit, because selecting the counts and limits first put a long buffer
+  // chain on the tenant ahead of the compares.
   always_comb begin
-    logic [MSHR_COUNT_W-1:0] held;
-    logic [MSHR_COUNT_W-1:0] limit;
-    logic [MSHR_COUNT_W-1:0] minimum;
-    held = tenant_count[quota_tenant];
-    limit = mshr_max[quota_tenant];
-    minimum = mshr_min[quota_tenant];
-    quota_ok = held < limit && (held < minimum || free_count > reserved_now);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      tenant_quota_ok[t] = tenant_count[t] < mshr_max[t] &&
+          (tenant_count[t] < mshr_min[t] || free_count > reserved_now);
+    end
   end
+
+  assign quota_ok = tenant_quota_ok[quota_tenant];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
