@@ -174,18 +174,18 @@ produce the figure.
      - 659.20
      - pass
    * - ``akm_bank`` (bank 0)
-     - 306,794
-     - 33,463
-     - 76
-     - -250.63
-     - 573.15
+     - 337,877
+     - 36,953
+     - 85
+     - -473.68
+     - 659.38
      - fail, setup at WC
    * - ``akm_mem_ports``
-     - 148,186
-     - 17,783
+     - 156,515
+     - 17,867
      - 300
-     - -98.08
-     - 364.18
+     - -40.79
+     - 395.26
      - fail, setup at WC
    * - ``akm_frame``
      - 148,116
@@ -206,7 +206,7 @@ with bias flips, after the timing changes described below, and so were the
 tenant hold but before the bank's modules were split, and the ``akm_lane``
 and ``akm_remap`` rows, after the lanes got their tenant shares and the
 walker 32 walks, and the ``akm_mem_ports`` row after its write data moved
-into RAMs. The other rows come from
+into RAMs and the timing changes described below. The other rows come from
 earlier runs on an older tree and were not repeated. Those runs did not count
 flip-flops.
 
@@ -229,19 +229,47 @@ that are placed in fakeregfile_64x64 macros although they are smaller than
 4,096 bits (``FORCE_MACRO``). The ID pools are free bitmaps and the answer
 registers are loaded through a one-hot AND-OR. A first step, with the write
 RAM and the tables in macros but the pools and the ready-list links still in
-flops, gave 309,751 standard cells. With all of it the unit holds 148,186
-standard cells, 17,783 of them flip-flops, and 300 macros. That is still well
-above the 40,000 cells up to which units are laid out in full here. Among the
-cells, 19,092 are in ``akm_mem_ports`` itself (mostly the seven answer registers and
-their AND-OR), 12,654 to 15,106 in each ``akm_mem_port`` (queues, write
-acceptance and output FIFOs), 1,565 to 1,686 in each of the twelve ready-list
-sets and 965 in each of the twelve ID pools. Setup fails at the slow corner
-by 98.08 ps on a path to an output port (the ``io_clock`` group) and by
-50.55 ps inside the unit (``core_clock``). The earlier design met setup with
-38.33 ps to spare. The failing paths have not been read yet. We suspect the
-port path is a write's ``req_ready``, which now depends on every source's
-request through the round-robin acceptance, but that has not been checked.
-The unit has not been placed or routed.
+flops, gave 309,751 standard cells. With all of it the unit held 148,186
+standard cells, 17,783 of them flip-flops, and 300 macros, and missed setup
+at the slow corner by 98.08 ps on a path to an output port (the
+``io_clock`` group) and by 50.55 ps inside the unit (``core_clock``). The
+earlier design met setup with 38.33 ps to spare.
+
+The worst internal path of that run started at a ready-list length
+(``count[5][5]`` of ``u_read_lists`` in port 3) and ran through the list's
+nonempty flag, the read offer arbiter, the head select that gives the popped
+ID, and the bitmap decode of the read ID pool into ``free[107]``, with an
+arrival of 2,064.54 ps. The popped ID also drives the address pins of the
+data and tag RAMs, and one gate on it took 673 ps. The worst port path was
+indeed a write's ``req_ready``. It ran from the request fields of a source
+(``src_forward[3135]``) through the port decode, the write acceptance
+arbiter of DDR5 port 4, the buffer tree of the one-hot grant, which also
+selected the 576 bits of write data, and the select of the ready by port in
+``akm_mem_ports`` to ``src_backward[3155]``, arriving at 1,706.18 ps against
+1,608.10 ps required. The next four port paths were the same through other
+ports, between -65.58 ps and -46.38 ps.
+
+Three changes followed. Released IDs are registered before they reach their
+pools, so an ID is free again one cycle after its answer is handed over. A
+write's ``req_ready`` is the OR of its acceptance at the six ports instead of
+a select by port. The accepted write's strobes, data and tag are selected by
+the encoded grant, to take those loads off the one-hot grant. The row above
+was measured after them with ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_mem_ports_pnr``. The unit now holds 156,515 standard cells
+(8,329 more, from the encoded data select), 17,867 of them flip-flops, and
+300 macros. The core clock group meets setup with 308.84 ps to spare, and
+its worst path is now the same ready-list path into the new release
+register (``read_free_id[5]`` of port 3). The I/O group still misses, by
+40.79 ps. Its worst path runs from ``src_forward[4393]`` through the
+write acceptance of DDR5 port 5, a two-level buffer tree on the grant (it
+still drives the write queue's push, and the encoded select shares its
+decode), and the OR of the acceptances to ``src_backward[2103]``, arriving
+at 1,648.89 ps. The second worst misses by 6.21 ps and the third meets
+setup with 12.07 ps. This was the first of the two attempts at the unit's
+timing. A second was not made in the time left, so the miss is listed in the
+README. Taking the grant off the queue push, or a register slice on the
+write requests, would be the next step. The unit has not been placed or
+routed.
 
 The crossbar now queues request headers only and keeps write data once per port in a 1R1W buffer, which took it from
 275,128 to 73,737 cells (11,632 flip-flops, down from 52,700); with the
@@ -250,16 +278,44 @@ flip and hold ports it now holds 76,501 cells.
 The bank met -67.62 ps after its searches moved a cycle ahead (from
 -1,176.49 ps), on a path from the S3 tenant through the MSHR quota check,
 the decision, a buffer release and the resource event into the replay
-queue's wake-up. With bias flips and the tenant hold added it misses by
-250.63 ps. The worst path now starts at ``s3[54]`` in ``akm_bank_pipe``, runs
-through the S3 forwarding compare in ``akm_bank_fwd`` to the tracker index,
-then through a buffer tree of ten levels in the decision that fans the index
-out, the free-tracker choice, and into the per-tenant MSHR count
-``tenant_count[15]`` in ``akm_mshr_file``, 47 cells with an arrival of
-2,264.58 ps. Most of the added delay is fanout buffering of the tracker
-index, so registering the forwarded tracker index one stage earlier is the
-next step. Two attempts at this unit's timing have been made, so the miss is
-listed in the README.
+queue's wake-up. With bias flips and the tenant hold added it missed by
+250.63 ps (306,794 cells, 33,463 flip-flops, 76 macros). That path started
+at ``s3[54]`` in ``akm_bank_pipe``, ran through the S3 forwarding compare in
+``akm_bank_fwd`` to the tracker index, then through a buffer tree of ten
+levels in the decision that fanned the index out, the free-tracker choice,
+and into the per-tenant MSHR count ``tenant_count[15]`` in
+``akm_mshr_file``, 47 cells with an arrival of 2,264.58 ps.
+
+The forwarded tracker index is now registered one stage earlier.
+``akm_bank_fwd`` applies the allocation and the free of the decision to the
+S2 result on its way into the register, so the S3 tracker index and hit
+come straight from flops. The row above was measured after this change with
+``make pnr PNR_TARGET=synth PNR_UNITS=akm_bank_pnr``, on a tree that also
+has the bank's modules split and the scrub of failed write-backs. The tree
+just before the change was not synthesized again, so the change's own
+effect on the slack is not known. The tracker index is on none of the ten
+worst paths any more. All ten start at the S3 tenant (``s3[41]`` of
+``u_stages``) and end at the per-tenant wait counts of the fairness unit
+(``waiting[95]`` of ``u_fair`` on the worst). The worst runs through a chain
+of nine buffers on the tenant in ``akm_mshr_file`` ahead of the selects of
+the tenant's count and limits, the quota compare, the decision in
+``akm_bank_decide_op``, a replay-queue control net in ``akm_bank_pipe`` that
+drives 23 loads without a buffer (373 ps), and the count update in
+``akm_bank_fair``, 45 gates after the start flop with an arrival of
+2,487.77 ps and a slack of -473.68 ps. The I/O group misses by 109.99 ps,
+on a path of 34 gates from ``s1[86]`` through the grant-room count of the S0
+pick, the retry offer check in ``akm_mshr_file`` and the replay pick to
+``req_ready``, which arrives at 1,718.09 ps against 1,608.10 ps required.
+
+A second change followed that run. Every tenant's quota rule is now
+evaluated from the flops and the S3 tenant selects one bit, and the fairness
+counts step by a late select between values computed from the flops. Both
+keep the function the same, and the bank tests pass with them. They have not
+been synthesized, because a bank synthesis took 48 minutes on the loaded
+build machine and the run did not fit in the time left. The figure above is
+therefore the best measured one. Two attempts at this unit's timing have now
+been made on top of the two earlier ones, so the miss stays listed in the
+README.
 
 Before its searches moved a cycle ahead, the worst path of ``akm_bank``
 after synthesis started at ``s1[77]`` in ``akm_bank_pipe`` and ended at
@@ -379,6 +435,90 @@ are on paths to and from the ports (the ``io_clock`` group at WC setup, and
 the core clock group at BC hold after hold repair). The core clock group
 has 332.89 ps of setup slack at WC.
 
+Area of the bank and the memory ports
+=====================================
+
+These are the two largest units. The figures come from the Yosys statistics
+of the runs in the results table above (``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_bank_pnr`` and ``PNR_UNITS=akm_mem_ports_pnr``). A submodule's
+cells include those of its own submodules, and macros are not counted as
+cells.
+
+.. list-table:: Area after synthesis at the reduced size
+   :header-rows: 1
+
+   * - Unit
+     - Standard cells
+     - Flip-flops
+     - Macros
+     - Largest submodules by cells
+   * - ``akm_bank`` (bank 0)
+     - 337,877
+     - 36,953
+     - 85
+     - ``u_mshr`` 98,297, ``u_decide`` 42,499, ``u_stages`` 28,836
+   * - ``akm_mem_ports``
+     - 156,515
+     - 17,867
+     - 300
+     - ``g_port[0]`` 23,907, ``g_port[5]`` 23,720, ``g_port[4]`` 23,636
+
+Nearly all of the bank sits in ``akm_bank_pipe`` (294,838 cells), which also
+keeps 32,766 cells of its own outside its submodules. The MSHR file is large because its 132 trackers are flops, each
+compared with the S2 line and searched for retries, fill reads and snoops.
+Every port of the memory ports holds 14,076 to 16,059 cells of its own
+(queues, write acceptance, output FIFOs and the encoded write data select)
+plus its four ready lists and ID pools, and ``akm_mem_ports`` itself keeps
+18,990 cells, mostly the seven answer registers and their AND-OR.
+
+The bank's 36,953 flip-flops hold the following:
+
+.. list-table:: Flip-flops of ``akm_bank``
+   :header-rows: 1
+
+   * - Where
+     - Flip-flops
+     - What they hold
+   * - ``u_mshr``
+     - 12,874
+     - the 132 tracker entries and valid bits, the per-tenant counts and the
+       retry and fill-read search state
+   * - ``u_stages``
+     - 4,361
+     - the S1 to S3 ops and payloads, the registered S2 compares and the last
+       tag and filter sets written
+   * - ``u_park``
+     - 3,469
+     - the host requests parked for a bias flip
+   * - ``u_grant_queue``
+     - 3,288
+     - six grants to the host agent, each with a line of data
+   * - ``u_data``
+     - 2,841
+     - the S4 and S5 registers, with the line being read or written
+   * - ``u_replay``
+     - 2,676
+     - the control fields and chain links of the 36 replay entries
+   * - ``u_lane_queue``
+     - 2,241
+     - four lane requests, each with a line of write-back data
+   * - ``u_snoop_done_queue``
+     - 2,193
+     - four snoop results from the host, each with a line of data
+   * - ``u_wbb``
+     - 1,552
+     - the state of the 32 write-back buffer entries (their data is in a RAM)
+   * - ``akm_bank`` itself
+     - 782
+     - the configuration copies, the GoAck queue, the outgoing snoop and the
+       fault and event registers
+   * - ``u_fair``
+     - 644
+     - the marks, charges and per-tenant wait counts of the replay queue
+   * - the rest
+     - 32
+     - the flip request register and the probe-only flag
+
 What was not run
 ================
 
@@ -387,7 +527,8 @@ ones take hours to route and more memory than the build machines can spare
 beside other work. ``akm_ingress`` is slightly over that size, and its layout was
 queued behind the control unit's but never started. ``akm_lane``, ``akm_host_agent``,
 ``akm_remap``, ``akm_req_xbar``, ``akm_mem_ports`` and ``akm_bank`` have
-synthesis figures only.
+synthesis figures only. The bank's last change (the quota rule per tenant and
+the fairness count select) has not been synthesized at all.
 
 ``akm_ingress_regulator`` is the only unit whose layout has finished. The
 other tiering units, ``akm_hot``, ``akm_mig`` and ``akm_frame``, have

@@ -194,13 +194,20 @@ its reason.
    RAM has no byte mask and the write is a read followed by a write.
 9. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
     (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
-    the slow corner: `akm_bank` by 250.63 ps (a buffer tree of ten levels
-    fanning out the forwarded tracker index into the MSHR counts; it was
-    -67.62 ps before bias flips and the tenant hold, and two attempts have
-    been made), and `akm_mem_ports` by 98.08 ps on a path to an output port
-    (50.55 ps inside the unit; its failing paths have not been read), after
-    its write data moved into one RAM per port and its cells fell from
-    787,738 to 148,186. `akm_mig`, `akm_ctrl`, `akm_lane`, `akm_req_xbar`,
+    the slow corner. `akm_bank` misses by 473.68 ps (`PNR_UNITS=akm_bank_pnr`)
+    after its forwarded tracker index was registered a stage earlier, which
+    took the index off the worst paths. Its worst path now runs from the S3
+    tenant through the MSHR quota select and compare and the decision into
+    the fairness unit's wait counts, and `req_ready` misses by 109.99 ps. A
+    later change that evaluates the quota per tenant from flops and steps the
+    wait counts by a select passes the bank tests but has not been
+    synthesized. The figure before the index change, 250.63 ps, was
+    measured on an older tree, so the two are not directly comparable.
+    `akm_mem_ports` misses by 40.79 ps (`PNR_UNITS=akm_mem_ports_pnr`, was
+    98.08 ps) on a write's `req_ready`, through the write acceptance and the
+    buffer tree of its grant. Its internal paths now meet setup with
+    308.84 ps to spare (was -50.55 ps) after released IDs were registered
+    before their pools. `akm_mig`, `akm_ctrl`, `akm_lane`, `akm_req_xbar`,
     `akm_hot`, `akm_frame` (by 3.41 ps) and the remap unit meet setup. Of the
     unit layouts only
     `akm_ingress_regulator` has finished (`make pnr
