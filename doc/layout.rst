@@ -290,10 +290,10 @@ The forwarded tracker index is now registered one stage earlier.
 ``akm_bank_fwd`` applies the allocation and the free of the decision to the
 S2 result on its way into the register, so the S3 tracker index and hit
 come straight from flops. The row above was measured after this change with
-``make pnr PNR_TARGET=synth PNR_UNITS=akm_bank_pnr``, on a tree that also
-has the bank's modules split and the scrub of failed write-backs. The tree
-just before the change was not synthesized again, so the change's own
-effect on the slack is not known. The tracker index is on none of the ten
+``make pnr PNR_TARGET=synth PNR_UNITS=akm_bank_pnr``, on the current tree,
+which also has the bank's modules split and the other bank changes made
+since that run. The tree just before the change was not synthesized again,
+so the change's own effect on the slack is not known. The tracker index is on none of the ten
 worst paths any more. All ten start at the S3 tenant (``s3[41]`` of
 ``u_stages``) and end at the per-tenant wait counts of the fairness unit
 (``waiting[95]`` of ``u_fair`` on the worst). The worst runs through a chain
@@ -464,8 +464,9 @@ cells.
      - ``g_port[0]`` 23,907, ``g_port[5]`` 23,720, ``g_port[4]`` 23,636
 
 Nearly all of the bank sits in ``akm_bank_pipe`` (294,838 cells), which also
-keeps 32,766 cells of its own outside its submodules. The MSHR file is large because its 132 trackers are flops, each
-compared with the S2 line and searched for retries, fill reads and snoops.
+keeps 32,766 cells of its own outside its submodules. The MSHR file is large
+because its 132 trackers are flops, each compared with the S2 line and
+searched for retries, fill reads and snoops.
 Every port of the memory ports holds 14,076 to 16,059 cells of its own
 (queues, write acceptance, output FIFOs and the encoded write data select)
 plus its four ready lists and ID pools, and ``akm_mem_ports`` itself keeps
