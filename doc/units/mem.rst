@@ -27,7 +27,10 @@ room, and a source whose queue at one port is full can still send to the
 other ports. Because the acceptance looks at the requests of all seven
 sources, ``req_ready`` of a write depends combinationally on the other
 sources' requests in the same cycle, as every ``req_ready`` already depends
-on the source's own ``port`` and ``write`` fields.
+on the source's own ``port`` and ``write`` fields. To keep that path short,
+a write's ``req_ready`` is the OR of its acceptance at the six ports (only
+the named port can accept it), and the accepted strobes, data and tag are
+selected by the encoded grant rather than the one-hot one.
 
 Each port has a read arbiter and a write arbiter, round-robin over the seven
 source queues. The read arbiter issues one read per cycle when a read ID is
@@ -50,8 +53,11 @@ of free IDs. The lowest free ID is found one cycle ahead and held in an offer
 register, so a take is answered from flops. A freed ID goes straight into the
 offer register when the bitmap had none to give. After reset ID 0 is on
 offer and every other ID is free, so no clearing sweep is needed. A read ID
-is taken at issue and a write ID at acceptance, and both are returned when
-the answer is handed to the source. Every ID remembers its source and its tag in 128-entry tables.
+is taken at issue and a write ID at acceptance. Both are released when the
+answer is handed to the source and are free in the pool one cycle later,
+because the released ID is registered on its way back. The popped ID is only
+known late in the accept cycle, and the pool's bitmap update and refill do
+not fit behind it. Every ID remembers its source and its tag in 128-entry tables.
 With one access per cycle, 128 IDs cover about 120 cycles of memory latency
 before issue stalls.
 
@@ -191,13 +197,14 @@ write_fill         every source writes to every port with W ready 5 to 20% and
 =================  ============================================================
 
 Synthesis at the reduced size (``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_mem_ports_pnr``) gives 148,186 standard cells, of which 17,783
-are flip-flops, and 300 fakeregfile_64x64 macros. The worst setup slack
-before placement is -98.08 ps at the slow corner, on a path to an output
-port, and 364.18 ps at the fast corner. Inside the unit the worst setup slack
-at the slow corner is -50.55 ps. The failing paths have not been read. Before
-the write data moved into the RAM the unit held 787,738 cells, 115,743 of
-them flip-flops, mostly in write queue entries of 623 bits each.
+PNR_UNITS=akm_mem_ports_pnr``) gives 156,515 standard cells, of which 17,867
+are flip-flops, and 300 macros. The worst setup slack before placement is
+-40.79 ps at the slow corner, on a write's ``req_ready`` through the write
+acceptance of a port, and 395.26 ps at the fast corner. Inside the unit the
+worst setup slack at the slow corner is 308.84 ps. The paths and the changes
+that led here are described in the layout document. Before the write data
+moved into the RAM the unit held 787,738 cells, 115,743 of them flip-flops,
+mostly in write queue entries of 623 bits each.
 
 Results from ``make test SUITE=dv/unit/mem`` (60-cycle memory, 4,000 cycles
 each, after a 500-cycle warm-up). The specification allows one AR, one AW
