@@ -15,6 +15,7 @@ class tb_scrub_tests extends tb_park_tests;
       "wb_err_full_scrub": test_full_buffer_fills(1'b1);
       "wbb_full_pinned": test_full_buffer_fills(1'b0);
       "wb_err_miss_waits": test_wb_err_miss_waits();
+      "wbb_kept_starve": test_kept_starve();
       default: super.run_test();
     endcase
   endtask
@@ -398,4 +399,118 @@ class tb_scrub_tests extends tb_park_tests;
     end
   endtask
 
+  // Tenant 5 has one way, and 31 streams each alternate partial writes between two dirty
+  // lines of their set, so every fill pins its own line's entry before the B is in. While
+  // they run, a host DirtyEvict, a flush of a dirty line and a flip to device bias of a page
+  // with a host-E line each need a new buffer entry. Each must finish within two write-back
+  // latencies plus 250 cycles, the flip counted from its probes to the end of its drain.
+  bit streams_running;
+  int unsigned stream_writes;
+
+  task automatic timed_claim(string what, longint unsigned start, bit finished);
+    int unsigned bound;
+    string outcome;
+    bound = 2 * lane.lat_max + 250;
+    outcome = "finished";
+    if (!finished) outcome = "still waiting";
+    tb_log::info($sformatf("%s took %0d cycles with %0d stream writes", what, cycle - start,
+                           stream_writes));
+    expect_true(finished && cycle - start <= bound, $sformatf(
+                "%s %s after %0d cycles of stream traffic, bound %0d", what, outcome,
+                cycle - start, bound));
+  endtask
+
+  task automatic test_kept_starve();
+    localparam int unsigned SETS = 32;
+    line_t first[SETS];
+    line_t second[SETS];
+    line_t evict_line;
+    line_t flush_line;
+    line_t flip_line;
+    bank_op op;
+    bank_op flush;
+    longint unsigned start;
+    int unsigned streams;
+    int unsigned latency;
+    int unsigned done_before;
+    wait_init();
+    streams = arg("STREAMS", 31);
+    latency = arg("WLAT", 400);
+    cycle_limit = 200000;
+    wb_err_in_order = 1'b0;
+    lane.lat_min = latency;
+    lane.lat_max = latency;
+    cfg.way_mask[5] = 16'h0001;
+
+    // Lines for the three claims, outside the streams' pages
+    evict_line = bank_line(900, 1);
+    flip_line  = bank_line(920, 1);
+    flush_line = bank_line(940, 1);
+    void'(host.request(OP_H_RDOWN, evict_line, 4));
+    wait_host(evict_line);
+    host.modify(evict_line);
+    void'(host.request(OP_H_RDOWN, flip_line, 4));
+    wait_host(flip_line);
+    host.modify(flip_line);
+    dev_write(op, 0, flush_line, FULL_BE, random_data(), 4);
+    wait_op(op);
+
+    // Two dirty lines of tenant 5 per set
+    for (int s = 0; s < SETS; s++) begin
+      first[s]  = bank_line(400 + s, 1);
+      second[s] = bank_line(400 + s, 2);
+      dev_write(op, s % NUM_DEV_PORTS, first[s], FULL_BE, random_data(), 5);
+      wait_op(op);
+      dev_write(op, s % NUM_DEV_PORTS, second[s], FULL_BE, random_data(), 5);
+      wait_op(op);
+    end
+
+    // Closed-loop streams
+    streams_running = 1'b1;
+    stream_writes = 0;
+    for (int s = 0; s < streams; s++) begin
+      fork
+        automatic int unsigned k = s;
+        begin
+          bank_op mine;
+          int unsigned n;
+          n = 0;
+          while (streams_running) begin
+            dev_write(mine, k % NUM_DEV_PORTS, (n % 2 == 0) ? first[k] : second[k],
+                      random_be(), random_data(), 5);
+            wait_op(mine, 50000);
+            n++;
+            stream_writes++;
+          end
+        end
+      join_none
+    end
+    tick(3000);
+
+    // Host DirtyEvict of a line it holds E
+    start = cycle;
+    void'(host.request(OP_H_DIRTYEVICT, evict_line, 4));
+    while (host.busy(evict_line) && cycle - start < 30000) tick();
+    timed_claim("host DirtyEvict", start, !host.busy(evict_line));
+
+    // Flush of a dirty line
+    start = cycle;
+    done_before = probe_done_seen;
+    flush = try_probe(OP_PRB_FLUSH_LINE, flush_line);
+    while (probe_done_seen == done_before && cycle - start < 30000) tick();
+    timed_claim("flush probe", start, probe_done_seen != done_before);
+
+    // Flip to device bias of a page with a host-E line
+    start_flip(page_of(flip_line), 1'b1);
+    while (flip_state != FLIP_DRAIN) tick();
+    start = cycle;
+    while (flip_state == FLIP_DRAIN && cycle - start < 30000) tick();
+    timed_claim("flip drain", start, flip_state != FLIP_DRAIN);
+    while (flip_busy()) tick();
+
+    streams_running = 1'b0;
+    wait_host(evict_line, 20000);
+    wait_probes();
+    wait_idle("streams");
+  endtask
 endclass
