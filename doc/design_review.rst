@@ -281,3 +281,13 @@ and ``tb_top`` tests in ``dv/top``.
      - Hang
      - The kept entry of W1.
      - ``tb_bank: wbb_full_pinned`` (fails on the bank from before the fix, by the watchdog)
+   * - X1
+     - Tenant 5 has one way per set, and 31 streams each alternate partial writes between two dirty lines of their set. Every fill pins its own line's entry before that entry's B is in, waits for the B and then takes the kept entry as its line's entry retires, so the buffer stays at one free entry. Only these fills can claim it, and a host DirtyEvict, a flush of a dirty line, a flip probe of a host-E line and other tenants' dirty evictions wait until a stream slips (1,647 cycles for a DirtyEvict at a write-back latency of 400).
+     - Starvation
+     - Not fixed yet. The fix tried sets a ``buffer_starved`` bit when an op goes back for a new entry while only the kept entry is free, and while it is set a device or WrLine miss of a line whose entry has no B yet waits without a tracker or pin. It met the bound, but device reads that reached the bank before their line's write-back failed then waited for the scrub and returned memory's data. The specification (Lost write-backs) allows that, and the bank testbench's scoreboard, which expects the newest version at acceptance, does not, so ``wb_err_full_scrub`` failed. Either the scoreboard learns that window or the fix must leave such reads alone.
+     - ``tb_bank: wbb_kept_starve`` fails (the DirtyEvict takes 1,647 cycles and the flush 1,223 against a bound of 1,050, and the flip drain meets it), listed in the known issues
+   * - X2
+     - The bank learns of a failed write-back only when the B reaches its buffer, some cycles after the memory port's error response. A device read that misses in between pins the failed entry and returns the lost data, which the specification's rule for misses after the failure did not allow.
+     - Minor
+     - The specification (Lost write-backs) states the rule at the ports: a request of the line that is unanswered at the memory port's error response or arrives before the line's WB_ERR is in the fault queue may be served with the lost data, or wait for the scrub and be served with memory's data.
+     - None at the ports. ``tb_bank: wb_err_miss_waits`` covers misses after the bank has seen the B.

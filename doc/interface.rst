@@ -668,13 +668,17 @@ the host, so before it logs ``WB_ERR`` the line's bank scrubs the line:
   reached the bank after the lost one, and it stays.
 
 The scrub waits until no transaction is in flight on the line, and requests
-to the line that reach the bank once it has started wait for it. A device
-read, a partial device write or a host WrLine that misses in the bank after
-the write-back has failed waits for the scrub too, so it never sees the lost
-data. ``WB_ERR``
+to the line that reach the bank once it has started wait for it. ``WB_ERR``
 is logged, with the line and the tenant of the failed write, when the scrub
-ends. A request that reached the bank before then may have been served with
-the lost data. A read that reaches the block after the line's ``WB_ERR`` is
+ends. A request of the line that is still unanswered at the memory port's
+error response, or that reaches the block between that response and the
+line's ``WB_ERR`` in the fault queue, may be served with the lost data, or
+it may wait for the scrub and be served with what memory holds. A device
+read, a partial device write or a host WrLine that misses in the bank after
+the bank has seen the failed B always waits for the scrub, but the B reaches
+the bank some cycles after the port's error response, so only the window as
+a whole can be checked at the ports.
+A read that reaches the block after the line's ``WB_ERR`` is
 in the fault queue returns what memory holds, unless the scrub left a dirty
 bank copy. That copy holds a later write merged over the line as the bank
 then had it, so the bytes the write did not cover may be lost data. The host

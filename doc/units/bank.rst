@@ -343,6 +343,20 @@ evict the dirty line that tenant 5 wrote into the way since. Once the B are
 in, the fill of X0 takes the kept entry and the entry of X0 retires, so the
 fill of X1 takes that entry, and so on down the list.
 
+The kept entry alone lets one tenant lock out every other claimant. If each
+of its fills pins its own line's entry before that entry's B is in, every
+fill that takes the kept entry frees its line's entry in the same decision,
+and the next miss pins an entry again long before its B, so the buffer stays
+at exactly one free entry. A host DirtyEvict, a flush, a flip probe of a
+host-E line and any other tenant's dirty eviction then wait until the
+aggressor slips. The bound that verification checks is this. With a
+write-back latency of L cycles and 31 streams of one tenant (one way per
+set) that alternate partial writes between two dirty lines of their set, a
+host DirtyEvict, a flush of a dirty line and the drain of a flip to device
+bias of a page with a host-E line must each finish within 2L + 250 cycles
+(``wbb_kept_starve``, L = 400). The bank does not meet it yet (see Known
+limits).
+
 Write-back errors
 -----------------
 
@@ -833,9 +847,18 @@ Known limits
   takes the kept entry, and that fill unpins an entry whose B is in. A good
   entry then retires at once. A failed one waits for its scrub, which S0
   offers ahead of every replay and new request. Device and WrLine misses of
-  the line wait for the scrub, so it meets only trackers that the lane or
-  the host ends. No formal proof covers the buffer, and the tests build only
-  the cases of design review W1 and W2 and a miss behind a waiting scrub.
+  the line wait for the scrub, so apart from a fill that pinned the entry
+  before its write failed (the case of ``wb_err_full_scrub``), which goes on
+  through the kept entry, the scrub meets only trackers that the lane or the
+  host ends. No formal proof covers the buffer, and the tests build only the
+  cases of design review W1 and W2 and a miss behind a waiting scrub.
+* One tenant whose fills pin their own entries can hold the write-back
+  buffer at one free entry, and ``wbb_kept_starve`` fails its bound. With
+  L = 400 the DirtyEvict takes 1,647 cycles and the flush 1,223 against
+  1,050. Holding back new pins of entries without their B while an op is
+  short of an entry meets the bound, but it makes reads that reached the
+  bank before their write-back failed return memory's data after the scrub,
+  which the bank testbench's scoreboard does not accept yet.
 * A request is charged only when it joins a chain behind a marked or charged
   entry. Entries that joined before their head was marked (the head first
   waited for a tracker, then for an MSHR) are not charged while they wait

@@ -354,6 +354,15 @@ every event of one line.
        must not be answered until the snoops go on, and then return memory's
        data. No WB_ERR may come while every scrub waits
      - lost write-backs, misses after the failure wait for the scrub
+   * - ``wbb_kept_starve``
+     - tenant 5 has one way per set, and 31 streams each alternate partial
+       writes between two dirty lines of their set at a write-back latency
+       of 400 cycles. After 3,000 cycles a host DirtyEvict of a host-E line,
+       a flush of a dirty line of tenant 4 and a flip to device bias of a
+       page with a host-E line are sent one after another, and each must
+       finish within 2L + 250 cycles (the flip from its probes to the end of
+       its drain)
+     - design review X1, the kept buffer entry held by one tenant
    * - ``tenant_hold_chain``
      - an aggressor at MSHR_MAX 4 with its fills held has two more misses
        waiting for an MSHR and sends 40 reads of those two lines. It must be
@@ -433,6 +442,9 @@ with misses unanswered (all 32 of them in ``wb_err_full_scrub``). ``wb_err_miss_
 misses did not wait for a pending scrub, and failed on the
 ``no_new_pin_on_failed_entry`` assertion when a device read pinned a failed
 entry.
+``wbb_kept_starve`` fails on both seeds and is listed in the known issues.
+The DirtyEvict takes 1,647 cycles and the flush 1,223 against a bound of
+1,050, and the flip drain takes 426 and meets it.
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
 to reach the lane before they check it. The testbench cannot see a write-back
