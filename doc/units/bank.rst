@@ -349,13 +349,29 @@ fill that takes the kept entry frees its line's entry in the same decision,
 and the next miss pins an entry again long before its B, so the buffer stays
 at exactly one free entry. A host DirtyEvict, a flush, a flip probe of a
 host-E line and any other tenant's dirty eviction then wait until the
-aggressor slips. The bound that verification checks is this. With a
-write-back latency of L cycles and 31 streams of one tenant (one way per
-set) that alternate partial writes between two dirty lines of their set, a
-host DirtyEvict, a flush of a dirty line and the drain of a flip to device
-bias of a page with a host-E line must each finish within 2L + 250 cycles
-(``wbb_kept_starve``, L = 400). The bank does not meet it yet (see Known
-limits).
+aggressor slips.
+
+To avoid this, an op that goes back for want of a new entry while only the
+kept entry is free sets the ``buffer_starved`` flop. The S3 wait is noted in
+a flop first and sets the bit a cycle later, to keep it off the decision
+path. While the bit is set, a partial device write or a host WrLine that
+misses a line whose entry has no B yet waits in the replay queue like a miss
+behind a failed write, holding no tracker and no pin. The fills that already
+pin entries drain through the kept entry, and the next B of an entry that
+nobody pins frees a second one. The bit clears when a new entry is claimed
+by any op other than a fill that gives up its own pin, which is normally the
+op that went short. Waits for a tracker or a snoop slot also set the bit,
+which only holds such misses back until their entry's B. Device reads are
+not held, so a read that reached the bank before its line's write-back
+failed still fills from the entry. That leaves a tenant whose misses are
+reads, each followed by a write hit that makes the line dirty again, able to
+hold the buffer in the same way (see Known limits).
+
+The bound that verification checks is this. With a write-back latency of L
+cycles and 31 streams of one tenant (one way per set) that alternate partial
+writes between two dirty lines of their set, a host DirtyEvict, a flush of a
+dirty line and the drain of a flip to device bias of a page with a host-E
+line each finish within 2L + 250 cycles (``wbb_kept_starve``, L = 400).
 
 Write-back errors
 -----------------
@@ -717,7 +733,9 @@ line's scrub tracker is valid (way probes, which compare no trackers, are left
 out), that a scrub finds its line's buffer entry, and that WB_ERR is raised
 exactly at a scrub's end. It also checks that the last free buffer entry goes
 only to a fill of a buffered line whose B is in and which frees its tracker,
-and that only a host read pins a failed entry again. ``akm_wb_buffer_chk``
+and that only a host read pins a failed entry again. While
+``buffer_starved`` is set, it checks that no partial device write or WrLine
+miss pins an entry whose B is not in. ``akm_wb_buffer_chk``
 checks the two-free signal against a count of the free entries.
 
 The tenant limits are checked in ``akm_bank_pipe_chk``. A line is installed
@@ -852,13 +870,16 @@ Known limits
   through the kept entry, the scrub meets only trackers that the lane or the
   host ends. No formal proof covers the buffer, and the tests build only the
   cases of design review W1 and W2 and a miss behind a waiting scrub.
-* One tenant whose fills pin their own entries can hold the write-back
-  buffer at one free entry, and ``wbb_kept_starve`` fails its bound. With
-  L = 400 the DirtyEvict takes 1,647 cycles and the flush 1,223 against
-  1,050. Holding back new pins of entries without their B while an op is
-  short of an entry meets the bound, but it makes reads that reached the
-  bank before their write-back failed return memory's data after the scrub,
-  which the bank testbench's scoreboard does not accept yet.
+* The starvation bound is measured for one pattern, 31 streams of one
+  tenant writing at a fixed write-back latency, and is not proved. An op
+  that went short can still lose the second free entry to another op that
+  needs a new entry, because the bit does not name the op that set it.
+* Device read misses are not held while the buffer is starved, so streams
+  that read a line and then write it (a read miss that pins the entry, then
+  a write hit) can still keep the buffer at one free entry. Holding reads
+  too would make a read that reached the bank before its line's write-back
+  failed return memory's data after the scrub, which the specification
+  (Lost write-backs) allows but the bank testbench's scoreboard does not.
 * A request is charged only when it joins a chain behind a marked or charged
   entry. Entries that joined before their head was marked (the head first
   waited for a tracker, then for an MSHR) are not charged while they wait

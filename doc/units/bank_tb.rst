@@ -380,7 +380,7 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 71 lines of ``tests.txt``.
+bank from the working tree and ran all 73 lines of ``tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -429,6 +429,8 @@ bank from the working tree and ran all 71 lines of ``tests.txt``.
      - pass
    * - wb_err_full_scrub 63, wbb_full_pinned 64, wb_err_miss_waits 65
      - pass
+   * - wbb_kept_starve 66, 67
+     - pass
 
 The four ``wb_err_*`` tests were also run on a copy of the tree from before
 the scrub, with the report-order check as it was then, and each failed: the
@@ -442,9 +444,14 @@ with misses unanswered (all 32 of them in ``wb_err_full_scrub``). ``wb_err_miss_
 misses did not wait for a pending scrub, and failed on the
 ``no_new_pin_on_failed_entry`` assertion when a device read pinned a failed
 entry.
-``wbb_kept_starve`` fails on both seeds and is listed in the known issues.
-The DirtyEvict takes 1,647 cycles and the flush 1,223 against a bound of
-1,050, and the flip drain takes 426 and meets it.
+``wbb_kept_starve`` was run on the bank from before the starvation bit, and
+both seeds failed with the DirtyEvict at 1,647 cycles and the flush at 1,223
+against a bound of 1,050 (the flip drain took 426 and met it). A first form
+of the bit that also held device reads met the bound but failed
+``wb_err_full_scrub``, whose reads reached the bank before their write-backs
+failed, waited for the scrubs and returned memory's data.
+With device reads left out of the hold, the three claims take 424, 504 and
+425 cycles on both seeds.
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
 to reach the lane before they check it. The testbench cannot see a write-back

@@ -40,6 +40,7 @@ module akm_bank_decide
     input logic [WBB_ENTRIES-1:0] wbb_hold,
     input logic [WBB_ENTRIES-1:0] wbb_acked,
     input logic [WBB_ENTRIES-1:0] wbb_fault_wait,
+    input logic                   buffer_starved,
     input logic                   wbb_free_any,
     input logic [      WBB_W-1:0] wbb_free_idx,
 
@@ -52,7 +53,8 @@ module akm_bank_decide
     input logic flip_req_busy,
 
     output akm_decision_t decision,
-    output logic          mshr_wait
+    output logic          mshr_wait,
+    output logic          entry_short
 );
 
   logic done;
@@ -111,7 +113,9 @@ module akm_bank_decide
   logic port_conflict;
   logic victim_spare;
   logic fills_line;
-  logic scrub_first;
+  logic starve_hold;
+  logic [WBB_ENTRIES-1:0] pin_wait;
+  logic pin_held;
   logic host_access;
   logic fence_park;
   logic release_reservation;
@@ -170,7 +174,14 @@ module akm_bank_decide
     endcase
   end
 
-  assign scrub_first = fills_line && !hit && wbb_hit[0] && wbb_fault_wait[wbb_idx[0]];
+  // While the buffer is starved, a partial device write or WrLine miss also
+  // waits if its line's entry has no B yet. The fills that already pin
+  // entries drain through the kept entry, and the next B of an unpinned entry
+  // frees a second one for the op that went short. Device reads still pin, so
+  // a read that reached the bank before a write-back failed keeps its data.
+  assign starve_hold = buffer_starved && op.ctl.op != OP_DEV_RD;
+  assign pin_wait = wbb_fault_wait | ({WBB_ENTRIES{starve_hold}} & ~wbb_acked);
+  assign pin_held = fills_line && !hit && wbb_hit[0] && pin_wait[wbb_idx[0]];
 
   // The op ahead writes this sub-bank while this op would use it
   always_comb begin
@@ -267,6 +278,7 @@ module akm_bank_decide
     flip_ask = 1'b0;
     release_reservation = 1'b0;
     mshr_wait = 1'b0;
+    entry_short = 1'b0;
     new_trk = '0;
     new_trk.op = op.ctl.op;
     new_trk.src = op.ctl.src;
@@ -340,6 +352,7 @@ module akm_bank_decide
                   action.wbb_idx = claim.idx;
                 end else begin
                   wait_now = 1'b1;
+                  entry_short = 1'b1;
                 end
               end else begin
                 done = 1'b1;
@@ -470,9 +483,10 @@ module akm_bank_decide
               end
             end else begin
               wait_now = 1'b1;
+              entry_short = !trk.from_wbb;
             end
 
-          end else if (scrub_first) begin
+          end else if (pin_held) begin
             wait_now = 1'b1;
 
           end else begin
@@ -503,6 +517,9 @@ module akm_bank_decide
               fault_valid,
               fault
             } = op_decision;
+            // Tracker and filter waits are counted here too, which only
+            // holds pinning misses back a little longer
+            entry_short = wait_now && wait_kind == WAIT_RESOURCE && !wait_ready && !op_mshr_wait;
           end
 
           // New fill tracker: it keeps the request and its payload. A host

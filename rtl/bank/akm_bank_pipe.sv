@@ -178,6 +178,9 @@ module akm_bank_pipe
   logic [WBB_ENTRIES-1:0] wbb_hold;
   logic [WBB_ENTRIES-1:0] wbb_acked;
   logic [WBB_ENTRIES-1:0] wbb_fault_wait;
+  logic entry_short;
+  logic entry_short_q;
+  logic buffer_starved;
   logic wbb_write_valid;
   logic [WBB_W-1:0] wbb_write_idx;
   logic [DATA_W-1:0] wbb_write_data;
@@ -607,6 +610,7 @@ module akm_bank_pipe
       .wbb_hold(wbb_hold),
       .wbb_acked(wbb_acked),
       .wbb_fault_wait(wbb_fault_wait),
+      .buffer_starved(buffer_starved),
       .wbb_free_any(wbb_free_any),
       .wbb_free_idx(wbb_free_idx),
       .data_busy(data_busy),
@@ -614,8 +618,28 @@ module akm_bank_pipe
       .fenced(s3_fenced_q),
       .flip_req_busy(flip_req_valid),
       .decision(decision),
-      .mshr_wait(decision_mshr_wait)
+      .mshr_wait(decision_mshr_wait),
+      .entry_short(entry_short)
   );
+
+  // Buffer starvation. An op that went back for a new entry while only the
+  // kept entry was free is noted a cycle later, off the decision path. The
+  // bit clears when a new entry is claimed by anything but a fill that gives
+  // up its own pin.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_short_q  <= 1'b0;
+      buffer_starved <= 1'b0;
+    end else begin
+      entry_short_q <= s3.valid && s3.kind == PIPE_REQUEST && entry_short && wbb_free_any &&
+          !wbb_free_shared;
+      if (decision.claim.valid && decision.claim.allocate && !decision.unpin_valid) begin
+        buffer_starved <= 1'b0;
+      end else if (entry_short_q) begin
+        buffer_starved <= 1'b1;
+      end
+    end
+  end
 
   assign stat_tenant = s3.ctl.tenant;
   assign stat_hit = decision.stat_hit;

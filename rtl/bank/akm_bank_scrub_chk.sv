@@ -22,6 +22,7 @@ module akm_bank_scrub_chk
     input logic                   wbb_free_shared,
     input logic [WBB_ENTRIES-1:0] wbb_acked,
     input logic [WBB_ENTRIES-1:0] wbb_fault_wait,
+    input logic                   buffer_starved,
     input logic                   s3_fault_valid,
     input akm_fault_e             s3_fault_kind,
 
@@ -81,6 +82,15 @@ module akm_bank_scrub_chk
   else $error("%m: %s of line %h pins the failed buffer entry %0d", s3_op.name(), s3_line,
               s3_pin_idx);
 
+  // A starved buffer takes no new pin of an entry still waiting for its B
+  // from a write miss, which would then wait for a victim entry
+  no_unacked_pin_when_starved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_kind == PIPE_REQUEST && s3_pin_valid && buffer_starved &&
+      s3_op inside {OP_DEV_WR, OP_H_WRLINE} |-> wbb_acked[s3_pin_idx])
+  else $error("%m: %s of line %h pins buffer entry %0d before its B while the buffer is starved",
+              s3_op.name(), s3_line, s3_pin_idx);
+
 endmodule
 
 bind akm_bank_pipe akm_bank_scrub_chk u_akm_bank_scrub_chk (
@@ -102,6 +112,7 @@ bind akm_bank_pipe akm_bank_scrub_chk u_akm_bank_scrub_chk (
     .wbb_free_shared(wbb_free_shared),
     .wbb_acked(wbb_acked),
     .wbb_fault_wait(wbb_fault_wait),
+    .buffer_starved(buffer_starved),
     .s3_fault_valid(decision.fault_valid),
     .s3_fault_kind(decision.fault.kind),
     .trk_valid(trk_valid),

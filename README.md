@@ -219,12 +219,14 @@ its reason.
     hang, with failed writes waiting for their scrubs or without (design
     review W1 and W2). The bank now keeps the last free entry for such
     fills, and `wb_err_full_scrub` and `wbb_full_pinned` build both cases.
-    One tenant whose fills pin their own lines' entries can still hold the
-    buffer at one free entry and keep a host DirtyEvict waiting 1,647 cycles
-    (design review X1), so `wbb_kept_starve`, which bounds that wait at two
-    write-back latencies plus 250 cycles, fails. That the buffer always
-    drains is argued in the bank document, not proved, and the top-level
-    tests have not been run since.
+    With the kept entry alone, one tenant whose fills pin their own lines'
+    entries could hold the buffer at one free entry and keep a host
+    DirtyEvict waiting 1,647 cycles (design review X1). While an op is short
+    of an entry, write misses now wait instead of pinning an entry without
+    its B, and `wbb_kept_starve` checks a bound of two write-back latencies
+    plus 250 cycles for one traffic pattern. The bound is measured, not
+    proved. That the buffer always drains is argued in the bank document,
+    not proved, and the top-level tests have not been run since.
 12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
     last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
     steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
