@@ -876,7 +876,12 @@ Known limits
   needs a new entry, because the bit does not name the op that set it.
 * Device read misses are not held while the buffer is starved, so streams
   that read a line and then write it (a read miss that pins the entry, then
-  a write hit) can still keep the buffer at one free entry. Holding reads
+  a write hit) can still keep the buffer at one free entry.
+  ``wbb_kept_starve_read`` fails. At a write-back latency of 1,000 the
+  DirtyEvict, the flush and the flip drain each still wait after 30,000
+  cycles. At 400 the same streams met the bound once (seed 68, outside
+  ``tests.txt``), and with 32 streams at 400 the DirtyEvict took 1,244
+  cycles against 1,050 (seed 70, outside ``tests.txt``). Holding reads
   too would make a read that reached the bank before its line's write-back
   failed return memory's data after the scrub, which the specification
   (Lost write-backs) allows but the bank testbench's scoreboard does not.

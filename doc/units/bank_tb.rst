@@ -363,6 +363,11 @@ every event of one line.
        finish within 2L + 250 cycles (the flip from its probes to the end of
        its drain)
      - design review X1, the kept buffer entry held by one tenant
+   * - ``wbb_kept_starve_read``
+     - the same with each stream reading its line before the write, so the
+       miss that pins the entry is a read and the write hits, at a
+       write-back latency of 1,000
+     - design review X1 with read misses, a known issue
    * - ``tenant_hold_chain``
      - an aggressor at MSHR_MAX 4 with its fills held has two more misses
        waiting for an MSHR and sends 40 reads of those two lines. It must be
@@ -380,7 +385,8 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 73 lines of ``tests.txt``.
+bank from the working tree and ran all 73 lines of ``tests.txt`` other than
+``wbb_kept_starve_read``, which was added after it and run alone.
 
 .. list-table::
    :header-rows: 1
@@ -451,7 +457,8 @@ of the bit that also held device reads met the bound but failed
 ``wb_err_full_scrub``, whose reads reached the bank before their write-backs
 failed, waited for the scrubs and returned memory's data.
 With device reads left out of the hold, the three claims take 424, 504 and
-425 cycles on both seeds.
+425 cycles on both seeds. ``wbb_kept_starve_read`` fails and is listed in
+the known issues, with all three claims still waiting after 30,000 cycles.
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
 to reach the lane before they check it. The testbench cannot see a write-back

@@ -15,7 +15,8 @@ class tb_scrub_tests extends tb_park_tests;
       "wb_err_full_scrub": test_full_buffer_fills(1'b1);
       "wbb_full_pinned": test_full_buffer_fills(1'b0);
       "wb_err_miss_waits": test_wb_err_miss_waits();
-      "wbb_kept_starve": test_kept_starve();
+      "wbb_kept_starve": test_kept_starve(1'b0);
+      "wbb_kept_starve_read": test_kept_starve(1'b1);
       default: super.run_test();
     endcase
   endtask
@@ -404,6 +405,8 @@ class tb_scrub_tests extends tb_park_tests;
   // they run, a host DirtyEvict, a flush of a dirty line and a flip to device bias of a page
   // with a host-E line each need a new buffer entry. Each must finish within two write-back
   // latencies plus 250 cycles, the flip counted from its probes to the end of its drain.
+  // With read_first each stream reads its line before the write, so the miss that pins the
+  // entry is a read and the write hits.
   bit streams_running;
   int unsigned stream_writes;
 
@@ -420,7 +423,7 @@ class tb_scrub_tests extends tb_park_tests;
                 cycle - start, bound));
   endtask
 
-  task automatic test_kept_starve();
+  task automatic test_kept_starve(bit read_first);
     localparam int unsigned SETS = 32;
     line_t first[SETS];
     line_t second[SETS];
@@ -476,6 +479,10 @@ class tb_scrub_tests extends tb_park_tests;
           int unsigned n;
           n = 0;
           while (streams_running) begin
+            if (read_first) begin
+              dev_read(mine, k % NUM_DEV_PORTS, (n % 2 == 0) ? first[k] : second[k], 5);
+              wait_op(mine, 50000);
+            end
             dev_write(mine, k % NUM_DEV_PORTS, (n % 2 == 0) ? first[k] : second[k],
                       random_be(), random_data(), 5);
             wait_op(mine, 50000);

@@ -225,8 +225,11 @@ its reason.
     of an entry, write misses now wait instead of pinning an entry without
     its B, and `wbb_kept_starve` checks a bound of two write-back latencies
     plus 250 cycles for one traffic pattern. The bound is measured, not
-    proved. That the buffer always drains is argued in the bank document,
-    not proved, and the top-level tests have not been run since.
+    proved. Read misses are not held, so streams that read a line and then
+    write it still lock the other claimants out (`wbb_kept_starve_read`
+    fails, with every claim still waiting after 30,000 cycles at a write-back
+    latency of 1,000). That the buffer always drains is argued in the bank
+    document, not proved, and the top-level tests have not been run since.
 12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
     last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
     steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
