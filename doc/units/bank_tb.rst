@@ -385,8 +385,9 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 73 lines of ``tests.txt`` other than
-``wbb_kept_starve_read``, which was added after it and run alone.
+bank from the working tree and ran all 74 lines of ``tests.txt``. Every
+line passed except ``wbb_kept_starve_read``, which failed as listed in the
+known issues.
 
 .. list-table::
    :header-rows: 1
