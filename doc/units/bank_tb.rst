@@ -354,6 +354,20 @@ every event of one line.
        must not be answered until the snoops go on, and then return memory's
        data. No WB_ERR may come while every scrub waits
      - lost write-backs, misses after the failure wait for the scrub
+   * - ``wbb_kept_starve``
+     - tenant 5 has one way per set, and 31 streams each alternate partial
+       writes between two dirty lines of their set at a write-back latency
+       of 400 cycles. After 3,000 cycles a host DirtyEvict of a host-E line,
+       a flush of a dirty line of tenant 4 and a flip to device bias of a
+       page with a host-E line are sent one after another, and each must
+       finish within 2L + 250 cycles (the flip from its probes to the end of
+       its drain)
+     - design review X1, the kept buffer entry held by one tenant
+   * - ``wbb_kept_starve_read``
+     - the same with each stream reading its line before the write, so the
+       miss that pins the entry is a read and the write hits, at a
+       write-back latency of 1,000
+     - design review X1 with read misses, a known issue
    * - ``tenant_hold_chain``
      - an aggressor at MSHR_MAX 4 with its fills held has two more misses
        waiting for an MSHR and sends 40 reads of those two lines. It must be
@@ -371,7 +385,9 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 71 lines of ``tests.txt``.
+bank from the working tree and ran all 74 lines of ``tests.txt``. Every
+line passed except ``wbb_kept_starve_read``, which failed as listed in the
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -420,6 +436,8 @@ bank from the working tree and ran all 71 lines of ``tests.txt``.
      - pass
    * - wb_err_full_scrub 63, wbb_full_pinned 64, wb_err_miss_waits 65
      - pass
+   * - wbb_kept_starve 66, 67
+     - pass
 
 The four ``wb_err_*`` tests were also run on a copy of the tree from before
 the scrub, with the report-order check as it was then, and each failed: the
@@ -433,6 +451,15 @@ with misses unanswered (all 32 of them in ``wb_err_full_scrub``). ``wb_err_miss_
 misses did not wait for a pending scrub, and failed on the
 ``no_new_pin_on_failed_entry`` assertion when a device read pinned a failed
 entry.
+``wbb_kept_starve`` was run on the bank from before the starvation bit, and
+both seeds failed with the DirtyEvict at 1,647 cycles and the flush at 1,223
+against a bound of 1,050 (the flip drain took 426 and met it). A first form
+of the bit that also held device reads met the bound but failed
+``wb_err_full_scrub``, whose reads reached the bank before their write-backs
+failed, waited for the scrubs and returned memory's data.
+With device reads left out of the hold, the three claims take 424, 504 and
+425 cycles on both seeds. ``wbb_kept_starve_read`` fails and is listed in
+the known issues, with all three claims still waiting after 30,000 cycles.
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
 to reach the lane before they check it. The testbench cannot see a write-back
