@@ -16,8 +16,14 @@ TEST_TIMEOUT ?= 1200
 # Coverage instrumentation makes gcc much slower on the migration engine's
 # testbench, whose instrumented build ran past 40 minutes on a loaded machine
 COVERAGE_BUILD_TIMEOUT ?= 3600
+# THREADS=2 builds the testbenches with Verilator --threads 2, into their own
+# folder. BUILD_JOBS fixes the compile jobs of each build, otherwise all
+# builds of a run share the cores that its test jobs leave.
+THREADS ?=
+BUILD_JOBS ?=
+CORES := $(shell nproc)
 
-export TOP BUILD RTL_F CHK_F
+export TOP BUILD RTL_F CHK_F BUILD_JOBS
 
 .PHONY: lint test elab model mutants ci pnr synth
 
@@ -28,12 +34,14 @@ lint:
 # $(BUILD)/cov, with the same verdicts, for a later make coverage REPORT_ONLY=1
 ifeq ($(COVERAGE),1)
 test:
+	@if [[ -n "$(THREADS)" ]]; then echo "test: THREADS is not supported with COVERAGE=1"; exit 1; fi
 	python3 scripts/coverage.py --run-only --build-dir $(BUILD)/cov --jobs $(JOBS) \
 	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) --test-timeout $(TEST_TIMEOUT) \
 	  --suite "$(SUITE)" --tests "$(TESTS)"
 else
 test:
-	python3 scripts/run_tests.py --build-dir $(BUILD)/test --jobs $(JOBS) \
+	python3 scripts/run_tests.py --build-dir $(BUILD)/test$(if $(THREADS),_threads$(THREADS)) \
+	  --jobs $(JOBS) $(if $(THREADS),--threads $(THREADS)) \
 	  --build-timeout $(BUILD_TIMEOUT) --test-timeout $(TEST_TIMEOUT) \
 	  --suite "$(SUITE)" --tests "$(TESTS)"
 endif
@@ -63,8 +71,10 @@ SYNTH_TOP ?= akm_top
 synth:
 	PNR_SIZE=full scripts/pnr.sh $(SYNTH_TOP) synth
 
+# Every parallel mutant run has its own build, so each gets a fixed share of the cores
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	BUILD_JOBS=$${BUILD_JOBS:-$$(( $(CORES) > $(JOBS) ? $(CORES) / $(JOBS) : 1 ))} \
+	  python3 scripts/mutants.py run --jobs $(JOBS)
 
 # SymbiYosys proofs at small sizes
 .PHONY: formal

@@ -11,6 +11,7 @@ import shlex
 import subprocess
 import shutil
 import sys
+import tempfile
 import threading
 import time
 from pathlib import Path
@@ -24,7 +25,7 @@ VERILATOR_FLAGS = [
     "--timing",
     "--assert",
     "-Wno-fatal",
-    "-j", "2",
+    "--verilate-jobs", "2",
     "--x-assign", "unique",
     "--x-initial", "unique",
 ]
@@ -33,6 +34,11 @@ VERILATOR_FLAGS = [
 # value per line. These options would weaken the checks, so they are refused.
 BUILD_OPTS = "build.opts"
 REFUSED_OPTS = ("--no-assert", "--x-assign", "--x-initial", "--no-timing")
+
+# Generated files this large compile at -O0. Coroutines are never split, and the
+# migration engine's test sequence is one coroutine of about 19 MB with
+# coverage, which takes gcc far longer at -O1 than all other files together.
+LARGE_FILES = REPO / "scripts" / "large_files.mk"
 
 # Line and branch points, plus the testbenches' cover properties and covergroups
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
@@ -157,6 +163,65 @@ def build_environment():
     return environment, f"ccache in {environment['CCACHE_DIR']}"
 
 
+def available_cores():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+class CompileSlots:
+    """A GNU make job server that every build of the run shares.
+
+    Each worker of the pool keeps one core for itself, a build's make uses it
+    for its first compile, and the remaining cores go to the job server. The
+    longest build, which usually ends alone, can then take the cores that the
+    finished suites leave. A fixed count of jobs per build (build_jobs) skips
+    the job server, which the mutant runner uses for its many parallel runs.
+    """
+
+    def __init__(self, cores, jobs, build_jobs):
+        self.folder = None
+        self.build_jobs = build_jobs
+        self.tokens = 0
+        if build_jobs:
+            return
+        self.tokens = max(0, cores - jobs)
+        if self.tokens == 0:
+            self.build_jobs = 1
+            return
+        self.folder = tempfile.mkdtemp(prefix="akm_jobs_")
+        self.fifo = os.path.join(self.folder, "fifo")
+        os.mkfifo(self.fifo)
+        # Held open for reading and writing, so no make ever sees the end
+        self.handle = os.open(self.fifo, os.O_RDWR)
+        os.write(self.handle, b"+" * self.tokens)
+
+    def flags(self):
+        if self.build_jobs:
+            return ["--build-jobs", str(self.build_jobs)]
+        return []
+
+    def environment(self, environment):
+        environment = dict(environment)
+        # Variables of the calling make would reach the generated makefile
+        environment.pop("MAKEFLAGS", None)
+        environment.pop("MFLAGS", None)
+        if self.folder:
+            environment["MAKEFLAGS"] = f"-j{self.tokens + 1} --jobserver-auth=fifo:{self.fifo}"
+        return environment
+
+    def note(self):
+        if self.folder:
+            return f"{self.tokens} compile jobs shared beyond one per worker"
+        return f"{self.build_jobs} compile jobs per build"
+
+    def close(self):
+        if self.folder:
+            os.close(self.handle)
+            shutil.rmtree(self.folder, ignore_errors=True)
+
+
 def read_times(build_root):
     try:
         return json.loads((build_root / TIMES).read_text())
@@ -180,7 +245,8 @@ def build_order(folders, times):
     return sorted(folders, key=weight, reverse=True)
 
 
-def build_suite(folder, build_root, timeout, coverage=False, options=(), environment=None):
+def build_suite(folder, build_root, timeout, coverage=False, options=(), environment=None,
+                extra_flags=()):
     name = folder.name
     out = build_root / suite_id(folder)
     out.mkdir(parents=True, exist_ok=True)
@@ -188,6 +254,8 @@ def build_suite(folder, build_root, timeout, coverage=False, options=(), environ
     binary = out / "obj" / f"tb_{name}"
     command = ["verilator", *VERILATOR_FLAGS,
                *(COVERAGE_FLAGS if coverage else []),
+               *extra_flags,
+               "-MAKEFLAGS", f"-f {LARGE_FILES}",
                *options,
                "rtl/lint/verilator.vlt",
                "-f", str((folder / "tb.f").relative_to(REPO)),
@@ -268,6 +336,12 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and user coverage and write "
                              "<build-dir>/<suite>/<test>_<seed>.dat per run")
+    parser.add_argument("--threads", type=int, default=0,
+                        help="build with Verilator --threads N")
+    parser.add_argument("--build-jobs", type=int,
+                        default=int(os.environ.get("BUILD_JOBS") or 0),
+                        help="compile jobs of each build, instead of one job server for "
+                             "all builds (default BUILD_JOBS from the environment)")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="start no further test once one has failed, other than by a "
                              "time-out or as a listed known issue (for mutant runs)")
@@ -298,9 +372,17 @@ def main():
 
     if not plan:
         problems.append("no test selected")
+    if args.threads < 0:
+        problems.append(f"--threads {args.threads} is not a thread count")
 
     environment, cache_note = build_environment()
-    print(f"builds: {cache_note}", flush=True)
+    slots = CompileSlots(available_cores(), max(1, args.jobs), max(0, args.build_jobs))
+    environment = slots.environment(environment)
+    extra_flags = slots.flags()
+    if args.threads > 0:
+        extra_flags += ["--threads", str(args.threads)]
+    print(f"builds: {cache_note}, {slots.note()}"
+          f"{f', --threads {args.threads}' if args.threads > 0 else ''}", flush=True)
     times = read_times(build_root)
     stop = threading.Event()
 
@@ -322,7 +404,7 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         builds = [pool.submit(build_suite, f, build_root, args.build_timeout, args.coverage,
-                              options[f], environment)
+                              options[f], environment, extra_flags)
                   for f in build_order(plan, times)]
         runs = []
         for future in concurrent.futures.as_completed(builds):
@@ -341,6 +423,7 @@ def main():
         for folder, test, future in runs:
             reason, log, elapsed = future.result()
             results.append((folder, test, reason, log, elapsed))
+    slots.close()
     write_times(build_root, times)
 
     passed = failed = known_failed = known_passing = not_started = 0
