@@ -17,13 +17,13 @@ TEST_TIMEOUT ?= 1200
 # testbench, whose instrumented build ran past 40 minutes on a loaded machine
 COVERAGE_BUILD_TIMEOUT ?= 3600
 # THREADS=2 builds the testbenches with Verilator --threads 2, into their own
-# folder. BUILD_JOBS fixes the compile jobs of each build, otherwise all
-# builds of a run share the cores that its test jobs leave.
+# folder. The builds of a run compile on the cores that its test jobs leave,
+# out of TEST_CORES (all cores unless set).
 THREADS ?=
-BUILD_JOBS ?=
+TEST_CORES ?=
 CORES := $(shell nproc)
 
-export TOP BUILD RTL_F CHK_F BUILD_JOBS
+export TOP BUILD RTL_F CHK_F TEST_CORES
 
 .PHONY: lint test elab model mutants ci pnr synth
 
@@ -71,9 +71,9 @@ SYNTH_TOP ?= akm_top
 synth:
 	PNR_SIZE=full scripts/pnr.sh $(SYNTH_TOP) synth
 
-# Every parallel mutant run has its own build, so each gets a fixed share of the cores
+# Every parallel mutant run has its own builds, so each gets its share of the cores
 mutants:
-	BUILD_JOBS=$${BUILD_JOBS:-$$(( $(CORES) > $(JOBS) ? $(CORES) / $(JOBS) : 1 ))} \
+	TEST_CORES=$${TEST_CORES:-$$(( $(CORES) > $(JOBS) ? $(CORES) / $(JOBS) : 1 ))} \
 	  python3 scripts/mutants.py run --jobs $(JOBS)
 
 # SymbiYosys proofs at small sizes

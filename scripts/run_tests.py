@@ -176,19 +176,17 @@ class CompileSlots:
     Each worker of the pool keeps one core for itself, a build's make uses it
     for its first compile, and the remaining cores go to the job server. The
     longest build, which usually ends alone, can then take the cores that the
-    finished suites leave. A fixed count of jobs per build (build_jobs) skips
-    the job server, which the mutant runner uses for its many parallel runs.
+    finished suites leave.
+
+    Verilator is never given --build-jobs, because that also groups the
+    generated files into as many large ones (two for the top-level testbench),
+    which then compile one by one.
     """
 
-    def __init__(self, cores, jobs, build_jobs):
+    def __init__(self, cores, jobs):
         self.folder = None
-        self.build_jobs = build_jobs
-        self.tokens = 0
-        if build_jobs:
-            return
         self.tokens = max(0, cores - jobs)
         if self.tokens == 0:
-            self.build_jobs = 1
             return
         self.folder = tempfile.mkdtemp(prefix="akm_jobs_")
         self.fifo = os.path.join(self.folder, "fifo")
@@ -196,11 +194,6 @@ class CompileSlots:
         # Held open for reading and writing, so no make ever sees the end
         self.handle = os.open(self.fifo, os.O_RDWR)
         os.write(self.handle, b"+" * self.tokens)
-
-    def flags(self):
-        if self.build_jobs:
-            return ["--build-jobs", str(self.build_jobs)]
-        return []
 
     def environment(self, environment):
         environment = dict(environment)
@@ -212,9 +205,7 @@ class CompileSlots:
         return environment
 
     def note(self):
-        if self.folder:
-            return f"{self.tokens} compile jobs shared beyond one per worker"
-        return f"{self.build_jobs} compile jobs per build"
+        return f"{self.tokens} compile jobs shared beyond one per worker"
 
     def close(self):
         if self.folder:
@@ -338,10 +329,10 @@ def main():
                              "<build-dir>/<suite>/<test>_<seed>.dat per run")
     parser.add_argument("--threads", type=int, default=0,
                         help="build with Verilator --threads N")
-    parser.add_argument("--build-jobs", type=int,
-                        default=int(os.environ.get("BUILD_JOBS") or 0),
-                        help="compile jobs of each build, instead of one job server for "
-                             "all builds (default BUILD_JOBS from the environment)")
+    parser.add_argument("--cores", type=int,
+                        default=int(os.environ.get("TEST_CORES") or 0),
+                        help="cores that the builds and tests of this run share "
+                             "(default TEST_CORES from the environment, else all)")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="start no further test once one has failed, other than by a "
                              "time-out or as a listed known issue (for mutant runs)")
@@ -376,9 +367,9 @@ def main():
         problems.append(f"--threads {args.threads} is not a thread count")
 
     environment, cache_note = build_environment()
-    slots = CompileSlots(available_cores(), max(1, args.jobs), max(0, args.build_jobs))
+    slots = CompileSlots(args.cores if args.cores > 0 else available_cores(), max(1, args.jobs))
     environment = slots.environment(environment)
-    extra_flags = slots.flags()
+    extra_flags = []
     if args.threads > 0:
         extra_flags += ["--threads", str(args.threads)]
     print(f"builds: {cache_note}, {slots.note()}"
