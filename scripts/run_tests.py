@@ -10,6 +10,7 @@ import re
 import shlex
 import subprocess
 import shutil
+import signal
 import sys
 import tempfile
 import threading
@@ -257,16 +258,22 @@ def build_suite(folder, build_root, timeout, coverage=False, options=(), environ
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
+        # Own process group, so that a time-out also stops make and the compilers
         try:
-            result = subprocess.run(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=timeout, env=environment)
-            status = result.returncode
+            process = subprocess.Popen(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, env=environment,
+                                       start_new_session=True)
         except FileNotFoundError:
             handle.write("verilator not found on PATH\n")
             status = -1
-        except subprocess.TimeoutExpired:
-            handle.write(f"build timed out after {timeout} s\n")
-            status = -2
+        else:
+            try:
+                status = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                handle.write(f"build timed out after {timeout} s\n")
+                status = -2
     elapsed = time.monotonic() - start
     if status == 0 and not binary.is_file():
         status = -3

@@ -107,13 +107,17 @@ the cores it finds. The tools are Verilator 5.052, slang, Yosys with
 
 Builds go through ccache when it is installed. Every mutant is a copy of
 the tree whose testbench must be rebuilt, and the cache lets it recompile
-only the generated files that its changed line reaches. A mutant's run stops
+only the generated files that its changed line reaches. The builds of one
+run share a make job server with one slot for every core that the run's
+test jobs leave free (`TEST_CORES` limits the cores), so the last long build
+compiles on all the cores that the finished suites give back. Generated
+files over 8 MB are compiled at `-O0`, like Verilator's slow files. A mutant's run stops
 at the first test that fails, because one failure is enough to kill it.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default and the reduced build |
-| `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow; `COVERAGE=1` builds with coverage into `build/cov` |
+| `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow; `COVERAGE=1` builds with coverage into `build/cov`; `THREADS=2` builds with Verilator `--threads 2` into `build/test_threads2` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make model` | the four Murphi models with rumur (outside CI) |
 | `make mutants` | the drawn mutants of the units listed in `dv/mutants/enabled_units.txt`, each on a copy against its test; a survivor with a proof in `dv/mutants/equivalent` must pass it with eqy |
