@@ -1647,6 +1647,72 @@ Limits of the environment
   from its own fills, and ``mig_quota_burst`` judges DROPPED_CANDIDATES
   exactly only when UNTRACKED stayed zero.
 
+Build time
+==========
+
+Every build of one ``make test`` run shares a make job server. Each test job
+keeps one core, and the cores that are left go to the server, so the last
+long build compiles on every core that the finished suites give back.
+Verilator is given no ``-j``, because a job count also makes it group its
+generated files into that many large ones. With ``-j 2`` the top-level
+testbench compiled as two large fast files and two large slow ones, two at a
+time, however many cores were free. Generated files over 8 MB are compiled at
+``-O0`` with the slow files' precompiled header (``scripts/large_files.mk``).
+In practice that is the test sequence of the migration engine testbench,
+which is one coroutine that Verilator cannot split, 18.8 MB long with
+coverage.
+
+The figures below were taken on a machine shared with other jobs, at a load
+of 23 to 36 on eight cores, so the wall times are several times what an idle
+machine gives. The CPU times (user plus system) are less affected and are
+the better guide.
+
+.. list-table:: Build time with coverage
+   :header-rows: 1
+
+   * - Build
+     - Before
+     - After
+   * - migration engine testbench, ``make test COVERAGE=1
+       SUITE=dv/unit/mig TESTS=promote_basic JOBS=1``
+     - timed out at 3,600 s. The test sequence file alone had taken 846 s of
+       CPU at ``-O1`` and was still compiling.
+     - 1,743 s wall, 596 s of CPU for the whole run (verilation, every
+       compile and two tests). The test sequence file takes 68 s of CPU at
+       ``-O0``.
+   * - top-level testbench, ``make test COVERAGE=1 SUITE=dv/top
+       TESTS=apb_smoke JOBS=1``
+     - stopped after 25 minutes, with verilation done (77 s of CPU) and
+       the two fast groups at 216 s of CPU each and still compiling
+     - not measured
+
+The "after" run of the migration engine used ``TEST_CORES=4`` and had
+ccache turned off, and the "before" run had no ccache. The top-level "after"
+build with coverage was not run, because only one top-level build at a time
+fitted on the machine and the suite runs below needed it. The plain and
+threaded top-level builds of those runs stand in for it:
+
+.. list-table:: Top-level builds without coverage (after)
+   :header-rows: 1
+
+   * - Build
+     - Wall
+     - CPU
+   * - ``make test SUITE=dv/top JOBS=2 THREADS=2``
+     - 1,779 s (418 s of it verilation)
+     - about 1,000 s
+   * - ``make test SUITE=dv/top JOBS=2``
+     - PLAIN_WALL
+     - PLAIN_CPU
+
+The CPU of a top-level build is the CPU that its runner's children had used
+when the build ended, less the CPU that the tests finished by then reported.
+The run time of the migration engine tests stays small with the test
+sequence at ``-O0``. On the new coverage build, ``random`` seed 18 took 4.4 s
+of CPU, ``flip_random`` seed 28 took 12.2 s and ``copy_under_writes`` seed 5
+took 0.2 s. No ``-O1`` build of the test sequence finished, so there is no
+figure to set beside them.
+
 Status
 ======
 
