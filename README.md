@@ -226,13 +226,39 @@ its reason.
     `tier_all_random` seed 1 falls short of its promotion and demotion
     minimums (23 and 8 against 24 and 12), which is listed in
     `dv/known_issues.txt` and has not been looked into.
-12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
-    last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
-    steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
-    (elab), 280 s (formal), 7 s (coverage report) and 1,110 s (mutants). The
-    coverage build of the migration engine's testbench spends most of the
-    test step compiling one generated C++ file. All builds are still
-    single-threaded. The race that made `apb_smoke` change its result under
+12. `make ci` took 3,621 s in the last landed `.ci/run` (empty HOME, fresh
+    clone, four jobs on eight cores), past the half hour it aims at. The
+    steps took 45 s (lint), 1,685 s (test, built and run with coverage),
+    372 s (elab), 280 s (formal), 7 s (coverage report) and 1,110 s
+    (mutants). Most of the test step went on one generated C++ file of the
+    migration engine's coverage build, its test sequence, which is one
+    coroutine of 18.8 MB that Verilator cannot split. On this machine gcc
+    spent more than 846 s of CPU on it at `-O1` without finishing, and 68 s
+    at `-O0`. The builds also compiled on two cores at most, because `-j 2`
+    made Verilator group each testbench's generated files into two large
+    ones of each kind. The runner now compiles files over 8 MB at `-O0`,
+    gives Verilator no `-j`, and shares a make job server among its builds.
+    The migration engine's coverage build then took 596 s of CPU in all
+    (`make test COVERAGE=1 SUITE=dv/unit/mig TESTS=promote_basic JOBS=1`),
+    where the old one timed out at 3,600 s. These runs were made at a load
+    of 23 to 36 on eight cores, so their wall times are not CI's, and the
+    top-level build with coverage was not measured after the change
+    (`doc/verification.rst`, Build time). A new `make ci` has not been run.
+    On a CI machine with two cores, `.ci/run` runs two jobs instead of four.
+    Lint, elab, formal and the coverage report are single processes and
+    should keep their 704 s. The test and mutant steps ran mostly one
+    process per job, so they should take about twice as long. That is
+    2,950 s for the test step (twice 1,685 s, less at least 420 s for the
+    migration engine's compile at `-O1` that no longer happens) and 2,220 s
+    for the mutants, about 5,900 s or 98 minutes in all. It is inside CI's
+    limit of 120 minutes but far past its aim of half an hour. This
+    estimate is scaled from the CI run above and was not measured. No build
+    was run under `taskset -c 0,1`, because at this machine's load its wall
+    time would have meant nothing. Mutant rebuilds should now reach ccache
+    more often, because a changed line no longer changes a whole group of
+    files, but that has not been measured either.
+
+    The race that made `apb_smoke` change its result under
     `--threads 2` was in the top-level testbench, not in the RTL. The test
     classes read and drove the block's ports through virtual interfaces at
     the rising edge, in the same time step as the block's own logic, and a
