@@ -180,8 +180,8 @@ class CompileSlots:
     finished suites leave.
 
     Verilator is never given --build-jobs, because that also groups the
-    generated files into as many large ones (two for the top-level testbench),
-    which then compile one by one.
+    generated files into as many large ones of each kind, and with two the
+    top-level testbench compiled on two cores at most.
     """
 
     def __init__(self, cores, jobs):
