@@ -1702,8 +1702,8 @@ threaded top-level builds of those runs stand in for it:
      - 1,779 s (418 s of it verilation)
      - about 1,000 s
    * - ``make test SUITE=dv/top JOBS=2``
-     - PLAIN_WALL
-     - PLAIN_CPU
+     - 1,086 s (69 s of it verilation)
+     - 984 s
 
 The CPU of a top-level build is the CPU that its runner's children had used
 when the build ended, less the CPU that the tests finished by then reported.
