@@ -274,8 +274,12 @@ its reason.
     no RTL race was found, so no lint rule was added. After the fix, a
     threaded build passed `rand_coherence` seed 1, `host_vs_device_miss` and
     `mig_promote_latency`, and `apb_smoke` got past the point where it had
-    failed. The whole top-level suite has not yet been run with and without
-    `--threads 2` to compare its verdicts test by test.
+    failed.
+    The whole top-level suite was started with and without `--threads 2`
+    (`make test SUITE=dv/top JOBS=2`, and the same with `THREADS=2`), and
+    neither run finished in the time it had. The 16 runs that finished both
+    ways have the same verdicts, and the threaded build used 3.6 to 11.0 times
+    the CPU of the plain one (`doc/verification.rst`, Threaded builds).
 12. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
