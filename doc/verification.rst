@@ -1717,26 +1717,29 @@ Threaded builds
 ===============
 
 ``make test THREADS=2`` builds the testbenches with Verilator ``--threads 2``
-into ``build/test_threads2``, beside the plain build, and runs the same
-tests. Coverage builds are always plain, and ``make test COVERAGE=1
-THREADS=2`` stops with an error.
+into ``build/test_threads2``, beside the plain build, and runs the same tests.
+Coverage builds are always plain, and ``make test COVERAGE=1 THREADS=2`` stops
+with an error.
 
 The top-level suite was started once each way, with ``make test SUITE=dv/top
 JOBS=2 TEST_TIMEOUT=7200`` and the same with ``THREADS=2``. The time-out was
 raised from 1,200 s because the machine ran at a load of about 30 on eight
-cores, where a wall-clock time-out says nothing about the design. The
-threaded run went first. The plain run was started when the threaded build
-had finished, so their tests ran at the same time. Both take the tests in
-``tests.txt`` order. Of the 75 runs of ``tests.txt``, 20 had finished plain and 16 threaded when the table was taken, and 16 had finished both ways. Every one of those 16 has the same verdict in both builds. Neither run had finished the suite, so the
-rest of the table is empty, and the comparison asked for is not complete.
+cores, where a wall-clock time-out says nothing about the design. The threaded
+run went first. The plain run was started when the threaded build had
+finished, so the plain build and the tests of both runs shared the machine.
+Both take the tests in ``tests.txt`` order. Of the 75 runs of ``tests.txt``,
+21 had finished plain and 16 threaded when the table was taken, and 16 had
+finished both ways. Every one of those 16 has the same verdict in both builds.
+Neither run had finished the suite, so the comparison covers only those runs,
+and the rest of the table says which runs had not finished or not started.
 Because the runner prints its verdicts only at its end, the verdicts below
 were read from each test's own log by the runner's rule (a ``TEST PASSED``
 line and no error line). The exit status is not in the log and was not
 checked.
 
-The threaded binary used 3.6 to 11.0 times the CPU of the plain one
-on the same run (``apb_smoke`` seed 1 took 20.4 s against 2.9 s), so on a
-loaded machine ``--threads 2`` only slows the suite down.
+The threaded binary used 3.6 to 11.0 times the CPU of the plain one on the
+same run (``apb_smoke`` seed 1 took 20.4 s against 2.9 s), so on a loaded
+machine ``--threads 2`` only slows the suite down.
 
 .. list-table:: Top-level verdicts, plain and with ``--threads 2``
    :header-rows: 1
@@ -1820,231 +1823,231 @@ loaded machine ``--threads 2`` only slows the suite down.
    * - ``reset_host_handshake``
      - 1
      - pass
-     - not reached
+     - not started
    * - ``mem_errors``
      - 1
      - pass
-     - not reached
+     - not started
    * - ``decerr``
      - 1
-     - not finished
-     - not reached
+     - pass
+     - not started
    * - ``throughput``
      - 1
-     - fail (no TEST PASSED line)
-     - not reached
+     - not finished
+     - not started
    * - ``flush_under_traffic``
      - 1
-     - not reached
-     - not reached
+     - not finished
+     - not started
    * - ``mig_promote_latency``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_data_random``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_data_random``
      - 2
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_data_random``
      - 3
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_dirty_evict_copy``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_demote_queued``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_remap_race``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_quota_burst``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_wb_stall``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_copy_error``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_reset``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_frame_min``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flush_under_traffic``
      - 2
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``model_invalidate_in_flight``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``iso_victim``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_bandwidth``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_table_line``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_host_dev_page``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_park_full``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_park_full``
      - 5
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_to_device_host_m``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_random``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_random``
      - 2
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_vs_promotion``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_error``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_host_while_busy``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_busy_dev_traffic``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``tier_all_random``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``tier_all_random``
      - 2
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``tier_all_random``
      - 3
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``tier_reset_mid``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``tier_reset_mid``
      - 2
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``tier_all_random``
      - 4
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``tier_all_random``
      - 5
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``tier_reset_mid``
      - 3
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_behind_flush``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flush_behind_flip``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``host_wrline_fill_err``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``wb_walk_err``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_behind_flush``
      - 2
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_park_mshr``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_token_wait``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_err_table_read``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_err_table_write_host``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``flip_table_write_err``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``mig_eight_copies``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``wb_err_after_grant``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``wb_err_after_grant``
      - 2
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``iso_victim_full``
      - 1
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``iso_victim_full``
      - 2
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``iso_victim_full``
      - 3
-     - not reached
-     - not reached
+     - not started
+     - not started
    * - ``iso_victim_full``
      - 4
-     - not reached
-     - not reached
+     - not started
+     - not started
 
 Status
 ======
