@@ -53,6 +53,11 @@ COVERAGE_RUN_ARGS = ["+verilator+error+limit+100000"]
 # starts the longest builds and tests first
 TIMES = "times.json"
 
+# Builds run in their own process groups, which a signal to the runner's group
+# does not reach, so the runner stops them itself
+ACTIVE_BUILDS = set()
+JOB_SERVER_FOLDERS = []
+
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
 ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR)")
 NOT_STARTED = "not started"
@@ -190,6 +195,7 @@ class CompileSlots:
         if self.tokens == 0:
             return
         self.folder = tempfile.mkdtemp(prefix="akm_jobs_")
+        JOB_SERVER_FOLDERS.append(self.folder)
         self.fifo = os.path.join(self.folder, "fifo")
         os.mkfifo(self.fifo)
         # Held open for reading and writing, so no make ever sees the end
@@ -267,6 +273,7 @@ def build_suite(folder, build_root, timeout, coverage=False, options=(), environ
             handle.write("verilator not found on PATH\n")
             status = -1
         else:
+            ACTIVE_BUILDS.add(process.pid)
             try:
                 status = process.wait(timeout=timeout)
             except subprocess.TimeoutExpired:
@@ -274,10 +281,24 @@ def build_suite(folder, build_root, timeout, coverage=False, options=(), environ
                 process.wait()
                 handle.write(f"build timed out after {timeout} s\n")
                 status = -2
+            finally:
+                ACTIVE_BUILDS.discard(process.pid)
     elapsed = time.monotonic() - start
     if status == 0 and not binary.is_file():
         status = -3
     return folder, status, binary, log, elapsed
+
+
+def stop_builds(number, frame):
+    for pid in list(ACTIVE_BUILDS):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    for folder in JOB_SERVER_FOLDERS:
+        shutil.rmtree(folder, ignore_errors=True)
+    signal.signal(number, signal.SIG_DFL)
+    os.kill(os.getpid(), number)
 
 
 def coverage_file(build_root, folder, test):
@@ -344,6 +365,8 @@ def main():
                         help="start no further test once one has failed, other than by a "
                              "time-out or as a listed known issue (for mutant runs)")
     args = parser.parse_args()
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, stop_builds)
 
     build_root = (REPO / args.build_dir).resolve()
     wanted_suites = [s for s in re.split(r"[,\s]+", args.suite) if s]
