@@ -1699,10 +1699,10 @@ threaded top-level builds of those runs stand in for it:
      - Wall
      - CPU
    * - ``make test SUITE=dv/top JOBS=2 THREADS=2``
-     - 1,779 s (418 s of it verilation)
+     - 1,779 s (440 s of it verilation)
      - about 1,000 s
    * - ``make test SUITE=dv/top JOBS=2``
-     - 1,086 s (69 s of it verilation)
+     - 1,086 s (74 s of it verilation)
      - 984 s
 
 The CPU of a top-level build is the CPU that its runner's children had used

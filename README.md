@@ -275,6 +275,8 @@ its reason.
     threaded build passed `rand_coherence` seed 1, `host_vs_device_miss` and
     `mig_promote_latency`, and `apb_smoke` got past the point where it had
     failed.
+
+
     The whole top-level suite was started with and without `--threads 2`
     (`make test SUITE=dv/top JOBS=2`, and the same with `THREADS=2`), and
     neither run finished in the time it had. The 16 runs that finished both
