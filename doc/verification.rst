@@ -1728,18 +1728,23 @@ cores, where a wall-clock time-out says nothing about the design. The threaded
 run went first. The plain run was started when the threaded build had
 finished, so the plain build and the tests of both runs shared the machine.
 Both take the tests in ``tests.txt`` order. Of the 75 runs of ``tests.txt``,
-21 had finished plain and 16 threaded when the table was taken, and 16 had
-finished both ways. Every one of those 16 has the same verdict in both builds.
+21 had finished plain and 21 threaded when the table was taken, and 21 had
+finished both ways. Every one of those 21 has the same verdict in both builds.
 Neither run had finished the suite, so the comparison covers only those runs,
 and the rest of the table says which runs had not finished or not started.
 Because the runner prints its verdicts only at its end, the verdicts below
 were read from each test's own log by the runner's rule (a ``TEST PASSED``
 line and no error line). The exit status is not in the log and was not
-checked.
+checked. To widen the comparison, the shorter runs from the end of
+``tests.txt``, which the suite runs had not reached, were also run by hand
+from the same two binaries with the runner's command line, one plain and one
+threaded at a time beside the suite runs. Their rows say "run by hand", and
+their exit status was checked.
 
 The threaded binary used 3.6 to 11.0 times the CPU of the plain one on the
 same run (``apb_smoke`` seed 1 took 20.4 s against 2.9 s), so on a loaded
-machine ``--threads 2`` only slows the suite down.
+machine ``--threads 2`` only slows the suite down. The threaded build also
+spent 440 s in Verilator itself, against 74 s for the plain one.
 
 .. list-table:: Top-level verdicts, plain and with ``--threads 2``
    :header-rows: 1
@@ -1815,31 +1820,31 @@ machine ``--threads 2`` only slows the suite down.
    * - ``reset_mid_traffic``
      - 1
      - pass
-     - not finished
+     - pass
    * - ``reset_mid_traffic``
      - 2
      - pass
-     - not finished
+     - pass
    * - ``reset_host_handshake``
      - 1
      - pass
-     - not started
+     - pass
    * - ``mem_errors``
      - 1
      - pass
-     - not started
+     - pass
    * - ``decerr``
      - 1
      - pass
-     - not started
+     - pass
    * - ``throughput``
      - 1
      - not finished
-     - not started
+     - not finished
    * - ``flush_under_traffic``
      - 1
      - not finished
-     - not started
+     - not finished
    * - ``mig_promote_latency``
      - 1
      - not started
@@ -2030,8 +2035,8 @@ machine ``--threads 2`` only slows the suite down.
      - not started
    * - ``wb_err_after_grant``
      - 2
-     - not started
-     - not started
+     - not finished
+     - not finished
    * - ``iso_victim_full``
      - 1
      - not started
