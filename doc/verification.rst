@@ -1728,8 +1728,8 @@ cores, where a wall-clock time-out says nothing about the design. The threaded
 run went first. The plain run was started when the threaded build had
 finished, so the plain build and the tests of both runs shared the machine.
 Both take the tests in ``tests.txt`` order. Of the 75 runs of ``tests.txt``,
-21 had finished plain and 21 threaded when the table was taken, and 21 had
-finished both ways. Every one of those 21 has the same verdict in both builds.
+29 had finished plain and 23 threaded when the table was taken, and 23 had
+finished both ways. Every one of those 23 has the same verdict in both builds.
 Neither run had finished the suite, so the comparison covers only those runs,
 and the rest of the table says which runs had not finished or not started.
 Because the runner prints its verdicts only at its end, the verdicts below
@@ -1839,23 +1839,23 @@ spent 440 s in Verilator itself, against 74 s for the plain one.
      - pass
    * - ``throughput``
      - 1
-     - not finished
+     - pass
      - not finished
    * - ``flush_under_traffic``
      - 1
-     - not finished
+     - pass
      - not finished
    * - ``mig_promote_latency``
      - 1
-     - not started
+     - pass
      - not started
    * - ``mig_data_random``
      - 1
-     - not started
+     - not finished
      - not started
    * - ``mig_data_random``
      - 2
-     - not started
+     - not finished
      - not started
    * - ``mig_data_random``
      - 3
@@ -2015,28 +2015,28 @@ spent 440 s in Verilator itself, against 74 s for the plain one.
      - not started
    * - ``flip_err_table_read``
      - 1
-     - not started
+     - not finished
      - not started
    * - ``flip_err_table_write_host``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_table_write_err``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``mig_eight_copies``
      - 1
-     - not started
-     - not started
+     - pass, run by hand
+     - not finished
    * - ``wb_err_after_grant``
      - 1
-     - not started
-     - not started
+     - pass, run by hand
+     - pass, run by hand
    * - ``wb_err_after_grant``
      - 2
-     - not finished
-     - not finished
+     - pass, run by hand
+     - pass, run by hand
    * - ``iso_victim_full``
      - 1
      - not started
