@@ -107,12 +107,13 @@ the cores it finds. The tools are Verilator 5.052, slang, Yosys with
 
 Builds go through ccache when it is installed. Every mutant is a copy of
 the tree whose testbench must be rebuilt, and the cache lets it recompile
-only the generated files that its changed line reaches. The builds of one
-run share a make job server with one slot for every core that the run's
-test jobs leave free (`TEST_CORES` limits the cores), so the last long build
-compiles on all the cores that the finished suites give back. Generated
-files over 8 MB are compiled at `-O0`, like Verilator's slow files. A mutant's run stops
-at the first test that fails, because one failure is enough to kill it.
+only the generated files that its changed line reaches. A mutant's run
+stops at the first test that fails, because one failure is enough to kill
+it. The builds of one run share a make job server with one slot for every
+core that the run's test jobs leave free (`TEST_CORES` limits the cores),
+so the last long build compiles on all the cores that the finished suites
+give back. Generated files over 8 MB are compiled at `-O0`, like
+Verilator's slow files.
 
 | target | what it does |
 | --- | --- |
