@@ -1728,8 +1728,8 @@ cores, where a wall-clock time-out says nothing about the design. The threaded
 run went first. The plain run was started when the threaded build had
 finished, so the plain build and the tests of both runs shared the machine.
 Both take the tests in ``tests.txt`` order. Of the 75 runs of ``tests.txt``,
-29 had finished plain and 23 threaded when the table was taken, and 23 had
-finished both ways. Every one of those 23 has the same verdict in both builds.
+55 had finished plain and 25 threaded when the table was taken, and 25 had
+finished both ways. Every one of those 25 has the same verdict in both builds.
 Neither run had finished the suite, so the comparison covers only those runs,
 and the rest of the table says which runs had not finished or not started.
 Because the runner prints its verdicts only at its end, the verdicts below
@@ -1741,7 +1741,7 @@ from the same two binaries with the runner's command line, one plain and one
 threaded at a time beside the suite runs. Their rows say "run by hand", and
 their exit status was checked.
 
-The threaded binary used 3.6 to 11.0 times the CPU of the plain one on the
+The threaded binary used 3.1 to 11.0 times the CPU of the plain one on the
 same run (``apb_smoke`` seed 1 took 20.4 s against 2.9 s), so on a loaded
 machine ``--threads 2`` only slows the suite down. The threaded build also
 spent 440 s in Verilator itself, against 74 s for the plain one.
@@ -1851,59 +1851,59 @@ spent 440 s in Verilator itself, against 74 s for the plain one.
      - not started
    * - ``mig_data_random``
      - 1
-     - not finished
+     - pass
      - not started
    * - ``mig_data_random``
      - 2
-     - not finished
+     - pass
      - not started
    * - ``mig_data_random``
      - 3
-     - not started
+     - pass
      - not started
    * - ``mig_dirty_evict_copy``
      - 1
-     - not started
+     - pass
      - not started
    * - ``mig_demote_queued``
      - 1
-     - not started
+     - not finished
      - not started
    * - ``mig_remap_race``
      - 1
-     - not started
+     - pass
      - not started
    * - ``mig_quota_burst``
      - 1
-     - not started
+     - pass
      - not started
    * - ``mig_wb_stall``
      - 1
-     - not started
+     - pass
      - not started
    * - ``mig_copy_error``
      - 1
-     - not started
+     - pass
      - not started
    * - ``mig_reset``
      - 1
-     - not started
+     - pass
      - not started
    * - ``mig_frame_min``
      - 1
-     - not started
+     - pass
      - not started
    * - ``flush_under_traffic``
      - 2
-     - not started
+     - not finished
      - not started
    * - ``model_invalidate_in_flight``
      - 1
-     - not started
+     - pass
      - not started
    * - ``iso_victim``
      - 1
-     - not started
+     - not finished
      - not started
    * - ``mig_bandwidth``
      - 1
@@ -1911,23 +1911,23 @@ spent 440 s in Verilator itself, against 74 s for the plain one.
      - not started
    * - ``mig_table_line``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_host_dev_page``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_park_full``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_park_full``
      - 5
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_to_device_host_m``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_random``
      - 1
@@ -1939,19 +1939,19 @@ spent 440 s in Verilator itself, against 74 s for the plain one.
      - not started
    * - ``flip_vs_promotion``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_error``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_host_while_busy``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_busy_dev_traffic``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``tier_all_random``
      - 1
@@ -1991,15 +1991,15 @@ spent 440 s in Verilator itself, against 74 s for the plain one.
      - not started
    * - ``flush_behind_flip``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``host_wrline_fill_err``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``wb_walk_err``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_behind_flush``
      - 2
@@ -2007,28 +2007,28 @@ spent 440 s in Verilator itself, against 74 s for the plain one.
      - not started
    * - ``flip_park_mshr``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_token_wait``
      - 1
-     - not started
+     - pass, run by hand
      - not started
    * - ``flip_err_table_read``
      - 1
-     - not finished
+     - pass, run by hand
      - not started
    * - ``flip_err_table_write_host``
      - 1
      - pass, run by hand
-     - not started
+     - not finished
    * - ``flip_table_write_err``
      - 1
      - pass, run by hand
-     - not started
+     - pass, run by hand
    * - ``mig_eight_copies``
      - 1
      - pass, run by hand
-     - not finished
+     - pass, run by hand
    * - ``wb_err_after_grant``
      - 1
      - pass, run by hand

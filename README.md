@@ -280,10 +280,11 @@ its reason.
 
 
 
+
     The whole top-level suite was started with and without `--threads 2`
     (`make test SUITE=dv/top JOBS=2`, and the same with `THREADS=2`), and
-    neither run finished in the time it had. The 23 runs that finished both
-    ways have the same verdicts, and the threaded build used 3.6 to 11.0 times
+    neither run finished in the time it had. The 25 runs that finished both
+    ways have the same verdicts, and the threaded build used 3.1 to 11.0 times
     the CPU of the plain one (`doc/verification.rst`, Threaded builds).
 12. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
