@@ -1647,6 +1647,413 @@ Limits of the environment
   from its own fills, and ``mig_quota_burst`` judges DROPPED_CANDIDATES
   exactly only when UNTRACKED stayed zero.
 
+Build time
+==========
+
+Every build of one ``make test`` run shares a make job server. Each test job
+keeps one core, and the cores that are left go to the server, so the last
+long build compiles on every core that the finished suites give back.
+Verilator is given no ``-j``, because a job count also makes it group its
+generated files into that many large ones. With ``-j 2`` the top-level
+testbench compiled as two large fast files and two large slow ones, two at a
+time, however many cores were free. Generated files over 8 MB are compiled at
+``-O0`` with the slow files' precompiled header (``scripts/large_files.mk``).
+In practice that is the test sequence of the migration engine testbench,
+which is one coroutine that Verilator cannot split, 18.8 MB long with
+coverage.
+
+The figures below were taken on a machine shared with other jobs, at a load
+of 23 to 36 on eight cores, so the wall times are several times what an idle
+machine gives. The CPU times (user plus system) are less affected and are
+the better guide.
+
+.. list-table:: Build time with coverage
+   :header-rows: 1
+
+   * - Build
+     - Before
+     - After
+   * - migration engine testbench, ``make test COVERAGE=1
+       SUITE=dv/unit/mig TESTS=promote_basic JOBS=1``
+     - timed out at 3,600 s. The test sequence file alone had taken 846 s of
+       CPU at ``-O1`` and was still compiling.
+     - 1,743 s wall, 596 s of CPU for the whole run (verilation, every
+       compile and two tests). The test sequence file takes 68 s of CPU at
+       ``-O0``.
+   * - top-level testbench, ``make test COVERAGE=1 SUITE=dv/top
+       TESTS=apb_smoke JOBS=1``
+     - stopped after 25 minutes, with verilation done (77 s of CPU) and
+       the two fast groups at 216 s of CPU each and still compiling
+     - not measured
+
+The "after" run of the migration engine used ``TEST_CORES=4`` and had
+ccache turned off, and the "before" run had no ccache. The top-level "after"
+build with coverage was not run, because only one top-level build at a time
+fitted on the machine and the suite runs below needed it. The plain and
+threaded top-level builds of those runs stand in for it:
+
+.. list-table:: Top-level builds without coverage (after)
+   :header-rows: 1
+
+   * - Build
+     - Wall
+     - CPU
+   * - ``make test SUITE=dv/top JOBS=2 THREADS=2``
+     - 1,779 s (440 s of it verilation)
+     - about 1,000 s
+   * - ``make test SUITE=dv/top JOBS=2``
+     - 1,086 s (74 s of it verilation)
+     - 984 s
+
+The CPU of a top-level build is the CPU that its runner's children had used
+when the build ended, less the CPU that the tests finished by then reported.
+The run time of the migration engine tests stays small with the test
+sequence at ``-O0``. On the new coverage build, ``random`` seed 18 took 4.4 s
+of CPU, ``flip_random`` seed 28 took 12.2 s and ``copy_under_writes`` seed 5
+took 0.2 s. No ``-O1`` build of the test sequence finished, so there is no
+figure to set beside them.
+
+Threaded builds
+===============
+
+``make test THREADS=2`` builds the testbenches with Verilator ``--threads 2``
+into ``build/test_threads2``, beside the plain build, and runs the same tests.
+Coverage builds are always plain, and ``make test COVERAGE=1 THREADS=2`` stops
+with an error.
+
+The top-level suite was started once each way, with ``make test SUITE=dv/top
+JOBS=2 TEST_TIMEOUT=7200`` and the same with ``THREADS=2``. The time-out was
+raised from 1,200 s because the machine ran at a load of about 30 on eight
+cores, where a wall-clock time-out says nothing about the design. The threaded
+run went first. The plain run was started when the threaded build had
+finished, so the plain build and the tests of both runs shared the machine.
+Both take the tests in ``tests.txt`` order. Of the 75 runs of ``tests.txt``,
+55 had finished plain and 25 threaded when the table was taken, and 25 had
+finished both ways. Every one of those 25 has the same verdict in both builds.
+Neither run had finished the suite, so the comparison covers only those runs,
+and the rest of the table says which runs had not finished or not started.
+Because the runner prints its verdicts only at its end, the verdicts below
+were read from each test's own log by the runner's rule (a ``TEST PASSED``
+line and no error line). The exit status is not in the log and was not
+checked. To widen the comparison, the shorter runs from the end of
+``tests.txt``, which the suite runs had not reached, were also run by hand
+from the same two binaries with the runner's command line, one plain and one
+threaded at a time beside the suite runs. Their rows say "run by hand", and
+their exit status was checked.
+
+The threaded binary used 3.1 to 11.0 times the CPU of the plain one on the
+same run (``apb_smoke`` seed 1 took 20.4 s against 2.9 s), so on a loaded
+machine ``--threads 2`` only slows the suite down. The threaded build also
+spent 440 s in Verilator itself, against 74 s for the plain one.
+
+.. list-table:: Top-level verdicts, plain and with ``--threads 2``
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Plain
+     - Threaded
+   * - ``apb_smoke``
+     - 1
+     - pass
+     - pass
+   * - ``apb_tiering``
+     - 1
+     - pass
+     - pass
+   * - ``rand_coherence``
+     - 1
+     - pass
+     - pass
+   * - ``rand_coherence``
+     - 2
+     - pass
+     - pass
+   * - ``rand_coherence``
+     - 3
+     - pass
+     - pass
+   * - ``rand_coherence``
+     - 4
+     - pass
+     - pass
+   * - ``rand_coherence``
+     - 5
+     - pass
+     - pass
+   * - ``snoop_dirty_evict``
+     - 1
+     - pass
+     - pass
+   * - ``snoop_clean_evict``
+     - 1
+     - pass
+     - pass
+   * - ``snoop_rdown_shared``
+     - 1
+     - pass
+     - pass
+   * - ``sf_evict_cross``
+     - 1
+     - pass
+     - pass
+   * - ``host_vs_device_miss``
+     - 1
+     - pass
+     - pass
+   * - ``host_wrline_partial``
+     - 1
+     - pass
+     - pass
+   * - ``host_rdown_dirty``
+     - 1
+     - pass
+     - pass
+   * - ``same_id_goack``
+     - 1
+     - pass
+     - pass
+   * - ``dev_bias``
+     - 1
+     - pass
+     - pass
+   * - ``reset_mid_traffic``
+     - 1
+     - pass
+     - pass
+   * - ``reset_mid_traffic``
+     - 2
+     - pass
+     - pass
+   * - ``reset_host_handshake``
+     - 1
+     - pass
+     - pass
+   * - ``mem_errors``
+     - 1
+     - pass
+     - pass
+   * - ``decerr``
+     - 1
+     - pass
+     - pass
+   * - ``throughput``
+     - 1
+     - pass
+     - not finished
+   * - ``flush_under_traffic``
+     - 1
+     - pass
+     - not finished
+   * - ``mig_promote_latency``
+     - 1
+     - pass
+     - not started
+   * - ``mig_data_random``
+     - 1
+     - pass
+     - not started
+   * - ``mig_data_random``
+     - 2
+     - pass
+     - not started
+   * - ``mig_data_random``
+     - 3
+     - pass
+     - not started
+   * - ``mig_dirty_evict_copy``
+     - 1
+     - pass
+     - not started
+   * - ``mig_demote_queued``
+     - 1
+     - not finished
+     - not started
+   * - ``mig_remap_race``
+     - 1
+     - pass
+     - not started
+   * - ``mig_quota_burst``
+     - 1
+     - pass
+     - not started
+   * - ``mig_wb_stall``
+     - 1
+     - pass
+     - not started
+   * - ``mig_copy_error``
+     - 1
+     - pass
+     - not started
+   * - ``mig_reset``
+     - 1
+     - pass
+     - not started
+   * - ``mig_frame_min``
+     - 1
+     - pass
+     - not started
+   * - ``flush_under_traffic``
+     - 2
+     - not finished
+     - not started
+   * - ``model_invalidate_in_flight``
+     - 1
+     - pass
+     - not started
+   * - ``iso_victim``
+     - 1
+     - not finished
+     - not started
+   * - ``mig_bandwidth``
+     - 1
+     - not started
+     - not started
+   * - ``mig_table_line``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_host_dev_page``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_park_full``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_park_full``
+     - 5
+     - pass, run by hand
+     - not started
+   * - ``flip_to_device_host_m``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_random``
+     - 1
+     - not started
+     - not started
+   * - ``flip_random``
+     - 2
+     - not started
+     - not started
+   * - ``flip_vs_promotion``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_error``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_host_while_busy``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_busy_dev_traffic``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``tier_all_random``
+     - 1
+     - not started
+     - not started
+   * - ``tier_all_random``
+     - 2
+     - not started
+     - not started
+   * - ``tier_all_random``
+     - 3
+     - not started
+     - not started
+   * - ``tier_reset_mid``
+     - 1
+     - not started
+     - not started
+   * - ``tier_reset_mid``
+     - 2
+     - not started
+     - not started
+   * - ``tier_all_random``
+     - 4
+     - not started
+     - not started
+   * - ``tier_all_random``
+     - 5
+     - not started
+     - not started
+   * - ``tier_reset_mid``
+     - 3
+     - not started
+     - not started
+   * - ``flip_behind_flush``
+     - 1
+     - not started
+     - not started
+   * - ``flush_behind_flip``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``host_wrline_fill_err``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``wb_walk_err``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_behind_flush``
+     - 2
+     - not started
+     - not started
+   * - ``flip_park_mshr``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_token_wait``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_err_table_read``
+     - 1
+     - pass, run by hand
+     - not started
+   * - ``flip_err_table_write_host``
+     - 1
+     - pass, run by hand
+     - not finished
+   * - ``flip_table_write_err``
+     - 1
+     - pass, run by hand
+     - pass, run by hand
+   * - ``mig_eight_copies``
+     - 1
+     - pass, run by hand
+     - pass, run by hand
+   * - ``wb_err_after_grant``
+     - 1
+     - pass, run by hand
+     - pass, run by hand
+   * - ``wb_err_after_grant``
+     - 2
+     - pass, run by hand
+     - pass, run by hand
+   * - ``iso_victim_full``
+     - 1
+     - not started
+     - not started
+   * - ``iso_victim_full``
+     - 2
+     - not started
+     - not started
+   * - ``iso_victim_full``
+     - 3
+     - not started
+     - not started
+   * - ``iso_victim_full``
+     - 4
+     - not started
+     - not started
+
 Status
 ======
 

@@ -10,7 +10,9 @@ import re
 import shlex
 import subprocess
 import shutil
+import signal
 import sys
+import tempfile
 import threading
 import time
 from pathlib import Path
@@ -24,7 +26,7 @@ VERILATOR_FLAGS = [
     "--timing",
     "--assert",
     "-Wno-fatal",
-    "-j", "2",
+    "--verilate-jobs", "2",
     "--x-assign", "unique",
     "--x-initial", "unique",
 ]
@@ -33,6 +35,11 @@ VERILATOR_FLAGS = [
 # value per line. These options would weaken the checks, so they are refused.
 BUILD_OPTS = "build.opts"
 REFUSED_OPTS = ("--no-assert", "--x-assign", "--x-initial", "--no-timing")
+
+# Generated files this large compile at -O0. Coroutines are never split, and the
+# migration engine's test sequence is one coroutine of about 19 MB with
+# coverage, which takes gcc far longer at -O1 than all other files together.
+LARGE_FILES = REPO / "scripts" / "large_files.mk"
 
 # Line and branch points, plus the testbenches' cover properties and covergroups
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
@@ -45,6 +52,11 @@ COVERAGE_RUN_ARGS = ["+verilator+error+limit+100000"]
 # Build and run times of the last run in a build folder, so that the next run
 # starts the longest builds and tests first
 TIMES = "times.json"
+
+# Builds run in their own process groups, which a signal to the runner's group
+# does not reach, so the runner stops them itself
+ACTIVE_BUILDS = set()
+JOB_SERVER_FOLDERS = []
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
 ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR)")
@@ -157,6 +169,57 @@ def build_environment():
     return environment, f"ccache in {environment['CCACHE_DIR']}"
 
 
+def available_cores():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+class CompileSlots:
+    """A GNU make job server that every build of the run shares.
+
+    Each worker of the pool keeps one core for itself, a build's make uses it
+    for its first compile, and the remaining cores go to the job server. The
+    longest build, which usually ends alone, can then take the cores that the
+    finished suites leave.
+
+    Verilator is never given --build-jobs, because that also groups the
+    generated files into as many large ones of each kind, and with two the
+    top-level testbench compiled on two cores at most.
+    """
+
+    def __init__(self, cores, jobs):
+        self.folder = None
+        self.tokens = max(0, cores - jobs)
+        if self.tokens == 0:
+            return
+        self.folder = tempfile.mkdtemp(prefix="akm_jobs_")
+        JOB_SERVER_FOLDERS.append(self.folder)
+        self.fifo = os.path.join(self.folder, "fifo")
+        os.mkfifo(self.fifo)
+        # Held open for reading and writing, so no make ever sees the end
+        self.handle = os.open(self.fifo, os.O_RDWR)
+        os.write(self.handle, b"+" * self.tokens)
+
+    def environment(self, environment):
+        environment = dict(environment)
+        # Variables of the calling make would reach the generated makefile
+        environment.pop("MAKEFLAGS", None)
+        environment.pop("MFLAGS", None)
+        if self.folder:
+            environment["MAKEFLAGS"] = f"-j{self.tokens + 1} --jobserver-auth=fifo:{self.fifo}"
+        return environment
+
+    def note(self):
+        return f"{self.tokens} compile jobs shared beyond one per worker"
+
+    def close(self):
+        if self.folder:
+            os.close(self.handle)
+            shutil.rmtree(self.folder, ignore_errors=True)
+
+
 def read_times(build_root):
     try:
         return json.loads((build_root / TIMES).read_text())
@@ -180,7 +243,8 @@ def build_order(folders, times):
     return sorted(folders, key=weight, reverse=True)
 
 
-def build_suite(folder, build_root, timeout, coverage=False, options=(), environment=None):
+def build_suite(folder, build_root, timeout, coverage=False, options=(), environment=None,
+                extra_flags=()):
     name = folder.name
     out = build_root / suite_id(folder)
     out.mkdir(parents=True, exist_ok=True)
@@ -188,6 +252,8 @@ def build_suite(folder, build_root, timeout, coverage=False, options=(), environ
     binary = out / "obj" / f"tb_{name}"
     command = ["verilator", *VERILATOR_FLAGS,
                *(COVERAGE_FLAGS if coverage else []),
+               *extra_flags,
+               "-MAKEFLAGS", f"-f {LARGE_FILES}",
                *options,
                "rtl/lint/verilator.vlt",
                "-f", str((folder / "tb.f").relative_to(REPO)),
@@ -198,20 +264,41 @@ def build_suite(folder, build_root, timeout, coverage=False, options=(), environ
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
+        # Own process group, so that a time-out also stops make and the compilers
         try:
-            result = subprocess.run(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=timeout, env=environment)
-            status = result.returncode
+            process = subprocess.Popen(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, env=environment,
+                                       start_new_session=True)
         except FileNotFoundError:
             handle.write("verilator not found on PATH\n")
             status = -1
-        except subprocess.TimeoutExpired:
-            handle.write(f"build timed out after {timeout} s\n")
-            status = -2
+        else:
+            ACTIVE_BUILDS.add(process.pid)
+            try:
+                status = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                handle.write(f"build timed out after {timeout} s\n")
+                status = -2
+            finally:
+                ACTIVE_BUILDS.discard(process.pid)
     elapsed = time.monotonic() - start
     if status == 0 and not binary.is_file():
         status = -3
     return folder, status, binary, log, elapsed
+
+
+def stop_builds(number, frame):
+    for pid in list(ACTIVE_BUILDS):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    for folder in JOB_SERVER_FOLDERS:
+        shutil.rmtree(folder, ignore_errors=True)
+    signal.signal(number, signal.SIG_DFL)
+    os.kill(os.getpid(), number)
 
 
 def coverage_file(build_root, folder, test):
@@ -268,10 +355,18 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and user coverage and write "
                              "<build-dir>/<suite>/<test>_<seed>.dat per run")
+    parser.add_argument("--threads", type=int, default=0,
+                        help="build with Verilator --threads N")
+    parser.add_argument("--cores", type=int,
+                        default=int(os.environ.get("TEST_CORES") or 0),
+                        help="cores that the builds and tests of this run share "
+                             "(default TEST_CORES from the environment, else all)")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="start no further test once one has failed, other than by a "
                              "time-out or as a listed known issue (for mutant runs)")
     args = parser.parse_args()
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, stop_builds)
 
     build_root = (REPO / args.build_dir).resolve()
     wanted_suites = [s for s in re.split(r"[,\s]+", args.suite) if s]
@@ -298,9 +393,17 @@ def main():
 
     if not plan:
         problems.append("no test selected")
+    if args.threads < 0:
+        problems.append(f"--threads {args.threads} is not a thread count")
 
     environment, cache_note = build_environment()
-    print(f"builds: {cache_note}", flush=True)
+    slots = CompileSlots(args.cores if args.cores > 0 else available_cores(), max(1, args.jobs))
+    environment = slots.environment(environment)
+    extra_flags = []
+    if args.threads > 0:
+        extra_flags += ["--threads", str(args.threads)]
+    print(f"builds: {cache_note}, {slots.note()}"
+          f"{f', --threads {args.threads}' if args.threads > 0 else ''}", flush=True)
     times = read_times(build_root)
     stop = threading.Event()
 
@@ -322,7 +425,7 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         builds = [pool.submit(build_suite, f, build_root, args.build_timeout, args.coverage,
-                              options[f], environment)
+                              options[f], environment, extra_flags)
                   for f in build_order(plan, times)]
         runs = []
         for future in concurrent.futures.as_completed(builds):
@@ -341,6 +444,7 @@ def main():
         for folder, test, future in runs:
             reason, log, elapsed = future.result()
             results.append((folder, test, reason, log, elapsed))
+    slots.close()
     write_times(build_root, times)
 
     passed = failed = known_failed = known_passing = not_started = 0

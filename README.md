@@ -107,13 +107,18 @@ the cores it finds. The tools are Verilator 5.052, slang, Yosys with
 
 Builds go through ccache when it is installed. Every mutant is a copy of
 the tree whose testbench must be rebuilt, and the cache lets it recompile
-only the generated files that its changed line reaches. A mutant's run stops
-at the first test that fails, because one failure is enough to kill it.
+only the generated files that its changed line reaches. A mutant's run
+stops at the first test that fails, because one failure is enough to kill
+it. The builds of one run share a make job server with one slot for every
+core that the run's test jobs leave free (`TEST_CORES` limits the cores),
+so the last long build compiles on all the cores that the finished suites
+give back. Generated files over 8 MB are compiled at `-O0`, like
+Verilator's slow files.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default and the reduced build |
-| `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow; `COVERAGE=1` builds with coverage into `build/cov` |
+| `make test` | every unit and top-level test on its fixed seeds; `SUITE=dv/unit/bank` or `TESTS=name` to narrow; `COVERAGE=1` builds with coverage into `build/cov`; `THREADS=2` builds with Verilator `--threads 2` into `build/test_threads2` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make model` | the four Murphi models with rumur (outside CI) |
 | `make mutants` | the drawn mutants of the units listed in `dv/mutants/enabled_units.txt`, each on a copy against its test; a survivor with a proof in `dv/mutants/equivalent` must pass it with eqy |
@@ -242,17 +247,39 @@ its reason.
     fails, with every claim still waiting after 30,000 cycles at a write-back
     latency of 1,000). That the buffer always drains is argued in the bank
     document, not proved, and the top-level tests have not been run since.
-12. `make ci` takes about 59 minutes, past the half hour it aims at. In the
-    last `.ci/run` (empty HOME, fresh clone, four jobs on eight cores) the
-    steps took 45 s (lint), 1,685 s (test, built and run with coverage), 372 s
-    (elab), 280 s (formal), 7 s (coverage report) and 1,110 s (mutants). The
-    coverage build of the migration engine's testbench spends most of the
-    test step compiling one generated C++ file. The plain build of the same
-    testbench, with the commit proof's helpers now in `akm_mig_slot_chk`,
-    took 2,930 s on a machine at a load average of about 30, past the 1,800 s
-    `BUILD_TIMEOUT`, so `make test SUITE=dv/unit/mig JOBS=2` passed there only
-    with `BUILD_TIMEOUT=5400`. How much of that time the added assertions
-    cost has not been measured. All builds are still single-threaded. The race that made `apb_smoke` change its result under
+12. `make ci` took 3,621 s in the last landed `.ci/run` (empty HOME, fresh
+    clone, four jobs on eight cores), past the half hour it aims at. The
+    steps took 45 s (lint), 1,685 s (test, built and run with coverage),
+    372 s (elab), 280 s (formal), 7 s (coverage report) and 1,110 s
+    (mutants). Most of the test step went on one generated C++ file of the
+    migration engine's coverage build, its test sequence, which is one
+    coroutine of 18.8 MB that Verilator cannot split. On this machine gcc
+    spent more than 846 s of CPU on it at `-O1` without finishing, and 68 s
+    at `-O0`. The builds also compiled on two cores at most, because `-j 2`
+    made Verilator group each testbench's generated files into two large
+    ones of each kind. The runner now compiles files over 8 MB at `-O0`,
+    gives Verilator no `-j`, and shares a make job server among its builds.
+    The migration engine's coverage build then took 596 s of CPU in all
+    (`make test COVERAGE=1 SUITE=dv/unit/mig TESTS=promote_basic JOBS=1`),
+    where the old one timed out at 3,600 s. These runs were made at a load
+    of 23 to 36 on eight cores, so their wall times are not CI's, and the
+    top-level build with coverage was not measured after the change
+    (`doc/verification.rst`, Build time). A new `make ci` has not been run.
+    On a CI machine with two cores, `.ci/run` runs two jobs instead of four.
+    Lint, elab, formal and the coverage report are single processes and
+    should keep their 704 s. The test and mutant steps ran mostly one
+    process per job, so they should take about twice as long. That is
+    2,950 s for the test step (twice 1,685 s, less at least 420 s for the
+    migration engine's compile at `-O1` that no longer happens) and 2,220 s
+    for the mutants, about 5,900 s or 98 minutes in all. It is inside CI's
+    limit of 120 minutes but far past its aim of half an hour. This
+    estimate is scaled from the CI run above and was not measured. No build
+    was run under `taskset -c 0,1`, because at this machine's load its wall
+    time would have meant nothing. Mutant rebuilds should now reach ccache
+    more often, because a changed line no longer changes a whole group of
+    files, but that has not been measured either.
+
+    The race that made `apb_smoke` change its result under
     `--threads 2` was in the top-level testbench, not in the RTL. The test
     classes read and drove the block's ports through virtual interfaces at
     the rising edge, in the same time step as the block's own logic, and a
@@ -268,8 +295,17 @@ its reason.
     no RTL race was found, so no lint rule was added. After the fix, a
     threaded build passed `rand_coherence` seed 1, `host_vs_device_miss` and
     `mig_promote_latency`, and `apb_smoke` got past the point where it had
-    failed. The whole top-level suite has not yet been run with and without
-    `--threads 2` to compare its verdicts test by test.
+    failed.
+
+
+
+
+
+    The whole top-level suite was started with and without `--threads 2`
+    (`make test SUITE=dv/top JOBS=2`, and the same with `THREADS=2`), and
+    neither run finished in the time it had. The 25 runs that finished both
+    ways have the same verdicts, and the threaded build used 3.1 to 11.0 times
+    the CPU of the plain one (`doc/verification.rst`, Threaded builds).
 12. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
