@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into dv/mutants/mutants.tsv and run them on copies.
 
-Lines are drawn with shuf from the RTL of the named units. A line counts as
+Lines are drawn with shuf from the RTL of the named units, or with --modules
+from each named module file on its own draw. A line counts as
 control when it assigns a state, next-state, handshake or counter signal (by
 the CONTROL_NAME pattern below), or is an if/case condition inside an
 always_ff or always_comb block. Every other eligible line is data. Blank and
@@ -206,50 +207,72 @@ def shuf_pick(items, count, source):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def module_file(module):
+    for unit in sorted(p.name for p in (REPO / "rtl").iterdir() if p.is_dir()):
+        if unit in NOT_UNITS:
+            continue
+        for path in unit_files(unit):
+            if path.stem == module:
+                return unit, path
+    raise SystemExit(f"ERROR {module} is not a module file of a unit under rtl/")
+
+
+def draw_pool(sources, count, control_share, seed, taken):
+    """Draws count lines from the (unit, path) sources, control_share of them control."""
+    pools = {"control": [], "data": []}
+    lines = {}
+    for unit, path in sources:
+        rel = path.relative_to(REPO).as_posix()
+        for number, text, kind in candidates(path):
+            if (rel, str(number)) in taken:
+                continue
+            key = f"{rel}:{number}"
+            pools[kind].append(key)
+            lines[key] = (unit, text, kind)
+
+    source = REPO / "build" / "mutants" / "random_source.bin"
+    random_source(seed, source)
+
+    want_control = round(count * control_share)
+    chosen = shuf_pick(pools["control"], want_control, source)
+    want_data = count - len(chosen)
+    chosen += shuf_pick(pools["data"], want_data, source)
+    if len(chosen) < count:
+        spare = [k for k in pools["control"] if k not in chosen]
+        chosen += shuf_pick(spare, count - len(chosen), source)
+    if len(chosen) < count:
+        print(f"only {len(chosen)} eligible lines for {count} mutants")
+    return [(key,) + lines[key] for key in chosen]
+
+
 def draw(args):
     units = [u for u in re.split(r"[,\s]+", args.units) if u]
-    if not units:
-        raise SystemExit("ERROR draw needs --units")
+    modules = [m for m in re.split(r"[,\s]+", args.modules) if m]
+    if bool(units) == bool(modules):
+        raise SystemExit("ERROR draw needs either --units or --modules")
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     next_id = 1 + max((int(r["id"].lstrip("M")) for r in rows), default=0)
 
-    pools = {"control": [], "data": []}
-    lines = {}
-    for unit in units:
-        for path in unit_files(unit):
-            rel = path.relative_to(REPO).as_posix()
-            for number, text, kind in candidates(path):
-                if (rel, str(number)) in taken:
-                    continue
-                key = f"{rel}:{number}"
-                pools[kind].append(key)
-                lines[key] = (unit, text)
-
+    # With --modules, count rows come from each module on its own draw
     seed = f"{args.seed}:{len(rows)}"
-    source = REPO / "build" / "mutants" / "random_source.bin"
-    random_source(seed, source)
-
-    want_control = round(args.count * args.control_share)
-    chosen = shuf_pick(pools["control"], want_control, source)
-    want_data = args.count - len(chosen)
-    chosen += shuf_pick(pools["data"], want_data, source)
-    if len(chosen) < args.count:
-        spare = [k for k in pools["control"] if k not in chosen]
-        chosen += shuf_pick(spare, args.count - len(chosen), source)
-    if len(chosen) < args.count:
-        print(f"only {len(chosen)} eligible lines for {args.count} mutants")
+    if units:
+        sources = [(unit, path) for unit in units for path in unit_files(unit)]
+        chosen = draw_pool(sources, args.count, args.control_share, seed, taken)
+    else:
+        chosen = []
+        for module in modules:
+            chosen += draw_pool([module_file(module)], args.count, args.control_share,
+                                f"{seed}:{module}", taken)
 
     new_rows = []
-    for key in chosen:
+    for key, unit, text, kind in chosen:
         rel, number = key.rsplit(":", 1)
-        unit, text = lines[key]
         code, comment = split_comment(text)
         picker = random.Random(f"{seed}:{key}")
         operators = [op for op in OPERATORS if op[1](code) not in (None, code)]
         name, operator = operators[picker.randrange(len(operators))]
         new_text = operator(code) + comment
-        kind = "control" if key in pools["control"] else "data"
         new_rows.append({"id": f"M{next_id:03d}", "file": rel, "line": number, "old": text,
                          "new": new_text, "class": kind, "unit": unit,
                          "test": f"unit/{unit}"})
@@ -280,11 +303,18 @@ def copy_tree(target):
         shutil.copytree(REPO / folder, target / folder)
 
 
-def run_target(copy, test, stop_on_fail=False):
-    if (copy / "dv" / test / "tests.txt").is_file():
-        suite, name = test, ""
-    else:
-        suite, _, name = test.rpartition("/")
+def split_test(test):
+    """Returns (suite, test name) of a row's test column, the name empty for a whole suite."""
+    if (REPO / "dv" / test / "tests.txt").is_file():
+        return test, ""
+    suite, _, name = test.rpartition("/")
+    return suite, name
+
+
+def run_target(copy, test, stop_on_fail=False, names=None):
+    suite, name = split_test(test)
+    if names is not None:
+        name = ",".join(sorted(names))
     command = [sys.executable, "scripts/run_tests.py", "--jobs", "1",
                "--build-dir", "build/test", "--suite", f"dv/{suite}"]
     if name:
@@ -311,21 +341,22 @@ def suite_weight(test):
     return (folder / "build.opts").is_file()
 
 
-def baseline_time(test, root):
+def baseline_time(suite, root):
     """Build and run time of a baseline, from the times its runner recorded."""
-    path = root / "baseline" / test.replace("/", "_") / "build" / "test" / "times.json"
+    path = root / "baseline" / suite.replace("/", "_") / "build" / "test" / "times.json"
     try:
         return sum(json.loads(path.read_text()).values())
     except (OSError, ValueError, TypeError):
         return 0.0
 
 
-def run_baseline(test, root):
-    copy = root / "baseline" / test.replace("/", "_")
+def run_baseline(suite, names, root):
+    """Builds one unmutated copy per suite and runs every test that a selected row names."""
+    copy = root / "baseline" / suite.replace("/", "_")
     copy_tree(copy)
-    passed, failed, build_failed, _ = run_target(copy, test)
+    passed, failed, build_failed, _ = run_target(copy, suite, names=names)
     if build_failed or failed != 0 or passed <= 0:
-        return f"baseline of {test} does not pass (log {os.path.relpath(copy / 'run.log', REPO)})"
+        return f"baseline of {suite} does not pass (log {os.path.relpath(copy / 'run.log', REPO)})"
     return None
 
 
@@ -389,20 +420,30 @@ def run(args):
 
     ids = {i for i in re.split(r"[,\s]+", args.ids) if i}
     units = {u for u in re.split(r"[,\s]+", args.units) if u}
-    selected = [r for r in rows if r["unit"] in enabled
-                and (not ids or r["id"] in ids) and (not units or r["unit"] in units)]
-    disabled = sum(1 for r in rows if r["unit"] not in enabled)
+    # Rows named by --ids run even before their unit is enabled
+    selected = [r for r in rows if (r["id"] in ids if ids else r["unit"] in enabled)
+                and (not units or r["unit"] in units)]
+    disabled = sum(1 for r in rows if r["unit"] not in enabled and r not in selected)
 
     root = REPO / "build" / "mutants"
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        targets = sorted({r["test"] for r in selected}, key=suite_weight, reverse=True)
-        baselines = dict(zip(targets, pool.map(lambda t: run_baseline(t, root), targets)))
-        baseline_seconds = {t: baseline_time(t, root) for t in targets}
+        # One baseline per suite, with every test its rows name (None for the whole suite)
+        names = {}
+        for row in selected:
+            suite, name = split_test(row["test"])
+            if suite not in names or names[suite] is not None:
+                names[suite] = None if not name else (names.get(suite) or set()) | {name}
+        suites = sorted(names, key=suite_weight, reverse=True)
+        outcomes = pool.map(lambda s: run_baseline(s, names[s], root), suites)
+        baselines = dict(zip(suites, outcomes))
+        baseline_seconds = {s: baseline_time(s, root) for s in suites}
         futures = {}
-        for row in sorted(selected, key=lambda r: baseline_seconds[r["test"]], reverse=True):
-            if baselines[row["test"]]:
-                results[row["id"]] = "not run, " + baselines[row["test"]]
+        for row in sorted(selected, key=lambda r: baseline_seconds[split_test(r["test"])[0]],
+                          reverse=True):
+            suite = split_test(row["test"])[0]
+            if baselines[suite]:
+                results[row["id"]] = "not run, " + baselines[suite]
             else:
                 futures[row["id"]] = pool.submit(run_mutant, row, root)
         for key, future in futures.items():
@@ -456,7 +497,9 @@ def main():
 
     draw_parser = commands.add_parser("draw", help="add rows to the mutant table")
     draw_parser.add_argument("count", type=int)
-    draw_parser.add_argument("--units", required=True)
+    draw_parser.add_argument("--units", default="")
+    draw_parser.add_argument("--modules", default="",
+                             help="draw count rows from each named module instead")
     draw_parser.add_argument("--control-share", type=float, default=0.5)
     draw_parser.add_argument("--seed", default="akimiski")
 
