@@ -311,12 +311,16 @@ def split_test(test):
     return suite, name
 
 
+BUILD_TIMEOUT = 1800
+
+
 def run_target(copy, test, stop_on_fail=False, names=None):
     suite, name = split_test(test)
     if names is not None:
         name = ",".join(sorted(names))
     command = [sys.executable, "scripts/run_tests.py", "--jobs", "1",
-               "--build-dir", "build/test", "--suite", f"dv/{suite}"]
+               "--build-dir", "build/test", "--suite", f"dv/{suite}",
+               "--build-timeout", str(BUILD_TIMEOUT)]
     if name:
         command += ["--tests", name]
     if stop_on_fail:
@@ -407,6 +411,8 @@ def prove_equivalent(row, root):
 
 
 def run(args):
+    global BUILD_TIMEOUT
+    BUILD_TIMEOUT = args.build_timeout
     rows = read_table()
     if not TABLE.is_file():
         raise SystemExit(f"ERROR {TABLE.relative_to(REPO)} is missing")
@@ -507,6 +513,8 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--build-timeout", type=int, default=BUILD_TIMEOUT,
+                            help="seconds before a testbench build counts as failed")
 
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
