@@ -431,7 +431,7 @@ def run(args):
                 and (not units or r["unit"] in units)]
     disabled = sum(1 for r in rows if r["unit"] not in enabled and r not in selected)
 
-    root = REPO / "build" / "mutants"
+    root = REPO / args.work_dir
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         # One baseline per suite, with every test its rows name (None for the whole suite)
@@ -513,6 +513,8 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--work-dir", default="build/mutants",
+                            help="folder of the copies, so that two runs can go side by side")
     run_parser.add_argument("--build-timeout", type=int, default=BUILD_TIMEOUT,
                             help="seconds before a testbench build counts as failed")
 
