@@ -368,6 +368,11 @@ never be high for one it refuses.
      - Every usable frame of a range that starts and ends inside a table line
        is granted once, none outside it, and entries around the range are left
        alone.
+   * - ``frontier_free``
+     - 32 free frames and 128 held by tenant 0. After every take of tenant 1,
+       tenant 0 frees its lowest frame, so frees land on the line the frontier
+       reads next. Every frame must be granted exactly once, and tenant 1 ends
+       with all 160.
    * - ``bitmap``
      - A stream of 65,536 reports writes each bitmap line at most twice, bits
        already in memory survive, and every bit is exact afterwards. Then

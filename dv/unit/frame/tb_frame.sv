@@ -586,6 +586,47 @@ module tb_frame;
     check_memory();
   endtask
 
+  // Frames freed while the frontier has not yet read their line are written
+  // free and left for the frontier, so each must be granted exactly once.
+  // The first 32 frames are free and the rest belong to tenant 0, which gives
+  // one back after every take of tenant 1, lowest frame first.
+  task automatic test_frontier_free();
+    int frame;
+    bit granted;
+    int next_free;
+    configure(160);
+    for (int index = 0; index < 160; index++) begin
+      bit [25:0] page;
+      frame = int'(FIRST) + index;
+      page  = 26'h100000 + 26'(index);
+      if (index < 32) begin
+        set_entry(frame, {1'b0, 31'($urandom())});
+      end else begin
+        set_entry(frame, valid_entry(0, page));
+        set_remap(page, {4'd0, 4'd0, 1'b0, 1'b1, 22'(frame)});
+      end
+    end
+    set_limits(0, 1000, 0);
+    set_limits(1, 1000, 0);
+    reset_and_rebuild(3);
+    check(held[0] == 128 && free_ref == 32, "frames held after rebuild");
+
+    next_free = int'(FIRST) + 32;
+    for (int step = 0; step < 128; step++) begin
+      take(1, 26'h200000 + 26'(step), frame, granted);
+      check(granted, $sformatf("take %0d refused", step));
+      free(next_free);
+      next_free++;
+    end
+    do begin
+      take(1, 26'h200000 + 26'(owner.size()), frame, granted);
+    end while (granted);
+
+    check(held[0] == 0 && held[1] == 160, $sformatf(
+          "tenant 1 holds %0d of 160 frames", held[1]));
+    check_memory();
+  endtask
+
   task automatic test_bitmap(input bit full_rate);
     bit expected[int];
     int lines;
@@ -1365,6 +1406,7 @@ module tb_frame;
       "grant_free": test_grant_free();
       "reuse": test_reuse();
       "frontier": test_frontier();
+      "frontier_free": test_frontier_free();
       "bitmap": test_bitmap(1'b0);
       "bitmap_burst": test_bitmap(1'b1);
       "bitmap_fill": test_bitmap_fill();
