@@ -1612,6 +1612,258 @@ testbench, which takes about 17 minutes here, so ``scripts/mutants.py run
 --units mig --jobs 2`` took 49 minutes for the baseline and the four rows.
 This share alone is past the half hour that CI aims at.
 
+Module rows
+-----------
+
+Rows M044 to M077 put two faults into each of seventeen modules, one of the
+two in control logic. Most of these modules had no row, and
+``akm_wb_buffer``, ``akm_host_snoop`` and ``akm_remap_walker`` get two more.
+They come from one call, which draws every named module on its own from the
+same candidate lines and operators as ``--units``::
+
+   scripts/mutants.py draw 2 --seed akimiski-modules --modules \
+       akm_mig_flip,akm_mig_copy,akm_mig_start,akm_frame_pool,akm_frame_rebuild,\
+       akm_frame_quota,akm_lane_park,akm_lane_miss,akm_bank_fair,akm_bank_pick,\
+       akm_replay_queue,akm_wb_buffer,akm_req_xbar,akm_ctrl_flush,akm_remap_walker,\
+       akm_host_snoop,akm_mem_port
+
+After the draw and before any run, we set each row's test column to the
+fastest test that exercises its line, and the table was committed as it
+stands. The crossbar rows run in the ``ingress`` testbench, which is the only
+one that builds ``akm_req_xbar``. The run baselines each suite once with every
+test that its selected rows name.
+
+The rows ran with ``scripts/mutants.py run --ids <rows> --jobs 2
+--build-timeout 5400`` on a machine shared with other builds, where a unit
+testbench took 5 to 11 minutes to build and the migration engine's well over
+30 minutes (one generated C++ file alone compiled for more than 40 minutes).
+Three runs went side by side (``--work-dir``), one of them for the migration
+engine rows alone. Not every row ran before this record was written, and a
+row that has not run is marked so.
+
+.. list-table:: Module mutants
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - M044
+     - ``akm_mig_flip.sv:379``
+     - pending flips cleared every cycle after reset
+     - ``unit/mig/flip_soft``
+     - killed, a fence with no pending flip of its page (seed 20)
+   * - M045
+     - ``akm_mig_flip.sv:244``
+     - wake raised in every state but FLIP_END
+     - ``unit/mig/flip_soft``
+     - not run
+   * - M046
+     - ``akm_mig_copy.sv:214``
+     - table read busy set by reset
+     - ``unit/mig/promote_basic``
+     - not run
+   * - M047
+     - ``akm_mig_copy.sv:261``
+     - copy reads flagged raced when no write raced
+     - ``unit/mig/promote_basic``
+     - not run
+   * - M048
+     - ``akm_mig_start.sv:191``
+     - demotion held by any pending flip
+     - ``unit/mig/flip_promote``
+     - not run
+   * - M049
+     - ``akm_mig_start.sv:141``
+     - promotion head ready without its checks
+     - ``unit/mig/promote_basic``
+     - not run
+   * - M050
+     - ``akm_frame_pool.sv:341``
+     - take write never requested
+     - ``unit/frame/grant_free``
+     - killed, take_done never came (seed 1)
+   * - M051
+     - ``akm_frame_pool.sv:199``
+     - freed frame on the frontier line sent to the list
+     - ``unit/frame/frontier_free``
+     - survived ``frontier``, killed by the new ``frontier_free`` (``no_frame_queued_twice`` assertion in ``akm_frame_pool_chk``)
+   * - M052
+     - ``akm_frame_rebuild.sv:208``
+     - empty table line done without its table read
+     - ``unit/frame/rebuild``
+     - killed, ``window_order`` assertion in ``akm_frame_rebuild_chk``
+   * - M053
+     - ``akm_frame_rebuild.sv:185``
+     - rebuild slot open flags inverted
+     - ``unit/frame/rebuild``
+     - survived ``grant_free``, killed by ``rebuild`` (testbench cycle watchdog, the rebuild never ends)
+   * - M054
+     - ``akm_frame_quota.sv:70``
+     - settle restarts only when counts and limits change together
+     - ``unit/frame/random``
+     - survived, see below
+   * - M055
+     - ``akm_frame_quota.sv:73``
+     - settle counter counts up
+     - ``unit/frame/random``
+     - survived, see below
+   * - M056
+     - ``akm_lane_park.sv:89``
+     - parked write ready only in a wake cycle
+     - ``unit/lane/mig_park_wake``
+     - killed, parked write not looked up again after a wake (seed 20)
+   * - M057
+     - ``akm_lane_park.sv:70``
+     - replay register loaded while it holds a request
+     - ``unit/lane/mig_park_wake``
+     - killed, parked write not looked up again after a wake (seed 19)
+   * - M058
+     - ``akm_lane_miss.sv:273``
+     - replay index all ones when no request is ready
+     - ``unit/lane/routing``
+     - survived, equivalent by reasoning, see below
+   * - M059
+     - ``akm_lane_miss.sv:159``
+     - lookup send never found
+     - ``unit/lane/routing``
+     - killed, requests still open after 20,000 cycles (seed 1)
+   * - M060
+     - ``akm_bank_fair.sv:128``
+     - waiting total decremented on a move, not on a release
+     - ``unit/bank/tenant_hold``
+     - survived ``bank_smoke/replay_full``, see below
+   * - M061
+     - ``akm_bank_fair.sv:113``
+     - per-tenant waiting counts reset to all ones
+     - ``unit/bank_smoke/replay_full``
+     - killed, ``waiting_matches_marks`` assertion in ``akm_bank_fair_chk``
+   * - M062
+     - ``akm_bank_pick.sv:200``
+     - replay op not marked as a replay
+     - ``unit/bank_smoke/replay_full``
+     - killed, ``replay_entry_free`` assertion in ``akm_bank_pipe_chk``
+   * - M063
+     - ``akm_bank_pick.sv:194``
+     - parked host op not marked as a writer
+     - ``unit/bank/flip_park``
+     - survived, see below
+   * - M064
+     - ``akm_replay_queue.sv:219``
+     - replay payload written only without an insert
+     - ``unit/bank_smoke/replay_full``
+     - killed, ``one_chain_tail`` assertion in ``akm_bank_fwd_chk``
+   * - M065
+     - ``akm_replay_queue.sv:140``
+     - replay pick finds a lower entry when there is none
+     - ``unit/bank_smoke/replay_full``
+     - not run
+   * - M066
+     - ``akm_wb_buffer.sv:279``
+     - write-back issue pointer held at zero after reset
+     - ``unit/bank/wbb_full``
+     - survived, see below
+   * - M067
+     - ``akm_wb_buffer.sv:137``
+     - write-back entry retires while valid
+     - ``unit/bank_smoke/many_misses``
+     - not run
+   * - M068
+     - ``akm_req_xbar.sv:319``
+     - crossbar output valid set by reset
+     - ``unit/ingress/smoke``
+     - killed, ``routed_by_line`` assertion in ``akm_req_xbar_chk``
+   * - M069
+     - ``akm_req_xbar.sv:181``
+     - write buffer read only for probe-only banks
+     - ``unit/ingress/smoke``
+     - killed, testbench cycle watchdog (no R or B for 5,001 cycles)
+   * - M070
+     - ``akm_ctrl_flush.sv:252``
+     - flush probe valid cleared only while not ready
+     - ``unit/ctrl/flush_line``
+     - not run
+   * - M071
+     - ``akm_ctrl_flush.sv:167``
+     - flush walk never launched
+     - ``unit/ctrl/flush_line``
+     - not run
+   * - M072
+     - ``akm_remap_walker.sv:329``
+     - walk busy on any send grant
+     - ``unit/remap/walk_merge``
+     - not run
+   * - M073
+     - ``akm_remap_walker.sv:395``
+     - fill mask keeps only the done lines
+     - ``unit/remap/walk_merge``
+     - not run
+   * - M074
+     - ``akm_host_snoop.sv:140``
+     - free snoop tracker taken from the valid ones
+     - ``unit/host/smoke``
+     - not run
+   * - M075
+     - ``akm_host_snoop.sv:155``
+     - snoop data matched to a different line
+     - ``unit/host/smoke``
+     - not run
+   * - M076
+     - ``akm_mem_port.sv:334``
+     - W beat flag updated only while the beat is held
+     - ``unit/mem/write_fill``
+     - killed, accesses unanswered after 8,000 cycles
+   * - M077
+     - ``akm_mem_port.sv:130``
+     - write strobes ORed with every source
+     - ``unit/mem/write_fill``
+     - killed, write with wrong data or strobes
+
+Notes on the rows that survived their first test:
+
+* M051 sends a frame freed on the line that the frontier reads next to the
+  free list as well, so the frontier can find it again while the list's copy
+  waits in the prefetch FIFO. ``frontier`` frees nothing, so we added
+  ``frontier_free``, which stops the frontier at a held line with a full
+  FIFO and frees onto that line. On the mutant the frontier queued a frame twice, and the pool's checker stopped the test. On the design the test passes.
+* M053 inverts the open flags of the rebuild window, so the rebuild can end
+  while every slot is busy instead of when every slot is empty.
+  ``grant_free`` starts from an empty frame table, where both give the same
+  counts. ``rebuild`` kills it, so the row now names that test.
+* M054 and M055 shorten the settle window of ``akm_frame_quota`` (it restarts
+  only when counts and limits change together, or it wraps to zero after one
+  cycle). The testbench compares ``avail`` with its reference only when a
+  take starts, and every take waits for ``take_done``, so a short window is
+  never seen. A test needs a check of ``avail`` on every cycle, and the
+  specification first has to say how long ``avail`` may lag a count change.
+  No such test exists yet.
+* M058 is equivalent by reasoning. The replay index is read only under
+  ``replay_load``, which needs a ready request, and the data RAM reads only
+  under ``replay_load`` too, so its value with no ready request reaches no
+  register or output. An eqy proof was tried and did not finish. With the
+  ``sby`` strategy and grouped partitions, Yosys stops on an internal
+  assertion (``count_id(cell->name) == 0``) while it prepares the model. With
+  one partition per bit there are about 900 partitions at several seconds
+  each. With the ``sat`` strategy and one partition, the base case passed and
+  the induction step (2.7 million variables) had not finished after more
+  than 30 minutes. No proof file is committed, so the row counts as a
+  survivor.
+* M060 stops the bank's waiting total from counting down when a marked
+  entry leaves. ``replay_full`` in ``bank_smoke`` marks no entry for
+  fairness, so we named ``bank/tenant_hold`` instead. The run against ``tenant_hold`` had not finished when this record was written.
+* M063 clears the writer flag of a parked host op as it re-enters S0, so
+  the slot after it is not blocked for the data sub-bank. ``flip_park``
+  passed. No test yet shows a parked writer meeting a data access in the
+  next slot.
+* M066 keeps the write-back issue pointer at zero, so the buffer always
+  offers its lowest issuable entry instead of going round-robin. Every entry
+  still issues once it is the lowest one left, and the order of write-backs
+  to different lines is free at the memory port, so ``wbb_full`` cannot tell.
+  Only a test that fills the buffer faster than the lane drains it could show
+  a high entry waiting too long, and the specification gives no bound for
+  that wait. No such test exists yet.
+
 Limits of the environment
 =========================
 

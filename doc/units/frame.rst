@@ -369,10 +369,11 @@ never be high for one it refuses.
        is granted once, none outside it, and entries around the range are left
        alone.
    * - ``frontier_free``
-     - 32 free frames and 128 held by tenant 0. After every take of tenant 1,
-       tenant 0 frees its lowest frame, so frees land on the line the frontier
-       reads next. Every frame must be granted exactly once, and tenant 1 ends
-       with all 160.
+     - 8 free frames and 152 held by tenant 0, so after the rebuild the
+       prefetch FIFO is full and the frontier waits at a line that tenant 0
+       holds. Tenant 0 frees its frames in order, one before every take of
+       tenant 1, so frees land on the line the frontier reads next. Every
+       frame must be granted exactly once, and tenant 1 ends with all 160.
    * - ``bitmap``
      - A stream of 65,536 reports writes each bitmap line at most twice, bits
        already in memory survive, and every bit is exact afterwards. Then

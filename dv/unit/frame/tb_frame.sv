@@ -588,18 +588,19 @@ module tb_frame;
 
   // Frames freed while the frontier has not yet read their line are written
   // free and left for the frontier, so each must be granted exactly once.
-  // The first 32 frames are free and the rest belong to tenant 0, which gives
-  // one back after every take of tenant 1, lowest frame first.
+  // Only the first 8 frames are free, so after the rebuild the prefetch FIFO
+  // is full and the frontier waits at the next line, whose frames tenant 0
+  // holds. Tenant 0 then frees its frames in order, one before every take of
+  // tenant 1.
   task automatic test_frontier_free();
     int frame;
     bit granted;
-    int next_free;
     configure(160);
     for (int index = 0; index < 160; index++) begin
       bit [25:0] page;
       frame = int'(FIRST) + index;
       page  = 26'h100000 + 26'(index);
-      if (index < 32) begin
+      if (index < 8) begin
         set_entry(frame, {1'b0, 31'($urandom())});
       end else begin
         set_entry(frame, valid_entry(0, page));
@@ -609,14 +610,13 @@ module tb_frame;
     set_limits(0, 1000, 0);
     set_limits(1, 1000, 0);
     reset_and_rebuild(3);
-    check(held[0] == 128 && free_ref == 32, "frames held after rebuild");
+    check(held[0] == 152 && free_ref == 8, "frames held after rebuild");
+    repeat (50) @(negedge clk);
 
-    next_free = int'(FIRST) + 32;
-    for (int step = 0; step < 128; step++) begin
-      take(1, 26'h200000 + 26'(step), frame, granted);
-      check(granted, $sformatf("take %0d refused", step));
-      free(next_free);
-      next_free++;
+    for (int index = 8; index < 160; index++) begin
+      free(int'(FIRST) + index);
+      take(1, 26'h200000 + 26'(index), frame, granted);
+      check(granted, $sformatf("take after the free of frame %0d refused", index));
     end
     do begin
       take(1, 26'h200000 + 26'(owner.size()), frame, granted);
