@@ -1630,16 +1630,21 @@ same candidate lines and operators as ``--units``::
 After the draw and before any run, we set each row's test column to the
 fastest test that exercises its line, and the table was committed as it
 stands. The crossbar rows run in the ``ingress`` testbench, which is the only
-one that builds ``akm_req_xbar``. The run baselines each suite once with every
-test that its selected rows name.
+one that builds ``akm_req_xbar``, and ``xbar`` is now listed in
+``enabled_units.txt``. The run baselines each suite once with every test that
+its selected rows name. Three rows name a different test than at the draw,
+each after its first test let it survive: M051 the new ``frontier_free``,
+M053 ``rebuild`` and M060 ``bank/tenant_hold``.
 
 The rows ran with ``scripts/mutants.py run --ids <rows> --jobs 2
 --build-timeout 5400`` on a machine shared with other builds, where a unit
-testbench took 5 to 11 minutes to build and the migration engine's well over
-30 minutes (one generated C++ file alone compiled for more than 40 minutes).
-Three runs went side by side (``--work-dir``), one of them for the migration
-engine rows alone. Not every row ran before this record was written, and a
-row that has not run is marked so.
+testbench took 5 to 11 minutes to build, the flush engine's about 30 minutes
+and the first build of the migration engine's well over 40 minutes (one
+generated C++ file alone compiled for more than 40 minutes). A first run was
+stopped after its baselines to leave out the flush engine rows. Several runs
+then went side by side (``--work-dir``), one for the migration engine rows
+and one for each row that was run again against another test. Not every row
+ran before this record was written, and a row that has not run is marked so.
 
 .. list-table:: Module mutants
    :header-rows: 1
