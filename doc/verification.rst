@@ -1738,7 +1738,7 @@ ran before this record was written, and a row that has not run is marked so.
      - ``akm_bank_fair.sv:128``
      - waiting total decremented on a move, not on a release
      - ``unit/bank/tenant_hold``
-     - survived ``bank_smoke/replay_full``, see below
+     - survived ``bank_smoke/replay_full``, killed by ``bank/tenant_hold`` (``waiting_matches_marks`` assertion in ``akm_bank_fair_chk``)
    * - M061
      - ``akm_bank_fair.sv:113``
      - per-tenant waiting counts reset to all ones
@@ -1763,7 +1763,7 @@ ran before this record was written, and a row that has not run is marked so.
      - ``akm_replay_queue.sv:140``
      - replay pick finds a lower entry when there is none
      - ``unit/bank_smoke/replay_full``
-     - not run
+     - killed, ``release_of_valid`` assertion in ``akm_replay_queue_chk``
    * - M066
      - ``akm_wb_buffer.sv:279``
      - write-back issue pointer held at zero after reset
@@ -1773,7 +1773,7 @@ ran before this record was written, and a row that has not run is marked so.
      - ``akm_wb_buffer.sv:137``
      - write-back entry retires while valid
      - ``unit/bank_smoke/many_misses``
-     - not run
+     - killed, no write-backs after 16 new lines
    * - M068
      - ``akm_req_xbar.sv:319``
      - crossbar output valid set by reset
@@ -1798,22 +1798,22 @@ ran before this record was written, and a row that has not run is marked so.
      - ``akm_remap_walker.sv:329``
      - walk busy on any send grant
      - ``unit/remap/walk_merge``
-     - not run
+     - survived, see below
    * - M073
      - ``akm_remap_walker.sv:395``
      - fill mask keeps only the done lines
      - ``unit/remap/walk_merge``
-     - not run
+     - killed, a second round over an installed line read memory again
    * - M074
      - ``akm_host_snoop.sv:140``
      - free snoop tracker taken from the valid ones
      - ``unit/host/smoke``
-     - not run
+     - killed, host link not idle after the drain
    * - M075
      - ``akm_host_snoop.sv:155``
      - snoop data matched to a different line
      - ``unit/host/smoke``
-     - not run
+     - killed, ``sdat_single_match`` assertion in ``akm_host_snoop_chk``
    * - M076
      - ``akm_mem_port.sv:334``
      - W beat flag updated only while the beat is held
@@ -1856,7 +1856,7 @@ Notes on the rows that survived their first test:
   survivor.
 * M060 stops the bank's waiting total from counting down when a marked
   entry leaves. ``replay_full`` in ``bank_smoke`` marks no entry for
-  fairness, so we named ``bank/tenant_hold`` instead. The run against ``tenant_hold`` had not finished when this record was written.
+  fairness. ``bank/tenant_hold`` kills it, so the row now names that test.
 * M063 clears the writer flag of a parked host op as it re-enters S0, so
   the slot after it is not blocked for the data sub-bank. ``flip_park``
   passed. No test yet shows a parked writer meeting a data access in the
@@ -1868,6 +1868,9 @@ Notes on the rows that survived their first test:
   Only a test that fills the buffer faster than the lane drains it could show
   a high entry waiting too long, and the specification gives no bound for
   that wait. No such test exists yet.
+* M072 marks a walk busy when any walk's send is issued, or on its own grant
+  without an issue. ``walk_merge`` passed, and no other remap test has been
+  run against it yet.
 
 Limits of the environment
 =========================

@@ -135,7 +135,7 @@ repository, by the make target named beside it.
 | --- | --- | --- | --- |
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 358 passed, 0 failed, 5 listed runs now pass (`top/tier_all_random` seeds 1 to 5), 1 listed known issue failed as listed (`unit/bank/flip_error_host`) | `make test` |
 | mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in 1,110 s | `make mutants` |
-| mutants M044 to M077 (deliberate test bugs, two in each of seventeen modules) | every row killed, proved equivalent or waived | 15 killed, 0 proved equivalent, 0 waived, 6 survived (M054, M055, M058, M060, M063, M066), 13 not run yet, in about 70 minutes on a shared machine | `scripts/mutants.py run --ids <rows> --jobs 2 --build-timeout 5400` |
+| mutants M044 to M077 (deliberate test bugs, two in each of seventeen modules) | every row killed, proved equivalent or waived | 21 killed, 0 proved equivalent, 0 waived, 6 survived (M054, M055, M058, M063, M066, M072), 7 not run yet, in about 70 minutes on a shared machine | `scripts/mutants.py run --ids <rows> --jobs 2 --build-timeout 5400` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.665 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 870 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -285,18 +285,17 @@ its reason.
     skip the snoop filter, so by reasoning the host's copy can go stale. This
     needs a remap-table write error during a flip. No test covers either
     case.
-17. Mutant rows M044 to M077 are not finished. Of the 34 rows, 15 are
-    killed, 6 survived and 13 have not run (M045 to M049 of the migration
-    engine, whose testbench takes well over half an hour to build here, M065
-    and M067 of the bank, M070 and M071 of the flush engine, M072 and M073 of
-    the remap walker, and M074 and M075 of the snoop tracker). M058 is
+17. Mutant rows M044 to M077 are not finished. Of the 34 rows, 21 are
+    killed, 6 survived and 7 have not run (M045 to M049 of the migration
+    engine, whose testbench took well over 40 minutes to build here, and
+    M070 and M071 of the flush engine, whose build took about 30). M058 is
     equivalent by reasoning, but its eqy proof did not finish. M054 and M055
     need a check of the frame quota's `avail` on every cycle, M063 a parked
-    writer meeting a data access in the next slot, and M066 a bound on how
-    long a write-back may wait, which the specification does not give. M060
-    has not yet run against `bank/tenant_hold`. Until these rows are killed
-    or proved, `make mutants` fails on them. The six migration engine rows
-    alone put `make mutants` far past the half hour that CI aims at. Rows in
+    writer meeting a data access in the next slot, M066 a bound on how long
+    a write-back may wait, which the specification does not give, and M072
+    another remap test. Until these rows are killed or proved, `make
+    mutants` fails on them. The six migration engine rows alone put `make
+    mutants` far past the half hour that CI aims at. Rows in
     `akm_wb_buffer`, `akm_mem_port`, `akm_lane_park` and `akm_lane_miss`
     (M056 to M059, M066, M067, M076, M077) sit in files that other work is
     changing, and a row whose line changes has to be drawn again.
