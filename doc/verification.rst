@@ -1849,7 +1849,7 @@ Notes on the rows that survived their first test:
   register or output. An eqy proof was tried and did not finish. With the
   ``sby`` strategy and grouped partitions, Yosys stops on an internal
   assertion (``count_id(cell->name) == 0``) while it prepares the model. With
-  one partition per bit there are about 900 partitions at several seconds
+  one partition per bit there are more than 900 partitions at several seconds
   each. With the ``sat`` strategy and one partition, the base case passed and
   the induction step (2.7 million variables) had not finished after more
   than 30 minutes. No proof file is committed, so the row counts as a
