@@ -27,6 +27,7 @@ MUTANT_DIR = REPO / "dv" / "mutants"
 TABLE = MUTANT_DIR / "mutants.tsv"
 ENABLED = MUTANT_DIR / "enabled_units.txt"
 WAIVED = MUTANT_DIR / "waived.txt"
+PENDING = MUTANT_DIR / "pending.txt"
 EQUIVALENT = MUTANT_DIR / "equivalent"
 COLUMNS = ["id", "file", "line", "old", "new", "class", "unit", "test"]
 NOT_UNITS = {"pkg", "lib", "lint"}
@@ -424,11 +425,22 @@ def run(args):
             raise SystemExit(f"ERROR waived mutant {fields[0]} has no reason")
         waived[fields[0]] = fields[1]
 
+    pending = {}
+    for entry in read_list(PENDING):
+        fields = entry.split(None, 1)
+        if len(fields) < 2:
+            raise SystemExit(f"ERROR pending mutant {fields[0]} has no reason")
+        pending[fields[0]] = fields[1]
+
     ids = {i for i in re.split(r"[,\s]+", args.ids) if i}
     units = {u for u in re.split(r"[,\s]+", args.units) if u}
-    # Rows named by --ids run even before their unit is enabled
-    selected = [r for r in rows if (r["id"] in ids if ids else r["unit"] in enabled)
+    # Rows named by --ids run even before their unit is enabled or while
+    # they are listed as pending
+    selected = [r for r in rows if (r["id"] in ids if ids else
+                                    r["unit"] in enabled and r["id"] not in pending)
                 and (not units or r["unit"] in units)]
+    held = [r for r in rows if not ids and r["unit"] in enabled and r["id"] in pending
+            and (not units or r["unit"] in units)]
     disabled = sum(1 for r in rows if r["unit"] not in enabled and r not in selected)
 
     root = REPO / args.work_dir
@@ -489,10 +501,13 @@ def run(args):
         print(f"no unit enabled in {ENABLED.relative_to(REPO)}")
     if disabled:
         print(f"{disabled} rows belong to units not yet enabled")
+    for row in held:
+        print(f"PENDING {row['id']} not run here, listed in "
+              f"{PENDING.relative_to(REPO)}: {pending[row['id']]}")
     for line in bad:
         print(f"ERROR {line}")
     print(f"mutants: {killed} killed, {equivalent} proved equivalent, {survived} survived, "
-          f"{not_run} not run")
+          f"{not_run} not run, {len(held)} listed as pending")
     return 1 if bad else 0
 
 
