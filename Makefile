@@ -19,7 +19,7 @@ COVERAGE_BUILD_TIMEOUT ?= 3600
 
 export TOP BUILD RTL_F CHK_F
 
-.PHONY: lint test elab model mutants ci pnr synth
+.PHONY: lint test elab model mutants ci pnr synth gates
 
 lint:
 	scripts/lint.sh
@@ -57,6 +57,16 @@ pnr:
 	done; \
 	if [[ -n "$$failed" ]]; then echo "pnr: FAIL ($${failed# })"; exit 1; fi; \
 	echo "pnr: PASS"
+
+# Gate-level checks of each wrapper's synthesized netlist, outside CI
+GATE_UNITS ?= akm_ingress_regulator_pnr
+gates:
+	@failed=""; \
+	for unit in $(GATE_UNITS); do \
+	  scripts/gates.sh $$unit || failed="$$failed $$unit"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "gates: FAIL ($${failed# })"; exit 1; fi; \
+	echo "gates: PASS"
 
 # Synthesis and timing of the full-size design, outside CI
 SYNTH_TOP ?= akm_top
