@@ -52,6 +52,10 @@ Running the flow
    * - ``make synth``
      - synthesis and timing of the full-size ``akm_top``
      - ``build/synth/akm_top/summary_synth.txt``
+   * - ``make gates``
+     - gate-level checks of the synthesized netlist for each wrapper in
+       ``GATE_UNITS``
+     - ``build/gates/<wrapper>/``
 
 ``scripts/pnr.sh`` runs one flow, and ``scripts/pnr_report.py`` writes the
 summary and fails when a figure is missing or a check is missed. The flow
@@ -111,19 +115,19 @@ produce the figure.
      - Setup slack BC
      - Result
    * - ``akm_ingress_regulator``
-     - 14,600
+     - 14,142
      - 980
      - 0
-     - 80.19
-     - 449.97
+     - 63.64
+     - 440.22
      - pass
    * - ``akm_ctrl``
-     - 71,396
-     - 7,223
+     - 73,498
+     - 7,332
      - 0
-     - 30.47
-     - 635.32
-     - pass
+     - -18.67
+     - 611.76
+     - fail, setup at WC
    * - ``akm_ingress`` (port 0)
      - 45,636
      - \-
@@ -195,12 +199,14 @@ produce the figure.
      - 630.65
      - pass
 
-The row of ``akm_ingress_regulator`` was measured after the tiering units
-joined the top level, with ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``
-for one wrapper at a time. The ``akm_hot`` and ``akm_frame`` rows were
-measured the same way on the current tree, after the changes described
-below.
-The ``akm_ctrl`` and ``akm_mig`` rows were measured the same way on the tree
+The rows of ``akm_ingress_regulator`` and ``akm_ctrl`` were measured on the
+current tree, the first with ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_ingress_regulator_pnr`` and the second by the synthesis step of
+``make pnr PNR_UNITS=akm_ctrl_pnr``, read back with ``scripts/pnr_report.py
+--stage synth``. The ``akm_hot`` and ``akm_frame`` rows were measured with
+``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``, one wrapper at a time,
+after the changes described below.
+The ``akm_mig`` row was measured the same way on the tree
 with bias flips, after the timing changes described below, and so were the
 ``akm_req_xbar`` and ``akm_bank`` rows, on the tree with bias flips and the
 tenant hold but before the bank's modules were split, and the ``akm_lane``
@@ -302,16 +308,21 @@ ps of slack at WC. The worst path of the I/O clock group has 281.85 ps of
 slack. Hold slack before clock tree synthesis is -58.08 ps at WC and -102.65
 ps at BC, on the I/O paths, and is not judged at this stage.
 
-The ``akm_ctrl`` row comes from ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_ctrl_pnr`` after the fault reports got an input register in
-front of the fault queue. Before it, the worst path started at the fault
-input of ingress port 0 and ended at ``count[3]`` of ``u_faults``, through
-50 cells of the queue's ranking and counting of 16 reports, and missed setup
-at WC by 123.36 ps (68,214 cells, 6,383 flip-flops). The register moved the
-ranking behind a flop, and the worst path is now the APB read, from
-``apb_paddr[6]`` to ``apb_prdata[12]``, with an arrival of 1,993 ps and
-30.47 ps to spare. The post-synthesis hold figures of this run are -58.08 ps
-(WC) and -102.65 ps (BC), both on the ``io_clock`` paths that layout repairs.
+The fault reports of ``akm_ctrl`` got an input register in front of the
+fault queue. Before it, the worst path started at the fault input of ingress
+port 0 and ended at ``count[3]`` of ``u_faults``, through 50 cells of the
+queue's ranking and counting of 16 reports, and missed setup at WC by 123.36
+ps (68,214 cells, 6,383 flip-flops). With the register, an earlier tree met
+setup with 30.47 ps to spare (71,396 cells) on the APB read from
+``apb_paddr[6]`` to ``apb_prdata[12]``. On the current tree the same read is
+18.67 ps short before placement. It runs from ``apb_paddr[6]`` through a
+buffer tree of 15 levels on the address, the read select of
+``u_tier_counters`` and the register read multiplexer into
+``apb_prdata[7]``, with an arrival of 2,044 ps (read with OpenSTA on the
+netlist at WC, with the reset excluded as in the flow). Placement repairs it,
+because the flow found no setup violation after CTS (see the layout results
+below). The RTL has not been changed for it. The post-synthesis hold figures are -58.08 ps (WC) and -102.65 ps (BC), both on
+the ``io_clock`` paths that layout repairs.
 
 The ``akm_frame`` row comes from ``make pnr PNR_TARGET=synth
 PNR_UNITS=akm_frame_pnr`` after two changes. Before them the unit gave
@@ -423,5 +434,69 @@ full-size run have not been read yet, so it is not known how much of the
 setup miss is unbuffered fanout of the full-size arrays and how much is logic
 that the reduced runs already showed.
 
-The gate-level checks of the sign-off (one top-level test on the
-synthesized netlist, and the reset check from X in Icarus) are not set up.
+Gate-level checks
+=================
+
+``make gates GATE_UNITS=<wrapper>`` checks the netlist that Yosys writes for
+a wrapper (``1_2_yosys.v`` in the flow's results), so ``make pnr`` or ``make
+pnr PNR_TARGET=synth`` must have run for that wrapper first. Both checks use
+the PDK's own cell models that come with the flow
+(``platforms/asap7/verilog/stdcell``, with their sequential UDPs) and our
+macro models in ``rtl/lib/macros``. The bench of each wrapper is kept in
+``dv/gates/<wrapper>``, and ``scripts/gates.sh`` runs it.
+
+The first check is a reset from X in Icarus (``gate_reset.sv``). Every flop
+of the netlist starts at X and every input is known from time zero. Reset is
+held for 8 cycles, and after it the bench drives traffic with known values
+and checks every control output on every cycle. Control outputs are the
+valid, ready and done signals, the interrupt, the APB handshake and, for the
+control unit, every bit of the configuration it drives. The control bench
+also checks read data on each APB read and the probe and flip command fields
+whenever they are valid. Each unknown output is printed with its cycle, and
+any one of them fails the check. We ran each bench once on a copy with reset
+never asserted to see that the check can fail. It listed 323 unknown control
+outputs on the regulator and 1,343,696 on control (mostly configuration bits,
+over 468 cycles).
+
+The second check runs unit tests on the netlist in Verilator, with the flags
+of ``make test``. A module with the unit's own name and ports (for example
+``dv/gates/akm_ctrl_pnr/akm_ctrl.sv``) packs the interfaces into the
+wrapper's structs and instantiates the netlist in place of the RTL, and the
+unit's testbench is built around it. The tests are listed in
+``gate_tests.txt``. The checker modules that the RTL build binds into the
+unit are left out, because the netlist does not have their signals.
+Verilator has no X, so this check starts from random flop values, as every
+unit test does.
+
+.. list-table:: Gate-level checks, measured by ``make gates``
+   :header-rows: 1
+
+   * - Wrapper
+     - Netlist cells
+     - Reset from X
+     - Unit tests
+     - Result
+   * - ``akm_ingress_regulator_pnr``
+     - 14,142
+     - pass
+     - ``random`` seed 8 passes
+     - pass
+   * - ``akm_ctrl_pnr``
+     - 73,498
+     - pass
+     - CTRL_TESTS
+     - CTRL_RESULT
+
+The control bench runs although the control layout has not passed (see
+above), because its netlist was at hand and its run times set the estimate
+below.
+
+A top-level test on the whole synthesized netlist has not been run, and it
+cannot be run on this machine (24 GB of memory and 8 cores). There is no
+netlist of the whole block at the reduced size, and the synthesis rows above
+add up to about 2.66 million cells for one (four banks, lanes and ingress
+ports, and one of every other unit). The full-size ``make synth`` netlist
+holds 3,487,555 cells. For the 73,498 cells of control, Icarus needed 63 s
+and 0.74 GB to compile the netlist and 0.26 GB to run it, and GATE_VERILATOR.
+Scaled by cell count, Icarus alone would need about 35 GB to compile the
+full-size netlist, so that run needs a machine with at least 64 GB.
