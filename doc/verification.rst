@@ -1612,6 +1612,13 @@ testbench, which takes about 17 minutes here, so ``scripts/mutants.py run
 --units mig --jobs 2`` took 49 minutes for the baseline and the four rows.
 This share alone is past the half hour that CI aims at.
 
+Gate-level checks
+=================
+
+The reset from X in Icarus and the unit tests on a unit's synthesized
+netlist run outside CI with ``make gates``. Their benches are in
+``dv/gates``, and ``doc/layout.rst`` describes them with their results.
+
 Limits of the environment
 =========================
 

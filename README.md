@@ -121,8 +121,9 @@ at the first test that fails, because one failure is enough to kill it.
 | `make coverage` | line and branch coverage of the RTL over every test, and the cover points of the test plan; `REPORT_ONLY=1` reports on the last `make test COVERAGE=1` |
 | `make pnr PNR_UNITS="..."` | unit layout at the reduced size (outside CI) |
 | `make synth` | synthesis and timing of the full-size design (outside CI) |
+| `make gates GATE_UNITS="..."` | reset from X in Icarus and unit tests on each wrapper's synthesized netlist (outside CI) |
 
-`make model`, `make pnr` and `make synth` run outside CI. The soak runs of
+`make model`, `make pnr`, `make synth` and `make gates` run outside CI. The soak runs of
 the all-features test are listed in `dv/top/soak.txt` and run outside CI
 (`doc/verification.rst`).
 
