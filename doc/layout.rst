@@ -378,8 +378,20 @@ one-hour time-out before it finished, so no figure for it is given.
      - \-
      - \-
      - \-
-     - not finished: stopped in the first detailed-route pass at 90%,
-       with 3,055 violations still open
+     - not finished: stopped in global routing, see below
+
+The control layout (``make pnr PNR_UNITS=akm_ctrl_pnr NUM_CORES=2``) ran
+with the shared configuration, at 40% utilization. It passed pin placement,
+placement and CTS. After CTS it held 79,597 cells, and the flow's own report
+gave a worst setup slack of 188.14 ps and a worst hold slack of 0.00 ps,
+with no violation left. The hold repair inserted 4,729 buffers (3.8% of the
+area) for 1,143 endpoints that started short of hold by up to 169.55 ps.
+The worst of them were on the fault report inputs, which go straight into
+the input register of the fault queue. The run was stopped in the pin access step of
+global routing, about 2 hours after it started on a machine shared with
+other builds, so it has no routing, DRC or per-corner figures. An earlier
+run on an older tree stopped in the first detailed-route pass at 90%, with
+3,055 violations still open.
 
 The regulator sits on the request buses of all four ports, so its wrapper
 has 7,883 pins. At the flow's usual 40% utilization the die edge holds only
@@ -393,17 +405,13 @@ has 332.89 ps of setup slack at WC.
 What was not run
 ================
 
-Only units under about 40,000 cells are laid out in full, because larger
-ones take hours to route and more memory than the build machines can spare
-beside other work. ``akm_ingress`` is slightly over that size, and its layout was
-queued behind the control unit's but never started. ``akm_lane``, ``akm_host_agent``,
-``akm_remap``, ``akm_req_xbar``, ``akm_mem_ports`` and ``akm_bank`` have
-synthesis figures only.
-
-``akm_ingress_regulator`` is the only unit whose layout has finished. The
-other tiering units, ``akm_hot``, ``akm_mig`` and ``akm_frame``, have
-synthesis figures only, and the control unit's unfinished layout predates
-its tiering ports.
+``akm_ingress_regulator`` is the only unit whose layout has finished, and
+the control layout stopped in global routing. The layouts run one at a
+time with two threads, smallest unit first, because the detailed router
+needed 11.9 GB even for the regulator. The next in line were ``akm_mig``, ``akm_hot``,
+``akm_frame``, ``akm_ingress``, ``akm_lane``, ``akm_req_xbar`` and
+``akm_host_agent``, and none of them has been started. They, ``akm_remap``,
+``akm_mem_ports`` and ``akm_bank`` have synthesis figures only.
 
 The full-size synthesis (``make synth``) has run once to its timing
 estimate, on the tree before bias flips, the tenant hold and the table-line
@@ -484,8 +492,9 @@ unit test does.
    * - ``akm_ctrl_pnr``
      - 73,498
      - pass
-     - CTRL_TESTS
-     - CTRL_RESULT
+     - not run, the Verilator build of the netlist and testbench had not
+       finished after 95 minutes on the loaded machine and was stopped
+     - reset check only
 
 The control bench runs although the control layout has not passed (see
 above), because its netlist was at hand and its run times set the estimate
@@ -497,6 +506,7 @@ netlist of the whole block at the reduced size, and the synthesis rows above
 add up to about 2.66 million cells for one (four banks, lanes and ingress
 ports, and one of every other unit). The full-size ``make synth`` netlist
 holds 3,487,555 cells. For the 73,498 cells of control, Icarus needed 63 s
-and 0.74 GB to compile the netlist and 0.26 GB to run it, and GATE_VERILATOR.
+and 0.74 GB to compile the netlist and 0.26 GB to run it, while the Verilator build of its unit test ran past 95
+minutes.
 Scaled by cell count, Icarus alone would need about 35 GB to compile the
 full-size netlist, so that run needs a machine with at least 64 GB.

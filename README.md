@@ -194,23 +194,32 @@ its reason.
 7. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 9. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
-    (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
+    (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
     the slow corner: `akm_bank` by 250.63 ps (a buffer tree of ten levels
     fanning out the forwarded tracker index into the MSHR counts; it was
     -67.62 ps before bias flips and the tenant hold, and two attempts have
-    been made), and `akm_mem_ports` by 98.08 ps on a path to an output port
-    (50.55 ps inside the unit; its failing paths have not been read), after
-    its write data moved into one RAM per port and its cells fell from
-    787,738 to 148,186. `akm_mig`, `akm_ctrl`, `akm_lane`, `akm_req_xbar`,
-    `akm_hot`, `akm_frame` (by 3.41 ps) and the remap unit meet setup. Of the
-    unit layouts only
-    `akm_ingress_regulator` has finished (`make pnr
-    PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC error,
-    worst setup and hold slack 0.08 ps). The gate-level checks
-    have not been run. The full-size `make synth`, run once on the tree before
-    bias flips and the tenant hold, gives 3,487,555 cells and misses setup by
-    7,349.85 ps at the slow corner before placement and buffering; its
-    failing paths have not been read.
+    been made), `akm_mem_ports` by 98.08 ps on a path to an output port
+    (50.55 ps inside the unit; its failing paths have not been read), and
+    `akm_ctrl` by 18.67 ps on the current tree, on the APB read from
+    `apb_paddr[6]` through the tier counters' read select into
+    `apb_prdata[7]`. Placement repaired the control path (no setup violation
+    after CTS), and its RTL has not been changed. `akm_mig`, `akm_lane`,
+    `akm_req_xbar`, `akm_hot`, `akm_frame` (by 3.41 ps) and the remap unit
+    meet setup. Of the unit layouts only `akm_ingress_regulator` has finished
+    (`make pnr PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC
+    error, worst setup and hold slack 0.08 ps). The control layout passed
+    CTS with no setup or hold violation but was stopped in global routing,
+    and `akm_mig`, `akm_hot`, `akm_frame`, `akm_ingress`, `akm_lane`,
+    `akm_req_xbar` and `akm_host_agent` have not been laid out. `make gates`
+    (reset from X in Icarus and unit tests on the synthesized netlist) passes
+    for the regulator, and for control the reset check passes but its unit
+    tests were not run because their netlist build did not finish. A top-level test on the whole synthesized
+    netlist has not been run, because the netlist holds about 3.5 million
+    cells at full size (2.7 million at the reduced size) and would need more
+    memory than the 24 GB build machines have. The full-size `make synth`,
+    run once on the tree before bias flips and the tenant hold, gives
+    3,487,555 cells and misses setup by 7,349.85 ps at the slow corner
+    before placement and buffering; its failing paths have not been read.
 11. A line whose write-back fails is now scrubbed before its WB_ERR is
     logged, and the scrub back-invalidates a host copy of the lost data, so
     the case that `tier_all_random` seed 2 met on an earlier tree with the hotness
