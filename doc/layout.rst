@@ -387,11 +387,11 @@ gave a worst setup slack of 188.14 ps and a worst hold slack of 0.00 ps,
 with no violation left. The hold repair inserted 4,729 buffers (3.8% of the
 area) for 1,143 endpoints that started short of hold by up to 169.55 ps.
 The worst of them were on the fault report inputs, which go straight into
-the input register of the fault queue. The run was stopped in the pin access step of
-global routing, about 2 hours after it started on a machine shared with
-other builds, so it has no routing, DRC or per-corner figures. An earlier
-run on an older tree stopped in the first detailed-route pass at 90%, with
-3,055 violations still open.
+the input register of the fault queue. The run was stopped in the pin
+access step of global routing, about 2 hours after it started on a machine
+shared with other builds, so it has no routing, DRC or per-corner figures.
+An earlier run on an older tree stopped in the first detailed-route pass at
+90%, with 3,055 violations still open.
 
 The regulator sits on the request buses of all four ports, so its wrapper
 has 7,883 pins. At the flow's usual 40% utilization the die edge holds only
@@ -506,7 +506,7 @@ netlist of the whole block at the reduced size, and the synthesis rows above
 add up to about 2.66 million cells for one (four banks, lanes and ingress
 ports, and one of every other unit). The full-size ``make synth`` netlist
 holds 3,487,555 cells. For the 73,498 cells of control, Icarus needed 63 s
-and 0.74 GB to compile the netlist and 0.26 GB to run it, while the Verilator build of its unit test ran past 95
-minutes.
-Scaled by cell count, Icarus alone would need about 35 GB to compile the
-full-size netlist, so that run needs a machine with at least 64 GB.
+and 0.74 GB to compile the netlist and 0.26 GB to run it, while the
+Verilator build of its unit test ran past 95 minutes. Scaled by cell count,
+Icarus alone would need about 35 GB to compile the full-size netlist, which
+is more than this machine has.
