@@ -492,9 +492,8 @@ unit test does.
    * - ``akm_ctrl_pnr``
      - 73,498
      - pass
-     - not run, the Verilator build of the netlist and testbench had not
-       finished after 95 minutes on the loaded machine and was stopped
-     - reset check only
+     - ``reset`` seed 12 and ``flush_line`` seed 9 pass
+     - pass
 
 The control bench runs although the control layout has not passed (see
 above), because its netlist was at hand and its run times set the estimate
@@ -506,7 +505,8 @@ netlist of the whole block at the reduced size, and the synthesis rows above
 add up to about 2.66 million cells for one (four banks, lanes and ingress
 ports, and one of every other unit). The full-size ``make synth`` netlist
 holds 3,487,555 cells. For the 73,498 cells of control, Icarus needed 63 s
-and 0.74 GB to compile the netlist and 0.26 GB to run it, while the
-Verilator build of its unit test ran past 95 minutes. Scaled by cell count,
+and 0.74 GB to compile the netlist and 0.26 GB to run it. The Verilator
+build of its unit tests took 3,169 s of CPU time (1 hour 52 minutes on the
+loaded machine) with at most 1.9 GB in one process. Scaled by cell count,
 Icarus alone would need about 35 GB to compile the full-size netlist, which
 is more than this machine has.
