@@ -1872,6 +1872,13 @@ Notes on the rows that survived their first test:
   without an issue. ``walk_merge`` passed, and no other remap test has been
   run against it yet.
 
+Gate-level checks
+=================
+
+The reset from X in Icarus and the unit tests on a unit's synthesized
+netlist run outside CI with ``make gates``. Their benches are in
+``dv/gates``, and ``doc/layout.rst`` describes them with their results.
+
 Limits of the environment
 =========================
 
