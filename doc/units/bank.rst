@@ -95,6 +95,14 @@ order rules are the ones the pipeline model checks. The number of free replay
 entries is a counter updated on every insert and release, so the admission
 check needs no count over the entries.
 
+The fill and write-back searches skip entries whose tenant the lane reports
+``busy`` (the tenant holds its full share of the lane's pending requests or
+lookups), and a candidate of a tenant that turned busy after it was chosen is
+not pushed. Those requests wait in their own tracker or buffer entry, where
+other tenants' requests pass them, instead of in the lane request queue in
+front of everyone. The bit drops once the tenant's lookups are answered,
+which never waits on the bank, so the entry is delayed but never stuck.
+
 The bank keeps its own copy of the way masks, MSHR minimums and limits and
 the flush range in flops, so the victim choice and the quota check start from
 a register. A register write reaches the pipeline one cycle later than it
@@ -307,7 +315,8 @@ MSHRs, buffer and queues
      - a host op starts only with a slot free for its grant
    * - lane request queue
      - 4
-     - fills and write-backs take turns
+     - fills and write-backs take turns, tenants the lane reports busy are
+       skipped
 
 A tenant may take an MSHR only while it holds fewer than its maximum, and
 either fewer than its minimum or while more MSHRs are free than all tenants'

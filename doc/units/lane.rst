@@ -98,9 +98,36 @@ pages keeps six lookups waiting on walks in every lane and no more. A read of
 another tenant whose entry is in the remap cache still finds a pending slot
 and a lookup at once, and at most 24 lookups of one tenant are out in the
 remap unit, below its 32 walks, so the sub-banks' miss queues drain and keep
-taking lookups. The cost is that the stream waits in the translate stage
-while it holds its share, and a request behind it in the bank's queue waits
-too (see Known limits).
+taking lookups.
+
+A tenant at its share must not hold up the others either, so the lane keeps
+its waiting requests out of the shared path in two ways:
+
+* The lane reports ``busy`` to its bank, one bit per tenant, set in the cycle
+  after the tenant holds its full pending or lookup share. The bank then
+  leaves that tenant's fills in their MSHRs and its write-backs in the
+  write-back buffer, where other tenants' requests pass them, and offers the
+  next candidate instead (see the bank document). A candidate that was chosen
+  before the bit rose is held back as well.
+* A request that reached the translate stage before its tenant turned busy,
+  and whose miss is refused only for its tenant's share, moves into a
+  one-entry share wait register with its data. Returning parked writes go to
+  the translate stage first, then this request once its tenant is no longer
+  busy, then the bank. It looks up the translation buffer again on its way
+  back, so the order rules at a shootdown below still hold, and a write there
+  keeps its park place.
+
+The bank stops feeding a busy tenant one or two cycles late, so a few of its
+requests can already sit in the bank's lane queue. The first one that is
+refused steps aside, and a second one waits in the translate stage until its
+tenant is below its share again, as before this change. Only requests queued
+before the bit rose can do that, so it happens once for each time the tenant
+reaches its share and not for every request of its stream.
+
+The bits only delay the busy tenant's own requests, and only until its
+lookups are answered, which depends on the remap unit and memory alone, never
+on the bank. Nothing is reordered that the specification orders, because the
+bank has at most one access per line in flight.
 
 .. list-table:: Lane sizes
    :header-rows: 1
@@ -118,6 +145,9 @@ too (see Known limits).
    * - Pending requests
      - 8
      - write data in an 8 x 512 RAM, at most 6 per tenant
+   * - Share wait
+     - 1
+     - one request refused by its tenant's share, with its data, in flops
    * - Memory queue
      - 3
      - full memory requests
@@ -492,6 +522,12 @@ No access may reach a frame after it was freed.
        entries are in the remap cache. Every read of tenant 3 must reach
        memory within 40 cycles of the lane taking it. Without the shares
        the reads wait for a lookup behind the walks.
+   * - ``tenant_busy``
+     - ``tenant_share`` with a bank model that offers no request of a busy
+       tenant, as the bank does. Each read of tenant 3 must reach memory
+       within 40 cycles of its first offer to the lane, tenant 9 must be busy
+       for more than 1,000 cycles and more than 100 of its offers must be held
+       back.
 
 Known limits
 ------------
@@ -500,10 +536,14 @@ Known limits
 * Migration answers are checked against the testbench's engine model only.
   No test runs the lane against the real migration engine, which is not
   built.
-* A request held in the translate stage by its tenant's share also holds
-  every request behind it in the bank's lane queue, whatever their tenant.
-  The shares keep this wait short (see ``iso_victim`` in the verification
-  document), but nothing bounds it.
+* A second request of a busy tenant that was queued before the bank saw the
+  bit waits in the translate stage until the tenant is below its share, and
+  the requests behind it wait too (see Tenant shares).
+* Memory backpressure still holds every request of a lane behind its oldest:
+  the output queue and the memory ports' per-source queues are first in,
+  first out, whatever the tenant.
+* While the frame allocator holds accessed-bit reports back, no request
+  enters the route stage, including requests to DDR5 that send no report.
 * While all eight park places are held, a write from the bank waits, and
   the bank's reads behind it in its own queue wait too, until a wake frees a
   place.

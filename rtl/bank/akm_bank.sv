@@ -124,6 +124,7 @@ module akm_bank
       .rd_rsp(rd_rsp),
       .wr_valid(wr_valid),
       .wr_rsp(wr_rsp),
+      .lane_busy(lane.busy),
       .fill_req_valid(fill_req_valid),
       .fill_req_idx(fill_req_idx),
       .fill_req_line(fill_req_line),
@@ -247,12 +248,18 @@ module akm_bank
   logic [TENANT_W-1:0] wb_pending_tenant;
   logic lane_room;
   logic prefer_fill;
+  logic fill_ready;
+  logic wb_issue_ready;
 
   assign lane_room = (LANE_COUNT_W + 1)'(lane_count) + (LANE_COUNT_W + 1)'(wb_pending) <
       (LANE_COUNT_W + 1)'(LANE_OUT_DEPTH);
-  assign fill_req_take = !wb_pending && fill_req_valid && lane_room &&
-      (prefer_fill || !wb_issue_valid);
-  assign wb_issue_take = wb_issue_valid && lane_room && !fill_req_take;
+  // A candidate chosen before its tenant turned busy stays back, and the
+  // search offers another in the next cycle
+  assign fill_ready = fill_req_valid && !lane.busy[fill_req_tenant];
+  assign wb_issue_ready = wb_issue_valid && !lane.busy[wb_issue_tenant];
+  assign fill_req_take = !wb_pending && fill_ready && lane_room &&
+      (prefer_fill || !wb_issue_ready);
+  assign wb_issue_take = wb_issue_ready && lane_room && !fill_req_take;
 
   always_comb begin
     lane_push = wb_pending || fill_req_take;

@@ -40,6 +40,7 @@ module akm_bank_pipe
     output logic        [NUM_DEV_PORTS-1:0] wr_valid,
     output akm_wr_rsp_t                     wr_rsp,
 
+    input  logic [NUM_TENANTS-1:0] lane_busy,
     output logic                   fill_req_valid,
     output logic [     MSHR_W-1:0] fill_req_idx,
     output logic [LINE_ADDR_W-1:0] fill_req_line,
@@ -248,6 +249,7 @@ module akm_bank_pipe
       .retry_back_idx(s3.trk),
       .retry_back_ready(decision.wait_ready),
       .resource_event(resource_event),
+      .lane_busy(lane_busy),
       .fill_req_valid(fill_req_valid),
       .fill_req_idx(fill_req_trk),
       .fill_req_take(fill_req_take),
@@ -409,6 +411,7 @@ module akm_bank_pipe
       .issue_line(wb_issue_line),
       .issue_tenant(wb_issue_tenant),
       .issue_take(wb_issue_take),
+      .lane_busy(lane_busy),
       .ack_valid(lane_rsp_valid && lane_rsp.write),
       .ack_idx(lane_rsp.tag[WBB_W-1:0]),
       .ack_err(lane_rsp.err),

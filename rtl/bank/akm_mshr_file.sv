@@ -57,6 +57,7 @@ module akm_mshr_file
     input  logic                 retry_back_ready,
     input  logic                 resource_event,
 
+    input  logic [NUM_TENANTS-1:0] lane_busy,
     output logic                 fill_req_valid,
     output logic [TRACKER_W-1:0] fill_req_idx,
     input  logic                 fill_req_take,
@@ -401,12 +402,22 @@ module akm_mshr_file
     end
   end
 
+  // Fills of tenants that the lane reports busy wait here, where others can
+  // pass them, rather than in the lane queue
+  logic [TRACKERS-1:0] fill_busy;
+
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      fill_busy[i] = lane_busy[entry[i].tenant];
+    end
+  end
+
   // The fill read is chosen a cycle ahead too, skipping the one offered now
   always_comb begin
     logic [TRACKERS-1:0] fill_search;
     logic upper_found;
     logic [TRACKER_W-1:0] upper_idx;
-    fill_search = fill_pending & ~onehot(fill_candidate_valid, fill_candidate_idx);
+    fill_search = fill_pending & ~fill_busy & ~onehot(fill_candidate_valid, fill_candidate_idx);
     upper_found = 1'b0;
     upper_idx = '0;
     fill_next_valid = 1'b0;

@@ -47,6 +47,7 @@ module akm_wb_buffer
     output logic [LINE_ADDR_W-1:0] issue_line,
     output logic [   TENANT_W-1:0] issue_tenant,
     input  logic                   issue_take,
+    input  logic [NUM_TENANTS-1:0] lane_busy,
 
     input  logic             ack_valid,
     input  logic [WBB_W-1:0] ack_idx,
@@ -81,6 +82,7 @@ module akm_wb_buffer
   logic [WBB_ENTRIES-1:0] scrub_blocked;
   logic [WBB_ENTRIES-1:0] scrub_ready;
   logic [WBB_ENTRIES-1:0] issuable;
+  logic [WBB_ENTRIES-1:0] issue_busy;
   logic [WBB_W-1:0] issue_pointer;
   logic issue_candidate_valid;
   logic [WBB_W-1:0] issue_candidate_idx;
@@ -231,11 +233,18 @@ module akm_wb_buffer
     end
   end
 
+  // Entries of tenants that the lane reports busy are not chosen
+  always_comb begin
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      issue_busy[i] = lane_busy[tenant[i]];
+    end
+  end
+
   always_comb begin
     logic [WBB_ENTRIES-1:0] search;
     logic upper_found;
     logic [WBB_W-1:0] upper_idx;
-    search = issuable;
+    search = issuable & ~issue_busy;
     if (issue_candidate_valid) begin
       search[issue_candidate_idx] = 1'b0;
     end

@@ -1,6 +1,8 @@
 // Lane between one bank and the memory ports.
 // A request translates its page in the translation buffer, or waits in the
-// miss unit while younger requests go on. In the cycle it moves to the route
+// miss unit while younger requests go on. A request whose tenant holds its
+// share of the miss unit steps aside into one register, and the bank is told
+// which tenants are busy so that it feeds others. In the cycle it moves to the route
 // stage we ask the migration engine about its line, and the route stage picks
 // the tier, port and address, parks a write that must wait for a page copy,
 // or sends a write to both copies of a page. Memory answers go back to the
@@ -50,6 +52,13 @@ module akm_lane
 
   logic alloc_valid;
   logic alloc_ready;
+  logic alloc_share_full;
+  logic aside_valid;
+  akm_lane_req_t aside_req;
+  logic aside_load;
+  logic aside_ready;
+  logic aside_take;
+  logic [NUM_TENANTS-1:0] busy;
   logic replay_valid;
   logic replay_take;
   akm_lane_req_t replay_req;
@@ -130,30 +139,61 @@ module akm_lane
   end
 
   // Translate stage
-  // Returning parked writes go ahead of the bank. A write from the bank is
-  // only taken while a park place is free for it, so that a write held here
-  // for want of a place can never keep a parked write from returning.
+  // Returning parked writes go ahead of the bank, then a request set aside
+  // once its tenant is below its shares again. A write from the bank is only
+  // taken while a park place is free for it, so that a write held here for
+  // want of a place can never keep a parked write from returning.
   assign translate_free = running && (!translate_valid || translate_leave);
   assign return_take = return_valid && translate_free;
+  assign aside_ready = aside_valid && !busy[aside_req.tenant];
+  assign aside_take = aside_ready && translate_free && !return_valid;
   assign write_room = (park_count + front_writes) < PARK_COUNT_W'(LANE_PARK);
-  assign bank.req_ready = translate_free && !return_valid && (!bank.req.write || write_room);
+  assign bank.req_ready = translate_free && !return_valid && !aside_ready
+      && (!bank.req.write || write_room);
   assign bank_fire = bank.req_valid && bank.req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       translate_valid <= 1'b0;
     end else if (translate_free) begin
-      translate_valid <= return_valid || bank_fire;
+      translate_valid <= return_valid || aside_ready || bank_fire;
     end
   end
 
   always_ff @(posedge clk) begin
     if (return_take) begin
       translate_req <= return_req;
+    end else if (aside_take) begin
+      translate_req <= aside_req;
     end else if (bank_fire) begin
       translate_req <= bank.req;
     end
   end
+
+  // Share wait
+  // A miss refused only for its tenant's share moves here, so the requests
+  // behind it keep going. It looks up the translation buffer again when it
+  // returns, which keeps the order at a shootdown. A write set aside keeps
+  // its park place, because it still counts in front_writes.
+  assign aside_load = alloc_valid && !alloc_ready && alloc_share_full && !aside_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aside_valid <= 1'b0;
+    end else if (aside_load) begin
+      aside_valid <= 1'b1;
+    end else if (aside_take) begin
+      aside_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aside_load) begin
+      aside_req <= translate_req;
+    end
+  end
+
+  assign bank.busy = busy;
 
   akm_lane_tlb u_tlb (
       .clk(clk),
@@ -176,7 +216,9 @@ module akm_lane
       .rst_n(rst_n),
       .alloc_valid(alloc_valid),
       .alloc_ready(alloc_ready),
+      .alloc_share_full(alloc_share_full),
       .alloc_req(translate_req),
+      .busy(busy),
       .replay_valid(replay_valid),
       .replay_take(replay_take),
       .replay_req(replay_req),
@@ -215,7 +257,7 @@ module akm_lane
   assign replay_take = replay_valid && route_room && !route_hold;
   assign translate_take = translate_valid && tlb_hit && route_room && !route_hold && !replay_valid;
   assign route_load = replay_take || translate_take;
-  assign translate_leave = translate_take || (alloc_valid && alloc_ready);
+  assign translate_leave = translate_take || (alloc_valid && alloc_ready) || aside_load;
   assign route_next_req = replay_take ? replay_req : translate_req;
 
   // A bias-only read never goes to memory, so the engine is not asked

@@ -35,7 +35,15 @@ module akm_lane_chk
     input logic                               second_valid,
     input logic                               route_bias_only,
     input logic                               mig_valid,
-    input logic                               mig_bias_only
+    input logic                               mig_bias_only,
+    input logic                               alloc_valid,
+    input logic                               alloc_ready,
+    input logic                               alloc_share_full,
+    input logic                               aside_valid,
+    input logic                               aside_load,
+    input logic                               aside_take,
+    input akm_lane_req_t                      aside_req,
+    input logic          [   NUM_TENANTS-1:0] busy
 );
 
   // Writes that the migration engine expects a completion for
@@ -175,6 +183,33 @@ module akm_lane_chk
       .payload(mem_req)
   );
 
+  // Share wait
+  aside_only_share_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aside_load |-> alloc_valid && !alloc_ready && alloc_share_full && !aside_valid)
+  else $error("%m: a request was set aside that its share did not refuse");
+
+  share_refused_steps_aside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !alloc_ready && alloc_share_full && !aside_valid |-> aside_load)
+  else $error("%m: a share-refused request stayed in the translate stage with the register free");
+
+  aside_returns_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aside_take |-> aside_valid && !busy[aside_req.tenant])
+  else $error("%m: a request set aside returned while its tenant was busy");
+
+  aside_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aside_valid && !aside_take |=> aside_valid && $stable(aside_req))
+  else $error("%m: the request set aside was lost or changed");
+
+  // The tenant of a request set aside shows as busy in the next cycle
+  aside_tenant_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aside_load |=> busy[aside_req.tenant])
+  else $error("%m: tenant %0d set aside but not busy", aside_req.tenant);
+
 endmodule
 
 bind akm_lane akm_lane_chk u_akm_lane_chk (
@@ -210,5 +245,13 @@ bind akm_lane akm_lane_chk u_akm_lane_chk (
     .second_valid(second_valid),
     .route_bias_only(route_bias_only),
     .mig_valid(mig.valid),
-    .mig_bias_only(route_next_req.bias_only)
+    .mig_bias_only(route_next_req.bias_only),
+    .alloc_valid(alloc_valid),
+    .alloc_ready(alloc_ready),
+    .alloc_share_full(alloc_share_full),
+    .aside_valid(aside_valid),
+    .aside_load(aside_load),
+    .aside_take(aside_take),
+    .aside_req(aside_req),
+    .busy(busy)
 );

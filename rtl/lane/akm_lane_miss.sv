@@ -12,7 +12,10 @@ module akm_lane_miss
 
     input  logic          alloc_valid,
     output logic          alloc_ready,
+    output logic          alloc_share_full,
     input  akm_lane_req_t alloc_req,
+
+    output logic [NUM_TENANTS-1:0] busy,
 
     output logic             replay_valid,
     input  logic             replay_take,
@@ -61,6 +64,7 @@ module akm_lane_miss
   logic [LANE_SHARE_W-1:0] tenant_lookups;
   logic pending_share_ok;
   logic lookup_share_ok;
+  logic [NUM_TENANTS-1:0] busy_next;
 
   logic send_load_ok;
   logic send_found;
@@ -144,6 +148,37 @@ module akm_lane_miss
 
   assign pending_share_ok = tenant_pending < LANE_SHARE_W'(LANE_TENANT_PENDING);
   assign lookup_share_ok = tenant_lookups < LANE_SHARE_W'(LANE_TENANT_LOOKUPS);
+  assign alloc_share_full = !pending_share_ok || (!match_found && !lookup_share_ok);
+
+  // Busy tenants
+  // The bank stops feeding a tenant that holds either share here, so its
+  // requests wait in the bank's own trackers instead of in front of others.
+  always_comb begin
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      logic [LANE_SHARE_W-1:0] pending_count;
+      logic [LANE_SHARE_W-1:0] lookup_count;
+      pending_count = '0;
+      lookup_count  = '0;
+      for (int index = 0; index < LANE_PENDING; index++) begin
+        pending_count = pending_count + LANE_SHARE_W'(pending_valid[index]
+            && (pending_tenant[index] == TENANT_W'(tenant)));
+      end
+      for (int index = 0; index < LANE_LOOKUPS; index++) begin
+        lookup_count = lookup_count + LANE_SHARE_W'((lookup_state[index] != LOOKUP_IDLE)
+            && (lookup_tenant[index] == TENANT_W'(tenant)));
+      end
+      busy_next[tenant] = (pending_count >= LANE_SHARE_W'(LANE_TENANT_PENDING))
+          || (lookup_count >= LANE_SHARE_W'(LANE_TENANT_LOOKUPS));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= '0;
+    end else begin
+      busy <= busy_next;
+    end
+  end
 
   assign alloc_ready = running && pending_free_found && pending_share_ok
       && (match_found || (lookup_free_found && lookup_share_ok));

@@ -18,7 +18,8 @@ module akm_lane_miss_chk
     input logic                                                   replay_take,
     input logic                                                   remap_req_valid,
     input logic                                                   remap_req_ready,
-    input akm_remap_req_t                                         remap_req
+    input akm_remap_req_t                                         remap_req,
+    input logic              [  NUM_TENANTS-1:0]                  busy
 );
 
   // One lookup per page
@@ -66,6 +67,14 @@ module akm_lane_miss_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         lookups_held <= LANE_SHARE_W'(LANE_TENANT_LOOKUPS))
     else $error("%m: tenant %0d holds %0d lookups", tenant, lookups_held);
+
+    // Busy shows the shares of the cycle before
+    busy_from_shares :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) |-> busy[tenant] == $past(
+            (pending_held == LANE_SHARE_W'(LANE_TENANT_PENDING))
+            || (lookups_held == LANE_SHARE_W'(LANE_TENANT_LOOKUPS))))
+    else $error("%m: busy of tenant %0d does not match its shares", tenant);
   end
 
   answer_expected :
@@ -106,5 +115,6 @@ bind akm_lane_miss akm_lane_miss_chk u_akm_lane_miss_chk (
     .replay_take(replay_take),
     .remap_req_valid(remap.req_valid),
     .remap_req_ready(remap.req_ready),
-    .remap_req(remap.req)
+    .remap_req(remap.req),
+    .busy(busy)
 );

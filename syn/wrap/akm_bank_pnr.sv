@@ -55,6 +55,7 @@ module akm_bank_pnr
   assign host_if.goack_valid = host_backward.goack_valid;
   assign host_if.goack_line = host_backward.goack_line;
   assign lane_if.req_ready = lane_backward.req_ready;
+  assign lane_if.busy = lane_backward.busy;
   assign lane_if.rsp_valid = lane_backward.rsp_valid;
   assign lane_if.rsp = lane_backward.rsp;
   assign wbb_if.valid = wbb_query_valid;

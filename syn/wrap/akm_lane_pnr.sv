@@ -54,6 +54,7 @@ module akm_lane_pnr
 
   // Outputs
   assign bank_backward.req_ready = bank_if.req_ready;
+  assign bank_backward.busy = bank_if.busy;
   assign bank_backward.rsp_valid = bank_if.rsp_valid;
   assign bank_backward.rsp = bank_if.rsp;
   assign remap_forward.req_valid = remap_if.req_valid;

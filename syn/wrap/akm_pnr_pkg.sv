@@ -54,6 +54,7 @@ package akm_pnr_pkg;
 
   typedef struct packed {
     logic req_ready;
+    logic [NUM_TENANTS-1:0] busy;
     logic rsp_valid;
     akm_lane_rsp_t rsp;
   } akm_lane_backward_t;

@@ -31,6 +31,7 @@ module tb_bank;
   assign host_if.goack_valid = bus.goack_valid;
   assign host_if.goack_line = bus.goack_line;
   assign lane_if.req_ready = bus.lane_req_ready;
+  assign lane_if.busy = '0;
   assign lane_if.rsp_valid = bus.lane_rsp_valid;
   assign lane_if.rsp = bus.lane_rsp;
   assign wbb_if.valid = bus.wbb_query_valid;

@@ -108,6 +108,7 @@ module tb_bank_smoke;
   akm_lane_req_t lane_held_writes[$];
 
   assign lane.req_ready = rst_n;
+  assign lane.busy = '0;
 
   function automatic akm_lane_rsp_t lane_answer(input akm_lane_req_t access);
     akm_lane_rsp_t answer;

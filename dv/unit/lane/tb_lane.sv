@@ -144,6 +144,13 @@ module tb_lane;
   localparam bit [3:0] SHARE_FLOOD = 4'd9;
   bit share_watch;
   longint share_waits[$];
+  // The bank model of tenant_busy offers no random request of a busy tenant,
+  // and the victim's wait counts from its first offer
+  bit honor_busy;
+  longint tag_offered[TAGS];
+  longint offer_cycle;
+  longint busy_cycles;
+  int unsigned busy_skips;
 
   // Counts
   int unsigned issued;
@@ -392,6 +399,7 @@ module tb_lane;
         tag_tenant[tag] = bank.req.tenant;
         tag_data[tag] = bank.req.data;
         tag_cycle[tag] = cycle;
+        tag_offered[tag] = offer_cycle;
         tag_expect[tag].delete();
         tag_out[tag] = 0;
         tag_looked[tag] = 1'b0;
@@ -438,7 +446,9 @@ module tb_lane;
             page = pages[$urandom_range(pages.size()-1)];
           end
           line = {page, 6'($urandom())};
-          if (!line_tag_of.exists(line) && !page_quiet.exists(page)) begin
+          if (honor_busy && page_tenant.exists(page) && bank.busy[page_tenant[page]]) begin
+            busy_skips++;
+          end else if (!line_tag_of.exists(line) && !page_quiet.exists(page)) begin
             for (int slot = write ? 128 : 0; slot < (write ? 160 : 128); slot++) begin
               if (!tag_busy[slot] && (tag < 0)) begin
                 tag = slot;
@@ -447,6 +457,7 @@ module tb_lane;
           end
         end
         if (tag >= 0) begin
+          offer_cycle = cycle;
           bank.req_valid <= 1'b1;
           bank.req.write <= write;
           bank.req.bias_only <= bias_only;
@@ -745,7 +756,7 @@ module tb_lane;
         end
         tag_expect[tag].delete(match);
         if (share_watch && (tag_tenant[tag] == SHARE_VICTIM) && (tag_out[tag] == 0)) begin
-          share_waits.push_back(request.cycle - tag_cycle[tag]);
+          share_waits.push_back(request.cycle - (honor_busy ? tag_offered[tag] : tag_cycle[tag]));
         end
         tag_out[tag]++;
         if ((request.write != tag_write[tag]) || (request.strb != '1) || !bias_allowed(
@@ -1525,6 +1536,12 @@ module tb_lane;
   // requests and lookups.
   localparam int unsigned SHARE_BOUND = 40;
 
+  always @(posedge clk) begin
+    if (rst_n && share_watch && bank.busy[SHARE_FLOOD]) begin
+      busy_cycles++;
+    end
+  end
+
   task automatic test_tenant_share();
     bit [25:0] victim_pages[$];
     longint worst;
@@ -1742,6 +1759,14 @@ module tb_lane;
       "mig_reset": test_mig_reset();
       "bias_only": test_bias_only();
       "tenant_share": test_tenant_share();
+      "tenant_busy": begin
+        honor_busy = 1'b1;
+        test_tenant_share();
+        $display("tenant_busy: tenant %0d busy for %0d cycles, %0d offers held back", SHARE_FLOOD,
+                 busy_cycles, busy_skips);
+        require(busy_cycles > 1000, "tenant 9 busy for over 1,000 cycles");
+        require(busy_skips > 100, "over 100 offers held back for a busy tenant");
+      end
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
