@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -271,3 +271,43 @@ and ``tb_top`` tests in ``dv/top``.
      - Minor
      - The specification (Lost write-backs) says that every write whose data went into the failed write-back is lost.
      - ``tb_bank: wb_err_merged_write``
+   * - I1
+     - A tenant at its lane share has a request set aside, and the lane refuses the tenant's further requests. The bank keeps pushing them into its four-entry lane queue, which fills, and a victim fill can no longer be pushed. A refused request also cannot be swapped for another, because the lane channel must hold its payload until taken.
+     - Isolation target
+     - Nothing is refused by class. The lane reports busy tenants, the bank's fill and write-back searches skip them, and their requests wait in their own tracker or buffer entries, which others pass.
+     - ``tb_lane: tenant_busy``, ``tb_top: iso_victim``, ``tb_top: iso_victim_full``
+   * - I2
+     - A gate on the registered state of the share wait register lets the next request of a streaming tenant into the translate stage in the cycle the first one steps aside, and that request then holds the stage.
+     - Isolation target
+     - No gate. The bank stops feeding the tenant, so only requests queued before the busy bit rose can reach the stage. The second of those still waits there until the tenant is below its share, which the lane document lists as a known limit.
+     - ``tb_lane: tenant_busy``, lane checker (``share_refused_steps_aside``, ``aside_tenant_busy``)
+   * - I3
+     - Under memory backpressure the lane's output queue and the ports' per-source queues fill with one tenant's accesses to a stalled port, and another tenant's access to a different port waits behind them.
+     - Isolation target under backpressure
+     - None yet. Listed as a known limit in the lane document and the README. The isolation tests run the memory models without backpressure, so they cannot show it.
+     - None
+   * - I4
+     - A reserved class tied to MSHR_MIN gives nothing to a victim with MSHR_MIN 0, makes an aggressor with MSHR_MIN equal to MSHR_MAX reserved, and keeps no pending slot for a victim when two aggressors fill the lane's eight.
+     - Isolation target outside the tested configuration
+     - The class was dropped. The busy bit is the lane's own share rule, whatever MSHR_MIN is. The share rule keeps at most six of eight pending slots per tenant, so two aggressors can still take all eight, which stays a limit.
+     - ``tb_lane: tenant_busy``. No test runs two aggressors or a victim with MSHR_MIN 0.
+   * - I5
+     - Strict priority for reserved fills in the bank's fill search starves an unreserved fill for as long as reserved tenants keep fills pending.
+     - Hang of one tenant's access
+     - No priority. A busy tenant's entries are skipped only until its own lookups are answered, which never waits on the bank, and the round robin is unchanged for every other tenant.
+     - ``tb_top: iso_victim`` and every top-level test (cycle watchdog)
+   * - I6
+     - A two-entry output queue for reserved accesses under the route-room rule carries two accesses in three cycles.
+     - Minor
+     - No longer applies, because the output queue was not split.
+     - None
+   * - I7
+     - While the frame allocator holds accessed-bit reports back, the route-room rule stops every request of the lane, including another tenant's accesses to DDR5 that send no report.
+     - Isolation target with an aggressor on HBM pages
+     - None yet. Listed as a known limit in the lane document and the README.
+     - None
+   * - I8
+     - The reserved bit is lost in the pending slots, the replay register and the park places, a tenant with MSHR_MIN 0 and no MSHR counts as reserved, and the plan gave the bank's lane queue three entries instead of four.
+     - Minor
+     - No longer applies, because no reserved bit is carried. The busy bits need no per-request state.
+     - None

@@ -1,7 +1,7 @@
 // Lane between one bank and the memory ports.
 // A request translates its page in the translation buffer, or waits in the
 // miss unit while younger requests go on. A request whose tenant holds its
-// share of the miss unit steps aside into one register, and the bank is told
+// share of the miss unit steps aside into a small queue, and the bank is told
 // which tenants are busy so that it feeds others. In the cycle it moves to the route
 // stage we ask the migration engine about its line, and the route stage picks
 // the tier, port and address, parks a write that must wait for a page copy,
@@ -54,8 +54,10 @@ module akm_lane
   logic alloc_ready;
   logic alloc_share_full;
   logic aside_valid;
+  logic aside_room;
   akm_lane_req_t aside_req;
   logic aside_load;
+  logic [$clog2(LANE_ASIDE+1)-1:0] unused_aside_count;
   logic aside_ready;
   logic aside_take;
   logic [NUM_TENANTS-1:0] busy;
@@ -175,23 +177,22 @@ module akm_lane
   // behind it keep going. It looks up the translation buffer again when it
   // returns, which keeps the order at a shootdown. A write set aside keeps
   // its park place, because it still counts in front_writes.
-  assign aside_load = alloc_valid && !alloc_ready && alloc_share_full && !aside_valid;
+  assign aside_load = alloc_valid && !alloc_ready && alloc_share_full && aside_room;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aside_valid <= 1'b0;
-    end else if (aside_load) begin
-      aside_valid <= 1'b1;
-    end else if (aside_take) begin
-      aside_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aside_load) begin
-      aside_req <= translate_req;
-    end
-  end
+  akm_fifo #(
+      .WIDTH($bits(akm_lane_req_t)),
+      .DEPTH(LANE_ASIDE)
+  ) u_aside_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(aside_load),
+      .push_ready(aside_room),
+      .push_data(translate_req),
+      .pop_valid(aside_valid),
+      .pop_ready(aside_take),
+      .pop_data(aside_req),
+      .count(unused_aside_count)
+  );
 
   assign bank.busy = busy;
 

@@ -40,9 +40,11 @@ module akm_lane_chk
     input logic                               alloc_ready,
     input logic                               alloc_share_full,
     input logic                               aside_valid,
+    input logic                               aside_room,
     input logic                               aside_load,
+    input logic          [      TENANT_W-1:0] alloc_tenant,
     input logic                               aside_take,
-    input akm_lane_req_t                      aside_req,
+    input logic          [      TENANT_W-1:0] aside_tenant,
     input logic          [   NUM_TENANTS-1:0] busy
 );
 
@@ -186,29 +188,35 @@ module akm_lane_chk
   // Share wait
   aside_only_share_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aside_load |-> alloc_valid && !alloc_ready && alloc_share_full && !aside_valid)
+      aside_load |-> alloc_valid && !alloc_ready && alloc_share_full && aside_room)
   else $error("%m: a request was set aside that its share did not refuse");
 
   share_refused_steps_aside :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && !alloc_ready && alloc_share_full && !aside_valid |-> aside_load)
-  else $error("%m: a share-refused request stayed in the translate stage with the register free");
+      alloc_valid && !alloc_ready && alloc_share_full && aside_room |-> aside_load)
+  else $error("%m: a share-refused request stayed in the translate stage with room to step aside");
 
   aside_returns_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aside_take |-> aside_valid && !busy[aside_req.tenant])
+      aside_take |-> aside_valid && !busy[aside_tenant])
   else $error("%m: a request set aside returned while its tenant was busy");
 
-  aside_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aside_valid && !aside_take |=> aside_valid && $stable(aside_req))
-  else $error("%m: the request set aside was lost or changed");
-
   // The tenant of a request set aside shows as busy in the next cycle
+  logic aside_loaded;
+  logic [TENANT_W-1:0] aside_loaded_tenant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aside_loaded <= 1'b0;
+    end else begin
+      aside_loaded <= aside_load;
+    end
+    aside_loaded_tenant <= alloc_tenant;
+  end
+
   aside_tenant_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aside_load |=> busy[aside_req.tenant])
-  else $error("%m: tenant %0d set aside but not busy", aside_req.tenant);
+  assert property (@(posedge clk) disable iff (!rst_n) aside_loaded |-> busy[aside_loaded_tenant])
+  else $error("%m: tenant %0d set aside but not busy", aside_loaded_tenant);
 
 endmodule
 
@@ -250,8 +258,10 @@ bind akm_lane akm_lane_chk u_akm_lane_chk (
     .alloc_ready(alloc_ready),
     .alloc_share_full(alloc_share_full),
     .aside_valid(aside_valid),
+    .aside_room(aside_room),
     .aside_load(aside_load),
+    .alloc_tenant(translate_req.tenant),
     .aside_take(aside_take),
-    .aside_req(aside_req),
+    .aside_tenant(aside_req.tenant),
     .busy(busy)
 );

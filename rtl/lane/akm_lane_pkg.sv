@@ -39,6 +39,9 @@ package akm_lane_pkg;
   localparam int unsigned LANE_TENANT_LOOKUPS = LANE_LOOKUPS - 2;
   localparam int unsigned TLB_TENANT_ENTRIES = TLB_ENTRIES - 4;
   localparam int unsigned LANE_OUT_DEPTH = 3;
+  // Share wait queue: the bank's four-entry lane queue plus the write-back
+  // it is reading can all be of a tenant that turned busy after they left
+  localparam int unsigned LANE_ASIDE = 4;
 
   // Parked writes, and every write between the bank and the route stage
   localparam int unsigned LANE_PARK = 8;
