@@ -117,11 +117,14 @@ its own. Across the four lanes one tenant then has at most 24 lookups out,
 fewer than the walker's 32 walks, so its walks cannot fill the remap unit's
 miss queues and stop the lookups of other tenants that hit in the remap cache.
 
-A tenant that streams over fresh pages still waits in a lane's translate
-stage once it holds its share, and the requests behind it in the bank's lane
-queue wait with it. The memory ports arbitrate round robin over their seven
-sources and not over tenants. The isolation target is met without either,
-though with little margin (``iso_victim`` in the verification document).
+A tenant that holds its share of a lane must not hold up the requests
+behind it either. The lane reports such a tenant as busy to its bank, whose
+fill and write-back searches then leave the tenant's requests in their own
+MSHRs and buffer entries, where other tenants' requests pass them. A request
+that was already queued when the tenant turned busy steps aside into the
+lane's four-entry share wait queue. The memory ports still arbitrate round
+robin over their seven sources and not over tenants (see the README's known
+issues for the figures of ``iso_victim``).
 
 Order rules
 ===========

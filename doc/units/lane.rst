@@ -110,19 +110,19 @@ its waiting requests out of the shared path in two ways:
   next candidate instead (see the bank document). A candidate that was chosen
   before the bit rose is held back as well.
 * A request that reached the translate stage before its tenant turned busy,
-  and whose miss is refused only for its tenant's share, moves into a
-  one-entry share wait register with its data. Returning parked writes go to
-  the translate stage first, then this request once its tenant is no longer
-  busy, then the bank. It looks up the translation buffer again on its way
-  back, so the order rules at a shootdown below still hold, and a write there
-  keeps its park place.
+  and whose miss is refused only for its tenant's share, moves with its data
+  into a share wait queue of ``LANE_ASIDE`` (4) entries. Returning parked
+  writes go to the translate stage first, then the head of this queue once
+  its tenant is no longer busy, then the bank. A request that is refused
+  again on its way back goes to the tail. It looks up the translation buffer
+  again each time, so the order rules at a shootdown below still hold, and a
+  write in the queue keeps its park place.
 
-The bank stops feeding a busy tenant one or two cycles late, so a few of its
-requests can already sit in the bank's lane queue. The first one that is
-refused steps aside, and a second one waits in the translate stage until its
-tenant is below its share again, as before this change. Only requests queued
-before the bit rose can do that, so it happens once for each time the tenant
-reaches its share and not for every request of its stream.
+The bank stops feeding a busy tenant a cycle late, so some of its requests
+can already sit in the bank's four-entry lane queue, or be the write-back
+the bank is reading. The share wait queue has room for four of them. A
+fifth refused request of busy tenants waits in the translate stage, with
+everything behind it, until its tenant is below its share again.
 
 The bits only delay the busy tenant's own requests, and only until its
 lookups are answered, which depends on the remap unit and memory alone, never
@@ -145,9 +145,9 @@ bank has at most one access per line in flight.
    * - Pending requests
      - 8
      - write data in an 8 x 512 RAM, at most 6 per tenant
-   * - Share wait
-     - 1
-     - one request refused by its tenant's share, with its data, in flops
+   * - Share wait queue
+     - 4
+     - requests refused by their tenant's share, with their data, in flops
    * - Memory queue
      - 3
      - full memory requests
@@ -536,9 +536,10 @@ Known limits
 * Migration answers are checked against the testbench's engine model only.
   No test runs the lane against the real migration engine, which is not
   built.
-* A second request of a busy tenant that was queued before the bank saw the
-  bit waits in the translate stage until the tenant is below its share, and
-  the requests behind it wait too (see Tenant shares).
+* A fifth refused request of busy tenants, queued before the bank saw the
+  bits, waits in the translate stage until the tenant is below its share, and
+  the requests behind it wait too (see Tenant shares). The head of the share
+  wait queue also holds back a request of another busy tenant behind it.
 * Memory backpressure still holds every request of a lane behind its oldest:
   the output queue and the memory ports' per-source queues are first in,
   first out, whatever the tenant.
