@@ -675,6 +675,25 @@ which was not broken down further. The write tracker checks that used to fire
 in this test (``b_not_idle``, ``b_within_bound`` and ``b_in_order``) did not
 fire in these runs.
 
+The busy bits and the share wait queue (tenant shares in the lane document)
+took the next step. On the tree before them ``iso_victim`` seed 1 had risen
+to 1.1606 (161.3 cycles over 139.0), with the solo figure unchanged from the
+last measurement, and ``iso_victim_full`` seed 1 gave 1.5162 (210.7 over
+139.0). The cause of the rise from 1.1458 was not isolated, because no older
+tree was built again to compare. A scratch probe of that tree (a module in
+the testbench that is not kept) counted the cycles in which a bank offered
+its lane a request that the lane did not take. There were none in the solo
+phase, and 3,500 to 18,000 per 10,000 cycles over the four banks in the
+shared phase, of which 200 to 950 had a victim request at the head.
+With the busy bits and a one-entry share wait register, ``iso_victim`` seed 1
+gave 1.0798 (150.1 over 139.0) and ``iso_victim_full`` seed 1 gave 1.1313,
+but the lane test ``tenant_busy`` failed with victim waits of 110 and 118
+cycles, so the register became a four-entry queue. The figures of the final
+tree are in the tables above and below and in the README. The victim's hits
+slow from 17.1 to about 23 cycles at full rate, and the aggressor's walks
+evict the victim's remap entries (25 to 49 reads of its table lines in each
+shared phase), which the lanes cannot change.
+
 All features at once
 --------------------
 
@@ -1424,12 +1443,15 @@ binary by hand, still passes with the figures in Tenant targets.
        write while memory and device reads return the older data (seed 1,
        line ``46cabdb5`` at 2,173, and seed 2, line ``a47987e9`` at 1,716)
    * - ``iso_victim_full`` 1, 2, 3 and 4
-     - all four fail the latency target. The hit rate kept is 0.9986,
-       0.9965, 0.9993 and 0.9961 of solo (target at least 0.95), and the mean
-       miss latency rises to 1.5241, 1.4731, 1.5254 and 1.5164 times solo
-       (target at most 1.15). Seed 4 (victim on port 3) ran past the
-       runner's 1,200-second limit on the loaded machine and was run again
-       from its binary by hand, which gave these figures
+     - seeds 1 and 2 pass and seeds 3 and 4 fail the latency target, since
+       the lanes report busy tenants to their banks. The hit rate kept is
+       0.9997, 0.9942, 0.9946 and 1.0014 of solo (target at least 0.95), and
+       the mean miss latency rises to 1.1452, 1.1292, 1.1502 and 1.1598 times
+       solo (target at most 1.15). All four were run from the binary of
+       ``make test SUITE=dv/top`` with the runner's command line, because the
+       machine was loaded. Before the change they gave 1.5241, 1.4731, 1.5254
+       and 1.5164 on an older tree, and seed 1 gave 1.5162 on the tree just
+       before the change
 
 The flip's end is not seen at the ports, so ``flip_token_wait`` takes the
 flip's table write as its end, which comes a little before the end itself.
