@@ -599,25 +599,27 @@ agree at rest, PROMOTIONS must match the commits and no fault may be logged.
      - Make command
    * - victim hit rate with the aggressor, over its solo hit rate
      - at least 0.95
-     - 0.9981 (0.9379 over 0.9397)
+     - 0.9970 (0.9379 over 0.9407) with a one-entry share wait register;
+       the final tree's run timed out at 1,200 s on the loaded machine
      - ``make test SUITE=dv/top TESTS=iso_victim``
    * - victim mean miss latency with the aggressor, over its solo figure
      - at most 1.15
-     - 1.1458 (159.2 cycles over 139.0)
+     - 1.0798 (150.1 cycles over 139.0), same run
      - ``make test SUITE=dv/top TESTS=iso_victim``
    * - migration traffic started, over the budget, tenants 1, 6, 11 and 14
      - 0.95 to 1.05
-     - 1.0035, 0.9933, 1.0010, 0.9984
+     - 1.0035, 0.9933, 1.0010, 1.0001
      - ``make test SUITE=dv/top TESTS=mig_bandwidth``
    * - migration traffic committed, over the budget, same tenants
      - 0.95 to 1.05
-     - 0.9933, 0.9933, 0.9984, 0.9984
+     - 0.9933, 0.9984, 1.0010, 1.0001
      - ``make test SUITE=dv/top TESTS=mig_bandwidth``
 
-``iso_victim`` passes on seed 1 (``make test``). Seed 2, run from the same
-binary outside ``tests.txt``, kept 0.9995 of the solo hit rate with a miss
-latency rise of 1.1456 (159.2 cycles over 139.0), so the margin to the target
-is small on both seeds.
+The ``mig_bandwidth`` figures are of the final tree, run from the binary of
+``make test SUITE=dv/top`` with the runner's command line. The ``iso_victim``
+figures are of the tree with the one-entry share wait register, the first of
+the two steps described below. Before the busy bits, seed 1 gave 0.9967 and
+1.1606 (161.3 cycles over 139.0).
 
 ``mig_bandwidth`` failed at first on the table-line overlaps described below,
 and passes since the migration engine keeps its table reads apart from

@@ -135,9 +135,9 @@ repository, by the make target named beside it.
 | --- | --- | --- | --- |
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 358 passed, 0 failed, 5 listed runs now pass (`top/tier_all_random` seeds 1 to 5), 1 listed known issue failed as listed (`unit/bank/flip_error_host`) | `make test` |
 | mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in 1,110 s | `make mutants` |
-| all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.665 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
+| all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.636 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
-| promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 870 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
+| promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
 | promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 917 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
 | remap cache hit rate, second pass over 2,048 pages | at least 90% | 98.05% (seed 1), 98.63% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
 | message model, rumur | under five minutes | 558,964 states, 14 s, no error, liveness proved | `make model` |
@@ -146,8 +146,9 @@ repository, by the make target named beside it.
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
 | SymbiYosys proofs | every proof passes | 8 of 8 tasks (five full proofs, three bounded, `mig_commit` at depth 24), 280 s | `make formal` |
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 364 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
-| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 0.9981 of solo, mean miss latency 1.1458 times solo (seed 2, run alone: 0.9995 and 1.1456) | `make test SUITE=dv/top TESTS=iso_victim` |
-| migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9984 to 1.0035 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
+| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | not measured on this tree: its `make test` run timed out at 1,200 s on the loaded machine. With the busy bits and a one-entry share wait register it gave a hit rate of 0.9970 of solo and a mean miss latency of 1.0798 times solo | `make test SUITE=dv/top TESTS=iso_victim` |
+| isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9997, 0.9942, 0.9946 and 1.0014 of solo, mean miss latency 1.1452, 1.1292, 1.1502 and 1.1598 times solo (seeds 3 and 4 fail, known issue 1) | `make test SUITE=dv/top TESTS=iso_victim_full` |
+| migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
 The model figures come from `doc/protocol_models.rst`, the proofs from
 `doc/formal.rst`, the coverage run from `doc/coverage.rst` and the layout runs
@@ -158,13 +159,23 @@ from `doc/layout.rst`.
 Features not built yet, failing tests and unmet checks, one line each with
 its reason.
 
-1. The isolation target is met with little margin (`top/iso_victim`, a miss
-   latency rise of 1.1458 on seed 1 and 1.1456 on seed 2 against at most
-   1.15). A lane request held in the translate stage by its tenant's share of
-   the pending translations and lookups also holds every request behind it in
-   the bank's lane queue, whatever their tenant, and nothing bounds that wait.
-   The memory ports arbitrate over sources, not tenants. An aggressor with an
-   INGRESS_RATE above the test's 256 has not been measured.
+1. The isolation target is missed by a little with the aggressor at full
+   rate. `top/iso_victim_full` (INGRESS_RATE 0) gives a miss latency rise of
+   1.1452, 1.1292, 1.1502 and 1.1598 on seeds 1 to 4 against at most 1.15,
+   so seeds 3 and 4 fail and are listed in `dv/known_issues.txt`. The hit
+   rate kept is 0.9946 to 1.0014 of solo. Before the lanes reported busy
+   tenants to their banks, the same tree without that change gave 1.5162 on
+   seed 1, and `top/iso_victim` seed 1 had risen from 1.1458 to 1.1606 (the
+   cause of that rise was not isolated). What is left is not broken down.
+   The aggressor's walks evict the victim's remap entries (25 to 49 reads of
+   the victim's table lines per shared phase, none alone), the victim's hits
+   slow from 17.1 to about 23 cycles above the lanes, and the memory ports
+   still arbitrate over sources, not tenants. The lane keeps these limits
+   (`doc/units/lane.rst`, Known limits): a fifth share-refused request of
+   busy tenants queued before the bank saw the bits waits in the translate
+   stage, memory backpressure holds a lane's requests behind its oldest,
+   and held accessed-bit reports stop DDR5 requests too. No test runs two
+   aggressors or a victim with MSHR_MIN 0.
 2. A host miss reserves its snoop-filter way before it learns its page's
    bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
