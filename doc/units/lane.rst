@@ -129,6 +129,12 @@ lookups are answered, which depends on the remap unit and memory alone, never
 on the bank. Nothing is reordered that the specification orders, because the
 bank has at most one access per line in flight.
 
+The miss unit's checker asserts that ``busy`` matches the shares of the
+cycle before. The lane's checker asserts that only a share-refused request
+steps aside, that one always does while the queue has room, that its tenant
+then shows as busy, and that a request leaves the queue only when its tenant
+is not busy.
+
 .. list-table:: Lane sizes
    :header-rows: 1
 
