@@ -599,12 +599,11 @@ agree at rest, PROMOTIONS must match the commits and no fault may be logged.
      - Make command
    * - victim hit rate with the aggressor, over its solo hit rate
      - at least 0.95
-     - 0.9970 (0.9379 over 0.9407) with a one-entry share wait register;
-       the final tree's run timed out at 1,200 s on the loaded machine
+     - 1.0010 (0.9389 over 0.9380)
      - ``make test SUITE=dv/top TESTS=iso_victim``
    * - victim mean miss latency with the aggressor, over its solo figure
      - at most 1.15
-     - 1.0798 (150.1 cycles over 139.0), same run
+     - 1.0710 (149.0 cycles over 139.1)
      - ``make test SUITE=dv/top TESTS=iso_victim``
    * - migration traffic started, over the budget, tenants 1, 6, 11 and 14
      - 0.95 to 1.05
@@ -615,11 +614,10 @@ agree at rest, PROMOTIONS must match the commits and no fault may be logged.
      - 0.9933, 0.9984, 1.0010, 1.0001
      - ``make test SUITE=dv/top TESTS=mig_bandwidth``
 
-The ``mig_bandwidth`` figures are of the final tree, run from the binary of
-``make test SUITE=dv/top`` with the runner's command line. The ``iso_victim``
-figures are of the tree with the one-entry share wait register, the first of
-the two steps described below. Before the busy bits, seed 1 gave 0.9967 and
-1.1606 (161.3 cycles over 139.0).
+Both tests were run from the binary of ``make test SUITE=dv/top`` with the
+runner's command line, because the runner timed ``iso_victim`` out at 1,200 s
+on the loaded machine. Before the busy bits, ``iso_victim`` seed 1 gave
+0.9967 and 1.1606 (161.3 cycles over 139.0).
 
 ``mig_bandwidth`` failed at first on the table-line overlaps described below,
 and passes since the migration engine keeps its table reads apart from

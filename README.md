@@ -146,7 +146,7 @@ repository, by the make target named beside it.
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
 | SymbiYosys proofs | every proof passes | 8 of 8 tasks (five full proofs, three bounded, `mig_commit` at depth 24), 280 s | `make formal` |
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 364 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
-| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | not measured on this tree: its `make test` run timed out at 1,200 s on the loaded machine. With the busy bits and a one-entry share wait register it gave a hit rate of 0.9970 of solo and a mean miss latency of 1.0798 times solo | `make test SUITE=dv/top TESTS=iso_victim` |
+| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0010 of solo, mean miss latency 1.0710 times solo (149.0 cycles over 139.1); the runner timed this run out at 1,200 s on the loaded machine, and these figures are from its binary run by hand with the runner's command line | `make test SUITE=dv/top TESTS=iso_victim` |
 | isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9997, 0.9942, 0.9946 and 1.0014 of solo, mean miss latency 1.1452, 1.1292, 1.1502 and 1.1598 times solo (seeds 3 and 4 fail, known issue 1) | `make test SUITE=dv/top TESTS=iso_victim_full` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
