@@ -166,7 +166,7 @@ its reason.
    rate kept is 0.9946 to 1.0014 of solo. Before the lanes reported busy
    tenants to their banks, the same tree without that change gave 1.5162 on
    seed 1, and `top/iso_victim` seed 1 had risen from 1.1458 to 1.1606 (the
-   cause of that rise was not isolated). What is left is not broken down.
+   cause of that rise was not isolated). It gives 1.0710 now. What is left is not broken down.
    The aggressor's walks evict the victim's remap entries (25 to 49 reads of
    the victim's table lines per shared phase, none alone), the victim's hits
    slow from 17.1 to about 23 cycles above the lanes, and the memory ports
