@@ -1143,7 +1143,7 @@ test knows when the drain of a flip sent its first and last snoop.
        be in memory. ``+PAGE_TRAFFIC`` also sends random bursts to the
        flipped page (so snoops no longer date the drain, and that check is
        dropped), and ``+NO_FLIPS`` runs the flush alone
-     - flips behind a flush, README known issue 2
+     - flips behind a flush
    * - ``flush_behind_flip``
      - a flip to device bias of a page whose 64 lines the host holds
        modified; a flush of 4,096 lines (256 dirty) is written as soon as the
