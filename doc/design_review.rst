@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits have not had a review of their own.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -330,4 +330,19 @@ and ``tb_top`` tests in ``dv/top``.
      - The reserved bit is lost in the pending slots, the replay register and the park places, a tenant with MSHR_MIN 0 and no MSHR counts as reserved, and the plan gave the bank's lane queue three entries instead of four.
      - Minor
      - No longer applies, because no reserved bit is carried. The busy bits need no per-request state.
+     - None
+   * - B1
+     - The busy bit is registered from registered counts, and the bank picks its fill and write-back candidates a cycle ahead. When a busy aggressor frees one pending slot and the head of the share wait queue takes it, the bit reads low for about three cycles, and the bank pushes two or more new requests of the aggressor, which are refused. The queue gains an entry per freed slot, fills, and a refused request then holds the translate stage in about every second interval between the aggressor's answered lookups, with the victim's fills behind it.
+     - Isolation target
+     - Proposed: report a tenant as busy to the bank while it has an entry in the share wait queue or a refused request in the translate stage, and add a lane check that no request of a busy tenant enters from the bank. Not yet done. Listed in the README's known issues.
+     - None yet (``iso_victim_full`` seeds 3 and 4 miss the limit, by how much because of this is not measured)
+   * - B2
+     - A skipped fill of a busy tenant also holds another tenant's request merged into it, flush and flip drain probes of the line, and page copies that wait on a skipped write-back. The lane document said the busy bits only delay the busy tenant's own requests.
+     - Minor
+     - The delay is bounded by the busy tenant's walks. The lane document is to be corrected; not yet done.
+     - None
+   * - B3
+     - While its tenant is busy, the oldest entry of the share wait queue also holds back entries of tenants that are no longer busy, usually the victim's.
+     - Isolation target
+     - Proposed: return the oldest entry whose tenant is not busy (a select over four entries). Not yet done.
      - None

@@ -191,8 +191,11 @@ its reason.
    `doc/units/lane.rst` (Known limits): a fifth share-refused request of
    busy tenants waits in the translate stage, memory backpressure holds a
    lane's requests behind its oldest, and held accessed-bit reports stop
-   DDR5 requests too. No test runs two aggressors or a victim with MSHR_MIN
-   0, and the busy bits have not had a design review of their own.
+   DDR5 requests too. A review of the busy bits found that the bank keeps
+   feeding a busy tenant in the few cycles after each freed share slot, so
+   the share wait queue refills and the translate stage is held again and
+   again (design review B1, with B2 and B3, not yet fixed). No test runs two
+   aggressors or a victim with MSHR_MIN 0.
 2. A host miss reserves its snoop-filter way before it learns its page's
    bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
