@@ -1845,7 +1845,13 @@ ran before this record was written, and a row that has not run is marked so.
      - ``akm_mem_port.sv:130``
      - write strobes ORed with every source
      - ``unit/mem/write_fill``
-     - killed, write with wrong data or strobes
+     - killed, write with wrong data or strobes; the row then left the table,
+       because its line was rewritten when the accepted write came to be
+       selected by the encoded grant
+
+The 13 rows that are neither killed nor proved are listed in
+``dv/mutants/pending.txt``. ``make mutants`` prints them and does not run
+them, and each leaves that list once it is killed or proved.
 
 Notes on the rows that survived their first test:
 

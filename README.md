@@ -141,7 +141,7 @@ repository, by the make target named beside it.
 | --- | --- | --- | --- |
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 358 passed, 0 failed, 5 listed runs now pass (`top/tier_all_random` seeds 1 to 5), 1 listed known issue failed as listed (`unit/bank/flip_error_host`) | `make test` |
 | mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in 1,110 s | `make mutants` |
-| mutants M044 to M077 (deliberate test bugs, two in each of seventeen modules) | every row killed, proved equivalent or waived | 21 killed, 0 proved equivalent, 0 waived, 6 survived (M054, M055, M058, M063, M066, M072), 7 not run yet, in about 70 minutes on a shared machine | `scripts/mutants.py run --ids <rows> --jobs 2 --build-timeout 5400` |
+| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 20 killed, 0 proved equivalent, 0 waived, 6 survived (M054, M055, M058, M063, M066, M072), 7 not run yet; the 13 open rows are listed in `dv/mutants/pending.txt` | `scripts/mutants.py run --ids <rows> --jobs 2 --build-timeout 5400` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.636 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -273,7 +273,7 @@ its reason.
    missed by 7,349.85 ps at the slow corner before placement and buffering.
    Its failing paths have not been read. A run on a later tree was started
    and had not reached its timing report when this list was written.
-9. Mutant rows M044 to M077 (deliberate test bugs, two in each of seventeen
+9. Mutant rows M044 to M076 (deliberate test bugs, two in each of seventeen
    modules) are not finished. Of the 33 rows left (M077 left the table when
    its line was rewritten), 20 are killed, 6 survived and 7 have not run.
    M058 is equivalent by reasoning, but its eqy proof did not finish. M054
