@@ -139,7 +139,7 @@ repository, by the make target named beside it.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 358 passed, 0 failed, 5 listed runs now pass (`top/tier_all_random` seeds 1 to 5), 1 listed known issue failed as listed (`unit/bank/flip_error_host`) | `make test` |
+| unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 416 passed, 0 failed; of the listed runs, 2 failed as listed (`top/iso_victim_full` seed 1, `unit/bank/wbb_kept_starve_read`) and 3 now pass (`top/iso_victim_full` seeds 2 to 4) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
 | mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in 1,110 s | `make mutants` |
 | mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 20 killed, 0 proved equivalent, 0 waived, 6 survived (M054, M055, M058, M063, M066, M072), 7 not run yet; the 13 open rows are listed in `dv/mutants/pending.txt` | `scripts/mutants.py run --ids <rows> --jobs 2 --build-timeout 5400` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.636 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
@@ -153,8 +153,8 @@ repository, by the make target named beside it.
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
 | SymbiYosys proofs | every proof passes | 10 of 10 tasks (nine full proofs by k-induction, the migration commit, bank fence and host credit entry proofs among them, and one bounded, `host_credit/slots` at depth 12), 1,207 s wall and 438 s of processor time at a load average of about 30 | `make formal` |
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 364 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
-| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0010 of solo, mean miss latency 1.0710 times solo (149.0 cycles over 139.1); the runner timed this run out at 1,200 s on the loaded machine, and these figures are from its binary run by hand with the runner's command line | `make test SUITE=dv/top TESTS=iso_victim` |
-| isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9997, 0.9942, 0.9946 and 1.0014 of solo, mean miss latency 1.1452, 1.1292, 1.1502 and 1.1598 times solo (seeds 3 and 4 fail, listed in known issues) | `make test SUITE=dv/top TESTS=iso_victim_full` |
+| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0010 of solo, mean miss latency 1.0710 times solo (149.0 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
+| isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9965, 0.9967, 0.9979 and 0.9956 of solo, mean miss latency 1.1543, 1.1334, 1.1366 and 1.1157 times solo (seed 1 fails, listed in known issues) | `make test SUITE=dv/top TESTS=iso_victim_full` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
 The model figures come from `doc/protocol_models.rst`, the proofs from
@@ -177,9 +177,13 @@ its reason.
 
 1. The isolation target is missed by a little with the aggressor at full
    rate. `top/iso_victim_full` (INGRESS_RATE 0) gives a miss latency rise of
-   1.1452, 1.1292, 1.1502 and 1.1598 on seeds 1 to 4 against at most 1.15,
-   so seeds 3 and 4 fail and are listed in `dv/known_issues.txt`. The hit
-   rate kept is 0.9942 to 1.0014 of solo. Before the lanes reported busy
+   1.1543, 1.1334, 1.1366 and 1.1157 on seeds 1 to 4 against at most 1.15,
+   so seed 1 fails and the test is listed in `dv/known_issues.txt`. The
+   figures move by about 0.01 to 0.04 with unrelated changes in the bank:
+   before the write-back buffer and timing changes were merged, the same
+   seeds gave 1.1452, 1.1292, 1.1502 and 1.1598, so seeds 3 and 4 failed
+   there. The hit rate kept is 0.9956 to 0.9979 of solo. Before the lanes
+   reported busy
    tenants to their banks, seed 1 gave 1.5162, and `top/iso_victim` seed 1
    had risen from 1.1458 to 1.1606 after the park array, the scrub and the
    nine migration slots came in (that rise was not traced). It gives 1.0710
