@@ -1443,15 +1443,17 @@ binary by hand, still passes with the figures in Tenant targets.
        write while memory and device reads return the older data (seed 1,
        line ``46cabdb5`` at 2,173, and seed 2, line ``a47987e9`` at 1,716)
    * - ``iso_victim_full`` 1, 2, 3 and 4
-     - seeds 1 and 2 pass and seeds 3 and 4 fail the latency target, since
-       the lanes report busy tenants to their banks. The hit rate kept is
-       0.9997, 0.9942, 0.9946 and 1.0014 of solo (target at least 0.95), and
-       the mean miss latency rises to 1.1452, 1.1292, 1.1502 and 1.1598 times
-       solo (target at most 1.15). All four were run from the binary of
-       ``make test SUITE=dv/top`` with the runner's command line, because the
-       machine was loaded. Before the change they gave 1.5241, 1.4731, 1.5254
-       and 1.5164 on an older tree, and seed 1 gave 1.5162 on the tree just
-       before the change
+     - seed 1 fails the latency target and seeds 2 to 4 pass in the
+       coverage run of ``.ci/run`` on the merged tree: a hit rate kept of
+       0.9965, 0.9967, 0.9979 and 0.9956 of solo (target at least 0.95) and a
+       mean miss latency rise of 1.1543, 1.1334, 1.1366 and 1.1157 (target at
+       most 1.15). On the isolation branch, before the write-back buffer and
+       bank timing changes were merged, the same seeds gave 1.1452, 1.1292,
+       1.1502 and 1.1598 (run from the binary of ``make test SUITE=dv/top``
+       with the runner's command line, because the machine was loaded).
+       Before the lanes reported busy tenants they gave 1.5241, 1.4731,
+       1.5254 and 1.5164 on an older tree, and seed 1 gave 1.5162 on the
+       tree just before that change
 
 The flip's end is not seen at the ports, so ``flip_token_wait`` takes the
 flip's table write as its end, which comes a little before the end itself.
