@@ -19,7 +19,6 @@ module akm_fence_formal
 
     input logic [TRACKERS-1:0][$bits(akm_trk_entry_t)-1:0] trk_bits,
     input logic [TRACKERS-1:0]                             trk_lookup_match,
-    input logic [TRACKERS-1:0]                             trk_valid,
     input akm_payload_t                                    fill_payload,
     input logic [DATA_W-1:0]                               fill_buffer_data,
     input logic                                            tenant_free_any,
@@ -45,6 +44,10 @@ module akm_fence_formal
     input logic [WBB_ENTRIES-1:0]      wbb_has_data,
     input logic [WBB_ENTRIES-1:0]      wbb_hold,
     input logic                        wbb_free_any,
+    input logic                        wbb_free_shared,
+    input logic [WBB_ENTRIES-1:0]      wbb_acked,
+    input logic [WBB_ENTRIES-1:0]      wbb_fault_wait,
+    input logic                        buffer_starved,
     input logic [WBB_W-1:0]            wbb_free_idx,
     input logic [DATA_W-1:0]           wbb_read_data,
 
@@ -115,13 +118,14 @@ module akm_fence_formal
       .trk_alloc_valid(decision.trk_alloc_valid),
       .trk_alloc_idx(decision.trk_alloc_idx),
       .trk_alloc_line(decision.trk_alloc_entry.line),
+      .trk_free_valid(decision.trk_free_valid),
+      .trk_free_idx(decision.trk_free_idx),
       .rq_insert_valid(rq_insert_valid),
       .rq_free_idx(rq_free_idx),
       .claim_alloc_valid(decision.claim.valid && decision.claim.allocate),
       .claim_idx(decision.claim.idx),
       .claim_line(decision.claim.line),
       .trk_lookup_match(trk_lookup_match),
-      .trk_valid(trk_valid),
       .trk_entry(trk_entry),
       .fill_payload(fill_payload),
       .fill_buffer_data(fill_buffer_data),
@@ -141,7 +145,7 @@ module akm_fence_formal
       .wbb_writable(wbb_writable),
       .wbb_has_data(wbb_has_data),
       .wbb_hold(wbb_hold),
-      .wbb_free_any(wbb_free_any),
+      .wbb_free_any(wbb_free_shared),
       .wbb_read_data(wbb_read_data),
       .s2_wbb_read(),
       .s2_wbb_idx(),
@@ -177,13 +181,18 @@ module akm_fence_formal
       .wbb_ok(wbb_ok),
       .wbb_has_data(wbb_has_data),
       .wbb_hold(wbb_hold),
+      .wbb_acked(wbb_acked),
+      .wbb_fault_wait(wbb_fault_wait),
+      .buffer_starved(buffer_starved),
+      .wbb_free_any(wbb_free_any),
       .wbb_free_idx(wbb_free_idx),
       .data_busy(data_busy),
       .data_busy_group(data_busy_group),
       .fenced(s3_fenced_q),
       .flip_req_busy(flip_req_busy),
       .decision(decision),
-      .mshr_wait()
+      .mshr_wait(),
+      .entry_short()
   );
 
   // Reset in the first cycle
