@@ -88,7 +88,7 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 | `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/top`), the mutant table and the known-issues list of tests |
 | `doc/` | specification (`interface.rst`), microarchitecture, design review, protocol models, formal proofs, verification plan, layout |
 | `model/` | Murphi models of the host-link protocol, the bank pipeline, page migration and bias flips |
-| `formal/` | SymbiYosys proofs |
+| `formal/` | SymbiYosys proofs | every proof passes | 10 of 10 tasks (nine complete proofs by k-induction, the migration commit, bank fence and host credit entry proofs among them, and one bounded, `host_credit/slots` at depth 12), 447 s | `make formal` |
 | `syn/` | layout configuration, constraints and unit wrappers for the OpenROAD flow on ASAP7 |
 | `sw/` | register header for software |
 | `scripts/` | short scripts behind the make targets |
@@ -123,7 +123,7 @@ Verilator's slow files.
 | `make model` | the four Murphi models with rumur (outside CI) |
 | `make mutants` | the drawn mutants of the units listed in `dv/mutants/enabled_units.txt`, each on a copy against its test; a survivor with a proof in `dv/mutants/equivalent` must pass it with eqy |
 | `make formal` | SymbiYosys proofs at small sizes |
-| `make coverage` | line and branch coverage of the RTL over every test, and the cover points of the test plan; `REPORT_ONLY=1` reports on the last `make test COVERAGE=1` |
+| `make coverage` | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 421 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | `make pnr PNR_UNITS="..."` | unit layout at the reduced size (outside CI) |
 | `make synth` | synthesis and timing of the full-size design (outside CI) |
 | `make gates GATE_UNITS="..."` | reset from X in Icarus and unit tests on each wrapper's synthesized netlist (outside CI) |
@@ -288,14 +288,19 @@ its reason.
    and M071 of the flush engine did not run in the time the first run had.
    These 13 rows are listed in `dv/mutants/pending.txt`, and `make mutants`
    prints them and does not run them until each is killed or proved.
-10. CI time. `make ci` took 3,621 s in the last landed `.ci/run`, past the
-    half hour it aims at. The runner now compiles generated files over 8 MB
-    at `-O0`, gives Verilator no `-j`, and shares a make job server among its
-    builds, and the migration engine's coverage build fell from a time-out at
-    3,600 s to 596 s of CPU (`doc/verification.rst`, Build time). A run on a
-    machine with two cores has not been made. Scaled from the step times of
-    the last landed run it would take about 5,900 s, inside CI's limit of
-    120 minutes but far past the half hour.
+10. CI time. The last `.ci/run` (empty HOME, fresh clone, four jobs on eight
+    cores, with a full-size synthesis running beside it) took 4,566 s: lint
+    105 s, test 1,913 s (built and run with coverage), elab 909 s, formal
+    343 s, coverage report 16 s and mutants 1,280 s, far past the half hour
+    CI aims at. Its formal step failed on the fence proof, whose harness
+    still had the bank's old ports, and the harness was then fixed (`make
+    formal` on the fixed tree: 10 of 10 in 447 s). The runner now compiles
+    generated files over 8 MB at `-O0`, gives Verilator no `-j`, and shares a
+    make job server among its builds, so the migration engine's coverage
+    build took 343 s and the top level's 653 s. A run on a machine with two
+    cores has not been made. Scaled from these step times it would take
+    about twice as long as the test and mutant steps here, near 7,500 s,
+    which is past CI's limit of 120 minutes, so the two-core case is at risk.
 11. The whole top-level suite was started with and without `--threads 2`
     (`make test SUITE=dv/top JOBS=2`, and the same with `THREADS=2`), and
     neither run finished in the time it had. The 25 runs that finished both
