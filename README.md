@@ -299,7 +299,7 @@ its reason.
     make job server among its builds, so the migration engine's coverage
     build took 343 s and the top level's 653 s. A run on a machine with two
     cores has not been made. Scaled from these step times it would take
-    about twice as long as the test and mutant steps here, near 7,500 s,
+    about twice as long as the test and mutant steps here, near 7,900 s,
     which is past CI's limit of 120 minutes, so the two-core case is at risk.
 11. The whole top-level suite was started with and without `--threads 2`
     (`make test SUITE=dv/top JOBS=2`, and the same with `THREADS=2`), and
