@@ -256,7 +256,11 @@ its reason.
    `akm_mem_ports` misses by 40.79 ps (`PNR_UNITS=akm_mem_ports_pnr`, was
    98.08 ps) on a write's `req_ready`, through the write acceptance and the
    buffer tree of its grant, and its internal paths meet setup with 308.84 ps
-   to spare. `akm_ctrl` misses by 18.67 ps on the APB read from
+   to spare. Selecting the accepted write by the encoded grant added 8,329
+   cells, so the unit holds 156,515 cells, over its budget of 150,000 (it
+   was 148,186 after its write data moved into one RAM per port). The area
+   table of `doc/layout.rst` has rows for the bank and the memory ports
+   only. `akm_ctrl` misses by 18.67 ps on the APB read from
    `apb_paddr[6]` through the tier counters' read select, which placement
    repaired (no setup violation after CTS). `akm_mig`, `akm_lane`,
    `akm_req_xbar`, `akm_hot`, `akm_frame` (by 3.41 ps) and the remap unit
