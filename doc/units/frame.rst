@@ -57,13 +57,23 @@ when all of these hold:
 
 The sum of unused minimums goes through a four-stage adder tree of 24-bit
 adds, so ``avail`` is six cycles behind the counts. To keep every grant exact
-we hold ``avail`` low for seven cycles after any count or limit changes. A
-take is counted in its take cycle, and a failed take is uncounted when its
+we hold ``avail`` low for seven cycles after any count or limit changes.
+
+A take is counted in its take cycle, and a failed take is uncounted when its
 ``B`` comes back. A freed frame stays counted for its tenant until its entry
 write has its ``B``. It then becomes a free frame, or, if the write failed, a
 frame counted neither free nor held. The old entry is valid in memory until
 that write lands, so a frame whose promotion aborted cannot let its tenant
 past its quota while the frame is on its way back.
+
+The migration engine takes a frame whenever ``avail[t]`` is high, so ``avail``
+may lag a change only on the safe side. It is never high in a cycle in which
+the counts refuse tenant ``t``, counting a take, return, free or loss from the
+next cycle on. A new ``FRAME_QUOTA`` or ``FRAME_MIN`` value counts from the
+cycle after the one in which it reaches the unit, because the unit sees a
+limit change by comparing with last cycle's value. A take in the cycle of a
+register write is therefore judged on the old limits. On the slow side there is
+no cycle bound beyond the grant rule of the testbench below.
 
 Free frames
 -----------
@@ -350,7 +360,9 @@ in flight, a migration-engine model, lane report drivers and a reference model
 of counts, frames, the frame table, the bitmap and the CLOCK hand. Every take
 checks that ``avail`` agrees with the reference, in both directions: a take
 the reference allows must be granted within 3,000 cycles, and ``avail`` may
-never be high for one it refuses.
+never be high for one it refuses. In ``avail_limits`` the testbench also
+checks ``avail`` in every cycle, against its own counts of that cycle and the
+limits of the cycle before.
 
 .. list-table:: Frame allocator tests (``dv/unit/frame``)
    :header-rows: 1
@@ -374,6 +386,11 @@ never be high for one it refuses.
        holds. Tenant 0 frees its frames in order, one before every take of
        tenant 1, so frees land on the line the frontier reads next. Every
        frame must be granted exactly once, and tenant 1 ends with all 160.
+   * - ``avail_limits``
+     - 600 steps of takes and frees by tenants 0 and 1, quota changes around
+       their held counts, and a minimum of tenant 2 that reserves every free
+       frame or none. ``avail`` is checked in every cycle and must be high in
+       more than 1,000 tenant-cycles.
    * - ``bitmap``
      - A stream of 65,536 reports writes each bitmap line at most twice, bits
        already in memory survive, and every bit is exact afterwards. Then

@@ -67,6 +67,13 @@ module tb_frame;
   int drops[NUM_TENANTS];
   int avail_early;
 
+  // Every-cycle avail check
+  bit avail_watch;
+  int avail_cycles;
+  int avail_high;
+  int quota_before[NUM_TENANTS];
+  int minimum_before[NUM_TENANTS];
+
   // Lane reports waiting to be driven, and the cycles in which the
   // allocator held one back
   int lane_queue[NUM_BANKS][$];
@@ -157,15 +164,20 @@ module tb_frame;
   endfunction
 
   // A frame is free for a tenant within its quota and the others' minimums
-  function automatic bit may_take(input int tenant);
+  function automatic bit allowed(input int tenant, input int limit[NUM_TENANTS],
+                                 input int reserved[NUM_TENANTS]);
     int unused;
     unused = 0;
     for (int other = 0; other < NUM_TENANTS; other++) begin
-      if (held[other] < minimum[other]) begin
-        unused += minimum[other] - held[other];
+      if (held[other] < reserved[other]) begin
+        unused += reserved[other] - held[other];
       end
     end
-    return (held[tenant] < quota[tenant]) && ((held[tenant] < minimum[tenant]) || (free_ref > unused));
+    return (held[tenant] < limit[tenant]) && ((held[tenant] < reserved[tenant]) || (free_ref > unused));
+  endfunction
+
+  function automatic bit may_take(input int tenant);
+    return allowed(tenant, quota, minimum);
   endfunction
 
   function automatic void check(input bit condition, input string message);
@@ -408,6 +420,30 @@ module tb_frame;
         accessed[lane].frame = '0;
       end
     end
+  end
+
+  // A count change must show in avail from the next cycle, and a limit change
+  // from the cycle after the one in which it reaches the unit, so each cycle
+  // is judged with the counts now and the limits of the cycle before.
+  always @(posedge clk) begin
+    if (rst_n && avail_watch) begin
+      avail_cycles++;
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        if (mig.avail[tenant]) begin
+          avail_high++;
+          check(allowed(tenant, quota_before, minimum_before), $sformatf(
+                "avail high for tenant %0d held %0d quota %0d min %0d free %0d",
+                tenant,
+                held[tenant],
+                quota_before[tenant],
+                minimum_before[tenant],
+                free_ref
+                ));
+        end
+      end
+    end
+    quota_before = quota;
+    minimum_before = minimum;
   end
 
   // Nothing leaves the unit while it is in reset
@@ -1214,6 +1250,62 @@ module tb_frame;
     check_memory();
   endtask
 
+  // Quotas move around the held counts and tenant 2's minimum reserves every
+  // free frame or none, between takes and frees of tenants 0 and 1, so that
+  // avail falls in many cycles right after a limit change. Tenant 2 never
+  // takes, and its minimum is raised only while the free count is above
+  // every unused minimum.
+  task automatic test_avail_limits();
+    int frame;
+    bit granted;
+    int changes;
+    configure(64);
+    set_limits(0, 20, 0);
+    set_limits(1, 20, 0);
+    set_limits(2, 64, 0);
+    reset_and_rebuild(3);
+    repeat (20) @(negedge clk);
+    avail_watch = 1'b1;
+    avail_cycles = 0;
+    avail_high = 0;
+    changes = 0;
+    for (int index = 0; index < 10; index++) begin
+      take(index % 2, 26'h10000 + 26'(index), frame, granted);
+      check(granted, "take before the limit changes refused");
+    end
+
+    for (int step = 0; step < 600; step++) begin
+      int tenant;
+      int choice;
+      tenant = $urandom_range(1);
+      choice = $urandom_range(99);
+      if (choice < 35) begin
+        set_limits(tenant, (held[tenant] == 0) ? $urandom_range(2) : held[tenant] - 1 + $urandom_range(3), 0);
+        changes++;
+      end else if (choice < 65) begin
+        if (minimum[2] != 0) begin
+          set_limits(2, 64, 0);
+          changes++;
+        end else if (free_ref > 1) begin
+          set_limits(2, 64, free_ref - 1 + $urandom_range(2));
+          changes++;
+        end
+      end else if (choice < 85) begin
+        take(tenant, 26'h20000 + 26'(step), frame, granted);
+      end else begin
+        frame = pick_owned(tenant);
+        if (frame >= 0) free(frame);
+      end
+      repeat ($urandom_range(12)) @(negedge clk);
+    end
+
+    avail_watch = 1'b0;
+    $display("avail checked in %0d cycles after %0d limit changes, high in %0d tenant-cycles",
+             avail_cycles, changes, avail_high);
+    check(avail_high > 1000, "avail was rarely high, so the check saw little");
+    check_memory();
+  endtask
+
   task automatic test_take_error();
     int frame;
     bit granted;
@@ -1387,6 +1479,7 @@ module tb_frame;
     errors = 0;
     faults = 0;
     avail_early = 0;
+    avail_watch = 1'b0;
     granted_total = 0;
     mig.take_valid = 1'b0;
     mig.take_tenant = '0;
@@ -1419,6 +1512,7 @@ module tb_frame;
       "rebuild": test_rebuild();
       "rebuild_free": test_rebuild_free();
       "region_change": test_region_change();
+      "avail_limits": test_avail_limits();
       "take_error": test_take_error();
       "memory_errors": test_memory_errors();
       "reset_traffic": test_reset_traffic();
