@@ -157,6 +157,73 @@ module tb_bank;
   ))
   else $error("bank output is X out of reset");
 
+  // S0 keeps the slot behind a fill, a replay or a park pass free of requests.
+  // The op in S1 is classed by its own flags, not by the writer bit that S0
+  // derived from them.
+  slot_after_writer :
+  assert property (@(posedge clk) disable iff (!bus.rst_n)
+      u_bank.u_pipe.s1.valid && (u_bank.u_pipe.s1.fill || u_bank.u_pipe.s1.replay
+          || u_bank.u_pipe.s1.park)
+      |-> !(u_bank.u_pipe.s0.valid && u_bank.u_pipe.s0.kind == akm_bank_pkg::PIPE_REQUEST))
+  else $error("request in the slot after a fill, replay or park pass");
+
+  always_ff @(posedge clk) begin
+    if (!bus.rst_n) begin
+      bus.park_pass_with_req <= 0;
+    end else if (u_bank.u_pipe.s1.valid && u_bank.u_pipe.s1.park && req_if.valid) begin
+      bus.park_pass_with_req <= bus.park_pass_with_req + 1;
+    end
+  end
+
+  // Write-back issue order
+  // While every offered write-back is taken, the buffer issues round-robin by
+  // entry, so an entry that stays issuable never sees another entry issue twice
+  // before it. A cycle in which an offer is not taken (the lane refused it, or
+  // a claim or a buffer read held it back) starts every wait again.
+  logic [WBB_ENTRIES-1:0] wb_waiting;
+  logic [WBB_ENTRIES-1:0][WBB_ENTRIES-1:0] wb_passed;
+  logic wb_fire;
+  logic wb_missed;
+  int wb_issued;
+
+  assign wb_fire = u_bank.u_pipe.u_wbb.issue_valid && u_bank.u_pipe.u_wbb.issue_take;
+  assign wb_missed = u_bank.u_pipe.u_wbb.issue_candidate_valid && !wb_fire;
+  assign wb_issued = int'(u_bank.u_pipe.u_wbb.issue_idx);
+
+  always_ff @(posedge clk) begin
+    if (!bus.rst_n || wb_missed) begin
+      wb_waiting <= '0;
+      wb_passed  <= '0;
+    end else begin
+      for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+        wb_waiting[entry] <= u_bank.u_pipe.u_wbb.issuable[entry];
+        if (!u_bank.u_pipe.u_wbb.issuable[entry]) begin
+          wb_passed[entry] <= '0;
+        end
+      end
+      if (wb_fire) begin
+        for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+          if (wb_waiting[entry] && u_bank.u_pipe.u_wbb.issuable[entry] && entry != wb_issued) begin
+            wb_round_robin :
+            assert (!wb_passed[entry][wb_issued])
+            else $error("write-back entry %0d issued twice while entry %0d waited", wb_issued, entry);
+            wb_passed[entry][wb_issued] <= 1'b1;
+          end
+        end
+        wb_waiting[wb_issued] <= 1'b0;
+        wb_passed[wb_issued]  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!bus.rst_n) begin
+      bus.wb_long_waits <= 0;
+    end else if (wb_fire && $countones(wb_passed[wb_issued]) >= 8) begin
+      bus.wb_long_waits <= bus.wb_long_waits + 1;
+    end
+  end
+
   // One lookup per cycle gives at most one hit or miss
   one_stat_pulse :
   assert property (@(posedge clk) disable iff (!bus.rst_n) !(stat_if.hit && stat_if.miss))

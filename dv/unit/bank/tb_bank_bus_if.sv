@@ -70,4 +70,10 @@ interface tb_bank_bus_if (
   logic m_flip_req_refused;
   logic [PAGE_W-1:0] m_flip_req_page;
   logic [TENANT_W-1:0] m_flip_req_tenant;
+
+  // Park passes in S1 while a request waited at req
+  int unsigned park_pass_with_req;
+
+  // Write-backs issued after a wait in which eight or more other entries issued
+  int unsigned wb_long_waits;
 endinterface

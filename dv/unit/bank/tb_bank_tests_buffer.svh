@@ -11,6 +11,7 @@ class tb_buffer_tests extends tb_host_tests;
       "wbb_query": test_wbb_query();
       "wb_error_order": test_wb_error_order();
       "replay_reserve": test_replay_reserve();
+      "wbb_issue_order": test_wbb_issue_order();
       default: super.run_test();
     endcase
   endtask
@@ -32,6 +33,42 @@ class tb_buffer_tests extends tb_host_tests;
     foreach (flushed[i]) query_buffer(flushed[i], flushed_busy, why);
     foreach (others[i]) query_buffer(others[i], 0, "not flushed");
     wait_queries();
+  endtask
+
+  // Tenant 5 has one way, so every full-line write to a new tag of a set evicts the dirty
+  // line written there before. The lane refuses writes for the first 400 cycles, so the
+  // buffer fills, and then takes every write with a B after 2 to 4 cycles while the stream
+  // goes on. Entries are then freed and claimed again while older ones still wait, and the
+  // wb_round_robin check in tb_bank sees the order in which they leave.
+  task automatic test_wbb_issue_order();
+    bank_op op;
+    wait_init();
+    cycle_limit = 60000;
+    cfg.way_mask[5] = 16'h0001;
+    tick(4);
+    for (int i = 0; i < 48; i++) begin
+      dev_write(op, i % NUM_DEV_PORTS, bank_line(600 + i, 1), FULL_BE, random_data(), 5);
+    end
+    wait_idle("fill phase");
+
+    lane.lat_min = 2;
+    lane.lat_max = 4;
+    lane.block_writes = 1'b1;
+    fork
+      begin
+        tick(400);
+        lane.block_writes = 1'b0;
+      end
+    join_none
+    for (int tag = 2; tag < 12; tag++) begin
+      for (int i = 0; i < 48; i++) begin
+        dev_write(op, i % NUM_DEV_PORTS, bank_line(600 + i, tag), FULL_BE, random_data(), 5);
+      end
+    end
+    wait_idle("drain");
+    tb_log::info($sformatf("%0d write-backs waited behind eight or more others",
+                           bus.wb_long_waits));
+    if (bus.wb_long_waits == 0) tb_log::error("no write-back waited behind a full buffer");
   endtask
 
   // The buffer holds a flushed line while the lane refuses its write, while the write waits

@@ -14,6 +14,7 @@ class tb_park_tests extends tb_fair_tests;
       "host_park_iso": test_host_park_iso();
       "flip_error_other_dir": test_flip_error_other_dir();
       "flip_write_error": test_flip_write_error();
+      "park_pass_slot": test_park_pass_slot();
       default: super.run_test();
     endcase
   endtask
@@ -31,6 +32,43 @@ class tb_park_tests extends tb_fair_tests;
     longint unsigned start;
     start = cycle;
     while (!op.answered && cycle - start < limit) tick();
+  endtask
+
+  // Eight host reads of tenant 4 park on a device-biased page while the flip is held.
+  // Device reads of tenant 2 to other lines then keep req busy, and the flip is let go
+  // among them, so the woken reads go again with requests waiting behind them. The
+  // slot_after_writer assertion in tb_bank checks each of those slots.
+  task automatic test_park_pass_slot();
+    localparam tenant_t HOST_TENANT = 4;
+    localparam tenant_t DEV_TENANT = 2;
+    logic [PAGE_W-1:0] page;
+    line_t lines[$];
+    line_t parked[$];
+    bank_op op;
+    bank_op reads[$];
+    wait_init();
+    cycle_limit = 40000;
+    page = test_page(19);
+    page_lines(page, lines);
+    lane.device_pages[page] = 1'b1;
+    for (int i = 0; i < lines.size() && i < 8; i++) parked.push_back(lines[i]);
+
+    flip_auto = 1'b1;
+    flip_hold = 1'b1;
+    foreach (parked[i]) void'(host.request(OP_H_RDSHARED, parked[i], HOST_TENANT));
+    wait_bias_faults(parked.size());
+    tick(20);
+
+    for (int i = 0; i < 300; i++) begin
+      dev_read(op, i % NUM_DEV_PORTS, bank_line(940 + i % 24, 10 + i % 3), DEV_TENANT);
+      reads.push_back(op);
+      if (i == 40) flip_hold = 1'b0;
+    end
+    foreach (parked[i]) wait_host(parked[i], 40000);
+    foreach (reads[i]) wait_op(reads[i], 40000);
+    wait_flips_done(40000);
+    expect_true(bus.park_pass_with_req != 0, "no park pass met a waiting request");
+    $display("park passes with a request waiting: %0d", bus.park_pass_with_req);
   endtask
 
   // Design review R2. Two host reads of tenant 4 (MSHR_MAX 2) find from their fills that
