@@ -201,8 +201,9 @@ The data array is four single-port sub-banks (``akm_ram_sp``), one per group
 of four ways. A line that needs no read (a full-line write, or a fill into a
 clean or free way) is written in S4 and takes one slot. A partial write, and
 any install that first moves a dirty victim to the write-back buffer, reads in
-S4 and writes in S5. S0 keeps the slot after a partial write, a fill or a
-replay free of data ops (GoAck and snoop results may use it). A full-line
+S4 and writes in S5. S0 keeps the slot after a partial write, a fill, a
+replay or a host request from the park array free of data ops (GoAck and
+snoop results may use it). A full-line
 write only learns in S3 that it has a dirty victim, so the op behind it checks
 in S3 whether it would use the sub-bank that S5 writes, and goes back to the
 replay queue once if it would.
@@ -339,6 +340,13 @@ newer write to a line whose entry has not been sent replaces its data. A
 newer write to a line whose entry has been sent waits until its B returns. A
 read miss of a buffered line is filled from the buffer, which is pinned until
 the fill is taken, and a pin in the cycle of the entry's B keeps the entry.
+
+Entries go to the lane round-robin by index, starting after the entry issued
+last. So while the lane takes every write it is offered, an entry that is
+ready to issue never sees another entry issued twice before it. An offer
+that is not taken (the lane refused it, or a claim or a buffer read held it
+back) loses its turn, because the next search skips the entry offered in
+that cycle (see Known limits).
 
 The last free entry is kept for the dirty victim of a fill whose own line has
 a buffer entry with its B in. Every other op that needs a new entry waits
@@ -767,6 +775,16 @@ tenants' unused minimums, and a request of a tenant below both its minimum
 and its limit always finds an MSHR it may take, as long as the minimums add
 up to at most 128.
 
+The bank testbench (``tb_bank``) adds two checks of its own. ``slot_after_writer``
+asserts that no request enters S0 in the slot behind a fill, a replay or a
+park pass, classing the op in S1 by its own flags. ``wb_round_robin`` follows
+the buffer's issue order and fails when an entry that stayed ready while the
+lane took every offer sees another entry issued twice before it. The test
+``wbb_issue_order`` drives it: tenant 5 has one way, the lane refuses writes
+for 400 cycles while full-line writes evict dirty lines, and then takes every
+write with a B after 2 to 4 cycles while 480 more writes stream in, so freed
+entries are claimed again while older ones wait.
+
 ``dv/unit/bank_smoke`` runs one bank against a lane memory and a host
 stand-in. The constrained-random bank testbench is separate
 (``dv/unit/bank``).
@@ -851,6 +869,10 @@ flip ended.
    * - ``flip_park_overflow``
      - more fenced device misses than the replay queue holds, with the
        flip's probes loaded past them under ``probe_only``
+   * - ``park_pass_slot``
+     - eight parked host reads woken while 300 device reads of another tenant
+       keep ``req`` busy, so that parked requests go again with requests
+       waiting behind them
    * - ``flip_park_mshr``
      - two host reads of a tenant with MSHR_MAX 2 parked after their fills,
        a device read of that tenant served while their flip is held back,
@@ -879,7 +901,11 @@ flip ended.
 Known limits
 ------------
 
-* Partial writes, fills and replays take two pipeline slots.
+* Partial writes, fills, replays and park passes take two pipeline slots.
+* A write-back whose offer the lane refuses loses its turn to the next ready
+  entry. A lane that refused exactly at one entry's turns could hold that
+  entry back without bound. No test builds such a pattern, and no bound on a
+  write-back's wait under backpressure is checked.
 * That the buffer always drains is argued, not proved. The argument assumes
   that the lane returns every B and every fill, and that the host answers
   every snoop and sends every GoAck. The buffer fills up only when a fill
