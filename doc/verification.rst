@@ -1656,9 +1656,12 @@ fastest test that exercises its line, and the table was committed as it
 stands. The crossbar rows run in the ``ingress`` testbench, which is the only
 one that builds ``akm_req_xbar``, and ``xbar`` is now listed in
 ``enabled_units.txt``. The run baselines each suite once with every test that
-its selected rows name. Three rows name a different test than at the draw,
+its selected rows name. Ten rows name a different test than at the draw,
 each after its first test let it survive: M051 the new ``frontier_free``,
-M053 ``rebuild`` and M060 ``bank/tenant_hold``.
+M053 ``rebuild``, M060 ``bank/tenant_hold``, M048 ``flip_random``, M049
+``flip_promote``, M054 and M055 the new ``avail_limits``, M063 the new
+``park_pass_slot``, M066 the new ``wbb_issue_order`` and M072
+``remap/random``.
 
 The rows ran with ``scripts/mutants.py run --ids <rows> --jobs 2
 --build-timeout 5400`` on a machine shared with other builds, where a unit
@@ -1667,8 +1670,13 @@ and the first build of the migration engine's well over 40 minutes (one
 generated C++ file alone compiled for more than 40 minutes). A first run was
 stopped after its baselines to leave out the flush engine rows. Several runs
 then went side by side (``--work-dir``), one for the migration engine rows
-and one for each row that was run again against another test. Not every row
-ran before this record was written, and a row that has not run is marked so.
+and one for each row that was run again against another test. The rows left
+open after those runs went through three more runs of their own, each with
+``--jobs 2`` and its own ``--work-dir``: the seven rows not yet run, then the
+survivors with their new tests, then M048 and M049 against the tests that
+killed them. Before we chose a test for M048, M049 and M072, each was run on
+a copy made the same way against its whole suite with
+``scripts/run_tests.py``.
 
 .. list-table:: Module mutants
    :header-rows: 1
@@ -1687,27 +1695,29 @@ ran before this record was written, and a row that has not run is marked so.
      - ``akm_mig_flip.sv:244``
      - wake raised in every state but FLIP_END
      - ``unit/mig/flip_soft``
-     - not run
+     - killed, ``wake_once_per_end`` assertion in ``akm_mig_flip_chk`` (seed 20)
    * - M046
      - ``akm_mig_copy.sv:214``
      - table read busy set by reset
      - ``unit/mig/promote_basic``
-     - not run
+     - killed, page not committed within 6,000 cycles (seed 1)
    * - M047
      - ``akm_mig_copy.sv:261``
      - copy reads flagged raced when no write raced
      - ``unit/mig/promote_basic``
-     - not run
+     - killed, page not committed within 6,000 cycles (seed 1)
    * - M048
      - ``akm_mig_start.sv:191``
      - demotion held by any pending flip
-     - ``unit/mig/flip_promote``
-     - not run
+     - ``unit/mig/flip_random``
+     - survived ``flip_promote`` and 40 of the 41 ``mig`` runs, killed by
+       ``flip_random`` seed 29 (not idle after 60,000 cycles)
    * - M049
      - ``akm_mig_start.sv:141``
      - promotion head ready without its checks
-     - ``unit/mig/promote_basic``
-     - not run
+     - ``unit/mig/flip_promote``
+     - survived ``promote_basic``, killed by ``flip_promote``
+       (``no_copy_under_fence`` assertion in ``akm_mig_flip_chk``)
    * - M050
      - ``akm_frame_pool.sv:341``
      - take write never requested
@@ -1731,13 +1741,15 @@ ran before this record was written, and a row that has not run is marked so.
    * - M054
      - ``akm_frame_quota.sv:70``
      - settle restarts only when counts and limits change together
-     - ``unit/frame/random``
-     - survived, see below
+     - ``unit/frame/avail_limits``
+     - survived ``random``, killed by the new ``avail_limits`` (``avail`` high
+       for a tenant that the reference refuses)
    * - M055
      - ``akm_frame_quota.sv:73``
      - settle counter counts up
-     - ``unit/frame/random``
-     - survived, see below
+     - ``unit/frame/avail_limits``
+     - survived ``random``, killed by the new ``avail_limits`` (``avail`` high
+       for a tenant that the reference refuses)
    * - M056
      - ``akm_lane_park.sv:89``
      - parked write ready only in a wake cycle
@@ -1749,22 +1761,22 @@ ran before this record was written, and a row that has not run is marked so.
      - ``unit/lane/mig_park_wake``
      - killed, parked write not looked up again after a wake (seed 19)
    * - M058
-     - ``akm_lane_miss.sv:273``
+     - ``akm_lane_miss.sv:308``
      - replay index all ones when no request is ready
      - ``unit/lane/routing``
-     - survived, equivalent by reasoning, see below
+     - survived, proved equivalent by eqy (``M058.eqy``)
    * - M059
-     - ``akm_lane_miss.sv:159``
+     - ``akm_lane_miss.sv:194``
      - lookup send never found
      - ``unit/lane/routing``
      - killed, requests still open after 20,000 cycles (seed 1)
    * - M060
-     - ``akm_bank_fair.sv:128``
+     - ``akm_bank_fair.sv:144``
      - waiting total decremented on a move, not on a release
      - ``unit/bank/tenant_hold``
      - survived ``bank_smoke/replay_full``, killed by ``bank/tenant_hold`` (``waiting_matches_marks`` assertion in ``akm_bank_fair_chk``)
    * - M061
-     - ``akm_bank_fair.sv:113``
+     - ``akm_bank_fair.sv:128``
      - per-tenant waiting counts reset to all ones
      - ``unit/bank_smoke/replay_full``
      - killed, ``waiting_matches_marks`` assertion in ``akm_bank_fair_chk``
@@ -1776,8 +1788,9 @@ ran before this record was written, and a row that has not run is marked so.
    * - M063
      - ``akm_bank_pick.sv:194``
      - parked host op not marked as a writer
-     - ``unit/bank/flip_park``
-     - survived, see below
+     - ``unit/bank/park_pass_slot``
+     - survived ``flip_park``, killed by the new ``park_pass_slot``
+       (``slot_after_writer`` assertion in ``tb_bank``)
    * - M064
      - ``akm_replay_queue.sv:219``
      - replay payload written only without an insert
@@ -1789,12 +1802,13 @@ ran before this record was written, and a row that has not run is marked so.
      - ``unit/bank_smoke/replay_full``
      - killed, ``release_of_valid`` assertion in ``akm_replay_queue_chk``
    * - M066
-     - ``akm_wb_buffer.sv:279``
+     - ``akm_wb_buffer.sv:302``
      - write-back issue pointer held at zero after reset
-     - ``unit/bank/wbb_full``
-     - survived, see below
+     - ``unit/bank/wbb_issue_order``
+     - survived ``wbb_full``, killed by the new ``wbb_issue_order``
+       (``wb_round_robin`` assertion in ``tb_bank``)
    * - M067
-     - ``akm_wb_buffer.sv:137``
+     - ``akm_wb_buffer.sv:150``
      - write-back entry retires while valid
      - ``unit/bank_smoke/many_misses``
      - killed, no write-backs after 16 new lines
@@ -1812,17 +1826,18 @@ ran before this record was written, and a row that has not run is marked so.
      - ``akm_ctrl_flush.sv:252``
      - flush probe valid cleared only while not ready
      - ``unit/ctrl/flush_line``
-     - not run
+     - killed, testbench cycle watchdog (300,000 cycles, seed 9)
    * - M071
      - ``akm_ctrl_flush.sv:167``
      - flush walk never launched
      - ``unit/ctrl/flush_line``
-     - not run
+     - killed, no line probes for a one-line flush (seed 9)
    * - M072
      - ``akm_remap_walker.sv:329``
      - walk busy on any send grant
-     - ``unit/remap/walk_merge``
-     - survived, see below
+     - ``unit/remap/random``
+     - survived ``walk_merge``, killed by ``random`` (lookups still open
+       after 20,000 cycles, seed 12)
    * - M073
      - ``akm_remap_walker.sv:395``
      - fill mask keeps only the done lines
@@ -1851,9 +1866,10 @@ ran before this record was written, and a row that has not run is marked so.
        because its line was rewritten when the accepted write came to be
        selected by the encoded grant
 
-The 13 rows that are neither killed nor proved are listed in
-``dv/mutants/pending.txt``. ``make mutants`` prints them and does not run
-them, and each leaves that list once it is killed or proved.
+A row that is neither killed nor proved is listed in
+``dv/mutants/pending.txt``. ``make mutants`` prints it and does not run it,
+and it leaves that list once it is killed or proved. No row of this draw is
+listed there now.
 
 Notes on the rows that survived their first test:
 
@@ -1868,39 +1884,64 @@ Notes on the rows that survived their first test:
   counts. ``rebuild`` kills it, so the row now names that test.
 * M054 and M055 shorten the settle window of ``akm_frame_quota`` (it restarts
   only when counts and limits change together, or it wraps to zero after one
-  cycle). The testbench compares ``avail`` with its reference only when a
-  take starts, and every take waits for ``take_done``, so a short window is
-  never seen. A test needs a check of ``avail`` on every cycle, and the
-  specification first has to say how long ``avail`` may lag a count change.
-  No such test exists yet.
-* M058 is equivalent by reasoning. The replay index is read only under
-  ``replay_load``, which needs a ready request, and the data RAM reads only
-  under ``replay_load`` too, so its value with no ready request reaches no
-  register or output. An eqy proof was tried and did not finish. With the
-  ``sby`` strategy and grouped partitions, Yosys stops on an internal
-  assertion (``count_id(cell->name) == 0``) while it prepares the model. With
-  one partition per bit there are more than 900 partitions at several seconds
-  each. With the ``sat`` strategy and one partition, the base case passed and
-  the induction step (2.7 million variables) had not finished after more
-  than 30 minutes. No proof file is committed, so the row counts as a
-  survivor.
+  cycle). ``random`` compares ``avail`` with its reference only when a take
+  starts, and every take waits for ``take_done``, so a short window is never
+  seen. The frame allocator document now states how far ``avail`` may lag a
+  change, and the new ``avail_limits`` checks ``avail`` in every cycle against
+  the testbench's own counts while quotas and minimums change between takes.
+  Both mutants leave ``avail`` high for a tenant that the new limits refuse.
+* M058 survives ``routing``, and no test can kill it, because the replay
+  index is read only under ``replay_load``, which needs a ready request, and
+  the data RAM reads it only under the same enable. ``M058.eqy`` proves the
+  miss queue equivalent to the mutant through a wrapper with flat ports
+  (``akm_lane_miss_flat.sv``). The index, the RAM read port and both enables
+  are left unmatched, so a partition that reads them computes them from the
+  matched registers. The RAM is mapped to flops, because the eqy partitioner
+  crashed on the memory cell, and the wide buses and each RAM word are
+  grouped, which leaves 154 partitions that the ``sat`` strategy closes with
+  one step of induction. ``scripts/mutants.py run --ids M058 --jobs 2``
+  proved it in 218 s of wall time and 143 s of processor time at a load
+  average near 30 (one group for the whole RAM took 304 s of processor
+  time). Other setups did not get that far: the ``sby`` strategy stops in
+  Yosys on ``count_id(cell->name) == 0`` while preparing the model, one
+  partition per bit gives over 3,000 partitions, and one partition for the
+  whole module had not closed after 12 minutes. The configuration with one
+  group for the whole RAM does not pass with M059 as the gate
+  (``send_found`` and ``send_load`` not equivalent), nor with a gate whose
+  ``replay_load`` no longer needs a ready request (the held request and
+  ``pending_valid`` not proved). Both of these runs were stopped once those
+  partitions had failed.
 * M060 stops the bank's waiting total from counting down when a marked
   entry leaves. ``replay_full`` in ``bank_smoke`` marks no entry for
   fairness. ``bank/tenant_hold`` kills it, so the row now names that test.
-* M063 clears the writer flag of a parked host op as it re-enters S0, so
-  the slot after it is not blocked for the data sub-bank. ``flip_park``
-  passed. No test yet shows a parked writer meeting a data access in the
-  next slot.
-* M066 keeps the write-back issue pointer at zero, so the buffer always
-  offers its lowest issuable entry instead of going round-robin. Every entry
-  still issues once it is the lowest one left, and the order of write-backs
-  to different lines is free at the memory port, so ``wbb_full`` cannot tell.
-  Only a test that fills the buffer faster than the lane drains it could show
-  a high entry waiting too long, and the specification gives no bound for
-  that wait. No such test exists yet.
-* M072 marks a walk busy when any walk's send is issued, or on its own grant
-  without an issue. ``walk_merge`` passed, and no other remap test has been
-  run against it yet.
+* M063 clears the writer flag of a parked host op as it re-enters S0, so the
+  slot after it is open to a data op. ``flip_park`` parks only device ops,
+  which wait in replay entries. As we read ``akm_bank_decide``, the S3 port
+  check still keeps two accesses off one data sub-bank, so the mutant should
+  cost replays but no data. We kill it with the slot rule of the bank
+  document, checked by the new ``slot_after_writer`` assertion of the bank
+  testbench, and the new ``park_pass_slot`` wakes eight parked host reads
+  while device reads wait at ``req``.
+* M066 keeps the write-back issue pointer at zero, so the buffer offers its
+  lowest issuable entry instead of going round-robin. ``wbb_full`` cannot
+  tell, because every entry still issues once it is the lowest one left. The
+  bank document now states the round-robin order, and the new
+  ``wbb_issue_order`` lets freed low entries be claimed again while high ones
+  wait. On the mutant a low entry issued twice while entry 19 waited, which
+  the ``wb_round_robin`` assertion of the bank testbench stops.
+* M048 holds a demotion while any flip is pending, or while a free flip slot
+  still names its page. Of the 41 ``mig`` runs only ``flip_random`` seed 29
+  fails, with the engine not idle after 60,000 cycles, which we take to be a
+  demotion held for good by the second case. The row now names
+  ``flip_random``.
+* M049 lets a promotion head go without its enable, cap, token, frame and
+  slot checks whenever its page has no flip. ``promote_basic`` passed on it.
+  ``flip_promote`` kills it, because a promotion of the fenced page starts,
+  and 10 of the 41 ``mig`` runs fail.
+* M072 marks every walk busy in the cycle a walk's send is issued, and a
+  walk with a grant but no issue. ``walk_merge`` passed on it, which we put
+  down to its walks going one at a time. ``random`` fails with lookups still open
+  after 20,000 cycles, so the row now names it.
 
 Gate-level checks
 =================

@@ -40,7 +40,16 @@ group *alloc_req*
 group *held_data*
 group *u_data_ram.rdata*
 group *u_data_ram.wdata*
-group *g_behavioural.memory*
+# One group per RAM word (? stands for the brackets), which halves the
+# processor time of a single group for the whole array
+group *memory?0?*
+group *memory?1?*
+group *memory?2?*
+group *memory?3?*
+group *memory?4?*
+group *memory?5?*
+group *memory?6?*
+group *memory?7?*
 group *entry*
 group *page*
 group *remap*

@@ -141,7 +141,7 @@ repository, by the make target named beside it.
 | --- | --- | --- | --- |
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 416 passed, 0 failed; of the listed runs, 2 failed as listed (`top/iso_victim_full` seed 1, `unit/bank/wbb_kept_starve_read`) and 3 now pass (`top/iso_victim_full` seeds 2 to 4) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
 | mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in 1,110 s | `make mutants` |
-| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 20 killed, 0 proved equivalent, 0 waived, 6 survived (M054, M055, M058, M063, M066, M072), 7 not run yet; the 13 open rows are listed in `dv/mutants/pending.txt` | `scripts/mutants.py run --ids <rows> --jobs 2 --build-timeout 5400` |
+| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 32 killed, 1 proved equivalent with eqy (M058), 0 waived, 0 pending, each row from its last run | `scripts/mutants.py run --ids <rows> --jobs 2` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.636 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -167,8 +167,9 @@ Release 1.0 is held back. Every feature of the requirements is built and
 runs at the top level, but the list below still holds an unmet target
 (isolation at full rate, item 1), a starvation in the bank's write-back
 buffer that lasts as long as one tenant's traffic pattern does (item 4),
-units that miss timing or have no finished layout (item 7), and mutant rows
-that are not yet killed (item 9).
+units that miss timing or have no finished layout (item 7), and a
+write-back turn that lane backpressure can take away again and again
+(item 9).
 
 ## Known issues
 
@@ -281,17 +282,23 @@ its reason.
    missed by 7,349.85 ps at the slow corner before placement and buffering.
    Its failing paths have not been read. A run on a later tree was started
    and had not reached its timing report when this list was written.
-9. Mutant rows M044 to M076 (deliberate test bugs, two in each of seventeen
-   modules) are not finished. Of the 33 rows left (M077 left the table when
-   its line was rewritten), 20 are killed, 6 survived and 7 have not run.
-   M058 is equivalent by reasoning, but its eqy proof did not finish. M054
-   and M055 need a check of the frame quota's `avail` in every cycle, M063 a
-   parked writer meeting a data access in the next slot, M066 a bound on how
-   long a write-back may wait, which the specification does not give, and
-   M072 another remap test. M045 to M049 of the migration engine and M070
-   and M071 of the flush engine did not run in the time the first run had.
-   These 13 rows are listed in `dv/mutants/pending.txt`, and `make mutants`
-   prints them and does not run them until each is killed or proved.
+9. Weaknesses found while the last mutant rows were finished. Rows M044 to
+   M076 (deliberate test bugs) are now all killed, or proved equivalent with
+   eqy (M058), and `dv/mutants/pending.txt` lists none of them. The bank's
+   write-back buffer gives the turn of an offer that the lane refuses to the
+   next ready entry, so a lane that refused at exactly one entry's turns
+   could hold that entry back without bound. No test builds that pattern
+   (bank document, Known limits). The frame quota checker's
+   `minimum_offered` assertion judges each cycle by that cycle's limits,
+   while `avail` follows a new limit one cycle later, so a test that raises a
+   tenant's minimum or quota above its held count while `avail` is low for
+   it would stop on a correct design. `avail_limits` raises a minimum only
+   while the free count covers every unused minimum, and the checker is
+   unchanged. M048 is killed by one seed of `flip_random` only, and the kills
+   of M063 and M066 rest on bank testbench assertions that read pipeline and
+   buffer signals by name. With no row pending, `make mutants` now runs all
+   33 rows, M058's eqy proof included (218 s in its last run),
+   and it has not yet been run that way.
 10. CI time. The last `.ci/run` (empty HOME, fresh clone, four jobs on eight
     cores, with a full-size synthesis running beside it) took 4,566 s: lint
     105 s, test 1,913 s (built and run with coverage), elab 909 s, formal
