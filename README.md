@@ -290,9 +290,9 @@ its reason.
    could hold that entry back without bound. No test builds that pattern
    (bank document, Known limits). The frame quota checker's
    `minimum_offered` assertion judges each cycle by that cycle's limits,
-   while `avail` follows a new limit one cycle later, so a test that raises a
-   tenant's minimum or quota above its held count while `avail` is low for
-   it would stop on a correct design. `avail_limits` raises a minimum only
+   while `avail` follows a new limit one cycle later, so as we read it a test
+   that raises a tenant's minimum or quota above its held count while `avail`
+   is low for it would stop on a correct design. No test has shown this. `avail_limits` raises a minimum only
    while the free count covers every unused minimum, and the checker is
    unchanged. M048 is killed by one seed of `flip_random` only, and the kills
    of M063 and M066 rest on bank testbench assertions that read pipeline and
