@@ -391,6 +391,11 @@ limits of the cycle before.
        their held counts, and a minimum of tenant 2 that reserves every free
        frame or none. ``avail`` is checked in every cycle and must be high in
        more than 1,000 tenant-cycles.
+   * - ``avail_raise``
+     - Tenant 0 at its quota of 4 has its quota and minimum raised in one
+       write, and its next take must be granted. It fails on the
+       ``minimum_offered`` assertion in the cycle of the write (see the
+       README's known issues).
    * - ``bitmap``
      - A stream of 65,536 reports writes each bitmap line at most twice, bits
        already in memory survive, and every bit is exact afterwards. Then

@@ -1306,6 +1306,30 @@ module tb_frame;
     check_memory();
   endtask
 
+  // Tenant 0 sits at its quota, so avail is low for it, and then its quota and
+  // minimum are raised in one write. Avail may follow the new limits a cycle
+  // late, and nothing may stop the run in the cycle of the write.
+  task automatic test_avail_raise();
+    int frame;
+    bit granted;
+    configure(64);
+    set_limits(0, 4, 0);
+    reset_and_rebuild(3);
+    repeat (20) @(negedge clk);
+    avail_watch = 1'b1;
+    for (int index = 0; index < 4; index++) begin
+      take(0, 26'h30000 + 26'(index), frame, granted);
+      check(granted, "take below the quota refused");
+    end
+    repeat (30) @(negedge clk);
+    set_limits(0, held[0] + 5, held[0] + 2);
+    repeat (30) @(negedge clk);
+    take(0, 26'h30010, frame, granted);
+    check(granted, "take after the limits were raised refused");
+    avail_watch = 1'b0;
+    check_memory();
+  endtask
+
   task automatic test_take_error();
     int frame;
     bit granted;
@@ -1513,6 +1537,7 @@ module tb_frame;
       "rebuild_free": test_rebuild_free();
       "region_change": test_region_change();
       "avail_limits": test_avail_limits();
+      "avail_raise": test_avail_raise();
       "take_error": test_take_error();
       "memory_errors": test_memory_errors();
       "reset_traffic": test_reset_traffic();
