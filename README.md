@@ -293,13 +293,14 @@ its reason.
    while `avail` follows a new limit one cycle later, as the frame allocator
    document allows. So it stops `avail_raise`, in which a tenant at its
    quota has its quota and minimum raised in one write (listed in
-   `dv/known_issues.txt`). The checker is unchanged, and `avail_limits`
-   raises a minimum only while the free count covers every unused minimum.
-   M048 is killed by one seed of `flip_random` only, and the kills of M063
-   and M066 rest on bank testbench assertions that read pipeline and buffer
-   signals by name. With no row pending, `make mutants` now runs all 33
-   rows, M058's eqy proof included (218 s in its last run), and it has not
-   yet been run that way.
+   `dv/known_issues.txt`). On a copy whose assertion also requires both
+   limits to be unchanged since the cycle before, the test passes. The
+   checker itself is unchanged, and `avail_limits` raises a minimum only
+   while the free count covers every unused minimum. M048 is killed by one
+   seed of `flip_random` only, and the kills of M063 and M066 rest on bank
+   testbench assertions that read pipeline and buffer signals by name. With
+   no row pending, `make mutants` now runs all 33 rows, M058's eqy proof
+   included (218 s in its last run), and it has not yet been run that way.
 10. CI time. The last `.ci/run` (empty HOME, fresh clone, four jobs on eight
     cores, with a full-size synthesis running beside it) took 4,566 s: lint
     105 s, test 1,913 s (built and run with coverage), elab 909 s, formal
