@@ -113,7 +113,6 @@ module akm_bank_decide
   logic port_conflict;
   logic victim_spare;
   logic fills_line;
-  logic starve_hold;
   logic [WBB_ENTRIES-1:0] pin_wait;
   logic pin_held;
   logic host_access;
@@ -174,13 +173,12 @@ module akm_bank_decide
     endcase
   end
 
-  // While the buffer is starved, a partial device write or WrLine miss also
-  // waits if its line's entry has no B yet. The fills that already pin
-  // entries drain through the kept entry, and the next B of an unpinned entry
-  // frees a second one for the op that went short. Device reads still pin, so
-  // a read that reached the bank before a write-back failed keeps its data.
-  assign starve_hold = buffer_starved && op.ctl.op != OP_DEV_RD;
-  assign pin_wait = wbb_fault_wait | ({WBB_ENTRIES{starve_hold}} & ~wbb_acked);
+  // While the buffer is starved, a device read, partial device write or WrLine
+  // miss also waits if its line's entry has no B yet. The fills that already
+  // pin entries drain through the kept entry, and the next B of an unpinned
+  // entry frees a second one for the op that went short. A read held here can
+  // meet a failed write-back and then fills after the scrub, from memory.
+  assign pin_wait = wbb_fault_wait | ({WBB_ENTRIES{buffer_starved}} & ~wbb_acked);
   assign pin_held = fills_line && !hit && wbb_hit[0] && pin_wait[wbb_idx[0]];
 
   // The op ahead writes this sub-bank while this op would use it

@@ -20,6 +20,7 @@ module akm_bank_scrub_chk
     input logic                   s3_pin_valid,
     input logic [      WBB_W-1:0] s3_pin_idx,
     input logic                   wbb_free_shared,
+    input logic [WBB_ENTRIES-1:0] wbb_valid,
     input logic [WBB_ENTRIES-1:0] wbb_acked,
     input logic [WBB_ENTRIES-1:0] wbb_fault_wait,
     input logic                   buffer_starved,
@@ -83,13 +84,57 @@ module akm_bank_scrub_chk
               s3_pin_idx);
 
   // A starved buffer takes no new pin of an entry still waiting for its B
-  // from a write miss, which would then wait for a victim entry
+  // from a device or WrLine miss, which would then wait for a victim entry
   no_unacked_pin_when_starved :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_kind == PIPE_REQUEST && s3_pin_valid && buffer_starved &&
-      s3_op inside {OP_DEV_WR, OP_H_WRLINE} |-> wbb_acked[s3_pin_idx])
+      s3_op inside {OP_DEV_RD, OP_DEV_WR, OP_H_WRLINE} |-> wbb_acked[s3_pin_idx])
   else $error("%m: %s of line %h pins buffer entry %0d before its B while the buffer is starved",
               s3_op.name(), s3_line, s3_pin_idx);
+
+  // Starvation bound
+  localparam int unsigned STARVE_SLACK = 250;
+  localparam int unsigned COUNT_W = 32;
+
+  logic [COUNT_W-1:0] entry_age   [WBB_ENTRIES];
+  logic [COUNT_W-1:0] latency_seen;
+  logic [COUNT_W-1:0] latency_next;
+  logic [COUNT_W-1:0] starved_run;
+
+  // The write-back latency is the longest that any entry has waited for its
+  // B so far, counted from its claim, including entries still waiting.
+  always_comb begin
+    latency_next = latency_seen;
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      if (entry_age[i] > latency_next) latency_next = entry_age[i];
+    end
+  end
+
+  // A failed entry waits for its scrub, which can wait for the host, so a
+  // starved run restarts while one is in the buffer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latency_seen <= '0;
+      starved_run  <= '0;
+      for (int i = 0; i < WBB_ENTRIES; i++) entry_age[i] <= '0;
+    end else begin
+      latency_seen <= latency_next;
+      for (int i = 0; i < WBB_ENTRIES; i++) begin
+        entry_age[i] <= (wbb_valid[i] && !wbb_acked[i]) ? entry_age[i] + 1'b1 : '0;
+      end
+      if (buffer_starved && !wbb_free_shared && wbb_fault_wait == '0) begin
+        starved_run <= starved_run + 1'b1;
+      end else begin
+        starved_run <= '0;
+      end
+    end
+  end
+
+  starved_buffer_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      starved_run <= 2 * latency_seen + STARVE_SLACK)
+  else $error("%m: starved buffer short of a second entry for %0d cycles at a B latency of %0d",
+              starved_run, latency_seen);
 
 endmodule
 
@@ -110,6 +155,7 @@ bind akm_bank_pipe akm_bank_scrub_chk u_akm_bank_scrub_chk (
     .s3_pin_valid(decision.pin_valid),
     .s3_pin_idx(decision.pin_idx),
     .wbb_free_shared(wbb_free_shared),
+    .wbb_valid(wbb_valid),
     .wbb_acked(wbb_acked),
     .wbb_fault_wait(wbb_fault_wait),
     .buffer_starved(buffer_starved),
