@@ -425,6 +425,14 @@ class tb_env;
     end
   endfunction
 
+  // A read whose version went into a failed write-back may return what memory holds. If it
+  // was unanswered at the failure or came before the WB_ERR it may instead wait for the
+  // scrub, and if it came after the WB_ERR memory's data is all that is left. A read that
+  // expects a newer write than the lost one gets no such choice.
+  function bit lost_write_window(bank_op op);
+    return lane.lost_data.exists(op.line) && op.expected == lane.lost_data[op.line];
+  endfunction
+
   function void check_read(bank_op op, bit err, data_t data);
     bit failed_fill;
     int version;
@@ -450,6 +458,8 @@ class tb_env;
       end
     end else if (op.expect_err) begin
       tb_log::error($sformatf("read expected SLVERR, got OKAY: %s", op.describe()));
+    end else if (data != op.expected && lost_write_window(op) && data == lane.read_mem(op.line)) begin
+      tb_log::count("device read served from memory after a lost write-back");
     end else if (data != op.expected) begin
       version = model.find_version(op.line, data, 0);
       if (version >= 0) begin

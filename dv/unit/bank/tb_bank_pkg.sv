@@ -446,6 +446,7 @@ package tb_bank_pkg;
     int unsigned writes_seen[line_t];
     int unsigned writes_done[line_t];
     longint unsigned last_err_fill[line_t];
+    data_t lost_data[line_t];
     data_t last_write[line_t];
     int unsigned total_fills;
     int unsigned total_writes;
@@ -605,6 +606,7 @@ package tb_bank_pkg;
         if (err) begin
           fail_writes[access.line]--;
           total_err_writes++;
+          lost_data[access.line] = access.data;
         end else begin
           mem[access.line] = access.data;
         end
