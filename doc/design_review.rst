@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X1 and X2, and a test of that fix with read misses found X3. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -284,13 +284,18 @@ and ``tb_top`` tests in ``dv/top``.
    * - X1
      - Tenant 5 has one way per set, and 31 streams each alternate partial writes between two dirty lines of their set. Every fill pins its own line's entry before that entry's B is in, waits for the B and then takes the kept entry as its line's entry retires, so the buffer stays at one free entry. Only these fills can claim it, and a host DirtyEvict, a flush of a dirty line, a flip probe of a host-E line and other tenants' dirty evictions wait until a stream slips (1,647 cycles for a DirtyEvict at a write-back latency of 400).
      - Starvation
-     - An op that goes back for a new entry while only the kept entry is free sets ``buffer_starved``. While it is set, a partial device write or a host WrLine that misses a line whose entry has no B yet waits without a tracker or pin. The pinned fills drain through the kept entry, the next B of an unpinned entry frees a second one, and the bit clears when a new entry is claimed by an op other than a fill that gives up its pin. Device reads are not held, because a read held past a write-back failure would return memory's data where ``wb_err_full_scrub`` expects the data buffered at its acceptance. Streams whose misses are reads followed by write hits are therefore not held (bank document, Known limits).
-     - ``tb_bank: wbb_kept_starve`` (on the bank from before the fix the DirtyEvict took 1,647 cycles and the flush 1,223 against a bound of 1,050, and the flip drain met it). ``wbb_kept_starve_read`` fails and is a known issue.
+     - An op that goes back for a new entry while only the kept entry is free sets ``buffer_starved``. While it is set, a partial device write or a host WrLine that misses a line whose entry has no B yet waits without a tracker or pin. The pinned fills drain through the kept entry, the next B of an unpinned entry frees a second one, and the bit clears when a new entry is claimed by an op other than a fill that gives up its pin. This first form of the hold left device reads out, which X3 fixes.
+     - ``tb_bank: wbb_kept_starve`` (on the bank from before the fix the DirtyEvict took 1,647 cycles and the flush 1,223 against a bound of 1,050, and the flip drain met it).
    * - X2
      - The bank learns of a failed write-back only when the B reaches its buffer, some cycles after the memory port's error response. A device read that misses in between pins the failed entry and returns the lost data, which the specification's rule for misses after the failure did not allow.
      - Minor
      - The specification (Lost write-backs) states the rule at the ports: a request of the line that is unanswered at the memory port's error response or arrives before the line's WB_ERR is in the fault queue may be served with the lost data, or wait for the scrub and be served with memory's data.
      - None at the ports. ``tb_bank: wb_err_miss_waits`` covers misses after the bank has seen the B.
+   * - X3
+     - The streams of X1 each read their line before writing it. The read misses and pins its line's entry before the B, the write then hits, and X1's hold does not apply to reads. The buffer again stays at one free entry, and at a write-back latency of 1,000 the DirtyEvict, the flush and the flip drain were all still waiting after 30,000 cycles. A first form of X1's hold that included reads failed ``wb_err_full_scrub``, because a read that reached the bank before its line's write-back failed then returned memory's data after the scrub, and the bank testbench's scoreboard flagged it.
+     - Starvation
+     - While ``buffer_starved`` is set, a device read miss also waits when its line's entry has no B yet. The specification (Lost write-backs) says that a request still unanswered at the memory port's error response may be served with the lost data or wait for the scrub and be served with what memory holds, so the RTL was right and the scoreboard was too strict. It now accepts memory's data for a read in that window. ``akm_bank_scrub_chk`` asserts that a starved buffer has two entries free again within 2L + 250 cycles (``starved_buffer_drains``).
+     - ``tb_bank: wbb_kept_starve_read``, ``wb_err_full_scrub``, ``wbb_kept_starve``
    * - I1
      - A tenant at its lane share has a request set aside, and the lane refuses the tenant's further requests. The bank keeps pushing them into its four-entry lane queue, which fills, and a victim fill can no longer be pushed. A refused request also cannot be swapped for another, because the lane channel must hold its payload until taken.
      - Isolation target

@@ -368,24 +368,45 @@ aggressor slips.
 To avoid this, an op that goes back for want of a new entry while only the
 kept entry is free sets the ``buffer_starved`` flop. The S3 wait is noted in
 a flop first and sets the bit a cycle later, to keep it off the decision
-path. While the bit is set, a partial device write or a host WrLine that
-misses a line whose entry has no B yet waits in the replay queue like a miss
-behind a failed write, holding no tracker and no pin. The fills that already
-pin entries drain through the kept entry, and the next B of an entry that
-nobody pins frees a second one. The bit clears when a new entry is claimed
-by any op other than a fill that gives up its own pin, which is normally the
-op that went short. Waits for a tracker or a snoop slot also set the bit,
-which only holds such misses back until their entry's B. Device reads are
-not held, so a read that reached the bank before its line's write-back
-failed still fills from the entry. That leaves a tenant whose misses are
-reads, each followed by a write hit that makes the line dirty again, able to
-hold the buffer in the same way (see Known limits).
+path. While the bit is set, a device read, a partial device write or a host
+WrLine that misses a line whose entry has no B yet waits in the replay queue
+like a miss behind a failed write, holding no tracker and no pin. The fills
+that already pin entries drain through the kept entry, and the next B of an
+entry that nobody pins frees a second one. The bit clears when a new entry
+is claimed by any op other than a fill that gives up its own pin, which is
+normally the op that went short. Waits for a tracker or a snoop slot also
+set the bit, which only holds such misses back until their entry's B. Host
+RdShared and RdOwn misses still pin, because their fills need no victim
+entry.
 
-The bound that verification checks is this. With a write-back latency of L
-cycles and 31 streams of one tenant (one way per set) that alternate partial
-writes between two dirty lines of their set, a host DirtyEvict, a flush of a
-dirty line and the drain of a flip to device bias of a page with a host-E
-line each finish within 2L + 250 cycles (``wbb_kept_starve``, L = 400).
+A held device read can meet a failed write-back of its line. It then waits
+for the scrub like any miss after the failure and is filled from memory
+instead of from the entry. The specification (Lost write-backs) allows
+either answer for a request that is unanswered at the memory port's error
+response, and the bank testbench's scoreboard accepts memory's data for such
+a read.
+
+For example, take the streams of tenant 5 again, each reading a line and
+then writing it, at a write-back latency L. When a host DirtyEvict goes
+short, every stream entry is pinned by a read whose fill waits for the B.
+Within L those B are in, and each fill takes the kept entry for its victim
+and lets its own entry retire. The streams' next reads find the victim
+entries without their B and wait. Within another L the first of those B
+arrives, nobody pins the entry, it retires, and two entries are free for the
+DirtyEvict.
+
+The bound that verification checks is this. Once the bit is set and only one
+entry is free, two entries are free again within 2L + 250 cycles, where L is
+the longest time any entry has waited for its B since its claim. The 250
+cycles cover the wake-up and replay of the waiting fills. A scrub can wait
+for the host, so the bound does not apply while an entry holds a failed
+write. For the claimants themselves, with 31 streams of one tenant (one way
+per set) that alternate partial writes between two dirty lines of their set,
+a host DirtyEvict, a flush of a dirty line and the drain of a flip to device
+bias of a page with a host-E line each finish within 2L + 250 cycles, with L
+set as the lane model's write-back latency. The streams either write their
+lines directly (``wbb_kept_starve``, L = 400) or read each line before the
+write (``wbb_kept_starve_read``, L = 1,000).
 
 Write-back errors
 -----------------
@@ -755,8 +776,10 @@ out), that a scrub finds its line's buffer entry, and that WB_ERR is raised
 exactly at a scrub's end. It also checks that the last free buffer entry goes
 only to a fill of a buffered line whose B is in and which frees its tracker,
 and that only a host read pins a failed entry again. While
-``buffer_starved`` is set, it checks that no partial device write or WrLine
-miss pins an entry whose B is not in. ``akm_wb_buffer_chk``
+``buffer_starved`` is set, it checks that no device read, partial device
+write or WrLine miss pins an entry whose B is not in, and
+``starved_buffer_drains`` checks the starvation bound given under the
+write-back buffer. ``akm_wb_buffer_chk``
 checks the two-free signal against a count of the free entries.
 
 The tenant limits are checked in ``akm_bank_pipe_chk``. A line is installed
@@ -891,21 +914,18 @@ Known limits
   through the kept entry, the scrub meets only trackers that the lane or the
   host ends. No formal proof covers the buffer, and the tests build only the
   cases of design review W1 and W2 and a miss behind a waiting scrub.
-* The starvation bound is measured for one pattern, 31 streams of one
-  tenant writing at a fixed write-back latency, and is not proved. An op
-  that went short can still lose the second free entry to another op that
-  needs a new entry, because the bit does not name the op that set it.
-* Device read misses are not held while the buffer is starved, so streams
-  that read a line and then write it (a read miss that pins the entry, then
-  a write hit) can still keep the buffer at one free entry.
-  ``wbb_kept_starve_read`` fails. At a write-back latency of 1,000 the
-  DirtyEvict, the flush and the flip drain each still wait after 30,000
-  cycles. At 400 the same streams met the bound once (seed 68, outside
-  ``tests.txt``), and with 32 streams at 400 the DirtyEvict took 1,244
-  cycles against 1,050 (seed 70, outside ``tests.txt``). Holding reads
-  too would make a read that reached the bank before its line's write-back
-  failed return memory's data after the scrub, which the specification
-  (Lost write-backs) allows but the bank testbench's scoreboard does not.
+* The starvation bound on the buffer is asserted, but the bound on a
+  claimant's own wait is measured only for the two stream patterns and is
+  not proved. The bit does not name the op that set it, so an op that went
+  short can lose the second free entry to another op that needs a new one,
+  such as a fill from memory with a dirty victim, which S0 picks ahead of
+  replays. It then goes short again and sets the bit once more.
+* A device read whose snoop of the host turns into a fill from the buffer
+  pins the entry even while the buffer is starved, because the snoop result
+  cannot wait. That needs a host copy of a line whose write-back is still in
+  the buffer, and no test builds it together with a starved buffer.
+* ``starved_buffer_drains`` takes L as the longest wait for a B since reset,
+  so one slow write-back loosens the bound for the rest of the run.
 * A request is charged only when it joins a chain behind a marked or charged
   entry. Entries that joined before their head was marked (the head first
   waited for a tracker, then for an MSHR) are not charged while they wait

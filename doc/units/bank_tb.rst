@@ -79,6 +79,13 @@ These checks run in every test:
 
 * Every device read, GO_S and GO_E carries the version of its line as of its
   acceptance. The error message names the version that was returned instead.
+  The one exception is a device read whose version is the data of a failed
+  write-back. It may also return what memory holds. The specification (Lost
+  write-backs) allows that for a read that is unanswered at the failure or
+  arrives before the WB_ERR, and requires it for a read that arrives after
+  the WB_ERR, since no newer write can have left a dirty bank copy. The
+  testbench does not check that a read after the WB_ERR avoids the lost
+  data, apart from the read-back at the end of the ``wb_err_*`` tests.
 * Every write-back carries a whole version of its line, never older than a
   version already written back.
 * Every request gets exactly one answer: one read answer or write ack per
@@ -367,7 +374,7 @@ every event of one line.
      - the same with each stream reading its line before the write, so the
        miss that pins the entry is a read and the write hits, at a
        write-back latency of 1,000
-     - design review X1 with read misses, a known issue
+     - design review X3
    * - ``tenant_hold_chain``
      - an aggressor at MSHR_MAX 4 with its fills held has two more misses
        waiting for an MSHR and sends 40 reads of those two lines. It must be
@@ -386,8 +393,7 @@ Results
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
 bank from the working tree and ran all 74 lines of ``tests.txt``. Every
-line passed except ``wbb_kept_starve_read``, which failed as listed in the
-known issues.
+line passed.
 
 .. list-table::
    :header-rows: 1
@@ -436,7 +442,7 @@ known issues.
      - pass
    * - wb_err_full_scrub 63, wbb_full_pinned 64, wb_err_miss_waits 65
      - pass
-   * - wbb_kept_starve 66, 67
+   * - wbb_kept_starve 66, 67, wbb_kept_starve_read 69
      - pass
 
 The four ``wb_err_*`` tests were also run on a copy of the tree from before
@@ -453,13 +459,68 @@ misses did not wait for a pending scrub, and failed on the
 entry.
 ``wbb_kept_starve`` was run on the bank from before the starvation bit, and
 both seeds failed with the DirtyEvict at 1,647 cycles and the flush at 1,223
-against a bound of 1,050 (the flip drain took 426 and met it). A first form
-of the bit that also held device reads met the bound but failed
-``wb_err_full_scrub``, whose reads reached the bank before their write-backs
-failed, waited for the scrubs and returned memory's data.
-With device reads left out of the hold, the three claims take 424, 504 and
-425 cycles on both seeds. ``wbb_kept_starve_read`` fails and is listed in
-the known issues, with all three claims still waiting after 30,000 cycles.
+against a bound of 1,050 (the flip drain took 426 and met it).
+``wbb_kept_starve_read`` was run on the bank from before device reads were
+held, and the DirtyEvict was still waiting after 30,000 cycles against a
+bound of 2,250. Holding the reads made ``wb_err_full_scrub`` fail at first,
+because reads that reached the bank before their write-backs failed waited
+for the scrubs and returned memory's data. One more read arrived once its
+line's entry had been scrubbed and read memory at once. The specification
+allows both, so the scoreboard was changed, not the bank. In the last run 31 of the test's 32
+reads returned memory's data.
+
+The claims of the starvation tests took these numbers of cycles in the last
+run. The runs outside ``tests.txt`` were started from the built testbench
+with the plusargs shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, seed and plusargs
+     - Bound
+     - DirtyEvict
+     - Flush
+     - Flip drain
+   * - wbb_kept_starve 66
+     - 1,050
+     - 424
+     - 504
+     - 425
+   * - wbb_kept_starve 67
+     - 1,050
+     - 424
+     - 504
+     - 422
+   * - wbb_kept_starve_read 69 (``+WLAT=1000``)
+     - 2,250
+     - 1,154
+     - 1,344
+     - 779
+   * - wbb_kept_starve 71 ``+STREAMS=32``, outside ``tests.txt``
+     - 1,050
+     - 394
+     - 516
+     - 296
+   * - wbb_kept_starve_read 68 ``+WLAT=400``, outside ``tests.txt``
+     - 1,050
+     - 348
+     - 468
+     - 331
+   * - wbb_kept_starve_read 70 ``+WLAT=400 +STREAMS=32``, outside ``tests.txt``
+     - 1,050
+     - 337
+     - 490
+     - 319
+   * - wbb_kept_starve_read 72 ``+WLAT=150``, outside ``tests.txt``
+     - 550
+     - 61
+     - 254
+     - 127
+   * - wbb_kept_starve_read 73 ``+WLAT=1000 +STREAMS=32``, outside ``tests.txt``
+     - 2,250
+     - 8
+     - 1,023
+     - 306
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
 to reach the lane before they check it. The testbench cannot see a write-back

@@ -165,10 +165,10 @@ from `doc/layout.rst`.
 
 Release 1.0 is held back. Every feature of the requirements is built and
 runs at the top level, but the list below still holds an unmet target
-(isolation at full rate, item 1), a starvation in the bank's write-back
-buffer that lasts as long as one tenant's traffic pattern does (item 4),
-units that miss timing or have no finished layout (item 7), and mutant rows
-that are not yet killed (item 9).
+(isolation at full rate, item 1), a write-back buffer claimant whose wait
+is bounded by test but not by design (item 4), units that miss timing or
+have no finished layout (item 7), and mutant rows that are not yet killed
+(item 9).
 
 ## Known issues
 
@@ -209,19 +209,17 @@ its reason.
    always be reached.
 4. The bank keeps its last free write-back buffer entry for the dirty victim
    of a fill whose own line is buffered with its B in, which ends the hang of
-   design review W1 and W2 (`wb_err_full_scrub`, `wbb_full_pinned`). One
-   tenant can still hold the buffer at one free entry (X1). While an op is
-   short of an entry, write misses wait instead of pinning an entry without
-   its B, and `wbb_kept_starve` checks a bound of two write-back latencies
-   plus 250 cycles for one traffic pattern. Read misses are not held, so
-   streams that read a line and then write it keep the other claimants
-   (host DirtyEvict, flush and flip drain probes of dirty lines, other
-   tenants' dirty evictions) waiting as long as the streams last:
-   `unit/bank/wbb_kept_starve_read` fails, with every claim still waiting
-   after 30,000 cycles at a write-back latency of 1,000. Holding reads too
-   broke `wb_err_full_scrub`, whose scoreboard expects the newest data for a
-   read taken before its write-back failed. That the buffer always drains is
-   argued in the bank document, not proved.
+   design review W1 and W2 (`wb_err_full_scrub`, `wbb_full_pinned`). While an
+   op is short of an entry, device read, partial write and WrLine misses wait
+   instead of pinning an entry without its B (X1, X3), and a checker asserts
+   that the buffer has two entries free again within two write-back
+   latencies plus 250 cycles. The wait of a claimant itself (host
+   DirtyEvict, flush and flip drain probes of dirty lines, other tenants'
+   dirty evictions) is bounded only by test, for two traffic patterns
+   (`wbb_kept_starve`, `wbb_kept_starve_read`). An op that went short can
+   still lose the second free entry to another op that needs one, because
+   the starvation bit does not name the op that set it. That the buffer
+   always drains is argued in the bank document, not proved.
 5. The host credit proof is complete for its request entries but bounded at
    depth 12 for its write-data checks, which never fills the write-data
    buffer, because no inductive set of helpers was found for them. The
