@@ -469,6 +469,13 @@ line's entry had been scrubbed and read memory at once. The specification
 allows both, so the scoreboard was changed, not the bank. In the last run 31 of the test's 32
 reads returned memory's data.
 
+The two checks of the starved buffer were each run on a copy of the tree
+with a deliberate test bug, device reads left out of the hold again, against
+``wbb_kept_starve_read``. ``no_unacked_pin_when_starved`` failed when a
+device read pinned an entry without its B. With that assertion narrowed back
+to writes in the copy as well, ``starved_buffer_drains`` failed after 2,317
+cycles with one entry free at a B latency of 1,033 (bound 2,316).
+
 The claims of the starvation tests took these numbers of cycles in the last
 run. The runs outside ``tests.txt`` were started from the built testbench
 with the plusargs shown.
