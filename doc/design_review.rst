@@ -295,7 +295,7 @@ and ``tb_top`` tests in ``dv/top``.
      - The streams of X1 each read their line before writing it. The read misses and pins its line's entry before the B, the write then hits, and X1's hold does not apply to reads. The buffer again stays at one free entry, and at a write-back latency of 1,000 the DirtyEvict, the flush and the flip drain were all still waiting after 30,000 cycles. A first form of X1's hold that included reads failed ``wb_err_full_scrub``, because a read that reached the bank before its line's write-back failed then returned memory's data after the scrub, and the bank testbench's scoreboard flagged it.
      - Starvation
      - While ``buffer_starved`` is set, a device read miss also waits when its line's entry has no B yet. The specification (Lost write-backs) says that a request still unanswered at the memory port's error response may be served with the lost data or wait for the scrub and be served with what memory holds, so the RTL was right and the scoreboard was too strict. It now accepts memory's data for a read in that window. ``akm_bank_scrub_chk`` asserts that a starved buffer has two entries free again within 2L + 250 cycles (``starved_buffer_drains``).
-     - ``tb_bank: wbb_kept_starve_read`` (on the bank from before the fix the DirtyEvict was still waiting after 30,000 cycles against a bound of 2,250, and on a copy without the fix ``starved_buffer_drains`` fails), ``wb_err_full_scrub``, ``wbb_kept_starve``
+     - ``tb_bank: wbb_kept_starve_read`` (on the bank from before the fix the DirtyEvict was still waiting after 30,000 cycles against a bound of 2,250, and on a copy without the fix ``starved_buffer_drains`` fails), ``wb_err_full_scrub``, ``wbb_kept_starve``, ``tb_top: rand_coherence``, ``flush_under_traffic``, ``tier_all_random``
    * - I1
      - A tenant at its lane share has a request set aside, and the lane refuses the tenant's further requests. The bank keeps pushing them into its four-entry lane queue, which fills, and a victim fill can no longer be pushed. A refused request also cannot be swapped for another, because the lane channel must hold its payload until taken.
      - Isolation target
