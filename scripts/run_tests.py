@@ -53,6 +53,9 @@ COVERAGE_RUN_ARGS = ["+verilator+error+limit+100000"]
 # starts the longest builds and tests first
 TIMES = "times.json"
 
+# CPU seconds (user plus system) of every build and run of the last run
+CPU_TIMES = "cpu.json"
+
 # Builds run in their own process groups, which a signal to the runner's group
 # does not reach, so the runner stops them itself
 ACTIVE_BUILDS = set()
@@ -232,6 +235,29 @@ def write_times(build_root, times):
     (build_root / TIMES).write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
 
 
+def wait_for(process, timeout):
+    """Returns (exit status, CPU seconds) of the process and the children it waited
+    for, or (None, None) once the time-out has passed."""
+    deadline = time.monotonic() + timeout
+    pause = 0.05
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            return None, None
+        time.sleep(pause)
+        pause = min(1.0, pause * 2)
+
+
+def reap(process):
+    """Waits for a killed process and returns its CPU seconds."""
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return usage.ru_utime + usage.ru_stime
+
+
 def build_order(folders, times):
     """Longest build first. Without a record, suites with their own build options
     (the large testbenches) go first."""
@@ -261,6 +287,7 @@ def build_suite(folder, build_root, timeout, coverage=False, options=(), environ
                "-Mdir", str(out / "obj"),
                "-o", f"tb_{name}"]
     start = time.monotonic()
+    cpu = 0.0
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
@@ -275,18 +302,18 @@ def build_suite(folder, build_root, timeout, coverage=False, options=(), environ
         else:
             ACTIVE_BUILDS.add(process.pid)
             try:
-                status = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                handle.write(f"build timed out after {timeout} s\n")
-                status = -2
+                status, cpu = wait_for(process, timeout)
+                if status is None:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    cpu = reap(process)
+                    handle.write(f"build timed out after {timeout} s\n")
+                    status = -2
             finally:
                 ACTIVE_BUILDS.discard(process.pid)
     elapsed = time.monotonic() - start
     if status == 0 and not binary.is_file():
         status = -3
-    return folder, status, binary, log, elapsed
+    return folder, status, binary, log, elapsed, cpu
 
 
 def stop_builds(number, frame):
@@ -317,18 +344,23 @@ def run_test(folder, binary, test, build_root, timeout, coverage=False):
         command += [f"+verilator+coverage+file+{data}", *COVERAGE_RUN_ARGS]
     start = time.monotonic()
     reason = None
+    cpu = 0.0
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
         try:
-            result = subprocess.run(command, cwd=REPO, stdout=handle, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=timeout)
-            if result.returncode != 0:
-                reason = f"exit status {result.returncode}"
+            process = subprocess.Popen(command, cwd=REPO, stdout=handle,
+                                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
         except FileNotFoundError:
             reason = "binary missing"
-        except subprocess.TimeoutExpired:
-            reason = f"timed out after {timeout} s"
+        else:
+            status, cpu = wait_for(process, timeout)
+            if status is None:
+                process.kill()
+                cpu = reap(process)
+                reason = f"timed out after {timeout} s"
+            elif status != 0:
+                reason = f"exit status {status}"
     elapsed = time.monotonic() - start
     passed_line = False
     error_line = None
@@ -341,7 +373,7 @@ def run_test(folder, binary, test, build_root, timeout, coverage=False):
         reason = error_line[:160]
     if reason is None and not passed_line:
         reason = "no TEST PASSED line"
-    return reason, log, elapsed
+    return reason, log, elapsed, cpu
 
 
 def main():
@@ -363,7 +395,8 @@ def main():
                              "(default TEST_CORES from the environment, else all)")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="start no further test once one has failed, other than by a "
-                             "time-out or as a listed known issue (for mutant runs)")
+                             "time-out or as a listed known issue, and start the shortest "
+                             "tests of the last run first (for mutant runs)")
     args = parser.parse_args()
     for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
         signal.signal(number, stop_builds)
@@ -405,14 +438,16 @@ def main():
     print(f"builds: {cache_note}, {slots.note()}"
           f"{f', --threads {args.threads}' if args.threads > 0 else ''}", flush=True)
     times = read_times(build_root)
+    cpu_times = {}
     stop = threading.Event()
 
     def run_unless_stopped(folder, binary, test):
         if stop.is_set():
             return NOT_STARTED, None, 0.0
-        reason, log, elapsed = run_test(folder, binary, test, build_root, args.test_timeout,
-                                        args.coverage)
+        reason, log, elapsed, cpu = run_test(folder, binary, test, build_root,
+                                             args.test_timeout, args.coverage)
         times[f"run {suite_id(folder)}/{test[0]} {test[1]}"] = round(elapsed, 1)
+        cpu_times[f"run {suite_id(folder)}/{test[0]} {test[1]}"] = round(cpu, 1)
         key = f"{suite_id(folder)}/{test[0]}"
         if (args.stop_on_fail and reason is not None and key not in known
                 and not reason.startswith("timed out")):
@@ -429,23 +464,28 @@ def main():
                   for f in build_order(plan, times)]
         runs = []
         for future in concurrent.futures.as_completed(builds):
-            folder, status, binary, log, elapsed = future.result()
+            folder, status, binary, log, elapsed, cpu = future.result()
             rel_log = os.path.relpath(log, REPO)
+            cpu_times[f"build {suite_id(folder)}"] = round(cpu, 1)
             if status != 0:
                 print(f"BUILD FAIL  {suite_id(folder)} (status {status}, log {rel_log})", flush=True)
                 for test in plan[folder]:
                     results.append((folder, test, f"build failed, see {rel_log}", None, 0.0))
                 continue
             times[f"build {suite_id(folder)}"] = round(elapsed, 1)
-            print(f"BUILD OK    {suite_id(folder)} ({elapsed:.0f} s)", flush=True)
-            # Longest tests of the last run first
-            for test in sorted(plan[folder], key=lambda t: run_weight(folder, t), reverse=True):
+            print(f"BUILD OK    {suite_id(folder)} ({elapsed:.0f} s, {cpu:.0f} CPU s)",
+                  flush=True)
+            # Longest tests of the last run first, so that the jobs end together. A
+            # mutant run stops at its first failure, which the short tests reach soonest.
+            for test in sorted(plan[folder], key=lambda t: run_weight(folder, t),
+                               reverse=not args.stop_on_fail):
                 runs.append((folder, test, pool.submit(run_unless_stopped, folder, binary, test)))
         for folder, test, future in runs:
             reason, log, elapsed = future.result()
             results.append((folder, test, reason, log, elapsed))
     slots.close()
     write_times(build_root, times)
+    (build_root / CPU_TIMES).write_text(json.dumps(cpu_times, indent=1, sort_keys=True) + "\n")
 
     passed = failed = known_failed = known_passing = not_started = 0
     for folder, test, reason, log, elapsed in sorted(results, key=lambda r: (suite_id(r[0]), r[1])):
@@ -468,6 +508,14 @@ def main():
         else:
             failed += 1
             print(f"FAIL  {label}: {reason}{where}")
+
+    # CPU seconds per suite, the figure that scales to a machine with fewer cores
+    for folder in sorted(plan, key=suite_id):
+        name = suite_id(folder)
+        build_cpu = cpu_times.get(f"build {name}", 0.0)
+        run_cpu = [v for k, v in cpu_times.items() if k.startswith(f"run {name}/")]
+        print(f"cpu   {name}: build {build_cpu:.0f} s, {len(run_cpu)} runs {sum(run_cpu):.0f} s")
+    print(f"cpu   total {sum(cpu_times.values()):.0f} s")
 
     for problem in problems:
         print(f"ERROR {problem}")
