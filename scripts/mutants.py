@@ -377,6 +377,14 @@ def run_mutant(row, root):
         return "line gone"
     lines[index] = row["new"]
     path.write_text("\n".join(lines))
+
+    # The baseline's run times put the shortest tests first
+    suite = split_test(row["test"])[0]
+    times = root / "baseline" / suite.replace("/", "_") / "build" / "test" / "times.json"
+    if times.is_file():
+        (copy / "build" / "test").mkdir(parents=True, exist_ok=True)
+        shutil.copy(times, copy / "build" / "test" / "times.json")
+
     passed, failed, build_failed, timeouts = run_target(copy, row["test"], stop_on_fail=True)
     if build_failed:
         return "build error"
