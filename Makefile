@@ -102,20 +102,46 @@ endif
 
 # Every step runs even after a failure, so one CI log shows them all. The
 # tests are built and run once, with coverage instrumentation, and the
-# coverage step reports on the data of that run.
+# coverage step reports on the data of that run. Each step reports its wall
+# time and the CPU time of everything it ran.
+#
+# The steps in CI_BACKGROUND start at nice 10 when the run starts and report
+# at their own turn. Elaboration is one single-threaded Yosys process, so on a
+# small machine it would leave the other cores idle for its whole run. In the
+# background it takes the cycles that the other steps leave, and it has no
+# time limit that a slow start could break.
 CI_STEPS ?= lint test elab formal coverage mutants
+CI_BACKGROUND ?= elab
+CI_LOGS := $(BUILD)/ci
 ci:
 	@failed=""; \
-	for target in $(CI_STEPS); do \
-	  case $$target in \
-	    test) settings="COVERAGE=1" ;; \
-	    coverage) settings="REPORT_ONLY=1" ;; \
-	    *) settings="" ;; \
+	declare -A background; \
+	settings_for() { \
+	  case $$1 in \
+	    test) echo "COVERAGE=1" ;; \
+	    coverage) echo "REPORT_ONLY=1" ;; \
 	  esac; \
+	}; \
+	rm -rf $(CI_LOGS); mkdir -p $(CI_LOGS); \
+	for target in $(CI_BACKGROUND); do \
+	  [[ " $(CI_STEPS) " == *" $$target "* ]] || continue; \
+	  settings=$$(settings_for $$target); \
+	  echo "=== make $$target$${settings:+ $$settings} started in the background ($$(date -u +%H:%M:%S))"; \
+	  ( TIMEFORMAT="=== make $$target took %0R s in the background, CPU %0U s user + %0S s system"; \
+	    time nice -n 10 $(MAKE) --no-print-directory $$target $$settings ) >$(CI_LOGS)/$$target.log 2>&1 & \
+	  background[$$target]=$$!; \
+	done; \
+	for target in $(CI_STEPS); do \
+	  settings=$$(settings_for $$target); \
+	  if [[ -n "$${background[$$target]:-}" ]]; then \
+	    echo "=== make $$target, waiting for its background run ($$(date -u +%H:%M:%S))"; \
+	    wait $${background[$$target]} || failed="$$failed $$target"; \
+	    cat $(CI_LOGS)/$$target.log; \
+	    continue; \
+	  fi; \
 	  echo "=== make $$target$${settings:+ $$settings} ($$(date -u +%H:%M:%S))"; \
-	  start=$$SECONDS; \
-	  $(MAKE) --no-print-directory $$target $$settings || failed="$$failed $$target"; \
-	  echo "=== make $$target took $$((SECONDS - start)) s"; \
+	  TIMEFORMAT="=== make $$target took %0R s, CPU %0U s user + %0S s system"; \
+	  { time $(MAKE) --no-print-directory $$target $$settings; } 2>&1 || failed="$$failed $$target"; \
 	done; \
 	if [[ -n "$$failed" ]]; then echo "ci: FAIL ($${failed# })"; exit 1; fi; \
 	echo "ci: PASS"
