@@ -56,6 +56,15 @@ TIMES = "times.json"
 # CPU seconds (user plus system) of every build and run of the last run
 CPU_TIMES = "cpu.json"
 
+# Times of one earlier run, for a build folder that has no record of its own
+SEED_TIMES = DV / "test_times.txt"
+SEED_HEADER = """\
+# Build and run times in seconds of one coverage run, written from its
+# times.json by scripts/run_tests.py --write-seed-times. A fresh build folder
+# takes the order of its builds and runs from here, so that the longest
+# start first. Nothing else depends on these figures.
+"""
+
 # Builds run in their own process groups, which a signal to the runner's group
 # does not reach, so the runner stops them itself
 ACTIVE_BUILDS = set()
@@ -227,7 +236,30 @@ def read_times(build_root):
     try:
         return json.loads((build_root / TIMES).read_text())
     except (OSError, ValueError):
-        return {}
+        pass
+    times = {}
+    if SEED_TIMES.is_file():
+        for line in SEED_TIMES.read_text().splitlines():
+            fields = line.split(None, 1)
+            if len(fields) == 2 and not line.startswith("#"):
+                try:
+                    times[fields[1]] = float(fields[0])
+                except ValueError:
+                    pass
+    return times
+
+
+def write_seed_times(build_root):
+    path = build_root / TIMES
+    try:
+        times = json.loads(path.read_text())
+    except (OSError, ValueError) as error:
+        print(f"ERROR no times to write from {path}: {error}")
+        return 1
+    lines = [f"{seconds:.1f} {key}" for key, seconds in sorted(times.items())]
+    SEED_TIMES.write_text(SEED_HEADER + "\n".join(lines) + "\n")
+    print(f"wrote {len(lines)} times from {path} to {SEED_TIMES.relative_to(REPO)}")
+    return 0
 
 
 def write_times(build_root, times):
@@ -397,11 +429,16 @@ def main():
                         help="start no further test once one has failed, other than by a "
                              "time-out or as a listed known issue, and start the shortest "
                              "tests of the last run first (for mutant runs)")
+    parser.add_argument("--write-seed-times", action="store_true",
+                        help=f"write the times of the last run in --build-dir to "
+                             f"{SEED_TIMES.relative_to(REPO)} and exit")
     args = parser.parse_args()
     for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
         signal.signal(number, stop_builds)
 
     build_root = (REPO / args.build_dir).resolve()
+    if args.write_seed_times:
+        return write_seed_times(build_root)
     wanted_suites = [s for s in re.split(r"[,\s]+", args.suite) if s]
     wanted_tests = [t for t in re.split(r"[,\s]+", args.tests) if t]
 
