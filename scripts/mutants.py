@@ -321,7 +321,7 @@ def run_target(copy, test, stop_on_fail=False, names=None):
         name = ",".join(sorted(names))
     command = [sys.executable, "scripts/run_tests.py", "--jobs", "1",
                "--build-dir", "build/test", "--suite", f"dv/{suite}",
-               "--build-timeout", str(BUILD_TIMEOUT)]
+               "--build-timeout", str(BUILD_TIMEOUT), "--mutant-build"]
     if name:
         command += ["--tests", name]
     if stop_on_fail:

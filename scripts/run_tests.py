@@ -421,6 +421,10 @@ def main():
                              "<build-dir>/<suite>/<test>_<seed>.dat per run")
     parser.add_argument("--threads", type=int, default=0,
                         help="build with Verilator --threads N")
+    parser.add_argument("--mutant-build", action="store_true",
+                        help="build with Verilator -fno-inline -fno-dfg, so that a change "
+                             "to one module changes only that module's generated files "
+                             "(for mutant runs)")
     parser.add_argument("--cores", type=int,
                         default=int(os.environ.get("TEST_CORES") or 0),
                         help="cores that the builds and tests of this run share "
@@ -472,6 +476,11 @@ def main():
     extra_flags = []
     if args.threads > 0:
         extra_flags += ["--threads", str(args.threads)]
+    # Inlined modules land in the shared split files, and the DFG temporaries are
+    # numbered across modules, so one changed line would move the code of every
+    # later file and defeat the compiler cache
+    if args.mutant_build:
+        extra_flags += ["-fno-inline", "-fno-dfg"]
     print(f"builds: {cache_note}, {slots.note()}"
           f"{f', --threads {args.threads}' if args.threads > 0 else ''}", flush=True)
     times = read_times(build_root)
