@@ -21,14 +21,21 @@ fi
 # Latches are checked right after proc, before flatten renames anything.
 # check -assert stops on undriven or multiply driven nets and on the loops it
 # sees, and scc catches any combinational loop that runs through ports.
+#
+# check copies a cell's whole port for every bit edge it records, so its time
+# grows with the square of a cell's width. We split the muxes of 1,024 bits and
+# more (52 of 11,748 bits in the flat design) into one-bit muxes after scc,
+# which still sees them whole. Every bit keeps its one driver and its edges
+# from A, B and S, so check finds exactly what it found on the wide cells.
 script="read_slang -f $rtl_list --top $top
 hierarchy -check -top $top
 proc
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$_DLATCH_* t:\$_SR_*
 flatten
 opt_clean
-check -assert
 scc -expect 0
+simplemap t:\$mux r:WIDTH>=1024 %i
+check -assert
 log AKM_ELAB_CLEAN"
 
 yosys -l "$log" -p "$script" >/dev/null 2>&1 </dev/null
@@ -36,7 +43,8 @@ status=$?
 
 missing=()
 for section in 'Executing HIERARCHY pass' 'Executing PROC pass' 'Executing FLATTEN pass' \
-  'Executing CHECK pass' 'Found and reported 0 problems' 'Executing SCC pass' 'AKM_ELAB_CLEAN'; do
+  'Executing SCC pass' 'Executing SIMPLEMAP pass' 'Executing CHECK pass' \
+  'Found and reported 0 problems' 'AKM_ELAB_CLEAN'; do
   if [[ ! -f $log ]] || ! grep -q "$section" "$log"; then
     missing+=("$section")
   fi
