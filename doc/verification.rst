@@ -2010,6 +2010,202 @@ of CPU, ``flip_random`` seed 28 took 12.2 s and ``copy_under_writes`` seed 5
 took 0.2 s. No ``-O1`` build of the test sequence finished, so there is no
 figure to set beside them.
 
+CI time
+=======
+
+``make ci`` runs its six steps one after the other, with one exception.
+``make elab`` is a single-threaded Yosys run with no time limit, so it starts
+at nice 10 together with ``make lint`` and reports at its own turn. On a
+small machine it then uses the cycles that the other steps leave idle
+instead of holding one core while the other waits. Every step prints its
+wall time and the CPU time (user plus system) of everything it ran. The test
+runner prints the CPU time of each build and of each suite's runs (the
+``cpu`` lines, also kept in ``cpu.json`` of the build folder). CPU seconds
+are the figure to compare, because the machine these were measured on is
+shared and ran at a load of 30 to 45 on eight cores, so a wall time there is
+two or three times what a free core gives.
+
+The last ``.ci/run`` before these changes (fresh clone, empty ``HOME``, four
+jobs on eight cores, a full-size synthesis beside it) took 4,566 s. Its
+steps and what was measured since are these:
+
+.. list-table:: CPU time of the CI steps
+   :header-rows: 1
+
+   * - Step
+     - Last ``.ci/run`` (wall)
+     - CPU measured here
+     - How it was measured
+   * - lint
+     - 105 s
+     - 114 s
+     - ``taskset -c 0,1 make ci CI_STEPS=lint JOBS=2`` in a fresh clone
+       with an empty ``HOME`` (274 s of wall time)
+   * - test, top-level coverage build
+     - 653 s
+     - 1,357 s (the build and ``apb_smoke``)
+     - ``/usr/bin/time make test COVERAGE=1 SUITE=dv/top TESTS=apb_smoke
+       JOBS=1 TEST_CORES=2`` with an empty compiler cache
+   * - test, unit coverage builds and runs
+     - 1,920 s of builds, 322 s of runs
+     - builds of the bank 378 s, the migration engine 577 s and the frame
+       allocator 309 s. The other suites had not finished when this was
+       written.
+     - ``make test COVERAGE=1 SUITE=dv/unit JOBS=2 TEST_CORES=2`` with an
+       empty compiler cache, from its ``BUILD OK`` lines
+   * - test, top-level runs
+     - 4,629 s
+     - not measured
+     - the sum of the 75 run times in that run's ``times.json``. Every run
+       is one single-threaded process, so its CPU time is at most its wall
+       time.
+   * - elab
+     - 909 s (Yosys: 933 s user, 17 s system, 776 s of it in ``check``)
+     - 865 s (Yosys 856 s, 688 s of it in ``check``)
+     - ``/usr/bin/time scripts/elab.sh``
+   * - formal
+     - 343 s (failed early on the fence proof)
+     - 438 s for 10 of 10 tasks (from the README results)
+     - ``make formal``
+   * - coverage report
+     - 16 s
+     - not measured
+     -
+   * - mutants
+     - 1,280 s (four jobs), the runners' build times summing to 4,265 s and
+       their run times to 530 s
+     - see below
+     - ``scripts/mutants.py run --ids <row> --jobs 1`` with
+       ``TEST_CORES=2`` and an empty compiler cache
+
+Elaboration spends most of its time in ``check``. A profile of the running
+pass showed 94 to 96% of its time in Yosys copying a cell's whole port for
+every bit edge it records, which grows with the square of a cell's width.
+``scripts/elab.sh`` therefore runs ``scc`` as before and then splits every
+mux of 1,024 bits and more (52 muxes of 11,748 bits in the flat design) into
+one-bit muxes before ``check``. Each bit keeps its one driver and its edges
+from A, B and S, so ``check`` looks at the same connections. A test design
+with one such mux still gave both the multiple driver and the loop that were
+put into it. The gain is small: Yosys took 839 s user and 17 s system, 688
+s of it in ``check``, against 933 s, 17 s and 776 s in the last CI run. The
+earlier script, run on this tree beside it, had used over 900 s of CPU and was
+still in ``check`` when it was stopped. The profile after the change still
+showed the same copying, so other wide cells take the time. Which ones was
+not found (the flat design also has 5,733 memory read ports). The larger
+gain is that elaboration now runs in the background.
+
+Mutant rows were the other large item. In the last run most rows rebuilt
+only the module they changed, but the migration engine, ingress and
+crossbar rows compiled their whole testbench again. Verilator inlines the
+modules into the testbench's own split files, and it numbers the
+temporaries of its DFG pass across modules, so one changed line moved the
+code of every later file. Mutant builds and their baselines are now made
+with ``-fno-inline -fno-dfg``. For row M040 the mutated copy then differed
+from the baseline in two generated files (``akm_mig_slot``), against 23
+with ``-fno-inline`` alone. The same row, measured both ways:
+
+.. list-table:: Mutant row M040 (migration engine testbench)
+   :header-rows: 1
+
+   * - Build
+     - Baseline build
+     - Baseline runs (41)
+     - Mutant build
+     - Mutant runs
+     - Whole row
+   * - inlined, as before
+     - 473 s
+     - 53 s
+     - 469 s
+     - 1 s (killed by ``demote_basic`` seed 3)
+     - 997 s
+   * - ``-fno-inline -fno-dfg``
+     - 505 s
+     - 50 s
+     - 33 s
+     - 1 s (killed by ``demote_basic`` seed 3)
+     - 591 s
+
+All figures are CPU seconds. Row M006 of the bank took 304 s for its
+baseline build, 87 s for the 74 baseline runs and 30 s for its mutant build
+with inlining, so the bank rows already reused their objects. A mutant run
+now starts with the shortest tests of its baseline, which reaches the first
+failing test sooner when nothing says which test will fail. A build folder
+without its own record orders builds and runs, longest first, by
+``dv/test_times.txt``, the times of the last CI coverage run. Before, a
+fresh clone ran the top-level tests in ``tests.txt`` order, which put
+``mig_bandwidth`` and the four ``iso_victim_full`` runs last.
+
+Two cores
+---------
+
+``taskset -c 0,1 make ci JOBS=2`` in a fresh clone was not run, because on
+this shared machine it would not have finished in the time available. Only
+``make lint`` was run that way (the lint row above). The figures below are
+therefore an estimate from CPU seconds. On two cores a step that keeps both
+busy takes half its CPU time, and a step that runs one process at a time
+(lint, formal and the coverage report) takes all of it. Elaboration runs
+alone on the second core during lint and shares both cores with the test
+step after that.
+
+.. list-table:: Estimated ``make ci`` on two cores (``JOBS=2``)
+   :header-rows: 1
+
+   * - Step
+     - CPU before
+     - CPU now
+     - Two-core wall now
+   * - lint
+     - 114 s
+     - 114 s
+     - 114 s
+   * - test
+     - 9,210 s
+     - 9,210 s
+     - 4,600 s
+   * - elab
+     - 950 s, alone after test
+     - 865 s, in the background
+     - 375 s added to test
+   * - formal
+     - 438 s
+     - 438 s
+     - 438 s
+   * - coverage report
+     - 16 s
+     - 16 s
+     - 16 s
+   * - mutants
+     - about 7,500 s
+     - about 5,100 s
+     - 2,550 s
+   * - whole run
+     - about 10,200 s of wall time
+     -
+     - about 8,100 s (135 minutes)
+
+The test step is the top-level coverage build (1,357 s), the unit coverage
+builds (bank, migration engine and frame allocator measured at 378, 577 and
+309 s, the other 13 taken at 1.5 times their wall time in the last CI run,
+the ratio of those three, for 2,900 s in all), the unit runs (322 s of wall
+time in the last CI run) and the top-level runs (4,629 s). The mutant step
+is the ten baseline builds (the bank and migration engine as measured, the
+others at 1.8 times their wall time in the last run, plus 7% for
+``-fno-inline -fno-dfg``, about 2,600 s), the baseline and mutant runs of the
+last run (530 s), and 60 mutant builds at the 30 to 34 s measured for rows
+M002, M006 and M040 (about 2,000 s). Before, about twelve rows rebuilt their
+whole testbench, 1,731 s of wall time in the last run. Before, a fresh clone
+also ran the five longest top-level tests last, which can leave one core
+idle for a few hundred seconds at the end of the test step.
+
+By this estimate the two-core run still takes about 135 minutes, past CI's
+limit of 120. Nearly half of it is the top-level runs, whose CPU time no
+build option here touches. Two changes were not tried: building the unit
+testbenches and the mutant baselines at ``-O0``, which saves compile time
+but slows their runs by an unmeasured amount, and sharing one build between
+the unit coverage suites and the mutant baselines, which would need the
+same Verilator options in both.
+
 Threaded builds
 ===============
 

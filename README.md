@@ -107,13 +107,24 @@ the cores it finds. The tools are Verilator 5.052, slang, Yosys with
 
 Builds go through ccache when it is installed. Every mutant is a copy of
 the tree whose testbench must be rebuilt, and the cache lets it recompile
-only the generated files that its changed line reaches. A mutant's run
-stops at the first test that fails, because one failure is enough to kill
-it. The builds of one run share a make job server with one slot for every
+only the generated files that its changed line reaches. Mutant builds and
+their baselines are made with Verilator `-fno-inline -fno-dfg`, because
+otherwise one changed line moves the code of every later generated file and
+the whole testbench compiles again. A mutant's run starts with the shortest
+tests of its baseline and stops at the first test that fails, because one
+failure is enough to kill it. The builds of one run share a make job server with one slot for every
 core that the run's test jobs leave free (`TEST_CORES` limits the cores),
 so the last long build compiles on all the cores that the finished suites
 give back. Generated files over 8 MB are compiled at `-O0`, like
-Verilator's slow files.
+Verilator's slow files. A build folder without a record of its own starts
+the longest builds and tests first by the times in `dv/test_times.txt`,
+which `scripts/run_tests.py --write-seed-times` writes from a run.
+
+In `make ci`, `make elab` starts at nice 10 together with the first step and
+reports at its own turn, so its single Yosys process uses the cores that
+the other steps leave idle. Every step prints its wall time and the CPU
+time of all it ran, and the test runner prints the CPU time of each build
+and each suite's runs.
 
 | target | what it does |
 | --- | --- |
@@ -298,13 +309,18 @@ its reason.
     343 s, coverage report 16 s and mutants 1,280 s, far past the half hour
     CI aims at. Its formal step failed on the fence proof, whose harness
     still had the bank's old ports, and the harness was then fixed (`make
-    formal` on the fixed tree: 10 of 10 in 447 s). The runner now compiles
-    generated files over 8 MB at `-O0`, gives Verilator no `-j`, and shares a
-    make job server among its builds, so the migration engine's coverage
-    build took 343 s and the top level's 653 s. A run on a machine with two
-    cores has not been made. Scaled from these step times it would take
-    about twice as long as the test and mutant steps here, near 7,900 s,
-    which is past CI's limit of 120 minutes, so the two-core case is at risk.
+    formal` on the fixed tree: 10 of 10 in 447 s). Since then `make ci`
+    runs `make elab` in the background, mutant builds reuse every unchanged
+    module through ccache (row M040 fell from 997 s to 591 s of CPU), and a
+    fresh clone starts the longest builds and tests first. A run of
+    `taskset -c 0,1 make ci JOBS=2` has not been made. Estimated from CPU
+    seconds (`doc/verification.rst`, CI time), a two-core machine would
+    take about 8,100 s, against about 10,200 s before these changes. That is
+    still past CI's limit of 120 minutes. Nearly half of it is the 75
+    top-level runs (4,629 s in the last run), and the rest is mostly the
+    unit and mutant builds. The elaboration pass `check` still spends most
+    of its 688 s copying the ports of wide cells, and which cells was not
+    found.
 11. The whole top-level suite was started with and without `--threads 2`
     (`make test SUITE=dv/top JOBS=2`, and the same with `THREADS=2`), and
     neither run finished in the time it had. The 25 runs that finished both
