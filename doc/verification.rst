@@ -2048,9 +2048,10 @@ steps and what was measured since are these:
        JOBS=1 TEST_CORES=2`` with an empty compiler cache
    * - test, unit coverage builds and runs
      - 1,920 s of builds, 322 s of runs
-     - builds of the bank 378 s, the migration engine 577 s and the frame
-       allocator 309 s. The other suites had not finished when this was
-       written.
+     - builds of ten suites 2,964 s (bank 378 s, migration engine 577 s,
+       frame allocator 309 s, lane 324 s, ingress 326 s, write stream 377
+       s, bank smoke 241 s, control 108 s, memory ports 186 s, hotness 138
+       s). The other six had not finished when this was written.
      - ``make test COVERAGE=1 SUITE=dv/unit JOBS=2 TEST_CORES=2`` with an
        empty compiler cache, from its ``BUILD OK`` lines
    * - test, top-level runs
@@ -2126,10 +2127,46 @@ with ``-fno-inline`` alone. The same row, measured both ways:
      - 1 s (killed by ``demote_basic`` seed 3)
      - 591 s
 
-All figures are CPU seconds. Row M006 of the bank took 304 s for its
-baseline build, 87 s for the 74 baseline runs and 30 s for its mutant build
-with inlining, so the bank rows already reused their objects. A mutant run
-now starts with the shortest tests of its baseline, which reaches the first
+All figures are CPU seconds. The options cost more on other baselines, but
+a baseline is built once per suite and a mutant build once per row:
+
+.. list-table:: Rows M006 (bank) and M002 (host agent)
+   :header-rows: 1
+
+   * - Row and build
+     - Baseline build
+     - Baseline runs
+     - Mutant build
+     - Mutant runs
+   * - M006, inlined
+     - 304 s
+     - 87 s (74)
+     - 30 s
+     - 2 s, 12 runs
+   * - M006, ``-fno-inline -fno-dfg``
+     - 423 s
+     - 92 s (74)
+     - 19 s
+     - 1 s, 5 runs
+   * - M002, inlined
+     - 83 to 105 s
+     - not measured, 22 s of wall time (18)
+     - 31 s
+     - 0 s, 1 run
+   * - M002, ``-fno-inline -fno-dfg``
+     - 154 s
+     - 4 s (18)
+     - 10 s
+     - 0 s, 1 run
+
+Both rows were killed both ways. The bank baseline passed 73 tests and
+failed ``wbb_kept_starve_read`` as listed, as it does inlined. Row M002 with
+the new options was run in a fresh clone with an empty ``HOME`` under
+``taskset -c 0,1`` (``scripts/mutants.py run --ids M002 --jobs 1``, 234 s of
+wall time and 169 s of CPU). The inlined M002 baseline build is the row's
+total of 136 s less its mutant build and at most the wall time of its runs.
+
+A mutant run now starts with the shortest tests of its baseline, which reaches the first
 failing test sooner when nothing says which test will fail. A build folder
 without its own record orders builds and runs, longest first, by
 ``dv/test_times.txt``, the times of the last CI coverage run. Before, a
@@ -2160,9 +2197,9 @@ step after that.
      - 114 s
      - 114 s
    * - test
-     - 9,210 s
-     - 9,210 s
-     - 4,600 s
+     - 9,620 s
+     - 9,620 s
+     - 4,810 s
    * - elab
      - 950 s, alone after test
      - 865 s, in the background
@@ -2177,28 +2214,27 @@ step after that.
      - 16 s
    * - mutants
      - about 7,500 s
-     - about 5,100 s
-     - 2,550 s
+     - about 5,200 s
+     - 2,590 s
    * - whole run
-     - about 10,200 s of wall time
+     - about 10,400 s of wall time
      -
-     - about 8,100 s (135 minutes)
+     - about 8,300 s (139 minutes)
 
 The test step is the top-level coverage build (1,357 s), the unit coverage
-builds (bank, migration engine and frame allocator measured at 378, 577 and
-309 s, the other 13 taken at 1.5 times their wall time in the last CI run,
-the ratio of those three, for 2,900 s in all), the unit runs (322 s of wall
-time in the last CI run) and the top-level runs (4,629 s). The mutant step
-is the ten baseline builds (the bank and migration engine as measured, the
-others at 1.8 times their wall time in the last run, plus 7% for
-``-fno-inline -fno-dfg``, about 2,600 s), the baseline and mutant runs of the
-last run (530 s), and 60 mutant builds at the 30 to 34 s measured for rows
-M002, M006 and M040 (about 2,000 s). Before, about twelve rows rebuilt their
+builds (ten measured at 2,964 s, 1.72 times their wall time in the last CI
+run, and the other six taken at that ratio, for 3,310 s in all), the unit
+runs (322 s of wall time in the last CI run) and the top-level runs (4,629
+s). The mutant step is the ten baseline builds (1.8 times their wall time in
+the last run, the ratio measured for the bank and migration engine, plus 30%
+for ``-fno-inline -fno-dfg``, about 3,150 s), the baseline and mutant runs of
+the last run (530 s), and 60 mutant builds at about 25 s each (about 1,500
+s). Before, about twelve rows rebuilt their
 whole testbench, 1,731 s of wall time in the last run. Before, a fresh clone
 also ran the five longest top-level tests last, which can leave one core
 idle for a few hundred seconds at the end of the test step.
 
-By this estimate the two-core run still takes about 135 minutes, past CI's
+By this estimate the two-core run still takes about 139 minutes, past CI's
 limit of 120. Nearly half of it is the top-level runs, whose CPU time no
 build option here touches. Two changes were not tried: building the unit
 testbenches and the mutant baselines at ``-O0``, which saves compile time
