@@ -305,28 +305,27 @@ its reason.
    prints them and does not run them until each is killed or proved.
 10. CI time. The last `.ci/run` (empty HOME, fresh clone, four jobs on eight
     cores, with a full-size synthesis running beside it) took 4,566 s: lint
-    105 s, test 1,913 s (built and run with coverage), elab 909 s, formal
-    343 s, coverage report 16 s and mutants 1,280 s, far past the half hour
-    CI aims at. Its formal step failed on the fence proof, whose harness
-    still had the bank's old ports, and the harness was then fixed (`make
-    formal` on the fixed tree: 10 of 10 in 447 s). Since then `make ci`
-    runs `make elab` in the background, mutant builds reuse every unchanged
-    module through ccache (row M040 fell from 997 s to 591 s of CPU), and a
-    fresh clone starts the longest builds and tests first. A run of
-    `taskset -c 0,1 make ci JOBS=2` has not been made. Estimated from CPU
-    seconds (`doc/verification.rst`, CI time), a two-core machine would
-    take about 8,300 s, against about 10,400 s before these changes. That is
-    still past CI's limit of 120 minutes. Nearly half of it is the 75
-    top-level runs (4,629 s in the last run), and the rest is mostly the
-    unit and mutant builds. The elaboration pass `check` still spends most
-    of its 688 s copying the ports of wide cells, and which cells was not
-    found. Mutant builds and their baselines use Verilator options that the
-    test step does not (`-fno-inline -fno-dfg`). Every baseline must still
-    pass, and rows M002, M006 and M040 were killed both ways (M040 by the
-    same test), but only those three rows have been run with these options
-    so far. A niced
-    background elaboration can be slowed a long way by other work on a
-    shared CI machine, and it has no time limit of its own.
+    105 s, test 1,913 s (built and run with coverage), elab 909 s, formal 343
+    s, coverage report 16 s and mutants 1,280 s, far past the half hour CI
+    aims at. Its formal step failed on the fence proof, whose harness still
+    had the bank's old ports, and the harness was then fixed (`make formal` on
+    the fixed tree: 10 of 10 in 447 s). Since then `make ci` runs `make elab`
+    in the background, mutant builds reuse every unchanged module through
+    ccache (row M040 fell from 997 s to 591 s of CPU), and a fresh clone
+    starts the longest builds and tests first. A run of `taskset -c 0,1 make
+    ci JOBS=2` has not been made. Estimated from CPU seconds
+    (`doc/verification.rst`, CI time), a two-core machine would take about
+    8,300 s, against about 10,400 s before these changes. That is still past
+    CI's limit of 120 minutes. Nearly half of it is the 75 top-level runs
+    (4,629 s in the last run), and the rest is mostly the unit and mutant
+    builds. The elaboration pass `check` still spends most of its 688 s
+    copying the ports of wide cells, and which cells was not found. Mutant
+    builds and their baselines use Verilator options that the test step does
+    not (`-fno-inline -fno-dfg`). Every baseline must still pass, and rows
+    M002, M006 and M040 were killed both ways (M040 by the same test), but
+    only those three rows have been run with these options so far. A niced
+    background elaboration can be slowed a long way by other work on a shared
+    CI machine, and it has no time limit of its own.
 11. The whole top-level suite was started with and without `--threads 2`
     (`make test SUITE=dv/top JOBS=2`, and the same with `THREADS=2`), and
     neither run finished in the time it had. The 25 runs that finished both
