@@ -2095,9 +2095,10 @@ showed the same copying, so other wide cells take the time. Which ones was
 not found (the flat design also has 5,733 memory read ports). The larger
 gain is that elaboration now runs in the background.
 
-Mutant rows were the other large item. In the last run most rows rebuilt
-only the module they changed, but the migration engine, ingress and
-crossbar rows compiled their whole testbench again. Verilator inlines the
+Mutant rows were the other large item. In the last run most rows took 10
+to 45 s of build wall time, but twelve (M005, M009, M027, M028, M033, M034,
+M038, M040, M052, M057, M059 and M069) took 66 to 328 s, 1,732 s in all.
+Verilator inlines the
 modules into the testbench's own split files, and it numbers the
 temporaries of its DFG pass across modules, so one changed line moved the
 code of every later file. Mutant builds and their baselines are now made
@@ -2229,8 +2230,9 @@ s). The mutant step is the ten baseline builds (1.8 times their wall time in
 the last run, the ratio measured for the bank and migration engine, plus 30%
 for ``-fno-inline -fno-dfg``, about 3,150 s), the baseline and mutant runs of
 the last run (530 s), and 60 mutant builds at about 25 s each (about 1,500
-s). Before, about twelve rows rebuilt their
-whole testbench, 1,731 s of wall time in the last run. Before, a fresh clone
+s). The estimate before takes the same baselines without the 30%, the same
+runs, the twelve slow rows at 1.8 times their 1,732 s and the other rows at
+about 30 s each. Before, a fresh clone
 also ran the five longest top-level tests last, which can leave one core
 idle for a few hundred seconds at the end of the test step.
 
