@@ -559,7 +559,9 @@ def main():
     for folder in sorted(plan, key=suite_id):
         name = suite_id(folder)
         build_cpu = cpu_times.get(f"build {name}", 0.0)
-        run_cpu = [v for k, v in cpu_times.items() if k.startswith(f"run {name}/")]
+        # Nested suites share the prefix, so the test name must follow it directly
+        run_cpu = [v for k, v in cpu_times.items()
+                   if k.startswith(f"run {name}/") and "/" not in k[len(f"run {name}/"):]]
         print(f"cpu   {name}: build {build_cpu:.0f} s, {len(run_cpu)} runs {sum(run_cpu):.0f} s")
     print(f"cpu   total {sum(cpu_times.values()):.0f} s")
 
