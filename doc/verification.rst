@@ -2048,10 +2048,11 @@ steps and what was measured since are these:
        JOBS=1 TEST_CORES=2`` with an empty compiler cache
    * - test, unit coverage builds and runs
      - 1,920 s of builds, 322 s of runs
-     - builds of ten suites 2,964 s (bank 378 s, migration engine 577 s,
-       frame allocator 309 s, lane 324 s, ingress 326 s, write stream 377
-       s, bank smoke 241 s, control 108 s, memory ports 186 s, hotness 138
-       s). The other six had not finished when this was written.
+     - 3,305 s for the 16 builds (migration engine 577 s, bank 378 s,
+       write stream 377 s, ingress 326 s, lane 324 s, frame allocator 309
+       s, the other ten 1,014 s) and 309 s for the 345 runs (bank 99 s,
+       migration engine 63 s), all passing and the one listed known issue
+       failing as listed
      - ``make test COVERAGE=1 SUITE=dv/unit JOBS=2 TEST_CORES=2`` with an
        empty compiler cache, from its ``BUILD OK`` lines
    * - test, top-level runs
@@ -2198,9 +2199,9 @@ step after that.
      - 114 s
      - 114 s
    * - test
-     - 9,620 s
-     - 9,620 s
-     - 4,810 s
+     - 9,600 s
+     - 9,600 s
+     - 4,800 s
    * - elab
      - 950 s, alone after test
      - 865 s, in the background
@@ -2223,10 +2224,8 @@ step after that.
      - about 8,300 s (139 minutes)
 
 The test step is the top-level coverage build (1,357 s), the unit coverage
-builds (ten measured at 2,964 s, 1.72 times their wall time in the last CI
-run, and the other six taken at that ratio, for 3,310 s in all), the unit
-runs (322 s of wall time in the last CI run) and the top-level runs (4,629
-s). The mutant step is the ten baseline builds (1.8 times their wall time in
+builds and runs (3,305 s and 309 s) and the top-level runs (4,629 s). The
+mutant step is the ten baseline builds (1.8 times their wall time in
 the last run, the ratio measured for the bank and migration engine, plus 30%
 for ``-fno-inline -fno-dfg``, about 3,150 s), the baseline and mutant runs of
 the last run (530 s), and 60 mutant builds at about 25 s each (about 1,500
