@@ -321,7 +321,7 @@ def run_target(copy, test, stop_on_fail=False, names=None):
         name = ",".join(sorted(names))
     command = [sys.executable, "scripts/run_tests.py", "--jobs", "1",
                "--build-dir", "build/test", "--suite", f"dv/{suite}",
-               "--build-timeout", str(BUILD_TIMEOUT)]
+               "--build-timeout", str(BUILD_TIMEOUT), "--mutant-build"]
     if name:
         command += ["--tests", name]
     if stop_on_fail:
@@ -377,6 +377,14 @@ def run_mutant(row, root):
         return "line gone"
     lines[index] = row["new"]
     path.write_text("\n".join(lines))
+
+    # The baseline's run times put the shortest tests first
+    suite = split_test(row["test"])[0]
+    times = root / "baseline" / suite.replace("/", "_") / "build" / "test" / "times.json"
+    if times.is_file():
+        (copy / "build" / "test").mkdir(parents=True, exist_ok=True)
+        shutil.copy(times, copy / "build" / "test" / "times.json")
+
     passed, failed, build_failed, timeouts = run_target(copy, row["test"], stop_on_fail=True)
     if build_failed:
         return "build error"
