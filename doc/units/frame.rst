@@ -393,9 +393,9 @@ limits of the cycle before.
        more than 1,000 tenant-cycles.
    * - ``avail_raise``
      - Tenant 0 at its quota of 4 has its quota and minimum raised in one
-       write, and its next take must be granted. It fails on the
-       ``minimum_offered`` assertion in the cycle of the write (see the
-       README's known issues).
+       write, and its next take must be granted. The quota checker's
+       ``minimum_offered`` assertion leaves out the cycle of the write,
+       because ``avail`` follows a new limit one cycle later.
    * - ``bitmap``
      - A stream of 65,536 reports writes each bitmap line at most twice, bits
        already in memory survive, and every bit is exact afterwards. Then

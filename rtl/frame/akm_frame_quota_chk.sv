@@ -45,11 +45,13 @@ module akm_frame_quota_chk
   else $error("%m: tenant %0d takes one of %0d reserved frames", take_tenant, unused_sum);
 
   // A tenant below its minimum and its quota is offered a frame whenever one
-  // is on chip and the counts have settled
+  // is on chip and the counts have settled. The offer follows a new limit
+  // one cycle after it arrives, so the cycle of a limit change is not judged.
   for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_minimum
     minimum_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant_open && settle == '0 && held[tenant] < frame_min[tenant] &&
+        grant_open && settle == '0 && $stable(frame_min) && $stable(frame_quota) &&
+        held[tenant] < frame_min[tenant] &&
         held[tenant] < frame_quota[tenant] |-> avail[tenant])
     else
       $error(

@@ -297,13 +297,11 @@ its reason.
    next ready entry, so a lane that refused at exactly one entry's turns
    could hold that entry back without bound. No test builds that pattern
    (bank document, Known limits). The frame quota checker's
-   `minimum_offered` assertion judges each cycle by that cycle's limits,
+   `minimum_offered` assertion judged each cycle by that cycle's limits,
    while `avail` follows a new limit one cycle later, as the frame allocator
-   document allows. So it stops `avail_raise`, in which a tenant at its
-   quota has its quota and minimum raised in one write (listed in
-   `dv/known_issues.txt`). On a copy whose assertion also requires both
-   limits to be unchanged since the cycle before, the test passes. The
-   checker itself is unchanged, and `avail_limits` raises a minimum only
+   document allows, so it stopped `avail_raise` on a correct design. It now
+   leaves out the cycle in which a limit changes, and `avail_raise` passes
+   (`make test SUITE=dv/unit/frame`). `avail_limits` raises a minimum only
    while the free count covers every unused minimum. M048 is killed by one
    seed of `flip_random` only, and the kills of M063 and M066 rest on bank
    testbench assertions that read pipeline and buffer signals by name. With
