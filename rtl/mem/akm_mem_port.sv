@@ -99,35 +99,79 @@ module akm_mem_port
     logic [DATA_W-1:0] data;
   } read_slot_t;
 
-  // Write acceptance
+  // Write acceptance, round-robin from a priority pointer. Each source's
+  // ready is worked out on its own from the requests that outrank it, and
+  // the one-hot grant that selects the write data is that ready ANDed with the
+  // request. This keeps the grant's buffer tree off the path to req_ready.
   logic write_id_available;
   logic [POOL_ID_W-1:0] write_id;
   logic [NUM_MEM_SOURCES-1:0] write_room;
+  logic [NUM_MEM_SOURCES-1:0] write_contender;
   logic [NUM_MEM_SOURCES-1:0] write_accept;
   logic [MEM_SRC_W-1:0] write_accept_source;
+  logic [MEM_SRC_W-1:0] write_pointer_q;
+  logic [NUM_MEM_SOURCES-1:0][NUM_MEM_SOURCES-1:0] write_outranked_by;
   logic write_take;
   write_beat_t accept_beat;
   logic [MEM_TAG_W-1:0] accept_tag;
 
-  akm_rr_arb #(
-      .N(NUM_MEM_SOURCES)
-  ) u_write_accept_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(write_valid & write_room & {NUM_MEM_SOURCES{write_id_available}}),
-      .advance(1'b1),
-      .grant(write_accept),
-      .grant_idx(write_accept_source),
-      .grant_valid(write_take)
-  );
+  assign write_contender = write_valid & write_room;
 
-  assign write_ready = write_accept;
+  // Source t outranks source s when t comes first counting up from the pointer
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
+      for (int unsigned t = 0; t < NUM_MEM_SOURCES; t++) begin
+        if (t < s) begin
+          write_outranked_by[s][t] = (MEM_SRC_W'(t) >= write_pointer_q)
+              || (MEM_SRC_W'(s) < write_pointer_q);
+        end else if (t > s) begin
+          write_outranked_by[s][t] = (MEM_SRC_W'(t) >= write_pointer_q)
+              && (MEM_SRC_W'(s) < write_pointer_q);
+        end else begin
+          write_outranked_by[s][t] = 1'b0;
+        end
+      end
+    end
+  end
 
-  // The accepted write is selected by the encoded grant, which keeps the
-  // 590 select loads off the one-hot grant that returns as write_ready
-  assign accept_beat.strb = source_req[write_accept_source].strb;
-  assign accept_beat.data = source_req[write_accept_source].data;
-  assign accept_tag = source_req[write_accept_source].tag;
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
+      write_ready[s] = write_room[s] && write_id_available
+          && ((write_contender & write_outranked_by[s]) == '0);
+    end
+  end
+
+  assign write_accept = write_valid & write_ready;
+  assign write_take = |write_accept;
+
+  always_comb begin
+    write_accept_source = '0;
+    for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
+      if (write_accept[s]) begin
+        write_accept_source = MEM_SRC_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer_q <= '0;
+    end else if (write_take) begin
+      write_pointer_q <= (write_accept_source == MEM_SRC_W'(NUM_MEM_SOURCES - 1)) ? '0
+          : write_accept_source + 1'b1;
+    end
+  end
+
+  // Accepted write, selected by the one-hot grant
+  always_comb begin
+    accept_beat = '0;
+    accept_tag  = '0;
+    for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
+      accept_beat.strb = accept_beat.strb | ({STRB_W{write_accept[s]}} & source_req[s].strb);
+      accept_beat.data = accept_beat.data | ({DATA_W{write_accept[s]}} & source_req[s].data);
+      accept_tag = accept_tag | ({MEM_TAG_W{write_accept[s]}} & source_req[s].tag);
+    end
+  end
 
   // Source queues
   logic [NUM_MEM_SOURCES-1:0] read_pending;

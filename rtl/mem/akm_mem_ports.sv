@@ -176,26 +176,26 @@ module akm_mem_ports
   logic [NUM_MEM_PORTS-1:0][NUM_MEM_SOURCES-1:0] write_ready;
 
   // A request that names no port is never accepted, and the checker flags it.
-  // A write's ready is the OR of its acceptance over the ports rather than a
-  // select by port, because the acceptance arrives late from the write
-  // arbiters and only the named port can accept.
+  // A port's write_ready says whether a write from the source would win there
+  // this cycle, whatever the source requests, so it is selected by port like
+  // the read room.
   always_comb begin
     for (int unsigned s = 0; s < NUM_MEM_SOURCES; s++) begin
       logic read_room;
-      logic write_accepted;
-      read_room = 1'b0;
-      write_accepted = 1'b0;
+      logic write_room;
+      read_room  = 1'b0;
+      write_room = 1'b0;
       for (int unsigned p = 0; p < NUM_MEM_PORTS; p++) begin
         read_valid[p][s] = rst_n && source_valid[s] && !source_req[s].write
             && (source_req[s].port == MEM_PORT_W'(p));
         write_valid[p][s] = rst_n && source_valid[s] && source_req[s].write
             && (source_req[s].port == MEM_PORT_W'(p));
         if (source_req[s].port == MEM_PORT_W'(p)) begin
-          read_room = read_ready[p][s];
+          read_room  = read_ready[p][s];
+          write_room = write_ready[p][s];
         end
-        write_accepted = write_accepted || write_ready[p][s];
       end
-      source_ready[s] = rst_n && (source_req[s].write ? write_accepted : read_room);
+      source_ready[s] = rst_n && (source_req[s].write ? write_room : read_room);
     end
   end
 
