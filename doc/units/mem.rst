@@ -27,10 +27,21 @@ room, and a source whose queue at one port is full can still send to the
 other ports. Because the acceptance looks at the requests of all seven
 sources, ``req_ready`` of a write depends combinationally on the other
 sources' requests in the same cycle, as every ``req_ready`` already depends
-on the source's own ``port`` and ``write`` fields. To keep that path short,
-a write's ``req_ready`` is the OR of its acceptance at the six ports (only
-the named port can accept it), and the accepted strobes, data and tag are
-selected by the encoded grant rather than the one-hot one.
+on the source's own ``port`` and ``write`` fields.
+
+We keep that path short by not taking the ready from the grant. Each port
+works out a ready for every source on its own: the source's queue has room,
+a write ID is on offer, and no source that outranks it from the priority
+pointer has a write with room at the port. ``akm_mem_ports`` selects that
+ready by the request's ``port`` field, as it does for reads. The grant is
+the ready ANDed with the request, and it is one-hot because only the
+highest-ranked contender can be ready and requesting. The one-hot grant then
+selects the accepted strobes, data and tag through an AND-OR, and its buffer
+tree lies only on the way into the RAM and the queues. For example, with the
+pointer at source 3 and writes with room from sources 1 and 5, source 5 is
+outranked by nobody that requests and is accepted, while source 1 sees
+source 5 and is not. The order of acceptance is the same as that of a
+round-robin arbiter over the requests with room.
 
 Each port has a read arbiter and a write arbiter, round-robin over the seven
 source queues. The read arbiter issues one read per cycle when a read ID is
