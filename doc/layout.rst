@@ -185,12 +185,12 @@ produce the figure.
      - 659.38
      - fail, setup at WC
    * - ``akm_mem_ports``
-     - 156,515
+     - 135,005
      - 17,867
      - 300
-     - -40.79
-     - 395.26
-     - fail, setup at WC
+     - 101.46
+     - 454.74
+     - pass
    * - ``akm_frame``
      - 148,116
      - 15,537
@@ -212,7 +212,7 @@ with bias flips, after the timing changes described below, and so were the
 tenant hold but before the bank's modules were split, and the ``akm_lane``
 and ``akm_remap`` rows, after the lanes got their tenant shares and the
 walker 32 walks, and the ``akm_mem_ports`` row after its write data moved
-into RAMs and the timing changes described below. The other rows come from
+into RAMs and the second round of timing changes described below. The other rows come from
 earlier runs on an older tree and were not repeated. Those runs did not count
 flip-flops.
 
@@ -257,25 +257,32 @@ ports, between -65.58 ps and -46.38 ps.
 
 Three changes followed. Released IDs are registered before they reach their
 pools, so an ID is free again one cycle after its answer is handed over. A
-write's ``req_ready`` is the OR of its acceptance at the six ports instead of
-a select by port. The accepted write's strobes, data and tag are selected by
-the encoded grant, to take those loads off the one-hot grant. The row above
-was measured after them with ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_mem_ports_pnr``. The unit now holds 156,515 standard cells
-(8,329 more, from the encoded data select), 17,867 of them flip-flops, and
-300 macros. The core clock group meets setup with 308.84 ps to spare, and
-its worst path is now the same ready-list path into the new release
-register (``read_free_id[5]`` of port 3). The I/O group still misses, by
-40.79 ps. Its worst path runs from ``src_forward[4393]`` through the
-write acceptance of DDR5 port 5, a two-level buffer tree on the grant (it
-still drives the write queue's push, and the encoded select shares its
-decode), and the OR of the acceptances to ``src_backward[2103]``, arriving
-at 1,648.89 ps. The second worst misses by 6.21 ps and the third meets
-setup with 12.07 ps. This was the first of the two attempts at the unit's
-timing. A second was not made in the time left, so the miss is listed in the
-README. Taking the grant off the queue push, or a register slice on the
-write requests, would be the next step. The unit has not been placed or
-routed.
+write's ``req_ready`` became the OR of its acceptance at the six ports instead
+of a select by port, and the accepted write's strobes, data and tag were
+selected by the encoded grant, to take those loads off the one-hot grant.
+That build (``make pnr PNR_TARGET=synth PNR_UNITS=akm_mem_ports_pnr``) held
+156,515 standard cells (8,329 more, from the encoded data select), 17,867 of
+them flip-flops, and 300 macros. The core clock group met setup with
+308.84 ps to spare, on the same ready-list path into the new release
+register (``read_free_id[5]`` of port 3). The I/O group still missed, by
+40.79 ps, from ``src_forward[4393]`` through the write acceptance of DDR5
+port 5, a two-level buffer tree on the grant (it still drove the write
+queue's push, and the encoded select shared its decode), and the OR of the
+acceptances to ``src_backward[2103]``, arriving at 1,648.89 ps.
+
+In the second round the ready no longer comes from the grant at all. Each
+port works out a ready for every source from flops and from the requests
+that outrank that source from the round-robin pointer, and
+``akm_mem_ports`` selects it by the request's port, as it does for reads.
+The grant is that ready ANDed with the request, and its one-hot bits select
+the accepted write through an AND-OR again, which drops the encoded select.
+The order of acceptance is unchanged. The row above was measured after this
+change with ``make pnr PNR_TARGET=synth PNR_UNITS=akm_mem_ports_pnr``. The
+unit holds 135,005 standard cells, 17,867 of them flip-flops, and 300
+macros. It meets setup at the slow corner with 101.46 ps to spare in the
+I/O group and 223.01 ps in the core clock group, and at the fast corner with
+454.74 ps and 732.24 ps. The unit has not been
+placed or routed.
 
 The crossbar now queues request headers only and keeps write data once per port in a 1R1W buffer, which took it from
 275,128 to 73,737 cells (11,632 flip-flops, down from 52,700); with the
@@ -481,19 +488,45 @@ cells.
      - 85
      - ``u_mshr`` 98,297, ``u_decide`` 42,499, ``u_stages`` 28,836
    * - ``akm_mem_ports``
-     - 156,515
+     - 135,005
      - 17,867
      - 300
-     - ``g_port[0]`` 23,907, ``g_port[5]`` 23,720, ``g_port[4]`` 23,636
+     - ``g_port[1]`` 19,916, ``g_port[2]`` 19,857, ``g_port[3]`` 19,301
 
 Nearly all of the bank sits in ``akm_bank_pipe`` (294,838 cells), which also
 keeps 32,766 cells of its own outside its submodules. The MSHR file is large
 because its 132 trackers are flops, each compared with the S2 line and
 searched for retries, fill reads and snoops.
-Every port of the memory ports holds 14,076 to 16,059 cells of its own
-(queues, write acceptance, output FIFOs and the encoded write data select)
-plus its four ready lists and ID pools, and ``akm_mem_ports`` itself keeps
-18,990 cells, mostly the seven answer registers and their AND-OR.
+Every port of the memory ports holds 11,048 to 12,092 cells of its own
+(queues, write acceptance, output FIFOs and the AND-OR that selects the
+accepted write) plus its ready lists, ID pools and RAM wrappers, and
+``akm_mem_ports`` itself keeps 19,071 cells, mostly the seven answer
+registers and their AND-OR.
+
+Of the unit's 17,867 flip-flops, every port holds 2,342 and
+``akm_mem_ports`` 3,815:
+
+.. list-table:: Flip-flops of ``akm_mem_ports``
+   :header-rows: 1
+
+   * - Where
+     - Flip-flops
+     - What they hold
+   * - ``akm_mem_ports`` itself
+     - 3,815
+     - the seven 524-bit answer registers (3,668) and the answer
+       arbiters' state
+   * - each port, own
+     - 1,641
+     - the read queues (7 x 2 x 47 bits) and write queues (7 x 2 x 45
+       bits), the AR and AW output FIFOs, the W order, and the pointers,
+       arrival and release registers
+   * - each port, ready lists
+     - 420
+     - heads, second IDs, tails and lengths of the 14 lists
+   * - each port, ID pools
+     - 272
+     - the two free bitmaps of 128 bits and their offer registers
 
 The bank's 36,953 flip-flops hold the following:
 

@@ -244,7 +244,7 @@ its reason.
 6. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
-   (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
+   (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
    the slow corner. `akm_bank` misses by 473.68 ps (`PNR_UNITS=akm_bank_pnr`)
    after its forwarded tracker index was registered a stage earlier, which
    took the index off the worst paths. Its worst path now runs from the S3
@@ -253,14 +253,13 @@ its reason.
    later change that evaluates the quota per tenant from flops, the kept
    buffer entry and the lane busy bits have not been synthesized. The figure
    before the index change, 250.63 ps, was measured on an older tree.
-   `akm_mem_ports` misses by 40.79 ps (`PNR_UNITS=akm_mem_ports_pnr`, was
-   98.08 ps) on a write's `req_ready`, through the write acceptance and the
-   buffer tree of its grant, and its internal paths meet setup with 308.84 ps
-   to spare. Selecting the accepted write by the encoded grant added 8,329
-   cells, so the unit holds 156,515 cells, over its budget of 150,000 (it
-   was 148,186 after its write data moved into one RAM per port). The area
-   table of `doc/layout.rst` has rows for the bank and the memory ports
-   only. `akm_ctrl` misses by 18.67 ps on the APB read from
+   `akm_mem_ports` now meets setup, with 101.46 ps to spare at the slow
+   corner (`PNR_UNITS=akm_mem_ports_pnr`, was -40.79 ps on a write's
+   `req_ready`), and holds 135,005 cells against its budget of 150,000 (was
+   156,515). A write's ready no longer comes from the port's acceptance
+   grant, and the accepted write is selected by the one-hot grant again.
+   The area table of `doc/layout.rst` has rows for the bank and the memory
+   ports only. `akm_ctrl` misses by 18.67 ps on the APB read from
    `apb_paddr[6]` through the tier counters' read select, which placement
    repaired (no setup violation after CTS). `akm_mig`, `akm_lane`,
    `akm_req_xbar`, `akm_hot`, `akm_frame` (by 3.41 ps) and the remap unit
