@@ -1839,7 +1839,7 @@ ran before this record was written, and a row that has not run is marked so.
      - ``unit/host/smoke``
      - killed, ``sdat_single_match`` assertion in ``akm_host_snoop_chk``
    * - M076
-     - ``akm_mem_port.sv:334``
+     - ``akm_mem_port.sv:378``
      - W beat flag updated only while the beat is held
      - ``unit/mem/write_fill``
      - killed, accesses unanswered after 8,000 cycles
