@@ -281,8 +281,16 @@ change with ``make pnr PNR_TARGET=synth PNR_UNITS=akm_mem_ports_pnr``. The
 unit holds 135,005 standard cells, 17,867 of them flip-flops, and 300
 macros. It meets setup at the slow corner with 101.46 ps to spare in the
 I/O group and 223.01 ps in the core clock group, and at the fast corner with
-454.74 ps and 732.24 ps. The unit has not been
-placed or routed.
+454.74 ps and 732.24 ps. The worst I/O path now runs from
+``src_forward[626]`` through the ready of port 1 and the select by port to
+``src_backward[2103]``, arriving at 1,506.64 ps against 1,608.10 ps
+required. The worst core clock path starts at a request field
+(``src_forward[3136]``) and runs through the write acceptance of port 3 and
+the take into the write ID pool's bitmap (``free[13]`` of ``u_write_ids``),
+arriving at 1,790.54 ps. These two paths were read with ``report_checks`` in
+OpenSTA from the netlist and constraints that the run wrote, with the slow
+corner libraries and the reset excluded as in ``syn/post_synth.tcl``, and
+their slacks equal the run's own. The unit has not been placed or routed.
 
 The crossbar now queues request headers only and keeps write data once per port in a 1R1W buffer, which took it from
 275,128 to 73,737 cells (11,632 flip-flops, down from 52,700); with the
