@@ -1854,7 +1854,7 @@ a copy made the same way against its whole suite with
      - ``unit/host/smoke``
      - killed, ``sdat_single_match`` assertion in ``akm_host_snoop_chk``
    * - M076
-     - ``akm_mem_port.sv:334``
+     - ``akm_mem_port.sv:378``
      - W beat flag updated only while the beat is held
      - ``unit/mem/write_fill``
      - killed, accesses unanswered after 8,000 cycles

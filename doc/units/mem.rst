@@ -27,10 +27,21 @@ room, and a source whose queue at one port is full can still send to the
 other ports. Because the acceptance looks at the requests of all seven
 sources, ``req_ready`` of a write depends combinationally on the other
 sources' requests in the same cycle, as every ``req_ready`` already depends
-on the source's own ``port`` and ``write`` fields. To keep that path short,
-a write's ``req_ready`` is the OR of its acceptance at the six ports (only
-the named port can accept it), and the accepted strobes, data and tag are
-selected by the encoded grant rather than the one-hot one.
+on the source's own ``port`` and ``write`` fields.
+
+We keep that path short by not taking the ready from the grant. Each port
+works out a ready for every source on its own: the source's queue has room,
+a write ID is on offer, and no source that outranks it from the priority
+pointer has a write with room at the port. ``akm_mem_ports`` selects that
+ready by the request's ``port`` field, as it does for reads. The grant is
+the ready ANDed with the request, and it is one-hot because only the
+highest-ranked contender can be ready and requesting. The one-hot grant then
+selects the accepted strobes, data and tag through an AND-OR, and its buffer
+tree lies only on the way into the RAM and the queues. For example, with the
+pointer at source 3 and writes with room from sources 1 and 5, source 5 is
+outranked by nobody that requests and is accepted, while source 1 sees
+source 5 and is not. The order of acceptance is the same as that of a
+round-robin arbiter over the requests with room.
 
 Each port has a read arbiter and a write arbiter, round-robin over the seven
 source queues. The read arbiter issues one read per cycle when a read ID is
@@ -197,14 +208,13 @@ write_fill         every source writes to every port with W ready 5 to 20% and
 =================  ============================================================
 
 Synthesis at the reduced size (``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_mem_ports_pnr``) gives 156,515 standard cells, of which 17,867
-are flip-flops, and 300 macros. The worst setup slack before placement is
--40.79 ps at the slow corner, on a write's ``req_ready`` through the write
-acceptance of a port, and 395.26 ps at the fast corner. Inside the unit the
-worst setup slack at the slow corner is 308.84 ps. The paths and the changes
-that led here are described in the layout document. Before the write data
-moved into the RAM the unit held 787,738 cells, 115,743 of them flip-flops,
-mostly in write queue entries of 623 bits each.
+PNR_UNITS=akm_mem_ports_pnr``) gives 135,005 standard cells, of which 17,867
+are flip-flops, and 300 macros, against a budget of 150,000 cells. The worst
+setup slack before placement is 101.46 ps at the slow corner and 454.74 ps
+at the fast corner. The paths and the changes that led here are described in
+the layout document. Before the write data moved into the RAM the unit held
+787,738 cells, 115,743 of them flip-flops, mostly in write queue entries of
+623 bits each.
 
 Results from ``make test SUITE=dv/unit/mem`` (60-cycle memory, 4,000 cycles
 each, after a 500-cycle warm-up). The specification allows one AR, one AW
