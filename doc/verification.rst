@@ -1819,12 +1819,12 @@ ran before this record was written, and a row that has not run is marked so.
      - ``unit/ctrl/flush_line``
      - not run
    * - M072
-     - ``akm_remap_walker.sv:329``
+     - ``akm_remap_walker.sv:346``
      - walk busy on any send grant
      - ``unit/remap/walk_merge``
      - survived, see below
    * - M073
-     - ``akm_remap_walker.sv:395``
+     - ``akm_remap_walker.sv:412``
      - fill mask keeps only the done lines
      - ``unit/remap/walk_merge``
      - killed, a second round over an installed line read memory again

@@ -184,7 +184,9 @@ A sub-bank has ``REMAP_SETS_PER_SUB`` sets of 8 ways. The set is
 ``page[REMAP_SET_W+1:2]`` and the stored tag is the page bits above it, which
 together with the sub-bank number give back the whole page. Each way is a 1R1W
 RAM holding tag and entry (the reserved bits of the entry are not stored),
-while the valid bits are flops. The pipeline has three stages: the RAM read,
+while the valid bits are flops. Layout builds place every way RAM in a
+fakeregfile macro (``FORCE_MACRO``), also at the reduced size, where a way
+holds only 8 words and would otherwise be built from flops. The pipeline has three stages: the RAM read,
 the tag compare against the valid flops, and the result. A hit goes to the
 lane's lookup slot. A miss goes to the sub-bank's four-entry miss queue, and a
 lookup is only admitted while that queue has room for every lookup in the
@@ -198,7 +200,10 @@ data undefined, so the compare stage takes the written value instead.
 The lookup slots (``akm_remap_slots``) are indexed by the lane's tag, 16 per
 lane. A slot opens when the lane hands over a lookup, waits on a walk after a
 miss, and holds its entry once answered. Ready slots answer the lane one per
-cycle, round robin.
+cycle, round robin. A waiting slot keeps its walk number and entry index in
+the low bits of the field that later takes the entry, because the two are
+never needed at the same time. A slot is therefore 31 bits wide (state, error
+flag and a 28-bit field).
 
 .. list-table:: Remap unit sizes
    :header-rows: 1
@@ -216,7 +221,7 @@ cycle, round robin.
    * - Walks in flight
      - 32
    * - Lookup slots
-     - 16 per lane
+     - 16 per lane, 31 bits each
 
 Walker
 ------
@@ -282,7 +287,9 @@ refetches.
 
 A table write is accepted when no other is in flight and is held until no walk
 of its table line has a read out. It goes out as one 64-byte write with the
-entry in every 4-byte slot and the strobe on the page's slot only. Walks of
+entry in every 4-byte slot and the strobe on the page's slot only. The
+request register keeps just the entry and its index, and the line's data
+and strobes are built from them after the register. Walks of
 that line do not issue until its B returns, so a table line never has two
 accesses in flight. ``write_done`` pulses with the B, and ``write_err`` is set
 when the B is not OKAY. No fault is logged for it, because the migration

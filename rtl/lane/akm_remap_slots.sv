@@ -30,16 +30,29 @@ module akm_remap_slots
     output akm_remap_rsp_t rsp
 );
 
+  localparam int unsigned WAIT_W = WALK_W + ENTRY_IDX_W;
+
   akm_slot_state_e [REMAP_LANE_SLOTS-1:0] slot_state;
+  logic [REMAP_LANE_SLOTS-1:0] slot_err;
+  akm_entry_kept_t [REMAP_LANE_SLOTS-1:0] slot_data;
   logic [REMAP_LANE_SLOTS-1:0][WALK_W-1:0] slot_walk;
   logic [REMAP_LANE_SLOTS-1:0][ENTRY_IDX_W-1:0] slot_index;
-  logic [REMAP_LANE_SLOTS-1:0] slot_err;
-  akm_entry_kept_t [REMAP_LANE_SLOTS-1:0] slot_entry;
 
   logic [REMAP_LANE_SLOTS-1:0] slot_ready;
   logic [REMAP_LANE_SLOTS-1:0] answer_grant;
   logic [REMAP_TAG_W-1:0] answer_tag;
   logic answer_valid;
+
+  if (WAIT_W > ENTRY_KEPT_W) begin : g_wait_fits
+    $error("walk and index do not fit in a slot entry");
+  end
+
+  // A waiting slot keeps its walk and entry index where the entry will go
+  always_comb begin
+    for (int slot = 0; slot < REMAP_LANE_SLOTS; slot++) begin
+      {slot_walk[slot], slot_index[slot]} = slot_data[slot][WAIT_W-1:0];
+    end
+  end
 
   // Answer pick
   always_comb begin
@@ -88,15 +101,14 @@ module akm_remap_slots
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < REMAP_LANE_SLOTS; slot++) begin
       if (hit_valid && (hit_tag == REMAP_TAG_W'(slot))) begin
-        slot_err[slot]   <= 1'b0;
-        slot_entry[slot] <= hit_entry;
+        slot_err[slot]  <= 1'b0;
+        slot_data[slot] <= hit_entry;
       end else if (wait_valid && (wait_tag == REMAP_TAG_W'(slot))) begin
-        slot_walk[slot]  <= wait_walk;
-        slot_index[slot] <= wait_index;
+        slot_data[slot] <= ENTRY_KEPT_W'({wait_walk, wait_index});
       end else if (capture_valid && (slot_state[slot] == SLOT_WAIT)
           && (slot_walk[slot] == capture_walk)) begin
-        slot_err[slot]   <= capture_err;
-        slot_entry[slot] <= capture_err ? '0 : capture_entries[slot_index[slot]];
+        slot_err[slot]  <= capture_err;
+        slot_data[slot] <= capture_err ? '0 : capture_entries[slot_index[slot]];
       end
     end
   end
@@ -114,7 +126,7 @@ module akm_remap_slots
     if (answer_valid) begin
       rsp.tag   <= answer_tag;
       rsp.err   <= slot_err[answer_tag];
-      rsp.entry <= entry_full(slot_entry[answer_tag]);
+      rsp.entry <= entry_full(slot_data[answer_tag]);
     end
   end
 

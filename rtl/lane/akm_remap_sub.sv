@@ -136,10 +136,14 @@ module akm_remap_sub
   end
 
   // Way arrays
+  // At the reduced size a way array is far below the macro threshold, but we
+  // still place it in a macro, as at full size. In flops the 32 arrays would
+  // cost over 12,000 flip-flops and their read muxes.
   for (genvar way = 0; way < REMAP_WAYS; way++) begin : g_way
     akm_ram_1r1w #(
         .WIDTH($bits(akm_remap_way_t)),
-        .DEPTH(REMAP_SETS_PER_SUB)
+        .DEPTH(REMAP_SETS_PER_SUB),
+        .FORCE_MACRO(1'b1)
     ) u_ram (
         .clk(clk),
         .we(install_valid && (install_way == REMAP_WAY_W'(way))),

@@ -91,6 +91,12 @@ module akm_remap_walker
   logic send_any;
   logic send_issue;
   logic load_ok;
+  logic [MEM_PORT_W-1:0] req_port;
+  logic req_write;
+  logic [MEM_ADDR_W-1:0] req_addr;
+  logic [MEM_TAG_W-1:0] req_tag;
+  logic [ENTRY_IDX_W-1:0] req_index;
+  akm_remap_entry_t req_entry;
 
   logic rsp_valid;
   akm_mem_rsp_t rsp;
@@ -269,22 +275,33 @@ module akm_remap_walker
     end
   end
 
+  // Only one entry and its index are held for a table write. The line's
+  // strobes and data are built from them after the register.
   always_ff @(posedge clk) begin
     if (write_issue) begin
-      mem_req.port  <= table_port(remap_base, write_line);
-      mem_req.write <= 1'b1;
-      mem_req.addr  <= table_addr(remap_base, write_line);
-      mem_req.tag   <= WRITE_TAG;
-      mem_req.strb  <= STRB_W'(4'hF) << (4 * write_held_page[ENTRY_IDX_W-1:0]);
-      mem_req.data  <= {ENTRIES_PER_TABLE_LINE{write_held_entry}};
+      req_port  <= table_port(remap_base, write_line);
+      req_write <= 1'b1;
+      req_addr  <= table_addr(remap_base, write_line);
+      req_tag   <= WRITE_TAG;
+      req_index <= write_held_page[ENTRY_IDX_W-1:0];
+      req_entry <= write_held_entry;
     end else if (send_issue) begin
-      mem_req.port  <= table_port(remap_base, walk_line[send_walk]);
-      mem_req.write <= 1'b0;
-      mem_req.addr  <= table_addr(remap_base, walk_line[send_walk]);
-      mem_req.tag   <= MEM_TAG_W'(send_walk);
-      mem_req.strb  <= '1;
-      mem_req.data  <= '0;
+      req_port  <= table_port(remap_base, walk_line[send_walk]);
+      req_write <= 1'b0;
+      req_addr  <= table_addr(remap_base, walk_line[send_walk]);
+      req_tag   <= MEM_TAG_W'(send_walk);
+      req_index <= '0;
+      req_entry <= '0;
     end
+  end
+
+  always_comb begin
+    mem_req.port  = req_port;
+    mem_req.write = req_write;
+    mem_req.addr  = req_addr;
+    mem_req.tag   = req_tag;
+    mem_req.strb  = req_write ? (STRB_W'(4'hF) << (4 * req_index)) : '1;
+    mem_req.data  = {ENTRIES_PER_TABLE_LINE{req_entry}};
   end
 
   always_ff @(posedge clk) begin
