@@ -164,11 +164,11 @@ produce the figure.
      - 907.47
      - pass
    * - ``akm_remap``
-     - 176,133
-     - 21,080
-     - 0
-     - 145.63
-     - 729.66
+     - 102,348
+     - 6,380
+     - 32
+     - 171.29
+     - 728.35
      - pass
    * - ``akm_req_xbar``
      - 76,501
@@ -210,9 +210,12 @@ The ``akm_mig`` row was measured the same way on the tree
 with bias flips, after the timing changes described below, and so were the
 ``akm_req_xbar`` and ``akm_bank`` rows, on the tree with bias flips and the
 tenant hold but before the bank's modules were split, and the ``akm_lane``
-and ``akm_remap`` rows, after the lanes got their tenant shares and the
+row, after the lanes got their tenant shares and the
 walker 32 walks, and the ``akm_mem_ports`` row after its write data moved
-into RAMs and the timing changes described below. The other rows come from
+into RAMs and the timing changes described below. The ``akm_remap`` row was measured
+with ``make pnr PNR_TARGET=synth PNR_UNITS=akm_remap_pnr`` on the current
+tree, after its way RAMs moved into macros (see the area section below).
+The other rows come from
 earlier runs on an older tree and were not repeated. Those runs did not count
 flip-flops.
 
@@ -458,14 +461,14 @@ are on paths to and from the ports (the ``io_clock`` group at WC setup, and
 the core clock group at BC hold after hold repair). The core clock group
 has 332.89 ps of setup slack at WC.
 
-Area of the bank and the memory ports
-=====================================
+Area of the largest units
+=========================
 
-These are the two largest units. The figures come from the Yosys statistics
-of the runs in the results table above (``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_bank_pnr`` and ``PNR_UNITS=akm_mem_ports_pnr``). A submodule's
-cells include those of its own submodules, and macros are not counted as
-cells.
+The figures come from the Yosys statistics of the runs in the results table
+above (``make pnr PNR_TARGET=synth`` with ``PNR_UNITS=akm_bank_pnr``,
+``akm_mem_ports_pnr`` or ``akm_remap_pnr``). A submodule's cells include
+those of its own submodules, and macros are not counted as cells. The remap
+unit has a row from before its way RAMs moved into macros as well.
 
 .. list-table:: Area after synthesis at the reduced size
    :header-rows: 1
@@ -485,6 +488,16 @@ cells.
      - 17,867
      - 300
      - ``g_port[0]`` 23,907, ``g_port[5]`` 23,720, ``g_port[4]`` 23,636
+   * - ``akm_remap``, way RAMs in flops
+     - 176,133
+     - 21,080
+     - 0
+     - ``u_walker`` 22,675, ``g_sub[0]`` 21,183, ``g_sub[1]`` 21,055
+   * - ``akm_remap``
+     - 102,348
+     - 6,380
+     - 32
+     - ``u_walker`` 22,132, ``g_slots[3]`` 16,366, ``g_slots[1]`` 16,274
 
 Nearly all of the bank sits in ``akm_bank_pipe`` (294,838 cells), which also
 keeps 32,766 cells of its own outside its submodules. The MSHR file is large
@@ -494,6 +507,68 @@ Every port of the memory ports holds 14,076 to 16,059 cells of its own
 (queues, write acceptance, output FIFOs and the encoded write data select)
 plus its four ready lists and ID pools, and ``akm_mem_ports`` itself keeps
 18,990 cells, mostly the seven answer registers and their AND-OR.
+
+The remap unit's way RAMs are only 8 words deep at the reduced size, so the
+RAM wrapper built all 32 of them from flops (12,544 bits, plus 1,568 flops
+of registered read data, about 70,000 cells with their write enables and
+read multiplexers). Each sub-bank reads one set of all 8 ways and writes at
+most one way per cycle, which is exactly what the 1R1W macro does, and the
+full-size build already places every way RAM in two fakeregfile_64x64
+macros. The way RAMs now set ``FORCE_MACRO``, so the reduced build places
+them in one macro each, as the full-size build does. The lookup timing is
+unchanged, because the wrapper already had a one-cycle read. Two narrower
+entries followed. A lookup slot keeps its walk and entry index in the bits
+that later take the entry (40 bits down to 31), and the walker's request
+register keeps one table entry and its index instead of a whole line of data
+and strobes. The second saved only 12 flip-flops, because Yosys had already
+merged the sixteen copies of the entry.
+
+Measured on the same tree with the same target, the unit went from 176,133
+standard cells (21,782 µm²) to 102,348 cells and 32 macros (18,752 µm², of
+which 7,341 µm² are the macros). The worst setup slack at WC went from
+145.63 ps to 171.29 ps. The worst path did not change. It runs from the
+held table write's page (``write_held_page``) through the line compare that
+holds back walks of that line, the walk issue arbiter and the table address
+add into the request register (``req_addr``). The core clock's hold slack at
+BC before CTS went from -10.74 ps to -29.58 ps, on a path from the install
+buffer's line into a way macro. Hold is repaired after CTS and is not judged
+at this stage.
+
+.. list-table:: Flip-flops of ``akm_remap``
+   :header-rows: 1
+
+   * - Where
+     - Before
+     - After
+     - What they hold
+   * - ``g_sub`` (4)
+     - 15,536
+     - 1,424
+     - the way RAMs and their read data (before only), the valid bits, the
+       compare and result stages, the written way kept for the bypass and
+       the four-entry miss queues
+   * - ``u_walker``
+     - 2,563
+     - 2,551
+     - 32 walks (table line, entry mask, first index, state and stale
+       flag), the registered memory answer with the line's 16 entries, the
+       install buffer, the held table write and the request register
+   * - ``g_slots`` (4)
+     - 2,712
+     - 2,136
+     - 16 slots per lane (state, error flag and entry or walk and index)
+       and the answer register
+   * - ``akm_remap`` itself
+     - 269
+     - 269
+     - the two-entry lane queues and the sub-bank arbiters
+
+A lookup slot is written by every walk answer for which it waits, and a
+whole lane can wait on one walk, so the slots cannot go behind a RAM. Each
+slot picks its entry out of the 16 of the returning line, and these 64
+selects of 28 bits are most of the 16,000 cells of each ``g_slots``. The
+walk table is searched by every miss and every shootdown, so it stays in
+flops as well.
 
 The bank's 36,953 flip-flops hold the following:
 

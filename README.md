@@ -259,13 +259,14 @@ its reason.
    to spare. Selecting the accepted write by the encoded grant added 8,329
    cells, so the unit holds 156,515 cells, over its budget of 150,000 (it
    was 148,186 after its write data moved into one RAM per port). The area
-   table of `doc/layout.rst` has rows for the bank and the memory ports
-   only. `akm_ctrl` misses by 18.67 ps on the APB read from
+   table of `doc/layout.rst` has rows for the bank, the memory ports and
+   the remap unit only. `akm_ctrl` misses by 18.67 ps on the APB read from
    `apb_paddr[6]` through the tier counters' read select, which placement
    repaired (no setup violation after CTS). `akm_mig`, `akm_lane`,
-   `akm_req_xbar`, `akm_hot`, `akm_frame` (by 3.41 ps) and the remap unit
-   meet setup on earlier trees, and `akm_ingress_regulator` on this one
-   (63.64 ps). Of the unit layouts only `akm_ingress_regulator` has finished
+   `akm_req_xbar`, `akm_hot` and `akm_frame` (by 3.41 ps) meet setup on
+   earlier trees, and `akm_ingress_regulator` (63.64 ps) and the remap unit
+   (171.29 ps, `PNR_UNITS=akm_remap_pnr`, with its way RAMs in 32 macros)
+   on this one. Of the unit layouts only `akm_ingress_regulator` has finished
    (`make pnr PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC
    error, worst setup and hold slack 0.08 ps). The control layout passed
    CTS with no setup or hold violation and was stopped in global routing.
