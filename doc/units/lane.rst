@@ -446,7 +446,7 @@ No access may reach a frame after it was freed.
      - 2,048 distinct random pages, then the same pages again one lookup per
        lane at a time. An answer within 20 cycles (below the 30-cycle minimum
        memory latency) counts as a hit, and at least 90% must hit. The second
-       pass hit 98.05% and 98.63% with seeds 1 and 2.
+       pass hit 97.95% and 98.49% with seeds 1 and 2.
    * - ``walk_merge``
      - 64 lookups over the 16 pages of one table line, from all lanes, cause
        exactly one memory read, and a second round reads nothing.

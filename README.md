@@ -146,7 +146,7 @@ repository, by the make target named beside it.
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
 | promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 917 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
-| remap cache hit rate, second pass over 2,048 pages | at least 90% | 98.05% (seed 1), 98.63% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
+| remap cache hit rate, second pass over 2,048 pages | at least 90% | 97.95% (seed 1), 98.49% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
 | message model, rumur | under five minutes | 558,964 states, 14 s, no error, liveness proved | `make model` |
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
