@@ -539,8 +539,8 @@ the behavioural RAM body. We also built the remap unit's testbench once by
 hand with that define and the macro models of ``rtl/lib/macros``, and all 19
 tests of ``dv/unit/remap`` passed on it. With ``AKM_CFG_REDUCED`` added as
 well, the 17 tests other than ``hit_rate`` passed. ``hit_rate`` fails there
-by design of the test, because 2,048 pages do not fit in the 256 entries of
-the reduced cache.
+because its 2,048 pages do not fit in the 256 entries of the reduced
+cache.
 
 .. list-table:: Flip-flops of ``akm_remap``
    :header-rows: 1
