@@ -184,10 +184,10 @@ A sub-bank has ``REMAP_SETS_PER_SUB`` sets of 8 ways. The set is
 ``page[REMAP_SET_W+1:2]`` and the stored tag is the page bits above it, which
 together with the sub-bank number give back the whole page. Each way is a 1R1W
 RAM holding tag and entry (the reserved bits of the entry are not stored),
-while the valid bits are flops. Layout builds place every way RAM in a
-fakeregfile macro (``FORCE_MACRO``), also at the reduced size, where a way
-holds only 8 words and would otherwise be built from flops. The pipeline has three stages: the RAM read,
-the tag compare against the valid flops, and the result. A hit goes to the
+while the valid bits are flops. Layout builds place every way RAM in
+fakeregfile macros (``FORCE_MACRO``), also at the reduced size, where a way
+holds only 8 words and would otherwise be built from flops. The pipeline has
+three stages: the RAM read, the tag compare against the valid flops, and the result. A hit goes to the
 lane's lookup slot. A miss goes to the sub-bank's four-entry miss queue, and a
 lookup is only admitted while that queue has room for every lookup in the
 pipeline.
