@@ -1833,13 +1833,13 @@ a copy made the same way against its whole suite with
      - ``unit/ctrl/flush_line``
      - killed, no line probes for a one-line flush (seed 9)
    * - M072
-     - ``akm_remap_walker.sv:329``
+     - ``akm_remap_walker.sv:346``
      - walk busy on any send grant
      - ``unit/remap/random``
      - survived ``walk_merge``, killed by ``random`` (lookups still open
        after 20,000 cycles, seed 12)
    * - M073
-     - ``akm_remap_walker.sv:395``
+     - ``akm_remap_walker.sv:412``
      - fill mask keeps only the done lines
      - ``unit/remap/walk_merge``
      - killed, a second round over an installed line read memory again

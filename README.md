@@ -157,7 +157,7 @@ repository, by the make target named beside it.
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
 | promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 917 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
-| remap cache hit rate, second pass over 2,048 pages | at least 90% | 98.05% (seed 1), 98.63% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
+| remap cache hit rate, second pass over 2,048 pages | at least 90% | 97.95% (seed 1), 98.49% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
 | message model, rumur | under five minutes | 558,964 states, 14 s, no error, liveness proved | `make model` |
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
@@ -267,13 +267,14 @@ its reason.
    `req_ready`), and holds 135,005 cells against its budget of 150,000 (was
    156,515). A write's ready no longer comes from the port's acceptance
    grant, and the accepted write is selected by the one-hot grant again.
-   The area table of `doc/layout.rst` has rows for the bank and the memory
-   ports only. `akm_ctrl` misses by 18.67 ps on the APB read from
+   The area table of `doc/layout.rst` has rows for the bank, the memory ports and
+   the remap unit only. `akm_ctrl` misses by 18.67 ps on the APB read from
    `apb_paddr[6]` through the tier counters' read select, which placement
    repaired (no setup violation after CTS). `akm_mig`, `akm_lane`,
-   `akm_req_xbar`, `akm_hot`, `akm_frame` (by 3.41 ps) and the remap unit
-   meet setup on earlier trees, and `akm_ingress_regulator` on this one
-   (63.64 ps). Of the unit layouts only `akm_ingress_regulator` has finished
+   `akm_req_xbar`, `akm_hot` and `akm_frame` (by 3.41 ps) meet setup on
+   earlier trees, and `akm_ingress_regulator` (63.64 ps) and the remap unit
+   (171.29 ps, `PNR_UNITS=akm_remap_pnr`, with its way RAMs in 32 macros)
+   on this one. Of the unit layouts only `akm_ingress_regulator` has finished
    (`make pnr PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC
    error, worst setup and hold slack 0.08 ps). The control layout passed
    CTS with no setup or hold violation and was stopped in global routing.
