@@ -534,6 +534,15 @@ No access may reach a frame after it was freed.
        within 40 cycles of its first offer to the lane, tenant 9 must be busy
        for more than 1,000 cycles and more than 100 of its offers must be held
        back.
+   * - ``tenant_busy_queue``
+     - ``tenant_busy`` with a bank model that works like the bank. It chooses
+       each request a cycle ahead with that cycle's busy bits, checks the bits
+       again when it pushes the request, and pushes into a three-entry lane
+       queue. Each read of tenant 3 must reach memory within 40 cycles of its
+       first offer. While tenant 9 has a request in the share wait queue, the
+       bank must not be able to push another of its requests, and a
+       share-refused request must never wait in the translate stage for want
+       of room in the queue.
 
 Known limits
 ------------

@@ -380,11 +380,163 @@ module tb_lane;
   int unsigned commit_returns;
   bit tag_commit_wait[TAGS];
 
+  // Queued bank model of tenant_busy_queue. As in the bank, the next read is
+  // chosen a cycle ahead with that cycle's busy bits, checked against the busy
+  // bits again when it is pushed, and pushed into a three-entry lane queue.
+  localparam int unsigned BANK_QUEUE_DEPTH = 3;
+
+  typedef struct {
+    bit [31:0] line;
+    bit [3:0] tenant;
+    int tag;
+    bit [DATA_W-1:0] data;
+    bit directed;
+    longint offered;
+  } bank_entry_t;
+
+  bit bank_queued;
+  bank_entry_t bank_queue[$];
+  bit candidate_valid;
+  bank_entry_t candidate;
+  bit tag_reserved[TAGS];
+  longint directed_offered;
+
+  // Requests of the flood in the share wait queue, followed from the lane's
+  // load and take events, and the bank's pushes of the flood while it has one
+  int flood_aside;
+  int unsigned flood_aside_max;
+  int unsigned flood_stepped_aside;
+  int unsigned flood_pushed_while_aside;
+  int unsigned stage_held_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flood_aside <= 0;
+    end else begin
+      flood_aside <= flood_aside
+          + int'(dut.aside_load && (dut.translate_req.tenant == SHARE_FLOOD))
+          - int'(dut.aside_take && (dut.aside_req.tenant == SHARE_FLOOD));
+      if (share_watch) begin
+        flood_aside_max = (flood_aside > int'(flood_aside_max)) ? flood_aside : flood_aside_max;
+        flood_stepped_aside += int'(dut.aside_load && (dut.translate_req.tenant == SHARE_FLOOD));
+        stage_held_cycles += int'(dut.alloc_valid && !dut.alloc_ready && dut.alloc_share_full
+            && !dut.aside_room);
+      end
+    end
+  end
+
+  function automatic int free_tag();
+    for (int slot = 0; slot < 128; slot++) begin
+      if (!tag_busy[slot] && !tag_reserved[slot]) begin
+        return slot;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic queued_bank_cycle();
+    // Lane takes the head
+    if (bank.req_valid && bank.req_ready) begin
+      void'(bank_queue.pop_front());
+    end
+
+    // Push the candidate unless its tenant turned busy
+    if (candidate_valid) begin
+      if (!bank.busy[candidate.tenant]
+          && ((bank_queue.size() + int'(bank.req_valid && bank.req_ready)) < BANK_QUEUE_DEPTH)) begin
+        if ((candidate.tenant == SHARE_FLOOD) && (flood_aside > 0) && share_watch) begin
+          flood_pushed_while_aside++;
+        end
+        bank_queue.push_back(candidate);
+        if (candidate.directed) begin
+          void'(directed_line.pop_front());
+          void'(directed_bias_only.pop_front());
+          directed_offered = 0;
+        end
+      end else begin
+        tag_reserved[candidate.tag] = 1'b0;
+        line_tag_of.delete(candidate.line);
+      end
+    end
+    candidate_valid = 1'b0;
+
+    // Choose the next candidate with the busy bits of this cycle. A directed
+    // read that was not pushed is offered again.
+    if ((directed_line.size() != 0) && (open_count + bank_queue.size() < open_limit)
+        && !line_tag_of.exists(directed_line[0])) begin
+      if (directed_offered == 0) begin
+        directed_offered = cycle;
+      end
+      candidate.line = directed_line[0];
+      candidate.directed = 1'b1;
+      candidate.offered = directed_offered;
+    end else if (traffic_on && (open_count + bank_queue.size() < open_limit)
+        && ($urandom_range(99) < offer_percent)) begin
+      bit [25:0] page;
+      page = pages[$urandom_range(pages.size()-1)];
+      candidate.line = {page, 6'($urandom())};
+      candidate.directed = 1'b0;
+      candidate.offered = cycle;
+    end else begin
+      candidate.line = '0;
+      candidate.offered = 0;
+    end
+    if (candidate.offered != 0) begin
+      candidate.tenant = page_tenant[candidate.line[31:6]];
+      candidate.tag = free_tag();
+      for (int word = 0; word < DATA_W / 32; word++) begin
+        candidate.data[32*word+:32] = $urandom();
+      end
+      if (bank.busy[candidate.tenant]) begin
+        busy_skips++;
+      end else if (!line_tag_of.exists(candidate.line) && (candidate.tag >= 0)) begin
+        candidate_valid = 1'b1;
+        tag_reserved[candidate.tag] = 1'b1;
+        line_tag_of[candidate.line] = candidate.tag;
+      end
+    end
+
+    // The queue head is what the lane sees next cycle
+    bank.req_valid <= (bank_queue.size() != 0);
+    if (bank_queue.size() != 0) begin
+      bank.req.write <= 1'b0;
+      bank.req.bias_only <= 1'b0;
+      bank.req.line <= bank_queue[0].line;
+      bank.req.tenant <= bank_queue[0].tenant;
+      bank.req.tag <= LANE_TAG_W'(bank_queue[0].tag);
+      bank.req.data <= bank_queue[0].data;
+    end
+  endtask
+
   // Bank model: offers one request per cycle, one per line in flight. Fills
   // use tags below 128 and write-backs the 32 tags from 128, as the bank does.
   always @(posedge clk) begin
     if (!rst_n) begin
       bank.req_valid <= 1'b0;
+    end else if (bank_queued) begin
+      if (bank.req_valid && bank.req_ready) begin
+        int tag;
+        tag = int'(bank.req.tag);
+        tag_reserved[tag] = 1'b0;
+        tag_busy[tag] = 1'b1;
+        tag_write[tag] = 1'b0;
+        tag_bias_only[tag] = 1'b0;
+        tag_line[tag] = bank.req.line;
+        tag_tenant[tag] = bank.req.tenant;
+        tag_data[tag] = bank.req.data;
+        tag_cycle[tag] = cycle;
+        tag_offered[tag] = bank_queue[0].offered;
+        tag_expect[tag].delete();
+        tag_out[tag] = 0;
+        tag_looked[tag] = 1'b0;
+        tag_fail[tag] = 1'b0;
+        tag_mem_err[tag] = 1'b0;
+        tag_commit_wait[tag] = 1'b0;
+        tag_waiting[tag] = 1'b0;
+        open_count++;
+        issued++;
+      end
+      queued_bank_cycle();
     end else begin
       logic offer;
       int   tag;
@@ -1073,7 +1225,8 @@ module tb_lane;
     int unsigned waited;
     traffic_on = 1'b0;
     waited = 0;
-    while ((open_count != 0) || bank.req_valid || accessed.valid) begin
+    while ((open_count != 0) || bank.req_valid || accessed.valid || candidate_valid
+        || (bank_queue.size() != 0)) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
@@ -1724,6 +1877,13 @@ module tb_lane;
     mig.shoot_page = '0;
     traffic_on = 1'b0;
     share_watch = 1'b0;
+    bank_queued = 1'b0;
+    candidate_valid = 1'b0;
+    directed_offered = 0;
+    flood_aside_max = 0;
+    flood_stepped_aside = 0;
+    flood_pushed_while_aside = 0;
+    stage_held_cycles = 0;
     offer_percent = 70;
     write_percent = 40;
     open_limit = 64;
@@ -1766,6 +1926,30 @@ module tb_lane;
                  busy_cycles, busy_skips);
         require(busy_cycles > 1000, "tenant 9 busy for over 1,000 cycles");
         require(busy_skips > 100, "over 100 offers held back for a busy tenant");
+      end
+      "tenant_busy_queue": begin
+        honor_busy  = 1'b1;
+        bank_queued = 1'b1;
+        test_tenant_share();
+        $display("tenant_busy_queue: tenant %0d busy for %0d cycles, %0d offers held back",
+                 SHARE_FLOOD, busy_cycles, busy_skips);
+        $display("  %0d flood requests set aside, at most %0d at once, %0d pushed while one waited",
+                 flood_stepped_aside, flood_aside_max, flood_pushed_while_aside);
+        $display("  translate stage held by a share-refused request for %0d cycles",
+                 stage_held_cycles);
+        require(busy_cycles > 1000, "tenant 9 busy for over 1,000 cycles");
+        require(busy_skips > 100, "over 100 offers held back for a busy tenant");
+        require(flood_stepped_aside > 0, "a flood request set aside");
+        if (flood_pushed_while_aside != 0) begin
+          $display("ERROR the bank pushed %0d flood requests while one waited in the share queue",
+                   flood_pushed_while_aside);
+          errors++;
+        end
+        if (stage_held_cycles != 0) begin
+          $display("ERROR a share-refused request held the translate stage for %0d cycles",
+                   stage_held_cycles);
+          errors++;
+        end
       end
       default: begin
         $display("ERROR unknown test %s", test_name);
