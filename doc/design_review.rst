@@ -334,15 +334,15 @@ and ``tb_top`` tests in ``dv/top``.
    * - B1
      - The busy bit is registered from registered counts, and the bank picks its fill and write-back candidates a cycle ahead. When a busy aggressor frees one pending slot and the head of the share wait queue takes it, the bit reads low for about three cycles, and the bank pushes two or more new requests of the aggressor, which are refused. The queue gains an entry per freed slot, fills, and a refused request then holds the translate stage in about every second interval between the aggressor's answered lookups, with the victim's fills behind it.
      - Isolation target
-     - Proposed: report a tenant as busy to the bank while it has an entry in the share wait queue or a refused request in the translate stage, and add a lane check that no request of a busy tenant enters from the bank. Not yet done. Listed in the README's known issues.
-     - None yet (``iso_victim_full`` seeds 3 and 4 miss the limit, by how much because of this is not measured)
+     - The miss unit registers the bit from the shares after the cycle's allocation and release, so it follows the shares with no lag. The bank also sees a tenant as busy while it has a request in the share wait queue and in the cycle after one of its requests sat in the translate stage one slot short of its share. A freed slot then goes to the queue, and a tenant with nothing set aside lets at most five requests in per freed slot, one of which takes it (lane document, Tenant shares).
+     - ``tb_lane: tenant_busy_queue`` (failed before the fix), lane checker (``aside_keeps_busy``, ``aside_tenant_busy``, ``aside_return_admitted``), miss checker (``busy_from_shares``), ``tb_top: iso_victim_full``
    * - B2
      - A skipped fill of a busy tenant also holds another tenant's request merged into it, flush and flip drain probes of the line, and page copies that wait on a skipped write-back. The lane document said the busy bits only delay the busy tenant's own requests.
      - Minor
-     - The delay is bounded by the busy tenant's walks. The lane document is to be corrected; not yet done.
+     - The lane document now lists these waits. They are bounded by the busy tenant's walks, which never wait on the bank. The bank still skips such an entry, because marking entries that others wait on needs a change of the fill search and the write-back buffer.
      - None
    * - B3
      - While its tenant is busy, the oldest entry of the share wait queue also holds back entries of tenants that are no longer busy, usually the victim's.
      - Isolation target
-     - Proposed: return the oldest entry whose tenant is not busy (a select over four entries). Not yet done.
-     - None
+     - The queue returns its oldest entry whose tenant is below its shares (a select over four entries), and entries above it move down.
+     - Lane checker (``aside_returns_when_free``, ``aside_packed``). No test puts a request of a tenant that is no longer busy behind a busy one.

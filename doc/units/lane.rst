@@ -103,37 +103,73 @@ taking lookups.
 A tenant at its share must not hold up the others either, so the lane keeps
 its waiting requests out of the shared path in two ways:
 
-* The lane reports ``busy`` to its bank, one bit per tenant, set in the cycle
-  after the tenant holds its full pending or lookup share. The bank then
-  leaves that tenant's fills in their MSHRs and its write-backs in the
-  write-back buffer, where other tenants' requests pass them, and offers the
-  next candidate instead (see the bank document). A candidate that was chosen
-  before the bit rose is held back as well.
-* A request that reached the translate stage before its tenant turned busy,
-  and whose miss is refused only for its tenant's share, moves with its data
-  into a share wait queue of ``LANE_ASIDE`` (4) entries. Returning parked
-  writes go to the translate stage first, then the head of this queue once
-  its tenant is no longer busy, then the bank. A request that is refused
-  again on its way back goes to the tail. It looks up the translation buffer
-  again each time, so the order rules at a shootdown below still hold, and a
-  write in the queue keeps its park place.
+* The lane reports ``busy`` to its bank, one bit per tenant, from a
+  register. The miss unit's own bit is registered from the shares as they
+  stand after the cycle's allocation and release, so it is high from the
+  cycle after the tenant takes the last slot of its pending or lookup share
+  until the cycle after it frees one. The bank sees that bit, and also sees a
+  tenant as busy while it has a request in the share wait queue, and in the
+  cycle after one of its requests sat in the translate stage one slot short
+  of a full share. The bank then leaves that tenant's fills in their MSHRs
+  and its write-backs in the write-back buffer, where other tenants'
+  requests pass them, and offers the next candidate instead (see the bank
+  document). A candidate that was chosen before the bit rose is held back
+  as well.
+* A request that reached the translate stage before the bank saw its
+  tenant as busy, and whose miss is refused only for its tenant's share,
+  moves with its data into a share wait queue of ``LANE_ASIDE`` (4)
+  entries. Returning parked writes go to the translate stage first, then
+  the oldest entry of this queue whose tenant is below its shares, then the
+  bank. An entry does not return while a request of its tenant in the
+  translate stage is about to take the last slot. A request that is refused
+  again on its way back goes to the tail. It looks up the translation
+  buffer again each time, so the order rules at a shootdown below still
+  hold, and a write in the queue keeps its park place.
 
-The bank stops feeding a busy tenant a cycle late, so some of its requests
-can already sit in the bank's four-entry lane queue, or be the write-back
-the bank is reading. The share wait queue has room for four of them. A
-fifth refused request of busy tenants waits in the translate stage, with
-everything behind it, until its tenant is below its share again.
+We keep the bank off a tenant with a request set aside because the bank
+queue and the search ahead make a gap of several cycles between the bit
+falling and the first new request reaching the translate stage. While the
+miss unit's bit alone told the bank, every freed slot let two to four
+requests in, and only one of them could take the slot. The queue then filled
+up and a refused request held the translate stage for the victims behind it.
+With the queue counted, the rule for one busy tenant is this:
 
-The bits only delay the busy tenant's own requests, and only until its
-lookups are answered, which depends on the remap unit and memory alone, never
-on the bank. Nothing is reordered that the specification orders, because the
-bank has at most one access per line in flight.
+* While the tenant has a request in the share wait queue, the bank pushes
+  none of its requests, so a slot it frees goes to a request from the queue
+  and the queue does not grow.
+* When the tenant has nothing set aside and frees a slot, the requests that
+  the bank pushes before the first of them reaches the translate stage all
+  arrive. That is at most five (three in the bank's lane queue, one pushed
+  when the head leaves and the write-back that the bank is reading). One
+  takes the slot and at most four step aside into the empty queue.
 
-The miss unit's checker asserts that ``busy`` matches the shares of the
-cycle before. The lane's checker asserts that only a share-refused request
-steps aside, that one always does while the queue has room, that its tenant
-then shows as busy, and that a request leaves the queue only when its tenant
-is not busy.
+The same bound covers the cycle in which a tenant first turns busy. For
+example, a tenant streaming misses to fresh pages holds six pending requests,
+and one of its lookups is answered. The bit falls, the bank's next candidate
+is its fill F1, and F1 and the next two fills are pushed before F1 is taken
+into the translate stage. F1 takes the slot and the other two step aside. The
+next two freed slots go to them, and only the one after that lets the bank
+feed the tenant again.
+
+A fifth refused request waits in the translate stage, with everything behind
+it, until its tenant is below its share again. That can only happen when the
+queue already holds requests of another tenant that is busy too.
+
+The bits delay the busy tenant's own requests, and only until its lookups
+are answered, which depends on the remap unit and memory alone, never on the
+bank. They also delay what waits on such a request in the bank: another
+tenant's request merged into the fill or waiting behind it on the same line,
+a flush or flip drain probe of the line, and a page copy that waits for a
+write-back of its line. Nothing is reordered that the specification orders,
+because the bank has at most one access per line in flight.
+
+The miss unit's checker asserts that ``busy`` matches the shares of the same
+cycle. The lane's checker asserts that only a share-refused request steps
+aside, that one always does while the queue has room, that its tenant shows
+as busy to the bank in the next cycle and for as long as it has a request in
+the queue, that a request leaves the queue only when its tenant can take a
+slot, and that a request back from the queue is never refused for its share
+in its first cycle in the translate stage.
 
 .. list-table:: Lane sizes
    :header-rows: 1
@@ -153,7 +189,8 @@ is not busy.
      - write data in an 8 x 512 RAM, at most 6 per tenant
    * - Share wait queue
      - 4
-     - requests refused by their tenant's share, with their data, in flops
+     - requests refused by their tenant's share, with their data, in flops,
+       oldest first, and any entry can leave
    * - Memory queue
      - 3
      - full memory requests
@@ -542,7 +579,12 @@ No access may reach a frame after it was freed.
        first offer. While tenant 9 has a request in the share wait queue, the
        bank must not be able to push another of its requests, and a
        share-refused request must never wait in the translate stage for want
-       of room in the queue.
+       of room in the queue. Before the fix of the busy bits, seeds 44 and 45
+       gave worst victim waits of 74 and 103 cycles, 93 and 88 pushes while a
+       request waited, and 1,126 and 1,054 cycles with the stage held. Now
+       they give 7 and 6 cycles, no push and no held cycle, with at most two
+       requests set aside at once (``make test SUITE=dv/unit/lane
+       TESTS=tenant_busy_queue``).
 
 Known limits
 ------------
@@ -551,10 +593,13 @@ Known limits
 * Migration answers are checked against the testbench's engine model only.
   No test runs the lane against the real migration engine, which is not
   built.
-* A fifth refused request of busy tenants, queued before the bank saw the
-  bits, waits in the translate stage until the tenant is below its share, and
-  the requests behind it wait too (see Tenant shares). The head of the share
-  wait queue also holds back a request of another busy tenant behind it.
+* With two tenants busy at once, a fifth refused request can find the share
+  wait queue full and then waits in the translate stage until its tenant is
+  below its share, and the requests behind it wait too (see Tenant shares).
+  No test runs two busy tenants in one lane.
+* A busy tenant's skipped fill or write-back also delays whatever waits on
+  its line in the bank (see Tenant shares), until the tenant's lookups are
+  answered.
 * Memory backpressure still holds every request of a lane behind its oldest:
   the output queue and the memory ports' per-source queues are first in,
   first out, whatever the tenant.

@@ -28,6 +28,7 @@ module akm_lane
 
   localparam int unsigned OUT_COUNT_W = $clog2(LANE_OUT_DEPTH + 1);
   localparam int unsigned ROOM_W = OUT_COUNT_W + 1;
+  localparam int unsigned ASIDE_INDEX_W = $clog2(LANE_ASIDE);
   localparam logic [FAULT_SRC_W-1:0] FAULT_SOURCE = FSRC_LANE0 + FAULT_SRC_W'(BANK_ID);
 
   logic running;
@@ -53,14 +54,26 @@ module akm_lane
   logic alloc_valid;
   logic alloc_ready;
   logic alloc_share_full;
-  logic aside_valid;
+  logic [LANE_ASIDE-1:0] aside_held;
+  akm_lane_req_t aside_entry[LANE_ASIDE];
+  logic [LANE_ASIDE-1:0] aside_entry_ready;
+  logic [ASIDE_INDEX_W-1:0] aside_select;
+  logic [LANE_ASIDE-1:0] aside_shift;
+  logic [LANE_ASIDE:0] aside_held_above;
+  logic [LANE_ASIDE-1:0] aside_held_after;
+  logic [ASIDE_INDEX_W-1:0] aside_load_index;
   logic aside_room;
   akm_lane_req_t aside_req;
   logic aside_load;
-  logic [$clog2(LANE_ASIDE+1)-1:0] unused_aside_count;
   logic aside_ready;
   logic aside_take;
   logic [NUM_TENANTS-1:0] busy;
+  logic [NUM_TENANTS-1:0] busy_next;
+  logic [NUM_TENANTS-1:0] near_full;
+  logic [NUM_TENANTS-1:0] stage_claim;
+  logic [NUM_TENANTS-1:0] holding;
+  logic [NUM_TENANTS-1:0] aside_tenants;
+  logic [NUM_TENANTS-1:0] bank_busy;
   logic replay_valid;
   logic replay_take;
   akm_lane_req_t replay_req;
@@ -141,13 +154,12 @@ module akm_lane
   end
 
   // Translate stage
-  // Returning parked writes go ahead of the bank, then a request set aside
-  // once its tenant is below its shares again. A write from the bank is only
+  // Returning parked writes go ahead of the bank, then the oldest request set
+  // aside whose tenant is below its shares again. A write from the bank is only
   // taken while a park place is free for it, so that a write held here for
   // want of a place can never keep a parked write from returning.
   assign translate_free = running && (!translate_valid || translate_leave);
   assign return_take = return_valid && translate_free;
-  assign aside_ready = aside_valid && !busy[aside_req.tenant];
   assign aside_take = aside_ready && translate_free && !return_valid;
   assign write_room = (park_count + front_writes) < PARK_COUNT_W'(LANE_PARK);
   assign bank.req_ready = translate_free && !return_valid && !aside_ready
@@ -176,25 +188,97 @@ module akm_lane
   // A miss refused only for its tenant's share moves here, so the requests
   // behind it keep going. It looks up the translation buffer again when it
   // returns, which keeps the order at a shootdown. A write set aside keeps
-  // its park place, because it still counts in front_writes.
+  // its park place, because it still counts in front_writes. Entries are kept
+  // oldest first and any of them may leave, so a tenant that is below its
+  // shares again passes the entries of one that is not.
   assign aside_load = alloc_valid && !alloc_ready && alloc_share_full && aside_room;
+  assign aside_room = !aside_held[LANE_ASIDE-1];
 
-  akm_fifo #(
-      .WIDTH($bits(akm_lane_req_t)),
-      .DEPTH(LANE_ASIDE)
-  ) u_aside_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(aside_load),
-      .push_ready(aside_room),
-      .push_data(translate_req),
-      .pop_valid(aside_valid),
-      .pop_ready(aside_take),
-      .pop_data(aside_req),
-      .count(unused_aside_count)
-  );
+  // A request in the translate stage that would take its tenant's last slot
+  // counts as taking it, so that an entry does not return behind it only to
+  // be refused again.
+  for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_claim
+    assign stage_claim[tenant] = translate_valid && (translate_req.tenant == TENANT_W'(tenant))
+        && near_full[tenant];
+  end
 
-  assign bank.busy = busy;
+  assign holding = busy | stage_claim;
+
+  // Oldest entry whose tenant can take a slot
+  always_comb begin
+    aside_ready  = 1'b0;
+    aside_select = '0;
+    for (int index = LANE_ASIDE - 1; index >= 0; index--) begin
+      aside_entry_ready[index] = aside_held[index] && !holding[aside_entry[index].tenant];
+      if (aside_entry_ready[index]) begin
+        aside_ready  = 1'b1;
+        aside_select = ASIDE_INDEX_W'(index);
+      end
+    end
+  end
+
+  assign aside_req = aside_entry[aside_select];
+
+  // Entries above the one taken move down, and a new one goes to the first
+  // free place after that
+  assign aside_held_above = {1'b0, aside_held};
+
+  always_comb begin
+    aside_load_index = '0;
+    for (int index = 0; index < LANE_ASIDE; index++) begin
+      aside_shift[index] = aside_take && (ASIDE_INDEX_W'(index) >= aside_select);
+      aside_held_after[index] = aside_shift[index] ? aside_held_above[index+1] : aside_held[index];
+    end
+    for (int index = LANE_ASIDE - 1; index >= 0; index--) begin
+      if (!aside_held_after[index]) begin
+        aside_load_index = ASIDE_INDEX_W'(index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aside_held <= '0;
+    end else begin
+      for (int index = 0; index < LANE_ASIDE; index++) begin
+        aside_held[index] <= aside_held_after[index]
+            || (aside_load && (aside_load_index == ASIDE_INDEX_W'(index)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < LANE_ASIDE; index++) begin
+      if (aside_load && (aside_load_index == ASIDE_INDEX_W'(index))) begin
+        aside_entry[index] <= translate_req;
+      end else if (aside_shift[index] && (index < LANE_ASIDE - 1)) begin
+        aside_entry[index] <= aside_entry[(index+1)%LANE_ASIDE];
+      end
+    end
+  end
+
+  // Tenants the bank must not feed
+  // A tenant with a request set aside stays busy for the bank until the last
+  // one is back in, so a freed slot goes to the queue and not to a new
+  // request that would be refused in turn.
+  always_comb begin
+    aside_tenants = '0;
+    for (int index = 0; index < LANE_ASIDE; index++) begin
+      if (aside_held[index]) begin
+        aside_tenants[aside_entry[index].tenant] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_busy <= '0;
+    end else begin
+      bank_busy <= busy_next | aside_tenants | stage_claim;
+    end
+  end
+
+  assign bank.busy = bank_busy;
 
   akm_lane_tlb u_tlb (
       .clk(clk),
@@ -220,6 +304,8 @@ module akm_lane
       .alloc_share_full(alloc_share_full),
       .alloc_req(translate_req),
       .busy(busy),
+      .busy_next(busy_next),
+      .near_full(near_full),
       .replay_valid(replay_valid),
       .replay_take(replay_take),
       .replay_req(replay_req),

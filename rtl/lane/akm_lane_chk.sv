@@ -39,13 +39,15 @@ module akm_lane_chk
     input logic                               alloc_valid,
     input logic                               alloc_ready,
     input logic                               alloc_share_full,
-    input logic                               aside_valid,
+    input logic          [    LANE_ASIDE-1:0] aside_held,
+    input logic          [   NUM_TENANTS-1:0] aside_tenants,
+    input logic          [   NUM_TENANTS-1:0] holding,
+    input logic          [   NUM_TENANTS-1:0] bank_busy,
     input logic                               aside_room,
     input logic                               aside_load,
     input logic          [      TENANT_W-1:0] alloc_tenant,
     input logic                               aside_take,
-    input logic          [      TENANT_W-1:0] aside_tenant,
-    input logic          [   NUM_TENANTS-1:0] busy
+    input logic          [      TENANT_W-1:0] aside_tenant
 );
 
   // Writes that the migration engine expects a completion for
@@ -198,8 +200,28 @@ module akm_lane_chk
 
   aside_returns_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aside_take |-> aside_valid && !busy[aside_tenant])
+      aside_take |-> (aside_held != '0) && !holding[aside_tenant])
   else $error("%m: a request set aside returned while its tenant was busy");
+
+  aside_return_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aside_take |=> !(alloc_valid && alloc_share_full))
+  else $error("%m: a request back from the share wait was refused for its share again");
+
+  for (genvar index = 1; index < LANE_ASIDE; index++) begin : g_aside_order
+    aside_packed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        aside_held[index] |-> aside_held[index-1])
+    else $error("%m: share wait entry %0d held above a free one", index);
+  end
+
+  // The bank is not fed a tenant that has a request set aside
+  for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_aside_tenant
+    aside_keeps_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        aside_tenants[tenant] |-> bank_busy[tenant])
+    else $error("%m: tenant %0d has a request set aside but is not busy for the bank", tenant);
+  end
 
   // The tenant of a request set aside shows as busy in the next cycle
   logic aside_loaded;
@@ -215,7 +237,8 @@ module akm_lane_chk
   end
 
   aside_tenant_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) aside_loaded |-> busy[aside_loaded_tenant])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aside_loaded |-> bank_busy[aside_loaded_tenant])
   else $error("%m: tenant %0d set aside but not busy", aside_loaded_tenant);
 
 endmodule
@@ -257,11 +280,13 @@ bind akm_lane akm_lane_chk u_akm_lane_chk (
     .alloc_valid(alloc_valid),
     .alloc_ready(alloc_ready),
     .alloc_share_full(alloc_share_full),
-    .aside_valid(aside_valid),
+    .aside_held(aside_held),
+    .aside_tenants(aside_tenants),
+    .holding(holding),
+    .bank_busy(bank_busy),
     .aside_room(aside_room),
     .aside_load(aside_load),
     .alloc_tenant(translate_req.tenant),
     .aside_take(aside_take),
-    .aside_tenant(aside_req.tenant),
-    .busy(busy)
+    .aside_tenant(aside_req.tenant)
 );

@@ -16,6 +16,8 @@ module akm_lane_miss
     input  akm_lane_req_t alloc_req,
 
     output logic [NUM_TENANTS-1:0] busy,
+    output logic [NUM_TENANTS-1:0] busy_next,
+    output logic [NUM_TENANTS-1:0] near_full,
 
     output logic             replay_valid,
     input  logic             replay_take,
@@ -64,7 +66,9 @@ module akm_lane_miss
   logic [LANE_SHARE_W-1:0] tenant_lookups;
   logic pending_share_ok;
   logic lookup_share_ok;
-  logic [NUM_TENANTS-1:0] busy_next;
+  logic [NUM_TENANTS-1:0][LANE_SHARE_W-1:0] pending_count;
+  logic [NUM_TENANTS-1:0][LANE_SHARE_W-1:0] lookup_count;
+  logic [NUM_TENANTS-1:0] lookup_closed;
 
   logic send_load_ok;
   logic send_found;
@@ -151,24 +155,43 @@ module akm_lane_miss
   assign alloc_share_full = !pending_share_ok || (!match_found && !lookup_share_ok);
 
   // Busy tenants
-  // The bank stops feeding a tenant that holds either share here, so its
-  // requests wait in the bank's own trackers instead of in front of others.
+  // The bit is registered from the shares as they stand after this cycle's
+  // allocation and release, so it rises in the cycle after the last slot is
+  // taken and falls in the cycle after one is freed. A lagging bit let the
+  // bank push several requests of a tenant for each slot it freed.
   always_comb begin
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-      logic [LANE_SHARE_W-1:0] pending_count;
-      logic [LANE_SHARE_W-1:0] lookup_count;
-      pending_count = '0;
-      lookup_count  = '0;
+      pending_count[tenant] = '0;
+      lookup_count[tenant]  = '0;
+      lookup_closed[tenant] = 1'b0;
       for (int index = 0; index < LANE_PENDING; index++) begin
-        pending_count = pending_count + LANE_SHARE_W'(pending_valid[index]
+        pending_count[tenant] = pending_count[tenant] + LANE_SHARE_W'(pending_valid[index]
             && (pending_tenant[index] == TENANT_W'(tenant)));
       end
       for (int index = 0; index < LANE_LOOKUPS; index++) begin
-        lookup_count = lookup_count + LANE_SHARE_W'((lookup_state[index] != LOOKUP_IDLE)
+        lookup_count[tenant] = lookup_count[tenant]
+            + LANE_SHARE_W'((lookup_state[index] != LOOKUP_IDLE)
             && (lookup_tenant[index] == TENANT_W'(tenant)));
+        lookup_closed[tenant] = lookup_closed[tenant] || ((lookup_state[index] != LOOKUP_IDLE)
+            && (refs_next[index] == '0) && (lookup_tenant[index] == TENANT_W'(tenant)));
       end
-      busy_next[tenant] = (pending_count >= LANE_SHARE_W'(LANE_TENANT_PENDING))
-          || (lookup_count >= LANE_SHARE_W'(LANE_TENANT_LOOKUPS));
+      near_full[tenant] = (pending_count[tenant] >= LANE_SHARE_W'(LANE_TENANT_PENDING - 1))
+          || (lookup_count[tenant] >= LANE_SHARE_W'(LANE_TENANT_LOOKUPS - 1));
+    end
+  end
+
+  always_comb begin
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      logic [LANE_SHARE_W-1:0] pending_after;
+      logic [LANE_SHARE_W-1:0] lookups_after;
+      pending_after = pending_count[tenant]
+          + LANE_SHARE_W'(alloc_fire && (alloc_req.tenant == TENANT_W'(tenant)))
+          - LANE_SHARE_W'(replay_load && (pending_tenant[replay_index] == TENANT_W'(tenant)));
+      lookups_after = lookup_count[tenant]
+          + LANE_SHARE_W'(alloc_fire && !match_found && (alloc_req.tenant == TENANT_W'(tenant)))
+          - LANE_SHARE_W'(lookup_closed[tenant]);
+      busy_next[tenant] = (pending_after >= LANE_SHARE_W'(LANE_TENANT_PENDING))
+          || (lookups_after >= LANE_SHARE_W'(LANE_TENANT_LOOKUPS));
     end
   end
 

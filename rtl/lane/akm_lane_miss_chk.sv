@@ -68,20 +68,11 @@ module akm_lane_miss_chk
         lookups_held <= LANE_SHARE_W'(LANE_TENANT_LOOKUPS))
     else $error("%m: tenant %0d holds %0d lookups", tenant, lookups_held);
 
-    // Busy shows the shares of the cycle before
-    logic busy_expected;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        busy_expected <= 1'b0;
-      end else begin
-        busy_expected <= (pending_held == LANE_SHARE_W'(LANE_TENANT_PENDING))
-            || (lookups_held == LANE_SHARE_W'(LANE_TENANT_LOOKUPS));
-      end
-    end
-
+    // Busy shows the shares as they stand
     busy_from_shares :
-    assert property (@(posedge clk) disable iff (!rst_n) busy[tenant] == busy_expected)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy[tenant] == ((pending_held == LANE_SHARE_W'(LANE_TENANT_PENDING))
+            || (lookups_held == LANE_SHARE_W'(LANE_TENANT_LOOKUPS))))
     else $error("%m: busy of tenant %0d does not match its shares", tenant);
   end
 
