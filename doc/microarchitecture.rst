@@ -122,7 +122,9 @@ behind it either. The lane reports such a tenant as busy to its bank, whose
 fill and write-back searches then leave the tenant's requests in their own
 MSHRs and buffer entries, where other tenants' requests pass them. A request
 that was already queued when the tenant turned busy steps aside into the
-lane's four-entry share wait queue. The memory ports still arbitrate round
+lane's four-entry share wait queue, and the tenant stays busy for the bank
+until its last such request is back in, so that a freed slot goes to the
+queue and not to new requests that would be refused in turn. The memory ports still arbitrate round
 robin over their seven sources and not over tenants (see the README's known
 issues for the figures of ``iso_victim``).
 
