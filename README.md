@@ -191,15 +191,26 @@ its reason.
    the victim's remap entries (25 to 49 reads of the victim's table lines
    per shared phase, none alone), the victim's hits slow from 17.1 to about
    23 cycles above the lanes, and the memory ports still arbitrate over
-   sources, not tenants. The lane keeps the limits listed in
-   `doc/units/lane.rst` (Known limits): a fifth share-refused request of
-   busy tenants waits in the translate stage, memory backpressure holds a
-   lane's requests behind its oldest, and held accessed-bit reports stop
-   DDR5 requests too. A review of the busy bits found that the bank keeps
+   sources, not tenants. A review of the busy bits found that the bank kept
    feeding a busy tenant in the few cycles after each freed share slot, so
-   the share wait queue refills and the translate stage is held again and
-   again (design review B1, with B2 and B3, not yet fixed). No test runs two
-   aggressors or a victim with MSHR_MIN 0.
+   the share wait queue refilled and the translate stage was held again and
+   again (design review B1). The lane now keeps a tenant busy for the bank
+   while it has a request set aside, and its busy bit follows the shares
+   with no lag. The lane test `tenant_busy_queue`, whose bank model queues
+   and chooses ahead like the bank, failed on this before the fix and
+   passes now (`make test SUITE=dv/unit/lane TESTS=tenant_busy_queue`).
+   The top-level figures above were measured before this fix. The share
+   wait queue also lets a tenant below its shares pass a busy one now
+   (B3). The new busy bit depends on the allocation of its own cycle,
+   which lengthens a path from the translate stage, and it has not been
+   synthesized. The lane keeps the limits listed in `doc/units/lane.rst`
+   (Known limits): with two busy tenants a fifth share-refused request can
+   wait in the translate stage, memory backpressure holds a lane's
+   requests behind its oldest, held accessed-bit reports stop DDR5
+   requests too, and a busy tenant's skipped fill also delays what waits on
+   its line in the bank (B2). No test runs two aggressors, two busy tenants
+   in one lane or a victim with MSHR_MIN 0, and no test puts a request of a
+   tenant below its shares behind a busy one in the share wait queue.
 2. A host miss reserves its snoop-filter way before it learns its page's
    bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
