@@ -694,6 +694,15 @@ slow from 17.1 to about 23 cycles at full rate, and the aggressor's walks
 evict the victim's remap entries (25 to 49 reads of its table lines in each
 shared phase), which the lanes cannot change.
 
+A review of the busy bits then found that the bank kept feeding a busy
+tenant for a few cycles after each freed share slot, because the bit lagged
+the shares by two cycles and the bank chooses its candidates a cycle ahead
+(design review B1). The lane test ``tenant_busy`` could not show it, because
+its bank model offers one request at a time. ``tenant_busy_queue`` uses a
+bank model with a three-entry lane queue and a candidate chosen a cycle
+ahead, and it failed before the fix (lane document, Tests). The lane now
+keeps a tenant busy for the bank while it has a request set aside.
+
 All features at once
 --------------------
 
