@@ -599,11 +599,11 @@ agree at rest, PROMOTIONS must match the commits and no fault may be logged.
      - Make command
    * - victim hit rate with the aggressor, over its solo hit rate
      - at least 0.95
-     - 1.0010 (0.9389 over 0.9380)
+     - 1.0016 (0.9395 over 0.9380)
      - ``make test SUITE=dv/top TESTS=iso_victim``
    * - victim mean miss latency with the aggressor, over its solo figure
      - at most 1.15
-     - 1.0710 (149.0 cycles over 139.1)
+     - 1.0758 (149.6 cycles over 139.1)
      - ``make test SUITE=dv/top TESTS=iso_victim``
    * - migration traffic started, over the budget, tenants 1, 6, 11 and 14
      - 0.95 to 1.05
@@ -701,7 +701,9 @@ the shares by two cycles and the bank chooses its candidates a cycle ahead
 its bank model offers one request at a time. ``tenant_busy_queue`` uses a
 bank model with a three-entry lane queue and a candidate chosen a cycle
 ahead, and it failed before the fix (lane document, Tests). The lane now
-keeps a tenant busy for the bank while it has a request set aside.
+keeps a tenant busy for the bank while it has a request set aside. With
+that, ``iso_victim_full`` passes on all four seeds (Results below) and
+``iso_victim`` seed 1 gives 1.0758 against 1.0710 before.
 
 All features at once
 --------------------
@@ -1452,8 +1454,12 @@ binary by hand, still passes with the figures in Tenant targets.
        write while memory and device reads return the older data (seed 1,
        line ``46cabdb5`` at 2,173, and seed 2, line ``a47987e9`` at 1,716)
    * - ``iso_victim_full`` 1, 2, 3 and 4
-     - seed 1 fails the latency target and seeds 2 to 4 pass in the
-       coverage run of ``.ci/run`` on the merged tree: a hit rate kept of
+     - all four seeds pass since the busy bit fix (design review B1): a hit
+       rate kept of 1.0003, 1.0007, 1.0012 and 1.0033 of solo and a mean
+       miss latency rise of 1.1207 (155.9 cycles over 139.1), 1.1093 (153.8
+       over 138.7), 1.1216 (155.8 over 138.9) and 1.1093 (154.0 over 138.9).
+       Before the fix seed 1 failed the latency target and seeds 2 to 4
+       passed in the coverage run of ``.ci/run`` on the merged tree: a hit rate kept of
        0.9965, 0.9967, 0.9979 and 0.9956 of solo (target at least 0.95) and a
        mean miss latency rise of 1.1543, 1.1334, 1.1366 and 1.1157 (target at
        most 1.15). On the isolation branch, before the write-back buffer and

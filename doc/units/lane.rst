@@ -163,6 +163,12 @@ a flush or flip drain probe of the line, and a page copy that waits for a
 write-back of its line. Nothing is reordered that the specification orders,
 because the bank has at most one access per line in flight.
 
+At the top level, with the aggressor unregulated, the victim's mean miss
+latency rose by 1.1543 on seed 1 before the fix, above the limit of 1.15.
+After it the four seeds give 1.1207, 1.1093, 1.1216 and 1.1093, and the
+hit rate kept is 1.0003 to 1.0033 of solo (``make test SUITE=dv/top
+TESTS=iso_victim_full``).
+
 The miss unit's checker asserts that ``busy`` matches the shares of the same
 cycle. The lane's checker asserts that only a share-refused request steps
 aside, that one always does while the queue has room, that its tenant shows

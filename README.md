@@ -142,7 +142,7 @@ repository, by the make target named beside it.
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 416 passed, 0 failed; of the listed runs, 2 failed as listed (`top/iso_victim_full` seed 1, `unit/bank/wbb_kept_starve_read`) and 3 now pass (`top/iso_victim_full` seeds 2 to 4) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
 | mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in 1,110 s | `make mutants` |
 | mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 20 killed, 0 proved equivalent, 0 waived, 6 survived (M054, M055, M058, M063, M066, M072), 7 not run yet; the 13 open rows are listed in `dv/mutants/pending.txt` | `scripts/mutants.py run --ids <rows> --jobs 2 --build-timeout 5400` |
-| all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.636 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
+| all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.663 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
 | promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 917 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
@@ -153,8 +153,8 @@ repository, by the make target named beside it.
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
 | SymbiYosys proofs | every proof passes | 10 of 10 tasks (nine full proofs by k-induction, the migration commit, bank fence and host credit entry proofs among them, and one bounded, `host_credit/slots` at depth 12), 1,207 s wall and 438 s of processor time at a load average of about 30 | `make formal` |
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 364 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
-| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0010 of solo, mean miss latency 1.0710 times solo (149.0 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
-| isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9965, 0.9967, 0.9979 and 0.9956 of solo, mean miss latency 1.1543, 1.1334, 1.1366 and 1.1157 times solo (seed 1 fails, listed in known issues) | `make test SUITE=dv/top TESTS=iso_victim_full` |
+| isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0016 of solo, mean miss latency 1.0758 times solo (149.6 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
+| isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 1.0003, 1.0007, 1.0012 and 1.0033 of solo, mean miss latency 1.1207, 1.1093, 1.1216 and 1.1093 times solo | `make test SUITE=dv/top TESTS=iso_victim_full` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
 The model figures come from `doc/protocol_models.rst`, the proofs from
@@ -175,42 +175,38 @@ that are not yet killed (item 9).
 Features not built yet, failing tests and unmet checks, one item each with
 its reason.
 
-1. The isolation target is missed by a little with the aggressor at full
-   rate. `top/iso_victim_full` (INGRESS_RATE 0) gives a miss latency rise of
-   1.1543, 1.1334, 1.1366 and 1.1157 on seeds 1 to 4 against at most 1.15,
-   so seed 1 fails and the test is listed in `dv/known_issues.txt`. The
-   figures move by about 0.01 to 0.04 with unrelated changes in the bank:
-   before the write-back buffer and timing changes were merged, the same
-   seeds gave 1.1452, 1.1292, 1.1502 and 1.1598, so seeds 3 and 4 failed
-   there. The hit rate kept is 0.9956 to 0.9979 of solo. Before the lanes
-   reported busy
-   tenants to their banks, seed 1 gave 1.5162, and `top/iso_victim` seed 1
-   had risen from 1.1458 to 1.1606 after the park array, the scrub and the
-   nine migration slots came in (that rise was not traced). It gives 1.0710
-   now. What is left has not been broken down. The aggressor's walks evict
-   the victim's remap entries (25 to 49 reads of the victim's table lines
-   per shared phase, none alone), the victim's hits slow from 17.1 to about
-   23 cycles above the lanes, and the memory ports still arbitrate over
-   sources, not tenants. A review of the busy bits found that the bank kept
-   feeding a busy tenant in the few cycles after each freed share slot, so
-   the share wait queue refilled and the translate stage was held again and
-   again (design review B1). The lane now keeps a tenant busy for the bank
-   while it has a request set aside, and its busy bit follows the shares
-   with no lag. The lane test `tenant_busy_queue`, whose bank model queues
-   and chooses ahead like the bank, failed on this before the fix and
-   passes now (`make test SUITE=dv/unit/lane TESTS=tenant_busy_queue`).
-   The top-level figures above were measured before this fix. The share
-   wait queue also lets a tenant below its shares pass a busy one now
-   (B3). The new busy bit depends on the allocation of its own cycle,
-   which lengthens a path from the translate stage, and it has not been
+1. The isolation target holds at full aggressor rate with a small margin,
+   and the lanes keep some limits. `top/iso_victim_full` (INGRESS_RATE 0)
+   gives a miss latency rise of 1.1207, 1.1093, 1.1216 and 1.1093 on seeds 1
+   to 4 against at most 1.15, and a hit rate kept of 1.0003 to 1.0033 of
+   solo (`make test SUITE=dv/top TESTS=iso_victim_full`). Before the busy
+   bit fix below the same seeds gave 1.1543, 1.1334, 1.1366 and 1.1157, so
+   seed 1 failed, and before the write-back buffer and timing changes they
+   gave 1.1452, 1.1292, 1.1502 and 1.1598. The figures move by about 0.01 to
+   0.04 with unrelated changes in the bank. Before the lanes reported busy
+   tenants to their banks, seed 1 gave 1.5162. `top/iso_victim` seed 1 gives
+   1.0758 (1.0710 before the fix). A review of the busy bits found that the
+   bank kept feeding a busy tenant in the few cycles after each freed share
+   slot, so the share wait queue refilled and the translate stage was held
+   again and again (design review B1). The lane now keeps a tenant busy for
+   the bank while it has a request set aside, and its busy bit follows the
+   shares with no lag. The lane test `tenant_busy_queue`, whose bank model
+   queues and chooses ahead like the bank, failed on this before the fix
+   and passes now (`make test SUITE=dv/unit/lane TESTS=tenant_busy_queue`).
+   The share wait queue also lets a tenant below its shares pass a busy one
+   (B3). What is left of the rise has not been broken down. The aggressor's
+   walks evict the victim's remap entries, the victim's hits slow above the
+   lanes, and the memory ports still arbitrate over sources, not tenants.
+   The new busy bit depends on the allocation of its own cycle, which
+   lengthens a path from the translate stage, and it has not been
    synthesized. The lane keeps the limits listed in `doc/units/lane.rst`
    (Known limits): with two busy tenants a fifth share-refused request can
-   wait in the translate stage, memory backpressure holds a lane's
-   requests behind its oldest, held accessed-bit reports stop DDR5
-   requests too, and a busy tenant's skipped fill also delays what waits on
-   its line in the bank (B2). No test runs two aggressors, two busy tenants
-   in one lane or a victim with MSHR_MIN 0, and no test puts a request of a
-   tenant below its shares behind a busy one in the share wait queue.
+   wait in the translate stage, memory backpressure holds a lane's requests
+   behind its oldest, held accessed-bit reports stop DDR5 requests too, and
+   a busy tenant's skipped fill also delays what waits on its line in the
+   bank (B2). No test runs two aggressors, two busy tenants in one lane or
+   a victim with MSHR_MIN 0, and no test puts a request of a tenant below
+   its shares behind a busy one in the share wait queue.
 2. A host miss reserves its snoop-filter way before it learns its page's
    bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
