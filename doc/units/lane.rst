@@ -143,11 +143,11 @@ With the queue counted, the rule for one busy tenant is this:
   when the head leaves and the write-back that the bank is reading). One
   takes the slot and at most four step aside into the empty queue.
 
-The same bound covers the cycle in which a tenant first turns busy. For
-example, a tenant streaming misses to fresh pages holds six pending requests,
-and one of its lookups is answered. The bit falls, the bank's next candidate
-is its fill F1, and F1 and the next two fills are pushed before F1 is taken
-into the translate stage. F1 takes the slot and the other two step aside. The
+The requests already in the bank's lane queue when a tenant first turns busy
+are bounded the same way. For example, a tenant streaming misses to fresh
+pages holds six pending requests, and one of its lookups is answered. The bit
+falls, the bank's next candidate is its fill F1, and F1 and the next two
+fills are pushed before F1 takes the slot. The other two step aside. The
 next two freed slots go to them, and only the one after that lets the bank
 feed the tenant again.
 
@@ -164,7 +164,8 @@ write-back of its line. Nothing is reordered that the specification orders,
 because the bank has at most one access per line in flight.
 
 At the top level, with the aggressor unregulated, the victim's mean miss
-latency rose by 1.1543 on seed 1 before the fix, above the limit of 1.15.
+latency was 1.1543 times its solo figure on seed 1 before the fix, above the
+limit of 1.15.
 After it the four seeds give 1.1207, 1.1093, 1.1216 and 1.1093, and the
 hit rate kept is 1.0003 to 1.0033 of solo (``make test SUITE=dv/top
 TESTS=iso_victim_full``).
