@@ -73,12 +73,72 @@ def corner_slack():
     return slack
 
 
+def netlist_instances():
+    """Cells, flip-flops and macros below each instance of the synthesized netlist."""
+    path = args.work / "results" / "asap7" / "akm" / "base" / "1_2_yosys.v"
+    if not path.is_file():
+        missing.append(str(path))
+        return []
+    name = r"(\\\S+|[A-Za-z_][\w$]*)"
+    header = re.compile(r"^module\s+" + name)
+    instance = re.compile(r"^\s+" + name + r"\s+" + name + r"\s*\(")
+    children = {}
+    module = None
+    with path.open() as netlist:
+        for line in netlist:
+            match = header.match(line)
+            if match:
+                module = match.group(1)
+                children[module] = []
+            elif line.startswith("endmodule"):
+                module = None
+            elif module:
+                match = instance.match(line)
+                if match:
+                    children[module].append((match.group(1), match.group(2).strip()))
+
+    totals = {}
+
+    def total(module):
+        if module not in totals:
+            count = [0, 0, 0]
+            for kind, _ in children[module]:
+                if kind in children:
+                    count = [a + b for a, b in zip(count, total(kind))]
+                elif re.search(r"_ASAP7_75t_[RLS]+$", kind):
+                    count[0] += 1
+                    count[1] += bool(re.match(r"(ASYNC_)?S?DFF", kind))
+                elif kind.startswith("fake"):
+                    count[2] += 1
+            totals[module] = count
+        return totals[module]
+
+    # Step down from the wrapper while one instance holds most of the unit
+    top = next((m for m in children if m.strip("\\") == args.work.name), None)
+    if top is None:
+        missing.append(f"module {args.work.name} in {path}")
+        return []
+    module, prefix = top, ""
+    while True:
+        below = [(inst, kind) for kind, inst in children[module] if kind in children]
+        big = [(inst, kind) for inst, kind in below if total(kind)[0] * 2 > total(module)[0]]
+        if len(big) != 1:
+            break
+        prefix += big[0][0].lstrip("\\") + "."
+        module = big[0][1]
+    rows = sorted(((total(kind), prefix + inst.lstrip("\\")) for inst, kind in below), reverse=True)
+    return [(path_name, *count) for count, path_name in rows]
+
+
 failed = []
 cells, macros, flops = synth_cells()
 slack = corner_slack()
 print(f"synth_stdcells: {cells}")
 print(f"synth_flops: {flops}")
 print(f"synth_macros: {macros}")
+if args.stage == "synth":
+    for path_name, sub_cells, sub_flops, sub_macros in netlist_instances():
+        print(f"synth_submodule: {path_name} cells {sub_cells} flops {sub_flops} macros {sub_macros}")
 
 if args.stage == "finish":
     final = load_json("6_report.json")
