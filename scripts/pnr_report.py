@@ -127,6 +127,11 @@ def netlist_instances():
         prefix += big[0][0].lstrip("\\") + "."
         module = big[0][1]
     rows = sorted(((total(kind), prefix + inst.lstrip("\\")) for inst, kind in below), reverse=True)
+    own = total(module)
+    for count, _ in rows:
+        own = [a - b for a, b in zip(own, count)]
+    # Cells that synthesis flattened into the level itself
+    rows.insert(0, (own, (prefix.rstrip(".") or args.work.name) + " (own)"))
     return [(path_name, *count) for count, path_name in rows]
 
 
