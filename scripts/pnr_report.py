@@ -113,25 +113,29 @@ def netlist_instances():
             totals[module] = count
         return totals[module]
 
-    # Step down from the wrapper while one instance holds most of the unit
+    # Step down from the wrapper while one instance holds most of the unit,
+    # listing the other instances and the flattened rest of every level
     top = next((m for m in children if m.strip("\\") == args.work.name), None)
     if top is None:
         missing.append(f"module {args.work.name} in {path}")
         return []
+    rows = []
     module, prefix = top, ""
-    while True:
-        below = [(inst, kind) for kind, inst in children[module] if kind in children]
+    while module:
+        below = [(inst.lstrip("\\"), kind) for kind, inst in children[module] if kind in children]
         big = [(inst, kind) for inst, kind in below if total(kind)[0] * 2 > total(module)[0]]
-        if len(big) != 1:
-            break
-        prefix += big[0][0].lstrip("\\") + "."
-        module = big[0][1]
-    rows = sorted(((total(kind), prefix + inst.lstrip("\\")) for inst, kind in below), reverse=True)
-    own = total(module)
-    for count, _ in rows:
-        own = [a - b for a, b in zip(own, count)]
-    # Cells that synthesis flattened into the level itself
-    rows.insert(0, (own, (prefix.rstrip(".") or args.work.name) + " (own)"))
+        own = total(module)
+        for inst, kind in below:
+            own = [a - b for a, b in zip(own, total(kind))]
+            if len(big) != 1 or inst != big[0][0]:
+                rows.append((total(kind), prefix + inst))
+        rows.append((own, (prefix.rstrip(".") or args.work.name) + " (own)"))
+        if len(big) == 1:
+            prefix += big[0][0] + "."
+            module = big[0][1]
+        else:
+            module = None
+    rows.sort(reverse=True)
     return [(path_name, *count) for count, path_name in rows]
 
 
