@@ -178,11 +178,11 @@ produce the figure.
      - 659.20
      - pass
    * - ``akm_bank`` (bank 0)
-     - 337,877
-     - 36,953
+     - 343,208
+     - 37,006
      - 85
-     - -473.68
-     - 659.38
+     - -514.85
+     - 565.63
      - fail, setup at WC
    * - ``akm_mem_ports``
      - 156,515
@@ -199,9 +199,10 @@ produce the figure.
      - 630.65
      - pass
 
-The rows of ``akm_ingress_regulator`` and ``akm_ctrl`` were measured on the
-current tree, the first with ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_ingress_regulator_pnr`` and the second by the synthesis step of
+The rows of ``akm_ingress_regulator`` and ``akm_bank`` were measured on the
+tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_ingress_regulator_pnr`` and ``PNR_UNITS=akm_bank_pnr``. The
+``akm_ctrl`` row was measured on an earlier tree by the synthesis step of
 ``make pnr PNR_UNITS=akm_ctrl_pnr``, read back with ``scripts/pnr_report.py
 --stage synth``. The ``akm_hot`` and ``akm_frame`` rows were measured with
 ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``, one wrapper at a time,
@@ -295,14 +296,14 @@ and into the per-tenant MSHR count ``tenant_count[15]`` in
 The forwarded tracker index is now registered one stage earlier.
 ``akm_bank_fwd`` applies the allocation and the free of the decision to the
 S2 result on its way into the register, so the S3 tracker index and hit
-come straight from flops. The row above was measured after this change with
-``make pnr PNR_TARGET=synth PNR_UNITS=akm_bank_pnr``, on the current tree,
-which also has the bank's modules split and the other bank changes made
-since that run. The tree just before the change was not synthesized again,
-so the change's own effect on the slack is not known. The tracker index is on none of the ten
-worst paths any more. All ten start at the S3 tenant (``s3[41]`` of
+come straight from flops. The bank was synthesized after this change with
+``make pnr PNR_TARGET=synth PNR_UNITS=akm_bank_pnr`` (337,877 cells, 36,953
+flip-flops), on a tree that also had the bank's modules split and the other
+bank changes made since that run. The tree just before the change was not
+synthesized again, so the change's own effect on the slack is not known. The
+tracker index was on none of the ten worst paths any more. All ten start at the S3 tenant (``s3[41]`` of
 ``u_stages``) and end at the per-tenant wait counts of the fairness unit
-(``waiting[95]`` of ``u_fair`` on the worst). The worst runs through a chain
+(``waiting[95]`` of ``u_fair`` on the worst). The worst ran through a chain
 of nine buffers on the tenant in ``akm_mshr_file`` ahead of the selects of
 the tenant's count and limits, the quota compare, the decision in
 ``akm_bank_decide_op``, a replay-queue control net in ``akm_bank_pipe`` that
@@ -313,15 +314,32 @@ on a path of 34 gates from ``s1[86]`` through the grant-room count of the S0
 pick, the retry offer check in ``akm_mshr_file`` and the replay pick to
 ``req_ready``, which arrives at 1,718.09 ps against 1,608.10 ps required.
 
-A second change followed that run. Every tenant's quota rule is now
+Three bank changes followed that run. Every tenant's quota rule is now
 evaluated from the flops and the S3 tenant selects one bit, and the fairness
-counts step by a late select between values computed from the flops. Both
-keep the function the same, and the bank tests pass with them. They have not
-been synthesized, because a bank synthesis took 48 minutes on the loaded
-build machine and the run did not fit in the time left. The figure above is
-therefore the best measured one. Two attempts at this unit's timing have now
-been made on top of the two earlier ones, so the miss stays listed in the
-README.
+counts step by a late select between values computed from the flops. The
+write-back buffer keeps its last free entry for fills of buffered lines, and
+the lane reports its busy tenants, which the bank skips in its fill and
+write-back searches. The row above was measured on the tree with all three
+(343,208 cells, 37,006 flip-flops, 85 macros) and misses setup at WC by
+514.85 ps, 41.17 ps more than the run before them. Their separate effects
+were not measured.
+
+The quota select and compare are off the worst path now. It starts at the
+S3 op code (``s3[81]`` of ``u_stages``), runs through the S3 forwarding
+compare in ``akm_bank_fwd``, the decision in ``akm_bank_decide_op`` and an
+AND gate in ``akm_bank_pipe`` whose output drives 17 loads without a buffer
+(352.62 ps, with a 695 ps slew), and ends in the count update of
+``akm_bank_fair`` at ``waiting[77]`` of ``u_fair``. It is 46 cells deep and
+arrives at 2,523.14 ps. The net between the decision and the fairness unit
+is the same kind of unbuffered fan-out as in the run before, so the fairness
+counts still sit at the end of the S3 decision in one cycle. Registering the
+fairness unit's inputs looks like the next step, but the RTL has not been
+changed for it. The I/O group misses by 134.68 ps (109.99 ps before)
+on the same path as before, 37 cells from ``s1[86]`` through the S0 pick,
+the retry offer check in ``akm_mshr_file`` and the replay queue to
+``req_ready``, arriving at 1,742.78 ps against 1,608.10 ps required. Two
+attempts at this unit's timing have been made on top of the two earlier
+ones, so the miss stays listed in the README.
 
 Before its searches moved a cycle ahead, the worst path of ``akm_bank``
 after synthesis started at ``s1[77]`` in ``akm_bank_pipe`` and ended at
@@ -458,14 +476,17 @@ are on paths to and from the ports (the ``io_clock`` group at WC setup, and
 the core clock group at BC hold after hold repair). The core clock group
 has 332.89 ps of setup slack at WC.
 
-Area of the bank and the memory ports
-=====================================
+Area after synthesis
+====================
 
-These are the two largest units. The figures come from the Yosys statistics
-of the runs in the results table above (``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_bank_pnr`` and ``PNR_UNITS=akm_mem_ports_pnr``). A submodule's
-cells include those of its own submodules, and macros are not counted as
-cells.
+The figures come from the Yosys statistics and the netlist of the runs in
+the results table above (``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``).
+``scripts/pnr_report.py`` lists the submodules. It steps down from the
+wrapper while one instance holds more than half of the cells, and lists the
+other instances of every level it passes and the cells that synthesis
+flattened into each level (``own``). A submodule's cells include those of
+its own submodules, and macros are not counted as cells. Submodules below
+the flow's size limit are flattened into their parent and do not show up.
 
 .. list-table:: Area after synthesis at the reduced size
    :header-rows: 1
@@ -475,19 +496,64 @@ cells.
      - Flip-flops
      - Macros
      - Largest submodules by cells
+   * - ``akm_ingress_regulator``
+     - 14,142
+     - 980
+     - 0
+     - none kept, all 14,134 cells of ``u_regulator`` are flattened
+   * - ``akm_ctrl``
+     - \-
+     - \-
+     - \-
+     - not measured on this tree
+   * - ``akm_ingress`` (port 0)
+     - \-
+     - \-
+     - \-
+     - not measured on this tree
+   * - ``akm_mig``
+     - \-
+     - \-
+     - \-
+     - not measured on this tree
+   * - ``akm_lane`` (lane 0)
+     - \-
+     - \-
+     - \-
+     - not measured on this tree
+   * - ``akm_hot``
+     - \-
+     - \-
+     - \-
+     - not measured on this tree
+   * - ``akm_host_agent``
+     - \-
+     - \-
+     - \-
+     - not measured on this tree
+   * - ``akm_req_xbar``
+     - \-
+     - \-
+     - \-
+     - not measured on this tree
+   * - ``akm_frame``
+     - \-
+     - \-
+     - \-
+     - not measured on this tree
    * - ``akm_bank`` (bank 0)
-     - 337,877
-     - 36,953
+     - 343,208
+     - 37,006
      - 85
-     - ``u_mshr`` 98,297, ``u_decide`` 42,499, ``u_stages`` 28,836
+     - ``u_mshr`` 100,948, ``u_decide`` 43,211, ``u_stages`` 28,857
    * - ``akm_mem_ports``
      - 156,515
      - 17,867
      - 300
      - ``g_port[0]`` 23,907, ``g_port[5]`` 23,720, ``g_port[4]`` 23,636
 
-Nearly all of the bank sits in ``akm_bank_pipe`` (294,838 cells), which also
-keeps 32,766 cells of its own outside its submodules. The MSHR file is large
+Nearly all of the bank sits in ``akm_bank_pipe`` (300,126 cells), which also
+keeps 32,822 cells of its own outside its submodules. The MSHR file is large
 because its 132 trackers are flops, each compared with the S2 line and
 searched for retries, fill reads and snoops.
 Every port of the memory ports holds 14,076 to 16,059 cells of its own
@@ -495,7 +561,7 @@ Every port of the memory ports holds 14,076 to 16,059 cells of its own
 plus its four ready lists and ID pools, and ``akm_mem_ports`` itself keeps
 18,990 cells, mostly the seven answer registers and their AND-OR.
 
-The bank's 36,953 flip-flops hold the following:
+The bank's 37,006 flip-flops hold the following:
 
 .. list-table:: Flip-flops of ``akm_bank``
    :header-rows: 1
@@ -521,7 +587,7 @@ The bank's 36,953 flip-flops hold the following:
      - 2,841
      - the S4 and S5 registers, with the line being read or written
    * - ``u_replay``
-     - 2,676
+     - 2,727
      - the control fields and chain links of the 36 replay entries
    * - ``u_lane_queue``
      - 2,241
@@ -539,9 +605,25 @@ The bank's 36,953 flip-flops hold the following:
    * - ``u_fair``
      - 644
      - the marks, charges and per-tenant wait counts of the replay queue
-   * - the rest
-     - 32
-     - the flip request register and the probe-only flag
+   * - ``akm_bank_pipe`` itself
+     - 34
+     - the flip request register, the probe-only flag and two flags that
+       hold write misses back while an op is short of a write-back buffer
+       entry (``buffer_starved`` and ``entry_short_q``)
+
+The only flop array in the bank over 4,096 bits is the tracker file of
+``akm_mshr_file`` (132 entries of 93 bits, 12,276 bits). It does not fit a
+RAM with one or two ports, because every entry's line is compared with the
+S2 line and every entry's state feeds the retry, fill-read and snoop
+searches in each cycle, and single entries are read at seven indices a cycle
+(the decision, the S1 and S2 stages, the free, and the retry, fill-read and
+snoop picks).
+The other flop arrays are smaller. The largest are the parked requests'
+control fields (64 entries of 49 bits, 3,136 bits, also compared by page on
+a failed flip) and the grant queue (six entries of 548 bits, 3,288 bits).
+Every bank array over 4,096 bits that is read or written one or two entries
+a cycle is in macros (85 of them). This was read from the RTL and the flop
+counts of the netlist, not from a tool.
 
 What was not run
 ================
@@ -551,12 +633,22 @@ ones take hours to route and more memory than the build machines can spare
 beside other work. ``akm_ingress_regulator`` is the only unit whose layout
 has finished, and the control layout stopped in global routing. The layouts
 run one at a time with two threads, smallest unit first, because the
-detailed router needed 11.9 GB even for the regulator. The next in line were
-``akm_mig``, ``akm_hot``, ``akm_frame``, ``akm_ingress``, ``akm_lane``,
-``akm_req_xbar`` and ``akm_host_agent``, and none of them has been started.
-They, ``akm_remap``, ``akm_mem_ports`` and ``akm_bank`` have synthesis
-figures only. The bank's last change (the quota rule per tenant and the
-fairness count select) has not been synthesized at all.
+detailed router needed 11.9 GB even for the regulator. The next in line are
+the control layout (to be run again from the start), then ``akm_hot``,
+``akm_mig``, ``akm_frame``, ``akm_ingress``, ``akm_lane``, ``akm_req_xbar``
+and ``akm_host_agent``, and none of them has been started. They,
+``akm_remap``, ``akm_mem_ports`` and ``akm_bank`` have synthesis figures
+only, so ``make gates`` has no new wrapper to check.
+
+On the tree at commit 2068d6f only ``akm_ingress_regulator`` and
+``akm_bank`` were synthesized. The other area rows are marked as not
+measured, and their timing rows are from the earlier trees named under the
+results table. The build machine was shared with a full-size synthesis and
+other builds, and our flow was stopped when less than 4 GB of memory was
+available. The first two bank synthesis runs were stopped that way. The third
+was paused once for about a minute until memory came back and finished after
+62 minutes, most of it in ABC. That used the time that the other synthesis
+runs and the layouts needed.
 
 The full-size synthesis (``make synth``) has run once to its timing
 estimate, on the tree before bias flips, the tenant hold and the table-line

@@ -245,27 +245,28 @@ its reason.
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
    (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
-   the slow corner. `akm_bank` misses by 473.68 ps (`PNR_UNITS=akm_bank_pnr`)
-   after its forwarded tracker index was registered a stage earlier, which
-   took the index off the worst paths. Its worst path now runs from the S3
-   tenant through the MSHR quota select and compare and the decision into
-   the fairness unit's wait counts, and `req_ready` misses by 109.99 ps. A
-   later change that evaluates the quota per tenant from flops, the kept
-   buffer entry and the lane busy bits have not been synthesized. The figure
-   before the index change, 250.63 ps, was measured on an older tree.
+   the slow corner. `akm_bank` misses by 514.85 ps (`PNR_UNITS=akm_bank_pnr`,
+   on the tree at commit 2068d6f, with the quota per tenant from flops, the
+   kept buffer entry and the lane busy bits), against 473.68 ps before those
+   changes. Its worst path runs from the S3 op code through the forwarding
+   compare and the decision, and an unbuffered net of 17 loads, into the
+   fairness unit's wait counts. `req_ready` misses by 134.68 ps (was
+   109.99 ps) through the S0 pick, the retry offer check and the replay
+   queue.
    `akm_mem_ports` misses by 40.79 ps (`PNR_UNITS=akm_mem_ports_pnr`, was
    98.08 ps) on a write's `req_ready`, through the write acceptance and the
    buffer tree of its grant, and its internal paths meet setup with 308.84 ps
    to spare. Selecting the accepted write by the encoded grant added 8,329
    cells, so the unit holds 156,515 cells, over its budget of 150,000 (it
    was 148,186 after its write data moved into one RAM per port). The area
-   table of `doc/layout.rst` has rows for the bank and the memory ports
-   only. `akm_ctrl` misses by 18.67 ps on the APB read from
+   table of `doc/layout.rst` has measured rows for the regulator, the bank and
+   the memory ports only, and the other wrappers were not synthesized on this
+   tree. `akm_ctrl` misses by 18.67 ps on the APB read from
    `apb_paddr[6]` through the tier counters' read select, which placement
    repaired (no setup violation after CTS). `akm_mig`, `akm_lane`,
    `akm_req_xbar`, `akm_hot`, `akm_frame` (by 3.41 ps) and the remap unit
    meet setup on earlier trees, and `akm_ingress_regulator` on this one
-   (63.64 ps). Of the unit layouts only `akm_ingress_regulator` has finished
+   (63.64 ps, re-measured at commit 2068d6f). Of the unit layouts only `akm_ingress_regulator` has finished
    (`make pnr PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC
    error, worst setup and hold slack 0.08 ps). The control layout passed
    CTS with no setup or hold violation and was stopped in global routing.
