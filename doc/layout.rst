@@ -129,10 +129,10 @@ produce the figure.
      - 611.76
      - fail, setup at WC
    * - ``akm_ingress`` (port 0)
-     - 45,636
-     - \-
+     - 45,544
+     - 7,001
      - 32
-     - 390.85
+     - 439.19
      - 726.41
      - pass
    * - ``akm_mig``
@@ -199,9 +199,9 @@ produce the figure.
      - 630.65
      - pass
 
-The rows of ``akm_ingress_regulator`` and ``akm_bank`` were measured on the
-tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_ingress_regulator_pnr`` and ``PNR_UNITS=akm_bank_pnr``. The
+The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
+measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
+PNR_UNITS=<wrapper>``, one wrapper at a time. The
 ``akm_ctrl`` row was measured on an earlier tree by the synthesis step of
 ``make pnr PNR_UNITS=akm_ctrl_pnr``, read back with ``scripts/pnr_report.py
 --stage synth``. The ``akm_hot`` and ``akm_frame`` rows were measured with
@@ -507,10 +507,11 @@ the flow's size limit are flattened into their parent and do not show up.
      - \-
      - not measured on this tree
    * - ``akm_ingress`` (port 0)
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 45,544
+     - 7,001
+     - 32
+     - ``u_rob`` 30,307 (``u_out`` 7,922 of them), ``u_wtrack`` 8,791,
+       ``u_wr_burst`` 689
    * - ``akm_mig``
      - \-
      - \-
@@ -640,8 +641,8 @@ and ``akm_host_agent``, and none of them has been started. They,
 ``akm_remap``, ``akm_mem_ports`` and ``akm_bank`` have synthesis figures
 only, so ``make gates`` has no new wrapper to check.
 
-On the tree at commit 2068d6f only ``akm_ingress_regulator`` and
-``akm_bank`` were synthesized. The other area rows are marked as not
+On the tree at commit 2068d6f only ``akm_ingress_regulator``,
+``akm_ingress`` and ``akm_bank`` were synthesized. The other area rows are marked as not
 measured, and their timing rows are from the earlier trees named under the
 results table. The build machine was shared with a full-size synthesis and
 other builds, and our flow was stopped when less than 4 GB of memory was

@@ -259,14 +259,14 @@ its reason.
    to spare. Selecting the accepted write by the encoded grant added 8,329
    cells, so the unit holds 156,515 cells, over its budget of 150,000 (it
    was 148,186 after its write data moved into one RAM per port). The area
-   table of `doc/layout.rst` has measured rows for the regulator, the bank and
-   the memory ports only, and the other wrappers were not synthesized on this
-   tree. `akm_ctrl` misses by 18.67 ps on the APB read from
+   table of `doc/layout.rst` has measured rows for the regulator, the ingress
+   port, the bank and the memory ports only, and the other wrappers were not
+   synthesized on this tree. `akm_ctrl` misses by 18.67 ps on the APB read from
    `apb_paddr[6]` through the tier counters' read select, which placement
    repaired (no setup violation after CTS). `akm_mig`, `akm_lane`,
    `akm_req_xbar`, `akm_hot`, `akm_frame` (by 3.41 ps) and the remap unit
-   meet setup on earlier trees, and `akm_ingress_regulator` on this one
-   (63.64 ps, re-measured at commit 2068d6f). Of the unit layouts only `akm_ingress_regulator` has finished
+   meet setup on earlier trees, and `akm_ingress_regulator` (63.64 ps) and
+   `akm_ingress` (439.19 ps) on this one (commit 2068d6f). Of the unit layouts only `akm_ingress_regulator` has finished
    (`make pnr PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC
    error, worst setup and hold slack 0.08 ps). The control layout passed
    CTS with no setup or hold violation and was stopped in global routing.
