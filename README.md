@@ -261,27 +261,35 @@ its reason.
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
    (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
-   the slow corner. `akm_bank` misses by 473.68 ps (`PNR_UNITS=akm_bank_pnr`)
-   after its forwarded tracker index was registered a stage earlier, which
-   took the index off the worst paths. Its worst path now runs from the S3
-   tenant through the MSHR quota select and compare and the decision into
-   the fairness unit's wait counts, and `req_ready` misses by 109.99 ps. A
-   later change that evaluates the quota per tenant from flops, the kept
-   buffer entry and the lane busy bits have not been synthesized. The figure
-   before the index change, 250.63 ps, was measured on an older tree.
+   the slow corner. `akm_bank` misses by 514.85 ps (`PNR_UNITS=akm_bank_pnr`,
+   on the tree at commit 2068d6f, with the quota per tenant from flops, the
+   kept buffer entry and the lane busy bits), against 473.68 ps before those
+   changes and 250.63 ps on an older tree before its forwarded tracker index
+   was registered a stage earlier. Two changes of structure have been made
+   for it, so the miss stays listed with its best figure, 473.68 ps. Its
+   worst path runs from the S3 op code through the forwarding compare and
+   the decision, and an unbuffered net of 17 loads, into the fairness unit's
+   wait counts. `req_ready` misses by 134.68 ps (was 109.99 ps) through the
+   S0 pick, the retry offer check and the replay queue. Registering the
+   fairness unit's inputs is the next step. The later write-back buffer
+   change (device reads held while the buffer is starved) has not been
+   synthesized.
    `akm_mem_ports` now meets setup, with 101.46 ps to spare at the slow
    corner (`PNR_UNITS=akm_mem_ports_pnr`, was -40.79 ps on a write's
    `req_ready`), and holds 135,005 cells against its budget of 150,000 (was
    156,515). A write's ready no longer comes from the port's acceptance
    grant, and the accepted write is selected by the one-hot grant again.
-   The area table of `doc/layout.rst` has rows for the bank, the memory ports and
-   the remap unit only. `akm_ctrl` misses by 18.67 ps on the APB read from
+   The area table of `doc/layout.rst` has measured rows for the regulator,
+   the ingress port, the bank, the memory ports and the remap unit, and the
+   other wrappers were not synthesized on this tree. `akm_ctrl` misses by
+   18.67 ps on the APB read from
    `apb_paddr[6]` through the tier counters' read select, which placement
    repaired (no setup violation after CTS). `akm_mig`, `akm_lane`,
    `akm_req_xbar`, `akm_hot` and `akm_frame` (by 3.41 ps) meet setup on
-   earlier trees, and `akm_ingress_regulator` (63.64 ps) and the remap unit
-   (171.29 ps, `PNR_UNITS=akm_remap_pnr`, with its way RAMs in 32 macros)
-   on this one. Of the unit layouts only `akm_ingress_regulator` has finished
+   earlier trees, and `akm_ingress_regulator` (63.64 ps), `akm_ingress`
+   (439.19 ps) and the remap unit (171.29 ps, `PNR_UNITS=akm_remap_pnr`,
+   with its way RAMs in 32 macros) on this one. The lane's busy bit change
+   has not been synthesized. Of the unit layouts only `akm_ingress_regulator` has finished
    (`make pnr PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC
    error, worst setup and hold slack 0.08 ps). The control layout passed
    CTS with no setup or hold violation and was stopped in global routing.
