@@ -459,6 +459,9 @@ class tb_mem_slave;
   int unsigned ready_percent = 75;
   bit fixed_latency;
 
+  // Every B this many cycles after its data when not zero, as a slow write path would answer
+  int unsigned write_latency;
+
   // Holds AW and W low, as a busy controller would
   bit hold_writes;
   cycle_t held_aw_since[longint unsigned];
@@ -718,7 +721,7 @@ class tb_mem_slave;
     mem.note_watched(1, access.line, now);
     mem.writes_of[access.line] = mem.writes_of.exists(access.line) ?
         mem.writes_of[access.line] + 1 : 1;
-    access.due = due_time(now);
+    access.due = write_latency != 0 ? now + write_latency : due_time(now);
     writes++;
   endfunction
 

@@ -18,4 +18,5 @@ package tb_top_pkg;
   `include "tb_all_tests.svh"
   `include "tb_verif_tests.svh"
   `include "tb_close_tests.svh"
+  `include "tb_starve_tests.svh"
 endpackage
