@@ -1463,6 +1463,68 @@ no time within which the block must act on the failure, and the rule cannot
 hold at the cycle of the failure itself while the host holds the granted
 line.
 
+Write-back buffer starvation
+----------------------------
+
+``wbb_starve_top`` (``tb_starve_tests.svh``) takes the starvation case of the
+bank document (Cache bank, Write-back buffer and Known limits) to the ports.
+Tenants 5 and 7 get one way each, and 31 streams of theirs in sets 0 to 30 of
+one bank read a line and then write part of it, alternating between two lines
+of their set. Every read misses and evicts the stream's other line dirty, so
+the streams keep the bank's write-back buffer full. While they run, four
+claims that each need a new buffer entry in that bank are sent one after
+another: a host DirtyEvict of a modified line, a range flush, a flip to device
+bias and a read miss of tenant 6 that evicts its own dirty line. Each must
+finish within its bound, and every device read is checked against the
+reference model.
+
+The bounds are worked out from these figures. The bank has 32 write-back
+buffer entries, so 31 streams can hold every entry but the kept one. The
+memory models answer reads, and HBM writes, in R = 100 cycles, and DDR5 writes
+in L = 1,000 cycles (``write_latency`` of the memory model, used only by this
+test). A write-back at the ports then takes L' = L + 2R = 1,200 cycles, one R
+for its page's table walk and one for the lane and the memory port queues.
+The bank document states 2L + 250 cycles as the bound that a claim must meet
+against 31 streams at a write-back latency of L, which gives C = 2L' + 250 =
+2,650 cycles here. We add 100 cycles to every bound for the host link, the APB polling and
+the flip's start.
+
+.. list-table:: ``wbb_starve_top`` claims and their bounds
+   :header-rows: 1
+
+   * - Claim
+     - Stimulus and checks
+     - Bound (cycles)
+   * - host DirtyEvict
+     - the host took a line of the bank with RdOwn and wrote it, and sends
+       DirtyEvict; Cmp must come back
+     - C + L' + 100 = 3,950, since the Cmp may wait for the B of its write
+   * - range flush
+     - tenant 4 wrote eight consecutive lines (two of them in the bank) and
+       software flushes them; FLUSH_BUSY must clear, FLUSH_DONE be set and
+       memory hold the model's data for all eight
+     - 2C + L' + 100 = 6,600, one claim per dirty line of the bank and the
+       B of the last write-back
+   * - flip to device bias
+     - the host holds three lines of the page in the bank, two of them
+       modified; FLIP_STATUS must show DONE alone, the remap entry device
+       bias, and the host none of the lines
+     - 2C + L' + 4R + 100 = 7,000, one claim per modified line, the B of the
+       last write-back, and the table read, table write and snoops
+   * - tenant 6 dirty eviction
+     - tenant 6 has one way, wrote a line of the bank, and reads another line
+       of the same set; the read must return the model's data
+     - C + R + 100 = 2,850, one claim and the fill read
+
+Before each claim the streams run for at least 2,000 cycles and until at
+least 24 write-backs of the bank are at the DDR5 ports, and the test fails if
+that does not happen within 5,000 cycles, because the claim would then not
+meet a full buffer. A claim still waiting 30,000 cycles after it was sent is
+followed with the streams stopped, and must then finish within 20,000 cycles,
+which tells starvation from a hang. At the end the traffic drains, every line
+of the test is read back from the device side, and no fault may be logged.
+Seeds 1 and 2 run, and the seed picks the bank.
+
 Cover points
 ============
 
