@@ -1525,6 +1525,15 @@ which tells starvation from a hang. At the end the traffic drains, every line
 of the test is read back from the device side, and no fault may be logged.
 Seeds 1 and 2 run, and the seed picks the bank.
 
+Both seeds were started with ``nice -n -5 make test SUITE=dv/top BUILD=build_b
+TESTS=wbb_starve_top JOBS=2 TEST_TIMEOUT=7200`` on commit 0f2b235 at a load of
+about 35 on eight cores. Neither run had ended when this was written, after
+about 17 minutes and 4.5 minutes of CPU each, so the test has no result yet.
+Its log is written only at its end. A run in which every claim meets its
+bound takes about 50,000 cycles, and the unit-level counterpart,
+``wbb_kept_starve_read``, fails, so the test is listed in the known issues
+until a run has ended.
+
 Cover points
 ============
 

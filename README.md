@@ -218,9 +218,14 @@ its reason.
    (host DirtyEvict, flush and flip drain probes of dirty lines, other
    tenants' dirty evictions) waiting as long as the streams last:
    `unit/bank/wbb_kept_starve_read` fails, with every claim still waiting
-   after 30,000 cycles at a write-back latency of 1,000. Holding reads too
-   broke `wb_err_full_scrub`, whose scoreboard expects the newest data for a
-   read taken before its write-back failed. That the buffer always drains is
+   after 30,000 cycles at a write-back latency of 1,000. The top-level
+   `wbb_starve_top` sends the same streams through the AXI ports with a
+   host DirtyEvict, a range flush, a flip and another tenant's dirty
+   eviction, each with its own bound (`doc/verification.rst`, Write-back
+   buffer starvation). Its first two runs had not ended when this list was
+   written, so it is listed in `dv/known_issues.txt` without a figure.
+   Holding reads too broke `wb_err_full_scrub`, whose scoreboard expects the
+   newest data for a read taken before its write-back failed. That the buffer always drains is
    argued in the bank document, not proved.
 5. The host credit proof is complete for its request entries but bounded at
    depth 12 for its write-data checks, which never fills the write-data
