@@ -285,7 +285,7 @@ and ``tb_top`` tests in ``dv/top``.
      - Tenant 5 has one way per set, and 31 streams each alternate partial writes between two dirty lines of their set. Every fill pins its own line's entry before that entry's B is in, waits for the B and then takes the kept entry as its line's entry retires, so the buffer stays at one free entry. Only these fills can claim it, and a host DirtyEvict, a flush of a dirty line, a flip probe of a host-E line and other tenants' dirty evictions wait until a stream slips (1,647 cycles for a DirtyEvict at a write-back latency of 400).
      - Starvation
      - An op that goes back for a new entry while only the kept entry is free sets ``buffer_starved``. While it is set, a partial device write or a host WrLine that misses a line whose entry has no B yet waits without a tracker or pin. The pinned fills drain through the kept entry, the next B of an unpinned entry frees a second one, and the bit clears when a new entry is claimed by an op other than a fill that gives up its pin. Device reads are not held, because a read held past a write-back failure would return memory's data where ``wb_err_full_scrub`` expects the data buffered at its acceptance. Streams whose misses are reads followed by write hits are therefore not held (bank document, Known limits).
-     - ``tb_bank: wbb_kept_starve`` (on the bank from before the fix the DirtyEvict took 1,647 cycles and the flush 1,223 against a bound of 1,050, and the flip drain met it). ``wbb_kept_starve_read`` fails and is a known issue. ``tb_top: wbb_starve_top`` takes the read-then-write streams to the ports and has not finished a run yet.
+     - ``tb_bank: wbb_kept_starve`` (on the bank from before the fix the DirtyEvict took 1,647 cycles and the flush 1,223 against a bound of 1,050, and the flip drain met it). ``wbb_kept_starve_read`` fails and is a known issue. ``tb_top: wbb_starve_top`` takes the read-then-write streams to the ports and fails the same way (a host DirtyEvict past 30,000 cycles against a bound of 3,950) and is a known issue.
    * - X2
      - The bank learns of a failed write-back only when the B reaches its buffer, some cycles after the memory port's error response. A device read that misses in between pins the failed entry and returns the lost data, which the specification's rule for misses after the failure did not allow.
      - Minor

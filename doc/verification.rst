@@ -1525,14 +1525,43 @@ which tells starvation from a hang. At the end the traffic drains, every line
 of the test is read back from the device side, and no fault may be logged.
 Seeds 1 and 2 run, and the seed picks the bank.
 
-Both seeds were started with ``nice -n -5 make test SUITE=dv/top BUILD=build_b
-TESTS=wbb_starve_top JOBS=2 TEST_TIMEOUT=7200`` on commit 0f2b235 at a load of
-about 35 on eight cores. Neither run had ended when this was written, after
-about 17 minutes and 4.5 minutes of CPU each, so the test has no result yet.
-Its log is written only at its end. A run in which every claim meets its
-bound takes about 50,000 cycles, and the unit-level counterpart,
-``wbb_kept_starve_read``, fails, so the test is listed in the known issues
-until a run has ended.
+Both seeds were run with ``nice -n -5 make test SUITE=dv/top BUILD=build_b
+TESTS=wbb_starve_top JOBS=2 TEST_TIMEOUT=7200`` on commit 0f2b235, and both
+fail. Every read matched the reference model (45,971 and 32,455 checks), and
+the bank's write-back buffer held 31 write-backs at the DDR5 ports before
+nearly every claim. Most claims still waited 30,000 cycles after they were
+sent, and each of those finished 1,079 to 2,314 cycles after the streams
+stopped, so the streams starve the claims without a hang. The two runs also
+report that the memory ports were still busy 40,000 cycles after the set-up
+and 60,000 cycles after the end. These two errors are the test's own. The
+test waited for quiet memory ports, which it does not need, and the waits
+were removed after the runs. The changed test has not been run. The ports
+most likely stay busy with the frame allocator's scan of the frame table at
+the full frame count after reset, which was not checked.
+
+.. list-table:: ``wbb_starve_top`` results (cycles from the claim)
+   :header-rows: 1
+
+   * - Claim
+     - Bound
+     - Seed 1 (bank 2)
+     - Seed 2 (bank 1)
+   * - host DirtyEvict
+     - 3,950
+     - over 30,000
+     - over 30,000
+   * - range flush
+     - 6,600
+     - over 30,007
+     - 2,356
+   * - flip to device bias
+     - 7,000
+     - over 30,007
+     - over 30,007
+   * - tenant 6 dirty eviction
+     - 2,850
+     - over 30,000
+     - 18,700
 
 Cover points
 ============

@@ -276,7 +276,6 @@ class tb_starve_tests extends tb_close_tests;
     end
     foreach (txns[i]) env.wait_txn(txns[i]);
     txns.delete();
-    env.wait_memory_quiet(50);
 
     for (int unsigned k = 0; k < STARVE_STREAMS; k++) begin
       automatic int unsigned index = k;
@@ -337,7 +336,6 @@ class tb_starve_tests extends tb_close_tests;
     $display("starve: %0d stream rounds, at most %0d write-backs of bank %0d at the memory",
              stream_rounds, held_peak, starved_bank);
     env.drain();
-    env.wait_memory_quiet(50, 2 * STARVE_GIVE_UP);
     foreach (env.ddr[p]) env.ddr[p].write_latency = 0;
     env.sweep(checked, FLUSH_TENANT);
     expect_no_faults();

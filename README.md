@@ -222,8 +222,10 @@ its reason.
    `wbb_starve_top` sends the same streams through the AXI ports with a
    host DirtyEvict, a range flush, a flip and another tenant's dirty
    eviction, each with its own bound (`doc/verification.rst`, Write-back
-   buffer starvation). Its first two runs had not ended when this list was
-   written, so it is listed in `dv/known_issues.txt` without a figure.
+   buffer starvation). It fails on seeds 1 and 2: the DirtyEvict and the
+   flip still wait after 30,000 cycles against bounds of 3,950 and 7,000
+   cycles, and each claim finishes within 2,314 cycles once the streams
+   stop.
    Holding reads too broke `wb_err_full_scrub`, whose scoreboard expects the
    newest data for a read taken before its write-back failed. That the buffer always drains is
    argued in the bank document, not proved.
