@@ -312,16 +312,19 @@ its reason.
     cores has not been made. Scaled from these step times it would take
     about twice as long as the test and mutant steps here, near 7,900 s,
     which is past CI's limit of 120 minutes, so the two-core case is at risk.
-11. The whole top-level suite was started with and without `--threads 2`
-    (`make test SUITE=dv/top JOBS=2`, and the same with `THREADS=2`), and
-    neither run finished in the time it had. The 25 runs that finished both
-    ways have the same verdicts, and the threaded build used 3.1 to 11.0
-    times the CPU of the plain one (`doc/verification.rst`, Threaded
-    builds). The race that made `apb_smoke` change its result under
-    `--threads 2` was in the top-level testbench, which drove and read the
-    block's ports at the rising edge. `tb_top` now moves the block's inputs at
-    the falling edge and reads its outputs one time step later. No RTL race
-    was found, so no lint rule was added.
+11. The whole top-level suite was run with and without `--threads 2` on one
+    RTL tree (`make test SUITE=dv/top JOBS=2`, and the same with
+    `THREADS=2`), and neither run finished in the time it had. 36 of the 75
+    runs ended plain and 36 threaded, and the 36 runs that ended both
+    ways have the same verdicts. The plain binary was built from the commit that adds
+    `wbb_starve_top`, because no build slot was free for the plain build of
+    the threaded run's commit. The threaded binary used 1.9 to 8.8 times
+    the CPU of the plain one (`doc/verification.rst`, Threaded builds). The
+    race that made `apb_smoke` change its result under `--threads 2` was in
+    the top-level testbench, which drove and read the block's ports at the
+    rising edge. `tb_top` now moves the block's inputs at the falling edge and
+    reads its outputs one time step later. No RTL race was found, so no lint
+    rule was added.
 12. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
