@@ -2121,7 +2121,7 @@ with an error.
 The top-level suite was run each way on the tree of commit 2068d6f, the
 threaded way first. The threaded binary was built with ``make test
 SUITE=dv/top THREADS=2 TESTS=apb_smoke JOBS=1 BUILD_TIMEOUT=5400`` (34 minutes
-at a load of 30 to 47 on eight cores), and the suite was then run with ``nice
+at a load of 20 to 47 on eight cores), and the suite was then run with ``nice
 -n -5 make test SUITE=dv/top THREADS=2 JOBS=2 TEST_TIMEOUT=7200``. The raised
 priority keeps the two spinning threads of each run from being starved by
 other builds on the shared machine, and the time-out was raised from 1,200 s
@@ -2138,7 +2138,7 @@ memory model that stays zero in every other test, so the 75 runs get the same
 stimulus in both binaries. This follows from reading the change and was not
 checked by running the plain binary of 2068d6f.
 
-x, 43 of the 75 runs of ``tests.txt`` had ended plain and
+When the table was taken, 43 of the 75 runs of ``tests.txt`` had ended plain and
 43 threaded, and 43 had ended both ways. Every one of those runs has the same verdict in both builds.
 Neither suite had finished, so the comparison covers only those runs, and
 the table says which runs had not finished or not started. The runner prints

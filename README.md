@@ -314,11 +314,11 @@ its reason.
     which is past CI's limit of 120 minutes, so the two-core case is at risk.
 11. The whole top-level suite was run with and without `--threads 2` on one
     RTL tree (`make test SUITE=dv/top JOBS=2`, and the same with
-    `THREADS=2`), and neither run finished in the time it had. 36 of the 75
-    runs ended plain and 36 threaded, and the 36 runs that ended both
+    `THREADS=2`), and neither run finished in the time it had. 44 of the 75
+    runs ended plain and 44 threaded, and the 44 runs that ended both
     ways have the same verdicts. The plain binary was built from the commit that adds
     `wbb_starve_top`, because no build slot was free for the plain build of
-    the threaded run's commit. The threaded binary used 1.9 to 8.8 times
+    the threaded run's commit. The threaded binary used 1.4 to 8.8 times
     the CPU of the plain one (`doc/verification.rst`, Threaded builds). The
     race that made `apb_smoke` change its result under `--threads 2` was in
     the top-level testbench, which drove and read the block's ports at the
