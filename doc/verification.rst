@@ -2138,8 +2138,8 @@ memory model that stays zero in every other test, so the 75 runs get the same
 stimulus in both binaries. This follows from reading the change and was not
 checked by running the plain binary of 2068d6f.
 
-When the table was taken, 43 of the 75 runs of ``tests.txt`` had ended plain and
-43 threaded, and 43 had ended both ways. Every one of those runs has the same verdict in both builds.
+When the table was taken, 44 of the 75 runs of ``tests.txt`` had ended plain and
+44 threaded, and 44 had ended both ways. Every one of those runs has the same verdict in both builds.
 Neither suite had finished, so the comparison covers only those runs, and
 the table says which runs had not finished or not started. The runner prints
 its verdicts, and checks the exit status, only when the whole suite ends, so
@@ -2341,12 +2341,12 @@ CPU.
      - pass
    * - ``flip_random``
      - 1
-     - not finished
-     - not finished
+     - pass
+     - pass
    * - ``flip_random``
      - 2
-     - not started
-     - not started
+     - not finished
+     - not finished
    * - ``flip_vs_promotion``
      - 1
      - not started
