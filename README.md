@@ -236,8 +236,15 @@ its reason.
    dirty evictions) is bounded only by test, for two traffic patterns
    (`wbb_kept_starve`, `wbb_kept_starve_read`). An op that went short can
    still lose the second free entry to another op that needs one, because
-   the starvation bit does not name the op that set it. That the buffer
-   always drains is argued in the bank document, not proved.
+   the starvation bit does not name the op that set it. The top-level
+   `wbb_starve_top` sends read-then-write streams through the AXI ports with
+   a host DirtyEvict, a range flush, a flip and another tenant's dirty
+   eviction, each with its own bound (`doc/verification.rst`, Write-back
+   buffer starvation). On the tree before device reads were held it failed
+   on seeds 1 and 2 (the DirtyEvict and the flip still waited after 30,000
+   cycles against bounds of 3,950 and 7,000), and it stays listed in
+   `dv/known_issues.txt` until it passes. That the buffer always drains is
+   argued in the bank document, not proved.
 5. The host credit proof is complete for its request entries but bounded at
    depth 12 for its write-data checks, which never fills the write-data
    buffer, because no inductive set of helpers was found for them. The
@@ -345,16 +352,19 @@ its reason.
     only those three rows have been run with these options so far. A niced
     background elaboration can be slowed a long way by other work on a shared
     CI machine, and it has no time limit of its own.
-11. The whole top-level suite was started with and without `--threads 2`
-    (`make test SUITE=dv/top JOBS=2`, and the same with `THREADS=2`), and
-    neither run finished in the time it had. The 25 runs that finished both
-    ways have the same verdicts, and the threaded build used 3.1 to 11.0
-    times the CPU of the plain one (`doc/verification.rst`, Threaded
-    builds). The race that made `apb_smoke` change its result under
-    `--threads 2` was in the top-level testbench, which drove and read the
-    block's ports at the rising edge. `tb_top` now moves the block's inputs at
-    the falling edge and reads its outputs one time step later. No RTL race
-    was found, so no lint rule was added.
+11. The whole top-level suite was run with and without `--threads 2` on one
+    RTL tree (`make test SUITE=dv/top JOBS=2`, and the same with
+    `THREADS=2`), and neither run finished in the time it had. 44 of the 75
+    runs ended plain and 44 threaded, and the 44 runs that ended both
+    ways have the same verdicts. The plain binary was built from the commit that adds
+    `wbb_starve_top`, because no build slot was free for the plain build of
+    the threaded run's commit. The threaded binary used 1.4 to 8.8 times
+    the CPU of the plain one (`doc/verification.rst`, Threaded builds). The
+    race that made `apb_smoke` change its result under `--threads 2` was in
+    the top-level testbench, which drove and read the block's ports at the
+    rising edge. `tb_top` now moves the block's inputs at the falling edge and
+    reads its outputs one time step later. No RTL race was found, so no lint
+    rule was added.
 12. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
