@@ -805,6 +805,17 @@ full-size run have not been read yet, so it is not known how much of the
 setup miss is unbuffered fanout of the full-size arrays and how much is logic
 that the reduced runs already showed.
 
+The synthesis step now also writes the 20 worst setup endpoints at WC, one
+path each (``akm_worst_paths_synth.rpt`` in the run's reports, from
+``syn/worst_paths.tcl``), and ``scripts/worst_paths.py build/synth/akm_top``
+turns them into a table. It gives each path's start and end, the unit that
+holds most of its cells, the number of cells, the largest fanout on the
+path, the arrival and the slack. A path is marked as fanout when the stages
+that drive more than 32 loads take more than half of its cell delay, and as
+logic otherwise. We tried the script on the regulator's netlist at the
+reduced size, where its worst path (63.64 ps, 18 cells, a largest fanout of
+10) is logic.
+
 Gate-level checks
 =================
 

@@ -88,7 +88,7 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 | `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/top`), the mutant table and the known-issues list of tests |
 | `doc/` | specification (`interface.rst`), microarchitecture, design review, protocol models, formal proofs, verification plan, layout |
 | `model/` | Murphi models of the host-link protocol, the bank pipeline, page migration and bias flips |
-| `formal/` | SymbiYosys proofs | every proof passes | 10 of 10 tasks (nine complete proofs by k-induction, the migration commit, bank fence and host credit entry proofs among them, and one bounded, `host_credit/slots` at depth 12), 447 s | `make formal` |
+| `formal/` | SymbiYosys proofs at small sizes, with their harnesses |
 | `syn/` | layout configuration, constraints and unit wrappers for the OpenROAD flow on ASAP7 |
 | `sw/` | register header for software |
 | `scripts/` | short scripts behind the make targets |
@@ -134,7 +134,7 @@ and each suite's runs.
 | `make model` | the four Murphi models with rumur (outside CI) |
 | `make mutants` | the drawn mutants of the units listed in `dv/mutants/enabled_units.txt`, each on a copy against its test; a survivor with a proof in `dv/mutants/equivalent` must pass it with eqy |
 | `make formal` | SymbiYosys proofs at small sizes |
-| `make coverage` | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 421 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, from the data of `make test COVERAGE=1` (`REPORT_ONLY=1`) or from its own run |
 | `make pnr PNR_UNITS="..."` | unit layout at the reduced size (outside CI) |
 | `make synth` | synthesis and timing of the full-size design (outside CI) |
 | `make gates GATE_UNITS="..."` | reset from X in Icarus and unit tests on each wrapper's synthesized netlist (outside CI) |
