@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X1 and X2, and a test of that fix with read misses found X3. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X1 and X2, and a test of that fix with read misses found X3. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B. The fix of B1 and B3 was reviewed the same way once it was merged, from the requirements, the documents and the change, which added the rows marked C. None of them has been reproduced in a test.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -351,3 +351,18 @@ and ``tb_top`` tests in ``dv/top``.
      - Isolation target
      - The queue returns its oldest entry whose tenant is below its shares (a select over four entries), and entries above it move down.
      - Lane checker (``aside_returns_when_free``, ``aside_packed``). No test puts a request of a tenant that is no longer busy behind a busy one.
+   * - C1
+     - Tenant T holds its pending share while five of its writes are parked on a page under promotion whose translation is not in the buffer. On a wake the writes return ahead of the bank, so the bank's busy gate never sees them. Four step aside and fill the share wait queue, and the fifth waits in the translate stage, with the victim's reads behind it, until one of T's lookups is answered (about 30 cycles with six staggered walks).
+     - Isolation target
+     - None yet. Proposed: the park returns a write only while its tenant is not holding its share, with the same select as the share wait queue, or a refused request swaps places with a ready entry of the queue.
+     - None. No test parks writes of a busy tenant.
+   * - C2
+     - No check covers the share wait queue's select at a place other than the first. A fault that shifts every place on a take from place 1 loses one request and sends another twice, and every lane assertion still holds, because ``aside_returns_when_free`` and ``aside_keeps_busy`` read the design's own signals.
+     - Verification gap
+     - None yet. Proposed: a shadow queue of request tags in the lane checker that checks age order and that no entry is lost or doubled.
+     - None
+   * - C3
+     - The bank model of ``tenant_busy_queue`` holds three requests where the bank's lane queue holds four, and it sends no write-backs, so the test never fills the share wait queue and never loads it in the cycle of a take.
+     - Minor
+     - None yet. Proposed: four places and a write-back path chosen a cycle ahead, and a check that the queue reaches four entries.
+     - None

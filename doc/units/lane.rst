@@ -152,8 +152,13 @@ next two freed slots go to them, and only the one after that lets the bank
 feed the tenant again.
 
 A fifth refused request waits in the translate stage, with everything behind
-it, until its tenant is below its share again. That can only happen when the
-queue already holds requests of another tenant that is busy too.
+it, until its tenant is below its share again. Two tenants cannot hold their
+shares of one lane at once (6 and 6 is more than the 8 pending slots or
+lookups), so the bank alone cannot fill the queue past four. Parked writes
+that return after a wake can, because they enter the translate stage ahead
+of the bank and its busy gate never sees them. With five or more parked
+writes of a busy tenant whose page misses the translation buffer, four step
+aside and the fifth holds the stage (design review C1).
 
 The bits delay the busy tenant's own requests, and only until its lookups
 are answered, which depends on the remap unit and memory alone, never on the
@@ -604,13 +609,15 @@ Known limits
 ------------
 
 * Only one table write is in flight at a time.
-* Migration answers are checked against the testbench's engine model only.
-  No test runs the lane against the real migration engine, which is not
-  built.
-* With two tenants busy at once, a fifth refused request can find the share
-  wait queue full and then waits in the translate stage until its tenant is
-  below its share, and the requests behind it wait too (see Tenant shares).
-  No test runs two busy tenants in one lane.
+* The lane testbench checks migration answers against its own engine model.
+  The lane meets the real migration engine only in the top-level tests.
+* Returning parked writes of a busy tenant can fill the share wait queue,
+  and a fifth then waits in the translate stage until its tenant is below
+  its share, with the requests behind it (see Tenant shares, design review
+  C1). No test parks writes of a busy tenant.
+* No check covers the share wait queue's select at a place other than the
+  first, and ``tenant_busy_queue`` never holds more than two entries of one
+  tenant there (design review C2 and C3).
 * A busy tenant's skipped fill or write-back also delays whatever waits on
   its line in the bank (see Tenant shares), until the tenant's lookups are
   answered.

@@ -211,13 +211,15 @@ its reason.
    The new busy bit depends on the allocation of its own cycle, which
    lengthens a path from the translate stage, and it has not been
    synthesized. The lane keeps the limits listed in `doc/units/lane.rst`
-   (Known limits): with two busy tenants a fifth share-refused request can
-   wait in the translate stage, memory backpressure holds a lane's requests
+   (Known limits): parked writes of a busy tenant that return after a wake
+   bypass the bank's busy gate, so five of them can fill the share wait
+   queue and hold the translate stage (design review C1, found by reading,
+   not reproduced), memory backpressure holds a lane's requests
    behind its oldest, held accessed-bit reports stop DDR5 requests too, and
    a busy tenant's skipped fill also delays what waits on its line in the
-   bank (B2). No test runs two aggressors, two busy tenants in one lane or
-   a victim with MSHR_MIN 0, and no test puts a request of a tenant below
-   its shares behind a busy one in the share wait queue.
+   bank (B2). No test runs two aggressors, parked writes of a busy tenant or
+   a victim with MSHR_MIN 0, and no check covers the share wait queue's
+   select at a place other than the first (C2, C3).
 2. A host miss reserves its snoop-filter way before it learns its page's
    bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
