@@ -245,7 +245,13 @@ its reason.
    buffer starvation). On the tree before device reads were held it failed
    on seeds 1 and 2 (the DirtyEvict and the flip still waited after 30,000
    cycles against bounds of 3,950 and 7,000), and it stays listed in
-   `dv/known_issues.txt` until it passes. That the buffer always drains is
+   `dv/known_issues.txt` until it passes. A review of the read hold, by
+   reading only, found that held reads are not marked for the tenant hold
+   and are woken ahead of new requests, so about 30 of them can take the
+   bank's replay queue down to its reserve, after which the bank takes only
+   probes and other tenants' hits wait up to one write-back latency (design
+   review D1), and that the drain checker can miss a B that never comes or
+   be reset by failed write-backs (D2, D3). That the buffer always drains is
    argued in the bank document, not proved.
 5. The host credit proof is complete for its request entries but bounded at
    depth 12 for its write-data checks, which never fills the write-data
