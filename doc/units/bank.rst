@@ -925,6 +925,13 @@ Known limits
 ------------
 
 * Partial writes, fills, replays and park passes take two pipeline slots.
+* Reads and writes held while the buffer is starved are not marked for the
+  tenant hold, and every resource event wakes them ahead of new requests.
+  About 30 of them from one tenant can take the replay queue down to its
+  reserve, and the bank then takes only probes, so other tenants' hits wait
+  up to one write-back latency (design review D1). The drain checker
+  ``starved_buffer_drains`` cannot see a B that never comes, and failed
+  write-backs reset its count (D2, D3).
 * A write-back whose offer the lane refuses loses its turn to the next ready
   entry. A lane that refused exactly at one entry's turns could hold that
   entry back without bound. No test builds such a pattern, and no bound on a
