@@ -285,7 +285,7 @@ and ``tb_top`` tests in ``dv/top``.
      - Tenant 5 has one way per set, and 31 streams each alternate partial writes between two dirty lines of their set. Every fill pins its own line's entry before that entry's B is in, waits for the B and then takes the kept entry as its line's entry retires, so the buffer stays at one free entry. Only these fills can claim it, and a host DirtyEvict, a flush of a dirty line, a flip probe of a host-E line and other tenants' dirty evictions wait until a stream slips (1,647 cycles for a DirtyEvict at a write-back latency of 400).
      - Starvation
      - An op that goes back for a new entry while only the kept entry is free sets ``buffer_starved``. While it is set, a partial device write or a host WrLine that misses a line whose entry has no B yet waits without a tracker or pin. The pinned fills drain through the kept entry, the next B of an unpinned entry frees a second one, and the bit clears when a new entry is claimed by an op other than a fill that gives up its pin. This first form of the hold left device reads out, which X3 fixes.
-     - ``tb_bank: wbb_kept_starve`` (on the bank from before the fix the DirtyEvict took 1,647 cycles and the flush 1,223 against a bound of 1,050, and the flip drain met it). ``tb_top: wbb_starve_top`` takes read-then-write streams to the ports. On the tree before device reads were held it failed (a host DirtyEvict past 30,000 cycles against a bound of 3,950).
+     - ``tb_bank: wbb_kept_starve`` (on the bank from before the fix the DirtyEvict took 1,647 cycles and the flush 1,223 against a bound of 1,050, and the flip drain met it). ``tb_top: wbb_starve_top`` takes read-then-write streams to the ports. On the tree before device reads were held it failed (a host DirtyEvict past 30,000 cycles against a bound of 3,950), and with the read hold it passes.
    * - X2
      - The bank learns of a failed write-back only when the B reaches its buffer, some cycles after the memory port's error response. A device read that misses in between pins the failed entry and returns the lost data, which the specification's rule for misses after the failure did not allow.
      - Minor
@@ -295,7 +295,7 @@ and ``tb_top`` tests in ``dv/top``.
      - The streams of X1 each read their line before writing it. The read misses and pins its line's entry before the B, the write then hits, and X1's hold does not apply to reads. The buffer again stays at one free entry, and at a write-back latency of 1,000 the DirtyEvict, the flush and the flip drain were all still waiting after 30,000 cycles. A first form of X1's hold that included reads failed ``wb_err_full_scrub``, because a read that reached the bank before its line's write-back failed then returned memory's data after the scrub, and the bank testbench's scoreboard flagged it.
      - Starvation
      - While ``buffer_starved`` is set, a device read miss also waits when its line's entry has no B yet. The specification (Lost write-backs) says that a request still unanswered at the memory port's error response may be served with the lost data or wait for the scrub and be served with what memory holds, so the RTL was right and the scoreboard was too strict. It now accepts memory's data for a read in that window. ``akm_bank_scrub_chk`` asserts that a starved buffer has two entries free again within 2L + 250 cycles (``starved_buffer_drains``).
-     - ``tb_bank: wbb_kept_starve_read`` (on the bank from before the fix the DirtyEvict was still waiting after 30,000 cycles against a bound of 2,250, and on a copy without the fix ``starved_buffer_drains`` fails), ``wb_err_full_scrub``, ``wbb_kept_starve``, ``tb_top: rand_coherence``, ``flush_under_traffic``, ``tier_all_random``
+     - ``tb_bank: wbb_kept_starve_read`` (on the bank from before the fix the DirtyEvict was still waiting after 30,000 cycles against a bound of 2,250, and on a copy without the fix ``starved_buffer_drains`` fails), ``wb_err_full_scrub``, ``wbb_kept_starve``, ``tb_top: rand_coherence``, ``flush_under_traffic``, ``tier_all_random``, ``tb_top: wbb_starve_top``
    * - D1
      - Reads held while the buffer is starved are not marked, so the tenant hold does not count them or the requests behind them on their lines, and every resource event wakes them ahead of new requests. About 30 held reads of one tenant (the pattern of X3) take the replay queue down to its reserve, and the crossbar then loads only probes for that bank, so other tenants' hits to the bank wait up to one write-back latency per starved episode.
      - Starvation (isolation target)

@@ -1540,43 +1540,56 @@ which tells starvation from a hang. At the end the traffic drains, every line
 of the test is read back from the device side, and no fault may be logged.
 Seeds 1 and 2 run, and the seed picks the bank.
 
-Both seeds were run with ``nice -n -5 make test SUITE=dv/top BUILD=build_b
-TESTS=wbb_starve_top JOBS=2 TEST_TIMEOUT=7200`` on commit 0f2b235, and both
-fail. Every read matched the reference model (45,971 and 32,455 checks), and
-the bank's write-back buffer held 31 write-backs at the DDR5 ports before
-nearly every claim. Most claims still waited 30,000 cycles after they were
-sent, and each of those finished 1,079 to 2,314 cycles after the streams
-stopped, so the streams starve the claims without a hang. The two runs also
-report that the memory ports were still busy 40,000 cycles after the set-up
-and 60,000 cycles after the end. These two errors are the test's own. The
-test waited for quiet memory ports, which it does not need, and the waits
-were removed after the runs. The changed test has not been run. The ports
-most likely stay busy with the frame allocator's scan of the frame table at
-the full frame count after reset, which was not checked.
+Both seeds first ran on commit 0f2b235, before the bank held device reads
+while its write-back buffer is starved, with ``nice -n -5 make test
+SUITE=dv/top BUILD=build_b TESTS=wbb_starve_top JOBS=2 TEST_TIMEOUT=7200``,
+and both failed. Every read matched the reference model (45,971 and 32,455
+checks), and the bank held 31 write-backs at the DDR5 ports before nearly
+every claim. Most claims still waited 30,000 cycles after they were sent,
+and each of those finished 1,079 to 2,314 cycles after the streams stopped,
+so the streams starved the claims without a hang. Those runs also reported
+that the memory ports were still busy 40,000 cycles after the set-up and
+60,000 cycles after the end. These errors were the test's own, because it
+waited for quiet memory ports, which it does not need, and the waits were
+removed.
+
+On commit 50e9986, with the read hold in the bank and the waits removed,
+both seeds pass in the test step of ``.ci/run`` (``make test COVERAGE=1``),
+with every claim well inside its bound.
 
 .. list-table:: ``wbb_starve_top`` results (cycles from the claim)
    :header-rows: 1
 
    * - Claim
      - Bound
-     - Seed 1 (bank 2)
-     - Seed 2 (bank 1)
+     - Seed 1 (bank 2), before the read hold
+     - Seed 2 (bank 1), before the read hold
+     - Seed 1, commit 50e9986
+     - Seed 2, commit 50e9986
    * - host DirtyEvict
      - 3,950
      - over 30,000
      - over 30,000
+     - 710
+     - 710
    * - range flush
      - 6,600
      - over 30,007
      - 2,356
+     - 1,121
+     - 1,108
    * - flip to device bias
      - 7,000
      - over 30,007
      - over 30,007
+     - 1,238
+     - 1,147
    * - tenant 6 dirty eviction
      - 2,850
      - over 30,000
      - 18,700
+     - 780
+     - 880
 
 Cover points
 ============

@@ -244,8 +244,9 @@ its reason.
    eviction, each with its own bound (`doc/verification.rst`, Write-back
    buffer starvation). On the tree before device reads were held it failed
    on seeds 1 and 2 (the DirtyEvict and the flip still waited after 30,000
-   cycles against bounds of 3,950 and 7,000), and it stays listed in
-   `dv/known_issues.txt` until it passes. A review of the read hold, by
+   cycles against bounds of 3,950 and 7,000). With the read hold both seeds
+   pass, every claim finishing within 710 to 1,238 cycles (`make test
+   SUITE=dv/top TESTS=wbb_starve_top`). A review of the read hold, by
    reading only, found that held reads are not marked for the tenant hold
    and are woken ahead of new requests, so about 30 of them can take the
    bank's replay queue down to its reserve, after which the bank takes only
