@@ -165,7 +165,7 @@ repository, by the make target named beside it.
 | SymbiYosys proofs | every proof passes | 10 of 10 tasks (nine full proofs by k-induction, the migration commit, bank fence and host credit entry proofs among them, and one bounded, `host_credit/slots` at depth 12), 1,207 s wall and 438 s of processor time at a load average of about 30 | `make formal` |
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 364 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0016 of solo, mean miss latency 1.0758 times solo (149.6 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
-| isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 1.0003, 1.0007, 1.0012 and 1.0033 of solo, mean miss latency 1.1207, 1.1093, 1.1216 and 1.1093 times solo | `make test SUITE=dv/top TESTS=iso_victim_full` |
+| isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9977, 1.0007, 1.0012 and 1.0005 of solo, mean miss latency 1.1140, 1.1093, 1.1216 and 1.1059 times solo | `make test SUITE=dv/top TESTS=iso_victim_full` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
 The model figures come from `doc/protocol_models.rst`, the proofs from
@@ -175,11 +175,17 @@ from `doc/layout.rst`.
 ## Release status
 
 Release 1.0 is held back. Every feature of the requirements is built and
-runs at the top level, but the list below still holds an unmet target
-(isolation at full rate, item 1), a write-back buffer claimant whose wait
-is bounded by test but not by design (item 4), units that miss timing or
-have no finished layout (item 7), and a write-back turn that lane backpressure can take away again and again
-(item 9).
+runs at the top level, every listed test passes, and the known-issues list
+holds no known data corruption or hang. What keeps the release back is
+timing and layout: the bank misses setup at the slow corner after synthesis
+at the reduced size, only one unit layout has finished, and the full-size
+synthesis of this tree has not been read (items 7 and 8). Two findings of
+the last reviews, made by reading and not yet reproduced, would cost the
+isolation target if they hold: returning parked writes of a busy tenant can
+hold a lane's translate stage (item 1), and reads held in a starved bank
+can keep other tenants' hits out of that bank for up to one write-back
+latency (item 4). A CI run on a machine with two cores is estimated to take
+longer than CI's 120 minutes (item 10).
 
 ## Known issues
 
@@ -188,9 +194,10 @@ its reason.
 
 1. The isolation target holds at full aggressor rate with a small margin,
    and the lanes keep some limits. `top/iso_victim_full` (INGRESS_RATE 0)
-   gives a miss latency rise of 1.1207, 1.1093, 1.1216 and 1.1093 on seeds 1
-   to 4 against at most 1.15, and a hit rate kept of 1.0003 to 1.0033 of
-   solo (`make test SUITE=dv/top TESTS=iso_victim_full`). Before the busy
+   gives a miss latency rise of 1.1140, 1.1093, 1.1216 and 1.1059 on seeds 1
+   to 4 against at most 1.15, and a hit rate kept of 0.9977 to 1.0012 of
+   solo (`make test SUITE=dv/top TESTS=iso_victim_full`, in the last
+   `.ci/run`). Before the busy
    bit fix below the same seeds gave 1.1543, 1.1334, 1.1366 and 1.1157, so
    seed 1 failed, and before the write-back buffer and timing changes they
    gave 1.1452, 1.1292, 1.1502 and 1.1598. The figures move by about 0.01 to
