@@ -92,11 +92,10 @@ Results
 
 The figures below come from the test and coverage steps of one ``.ci/run``
 (``make test COVERAGE=1`` with four jobs, then ``make coverage
-REPORT_ONLY=1``), with an empty HOME on a fresh clone of commit ``6ab5c4d``.
-All 364 runs wrote their data: 358 passed, five were listed known issues
-that now pass (``tier_all_random`` seeds 1 to 5), and one failed as a listed
-known issue (``unit/bank/flip_error_host``, whose data is included). The step passed, with 99.9% of lines and
-99.3% of branches against the target of 90%.
+REPORT_ONLY=1``), with an empty HOME on a fresh clone of commit ``50e9986``.
+All 431 runs wrote their data and passed, two of them listed known issues
+that now pass (``wbb_starve_top`` seeds 1 and 2). The step passed, with
+99.9% of lines and 99.3% of branches against the target of 90%.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -105,35 +104,35 @@ known issue (``unit/bank/flip_error_host``, whose data is included). The step pa
      - Lines
      - Branches
    * - bank
-     - 99.9% (1566/1567)
-     - 98.3% (409/416)
+     - 99.9% (1730/1731)
+     - 98.0% (459/468)
    * - ctrl
-     - 100% (424/424)
-     - 100% (86/86)
+     - 100% (476/476)
+     - 100% (108/108)
    * - frame
-     - 100% (803/803)
-     - 100% (268/268)
+     - 100% (845/845)
+     - 100% (276/276)
    * - host
      - 100% (367/367)
      - 100% (126/126)
    * - hot
-     - 99.5% (398/400)
-     - 99.0% (103/104)
+     - 99.5% (429/431)
+     - 99.0% (105/106)
    * - ingress
-     - 100% (360/360)
+     - 100% (365/365)
      - 99.3% (145/146)
    * - lane
-     - 100% (660/660)
-     - 100% (262/262)
+     - 100% (738/738)
+     - 100% (278/278)
    * - lib
      - 100% (86/86)
      - 100% (44/44)
    * - mem
-     - 100% (115/115)
-     - 100% (48/48)
+     - 100% (188/188)
+     - 100% (56/56)
    * - mig
-     - 99.8% (751/752)
-     - 99.1% (240/242)
+     - 99.8% (857/858)
+     - 99.6% (285/286)
    * - xbar
      - 100% (60/60)
      - 100% (18/18)
@@ -143,12 +142,11 @@ Cover points
 
 Every cover point of the test plan and every cover property was reached in
 the same run. The rarest were ``mig_quota_hand_demotion``,
-``mig_copy_start_with_wb_held``, the ``mig_abort_*`` points and the reset
-points of the migration engine (once each), and
-``mig_demote_with_queued_promotion`` (twice). The hotness tracker's cover
+``mig_copy_start_with_wb_held``, the ``mig_abort_*`` points and
+``mig_reset_in_demotion`` (once each). The hotness tracker's cover
 properties ``cover_queue_full``, ``cover_drop_backlog`` and
 ``cover_alloc_refused``, which the top-level runs alone do not reach, were
-reached 101, 69 and 14,934 times.
+reached 100, 69 and 91,730 times.
 
 An earlier run, on commit ``f85bfdf`` before the tiering units ran at the
 top level, merged 142 of 156 runs (14 top-level tests hung and wrote no data)

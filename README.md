@@ -150,7 +150,7 @@ repository, by the make target named beside it.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 416 passed, 0 failed; of the listed runs, 2 failed as listed (`top/iso_victim_full` seed 1, `unit/bank/wbb_kept_starve_read`) and 3 now pass (`top/iso_victim_full` seeds 2 to 4) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
+| unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 429 passed, 0 failed, none listed as failing (`top/wbb_starve_top` seeds 1 and 2, listed until then, now pass) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
 | mutants of the enabled units (all nine) | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in 1,110 s | `make mutants` |
 | mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 32 killed, 1 proved equivalent with eqy (M058), 0 waived, 0 pending, each row from its last run | `scripts/mutants.py run --ids <rows> --jobs 2` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.663 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
@@ -162,8 +162,8 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
-| SymbiYosys proofs | every proof passes | 10 of 10 tasks (nine full proofs by k-induction, the migration commit, bank fence and host credit entry proofs among them, and one bounded, `host_credit/slots` at depth 12), 1,207 s wall and 438 s of processor time at a load average of about 30 | `make formal` |
-| line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 364 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
+| SymbiYosys proofs | every proof passes | 10 of 10 tasks (nine complete proofs by k-induction, the migration commit, bank fence and host credit entry proofs among them, and one bounded, `host_credit/slots` at depth 12), 367 s | `make formal` |
+| line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 431 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0016 of solo, mean miss latency 1.0758 times solo (149.6 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
 | isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9977, 1.0007, 1.0012 and 1.0005 of solo, mean miss latency 1.1140, 1.1093, 1.1216 and 1.1059 times solo | `make test SUITE=dv/top TESTS=iso_victim_full` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
