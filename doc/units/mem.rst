@@ -201,10 +201,12 @@ answer_fairness    answers held at six ports reach one source in turn, reads
 saturate           one AR per cycle, one AW and W per cycle, both at once
 id_exhaust         all 128 IDs of a channel outstanding at 300 to 400 cycles
 reset              six resets in mid-traffic, requests in the first cycle after
-write_fill         every source writes to every port with W ready 5 to 20% and
-                   W after AW on odd ports, every port holds at least 12
-                   writes short of memory, then 60% writes, every W beat is
-                   checked at the memory model against its source's data
+write_fill         every source writes to every port with W ready 4 to 8% and
+                   W after AW on odd ports until every port has held at least
+                   12 writes short of memory (at least 6,000 cycles, at most
+                   30,000), then 60% writes with W ready 5 to 20%, every W
+                   beat is checked at the memory model against its source's
+                   data
 =================  ============================================================
 
 Synthesis at the reduced size (``make pnr PNR_TARGET=synth

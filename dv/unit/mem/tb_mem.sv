@@ -591,7 +591,7 @@ module tb_mem;
     for (int p = 0; p < int'(NUM_MEM_PORTS); p++) begin
       slave_ar_ready[p] = 100;
       slave_aw_ready[p] = $urandom_range(100, 40);
-      slave_w_ready[p] = $urandom_range(20, 5);
+      slave_w_ready[p] = $urandom_range(8, 4);
       slave_min_latency[p] = 20;
       slave_max_latency[p] = 160;
       slave_answer_percent[p] = 100;
@@ -604,8 +604,20 @@ module tb_mem;
       source_ports[s] = '1;
       source_max_outstanding[s] = 200;
     end
+    // The peak backlog of a port depends on how the random traffic falls, so
+    // after 6,000 cycles we go on until every port has held 12 writes, up to
+    // 30,000 cycles in all
     watch_write_backlog = 1'b1;
     run(6000);
+    for (int chunk = 0; chunk < 24; chunk++) begin
+      bit all_full;
+      all_full = 1'b1;
+      for (int p = 0; p < int'(NUM_MEM_PORTS); p++) begin
+        all_full &= (most_write_backlog[p] >= 12);
+      end
+      if (all_full) break;
+      run(1000);
+    end
     for (int p = 0; p < int'(NUM_MEM_PORTS); p++) begin
       $display("write_fill: port %0d held up to %0d writes short of memory", p,
                most_write_backlog[p]);
@@ -613,6 +625,9 @@ module tb_mem;
               "port %0d never held 12 writes short of memory", p));
     end
 
+    for (int p = 0; p < int'(NUM_MEM_PORTS); p++) begin
+      slave_w_ready[p] = $urandom_range(20, 5);
+    end
     for (int s = 0; s < int'(NUM_MEM_SOURCES); s++) begin
       source_write_percent[s] = 60;
     end
