@@ -345,29 +345,32 @@ its reason.
    testbench assertions that read pipeline and buffer signals by name. With
    no row pending, `make mutants` now runs all 33 rows, M058's eqy proof
    included (218 s in its last run), and it has not yet been run that way.
-10. CI time. The last `.ci/run` (empty HOME, fresh clone, four jobs on eight
-    cores, with a full-size synthesis running beside it) took 4,566 s: lint
-    105 s, test 1,913 s (built and run with coverage), elab 909 s, formal 343
-    s, coverage report 16 s and mutants 1,280 s, far past the half hour CI
-    aims at. Its formal step failed on the fence proof, whose harness still
-    had the bank's old ports, and the harness was then fixed (`make formal` on
-    the fixed tree: 10 of 10 in 447 s). Since then `make ci` runs `make elab`
-    in the background, mutant builds reuse every unchanged module through
-    ccache (row M040 fell from 997 s to 591 s of CPU), and a fresh clone
-    starts the longest builds and tests first. A run of `taskset -c 0,1 make
-    ci JOBS=2` has not been made. Estimated from CPU seconds
-    (`doc/verification.rst`, CI time), a two-core machine would take about
-    8,300 s, against about 10,400 s before these changes. That is still past
-    CI's limit of 120 minutes. Nearly half of it is the 75 top-level runs
-    (4,629 s in the last run), and the rest is mostly the unit and mutant
-    builds. The elaboration pass `check` still spends most of its 688 s
-    copying the ports of wide cells, and which cells was not found. Mutant
-    builds and their baselines use Verilator options that the test step does
-    not (`-fno-inline -fno-dfg`). Every baseline must still pass, and rows
-    M002, M006 and M040 were killed both ways (M040 by the same test), but
-    only those three rows have been run with these options so far. A niced
-    background elaboration can be slowed a long way by other work on a shared
-    CI machine, and it has no time limit of its own.
+10. CI time. The last `.ci/run` (empty HOME, fresh clone of 50e9986, four
+    jobs on six cores, with a full-size synthesis and a two-core CI run
+    beside it) took 4,328 s: lint 106 s, test 2,116 s (built and run with
+    coverage, 9,942 s of CPU), elab 1,658 s in the background (886 s of
+    CPU), formal 367 s, coverage report 15 s and mutants 1,721 s (5,612 s of
+    CPU), far past the half hour CI aims at. Its mutant step failed, because
+    the baseline of `unit/mem` failed `write_fill` (see item 13), so row M076
+    was not run. The test was changed and `make mutants` was run again on
+    the changed tree (figures in the measured results). A run on two cores
+    (`taskset -c 6,7 .ci/run`, empty HOME, fresh clone of 0a1b2c9, which
+    lacks only `wbb_starve_top` and document changes) took 112 s for lint
+    and 4,975 s for the test step (9,201 s of CPU), and elaboration finished
+    in the background at the same time. Its later steps had not finished
+    when this list was written. With the formal and mutant steps of the
+    six-core run at their CPU time over two cores, the two-core run would
+    take about 8,500 s, past CI's limit of 120 minutes. Nearly half of the
+    test step is the 77 top-level runs (4,453 s of CPU), and the rest is
+    mostly unit builds. `make ci` runs `make elab` in the background, mutant
+    builds reuse unchanged modules through ccache, and a fresh clone starts
+    the longest builds and tests first. The elaboration pass `check` still
+    spends most of its time copying the ports of wide cells, and which cells
+    was not found. Mutant builds and their baselines use Verilator options
+    that the test step does not (`-fno-inline -fno-dfg`). A niced background
+    elaboration can be slowed a long way by other work on a shared CI
+    machine (5,134 s in the two-core run), and it has no time limit of its
+    own.
 11. The whole top-level suite was run with and without `--threads 2` on one
     RTL tree (`make test SUITE=dv/top JOBS=2`, and the same with
     `THREADS=2`), and neither run finished in the time it had. 44 of the 75
@@ -386,3 +389,16 @@ its reason.
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
+13. A test's stimulus for one seed depends on the Verilator build. Every
+    random draw of a testbench comes from one stream shared by its
+    processes, so options that change the order in which Verilator runs
+    them (the mutant builds' `-fno-inline -fno-dfg`) give other stimulus.
+    That is how `unit/mem/write_fill` seeds 13 and 606, which pass in the
+    test step, failed in the mutant baseline: one port never held the 12
+    writes short of memory that the test requires before it goes on. The
+    unchanged memory ports from before their last change failed the same
+    way in that build. The test now slows W while the queues fill and runs
+    until every port has held 12 writes, for at most 30,000 cycles. Its
+    listed seeds pass in both builds, and of 24 extra runs (seeds 1 to 10,
+    13 and 606 in both builds) 23 pass and seed 9 in the mutant build fails,
+    with one port at 11 writes after 30,000 cycles.
