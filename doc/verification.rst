@@ -2347,10 +2347,18 @@ fresh clone ran the top-level tests in ``tests.txt`` order, which put
 Two cores
 ---------
 
-``taskset -c 0,1 make ci JOBS=2`` in a fresh clone was not run, because on
-this shared machine it would not have finished in the time available. Only
-``make lint`` was run that way (the lint row above). The figures below are
-therefore an estimate from CPU seconds. On two cores a step that keeps both
+A two-core ``.ci/run`` was then started as ``taskset -c 6,7 .ci/run`` with
+an empty ``HOME`` on a fresh clone of commit 0a1b2c9, while a six-core
+``.ci/run``, a full-size synthesis and nothing else shared the other six
+cores. Lint took 112 s and the test step 4,975 s (8,857 s of user and 344 s
+of system CPU), and the background elaboration ended in the same minute as
+the test step. The formal and mutant steps had not finished when this was
+written. The six-core run of commit 50e9986 spent 388 s of CPU on formal
+and 5,612 s on mutants, so on two cores the whole run would take about
+112 + 4,975 + 388 + 15 + 2,806, or about 8,300 s, which agrees with the
+estimate below.
+
+Before that run, the two-core figures were an estimate from CPU seconds. On two cores a step that keeps both
 busy takes half its CPU time, and a step that runs one process at a time
 (lint, formal and the coverage report) takes all of it. Elaboration runs
 alone on the second core during lint and shares both cores with the test
