@@ -360,7 +360,7 @@ its reason.
     in the background at the same time. Its later steps had not finished
     when this list was written. With the formal and mutant steps of the
     six-core run at their CPU time over two cores, the two-core run would
-    take about 8,500 s, past CI's limit of 120 minutes. Nearly half of the
+    take about 8,300 s, past CI's limit of 120 minutes. Nearly half of the
     test step is the 77 top-level runs (4,453 s of CPU), and the rest is
     mostly unit builds. `make ci` runs `make elab` in the background, mutant
     builds reuse unchanged modules through ccache, and a fresh clone starts
