@@ -816,6 +816,11 @@ logic otherwise. We tried the script on the regulator's netlist at the
 reduced size, where its worst path (63.64 ps, 18 cells, a largest fanout of
 10) is logic.
 
+A second full-size run, on commit 2068d6f and with this hook, ran Yosys for
+3 hours 55 minutes (8.3 GB at its peak) on a machine shared with other
+builds. It had mapped 219 modules in ABC when the build disk filled up, and
+ABC then failed, so that tree has no full-size netlist or timing report.
+
 Gate-level checks
 =================
 

@@ -365,6 +365,13 @@ def run_baseline(suite, names, root):
     return None
 
 
+def remove_objects(copy):
+    """Drops a finished copy's compiled testbench, which holds nearly all of its
+    disk space (about 200 MB a row), and keeps its logs."""
+    for folder in list((copy / "build").glob("**/obj")):
+        shutil.rmtree(folder, ignore_errors=True)
+
+
 def run_mutant(row, root):
     copy = root / row["id"]
     copy_tree(copy)
@@ -386,6 +393,7 @@ def run_mutant(row, root):
         shutil.copy(times, copy / "build" / "test" / "times.json")
 
     passed, failed, build_failed, timeouts = run_target(copy, row["test"], stop_on_fail=True)
+    remove_objects(copy)
     if build_failed:
         return "build error"
     if passed < 0:

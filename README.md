@@ -326,8 +326,14 @@ its reason.
 8. The full-size `make synth` has run to its timing estimate once, on the
    tree before bias flips and the tenant hold: 3,487,555 cells and setup
    missed by 7,349.85 ps at the slow corner before placement and buffering.
-   Its failing paths have not been read. A run on a later tree was started
-   and had not reached its timing report when this list was written.
+   Its failing paths have not been read. A run on commit 2068d6f was started
+   with the hook that tables the 20 worst endpoints. Yosys ran for 3 hours
+   55 minutes (8.3 GB at its peak) and had mapped 219 modules in ABC when
+   the build disk filled up, and ABC then failed, so there is no netlist
+   and no timing report of this tree. The disk was filled by two mutant
+   steps that kept every mutant's compiled testbench (about 19 GB a run).
+   `scripts/mutants.py` now drops each row's compiled testbench once the
+   row has its verdict.
 9. Weaknesses found while the last mutant rows were finished. Rows M044 to
    M076 (deliberate test bugs) are now all killed, or proved equivalent with
    eqy (M058), and `dv/mutants/pending.txt` lists none of them. The bank's
