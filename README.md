@@ -330,8 +330,9 @@ its reason.
    with the hook that tables the 20 worst endpoints. Yosys ran for 3 hours
    55 minutes (8.3 GB at its peak) and had mapped 219 modules in ABC when
    the build disk filled up, and ABC then failed, so there is no netlist
-   and no timing report of this tree. The disk was filled by two mutant
-   steps that kept every mutant's compiled testbench (about 19 GB a run).
+   and no timing report of this tree. The disk was filled mostly by the
+   mutant steps of two CI runs, which kept every mutant's compiled
+   testbench (about 19 GB a run), beside other builds.
    `scripts/mutants.py` now drops each row's compiled testbench once the
    row has its verdict.
 9. Weaknesses found while the last mutant rows were finished. Rows M044 to
