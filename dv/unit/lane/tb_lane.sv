@@ -508,6 +508,27 @@ module tb_lane;
     end
   endtask
 
+  // Tracking of a request the lane has taken from the bank
+  task automatic open_tag(input int tag, input longint offered);
+    tag_busy[tag] = 1'b1;
+    tag_write[tag] = bank.req.write;
+    tag_bias_only[tag] = bank.req.bias_only;
+    tag_line[tag] = bank.req.line;
+    tag_tenant[tag] = bank.req.tenant;
+    tag_data[tag] = bank.req.data;
+    tag_cycle[tag] = cycle;
+    tag_offered[tag] = offered;
+    tag_expect[tag].delete();
+    tag_out[tag] = 0;
+    tag_looked[tag] = 1'b0;
+    tag_fail[tag] = 1'b0;
+    tag_mem_err[tag] = 1'b0;
+    tag_commit_wait[tag] = 1'b0;
+    tag_waiting[tag] = 1'b0;
+    open_count++;
+    issued++;
+  endtask
+
   // Bank model: offers one request per cycle, one per line in flight. Fills
   // use tags below 128 and write-backs the 32 tags from 128, as the bank does.
   always @(posedge clk) begin
@@ -518,23 +539,7 @@ module tb_lane;
         int tag;
         tag = int'(bank.req.tag);
         tag_reserved[tag] = 1'b0;
-        tag_busy[tag] = 1'b1;
-        tag_write[tag] = 1'b0;
-        tag_bias_only[tag] = 1'b0;
-        tag_line[tag] = bank.req.line;
-        tag_tenant[tag] = bank.req.tenant;
-        tag_data[tag] = bank.req.data;
-        tag_cycle[tag] = cycle;
-        tag_offered[tag] = bank_queue[0].offered;
-        tag_expect[tag].delete();
-        tag_out[tag] = 0;
-        tag_looked[tag] = 1'b0;
-        tag_fail[tag] = 1'b0;
-        tag_mem_err[tag] = 1'b0;
-        tag_commit_wait[tag] = 1'b0;
-        tag_waiting[tag] = 1'b0;
-        open_count++;
-        issued++;
+        open_tag(tag, bank_queue[0].offered);
       end
       queued_bank_cycle();
     end else begin
@@ -544,24 +549,8 @@ module tb_lane;
       offer = bank.req_valid;
       if (bank.req_valid && bank.req_ready) begin
         tag = int'(bank.req.tag);
-        tag_busy[tag] = 1'b1;
-        tag_write[tag] = bank.req.write;
-        tag_bias_only[tag] = bank.req.bias_only;
-        tag_line[tag] = bank.req.line;
-        tag_tenant[tag] = bank.req.tenant;
-        tag_data[tag] = bank.req.data;
-        tag_cycle[tag] = cycle;
-        tag_offered[tag] = offer_cycle;
-        tag_expect[tag].delete();
-        tag_out[tag] = 0;
-        tag_looked[tag] = 1'b0;
-        tag_fail[tag] = 1'b0;
-        tag_mem_err[tag] = 1'b0;
-        tag_commit_wait[tag] = 1'b0;
-        tag_waiting[tag] = 1'b0;
+        open_tag(tag, offer_cycle);
         line_tag_of[bank.req.line] = tag;
-        open_count++;
-        issued++;
         offer = 1'b0;
       end
 
