@@ -155,7 +155,9 @@ module akm_lane
 
   // Translate stage
   // Returning parked writes go ahead of the bank, then the oldest request set
-  // aside whose tenant is below its shares again. A write from the bank is only
+  // aside whose tenant is below its shares again. Both come back only while
+  // their tenant can take a slot, because nothing outside the lane holds them
+  // back while their tenant is busy. A write from the bank is only
   // taken while a park place is free for it, so that a write held here for
   // want of a place can never keep a parked write from returning.
   assign translate_free = running && (!translate_valid || translate_leave);
@@ -521,6 +523,7 @@ module akm_lane
       .park_tag(route_req.tag),
       .park_data(route_req.data),
       .wake(mig.wake),
+      .holding(holding),
       .return_valid(return_valid),
       .return_take(return_take),
       .return_req(return_req),

@@ -47,7 +47,16 @@ module akm_lane_chk
     input logic                               aside_load,
     input logic          [      TENANT_W-1:0] alloc_tenant,
     input logic                               aside_take,
-    input logic          [      TENANT_W-1:0] aside_tenant
+    input logic          [      TENANT_W-1:0] aside_tenant,
+    input akm_lane_req_t                      aside_entry     [LANE_ASIDE],
+    input logic                               translate_valid,
+    input logic                               translate_free,
+    input logic          [    LANE_TAG_W-1:0] translate_tag,
+    input logic          [   NUM_TENANTS-1:0] busy,
+    input logic          [   NUM_TENANTS-1:0] near_full,
+    input logic                               return_valid,
+    input logic                               return_take,
+    input logic          [      TENANT_W-1:0] return_tenant
 );
 
   // Writes that the migration engine expects a completion for
@@ -241,6 +250,134 @@ module akm_lane_chk
       aside_loaded |-> bank_busy[aside_loaded_tenant])
   else $error("%m: tenant %0d set aside but not busy", aside_loaded_tenant);
 
+  // Tenants that cannot take a slot, from the shares and the translate stage
+  logic [NUM_TENANTS-1:0] full_tenants;
+
+  always_comb begin
+    full_tenants = busy;
+    if (translate_valid && near_full[alloc_tenant]) begin
+      full_tenants[alloc_tenant] = 1'b1;
+    end
+  end
+
+  // Shadow of the share wait queue
+  // Request tags in age order, kept from the loads and the rule alone. The
+  // lane's places must hold the same tags in the same order in every cycle,
+  // and a take must pick the oldest entry whose tenant can take a slot.
+  logic [LANE_ASIDE-1:0] shadow_valid;
+  logic [LANE_ASIDE-1:0][LANE_TAG_W-1:0] shadow_tag;
+  logic [LANE_ASIDE-1:0][TENANT_W-1:0] shadow_tenant;
+  logic [LANE_ASIDE-1:0] next_valid;
+  logic [LANE_ASIDE-1:0][LANE_TAG_W-1:0] next_tag;
+  logic [LANE_ASIDE-1:0][TENANT_W-1:0] next_tenant;
+  logic shadow_overflow;
+  logic pick_found;
+  int unsigned pick;
+  logic [LANE_ASIDE-1:0] place_mismatch;
+  logic took;
+  logic [LANE_TAG_W-1:0] took_tag;
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick = 0;
+    for (int index = 0; index < LANE_ASIDE; index++) begin
+      if (!pick_found && shadow_valid[index] && !full_tenants[shadow_tenant[index]]) begin
+        pick_found = 1'b1;
+        pick = index;
+      end
+    end
+  end
+
+  always_comb begin
+    int unsigned kept;
+    kept = 0;
+    next_valid = '0;
+    next_tag = '0;
+    next_tenant = '0;
+    shadow_overflow = 1'b0;
+    for (int index = 0; index < LANE_ASIDE; index++) begin
+      if (shadow_valid[index] && !(aside_take && pick_found && (pick == index))) begin
+        next_valid[kept] = 1'b1;
+        next_tag[kept] = shadow_tag[index];
+        next_tenant[kept] = shadow_tenant[index];
+        kept++;
+      end
+    end
+    if (aside_load) begin
+      if (kept < LANE_ASIDE) begin
+        next_valid[kept] = 1'b1;
+        next_tag[kept] = translate_tag;
+        next_tenant[kept] = alloc_tenant;
+      end else begin
+        shadow_overflow = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid <= '0;
+      took <= 1'b0;
+    end else begin
+      shadow_valid <= next_valid;
+      took <= aside_take;
+    end
+    shadow_tag <= next_tag;
+    shadow_tenant <= next_tenant;
+    took_tag <= shadow_tag[pick];
+  end
+
+  always_comb begin
+    for (int index = 0; index < LANE_ASIDE; index++) begin
+      place_mismatch[index] = (aside_held[index] != shadow_valid[index])
+          || (shadow_valid[index] && (aside_entry[index].tag != shadow_tag[index]));
+    end
+  end
+
+  shadow_places :
+  assert property (@(posedge clk) disable iff (!rst_n) place_mismatch == '0)
+  else $error("%m: share wait places %b differ from the shadow queue", place_mismatch);
+
+  shadow_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !shadow_overflow)
+  else $error("%m: a request set aside into a full share wait queue");
+
+  shadow_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) aside_take |-> pick_found)
+  else $error("%m: share wait entry taken while no tenant in the queue can take a slot");
+
+  shadow_take_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) took |-> translate_tag == took_tag)
+  else $error("%m: tag %0h back from the share wait, oldest ready is %0h", translate_tag, took_tag);
+
+  shadow_take_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_found && translate_free && !return_valid |-> aside_take)
+  else $error("%m: a ready share wait entry was passed over");
+
+  // Returning parked writes
+  // A write from the park comes back only while its tenant can take a slot,
+  // so it is never refused for its share and never steps aside.
+  logic from_park;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      from_park <= 1'b0;
+    end else if (translate_free) begin
+      from_park <= return_take;
+    end
+  end
+
+  park_return_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_take |-> !full_tenants[return_tenant])
+  else $error("%m: parked write of tenant %0d returned while it held its share", return_tenant);
+
+  park_return_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      from_park && translate_valid |-> !(alloc_valid && alloc_share_full))
+  else $error("%m: a returning parked write was refused for its share");
+
 endmodule
 
 bind akm_lane akm_lane_chk u_akm_lane_chk (
@@ -288,5 +425,14 @@ bind akm_lane akm_lane_chk u_akm_lane_chk (
     .aside_load(aside_load),
     .alloc_tenant(translate_req.tenant),
     .aside_take(aside_take),
-    .aside_tenant(aside_req.tenant)
+    .aside_tenant(aside_req.tenant),
+    .aside_entry(aside_entry),
+    .translate_valid(translate_valid),
+    .translate_free(translate_free),
+    .translate_tag(translate_req.tag),
+    .busy(busy),
+    .near_full(near_full),
+    .return_valid(return_valid),
+    .return_take(return_take),
+    .return_tenant(return_req.tenant)
 );

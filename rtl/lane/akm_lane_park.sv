@@ -1,8 +1,9 @@
 // Writes of one lane that wait for a page copy of their line.
 // A parked write keeps its data in a small RAM until the migration engine
 // wakes the lane, and then it is sent back through translation one at a time
-// through a read register. The lane reserves a place here for every write
-// before it takes the write, so a park never fails.
+// through a read register. A write returns only while its tenant can take a
+// miss slot, so it never has to step aside. The lane reserves a place here
+// for every write before it takes the write, so a park never fails.
 module akm_lane_park
   import akm_pkg::*;
   import akm_lane_pkg::*;
@@ -18,6 +19,7 @@ module akm_lane_park
     input logic [     DATA_W-1:0] park_data,
 
     input logic wake,
+    input logic [NUM_TENANTS-1:0] holding,
 
     output logic          return_valid,
     input  logic          return_take,
@@ -33,18 +35,31 @@ module akm_lane_park
 
   logic free_found;
   logic [LANE_PARK_W-1:0] free_index;
+  logic [LANE_PARK-1:0] slot_ready;
   logic ready_found;
   logic [LANE_PARK_W-1:0] ready_index;
   logic return_load;
+  logic held_blocked;
   logic [PARK_COUNT_W-1:0] used_count;
 
   logic held_valid;
+  logic [LANE_PARK_W-1:0] held_index;
   logic [LINE_ADDR_W-1:0] held_line;
   logic [TENANT_W-1:0] held_tenant;
   logic [LANE_TAG_W-1:0] held_tag;
   logic [DATA_W-1:0] held_data;
 
   // Slot choice
+  // A ready write is offered only while its tenant is below its shares, by
+  // the same rule as the share wait queue. The slot in the return register
+  // stays ready until it is taken, so it is left out here.
+  always_comb begin
+    for (int index = 0; index < LANE_PARK; index++) begin
+      slot_ready[index] = (slot_state[index] == PARK_READY) && !holding[slot_tenant[index]]
+          && !(held_valid && (held_index == LANE_PARK_W'(index)));
+    end
+  end
+
   always_comb begin
     free_found  = 1'b0;
     free_index  = '0;
@@ -56,7 +71,7 @@ module akm_lane_park
         free_found = 1'b1;
         free_index = LANE_PARK_W'(index);
       end
-      if (slot_state[index] == PARK_READY) begin
+      if (slot_ready[index]) begin
         ready_found = 1'b1;
         ready_index = LANE_PARK_W'(index);
       end
@@ -66,7 +81,7 @@ module akm_lane_park
     end
   end
 
-  assign count = used_count + PARK_COUNT_W'(held_valid);
+  assign count = used_count;
   assign return_load = ready_found && (!held_valid || return_take);
 
   // Slot states
@@ -82,7 +97,7 @@ module akm_lane_park
         if (wake && (slot_state[index] == PARK_WAIT)) begin
           slot_state[index] <= PARK_READY;
         end
-        if (return_load && (ready_index == LANE_PARK_W'(index))) begin
+        if (return_take && (held_index == LANE_PARK_W'(index))) begin
           slot_state[index] <= PARK_FREE;
         end
         if (park_valid && free_found && (free_index == LANE_PARK_W'(index))) begin
@@ -119,25 +134,31 @@ module akm_lane_park
   );
 
   // Return register
+  // A held write whose tenant took its last slot since the load is dropped,
+  // and its slot, still ready, is offered again later. Holding it instead
+  // would keep every other parked write back.
+  assign held_blocked = held_valid && holding[held_tenant];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= 1'b0;
     end else if (return_load) begin
       held_valid <= 1'b1;
-    end else if (return_take) begin
+    end else if (return_take || held_blocked) begin
       held_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (return_load) begin
+      held_index  <= ready_index;
       held_line   <= slot_line[ready_index];
       held_tenant <= slot_tenant[ready_index];
       held_tag    <= slot_tag[ready_index];
     end
   end
 
-  assign return_valid = held_valid;
+  assign return_valid = held_valid && !held_blocked;
   assign return_req = '{
           write: 1'b1,
           bias_only: 1'b0,

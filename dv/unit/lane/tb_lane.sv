@@ -364,6 +364,7 @@ module tb_lane;
   // shows the copy as done, and then stays quiet for a while, so a write
   // that misses such a wake is not rescued by the next one
   localparam int unsigned WAKE_DEADLINE = 400;
+  int unsigned wake_deadline;
   localparam int unsigned QUIET_CYCLES = 500;
   int unsigned early_wake_percent;
   longint quiet_until;
@@ -380,14 +381,18 @@ module tb_lane;
   int unsigned commit_returns;
   bit tag_commit_wait[TAGS];
 
-  // Queued bank model of tenant_busy_queue. As in the bank, the next read is
-  // chosen a cycle ahead with that cycle's busy bits, checked against the busy
-  // bits again when it is pushed, and pushed into a three-entry lane queue.
-  localparam int unsigned BANK_QUEUE_DEPTH = 3;
+  // Queued bank model of tenant_busy_queue and tenant_park_busy. As in the
+  // bank, a fill and a write-back are chosen a cycle ahead with that cycle's
+  // busy bits, and each is checked against the busy bits again when it is
+  // taken. A write-back taken reads its data for a cycle and then goes into
+  // the four-entry lane queue whatever the busy bits say. Fills and
+  // write-backs take turns.
+  localparam int unsigned BANK_QUEUE_DEPTH = 4;
 
   typedef struct {
     bit [31:0] line;
     bit [3:0] tenant;
+    bit write;
     int tag;
     bit [DATA_W-1:0] data;
     bit directed;
@@ -396,18 +401,28 @@ module tb_lane;
 
   bit bank_queued;
   bank_entry_t bank_queue[$];
-  bit candidate_valid;
-  bank_entry_t candidate;
+  bit fill_valid;
+  bank_entry_t fill_candidate;
+  bit wb_valid;
+  bank_entry_t wb_candidate;
+  bit wb_pending;
+  bank_entry_t wb_pending_entry;
+  bit prefer_fill;
   bit tag_reserved[TAGS];
   longint directed_offered;
+  longint directed_write_offered;
+  bit [31:0] directed_write_line[$];
 
   // Requests of the flood in the share wait queue, followed from the lane's
-  // load and take events, and the bank's pushes of the flood while it has one
+  // load and take events, and the bank's takes of the flood while it has one
   int flood_aside;
   int unsigned flood_aside_max;
   int unsigned flood_stepped_aside;
   int unsigned flood_pushed_while_aside;
   int unsigned stage_held_cycles;
+  int unsigned aside_max;
+  int unsigned aside_load_with_take;
+  int unsigned writes_aside;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -417,16 +432,21 @@ module tb_lane;
           + int'(dut.aside_load && (dut.translate_req.tenant == SHARE_FLOOD))
           - int'(dut.aside_take && (dut.aside_req.tenant == SHARE_FLOOD));
       if (share_watch) begin
+        int unsigned held;
+        held = $countones(dut.aside_held);
+        aside_max = (held > aside_max) ? held : aside_max;
         flood_aside_max = (flood_aside > int'(flood_aside_max)) ? flood_aside : flood_aside_max;
         flood_stepped_aside += int'(dut.aside_load && (dut.translate_req.tenant == SHARE_FLOOD));
         stage_held_cycles += int'(dut.alloc_valid && !dut.alloc_ready && dut.alloc_share_full
             && !dut.aside_room);
+        aside_load_with_take += int'(dut.aside_load && dut.aside_take);
+        writes_aside += int'(dut.aside_load && dut.translate_req.write);
       end
     end
   end
 
-  function automatic int free_tag();
-    for (int slot = 0; slot < 128; slot++) begin
+  function automatic int free_tag(input bit write);
+    for (int slot = write ? 128 : 0; slot < (write ? 160 : 128); slot++) begin
       if (!tag_busy[slot] && !tag_reserved[slot]) begin
         return slot;
       end
@@ -434,72 +454,130 @@ module tb_lane;
     return -1;
   endfunction
 
-  task automatic queued_bank_cycle();
-    // Lane takes the head
-    if (bank.req_valid && bank.req_ready) begin
-      void'(bank_queue.pop_front());
-    end
-
-    // Push the candidate unless its tenant turned busy
-    if (candidate_valid) begin
-      if (!bank.busy[candidate.tenant]
-          && ((bank_queue.size() + int'(bank.req_valid && bank.req_ready)) < BANK_QUEUE_DEPTH)) begin
-        if ((candidate.tenant == SHARE_FLOOD) && (flood_aside > 0) && share_watch) begin
-          flood_pushed_while_aside++;
-        end
-        bank_queue.push_back(candidate);
-        if (candidate.directed) begin
-          void'(directed_line.pop_front());
-          void'(directed_bias_only.pop_front());
-          directed_offered = 0;
-        end
-      end else begin
-        tag_reserved[candidate.tag] = 1'b0;
-        line_tag_of.delete(candidate.line);
+  // Choose the next fill or write-back with this cycle's busy bits. A
+  // directed request goes first and keeps the cycle of its first offer until
+  // it is taken.
+  function automatic bit bank_choose(input bit write, output bank_entry_t entry);
+    int unsigned in_bank;
+    in_bank = open_count + bank_queue.size() + int'(wb_pending);
+    entry.write = write;
+    entry.directed = 1'b0;
+    entry.offered = 0;
+    entry.line = '0;
+    if (write && (directed_write_line.size() != 0)
+        && !line_tag_of.exists(directed_write_line[0])) begin
+      if (directed_write_offered == 0) begin
+        directed_write_offered = cycle;
       end
-    end
-    candidate_valid = 1'b0;
-
-    // Choose the next candidate with the busy bits of this cycle. A directed
-    // read that was not pushed is offered again.
-    if ((directed_line.size() != 0) && (open_count + bank_queue.size() < open_limit)
+      entry.line = directed_write_line[0];
+      entry.directed = 1'b1;
+      entry.offered = directed_write_offered;
+    end else if (!write && (directed_line.size() != 0) && (in_bank < open_limit)
         && !line_tag_of.exists(directed_line[0])) begin
       if (directed_offered == 0) begin
         directed_offered = cycle;
       end
-      candidate.line = directed_line[0];
-      candidate.directed = 1'b1;
-      candidate.offered = directed_offered;
-    end else if (traffic_on && (open_count + bank_queue.size() < open_limit)
-        && ($urandom_range(99) < offer_percent)) begin
+      entry.line = directed_line[0];
+      entry.directed = 1'b1;
+      entry.offered = directed_offered;
+    end else if (traffic_on && (in_bank < open_limit)
+        && ($urandom_range(99) < (write ? write_percent : offer_percent))) begin
       bit [25:0] page;
       page = pages[$urandom_range(pages.size()-1)];
-      candidate.line = {page, 6'($urandom())};
-      candidate.directed = 1'b0;
-      candidate.offered = cycle;
-    end else begin
-      candidate.line = '0;
-      candidate.offered = 0;
+      entry.line = {page, 6'($urandom())};
+      entry.offered = cycle;
     end
-    if (candidate.offered != 0) begin
-      candidate.tenant = page_tenant[candidate.line[31:6]];
-      candidate.tag = free_tag();
-      for (int word = 0; word < DATA_W / 32; word++) begin
-        candidate.data[32*word+:32] = $urandom();
-      end
-      if (bank.busy[candidate.tenant]) begin
-        busy_skips++;
-      end else if (!line_tag_of.exists(candidate.line) && (candidate.tag >= 0)) begin
-        candidate_valid = 1'b1;
-        tag_reserved[candidate.tag] = 1'b1;
-        line_tag_of[candidate.line] = candidate.tag;
-      end
+    if (entry.offered == 0) begin
+      return 1'b0;
     end
+    entry.tenant = page_tenant[entry.line[31:6]];
+    entry.tag = free_tag(write);
+    for (int word = 0; word < DATA_W / 32; word++) begin
+      entry.data[32*word+:32] = $urandom();
+    end
+    if (bank.busy[entry.tenant]) begin
+      busy_skips++;
+      return 1'b0;
+    end
+    if (line_tag_of.exists(entry.line) || (entry.tag < 0)) begin
+      return 1'b0;
+    end
+    tag_reserved[entry.tag] = 1'b1;
+    line_tag_of[entry.line] = entry.tag;
+    return 1'b1;
+  endfunction
+
+  function automatic void bank_release(input bank_entry_t entry);
+    tag_reserved[entry.tag] = 1'b0;
+    line_tag_of.delete(entry.line);
+  endfunction
+
+  function automatic void bank_taken(input bank_entry_t entry);
+    if ((entry.tenant == SHARE_FLOOD) && (flood_aside > 0) && share_watch) begin
+      flood_pushed_while_aside++;
+    end
+    if (entry.directed && entry.write) begin
+      void'(directed_write_line.pop_front());
+      directed_write_offered = 0;
+    end else if (entry.directed) begin
+      void'(directed_line.pop_front());
+      void'(directed_bias_only.pop_front());
+      directed_offered = 0;
+    end
+  endfunction
+
+  task automatic queued_bank_cycle();
+    int unsigned count;
+    bit fill_ready;
+    bit wb_ready;
+    bit room;
+    bit fill_take;
+    bit wb_take;
+
+    // Room counts the queue as registered, before the lane's take
+    count = bank_queue.size();
+    if (bank.req_valid && bank.req_ready) begin
+      void'(bank_queue.pop_front());
+    end
+
+    // Take a candidate unless its tenant turned busy
+    fill_ready = fill_valid && !bank.busy[fill_candidate.tenant];
+    wb_ready = wb_valid && !bank.busy[wb_candidate.tenant];
+    room = (count + int'(wb_pending)) < BANK_QUEUE_DEPTH;
+    fill_take = !wb_pending && fill_ready && room && (prefer_fill || !wb_ready);
+    wb_take = wb_ready && room && !fill_take;
+
+    if (wb_pending) begin
+      bank_queue.push_back(wb_pending_entry);
+    end else if (fill_take) begin
+      bank_queue.push_back(fill_candidate);
+    end
+    if (fill_take) begin
+      bank_taken(fill_candidate);
+      prefer_fill = 1'b0;
+    end else if (fill_valid) begin
+      bank_release(fill_candidate);
+    end
+    if (wb_take) begin
+      bank_taken(wb_candidate);
+      prefer_fill = 1'b1;
+      wb_pending_entry = wb_candidate;
+    end else if (wb_valid) begin
+      bank_release(wb_candidate);
+    end
+    wb_pending = wb_take;
+    if (bank_queue.size() > BANK_QUEUE_DEPTH) begin
+      $display("ERROR bank model queue holds %0d requests", bank_queue.size());
+      errors++;
+    end
+
+    fill_valid = bank_choose(1'b0, fill_candidate);
+    wb_valid = bank_choose(1'b1, wb_candidate);
 
     // The queue head is what the lane sees next cycle
     bank.req_valid <= (bank_queue.size() != 0);
     if (bank_queue.size() != 0) begin
-      bank.req.write <= 1'b0;
+      bank.req.write <= bank_queue[0].write;
       bank.req.bias_only <= 1'b0;
       bank.req.line <= bank_queue[0].line;
       bank.req.tenant <= bank_queue[0].tenant;
@@ -661,8 +739,6 @@ module tb_lane;
   function automatic void start_op();
     int slot;
     bit [25:0] page;
-    bit [31:0] home;
-    bit [31:0] dest;
     slot = -1;
     for (int index = 0; index < MIG_SLOTS; index++) begin
       if (!ops[index].busy && (slot < 0)) begin
@@ -676,6 +752,12 @@ module tb_lane;
     if (op_slot.exists(page) || walk_fails(page) || frame_fails(page)) begin
       return;
     end
+    begin_op(slot, page);
+  endfunction
+
+  function automatic void begin_op(input int slot, input bit [25:0] page);
+    bit [31:0] home;
+    bit [31:0] dest;
     home = page_entry[page];
     dest = '0;
     dest[23] = home[23];
@@ -797,7 +879,7 @@ module tb_lane;
           end
           kind_count[kind]++;
           tag_waiting[tag]  = wait_copy;
-          tag_deadline[tag] = (wait_copy && mig_lookup.wake) ? cycle + WAKE_DEADLINE : 0;
+          tag_deadline[tag] = (wait_copy && mig_lookup.wake) ? cycle + wake_deadline : 0;
           if (kind == KIND_WAIT_COMMIT) begin
             tag_commit_wait[tag] = 1'b1;
           end else if (tag_commit_wait[tag] && !wait_copy) begin
@@ -855,11 +937,11 @@ module tb_lane;
       // lookup soon after
       for (int tag = 0; tag < TAGS; tag++) begin
         if (tag_waiting[tag] && mig_lookup.wake && (tag_deadline[tag] == 0)) begin
-          tag_deadline[tag] = cycle + WAKE_DEADLINE;
+          tag_deadline[tag] = cycle + wake_deadline;
         end
         if (tag_waiting[tag] && (tag_deadline[tag] != 0) && (cycle > tag_deadline[tag])) begin
           $display("ERROR parked write of line %h not looked up again %0d cycles after a wake",
-                   tag_line[tag], WAKE_DEADLINE);
+                   tag_line[tag], wake_deadline);
           errors++;
           tag_deadline[tag] = 0;
           tag_waiting[tag]  = 1'b0;
@@ -1214,8 +1296,8 @@ module tb_lane;
     int unsigned waited;
     traffic_on = 1'b0;
     waited = 0;
-    while ((open_count != 0) || bank.req_valid || accessed.valid || candidate_valid
-        || (bank_queue.size() != 0)) begin
+    while ((open_count != 0) || bank.req_valid || accessed.valid || fill_valid || wb_valid
+        || wb_pending || (bank_queue.size() != 0)) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
@@ -1684,13 +1766,14 @@ module tb_lane;
     end
   end
 
-  task automatic test_tenant_share();
+  task automatic test_tenant_share(input int unsigned flood_write_percent);
+    int unsigned victim_burst = 1;
     bit [25:0] victim_pages[$];
     longint worst;
     real mean;
     min_latency = 150;
     max_latency = 200;
-    write_percent = 0;
+    write_percent = flood_write_percent;
     open_limit = 128;
     offer_percent = 100;
     for (int index = 0; index < 4; index++) begin
@@ -1710,11 +1793,15 @@ module tb_lane;
       page_tenant[page] = SHARE_FLOOD;
     end
     traffic_on = 1'b1;
+    void'($value$plusargs("STALL_PERCENT=%d", stall_percent));
+    void'($value$plusargs("VICTIM_BURST=%d", victim_burst));
     repeat (500) @(posedge clk);
     share_watch = 1'b1;
-    for (int index = 0; index < 60; index++) begin
-      directed_line.push_back({victim_pages[index%4], 6'(1 + index)});
-      directed_bias_only.push_back(1'b0);
+    for (int index = 0; index < 60; index += victim_burst) begin
+      for (int read = index; (read < index + victim_burst) && (read < 60); read++) begin
+        directed_line.push_back({victim_pages[read%4], 6'(1 + read)});
+        directed_bias_only.push_back(1'b0);
+      end
       while (directed_line.size() != 0) begin
         @(posedge clk);
       end
@@ -1738,6 +1825,169 @@ module tb_lane;
     if (worst > longint'(SHARE_BOUND)) begin
       $display("ERROR a read of tenant %0d waited %0d cycles for memory beside the flood",
                SHARE_VICTIM, worst);
+      errors++;
+    end
+  endtask
+
+  // Tenant 9 parks writes on a page under promotion, then floods the lane
+  // with reads of fresh pages until it holds its share. The promotion then
+  // commits, the wake sends the writes back to a translation buffer that no
+  // longer holds their page, and tenant 3 reads pages whose entries are in
+  // the buffer right behind them. The flood's walks take 300 to 400 cycles,
+  // so a held translate stage shows as a wait of one answer gap or more.
+  localparam int unsigned PARK_ROUNDS = 8;
+  localparam int unsigned PARK_WRITES = 6;
+  localparam int unsigned PARK_VICTIM_READS = 8;
+  localparam int unsigned PARK_MEAN_BOUND = 15;
+
+  function automatic int unsigned parked_writes(input bit [25:0] page);
+    int unsigned count = 0;
+    for (int tag = 128; tag < 160; tag++) begin
+      count += int'(tag_busy[tag] && tag_waiting[tag] && (tag_line[tag][31:6] == page));
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned open_writes(input bit [25:0] page);
+    int unsigned count = 0;
+    for (int tag = 128; tag < 160; tag++) begin
+      count += int'(tag_busy[tag] && (tag_line[tag][31:6] == page));
+    end
+    return count;
+  endfunction
+
+  task automatic test_tenant_park_busy();
+    bit [25:0] victim_pages[$];
+    longint worst;
+    real mean;
+    int unsigned waited;
+    int unsigned busy_at_wake;
+    min_latency = 300;
+    max_latency = 400;
+    honor_busy = 1'b1;
+    bank_queued = 1'b1;
+    write_percent = 0;
+    open_limit = 128;
+    offer_percent = 100;
+    copy_percent = 0;
+    // Each parked write waits for one answer of the flood's walks per write
+    // ahead of it, and then for its own walk
+    wake_deadline = (PARK_WRITES + 2) * (max_latency + 100);
+    busy_at_wake = 0;
+
+    for (int index = 0; index < 4; index++) begin
+      victim_pages.push_back(fresh_page());
+      add_page(victim_pages[index], make_entry(index % 2));
+      page_tenant[victim_pages[index]] = SHARE_VICTIM;
+    end
+    foreach (victim_pages[index]) begin
+      directed_read({victim_pages[index], 6'd0}, 1'b0);
+    end
+    pages.delete();
+    for (int index = 0; index < 600; index++) begin
+      bit [25:0] page = fresh_page();
+      add_page(page, make_entry(0));
+      page_tenant[page] = SHARE_FLOOD;
+    end
+
+    for (int round = 0; round < PARK_ROUNDS; round++) begin
+      bit [25:0] page;
+      int slot;
+
+      // A page of the flood's tenant under promotion, with every line copying
+      page = fresh_page();
+      add_page(page, make_entry(0));
+      void'(pages.pop_back());
+      page_tenant[page] = SHARE_FLOOD;
+      slot = -1;
+      for (int index = 0; index < MIG_SLOTS; index++) begin
+        if (!ops[index].busy && (slot < 0)) begin
+          slot = index;
+        end
+      end
+      begin_op(slot, page);
+      ops[slot].copying = '1;
+      for (int lip = 0; lip < LINES_PER_PAGE; lip++) begin
+        ops[slot].due[lip] = 64'h7fff_ffff_ffff_ffff;
+      end
+
+      // Its writes park while the tenant is idle
+      for (int lip = 0; lip < PARK_WRITES; lip++) begin
+        directed_write_line.push_back({page, 6'(lip)});
+      end
+      waited = 0;
+      while ((parked_writes(page) < PARK_WRITES) && (waited < 5000)) begin
+        @(posedge clk);
+        waited++;
+      end
+      require(parked_writes(page) == PARK_WRITES, "every write of the round parked");
+
+      // The flood takes the tenant to its share, and the commit wakes the
+      // lane while it holds it
+      traffic_on = 1'b1;
+      repeat (600) @(posedge clk);
+      waited = 0;
+      while (!bank.busy[SHARE_FLOOD] && (waited < 2000)) begin
+        @(posedge clk);
+        waited++;
+      end
+      busy_at_wake += int'(dut.u_miss.busy[SHARE_FLOOD]);
+      share_watch = 1'b1;
+      for (int lip = 0; lip < LINES_PER_PAGE; lip++) begin
+        ops[slot].due[lip] = cycle;
+      end
+      @(posedge clk);
+      while (!mig_lookup.wake) @(posedge clk);
+      for (int index = 0; index < PARK_VICTIM_READS; index++) begin
+        directed_line.push_back(
+            {victim_pages[index%4], 6'(1 + round * PARK_VICTIM_READS + index)});
+        directed_bias_only.push_back(1'b0);
+        repeat (8) @(posedge clk);
+      end
+      while (directed_line.size() != 0) @(posedge clk);
+      waited = 0;
+      while ((open_writes(page) != 0) && (waited < 20000)) begin
+        @(posedge clk);
+        waited++;
+      end
+      require(open_writes(page) == 0, "every parked write of the round answered");
+      share_watch = 1'b0;
+      traffic_on  = 1'b0;
+      drain(20000);
+    end
+
+    worst = 0;
+    mean = 0.0;
+    foreach (share_waits[index]) begin
+      worst = share_waits[index] > worst ? share_waits[index] : worst;
+      mean += real'(share_waits[index]);
+    end
+    mean = share_waits.size() == 0 ? 0.0 : mean / real'(share_waits.size());
+    $display("tenant_park_busy: %0d rounds of %0d parked writes, tenant %0d at its share at %0d wakes",
+             PARK_ROUNDS, PARK_WRITES, SHARE_FLOOD, busy_at_wake);
+    $display("  %0d reads of tenant %0d, wait to memory mean %0.1f worst %0d cycles (bounds %0d and %0d)",
+             share_waits.size(), SHARE_VICTIM, mean, worst, PARK_MEAN_BOUND, SHARE_BOUND);
+    $display("  %0d writes set aside, share wait queue at most %0d entries, stage held %0d cycles",
+             writes_aside, aside_max, stage_held_cycles);
+    require(share_waits.size() == PARK_ROUNDS * PARK_VICTIM_READS, "every read of tenant 3 at memory");
+    require(busy_at_wake == PARK_ROUNDS, "tenant 9 at its share at every wake");
+    require(commits == PARK_ROUNDS, "a commit every round");
+    if ((worst > longint'(SHARE_BOUND)) || (mean > real'(PARK_MEAN_BOUND))) begin
+      $display("ERROR reads of tenant %0d waited behind returning parked writes", SHARE_VICTIM);
+      errors++;
+    end
+    if (writes_aside != 0) begin
+      $display("ERROR %0d returning parked writes were refused for their share", writes_aside);
+      errors++;
+    end
+    if (stage_held_cycles != 0) begin
+      $display("ERROR a share-refused request held the translate stage for %0d cycles",
+               stage_held_cycles);
+      errors++;
+    end
+    if (flood_pushed_while_aside != 0) begin
+      $display("ERROR the bank took %0d flood requests while one waited in the share queue",
+               flood_pushed_while_aside);
       errors++;
     end
   endtask
@@ -1867,7 +2117,15 @@ module tb_lane;
     traffic_on = 1'b0;
     share_watch = 1'b0;
     bank_queued = 1'b0;
-    candidate_valid = 1'b0;
+    fill_valid = 1'b0;
+    wb_valid = 1'b0;
+    wb_pending = 1'b0;
+    prefer_fill = 1'b0;
+    directed_write_offered = 0;
+    aside_max = 0;
+    aside_load_with_take = 0;
+    writes_aside = 0;
+    wake_deadline = WAKE_DEADLINE;
     directed_offered = 0;
     flood_aside_max = 0;
     flood_stepped_aside = 0;
@@ -1907,10 +2165,10 @@ module tb_lane;
       "mig_epoch_wake": test_mig_epoch();
       "mig_reset": test_mig_reset();
       "bias_only": test_bias_only();
-      "tenant_share": test_tenant_share();
+      "tenant_share": test_tenant_share(0);
       "tenant_busy": begin
         honor_busy = 1'b1;
-        test_tenant_share();
+        test_tenant_share(0);
         $display("tenant_busy: tenant %0d busy for %0d cycles, %0d offers held back", SHARE_FLOOD,
                  busy_cycles, busy_skips);
         require(busy_cycles > 1000, "tenant 9 busy for over 1,000 cycles");
@@ -1919,16 +2177,19 @@ module tb_lane;
       "tenant_busy_queue": begin
         honor_busy  = 1'b1;
         bank_queued = 1'b1;
-        test_tenant_share();
+        test_tenant_share(20);
         $display("tenant_busy_queue: tenant %0d busy for %0d cycles, %0d offers held back",
                  SHARE_FLOOD, busy_cycles, busy_skips);
         $display("  %0d flood requests set aside, at most %0d at once, %0d pushed while one waited",
                  flood_stepped_aside, flood_aside_max, flood_pushed_while_aside);
         $display("  translate stage held by a share-refused request for %0d cycles",
                  stage_held_cycles);
+        $display("  share wait queue at most %0d entries, %0d loads in the cycle of a take",
+                 aside_max, aside_load_with_take);
         require(busy_cycles > 1000, "tenant 9 busy for over 1,000 cycles");
         require(busy_skips > 100, "over 100 offers held back for a busy tenant");
         require(flood_stepped_aside > 0, "a flood request set aside");
+        require(aside_max == akm_lane_pkg::LANE_ASIDE, "a full share wait queue");
         if (flood_pushed_while_aside != 0) begin
           $display("ERROR the bank pushed %0d flood requests while one waited in the share queue",
                    flood_pushed_while_aside);
@@ -1940,6 +2201,7 @@ module tb_lane;
           errors++;
         end
       end
+      "tenant_park_busy": test_tenant_park_busy();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
