@@ -1879,12 +1879,12 @@ a copy made the same way against its whole suite with
      - survived ``random``, killed by the new ``avail_limits`` (``avail`` high
        for a tenant that the reference refuses)
    * - M056
-     - ``akm_lane_park.sv:89``
+     - ``akm_lane_park.sv:104``
      - parked write ready only in a wake cycle
      - ``unit/lane/mig_park_wake``
      - killed, parked write not looked up again after a wake (seed 20)
    * - M057
-     - ``akm_lane_park.sv:70``
+     - ``akm_lane_park.sv:85``
      - replay register loaded while it holds a request
      - ``unit/lane/mig_park_wake``
      - killed, parked write not looked up again after a wake (seed 19)

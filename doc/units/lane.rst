@@ -120,11 +120,12 @@ its waiting requests out of the shared path in two ways:
   moves with its data into a share wait queue of ``LANE_ASIDE`` (4)
   entries. Returning parked writes go to the translate stage first, then
   the oldest entry of this queue whose tenant is below its shares, then the
-  bank. An entry does not return while a request of its tenant in the
-  translate stage is about to take the last slot. A request that is refused
-  again on its way back goes to the tail. It looks up the translation
-  buffer again each time, so the order rules at a shootdown below still
-  hold, and a write in the queue keeps its park place.
+  bank. A parked write and an entry of the queue both return only while
+  their tenant is below its shares, and not while a request of the tenant
+  in the translate stage is about to take the last slot. A request that is
+  refused again on its way back goes to the tail. It looks up the
+  translation buffer again each time, so the order rules at a shootdown
+  below still hold, and a write in the queue keeps its park place.
 
 We keep the bank off a tenant with a request set aside because the bank
 queue and the search ahead make a gap of several cycles between the bit
@@ -154,11 +155,33 @@ feed the tenant again.
 A fifth refused request waits in the translate stage, with everything behind
 it, until its tenant is below its share again. Two tenants cannot hold their
 shares of one lane at once (6 and 6 is more than the 8 pending slots or
-lookups), so the bank alone cannot fill the queue past four. Parked writes
-that return after a wake can, because they enter the translate stage ahead
-of the bank and its busy gate never sees them. With five or more parked
-writes of a busy tenant whose page misses the translation buffer, four step
-aside and the fifth holds the stage (design review C1).
+lookups), so the bank alone does not fill the queue past four.
+
+Parked writes enter the translate stage ahead of the bank, so the bank's
+busy gate never sees them, and the park applies the share rule itself. A
+ready write is loaded into the return register only while its tenant is
+below its shares, and it leaves the register only if that still holds. If
+the tenant took its last slot in between, the register is emptied and the
+write stays ready in its place. So a returning write is never refused for
+its share. Without this rule, five or more parked writes of a busy tenant
+whose page had just been shot down came back in a row after the commit's
+wake. Four stepped aside, and the fifth held the translate stage with the
+other tenants' reads behind it (design review C1).
+
+The rule cannot hold a parked write for good. Each freed slot of its tenant
+goes to a parked write before the share wait queue and the bank, and the
+tenant's slots are freed by its lookups, which never wait on the bank. With
+at most eight parked writes, a write is back within eight freed slots of its
+tenant. For example, after a commit with six writes of a flooding tenant
+parked, one write returns per answered walk of the flood, about one every
+60 cycles with walks of 300 to 400 cycles.
+
+One case is left. A parked write takes its tenant's last slot even when the
+bank's lane queue already holds requests of the tenant. These are pushed
+while the bit is low and the translate stage is held (another tenant's
+request waiting for a pending slot, or a translated request waiting for
+room at memory). Up to five of them can then arrive with no slot left, so
+four step aside and the fifth waits in the stage. No test builds this.
 
 The bits delay the busy tenant's own requests, and only until its lookups
 are answered, which depends on the remap unit and memory alone, never on the
@@ -181,7 +204,18 @@ aside, that one always does while the queue has room, that its tenant shows
 as busy to the bank in the next cycle and for as long as it has a request in
 the queue, that a request leaves the queue only when its tenant can take a
 slot, and that a request back from the queue is never refused for its share
-in its first cycle in the translate stage.
+in its first cycle in the translate stage. It also asserts that a parked
+write returns only while its tenant can take a slot and is never refused
+for its share while it sits in the translate stage.
+
+The checker keeps its own shadow of the share wait queue: the request tags
+in age order, built from the loads and the share rule alone, without the
+lane's select. In every cycle the lane's places must hold the same tags in
+the same order. A take must pick the oldest entry whose tenant can take a
+slot, that tag must be the one in the translate stage in the next cycle, and
+a ready entry must be taken whenever the translate stage is free and no
+parked write returns. A lost or doubled entry, or a take from the wrong
+place, shows as a mismatch in the cycle after it.
 
 .. list-table:: Lane sizes
    :header-rows: 1
@@ -407,7 +441,9 @@ its completion goes out with that answer.
 A parked write keeps its line, tenant, tag and data in one of eight park
 places, with the data in an 8 x 512 1R1W RAM. On ``wake`` every parked write
 becomes ready, and the ready ones return one per cycle through a read
-register into the translate stage, ahead of new requests from the bank. The
+register into the translate stage, ahead of new requests from the bank,
+while their tenant is below its shares (see Tenant shares). A place is
+freed when its write enters the translate stage. The
 translation buffer was already cleared by the commit's shootdown, so a write
 that waited for a commit misses there and is looked up again in the remap
 unit. A write that parks in a cycle with ``wake``, or one cycle after it, is
@@ -592,18 +628,43 @@ No access may reach a frame after it was freed.
        back.
    * - ``tenant_busy_queue``
      - ``tenant_busy`` with a bank model that works like the bank. It chooses
-       each request a cycle ahead with that cycle's busy bits, checks the bits
-       again when it pushes the request, and pushes into a three-entry lane
-       queue. Each read of tenant 3 must reach memory within 40 cycles of its
-       first offer. While tenant 9 has a request in the share wait queue, the
-       bank must not be able to push another of its requests, and a
-       share-refused request must never wait in the translate stage for want
-       of room in the queue. Before the fix of the busy bits, seeds 44 and 45
-       gave worst victim waits of 74 and 103 cycles, 93 and 88 pushes while a
-       request waited, and 1,126 and 1,054 cycles with the stage held. Now
-       they give 7 and 6 cycles, no push and no held cycle, with at most two
-       requests set aside at once (``make test SUITE=dv/unit/lane
+       a fill and a write-back a cycle ahead with that cycle's busy bits and
+       checks the bits again when it takes one. A taken write-back is pushed
+       in the next cycle whatever the bits say, fills and write-backs take
+       turns, and the lane queue has four places. The flood offers a
+       write-back in 20% of the cycles. Each read of tenant 3 must reach
+       memory within 40 cycles of its first offer. While tenant 9 has a
+       request in the share wait queue, the bank must not take another of
+       its requests, and a share-refused request must never wait in the
+       translate stage for want of room in the queue. Before the fix of the
+       busy bits, with a three-entry model that sent no write-backs, seeds 44
+       and 45 gave worst victim waits of 74 and 103 cycles, 93 and 88 pushes
+       while a request waited, and 1,126 and 1,054 cycles with the stage
+       held. Now they give 7 and 7 cycles, no take and no held cycle, with at
+       most two requests set aside at once (``make test SUITE=dv/unit/lane
        TESTS=tenant_busy_queue``).
+   * - ``tenant_park_busy``
+     - Eight rounds on the bank model of ``tenant_busy_queue``. In each,
+       six write-backs of tenant 9 park on a page of its own whose every line
+       is being copied. Tenant 9 then floods the lane with reads of fresh
+       pages, walks taking 300 to 400 cycles, until it holds its share. The
+       promotion then commits, and in the 64 cycles after the wake tenant 3
+       reads eight lines of pages whose entries are in the translation
+       buffer. The victim's reads must reach memory within 15 cycles of
+       their first offer in the mean and within 40 in the worst case. In
+       the isolation test a victim miss takes at least the 100 cycles of its
+       memory access, so the 15% rise that the isolation target allows is at
+       least 15 cycles, and the worst case keeps the bound of the other
+       share tests. No returning parked write may step aside or be refused
+       for its share, the translate stage must never be held, the share
+       wait queue must reach four entries, and every parked write must be
+       looked up again within 4,000 cycles of the wake (eight periods of 500
+       cycles, each the longest walk and 100 more). Before the fix seeds 46 and 47 gave mean
+       waits of 74.2 and 79.4 cycles, worst waits of 170 and 160, 21 and 24
+       writes set aside and 929 and 996 cycles with the stage held. Now they
+       give mean waits of 5.1 and 5.1 cycles, worst waits of 6 and 7, no
+       write set aside and no held cycle (``make test SUITE=dv/unit/lane
+       TESTS=tenant_park_busy``).
 
 Known limits
 ------------
@@ -611,13 +672,14 @@ Known limits
 * Only one table write is in flight at a time.
 * The lane testbench checks migration answers against its own engine model.
   The lane meets the real migration engine only in the top-level tests.
-* Returning parked writes of a busy tenant can fill the share wait queue,
-  and a fifth then waits in the translate stage until its tenant is below
-  its share, with the requests behind it (see Tenant shares, design review
-  C1). No test parks writes of a busy tenant.
-* No check covers the share wait queue's select at a place other than the
-  first, and ``tenant_busy_queue`` never holds more than two entries of one
-  tenant there (design review C2 and C3).
+* A parked write can take its tenant's last slot ahead of up to five of the
+  tenant's requests already in the bank's lane queue, and the fifth of them
+  then waits in the translate stage with the requests behind it (see Tenant
+  shares). No test builds this.
+* No test takes an entry of the share wait queue from a place other than the
+  first or loads the queue in the cycle of a take, because both need two
+  tenants near their shares at once. The checker's shadow queue covers
+  these cases whenever they occur.
 * A busy tenant's skipped fill or write-back also delays whatever waits on
   its line in the bank (see Tenant shares), until the tenant's lookups are
   answered.

@@ -423,6 +423,8 @@ module tb_lane;
   int unsigned aside_max;
   int unsigned aside_load_with_take;
   int unsigned writes_aside;
+  int unsigned takes_above_first;
+  int unsigned bank_writes;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -441,6 +443,7 @@ module tb_lane;
             && !dut.aside_room);
         aside_load_with_take += int'(dut.aside_load && dut.aside_take);
         writes_aside += int'(dut.aside_load && dut.translate_req.write);
+        takes_above_first += int'(dut.aside_take && (dut.aside_select != 0));
       end
     end
   end
@@ -513,6 +516,7 @@ module tb_lane;
   endfunction
 
   function automatic void bank_taken(input bank_entry_t entry);
+    bank_writes += int'(entry.write);
     if ((entry.tenant == SHARE_FLOOD) && (flood_aside > 0) && share_watch) begin
       flood_pushed_while_aside++;
     end
@@ -1767,7 +1771,6 @@ module tb_lane;
   end
 
   task automatic test_tenant_share(input int unsigned flood_write_percent);
-    int unsigned victim_burst = 1;
     bit [25:0] victim_pages[$];
     longint worst;
     real mean;
@@ -1793,15 +1796,11 @@ module tb_lane;
       page_tenant[page] = SHARE_FLOOD;
     end
     traffic_on = 1'b1;
-    void'($value$plusargs("STALL_PERCENT=%d", stall_percent));
-    void'($value$plusargs("VICTIM_BURST=%d", victim_burst));
     repeat (500) @(posedge clk);
     share_watch = 1'b1;
-    for (int index = 0; index < 60; index += victim_burst) begin
-      for (int read = index; (read < index + victim_burst) && (read < 60); read++) begin
-        directed_line.push_back({victim_pages[read%4], 6'(1 + read)});
-        directed_bias_only.push_back(1'b0);
-      end
+    for (int index = 0; index < 60; index++) begin
+      directed_line.push_back({victim_pages[index%4], 6'(1 + index)});
+      directed_bias_only.push_back(1'b0);
       while (directed_line.size() != 0) begin
         @(posedge clk);
       end
@@ -1969,9 +1968,13 @@ module tb_lane;
              share_waits.size(), SHARE_VICTIM, mean, worst, PARK_MEAN_BOUND, SHARE_BOUND);
     $display("  %0d writes set aside, share wait queue at most %0d entries, stage held %0d cycles",
              writes_aside, aside_max, stage_held_cycles);
+    $display("  %0d flood requests set aside, %0d loads in the cycle of a take", flood_stepped_aside,
+             aside_load_with_take);
+    $display("  %0d takes from a place other than the first", takes_above_first);
     require(share_waits.size() == PARK_ROUNDS * PARK_VICTIM_READS, "every read of tenant 3 at memory");
     require(busy_at_wake == PARK_ROUNDS, "tenant 9 at its share at every wake");
     require(commits == PARK_ROUNDS, "a commit every round");
+    require(aside_max == akm_lane_pkg::LANE_ASIDE, "a full share wait queue");
     if ((worst > longint'(SHARE_BOUND)) || (mean > real'(PARK_MEAN_BOUND))) begin
       $display("ERROR reads of tenant %0d waited behind returning parked writes", SHARE_VICTIM);
       errors++;
@@ -2125,6 +2128,8 @@ module tb_lane;
     aside_max = 0;
     aside_load_with_take = 0;
     writes_aside = 0;
+    takes_above_first = 0;
+    bank_writes = 0;
     wake_deadline = WAKE_DEADLINE;
     directed_offered = 0;
     flood_aside_max = 0;
@@ -2186,10 +2191,12 @@ module tb_lane;
                  stage_held_cycles);
         $display("  share wait queue at most %0d entries, %0d loads in the cycle of a take",
                  aside_max, aside_load_with_take);
+        $display("  %0d takes from a place other than the first, %0d write-backs", takes_above_first,
+                 bank_writes);
+        require(bank_writes > 20, "over 20 write-backs from the bank model");
         require(busy_cycles > 1000, "tenant 9 busy for over 1,000 cycles");
         require(busy_skips > 100, "over 100 offers held back for a busy tenant");
         require(flood_stepped_aside > 0, "a flood request set aside");
-        require(aside_max == akm_lane_pkg::LANE_ASIDE, "a full share wait queue");
         if (flood_pushed_while_aside != 0) begin
           $display("ERROR the bank pushed %0d flood requests while one waited in the share queue",
                    flood_pushed_while_aside);

@@ -218,15 +218,25 @@ its reason.
    The new busy bit depends on the allocation of its own cycle, which
    lengthens a path from the translate stage, and it has not been
    synthesized. The lane keeps the limits listed in `doc/units/lane.rst`
-   (Known limits): parked writes of a busy tenant that return after a wake
-   bypass the bank's busy gate, so five of them can fill the share wait
-   queue and hold the translate stage (design review C1, found by reading,
-   not reproduced), memory backpressure holds a lane's requests
-   behind its oldest, held accessed-bit reports stop DDR5 requests too, and
-   a busy tenant's skipped fill also delays what waits on its line in the
-   bank (B2). No test runs two aggressors, parked writes of a busy tenant or
-   a victim with MSHR_MIN 0, and no check covers the share wait queue's
-   select at a place other than the first (C2, C3).
+   (Known limits): a parked write can take its tenant's last slot ahead of
+   up to five of the tenant's requests already in the bank's lane queue,
+   so four step aside and the fifth holds the translate stage (left over
+   from design review C1, found by reading, no test builds it), memory
+   backpressure holds a lane's requests behind its oldest, held
+   accessed-bit reports stop DDR5 requests too, and a busy tenant's skipped
+   fill also delays what waits on its line in the bank (B2). Parked writes
+   of a busy tenant used to return after a wake past the bank's busy gate
+   and hold the translate stage (C1). The lane test `tenant_park_busy`
+   failed on this with mean victim waits of 74.2 and 79.4 cycles against 15,
+   and the park now returns a write only while its tenant is below its
+   shares (`make test SUITE=dv/unit/lane TESTS=tenant_park_busy`). The lane
+   checker compares the share wait queue with its own shadow queue in every
+   cycle (C2), but no test takes an entry from a place other than the first
+   or loads the queue in the cycle of a take, because both need two tenants
+   near their shares, and no test runs two aggressors or a victim with
+   MSHR_MIN 0. The bank model of the lane tests now has the bank's four
+   places and write-back path (C3), and the queue reaches four entries only
+   in `tenant_park_busy`.
 2. A host miss reserves its snoop-filter way before it learns its page's
    bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
