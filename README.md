@@ -215,10 +215,15 @@ its reason.
    (B3). What is left of the rise has not been broken down. The aggressor's
    walks evict the victim's remap entries, the victim's hits slow above the
    lanes, and the memory ports still arbitrate over sources, not tenants.
-   The new busy bit depends on the allocation of its own cycle, which
-   lengthens a path from the translate stage, and it has not been
-   synthesized. The lane keeps the limits listed in `doc/units/lane.rst`
-   (Known limits): a parked write can take its tenant's last slot ahead of
+   The new busy bit depends on the allocation of its own cycle. The lane
+   wrapper at reduced size, synthesized after the fix of C1 below, meets
+   setup at the slow corner with 29.53 ps to spare (98,993 cells, 18,378
+   flip-flops, `make pnr PNR_TARGET=synth PNR_UNITS=akm_lane_pnr`). Its
+   worst path runs from the remap answer port through the miss unit's
+   install into the translation buffer, and no path through the busy bits
+   or the park is among the 20 worst of the core clock (34.41 ps or more).
+   The lane keeps the limits listed in `doc/units/lane.rst` (Known
+   limits): a parked write can take its tenant's last slot ahead of
    up to five of the tenant's requests already in the bank's lane queue,
    so four step aside and the fifth holds the translate stage (left over
    from design review C1, found by reading, no test builds it), memory
@@ -321,8 +326,8 @@ its reason.
    `akm_req_xbar`, `akm_hot` and `akm_frame` (by 3.41 ps) meet setup on
    earlier trees, and `akm_ingress_regulator` (63.64 ps), `akm_ingress`
    (439.19 ps) and the remap unit (171.29 ps, `PNR_UNITS=akm_remap_pnr`,
-   with its way RAMs in 32 macros) on this one. The lane's busy bit change
-   has not been synthesized. Of the unit layouts only `akm_ingress_regulator` has finished
+   with its way RAMs in 32 macros) on this one. The lane meets setup by
+   29.53 ps on this tree (item 1). Of the unit layouts only `akm_ingress_regulator` has finished
    (`make pnr PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC
    error, worst setup and hold slack 0.08 ps). The control layout passed
    CTS with no setup or hold violation and was stopped in global routing.
