@@ -663,8 +663,9 @@ No access may reach a frame after it was freed.
        waits of 74.2 and 79.4 cycles, worst waits of 170 and 160, 21 and 24
        writes set aside and 929 and 996 cycles with the stage held. Now they
        give mean waits of 5.1 and 5.1 cycles, worst waits of 6 and 7, no
-       write set aside and no held cycle (``make test SUITE=dv/unit/lane
-       TESTS=tenant_park_busy``).
+       write set aside and no held cycle, and the return register dropped a
+       write whose tenant had just taken its last slot 62 and 70 times
+       (``make test SUITE=dv/unit/lane TESTS=tenant_park_busy``).
 
 Known limits
 ------------

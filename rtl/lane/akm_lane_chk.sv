@@ -48,7 +48,7 @@ module akm_lane_chk
     input logic          [      TENANT_W-1:0] alloc_tenant,
     input logic                               aside_take,
     input logic          [      TENANT_W-1:0] aside_tenant,
-    input akm_lane_req_t                      aside_entry     [LANE_ASIDE],
+    input akm_lane_req_t                      aside_entry       [LANE_ASIDE],
     input logic                               translate_valid,
     input logic                               translate_free,
     input logic          [    LANE_TAG_W-1:0] translate_tag,
@@ -219,8 +219,7 @@ module akm_lane_chk
 
   for (genvar index = 1; index < LANE_ASIDE; index++) begin : g_aside_order
     aside_packed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        aside_held[index] |-> aside_held[index-1])
+    assert property (@(posedge clk) disable iff (!rst_n) aside_held[index] |-> aside_held[index-1])
     else $error("%m: share wait entry %0d held above a free one", index);
   end
 
@@ -369,8 +368,7 @@ module akm_lane_chk
   end
 
   park_return_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      return_take |-> !full_tenants[return_tenant])
+  assert property (@(posedge clk) disable iff (!rst_n) return_take |-> !full_tenants[return_tenant])
   else $error("%m: parked write of tenant %0d returned while it held its share", return_tenant);
 
   park_return_admitted :

@@ -425,6 +425,7 @@ module tb_lane;
   int unsigned writes_aside;
   int unsigned takes_above_first;
   int unsigned bank_writes;
+  int unsigned returns_dropped;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -444,6 +445,7 @@ module tb_lane;
         aside_load_with_take += int'(dut.aside_load && dut.aside_take);
         writes_aside += int'(dut.aside_load && dut.translate_req.write);
         takes_above_first += int'(dut.aside_take && (dut.aside_select != 0));
+        returns_dropped += int'(dut.u_park.held_blocked);
       end
     end
   end
@@ -467,8 +469,9 @@ module tb_lane;
     entry.directed = 1'b0;
     entry.offered = 0;
     entry.line = '0;
-    if (write && (directed_write_line.size() != 0)
-        && !line_tag_of.exists(directed_write_line[0])) begin
+    if (write && (directed_write_line.size() != 0) && !line_tag_of.exists(
+            directed_write_line[0]
+        )) begin
       if (directed_write_offered == 0) begin
         directed_write_offered = cycle;
       end
@@ -476,15 +479,18 @@ module tb_lane;
       entry.directed = 1'b1;
       entry.offered = directed_write_offered;
     end else if (!write && (directed_line.size() != 0) && (in_bank < open_limit)
-        && !line_tag_of.exists(directed_line[0])) begin
+        && !line_tag_of.exists(
+            directed_line[0]
+        )) begin
       if (directed_offered == 0) begin
         directed_offered = cycle;
       end
       entry.line = directed_line[0];
       entry.directed = 1'b1;
       entry.offered = directed_offered;
-    end else if (traffic_on && (in_bank < open_limit)
-        && ($urandom_range(99) < (write ? write_percent : offer_percent))) begin
+    end else if (traffic_on && (in_bank < open_limit) && ($urandom_range(
+            99
+        ) < (write ? write_percent : offer_percent))) begin
       bit [25:0] page;
       page = pages[$urandom_range(pages.size()-1)];
       entry.line = {page, 6'($urandom())};
@@ -576,7 +582,7 @@ module tb_lane;
     end
 
     fill_valid = bank_choose(1'b0, fill_candidate);
-    wb_valid = bank_choose(1'b1, wb_candidate);
+    wb_valid   = bank_choose(1'b1, wb_candidate);
 
     // The queue head is what the lane sees next cycle
     bank.req_valid <= (bank_queue.size() != 0);
@@ -1915,7 +1921,9 @@ module tb_lane;
         directed_write_line.push_back({page, 6'(lip)});
       end
       waited = 0;
-      while ((parked_writes(page) < PARK_WRITES) && (waited < 5000)) begin
+      while ((parked_writes(
+          page
+      ) < PARK_WRITES) && (waited < 5000)) begin
         @(posedge clk);
         waited++;
       end
@@ -1938,14 +1946,15 @@ module tb_lane;
       @(posedge clk);
       while (!mig_lookup.wake) @(posedge clk);
       for (int index = 0; index < PARK_VICTIM_READS; index++) begin
-        directed_line.push_back(
-            {victim_pages[index%4], 6'(1 + round * PARK_VICTIM_READS + index)});
+        directed_line.push_back({victim_pages[index%4], 6'(1 + round * PARK_VICTIM_READS + index)});
         directed_bias_only.push_back(1'b0);
         repeat (8) @(posedge clk);
       end
       while (directed_line.size() != 0) @(posedge clk);
       waited = 0;
-      while ((open_writes(page) != 0) && (waited < 20000)) begin
+      while ((open_writes(
+          page
+      ) != 0) && (waited < 20000)) begin
         @(posedge clk);
         waited++;
       end
@@ -1956,22 +1965,27 @@ module tb_lane;
     end
 
     worst = 0;
-    mean = 0.0;
+    mean  = 0.0;
     foreach (share_waits[index]) begin
       worst = share_waits[index] > worst ? share_waits[index] : worst;
       mean += real'(share_waits[index]);
     end
     mean = share_waits.size() == 0 ? 0.0 : mean / real'(share_waits.size());
-    $display("tenant_park_busy: %0d rounds of %0d parked writes, tenant %0d at its share at %0d wakes",
-             PARK_ROUNDS, PARK_WRITES, SHARE_FLOOD, busy_at_wake);
-    $display("  %0d reads of tenant %0d, wait to memory mean %0.1f worst %0d cycles (bounds %0d and %0d)",
-             share_waits.size(), SHARE_VICTIM, mean, worst, PARK_MEAN_BOUND, SHARE_BOUND);
+    $display(
+        "tenant_park_busy: %0d rounds of %0d parked writes, tenant %0d at its share at %0d wakes",
+        PARK_ROUNDS, PARK_WRITES, SHARE_FLOOD, busy_at_wake);
+    $display(
+        "  %0d reads of tenant %0d, wait to memory mean %0.1f worst %0d cycles (bounds %0d and %0d)",
+        share_waits.size(), SHARE_VICTIM, mean, worst, PARK_MEAN_BOUND, SHARE_BOUND);
     $display("  %0d writes set aside, share wait queue at most %0d entries, stage held %0d cycles",
              writes_aside, aside_max, stage_held_cycles);
-    $display("  %0d flood requests set aside, %0d loads in the cycle of a take", flood_stepped_aside,
-             aside_load_with_take);
-    $display("  %0d takes from a place other than the first", takes_above_first);
-    require(share_waits.size() == PARK_ROUNDS * PARK_VICTIM_READS, "every read of tenant 3 at memory");
+    $display("  %0d flood requests set aside, %0d loads in the cycle of a take",
+             flood_stepped_aside, aside_load_with_take);
+    $display(
+        "  %0d takes from a place other than the first, %0d parked writes dropped from the return register",
+        takes_above_first, returns_dropped);
+    require(share_waits.size() == PARK_ROUNDS * PARK_VICTIM_READS,
+            "every read of tenant 3 at memory");
     require(busy_at_wake == PARK_ROUNDS, "tenant 9 at its share at every wake");
     require(commits == PARK_ROUNDS, "a commit every round");
     require(aside_max == akm_lane_pkg::LANE_ASIDE, "a full share wait queue");
@@ -2130,6 +2144,7 @@ module tb_lane;
     writes_aside = 0;
     takes_above_first = 0;
     bank_writes = 0;
+    returns_dropped = 0;
     wake_deadline = WAKE_DEADLINE;
     directed_offered = 0;
     flood_aside_max = 0;
@@ -2191,8 +2206,8 @@ module tb_lane;
                  stage_held_cycles);
         $display("  share wait queue at most %0d entries, %0d loads in the cycle of a take",
                  aside_max, aside_load_with_take);
-        $display("  %0d takes from a place other than the first, %0d write-backs", takes_above_first,
-                 bank_writes);
+        $display("  %0d takes from a place other than the first, %0d write-backs",
+                 takes_above_first, bank_writes);
         require(bank_writes > 20, "over 20 write-backs from the bank model");
         require(busy_cycles > 1000, "tenant 9 busy for over 1,000 cycles");
         require(busy_skips > 100, "over 100 offers held back for a busy tenant");
