@@ -691,7 +691,11 @@ Known limits
   enters the route stage, including requests to DDR5 that send no report.
 * While all eight park places are held, a write from the bank waits, and
   the bank's reads behind it in its own queue wait too, until a wake frees a
-  place.
+  place. A parked write of a busy tenant keeps its place after the wake
+  until its tenant frees a slot, so eight parked writes of a busy tenant
+  hold the park, and the other tenants' reads behind a write at the head of
+  the bank's lane queue, for up to eight freed slots of that tenant. No
+  test parks more than six writes of a busy tenant.
 * An install can be dropped when walks return faster than the install buffer
   drains, and a page can sit in two ways of a set after such a race. Both only
   cost capacity.

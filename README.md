@@ -229,7 +229,9 @@ its reason.
    from design review C1, found by reading, no test builds it), memory
    backpressure holds a lane's requests behind its oldest, held
    accessed-bit reports stop DDR5 requests too, and a busy tenant's skipped
-   fill also delays what waits on its line in the bank (B2). Parked writes
+   fill also delays what waits on its line in the bank (B2). Eight parked
+   writes of a busy tenant keep every park place until the tenant frees
+   slots, which stops the bank's writes and the reads behind them. Parked writes
    of a busy tenant used to return after a wake past the bank's busy gate
    and hold the translate stage (C1). The lane test `tenant_park_busy`
    failed on this with mean victim waits of 74.2 and 79.4 cycles against 15,
