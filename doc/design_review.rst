@@ -380,7 +380,7 @@ and ``tb_top`` tests in ``dv/top``.
      - No check covers the share wait queue's select at a place other than the first. A fault that shifts every place on a take from place 1 loses one request and sends another twice, and every lane assertion still holds, because ``aside_returns_when_free`` and ``aside_keeps_busy`` read the design's own signals.
      - Verification gap
      - The lane checker keeps a shadow queue of request tags built from the loads and the share rule alone. The lane's places must match it in every cycle, a take must pick the oldest entry whose tenant can take a slot and bring that tag into the translate stage, and a ready entry is never passed over.
-     - Lane checker (``shadow_places``, ``shadow_take_ready``, ``shadow_take_oldest``, ``shadow_take_progress``) in every lane test. A scratch copy whose take left the places unmoved failed ``shadow_places`` in ``tenant_busy_queue`` on seeds 44 and 45. No lane test takes an entry from a place other than the first, because that needs entries of two tenants in the queue at once, so the check has not been seen to catch the fault of the failing case.
+     - Lane checker (``shadow_places``, ``shadow_take_ready``, ``shadow_take_oldest``, ``shadow_take_progress``) in every lane test. A scratch copy whose take left the taken entry in its place failed ``shadow_places`` in ``tenant_busy_queue`` on seeds 44 and 45. No lane test takes an entry from a place other than the first, because that needs entries of two tenants in the queue at once, so the check has not been seen to catch the fault of the failing case.
    * - C3
      - The bank model of ``tenant_busy_queue`` holds three requests where the bank's lane queue holds four, and it sends no write-backs, so the test never fills the share wait queue and never loads it in the cycle of a take.
      - Minor
