@@ -375,7 +375,7 @@ and ``tb_top`` tests in ``dv/top``.
      - Tenant T holds its pending share while five of its writes are parked on a page under promotion whose translation is not in the buffer. On a wake the writes return ahead of the bank, so the bank's busy gate never sees them. Four step aside and fill the share wait queue, and the fifth waits in the translate stage, with the victim's reads behind it, until one of T's lookups is answered (about 30 cycles with six staggered walks).
      - Isolation target
      - The park returns a write only while its tenant is below its shares, by the same rule as the share wait queue, and empties its return register when the tenant took its last slot after the load. A parked write is back within eight freed slots of its tenant, and it keeps its park place until then, so eight parked writes of a busy tenant can hold every place and stop the bank's writes, with the reads behind them, for that long. A parked write can still take the last slot ahead of up to five requests of its tenant already in the bank's lane queue, and four of them then step aside with the fifth in the translate stage. The lane document lists this, and no test builds it.
-     - ``tb_lane: tenant_park_busy`` (failed before the fix with mean victim waits of 74.2 and 79.4 cycles and worst waits of 170 and 160 against 15 and 40), lane checker (``park_return_free``, ``park_return_admitted``)
+     - ``tb_lane: tenant_park_busy`` (before the fix mean victim waits of 74.2 and 79.4 cycles against a bound of 15 and worst waits of 170 and 160 against 40, after it 5.1 and 5.1 with worst waits of 6 and 7), lane checker (``park_return_free``, ``park_return_admitted``)
    * - C2
      - No check covers the share wait queue's select at a place other than the first. A fault that shifts every place on a take from place 1 loses one request and sends another twice, and every lane assertion still holds, because ``aside_returns_when_free`` and ``aside_keeps_busy`` read the design's own signals.
      - Verification gap
