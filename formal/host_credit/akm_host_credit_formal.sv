@@ -274,23 +274,6 @@ module akm_host_credit_formal
     end
   end
 
-  // Entry by entry and for write data, to the bounded depth. The entries
-  // task below proves the first two by induction. We found no inductive
-  // helpers for the write-data checks.
-  if (SLOT_CHECKS) begin : g_slot_checks
-    always_comb begin
-      if (rst_n) begin
-        request_entry_free :
-        assert (!req_valid || (u_req_in.req_accept && !u_req_in.slot_valid[u_req_in.free_slot]));
-        slots_match : assert (slots_in_use == 32'(u_req_in.slots_used));
-        wdat_counter_matches : assert (wdat_credits_out == VIEW_W'(u_req_in.wdat_credits_held));
-        write_beat_has_credit : assert (!wdat_valid || u_req_in.wdat_has_credit);
-        write_credits_bound :
-        assert (32'(wdat_credits_out) + 32'(u_req_in.wdat_stored) <= HOST_WDATA_CREDITS);
-      end
-    end
-  end
-
   // Induction strengthening: the blocks count exactly the credits the host
   // holds, the host counts stay in the counter ranges, a credit pulse of the
   // last cycle is already with the host, and every used entry waits in one
@@ -349,13 +332,16 @@ module akm_host_credit_formal
   // word it was written to, and every held queue word must name a used entry
   // that points back at that word. Two held words can then never name one
   // entry, without counting entries against words.
-  if (ENTRY_CHECKS) begin : g_entry_checks
-    localparam int unsigned POS_W = $clog2(REQ_SLOTS);
+  localparam int unsigned POS_W = $clog2(REQ_SLOTS);
+
+  if (ENTRY_CHECKS || SLOT_CHECKS) begin : g_entry_checks
     logic [REQ_SLOTS-1:0][BANK_W-1:0] entry_bank;
     logic [REQ_SLOTS-1:0][POS_W-1:0] entry_word;
     logic [NUM_BANKS-1:0][POS_W-1:0] write_word;
     logic [NUM_BANKS-1:0][POS_W-1:0] read_word;
     logic [NUM_BANKS-1:0][POS_W:0] held;
+    logic entry_free_ok;
+    logic slots_ok;
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
       assign write_word[b] = u_req_in.g_queue[b].u_queue.write_pointer;
@@ -370,36 +356,144 @@ module akm_host_credit_formal
       end
     end
 
+    assign entry_free_ok = !req_valid
+        || (u_req_in.req_accept && !u_req_in.slot_valid[u_req_in.free_slot]);
+    assign slots_ok = slots_in_use == 32'(u_req_in.slots_used);
+
+    // The slots task takes these as proved by the entries task
     always_comb begin
       if (rst_n) begin
-        request_entry_free :
-        assert (!req_valid || (u_req_in.req_accept && !u_req_in.slot_valid[u_req_in.free_slot]));
-        slots_match : assert (slots_in_use == 32'(u_req_in.slots_used));
+        if (ENTRY_CHECKS) begin
+          request_entry_free : assert (entry_free_ok);
+          slots_match : assert (slots_ok);
+        end else begin
+          request_entry_free_proved : assume (entry_free_ok);
+          slots_match_proved : assume (slots_ok);
+        end
       end
     end
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_queue_words
+      logic pointers_ok;
+
+      assign pointers_ok = (32'(held[b]) <= REQ_SLOTS)
+          && (write_word[b] == POS_W'(32'(read_word[b]) + 32'(held[b])));
+
       always_comb begin
         if (rst_n) begin
-          queue_pointers :
-          assert ((32'(held[b]) <= REQ_SLOTS) &&
-                  (write_word[b] == POS_W'(32'(read_word[b]) + 32'(held[b]))));
+          if (ENTRY_CHECKS) begin
+            queue_pointers : assert (pointers_ok);
+          end else begin
+            queue_pointers_proved : assume (pointers_ok);
+          end
         end
       end
 
       for (genvar word = 0; word < REQ_SLOTS; word++) begin : g_word
         logic live;
         logic [POS_W-1:0] entry;
+        logic names_ok;
 
         assign live = (POS_W + 1)'(POS_W'(word - 32'(read_word[b]))) < held[b];
         assign entry = u_req_in.g_queue[b].u_queue.storage[word];
+        assign names_ok = !live || (u_req_in.slot_valid[entry]
+            && (entry_bank[entry] == BANK_W'(b)) && (entry_word[entry] == POS_W'(word)));
 
         always_comb begin
           if (rst_n) begin
-            word_names_entry :
-            assert (!live || (u_req_in.slot_valid[entry] && (entry_bank[entry] == BANK_W'(b)) &&
-                              (entry_word[entry] == POS_W'(word))));
+            if (ENTRY_CHECKS) begin
+              word_names_entry : assert (names_ok);
+            end else begin
+              word_names_entry_proved : assume (names_ok);
+            end
           end
+        end
+      end
+    end
+  end
+
+  // Write data by induction, on top of the entry checks. Every held word of
+  // the wait queue names a used write without data that points back at it.
+  // The writes without data and the stored beats are counted against the wait
+  // queue count and wdat_stored, which is a popcount of entry bits and needs
+  // no count of words.
+  if (SLOT_CHECKS) begin : g_slot_checks
+    logic [REQ_SLOTS-1:0][POS_W-1:0] wait_word;
+    logic [POS_W-1:0] wait_write_word;
+    logic [POS_W-1:0] wait_read_word;
+    logic [POS_W:0] wait_held;
+    logic [REQ_SLOTS-1:0] waiting;
+    logic [REQ_SLOTS-1:0] stored;
+    int unsigned waiting_total;
+    int unsigned stored_total;
+
+    assign wait_write_word = u_req_in.u_wait_queue.write_pointer;
+    assign wait_read_word = u_req_in.u_wait_queue.read_pointer;
+    assign wait_held = u_req_in.u_wait_queue.count;
+    assign waiting = u_req_in.slot_valid & u_req_in.slot_write & ~u_req_in.slot_has_data;
+    assign stored = u_req_in.slot_valid & u_req_in.slot_write & u_req_in.slot_has_data;
+
+    always_ff @(posedge clk) begin
+      if (u_req_in.wait_push) begin
+        wait_word[u_req_in.free_slot] <= wait_write_word;
+      end
+    end
+
+    always_comb begin
+      waiting_total = 0;
+      stored_total = 0;
+      for (int i = 0; i < REQ_SLOTS; i++) begin
+        waiting_total += int'(waiting[i]);
+        stored_total += int'(stored[i]);
+      end
+    end
+
+    // Properties
+    always_comb begin
+      if (rst_n) begin
+        wdat_counter_matches : assert (wdat_credits_out == VIEW_W'(u_req_in.wdat_credits_held));
+        write_beat_has_credit : assert (!wdat_valid || u_req_in.wdat_has_credit);
+        write_credits_bound :
+        assert (32'(wdat_credits_out) + 32'(u_req_in.wdat_stored) <= HOST_WDATA_CREDITS);
+      end
+    end
+
+    // Helpers
+    always_comb begin
+      if (rst_n) begin
+        host_wdat_in_range : assert (32'(host_wdat_credits) <= HOST_WDATA_CREDITS);
+        host_wdat_covers_seen : assert (host_wdat_credits >= VIEW_W'(wdat_credit_before));
+        host_wdat_covers_two :
+        assert (host_wdat_credits + VIEW_W'(dat_arrived)
+            >= VIEW_W'(wdat_credit_before) + VIEW_W'(wdat_credit_two_before));
+        wait_pointers :
+        assert ((32'(wait_held) <= REQ_SLOTS)
+            && (wait_write_word == POS_W'(32'(wait_read_word) + 32'(wait_held))));
+        waiting_matches : assert (waiting_total == 32'(wait_held));
+        stored_matches : assert (stored_total == 32'(u_req_in.wdat_stored));
+      end
+    end
+
+    // Reach: a cover run fills the buffer with writes and their data
+    always_comb begin
+      if (rst_n) begin
+        buffer_full_reached :
+        cover ((32'(u_req_in.slots_used) == REQ_SLOTS)
+            && (32'(u_req_in.wdat_stored) == HOST_WDATA_CREDITS));
+      end
+    end
+
+    for (genvar word = 0; word < REQ_SLOTS; word++) begin : g_wait_word
+      logic live;
+      logic [POS_W-1:0] entry;
+
+      assign live = (POS_W + 1)'(POS_W'(word - 32'(wait_read_word))) < wait_held;
+      assign entry = u_req_in.u_wait_queue.storage[word];
+
+      always_comb begin
+        if (rst_n) begin
+          wait_word_names_write : assert (!live || (waiting[entry]
+              && (wait_word[entry] == POS_W'(word))));
         end
       end
     end

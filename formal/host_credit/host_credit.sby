@@ -9,8 +9,8 @@ mode prove
 depth 8
 --
 slots:
-mode bmc
-depth 12
+mode prove
+depth 1
 --
 entries:
 mode prove
