@@ -18,7 +18,9 @@ module akm_mem_ready_lists_chk #(
     input logic              link_write,
     input logic [  ID_W-1:0] link_write_id,
     input logic              link_read,
-    input logic [  ID_W-1:0] link_read_id
+    input logic [  ID_W-1:0] link_read_id,
+    input logic [  ID_W-1:0] head         [LISTS],
+    input logic [  ID_W-1:0] tail         [LISTS]
 );
 
   logic [ID_W-1:0] model[LISTS][$];
@@ -95,6 +97,47 @@ module akm_mem_ready_lists_chk #(
       link_write && link_read |-> link_write_id != link_read_id)
   else $error("%m: link RAM read and written at ID %0d", link_read_id);
 
+  // Helpers of the formal proof: head, tail and every link sit where the
+  // model puts them. The links are shadowed from the RAM's write port.
+  logic [ID_W-1:0] link_shadow[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (link_write) begin
+      link_shadow[link_write_id] <= push_id;
+    end
+  end
+
+  for (genvar l = 0; l < LISTS; l++) begin : g_places
+    logic model_filled;
+    logic [ID_W-1:0] model_first;
+    logic [ID_W-1:0] model_last;
+    logic links_follow;
+
+    always_comb begin
+      model_filled = (model[l].size() != 0);
+      model_first = model_filled ? model[l][0] : '0;
+      model_last = model_filled ? model[l][model[l].size()-1] : '0;
+      links_follow = 1'b1;
+      for (int p = 0; p + 1 < model[l].size(); p++) begin
+        if (link_shadow[model[l][p]] != model[l][p+1]) begin
+          links_follow = 1'b0;
+        end
+      end
+    end
+
+    head_at_place :
+    assert property (@(posedge clk) disable iff (!rst_n) model_filled |-> head[l] == model_first)
+    else $error("%m: list %0d head %0d, expected %0d", l, head[l], model_first);
+
+    tail_at_place :
+    assert property (@(posedge clk) disable iff (!rst_n) model_filled |-> tail[l] == model_last)
+    else $error("%m: list %0d tail %0d, expected %0d", l, tail[l], model_last);
+
+    link_to_next :
+    assert property (@(posedge clk) disable iff (!rst_n) links_follow)
+    else $error("%m: list %0d has a link out of order", l);
+  end
+
 endmodule
 
 bind akm_mem_ready_lists akm_mem_ready_lists_chk #(
@@ -114,5 +157,7 @@ bind akm_mem_ready_lists akm_mem_ready_lists_chk #(
     .link_write(link_write),
     .link_write_id(tail[push_list]),
     .link_read(link_read),
-    .link_read_id(link_read_id)
+    .link_read_id(link_read_id),
+    .head(head),
+    .tail(tail)
 );
