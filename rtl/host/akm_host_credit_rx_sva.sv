@@ -19,6 +19,7 @@ module akm_host_credit_rx_sva
     input logic                        wdat_credit,
     input logic                        wdat_has_credit,
     input logic [   WDATA_COUNT_W-1:0] wdat_stored,
+    input logic                        wdat_fault,
     input logic [          BANK_W-1:0] req_bank,
     input logic [HOST_REQ_CREDITS-1:0] slot_write,
     input logic [HOST_REQ_CREDITS-1:0] slot_has_data,
@@ -140,9 +141,24 @@ module akm_host_credit_rx_sva
   end
 
   // A beat that arrives here was sent a cycle or more after its credit
-  // reached the host, so the last two credit pulses are still unused.
+  // reached the host, so the last two credit pulses are still unused. A host
+  // that breaks that rule (the fault tests) makes the unit refuse a beat, and
+  // the check stops from that beat on because its count no longer holds.
+  logic wdat_refused;
+  logic wdat_refused_before;
+
+  assign wdat_refused = wdat_fault || wdat_refused_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wdat_refused_before <= 1'b0;
+    end else if (wdat_fault) begin
+      wdat_refused_before <= 1'b1;
+    end
+  end
+
   write_credits_unused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || wdat_refused)
       wdat_given >= int'(wdat_valid) + int'(wdat_credit_seen[0]) + int'(wdat_credit_seen[1]))
   else $error("%m: %0d write-data credits out, used too early", wdat_given);
 
@@ -189,6 +205,7 @@ bind akm_host_req_in akm_host_credit_rx_sva #(
     .wdat_credit(wdat_credit),
     .wdat_has_credit(wdat_has_credit),
     .wdat_stored(wdat_stored),
+    .wdat_fault(wdat_fault),
     .req_bank(req_bank),
     .slot_write(slot_write),
     .slot_has_data(slot_has_data),
