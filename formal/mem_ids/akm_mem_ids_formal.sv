@@ -79,7 +79,7 @@ module akm_mem_ids_formal #(
   logic [ENTRIES-1:0] in_use;
   logic [ENTRIES-1:0] at_memory;
   logic [ENTRIES-1:0] answered;
-  logic [LIST_W-1:0] owner[ENTRIES];
+  logic [ENTRIES-1:0][LIST_W-1:0] owner;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,7 +124,7 @@ module akm_mem_ids_formal #(
   // Any ID can be the tracked one. We count the answers ahead of it in its
   // list, and it must leave exactly when that count runs out.
   logic [ID_W-1:0] tracked_id_held;
-  logic [COUNT_W-1:0] list_count[LISTS];
+  logic [LISTS-1:0][COUNT_W-1:0] list_count;
   logic tracked_listed;
   logic [LIST_W-1:0] tracked_list;
   logic [COUNT_W-1:0] ahead;
@@ -193,50 +193,65 @@ module akm_mem_ids_formal #(
 
   // Induction strengthening
   // Every ID not in use is either free in the pool's bitmap or on offer, and
-  // never both. Each list is a chain from its head through the link RAM, its
-  // second ID (in flops or on the RAM output) is the head's link, and every
-  // answered ID sits exactly once in its owner's chain.
+  // never both. Every answered ID notes its place in its owner's list as a
+  // sequence number, and each list counts the pops at its head. The head,
+  // the second ID (in flops or on the RAM output) and the tail sit at their
+  // places, every link points at the ID one place further on, no two IDs of a
+  // list share a place, and each list count is the popcount of the answered
+  // IDs of its owner. No helper follows a chain of links or counts IDs
+  // against places.
   logic [ENTRIES-1:0] pool_free;
   logic offer_valid;
   logic [ID_W-1:0] offer_id;
-  logic [ID_W-1:0] next_link[ENTRIES];
-  logic [ID_W-1:0] chain[LISTS][ENTRIES];
+  logic [ENTRIES-1:0][ID_W-1:0] next_link;
+  logic [ENTRIES-1:0][COUNT_W-1:0] place;
+  logic [LISTS-1:0][COUNT_W-1:0] head_place;
+  logic [ID_W-1:0] dut_head[LISTS];
   logic [ID_W-1:0] dut_second[LISTS];
   logic [COUNT_W-1:0] dut_count[LISTS];
   logic [ID_W-1:0] dut_tail[LISTS];
   logic [LISTS-1:0] fetched;
-  int unsigned answered_total;
-  int unsigned listed_total;
+  int unsigned owned_total[LISTS];
 
   assign pool_free = u_pool.free;
   assign offer_valid = u_pool.offer_valid;
   assign offer_id = u_pool.offer_id;
   assign fetched = u_lists.fetched;
 
-  // Copy the links entry by entry first, because a read of the link array
-  // addressed by another read of it is taken for a logic loop
   for (genvar k = 0; k < ENTRIES; k++) begin : g_copy
     assign next_link[k] = u_lists.u_links.g_behavioural.memory[k];
   end
 
-  for (genvar l = 0; l < LISTS; l++) begin : g_chain
+  for (genvar l = 0; l < LISTS; l++) begin : g_dut_list
     assign dut_count[l]  = u_lists.count[l];
+    assign dut_head[l]   = u_lists.head[l];
     assign dut_tail[l]   = u_lists.tail[l];
     assign dut_second[l] = u_lists.second_now[l];
-    assign chain[l][0]   = u_lists.head[l];
-    for (genvar k = 1; k < ENTRIES; k++) begin : g_link
-      assign chain[l][k] = next_link[chain[l][k-1]];
+  end
+
+  // Places in the lists
+  always_ff @(posedge clk) begin
+    if (answer_valid) begin
+      place[answer_id] <= head_place[answer_list] + list_count[answer_list];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LISTS; l++) begin
+        head_place[l] <= '0;
+      end
+    end else if (pop_request) begin
+      head_place[pop_list] <= head_place[pop_list] + 1'b1;
     end
   end
 
   always_comb begin
-    answered_total = 0;
-    listed_total   = 0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      answered_total += int'(answered[i]);
-    end
     for (int l = 0; l < LISTS; l++) begin
-      listed_total += int'(list_count[l]);
+      owned_total[l] = 0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        owned_total[l] += int'(answered[i] && (owner[i] == LIST_W'(l)));
+      end
     end
   end
 
@@ -245,50 +260,68 @@ module akm_mem_ids_formal #(
       offer_not_free : assert (!offer_valid || (!pool_free[offer_id] && !in_use[offer_id]));
       one_fetch : assert ((fetched & (fetched - 1'b1)) == '0);
       id_states : assert ((at_memory & answered) == '0 && in_use == (at_memory | answered));
-      listed_matches_answered : assert (listed_total == answered_total);
       tracked_listed_iff_answered : assert (tracked_listed == answered[tracked_id]);
       tracked_list_is_owner : assert (!tracked_listed || (tracked_list == owner[tracked_id]));
       tracked_ahead_in_range : assert (!tracked_listed || (ahead < list_count[tracked_list]));
-      tracked_in_chain : assert (!tracked_listed || (chain[tracked_list][ahead] == tracked_id));
+      tracked_at_place :
+      assert (!tracked_listed || (place[tracked_id] == head_place[tracked_list] + ahead));
     end
   end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_id
+    logic [LIST_W-1:0] list;
+    logic [COUNT_W-1:0] offset;
+    logic [ID_W-1:0] link;
+
+    assign list = owner[i];
+    assign offset = place[i] - head_place[list];
+    assign link = next_link[i];
+
     always_comb begin
       if (rst_n) begin
         free_not_in_use : assert (!pool_free[i] || !in_use[i]);
         unused_in_pool :
         assert (in_use[i] || pool_free[i] || (offer_valid && (offer_id == ID_W'(i))));
         owner_in_range : assert (!in_use[i] || (32'(owner[i]) < LISTS));
+        place_in_list : assert (!answered[i] || (offset < list_count[list]));
+        link_to_next :
+        assert (!answered[i] || (offset + 1'b1 >= list_count[list]) || (answered[link]
+            && (owner[link] == list) && (place[link] == place[i] + 1'b1)));
+      end
+    end
+
+    for (genvar j = i + 1; j < ENTRIES; j++) begin : g_other
+      always_comb begin
+        if (rst_n && answered[i] && answered[j] && (owner[i] == owner[j])) begin
+          places_distinct : assert (place[i] != place[j]);
+        end
       end
     end
   end
 
-  for (genvar l = 0; l < LISTS; l++) begin : g_list_chain
+  for (genvar l = 0; l < LISTS; l++) begin : g_list_places
+    logic [ID_W-1:0] head_id;
+    logic [ID_W-1:0] second_id;
+    logic [ID_W-1:0] tail_id;
+
+    assign head_id   = dut_head[l];
+    assign second_id = dut_second[l];
+    assign tail_id   = dut_tail[l];
+
     always_comb begin
       if (rst_n) begin
         count_matches : assert (dut_count[l] == list_count[l]);
+        count_is_owned : assert (32'(list_count[l]) == owned_total[l]);
         fetched_long : assert (!fetched[l] || (list_count[l] >= COUNT_W'(2)));
-        second_is_link :
-        assert (list_count[l] < COUNT_W'(2) || (dut_second[l] == chain[l][1]));
-        tail_ends_chain :
-        assert (list_count[l] == '0 || (chain[l][list_count[l]-1'b1] == dut_tail[l]));
-      end
-    end
-
-    for (genvar j = 0; j < ENTRIES; j++) begin : g_j
-      always_comb begin
-        if (rst_n && (COUNT_W'(j) < list_count[l])) begin
-          chain_answered : assert (answered[chain[l][j]] && (owner[chain[l][j]] == LIST_W'(l)));
-        end
-      end
-
-      for (genvar k = j + 1; k < ENTRIES; k++) begin : g_k
-        always_comb begin
-          if (rst_n && (COUNT_W'(k) < list_count[l])) begin
-            chain_distinct : assert (chain[l][j] != chain[l][k]);
-          end
-        end
+        head_at_place :
+        assert (list_count[l] == '0 || (answered[head_id] && (owner[head_id] == LIST_W'(l))
+            && (place[head_id] == head_place[l])));
+        second_at_place :
+        assert (list_count[l] < COUNT_W'(2) || (answered[second_id]
+            && (owner[second_id] == LIST_W'(l)) && (place[second_id] == head_place[l] + 1'b1)));
+        tail_at_place :
+        assert (list_count[l] == '0 || (answered[tail_id] && (owner[tail_id] == LIST_W'(l))
+            && (place[tail_id] == head_place[l] + list_count[l] - 1'b1)));
       end
     end
   end

@@ -1,17 +1,20 @@
 [tasks]
 entries4
+entries8
 
 [options]
 mode prove
-depth 6
-timeout 600
+depth 1
+timeout 1800
 
 [engines]
 smtbmc yices
 
 [script]
 entries4: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=4 -G LISTS=3
+entries8: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=8 -G LISTS=3
 prep -top akm_mem_ids_formal
+memory_map
 
 [files]
 ../../rtl/lib/akm_ram_1r1w.sv
