@@ -8,7 +8,7 @@ depth 1
 timeout 1800
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 entries4: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=4 -G LISTS=3
