@@ -191,39 +191,72 @@ through its list.
      - Each list hands out its IDs once each, in answer order.
 
 The helpers state that every ID not in use is either free in the pool's
-bitmap or on offer, never both, and that each list is a chain from its head
-through the link RAM holding exactly the answered IDs of its source, whose
-second ID (in flops or on the RAM output) is the head's link. In Verilator the
-properties are in ``akm_mem_id_pool_chk`` (``take_free_id``,
+bitmap or on offer, never both. For the lists they give every answered ID a
+place. When an ID is answered, a ghost register of the harness notes its place
+as the pop count of its list plus the list's length, and each list counts its
+pops in ``head_place``. The helpers then say that:
+
+- every answered ID sits at a place between the head and the tail of its
+  owner's list (``place_in_list``), and no two answered IDs of one list share
+  a place (``places_distinct``),
+- the head, the second ID (in flops or on the RAM output) and the tail are
+  answered IDs of the list at the first, second and last place
+  (``head_at_place``, ``second_at_place``, ``tail_at_place``),
+- the link of every answered ID except the tail names the answered ID at the
+  next place (``link_to_next``),
+- each list's length equals the popcount of the answered IDs of its owner
+  (``count_is_owned``), and the tracked ID sits at its count of IDs ahead of
+  it (``tracked_at_place``).
+
+Each of these reads one link at a time. The helpers used before followed the
+chain of links from the head, one read per place, and counted the answered IDs
+against the list lengths, and with them the induction step at 8 IDs did not
+finish within 600 s. The task maps the small RAMs to flops (``memory_map``).
+
+In Verilator the properties are in ``akm_mem_id_pool_chk`` (``take_free_id``,
 ``release_taken_id``, ``available_iff_free``), ``akm_mem_ready_lists_chk``
 (``pop_in_order``, ``push_unlisted_id``, ``nonempty_matches``,
 ``second_matches``) and ``akm_mem_port_chk`` (``read_release_answered``,
 ``write_release_answered``). The owner check is in
-``rtl/mem/akm_mem_ids_sva.sv``, bound to ``akm_mem_port``.
+``rtl/mem/akm_mem_ids_sva.sv``, bound to ``akm_mem_port``. The list checker
+keeps every list as a queue model, so its places are the model's positions,
+and it also checks ``head_at_place``, ``tail_at_place`` and ``link_to_next``
+against a copy of the links taken at the RAM's write port.
 
 The shipped pools have 128 IDs and the lists serve 7 sources, so the question
-is whether 4 IDs and 3 sources are enough. The lists use an ID only as an index
-into ``next_id`` and as a value they store, so renaming the IDs maps every run
-onto another run, and the tracked ID, which the solver picks freely, stands for
-every ID. That symmetry does not carry the proof from 4 IDs to 128, for two
-reasons. The pool is not symmetric, because it hands out the lowest free ID
-first. And the widths of the IDs, the list counts and the link RAM
-addresses grow with the size, so a fault that needs more than four IDs in one
+is whether 8 IDs and 3 sources are enough. The lists use an ID only as an
+index into the link RAM and as a value they store, so renaming the IDs maps
+every run onto another run, and the tracked ID, which the solver picks freely,
+stands for every ID. That symmetry does not carry the proof from 8 IDs to 128,
+for two reasons. The pool is not symmetric, because it hands out the lowest
+free ID first. And the widths of the IDs, the list counts and the link RAM
+addresses grow with the size, so a fault that needs more than eight IDs in one
 list, or that sits in a count or pointer at a width the small build does not
-have, is not excluded. The proof covers every order of answers for up to four
-IDs over three sources, and no more.
+have, is not excluded. The proof covers every order of answers for up to
+eight IDs over three sources, and no more. The 4-ID task stays as a quick
+check.
 
-A larger size costs more than a task can take. With the helpers as they are,
-the 4-ID task also passes at induction depth 1 (111 s on the loaded machine).
-At 8 IDs the base case passes, but the induction step at depth 1 did not finish
-within the 600 s limit of ``mem_ids.sby``. Both were run with ``sby`` on a copy
-of ``mem_ids.sby`` with ``depth 1`` (and ``-G ENTRIES=8`` for the second). An
-earlier run at 8 IDs and depth 6 did not finish within ten minutes either.
+Both tasks are full proofs at induction depth 1 on bitwuzla. Run alone with
+``sby`` on a copy of ``mem_ids.sby`` while the machine was heavily loaded, the
+8-ID task passed in 564 s of wall clock and 84 s of processor time, and the
+4-ID task (on yices) in 490 s of wall clock and 64 s of processor time. Yices
+had not finished the 8-ID step after 90 s of processor time, when we stopped
+it, and without ``memory_map`` neither solver finished the 8-ID step within
+600 s of wall clock.
 
-The time in the table for ``mem_ids/entries4`` predates the bitmap pool and
-the link RAM. With them the task passed in 127 s when run alone with ``sby``
-on its own file. ``release_never_refused`` was dropped with the pool's return
-FIFO, which it guarded.
+To see that the proof can fail, we ran the 4-ID harness as a bounded run
+(``mode bmc``, depth 12) on copies of the pool and the lists with one
+deliberate test bug each, outside the repository.
+
+.. list-table:: Deliberate test bugs in copies of the ID path
+   :header-rows: 1
+
+   * - Change
+     - Bounded run
+   * - ``akm_mem_ready_lists``: ``link_write`` only for a list of two or more
+     - ``link_to_next`` (a helper) fails at step 4
+   * - ``akm_mem_id_pool``: ``refill`` only on a take
+     - ``available_iff_free`` fails at step 6
 
 Device ingress write tracking
 -----------------------------
@@ -517,12 +550,12 @@ counters.
    * - ``request_entry_free``, ``slots_match``
      - A credited request with a known opcode always finds a free entry, and
        ``slots_used`` counts the used entries.
-   * - ``write_credits_bound`` (bounded)
+   * - ``write_credits_bound``
      - Write-data credits out plus stored beats never exceed 16.
-   * - ``write_beat_has_credit`` (bounded)
+   * - ``write_beat_has_credit``
      - A credited WRITE beat is never refused for lack of a credit.
 
-The first six are proved. The helpers equate the unit's credit counters with
+All of them are proved. The helpers of the ``prove`` task equate the unit's credit counters with
 the host model and the request count with the bank queue contents. They also
 keep the host model's counts within the counter ranges and state that a credit
 pulse of the last cycle is already with the host, which makes the proof
@@ -537,61 +570,83 @@ plus its count (``queue_pointers``). Two held words can then never name one
 entry, because the entry points at only one of them, so the solver never has
 to count entries against words. The popcount of the used entries against
 ``slots_used`` (``slots_match``) is inductive with these, since an issued entry
-is the head word's used entry and a new entry is a free one. These helpers
-have no concurrent counterpart. ``request_entry_free`` and
-``request_credits_bound`` (which counts the used entries with
-``$countones``) are in the rx SVA file.
+is the head word's used entry and a new entry is a free one.
+``request_entry_free``, ``request_credits_bound`` (which counts the used
+entries with ``$countones``), ``queue_pointers`` and ``word_names_entry`` are
+in the rx SVA file, which keeps its own ghost queue and word per entry.
 
-The write-data checks are only bounded, at depth 12 (the ``slots`` task, which
-checks the entry-level ones again), because we did not reach an inductive set
-of helpers for them. They need the same link for the wait queue of writes
-without data, and the stored beats counted against ``wdat_stored``. We wrote
-that on a copy of the ``entries`` task: every held word of the wait queue
-names a used write without data that points back at it, every such write is
-at its word, the wait queue pointers match its count, ``wdat_stored`` is the
-popcount of the used writes with data, and the host model's write-data
-credits cover the credit pulses of the last two cycles. With bitwuzla its
-induction step at depth 1 did not finish within the task's 1,200 s limit, at
-a load average of about 30. The sets of helpers tried earlier for all five
-queues, at induction depth 1, were these:
+The write-data checks are proved by the ``slots`` task at induction depth 1.
+It builds on the ``entries`` task. The four entry helpers
+(``request_entry_free``, ``slots_match``, ``queue_pointers`` and
+``word_names_entry``) are assumptions there, under the suffix ``_proved``,
+because the ``entries`` task has already proved them for every reachable state
+of the same harness with the same assumptions. Taking them as given removes
+no reachable state, so the chain is sound. It only runs one way, since the
+``entries`` task uses nothing from the write data. The write-data helpers are
+these:
 
-- Every used entry sits at exactly one held word of the bank queues, every
-  write without data at exactly one held word of the wait queue, and the used
-  and stored entries are counted against ``slots_used`` and ``wdat_stored``.
-  With bitwuzla the induction step did not finish within ten minutes. Shorter
-  tries, stopped after one to seven minutes, did not finish either: with the
-  waiting writes also counted against the wait queue count, with the queue
-  arrays mapped to flops (``memory_map``), at depth 2 and 3, and with yices or
-  boolector.
-- The same link written with ghost registers that note, for every entry, the
-  bank queue and word it was written to. With yices the step did not finish
-  within ten minutes. Cut down to the bank queues alone, with the used-entry
-  count and ``request_entry_free`` as the only entry-level check, it did not
-  finish within ten minutes with bitwuzla or yices either.
-- Only that every held word names a used entry, and no entry twice, without
-  the converse. Yices reports the step as failed within a minute, but the
-  first state of its counterexample, replayed with the Yosys ``sim`` command,
-  already breaks one of the assumed helpers (``queued_once``, one entry in two
-  bank queues). We do not trust that counterexample, and bitwuzla did not
-  finish on the same set.
+- Every held word of the wait queue names a used write without data that
+  notes that word as its own in a ghost register (``wait_word_names_write``),
+  and the wait queue pointers match its count (``wait_pointers``). This is the
+  same link from words to entries as in the ``entries`` task.
+- The wait queue count equals the popcount of the used writes without data
+  (``waiting_matches``), and ``wdat_stored`` equals the popcount of the used
+  writes with data (``stored_matches``). A step changes at most three entries
+  (the new one, the one whose beat arrives and the one that issues), and the
+  helpers above say which bits they carry, so the solver never has to count
+  entries against words.
+- The host holds at most 16 write-data credits, and the credit pulses of the
+  last two cycles are still unused (``host_wdat_in_range``,
+  ``host_wdat_covers_seen``, ``host_wdat_covers_two``). A credit reaches the
+  host the cycle after it leaves the unit, and a beat sent on it takes two
+  more cycles through the link input registers, so the credits of the last
+  two cycles cannot have come back yet.
 
-Property-directed reachability (``abc pdr``) on the slot checks without these
-helpers had not finished after 11 minutes when we stopped it.
+Run alone with ``sby`` on a lightly loaded machine, the task passed in 37 s
+of wall clock. The earlier tries, which proved all
+queues and counts in one task, asked the solver to show that 16 used entries
+cannot sit in 15 queue words, and none of them finished within ten minutes.
+The popcount of one entry bit per state avoids that pigeonhole argument.
 
-Each of these sets asks the solver to count used entries against queue words
-(for example, that 16 used entries cannot sit in 15 queue words). That is a
-pigeonhole argument, which SAT-based engines handle badly, and we take it to
-be why the steps did not finish. The ``entries`` task avoids it by stating
-the link from the words to the entries only, with the pointer back. Note that
-the bounded task never sees a full buffer. The first credit leaves in step 2, credits leave one per cycle,
-and a request reaches the unit two cycles after its credit, so at most 8
-requests arrive within the 12 steps.
+The proof holds at the full size of 16 entries and 16 data credits, for runs
+of any length. A cover run of the same harness (``mode cover``, depth 40)
+reaches a buffer with every entry used by a write whose beat is stored
+(``buffer_full_reached``) at step 23, so the assumptions leave room for a
+full buffer. That run took 747 s of wall clock on the loaded machine and is
+not part of ``make formal``, which runs only proofs and bounded checks.
 
-The concurrent SVA versions are ``rtl/host/akm_host_credit_sva.sv`` (tx, bound to
-``akm_host_agent`` at the link pins) and
-``rtl/host/akm_host_credit_rx_sva.sv`` (rx, bound to
-``akm_host_req_in``). Snoop data beats are not modelled, because they use the
-space reserved by the snoop and not the rx data credits.
+To see that the proof can fail, we ran it on copies of ``akm_host_req_in``
+with one deliberate test bug each, outside the repository.
+
+.. list-table:: Deliberate test bugs in copies of ``akm_host_req_in``
+   :header-rows: 1
+
+   * - Change
+     - Proof
+     - Bounded run (``mode bmc``)
+   * - ``wdat_give`` with ``<=`` in place of ``<``
+     - fails, ``write_credits_bound`` in the induction step
+     - not run to the end. The first extra credit needs 17 credits out,
+       about 19 steps, and the run was stopped at step 11 on the loaded
+       machine
+   * - ``wdat_stored`` counts down on every issue, not only on writes
+     - fails, ``write_credits_bound`` in the induction step
+     - ``write_credits_bound`` and ``stored_matches`` fail at step 6 (depth
+       10)
+
+The concurrent SVA versions are ``rtl/host/akm_host_credit_sva.sv`` (tx,
+bound to ``akm_host_agent`` at the link pins) and
+``rtl/host/akm_host_credit_rx_sva.sv`` (rx, bound to ``akm_host_req_in``).
+The rx file also holds the write-data helpers ``wait_pointers``,
+``wait_word_names_write``, ``stored_matches`` and ``write_credits_unused``,
+the last one for ``host_wdat_covers_two`` and counted from the unit's pins.
+``write_credits_unused`` is a rule for the host, so it stops after the first
+refused beat, which the fault tests send on purpose.
+``host_wdat_covers_seen`` and ``host_wdat_in_range`` speak of the harness's
+host model alone and have no counterpart. ``akm_host_req_in_chk`` holds
+``wait_queue_matches`` (``waiting_matches`` here) and ``wdat_buffer_bound``.
+Snoop data beats are not modelled, because they use the space reserved by the
+snoop and not the rx data credits.
 
 Not covered
 -----------
@@ -603,10 +658,7 @@ more lines or buffers, or that sits in a count or index at a width the small
 slot does not have, is not excluded, although the concurrent versions of its
 helpers run at full size in every simulation. The fence proof covers one
 bank's S2 to S3 path and takes the fence itself from simulation. The memory
-port ID proof runs at 4 IDs only, for the reasons given in its section. The
-ingress write tracker is proved with at most two bursts in flight. The
-per-entry and write-data credit checks of the host link are bounded at depth
-12, which never fills the request buffer, for the reasons given in its
-section. The host agent is
-proved unit by unit with its input registers modelled, not as the whole
-``akm_host_agent``.
+port ID proof runs at 8 IDs and 3 sources, for the reasons given in its
+section. The ingress write tracker is proved with at most two bursts in
+flight. The host agent is proved unit by unit with its input registers
+modelled, not as the whole ``akm_host_agent``.

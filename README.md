@@ -261,16 +261,18 @@ its reason.
    review D1), and that the drain checker can miss a B that never comes or
    be reset by failed write-backs (D2, D3). That the buffer always drains is
    argued in the bank document, not proved.
-5. The host credit proof is complete for its request entries but bounded at
-   depth 12 for its write-data checks, which never fills the write-data
-   buffer, because no inductive set of helpers was found for them. The
-   commit proof of the migration engine is complete over eight copy slots,
+5. Every SymbiYosys task is a complete proof by k-induction, but some run
+   at reduced sizes or with modelled neighbours. The host credit proofs
+   (request entries and write data) hold at the full 16 entries and 16
+   data credits, and the write-data proof takes the entry helpers as proved
+   by the entry task. The commit proof of the migration engine is complete over eight copy slots,
    four lanes and the retirement ports, at four lines and two buffers per
    slot, with the copy path, memory, starts and flip slot modelled in its
    harness. The fence proof covers one bank's S2 compare and S3 decision and
    takes the fence itself from simulation. The write-tracking proof is
    complete but allows at most two bursts in flight, and the memory ID proof
-   covers 4 IDs (at 8 its induction step did not finish in 600 s). The flip
+   covers 8 IDs over 3 sources, against 128 IDs and 7 sources in the
+   shipped ports. The flip
    slot and the tenant hold have no proof, and the tenant hold is not in the
    Murphi models. The bias flip model (`akm_flip.m`) starts a range flush
    only while a flip reads the table and a host request is parked, probes
