@@ -46,10 +46,12 @@ listed in the unit checker file lists (``rtl/mem/mem_chk.f``,
 Results
 -------
 
-Run times are wall clock, from one whole ``make formal`` run on the tree of
-commit ``7968f83``. The machine was shared and heavily loaded (a load average
-of about 30 on eight cores), so the times are long. The whole target took
-1,207 s of wall clock and 438 s of processor time, and every task passed.
+Run times are wall clock, from one whole ``make formal`` run (under
+``nice``) on the formal files of commit ``c5506f5``. The machine was shared
+and heavily loaded, with a load average of 38 to 60 on six cores, so the times
+are long. Ten tasks passed. ``fence/prove`` reached its 900 s limit while the
+load was near 60, after Yosys had spent 13 minutes reading the bank files, so
+the target failed. FENCE_ALONE
 
 .. list-table::
    :header-rows: 1
@@ -63,62 +65,67 @@ of about 30 on eight cores), so the times are long. The whole target took
      - ``akm_bank_stages`` and ``akm_bank_decide`` of one bank, reduced
        configuration
      - proof, k-induction depth 2
-     - pass
-     - 119 s
+     - FENCE_RESULT
+     - FENCE_TIME
    * - ``fifo/depth3``
      - ``akm_fifo``, depth 3, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 6 s
+     - 26 s
    * - ``fifo/depth4``
      - ``akm_fifo``, depth 4, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 6 s
+     - 32 s
    * - ``host_credit/prove``
      - ``akm_host_req_in``, ``akm_host_grant_out``, ``akm_host_snoop``
      - proof, k-induction depth 8
      - pass
-     - 24 s
+     - 61 s
    * - ``host_credit/slots``
-     - the same, entry-level and write-data checks
-     - bounded, depth 12
+     - the same, write-data checks, entry helpers assumed
+     - proof, k-induction depth 1
      - pass
-     - 196 s
+     - 227 s
    * - ``host_credit/entries``
      - the same, entry-level checks
      - proof, k-induction depth 1
      - pass
-     - 686 s
+     - 591 s
    * - ``mem_ids/entries4``
      - ``akm_mem_id_pool`` and ``akm_mem_ready_lists``, 4 IDs, 3 sources
-     - proof, k-induction depth 6
+     - proof, k-induction depth 1
      - pass
-     - 59 s
+     - 21 s
+   * - ``mem_ids/entries8``
+     - the same, 8 IDs, 3 sources
+     - proof, k-induction depth 1
+     - pass
+     - 178 s
    * - ``mig_commit/prove``
      - eight ``akm_mig_slot`` (four lines, two buffers), ``akm_mig_lookup``
        (four lanes) and ``akm_mig_retire``
      - proof, k-induction depth 2
      - pass
-     - 41 s
+     - 31 s
    * - ``rr_arb/n4``
      - ``akm_rr_arb``, N = 4
      - proof, k-induction depth 8
      - pass
-     - 3 s
+     - 2 s
    * - ``wtrack/out2``
      - ``akm_ingress_wtrack`` at full size, 4 IDs, bursts of up to 4 beats,
        2 bursts in flight
      - proof, k-induction depth 1
      - pass
-     - 54 s
+     - 41 s
 
 The ``host_credit/entries`` proof and the Yosys elaboration of the bank
 stages for ``fence/prove`` take most of the time. The target stays inside the
-ten minutes that CI aims at only on a machine with fewer other jobs than this
-one had. The 438 s of processor time of the whole run are 249 s more than the 189 s of a
-whole run just before ``host_credit/entries`` was added, which is about the
-207 s of processor time the task needed when run alone.
+half hour that CI aims at only on a machine with fewer other jobs than this
+one had. In an earlier whole run at a load average of about 30,
+``host_credit/entries`` took 207 s of processor time and ``fence/prove`` 119 s
+of wall clock.
 
 FIFO
 ----
@@ -236,13 +243,12 @@ have, is not excluded. The proof covers every order of answers for up to
 eight IDs over three sources, and no more. The 4-ID task stays as a quick
 check.
 
-Both tasks are full proofs at induction depth 1 on bitwuzla. Run alone with
-``sby`` on a copy of ``mem_ids.sby`` while the machine was heavily loaded, the
-8-ID task passed in 564 s of wall clock and 84 s of processor time, and the
-4-ID task (on yices) in 490 s of wall clock and 64 s of processor time. Yices
-had not finished the 8-ID step after 90 s of processor time, when we stopped
-it, and without ``memory_map`` neither solver finished the 8-ID step within
-600 s of wall clock.
+Both tasks are full proofs at induction depth 1 on bitwuzla, with the times
+given under Results. Yices had not finished the 8-ID step after 90 s of
+processor time, when we stopped it, and without ``memory_map`` neither solver
+finished the 8-ID step within 600 s of wall clock on the loaded machine. A try
+at 16 IDs (bitwuzla, ``memory_map``) had not finished after 4 minutes of
+processor time, when we stopped it.
 
 To see that the proof can fail, we ran the 4-ID harness as a bounded run
 (``mode bmc``, depth 12) on copies of the pool and the lists with one
