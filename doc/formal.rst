@@ -51,7 +51,9 @@ Run times are wall clock, from one whole ``make formal`` run (under
 and heavily loaded, with a load average of 38 to 60 on six cores, so the times
 are long. Ten tasks passed. ``fence/prove`` reached its 900 s limit while the
 load was near 60, after Yosys had spent 13 minutes reading the bank files, so
-the target failed. FENCE_ALONE
+the target failed. Run alone with ``sby`` right after, at a load of about
+38, ``fence/prove`` passed in 92 s. Its files are the same as in the run in
+which it last passed within ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -65,8 +67,8 @@ the target failed. FENCE_ALONE
      - ``akm_bank_stages`` and ``akm_bank_decide`` of one bank, reduced
        configuration
      - proof, k-induction depth 2
-     - FENCE_RESULT
-     - FENCE_TIME
+     - fail (time-out)
+     - 912 s
    * - ``fifo/depth3``
      - ``akm_fifo``, depth 3, 4-bit words
      - proof, k-induction depth 8
