@@ -34,7 +34,9 @@ A full proof uses k-induction (``mode prove``). Where a property is not
 inductive on its own, the harness adds helper assertions over the internal
 state of the unit, reached by hierarchical names (pointers, counters, list
 links). They are proved together with the properties and are listed below as
-helpers.
+helpers. A task may also assume helpers that another task has proved on the
+same harness with the same assumptions, because every reachable state
+satisfies them. The write-data credit proof does this.
 
 The same properties are written again as concurrent SVA for Verilator.
 Most already sit in the unit checkers under ``rtl/``. The rest are in
@@ -52,8 +54,8 @@ and heavily loaded, with a load average of 38 to 60 on six cores, so the times
 are long. Ten tasks passed. ``fence/prove`` reached its 900 s limit while the
 load was near 60, after Yosys had spent 13 minutes reading the bank files, so
 the target failed. Run alone with ``sby`` right after, at a load of about
-38, ``fence/prove`` passed in 92 s. Its files are the same as in the run in
-which it last passed within ``make formal``.
+38, ``fence/prove`` passed in 92 s. The files it reads were not changed with the
+other proofs.
 
 .. list-table::
    :header-rows: 1
