@@ -49,13 +49,16 @@ Results
 -------
 
 Run times are wall clock, from one whole ``make formal`` run (under
-``nice``) on the formal files of commit ``c5506f5``. The machine was shared
-and heavily loaded, with a load average of 38 to 60 on six cores, so the times
-are long. Ten tasks passed. ``fence/prove`` reached its 900 s limit while the
-load was near 60, after Yosys had spent 13 minutes reading the bank files, so
-the target failed. Run alone with ``sby`` right after, at a load of about
-38, ``fence/prove`` passed in 92 s. The files it reads were not changed with the
-other proofs.
+``nice``) on the formal and RTL files of commit ``c5506f5``. The machine was
+shared and loaded, with a load average of 27 to 38 on six cores, so the times
+are long. Every task is a complete proof by k-induction, none is bounded,
+and every task passed. The target took 950 s of wall clock. The
+process times that ``sby`` reports add up to 468 s, 238 s of them for
+``host_credit/entries``.
+
+A run just before, at a load average of up to 60, passed every task but
+``fence/prove``, which reached its 900 s limit after Yosys had spent 13
+minutes reading the bank files.
 
 .. list-table::
    :header-rows: 1
@@ -69,67 +72,65 @@ other proofs.
      - ``akm_bank_stages`` and ``akm_bank_decide`` of one bank, reduced
        configuration
      - proof, k-induction depth 2
-     - fail (time-out)
-     - 912 s
+     - pass
+     - 87 s
    * - ``fifo/depth3``
      - ``akm_fifo``, depth 3, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 26 s
+     - 3 s
    * - ``fifo/depth4``
      - ``akm_fifo``, depth 4, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 32 s
+     - 4 s
    * - ``host_credit/prove``
      - ``akm_host_req_in``, ``akm_host_grant_out``, ``akm_host_snoop``
      - proof, k-induction depth 8
      - pass
-     - 61 s
+     - 12 s
    * - ``host_credit/slots``
      - the same, write-data checks, entry helpers assumed
      - proof, k-induction depth 1
      - pass
-     - 227 s
+     - 100 s
    * - ``host_credit/entries``
      - the same, entry-level checks
      - proof, k-induction depth 1
      - pass
-     - 591 s
+     - 458 s
    * - ``mem_ids/entries4``
      - ``akm_mem_id_pool`` and ``akm_mem_ready_lists``, 4 IDs, 3 sources
      - proof, k-induction depth 1
      - pass
-     - 21 s
+     - 17 s
    * - ``mem_ids/entries8``
      - the same, 8 IDs, 3 sources
      - proof, k-induction depth 1
      - pass
-     - 178 s
+     - 171 s
    * - ``mig_commit/prove``
      - eight ``akm_mig_slot`` (four lines, two buffers), ``akm_mig_lookup``
        (four lanes) and ``akm_mig_retire``
      - proof, k-induction depth 2
      - pass
-     - 31 s
+     - 43 s
    * - ``rr_arb/n4``
      - ``akm_rr_arb``, N = 4
      - proof, k-induction depth 8
      - pass
-     - 2 s
+     - 3 s
    * - ``wtrack/out2``
      - ``akm_ingress_wtrack`` at full size, 4 IDs, bursts of up to 4 beats,
        2 bursts in flight
      - proof, k-induction depth 1
      - pass
-     - 41 s
+     - 64 s
 
 The ``host_credit/entries`` proof and the Yosys elaboration of the bank
-stages for ``fence/prove`` take most of the time. The target stays inside the
-half hour that CI aims at only on a machine with fewer other jobs than this
-one had. In an earlier whole run at a load average of about 30,
-``host_credit/entries`` took 207 s of processor time and ``fence/prove`` 119 s
-of wall clock.
+stages for ``fence/prove`` take most of the time. The whole target fits in
+the half hour that CI aims at, but on a machine this loaded it leaves little
+room for the other steps.
 
 FIFO
 ----
