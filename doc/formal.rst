@@ -250,8 +250,9 @@ check.
 
 Both tasks are full proofs at induction depth 1 on bitwuzla, with the times
 given under Results. Yices had not finished the 8-ID step after 90 s of
-processor time, when we stopped it, and without ``memory_map`` neither solver
-finished the 8-ID step within 600 s of wall clock on the loaded machine. A try
+processor time, when we stopped it. Without ``memory_map``, bitwuzla did not
+finish the 8-ID step within 600 s of wall clock on the loaded machine, and
+yices had not finished it when we stopped it after seven minutes. A try
 at 16 IDs (bitwuzla, ``memory_map``) had not finished after 4 minutes of
 processor time, when we stopped it.
 
