@@ -261,27 +261,29 @@ its reason.
    review D1), and that the drain checker can miss a B that never comes or
    be reset by failed write-backs (D2, D3). That the buffer always drains is
    argued in the bank document, not proved.
-5. Every SymbiYosys task is a complete proof by k-induction, but some run
-   at reduced sizes or with modelled neighbours. The host credit proofs
-   (request entries and write data) hold at the full 16 entries and 16
-   data credits, and the write-data proof takes the entry helpers as proved
-   by the entry task. The commit proof of the migration engine is complete over eight copy slots,
-   four lanes and the retirement ports, at four lines and two buffers per
-   slot, with the copy path, memory, starts and flip slot modelled in its
-   harness. The fence proof covers one bank's S2 compare and S3 decision and
-   takes the fence itself from simulation. The write-tracking proof is
-   complete but allows at most two bursts in flight, and the memory ID proof
-   covers 8 IDs over 3 sources, against 128 IDs and 7 sources in the
-   shipped ports. The flip
-   slot and the tenant hold have no proof, and the tenant hold is not in the
-   Murphi models. The bias flip model (`akm_flip.m`) starts a range flush
-   only while a flip reads the table and a host request is parked, probes
-   one line with it, and has the host drop line 1 only silently, to stay
-   within five minutes. It leaves out failed table reads, the GO_ERR of a
-   failed flip, the flip's tokens and the host park array (a parked request
-   sits in its tracker or replay entry in the model). On an overloaded
-   machine the bank pipeline model has run past its five-minute limit (353 s
-   against 115 s).
+5. Every SymbiYosys task is a complete proof by k-induction, but some run at
+   reduced sizes or with modelled neighbours. The host credit proofs
+   (request entries and write data) hold at the full 16 entries and 16 data
+   credits, and the write-data proof takes the entry helpers as proved by
+   the entry task. The commit proof of the migration engine is complete over
+   eight copy slots, four lanes and the retirement ports, at four lines and
+   two buffers per slot, with the copy path, memory, starts and flip slot
+   modelled in its harness. The fence proof covers one bank's S2 compare and
+   S3 decision and takes the fence itself from simulation. The
+   write-tracking proof is complete but allows at most two bursts in flight,
+   and the memory ID proof covers 8 IDs over 3 sources, against 128 IDs and
+   7 sources in the shipped ports. The task limits are wall clock, so an
+   overloaded machine can fail `make formal`. At a load average near 60,
+   `fence/prove` reached its 900 s limit, and it passes in about 90 s at a
+   load of 30 to 40. The flip slot and the tenant hold have no proof, and
+   the tenant hold is not in the Murphi models. The bias flip model
+   (`akm_flip.m`) starts a range flush only while a flip reads the table and
+   a host request is parked, probes one line with it, and has the host drop
+   line 1 only silently, to stay within five minutes. It leaves out failed
+   table reads, the GO_ERR of a failed flip, the flip's tokens and the host
+   park array (a parked request sits in its tracker or replay entry in the
+   model). On an overloaded machine the bank pipeline model has run past its
+   five-minute limit (353 s against 115 s).
 6. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
