@@ -265,10 +265,20 @@ deliberate test bug each, outside the repository.
 
    * - Change
      - Bounded run
-   * - ``akm_mem_ready_lists``: ``link_write`` only for a list of two or more
-     - ``link_to_next`` (a helper) fails at step 4
+   * - ``akm_mem_ready_lists``: the link read at a pop takes the head's
+       link, not the second ID's
+     - ``second_at_place`` (a helper) fails at step 6
    * - ``akm_mem_id_pool``: ``refill`` only on a take
      - ``available_iff_free`` fails at step 6
+   * - ``akm_mem_ready_lists``: ``link_write`` only for a list of two or more
+     - ``link_to_next`` (a helper) fails at step 4
+
+The last change does not alter what the lists hand out. The link behind a
+list's only ID is never read, because the second ID of a list sits in flops,
+so this is an equivalent change that only the stricter helper sees. The same
+change in simulation (``make test SUITE=dv/unit/mem TESTS=random`` on a copy
+of the tree) stops all three seeds on ``link_to_next`` of the list checker.
+``id_exhaust`` and ``saturate`` pass with it, and we did not look into why.
 
 Device ingress write tracking
 -----------------------------
@@ -645,6 +655,11 @@ with one deliberate test bug each, outside the repository.
      - fails, ``write_credits_bound`` in the induction step
      - ``write_credits_bound`` and ``stored_matches`` fail at step 6 (depth
        10)
+
+The second bug, built into a copy of the tree and run with ``make test
+SUITE=dv/unit/host TESTS=random``, stops three of the four seeds on
+``stored_matches`` of the rx SVA file and the fourth on
+``wdat_accept_has_room`` of ``akm_host_req_in_chk``.
 
 The concurrent SVA versions are ``rtl/host/akm_host_credit_sva.sv`` (tx,
 bound to ``akm_host_agent`` at the link pins) and
