@@ -6,7 +6,7 @@
 module akm_host_credit_formal
   import akm_pkg::*;
 #(
-    parameter bit SLOT_CHECKS = 1'b0,
+    parameter bit SLOT_CHECKS  = 1'b0,
     parameter bit ENTRY_CHECKS = 1'b0
 ) (
     input logic clk,
@@ -441,7 +441,7 @@ module akm_host_credit_formal
 
     always_comb begin
       waiting_total = 0;
-      stored_total = 0;
+      stored_total  = 0;
       for (int i = 0; i < REQ_SLOTS; i++) begin
         waiting_total += int'(waiting[i]);
         stored_total += int'(stored[i]);
@@ -487,13 +487,13 @@ module akm_host_credit_formal
       logic live;
       logic [POS_W-1:0] entry;
 
-      assign live = (POS_W + 1)'(POS_W'(word - 32'(wait_read_word))) < wait_held;
+      assign live  = (POS_W + 1)'(POS_W'(word - 32'(wait_read_word))) < wait_held;
       assign entry = u_req_in.u_wait_queue.storage[word];
 
       always_comb begin
         if (rst_n) begin
-          wait_word_names_write : assert (!live || (waiting[entry]
-              && (wait_word[entry] == POS_W'(word))));
+          wait_word_names_write :
+          assert (!live || (waiting[entry] && (wait_word[entry] == POS_W'(word))));
         end
       end
     end

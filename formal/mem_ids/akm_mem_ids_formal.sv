@@ -273,9 +273,9 @@ module akm_mem_ids_formal #(
     logic [COUNT_W-1:0] offset;
     logic [ID_W-1:0] link;
 
-    assign list = owner[i];
+    assign list   = owner[i];
     assign offset = place[i] - head_place[list];
-    assign link = next_link[i];
+    assign link   = next_link[i];
 
     always_comb begin
       if (rst_n) begin

@@ -98,11 +98,11 @@ module akm_host_credit_rx_sva
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [SLOT_W-1:0] read_word;
     logic [SLOT_W-1:0] write_word;
-    logic [SLOT_W:0] held;
+    logic [  SLOT_W:0] held;
 
-    assign read_word  = akm_host_req_in.g_queue[b].u_queue.read_pointer;
-    assign write_word = akm_host_req_in.g_queue[b].u_queue.write_pointer;
-    assign held       = akm_host_req_in.g_queue[b].u_queue.count;
+    assign read_word          = akm_host_req_in.g_queue[b].u_queue.read_pointer;
+    assign write_word         = akm_host_req_in.g_queue[b].u_queue.write_pointer;
+    assign held               = akm_host_req_in.g_queue[b].u_queue.count;
     assign bank_write_word[b] = write_word;
 
     queue_pointers :

@@ -14,7 +14,7 @@ module akm_mem_ready_lists_chk #(
     input logic [LIST_W-1:0] pop_list,
     input logic [  ID_W-1:0] pop_id,
     input logic [ LISTS-1:0] nonempty,
-    input logic [  ID_W-1:0] second_now[LISTS],
+    input logic [  ID_W-1:0] second_now   [LISTS],
     input logic              link_write,
     input logic [  ID_W-1:0] link_write_id,
     input logic              link_read,
@@ -115,8 +115,8 @@ module akm_mem_ready_lists_chk #(
 
     always_comb begin
       model_filled = (model[l].size() != 0);
-      model_first = model_filled ? model[l][0] : '0;
-      model_last = model_filled ? model[l][model[l].size()-1] : '0;
+      model_first  = model_filled ? model[l][0] : '0;
+      model_last   = model_filled ? model[l][model[l].size()-1] : '0;
       links_follow = 1'b1;
       for (int p = 0; p + 1 < model[l].size(); p++) begin
         if (link_shadow[model[l][p]] != model[l][p+1]) begin
