@@ -301,8 +301,16 @@ def build_order(folders, times):
     return sorted(folders, key=weight, reverse=True)
 
 
+def prebuilt_suite(folder, binary_root):
+    """Takes a suite's testbench from an earlier build instead of building it."""
+    out = binary_root / suite_id(folder)
+    binary = out / "obj" / f"tb_{folder.name}"
+    status = 0 if binary.is_file() else -3
+    return folder, status, binary, out / "build.log", 0.0, 0.0
+
+
 def build_suite(folder, build_root, timeout, coverage=False, options=(), environment=None,
-                extra_flags=()):
+                extra_flags=(), extra_sources=(), fast_opt=""):
     name = folder.name
     out = build_root / suite_id(folder)
     out.mkdir(parents=True, exist_ok=True)
@@ -312,8 +320,10 @@ def build_suite(folder, build_root, timeout, coverage=False, options=(), environ
                *(COVERAGE_FLAGS if coverage else []),
                *extra_flags,
                "-MAKEFLAGS", f"-f {LARGE_FILES}",
+               *(["-MAKEFLAGS", f"OPT_FAST={fast_opt}"] if fast_opt else []),
                *options,
                "rtl/lint/verilator.vlt",
+               *extra_sources,
                "-f", str((folder / "tb.f").relative_to(REPO)),
                "--top-module", f"tb_{name}",
                "-Mdir", str(out / "obj"),
@@ -364,12 +374,13 @@ def coverage_file(build_root, folder, test):
     return build_root / suite_id(folder) / f"{test[0]}_{test[1]}.dat"
 
 
-def run_test(folder, binary, test, build_root, timeout, coverage=False):
+def run_test(folder, binary, test, build_root, timeout, coverage=False, extra_plusargs=()):
     name, seed, plusargs = test
     out = build_root / suite_id(folder)
+    out.mkdir(parents=True, exist_ok=True)
     log = out / f"{name}_{seed}.log"
     command = [str(binary), f"+TEST={name}", f"+verilator+seed+{seed}",
-               "+verilator+rand+reset+2", *plusargs]
+               "+verilator+rand+reset+2", *plusargs, *extra_plusargs]
     if coverage:
         data = coverage_file(build_root, folder, test)
         data.unlink(missing_ok=True)
@@ -425,6 +436,17 @@ def main():
                         help="build with Verilator -fno-inline -fno-dfg, so that a change "
                              "to one module changes only that module's generated files "
                              "(for mutant runs)")
+    parser.add_argument("--fast-opt", default="",
+                        help="gcc optimization of the generated fast files, for suites "
+                             "whose build.opts do not set OPT_FAST (Verilator's default -Os)")
+    parser.add_argument("--extra-source", action="append", default=[],
+                        help="a further source file, read before each suite's tb.f "
+                             "(the selector package of a guarded mutant build)")
+    parser.add_argument("--binary-from", default="",
+                        help="take each suite's testbench from this earlier build folder "
+                             "instead of building it")
+    parser.add_argument("--plusargs", default="",
+                        help="plusargs added to every test's command line")
     parser.add_argument("--cores", type=int,
                         default=int(os.environ.get("TEST_CORES") or 0),
                         help="cores that the builds and tests of this run share "
@@ -491,7 +513,8 @@ def main():
         if stop.is_set():
             return NOT_STARTED, None, 0.0
         reason, log, elapsed, cpu = run_test(folder, binary, test, build_root,
-                                             args.test_timeout, args.coverage)
+                                             args.test_timeout, args.coverage,
+                                             extra_plusargs)
         times[f"run {suite_id(folder)}/{test[0]} {test[1]}"] = round(elapsed, 1)
         cpu_times[f"run {suite_id(folder)}/{test[0]} {test[1]}"] = round(cpu, 1)
         key = f"{suite_id(folder)}/{test[0]}"
@@ -503,24 +526,38 @@ def main():
     def run_weight(folder, test):
         return times.get(f"run {suite_id(folder)}/{test[0]} {test[1]}", 0.0)
 
+    extra_plusargs = shlex.split(args.plusargs)
+    extra_sources = list(args.extra_source)
+    binary_root = (REPO / args.binary_from).resolve() if args.binary_from else None
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = [pool.submit(build_suite, f, build_root, args.build_timeout, args.coverage,
-                              options[f], environment, extra_flags)
-                  for f in build_order(plan, times)]
+        if binary_root:
+            builds = [pool.submit(prebuilt_suite, f, binary_root) for f in plan]
+        else:
+            builds = [pool.submit(build_suite, f, build_root, args.build_timeout, args.coverage,
+                                  options[f], environment, extra_flags, extra_sources,
+                                  "" if any(o.startswith("OPT_FAST=") for o in options[f])
+                                  else args.fast_opt)
+                      for f in build_order(plan, times)]
         runs = []
         for future in concurrent.futures.as_completed(builds):
             folder, status, binary, log, elapsed, cpu = future.result()
             rel_log = os.path.relpath(log, REPO)
-            cpu_times[f"build {suite_id(folder)}"] = round(cpu, 1)
+            if not binary_root:
+                cpu_times[f"build {suite_id(folder)}"] = round(cpu, 1)
             if status != 0:
                 print(f"BUILD FAIL  {suite_id(folder)} (status {status}, log {rel_log})", flush=True)
                 for test in plan[folder]:
                     results.append((folder, test, f"build failed, see {rel_log}", None, 0.0))
                 continue
-            times[f"build {suite_id(folder)}"] = round(elapsed, 1)
-            print(f"BUILD OK    {suite_id(folder)} ({elapsed:.0f} s, {cpu:.0f} CPU s)",
-                  flush=True)
+            if binary_root:
+                print(f"PREBUILT    {suite_id(folder)} ({os.path.relpath(binary, REPO)})",
+                      flush=True)
+            else:
+                times[f"build {suite_id(folder)}"] = round(elapsed, 1)
+                print(f"BUILD OK    {suite_id(folder)} ({elapsed:.0f} s, {cpu:.0f} CPU s)",
+                      flush=True)
             # Longest tests of the last run first, so that the jobs end together. A
             # mutant run stops at its first failure, which the short tests reach soonest.
             for test in sorted(plan[folder], key=lambda t: run_weight(folder, t),
