@@ -21,6 +21,9 @@ COVERAGE_BUILD_TIMEOUT ?= 3600
 # out of TEST_CORES (all cores unless set).
 THREADS ?=
 TEST_CORES ?=
+# gcc optimization of the fast generated files of every testbench whose
+# build.opts sets none, for make test and make mutants
+FAST_OPT ?=
 CORES := $(shell nproc)
 
 export TOP BUILD RTL_F CHK_F TEST_CORES
@@ -37,13 +40,13 @@ test:
 	@if [[ -n "$(THREADS)" ]]; then echo "test: THREADS is not supported with COVERAGE=1"; exit 1; fi
 	python3 scripts/coverage.py --run-only --build-dir $(BUILD)/cov --jobs $(JOBS) \
 	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) --test-timeout $(TEST_TIMEOUT) \
-	  --suite "$(SUITE)" --tests "$(TESTS)"
+	  --suite "$(SUITE)" --tests "$(TESTS)" --fast-opt="$(FAST_OPT)"
 else
 test:
 	python3 scripts/run_tests.py --build-dir $(BUILD)/test$(if $(THREADS),_threads$(THREADS)) \
 	  --jobs $(JOBS) $(if $(THREADS),--threads $(THREADS)) \
 	  --build-timeout $(BUILD_TIMEOUT) --test-timeout $(TEST_TIMEOUT) \
-	  --suite "$(SUITE)" --tests "$(TESTS)"
+	  --suite "$(SUITE)" --tests "$(TESTS)" --fast-opt="$(FAST_OPT)"
 endif
 
 elab:
@@ -84,7 +87,7 @@ synth:
 # Every parallel mutant run has its own builds, so each gets its share of the cores
 mutants:
 	TEST_CORES=$${TEST_CORES:-$$(( $(CORES) > $(JOBS) ? $(CORES) / $(JOBS) : 1 ))} \
-	  python3 scripts/mutants.py run --jobs $(JOBS)
+	  python3 scripts/mutants.py run --jobs $(JOBS) --fast-opt="$(FAST_OPT)"
 
 # SymbiYosys proofs at small sizes
 .PHONY: formal

@@ -1690,6 +1690,46 @@ needs a new test or an eqy proof in ``dv/mutants/equivalent/<id>.eqy``, which
 the runner starts with the repository as gold and the mutated copy as gate.
 At most two rows may be waived in ``dv/mutants/waived.txt``.
 
+Guarded builds
+--------------
+
+Building a testbench takes far longer than running a row's tests, so a
+suite's testbench is built once for all its rows. ``scripts/mutants.py``
+copies the tree to ``build/mutants/guarded/<suite>`` and rewrites the line of
+every row of that suite so that both its old and its new text are there,
+chosen by a selector that the test reads from ``+MUTANT=<row number>``
+(package ``akm_mutant_select_pkg``, generated into the copy only). Row M003,
+for example, becomes:
+
+.. code-block:: systemverilog
+
+   if (akm_mutant_select_pkg::selected == 3) begin fault_pointer <= fault_idx + 1'b0; end else begin fault_pointer <= fault_idx + 1'b1; end
+
+A whole statement inside an always block becomes an ``if`` on the selector
+like this one. Otherwise the innermost parenthesized expression around the
+change (an ``if`` condition, for example), the right-hand side of an
+``assign`` or the operand of a dropped ``!`` or ``~`` becomes a conditional
+expression with the new text on the selected side. Every form is checked as
+it is made: taking either side must give back exactly the row's old or new
+line, and the guarded line keeps its line number. A row fits none of the
+forms when it changes an operator whose operands run over several lines, and
+a file with signed arithmetic takes only the statement form, because a
+conditional with one signed and one unsigned side would change the old side.
+Such rows (M017, M022, M032, M035, M049 and M052 at present) are built one
+by one from the guarded copy with their plain change, and the compiler cache
+reuses every module they leave alone. A suite that has such rows is built
+with ``-fno-inline -fno-dfg``, so that one changed module changes only its
+own generated files.
+
+Selector 0 selects no row. The baseline of a suite is its guarded build run
+at selector 0 with every test that its rows name, and it must pass before
+any row of the suite counts. Each row then runs on the same binary with its
+own selector. ``scripts/mutants.py run --plain`` builds every row on its
+own as before, and ``scripts/mutants.py compare --ids <rows>`` runs every
+test of each row's suite both ways, with no stop at the first failure, and
+fails unless every test gets the same verdict both ways, at selector 0 as
+well as for each row.
+
 The rows of the hotness tracker, the frame allocator and the migration engine
 were drawn with one call per unit, four rows each and half of them control,
 for example ``scripts/mutants.py draw 4 --units hot --seed akimiski-hot``

@@ -214,6 +214,8 @@ def run_suites(args, build_root, log_path):
                "--build-timeout", str(args.build_timeout),
                "--test-timeout", str(args.test_timeout),
                "--suite", args.suite, "--tests", args.tests]
+    if args.fast_opt:
+        command.append(f"--fast-opt={args.fast_opt}")
     with open(log_path, "w") as handle:
         process = subprocess.Popen(command, cwd=REPO, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, text=True)
@@ -244,6 +246,7 @@ def main():
     parser.add_argument("--test-timeout", type=int, default=3600)
     parser.add_argument("--suite", default="", help="passed on to run_tests.py")
     parser.add_argument("--tests", default="", help="passed on to run_tests.py")
+    parser.add_argument("--fast-opt", default="", help="passed on to run_tests.py")
     mode = parser.add_mutually_exclusive_group()
     mode.add_argument("--report-only", action="store_true",
                       help="report on the data of the last run in --build-dir")

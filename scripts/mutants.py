@@ -512,6 +512,7 @@ def split_test(test):
 
 
 BUILD_TIMEOUT = 1800
+FAST_OPT = ""
 
 
 def run_target(copy, test, stop_on_fail=False, names=None, build_dir="build/test",
@@ -524,6 +525,8 @@ def run_target(copy, test, stop_on_fail=False, names=None, build_dir="build/test
                "--build-timeout", str(BUILD_TIMEOUT), *extra]
     if mutant_build:
         command.append("--mutant-build")
+    if FAST_OPT:
+        command.append(f"--fast-opt={FAST_OPT}")
     if name:
         command += ["--tests", name]
     if stop_on_fail:
@@ -701,8 +704,9 @@ def prove_equivalent(row, root):
 
 
 def run(args):
-    global BUILD_TIMEOUT
+    global BUILD_TIMEOUT, FAST_OPT
     BUILD_TIMEOUT = args.build_timeout
+    FAST_OPT = args.fast_opt
     rows = read_table()
     if not TABLE.is_file():
         raise SystemExit(f"ERROR {TABLE.relative_to(REPO)} is missing")
@@ -828,6 +832,78 @@ def run(args):
     return 1 if bad else 0
 
 
+
+VERDICT_LINE = re.compile(r"^(PASS|FAIL|KNOWN|SKIP)\s+(\S+ seed \d+)")
+
+
+def verdicts(copy, log_name):
+    """Each test's verdict word from a runner's log."""
+    found = {}
+    for line in (copy / log_name).read_text().splitlines():
+        match = VERDICT_LINE.match(line)
+        if match:
+            found[match.group(2)] = match.group(1)
+    return found
+
+
+def compare(args):
+    """Runs every test of each row's suite on the guarded build and on a plain
+    copy with the row's change, with no stop at the first failure, and
+    checks that every test gets the same verdict both ways."""
+    global FAST_OPT
+    FAST_OPT = args.fast_opt
+    ids = [i for i in re.split(r"[,\s]+", args.ids) if i]
+    rows = [r for r in read_table() if r["id"] in ids]
+    if len(rows) != len(ids):
+        raise SystemExit("ERROR some --ids are not rows of the table")
+    root = REPO / args.work_dir
+    rows_of = {}
+    for row in rows:
+        rows_of.setdefault(split_test(row["test"])[0], []).append(row)
+
+    differ = 0
+    for suite, suite_rows in rows_of.items():
+        group = GuardedSuite(suite, suite_rows, None, root)
+        run_target(group.copy, suite, extra=group.extra, mutant_build=False,
+                   log_name="baseline.log")
+        plain = root / f"plain_{suite_tag(suite)}"
+        copy_tree(plain)
+        run_target(plain, suite, log_name="baseline.log")
+        checks = [("baseline", verdicts(group.copy, "baseline.log"),
+                   verdicts(plain, "baseline.log"))]
+        for row in group.single:
+            print(f"{row['id']} cannot be guarded, nothing to compare")
+        for row in group.guarded:
+            run_target(group.copy, suite, build_dir=f"build/rows/{row['id']}",
+                       extra=["--binary-from", "build/test", "--plusargs",
+                              f"+MUTANT={selector_number(row)}"],
+                       mutant_build=False, log_name=f"{row['id']}.log")
+            copy = root / row["id"]
+            copy_tree(copy)
+            apply_row(copy, row)
+            run_target(copy, suite, log_name="run.log")
+            remove_objects(copy)
+            checks.append((row["id"], verdicts(group.copy, f"{row['id']}.log"),
+                           verdicts(copy, "run.log")))
+        remove_objects(group.copy)
+        remove_objects(plain)
+        for name, guarded, textual in checks:
+            failing = sorted(k for k, v in guarded.items() if v in ("FAIL", "KNOWN"))
+            if guarded and guarded == textual:
+                print(f"{name:8} {suite}: same verdict in all {len(guarded)} tests, "
+                      f"{len(failing)} failing: {', '.join(failing[:4])}"
+                      f"{' ...' if len(failing) > 4 else ''}")
+            else:
+                differ += 1
+                changed = sorted(k for k in set(guarded) | set(textual)
+                                 if guarded.get(k) != textual.get(k))
+                print(f"{name:8} {suite}: DIFFERENT in {len(changed)} tests "
+                      f"({', '.join(changed[:4])}), guarded {len(guarded)} tests, "
+                      f"plain {len(textual)}")
+    print(f"compare: {differ} of the rows and baselines differ")
+    return 1 if differ else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -847,13 +923,25 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--work-dir", default="build/mutants",
                             help="folder of the copies, so that two runs can go side by side")
+    run_parser.add_argument("--fast-opt", default="",
+                            help="gcc optimization of the generated fast files, passed on "
+                                 "to run_tests.py")
     run_parser.add_argument("--plain", action="store_true",
                             help="build every row on its own, with no guarded build")
     run_parser.add_argument("--build-timeout", type=int, default=BUILD_TIMEOUT,
                             help="seconds before a testbench build counts as failed")
 
+    compare_parser = commands.add_parser(
+        "compare", help="check that the guarded and the plain form of rows give the same "
+                        "verdict in every test of their suites")
+    compare_parser.add_argument("--ids", required=True)
+    compare_parser.add_argument("--work-dir", default="build/mutants_compare")
+    compare_parser.add_argument("--fast-opt", default="")
+
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    if args.command == "draw":
+        return draw(args)
+    return run(args) if args.command == "run" else compare(args)
 
 
 if __name__ == "__main__":
