@@ -108,13 +108,14 @@ endif
 # coverage step reports on the data of that run. Each step reports its wall
 # time and the CPU time of everything it ran.
 #
-# The steps in CI_BACKGROUND start at nice 10 when the run starts and report
-# at their own turn. Elaboration is one single-threaded Yosys process, so on a
-# small machine it would leave the other cores idle for its whole run. In the
-# background it takes the cycles that the other steps leave, and it has no
-# time limit that a slow start could break.
+# The steps in CI_BACKGROUND start when the run starts and report at their
+# own turn. Elaboration and the proofs run one single-threaded process at a
+# time, so on a small machine either would leave a core idle for its whole
+# run. Elaboration runs at nice 10, because it has no time limit that a slow
+# start could break. The proofs keep the normal priority, because each task
+# has a wall-clock limit.
 CI_STEPS ?= lint test elab formal coverage mutants
-CI_BACKGROUND ?= elab
+CI_BACKGROUND ?= elab formal
 CI_LOGS := $(BUILD)/ci
 ci:
 	@failed=""; \
@@ -125,13 +126,19 @@ ci:
 	    coverage) echo "REPORT_ONLY=1" ;; \
 	  esac; \
 	}; \
+	niceness_for() { \
+	  case $$1 in \
+	    elab) echo 10 ;; \
+	    *) echo 0 ;; \
+	  esac; \
+	}; \
 	rm -rf $(CI_LOGS); mkdir -p $(CI_LOGS); \
 	for target in $(CI_BACKGROUND); do \
 	  [[ " $(CI_STEPS) " == *" $$target "* ]] || continue; \
 	  settings=$$(settings_for $$target); \
 	  echo "=== make $$target$${settings:+ $$settings} started in the background ($$(date -u +%H:%M:%S))"; \
 	  ( TIMEFORMAT="=== make $$target took %0R s in the background, CPU %0U s user + %0S s system"; \
-	    time nice -n 10 $(MAKE) --no-print-directory $$target $$settings ) >$(CI_LOGS)/$$target.log 2>&1 & \
+	    time nice -n $$(niceness_for $$target) $(MAKE) --no-print-directory $$target $$settings ) >$(CI_LOGS)/$$target.log 2>&1 & \
 	  background[$$target]=$$!; \
 	done; \
 	for target in $(CI_STEPS); do \
