@@ -2222,11 +2222,13 @@ figure to set beside them.
 CI time
 =======
 
-``make ci`` runs its six steps one after the other, with one exception.
+``make ci`` runs its six steps one after the other, with two exceptions.
 ``make elab`` is a single-threaded Yosys run with no time limit, so it starts
 at nice 10 together with ``make lint`` and reports at its own turn. On a
 small machine it then uses the cycles that the other steps leave idle
-instead of holding one core while the other waits. Every step prints its
+instead of holding one core while the other waits. ``make formal`` runs its
+proofs one at a time, so it starts in the background as well, at the normal
+priority, because every proof has a wall-clock limit (1,800 s by default). Every step prints its
 wall time and the CPU time (user plus system) of everything it ran. The test
 runner prints the CPU time of each build and of each suite's runs (the
 ``cpu`` lines, also kept in ``cpu.json`` of the build folder). CPU seconds

@@ -96,8 +96,9 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make test`, `make
-elab`, `make formal`, `make coverage` and `make mutants`, in that order, and
-fails if any of them fails. The tests are built and run only once, with
+elab`, `make formal`, `make coverage` and `make mutants`, and fails if any
+of them fails. The steps report in that order, and elaboration and the
+proofs run in the background from the start. The tests are built and run only once, with
 coverage instrumentation (`make test COVERAGE=1`), and `make coverage
 REPORT_ONLY=1` then reports on the data of that run. The test verdicts are
 the same as those of a plain `make test`. `.ci/run` installs what is missing
@@ -105,14 +106,17 @@ the same as those of a plain `make test`. `.ci/run` installs what is missing
 the cores it finds. The tools are Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys, eqy and Python 3.
 
-Builds go through ccache when it is installed. Every mutant is a copy of
-the tree whose testbench must be rebuilt, and the cache lets it recompile
-only the generated files that its changed line reaches. Mutant builds and
-their baselines are made with Verilator `-fno-inline -fno-dfg`, because
-otherwise one changed line moves the code of every later generated file and
-the whole testbench compiles again. A mutant's run starts with the shortest
-tests of its baseline and stops at the first test that fails, because one
-failure is enough to kill it. The builds of one run share a make job server with one slot for every
+Builds go through ccache when it is installed. `make mutants` builds each
+suite's testbench once for all its rows. A copy of the tree holds the line
+of every row of the suite with both its old and its new text, chosen by a
+selector that the test reads from `+MUTANT=<row number>`, and each row runs
+its tests on that one build with its own selector. Selector 0 selects no
+row, and the suite's baseline runs at it. The few rows whose change spans an
+expression over several lines are built one by one from the same copy, with
+Verilator `-fno-inline -fno-dfg` so that the cache recompiles only the
+module they change. A mutant's run starts with the shortest tests of its
+baseline and stops at the first test that fails, because one failure is
+enough to kill it. The builds of one run share a make job server with one slot for every
 core that the run's test jobs leave free (`TEST_CORES` limits the cores),
 so the last long build compiles on all the cores that the finished suites
 give back. Generated files over 8 MB are compiled at `-O0`, like
@@ -120,11 +124,11 @@ Verilator's slow files. A build folder without a record of its own starts
 the longest builds and tests first by the times in `dv/test_times.txt`,
 which `scripts/run_tests.py --write-seed-times` writes from a run.
 
-In `make ci`, `make elab` starts at nice 10 together with the first step and
-reports at its own turn, so its single Yosys process uses the cores that
-the other steps leave idle. Every step prints its wall time and the CPU
-time of all it ran, and the test runner prints the CPU time of each build
-and each suite's runs.
+In `make ci`, `make elab` (at nice 10) and `make formal` start together with
+the first step and report at their own turn, so their single-threaded
+processes use the cores that the other steps leave idle. Every step prints
+its wall time and the CPU time of all it ran, and the test runner prints the
+CPU time of each build and each suite's runs.
 
 | target | what it does |
 | --- | --- |
