@@ -2389,78 +2389,107 @@ fresh clone ran the top-level tests in ``tests.txt`` order, which put
 Two cores
 ---------
 
-A two-core ``.ci/run`` was then started as ``taskset -c 6,7 .ci/run`` with
-an empty ``HOME`` on a fresh clone of commit 0a1b2c9, while a six-core
+A two-core ``.ci/run`` was started as ``taskset -c 6,7 .ci/run`` with an
+empty ``HOME`` on a fresh clone of commit 0a1b2c9, while a six-core
 ``.ci/run``, a full-size synthesis and nothing else shared the other six
 cores. Lint took 112 s and the test step 4,975 s (8,857 s of user and 344 s
 of system CPU), and the background elaboration ended in the same minute as
 the test step. The formal and mutant steps had not finished when this was
 written. The six-core run of commit 50e9986 spent 388 s of CPU on formal
 and 5,612 s on mutants, so on two cores the whole run would take about
-112 + 4,975 + 388 + 15 + 2,806, or about 8,300 s, which agrees with the
-estimate below.
+112 + 4,975 + 388 + 15 + 2,806, or about 8,300 s.
 
-Before that run, the two-core figures were an estimate from CPU seconds. On two cores a step that keeps both
-busy takes half its CPU time, and a step that runs one process at a time
-(lint, formal and the coverage report) takes all of it. Elaboration runs
-alone on the second core during lint and shares both cores with the test
-step after that.
+On two cores a step that keeps both busy takes half its CPU time, and a step
+that runs one process at a time takes all of it. The mutant step was the
+largest step that was not the tests themselves, and most of it was builds:
+ten baselines with ``-fno-inline -fno-dfg`` and one build per row. It now
+builds each suite once (guarded builds, under Mutants), and the proofs run
+in the background beside elaboration. The mutant step of this tree was run
+as ``make mutants JOBS=2`` in a fresh clone with an empty ``HOME`` and an
+empty compiler cache, on the shared machine at a load of 35 to 60 on six
+cores and without ``taskset``, so only its CPU time is a guide.
 
-.. list-table:: Estimated ``make ci`` on two cores (``JOBS=2``)
+.. list-table:: ``make ci`` on two cores (``JOBS=2``)
    :header-rows: 1
 
    * - Step
      - CPU before
+     - Two-core wall before
      - CPU now
      - Two-core wall now
    * - lint
      - 114 s
-     - 114 s
-     - 114 s
+     - 112 s (measured)
+     - unchanged
+     - 112 s
    * - test
-     - 9,600 s
-     - 9,600 s
-     - 4,800 s
+     - 9,201 s
+     - 4,975 s (measured, with elaboration beside it)
+     - unchanged
+     - 4,975 s
    * - elab
-     - 950 s, alone after test
-     - 865 s, in the background
-     - 375 s added to test
+     - 886 s
+     - in the background
+     - unchanged
+     - in the background
    * - formal
-     - 438 s
-     - 438 s
-     - 438 s
+     - 388 s
+     - 367 s
+     - 388 s
+     - about 194 s, in the background
    * - coverage report
-     - 16 s
-     - 16 s
-     - 16 s
+     - 15 s
+     - 15 s
+     - unchanged
+     - 15 s
    * - mutants
-     - about 7,500 s
-     - about 5,200 s
-     - 2,590 s
+     - 5,612 s
+     - about 2,806 s
+     - MUTCPU
+     - about MUTWALL
    * - whole run
-     - about 10,400 s of wall time
      -
-     - about 8,300 s (139 minutes)
+     - about 8,300 s
+     -
+     - about TOTALWALL
 
-The test step is the top-level coverage build (1,357 s), the unit coverage
-builds and runs (3,305 s and 309 s) and the top-level runs (4,629 s). The
-mutant step is the ten baseline builds (1.8 times their wall time in
-the last run, the ratio measured for the bank and migration engine, plus 30%
-for ``-fno-inline -fno-dfg``, about 3,150 s), the baseline and mutant runs of
-the last run (530 s), and 60 mutant builds at about 25 s each (about 1,500
-s). The estimate before takes the same baselines without the 30%, the same
-runs, the twelve slow rows at 1.8 times their 1,732 s and the other rows at
-about 30 s each. Before, a fresh clone
-also ran the five longest top-level tests last, which can leave one core
-idle for a few hundred seconds at the end of the test step.
+The test step was not run again, because nothing in it changed. The
+figure for formal now is its CPU time spread over both cores, which it shares
+with the test step. The mutant figure now is its CPU time over two cores.
 
-By this estimate the two-core run still takes about 139 minutes, past CI's
-limit of 120. Nearly half of it is the top-level runs, whose CPU time no
-build option here touches. Two changes were not tried: building the unit
-testbenches and the mutant baselines at ``-O0``, which saves compile time
-but slows their runs by an unmeasured amount, and sharing one build between
-the unit coverage suites and the mutant baselines, which would need the
-same Verilator options in both.
+Three other build changes were measured on the frame allocator's coverage
+build (``scripts/run_tests.py --coverage --suite dv/unit/frame --jobs 1``
+with the compiler cache off) and not adopted:
+
+.. list-table:: Frame allocator coverage build, CPU seconds
+   :header-rows: 1
+
+   * - Build
+     - Build
+     - 32 runs
+   * - as in CI (fast files at ``-Os``)
+     - 242 s
+     - 11 s
+   * - fast files at ``-O0`` (``--fast-opt=-O0``)
+     - 99 s
+     - 89 s
+   * - fast files at ``-O1``
+     - 245 s
+     - 16 s
+   * - ``--output-split-cfuncs 1000``
+     - 209 s
+     - not measured
+
+``-O0`` builds in 40% of the CPU, but the tests run eight times slower, so
+it only pays for a suite whose runs take under about a twelfth of its build.
+Of the unit suites only the frame allocator, the bank smoke suite and the
+library suites come near that, for about 150 s of CPU in all. ``-O1``
+saves nothing here. Splitting the functions saves 14% of the build, but it
+changes the build of every unit suite, and the whole unit test set could not
+be run again to show the same verdicts in the time there was. The option
+``FAST_OPT`` (``make test FAST_OPT=-O0``) stays for such trials and is empty
+by default. No change to the top-level build or its runs (4,453 s of CPU in
+the 77 runs) was measured, because each trial needs two top-level builds.
 
 Threaded builds
 ===============
