@@ -673,23 +673,22 @@ def verdict(passed, failed, build_failed, timeouts):
 
 
 def plain_copy(row, root):
-    """The row's change on a plain copy of the tree, for its eqy proof."""
-    copy = root / row["id"]
-    if not (copy / "rtl").is_dir():
-        copy_tree(copy)
-        apply_row(copy, row)
+    """The row's change alone on a copy of the tree, for its eqy proof."""
+    copy = root / "plain" / row["id"]
+    copy_tree(copy)
+    apply_row(copy, row)
     return copy
 
 
-def prove_equivalent(row, root):
+def prove_equivalent(row, root, gate):
     """Runs the row's eqy proof, with gold the repository and gate the mutated copy."""
     config = EQUIVALENT / f"{row['id']}.eqy"
-    work = root / row["id"] / "eqy"
+    work = root / "plain" / f"{row['id']}_eqy"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     (work / "gold").symlink_to(REPO)
-    (work / "gate").symlink_to(root / row["id"])
+    (work / "gate").symlink_to(gate)
     shutil.copy(config, work / config.name)
     command = ["eqy", "-f", "-j", "1", config.name]
     try:
@@ -789,8 +788,8 @@ def run(args):
         proofs = {}
         for row in selected:
             if results[row["id"]] == "survived" and (EQUIVALENT / f"{row['id']}.eqy").is_file():
-                plain_copy(row, root)
-                proofs[row["id"]] = pool.submit(prove_equivalent, row, root)
+                proofs[row["id"]] = pool.submit(prove_equivalent, row, root,
+                                                plain_copy(row, root))
         for key, future in proofs.items():
             results[key] = future.result()
 
