@@ -1730,6 +1730,14 @@ test of each row's suite both ways, with no stop at the first failure, and
 fails unless every test gets the same verdict both ways, at selector 0 as
 well as for each row.
 
+The comparison was run for rows M002, M008, M024, M029, M074 and M075 (host
+agent), M033 and M034 (hotness tracker), M014, M072 and M073 (remap walker)
+and M070 and M071 (control). In every test of their suites (18 for the host
+agent and the hotness tracker, 19 for the remap walker and 32 for control)
+each row got the same verdict on the guarded build as on its plain copy, and
+both baselines passed every test. For example, M024 fails the two seeds of
+``unexpected`` and passes the other 16 tests both ways.
+
 The rows of the hotness tracker, the frame allocator and the migration engine
 were drawn with one call per unit, four rows each and half of them control,
 for example ``scripts/mutants.py draw 4 --units hot --seed akimiski-hot``
@@ -2445,17 +2453,98 @@ cores and without ``taskset``, so only its CPU time is a guide.
    * - mutants
      - 5,612 s
      - about 2,806 s
-     - MUTCPU
-     - about MUTWALL
+     - 3,035 s
+     - about 1,520 s
    * - whole run
      -
      - about 8,300 s
      -
-     - about TOTALWALL
+     - about 6,800 s (113 minutes)
 
 The test step was not run again, because nothing in it changed. The
 figure for formal now is its CPU time spread over both cores, which it shares
 with the test step. The mutant figure now is its CPU time over two cores.
+
+The mutant run took 4,210 s of wall time and 3,035 s of CPU (2,805 s user,
+230 s system) for all 73 rows. Its verdicts are those of the earlier
+per-row runs: 69 killed, M042 and M058 proved equivalent with eqy, and M001
+and M013 surviving as waived. Every baseline passed. The guarded builds
+took these CPU times, beside the per-row flow's baselines where they were
+measured (above):
+
+.. list-table:: Guarded builds of the mutant run, CPU seconds
+   :header-rows: 1
+
+   * - Suite
+     - Guarded build
+     - Rows in it
+     - Rows built alone
+     - Baseline before
+   * - ``unit/mig``
+     - 384 s
+     - 9
+     - 1
+     - 505 s
+   * - ``unit/bank``
+     - 325 s
+     - 15
+     - 2
+     - 423 s
+   * - ``unit/ingress`` (three testbenches)
+     - 586 s
+     - 7
+     - 0
+     - not measured
+   * - ``unit/frame``
+     - 217 s
+     - 8
+     - 1
+     - not measured
+   * - ``unit/bank_smoke``
+     - 158 s
+     - 8
+     - 0
+     - not measured
+   * - ``unit/lane``
+     - 138 s
+     - 5
+     - 0
+     - not measured
+   * - ``unit/mem``
+     - 130 s
+     - 1
+     - 0
+     - not measured
+   * - ``unit/hot``
+     - 119 s
+     - 2
+     - 2
+     - 113 s
+   * - ``unit/remap``
+     - 83 s
+     - 4
+     - 0
+     - not measured
+   * - ``unit/ctrl``
+     - 68 s
+     - 2
+     - 0
+     - not measured
+   * - ``unit/host``
+     - 63 s
+     - 6
+     - 0
+     - 138 s
+
+The host agent's suite was also run both ways in one sitting with
+``scripts/mutants.py run --units host --jobs 2``: 190 s of CPU row by row
+(the old script on the committed tree) and 88 s guarded, with the same six
+rows killed by the same first failing test. For the hotness tracker the two
+ways took 173 s and 146 s, because two of its four rows are built alone.
+There three rows stopped at a different first failing test, because the two
+runs ordered the tests by their own baseline times, which were not the
+same. The comparison under Mutants, which runs every test, shows
+the same verdict in each.
 
 Three other build changes were measured on the frame allocator's coverage
 build (``scripts/run_tests.py --coverage --suite dv/unit/frame --jobs 1``

@@ -188,8 +188,9 @@ the last reviews, made by reading and not yet reproduced, would cost the
 isolation target if they hold: returning parked writes of a busy tenant can
 hold a lane's translate stage (item 1), and reads held in a starved bank
 can keep other tenants' hits out of that bank for up to one write-back
-latency (item 4). A CI run on a machine with two cores is estimated to take
-longer than CI's 120 minutes (item 10).
+latency (item 4). A CI run on a machine with two cores is estimated at
+about 6,800 s (113 minutes), inside CI's 120 minutes but over the 90
+aimed at (item 10).
 
 ## Known issues
 
@@ -361,24 +362,25 @@ its reason.
     beside it) took 4,328 s: lint 106 s, test 2,116 s (built and run with
     coverage, 9,942 s of CPU), elab 1,658 s in the background (886 s of
     CPU), formal 367 s, coverage report 15 s and mutants 1,721 s (5,612 s of
-    CPU), far past the half hour CI aims at. Its mutant step failed, because
-    the baseline of `unit/mem` failed `write_fill` (see item 13), so row M076
-    was not run. The test was changed and `make mutants` was run again on
-    the changed tree (figures in the measured results). A run on two cores
-    (`taskset -c 6,7 .ci/run`, empty HOME, fresh clone of 0a1b2c9, which
-    lacks only `wbb_starve_top` and document changes) took 112 s for lint
-    and 4,975 s for the test step (9,201 s of CPU), and elaboration finished
-    in the background at the same time. Its later steps had not finished
-    when this list was written. With the formal and mutant steps of the
-    six-core run at their CPU time over two cores, the two-core run would
-    take about 8,300 s, past CI's limit of 120 minutes. Nearly half of the
-    test step is the 77 top-level runs (4,453 s of CPU), and the rest is
-    mostly unit builds. `make ci` runs `make elab` in the background, mutant
-    builds reuse unchanged modules through ccache, and a fresh clone starts
-    the longest builds and tests first. The elaboration pass `check` still
-    spends most of its time copying the ports of wide cells, and which cells
-    was not found. Mutant builds and their baselines use Verilator options
-    that the test step does not (`-fno-inline -fno-dfg`). A niced background
+    CPU), far past the half hour CI aims at. A run on two cores (`taskset -c
+    6,7 .ci/run`, empty HOME, fresh clone of 0a1b2c9) took 112 s for lint
+    and 4,975 s for the test step (9,201 s of CPU), with elaboration
+    finishing beside it. `make mutants` now builds each suite once with every
+    row behind a run-time selector, and the proofs run in the background. In
+    a fresh clone with an empty HOME, `make mutants JOBS=2` on this tree
+    took 3,035 s of CPU, so the two-core run is now estimated at about
+    TOTALWALL (the verification plan, two cores). That is inside CI's 120
+    minutes but not under the 90 minutes aimed at, and far from the half
+    hour. The test step was not changed and is most of what is left: the 77
+    top-level runs take 4,453 s of CPU and the unit coverage builds about
+    3,300 s. No whole `.ci/run` was made on this tree, on two cores or six.
+    Six rows (M017, M022, M032, M035, M049 and M052) cannot be guarded and
+    are still built one by one. A guarded row runs on a build that also
+    holds the other rows of its suite behind their selectors, and that the
+    verdicts match the plain copies was shown for 13 rows and their
+    baselines (`scripts/mutants.py compare`), not for every row. The
+    elaboration pass `check` still spends most of its time copying the
+    ports of wide cells, and which cells was not found. A niced background
     elaboration can be slowed a long way by other work on a shared CI
     machine (5,134 s in the two-core run), and it has no time limit of its
     own.
