@@ -368,8 +368,9 @@ its reason.
     finishing beside it. `make mutants` now builds each suite once with every
     row behind a run-time selector, and the proofs run in the background. In
     a fresh clone with an empty HOME, `make mutants JOBS=2` on this tree
-    took 3,035 s of CPU, so the two-core run is now estimated at about
-    TOTALWALL (the verification plan, two cores). That is inside CI's 120
+    took 3,035 s of CPU (69 killed, 2 proved equivalent, 2 waived, as
+    before), so the two-core run is now estimated at about 6,800 s, or 113
+    minutes (the verification plan, two cores). That is inside CI's 120
     minutes but not under the 90 minutes aimed at, and far from the half
     hour. The test step was not changed and is most of what is left: the 77
     top-level runs take 4,453 s of CPU and the unit coverage builds about
