@@ -155,8 +155,8 @@ repository, by the make target named beside it.
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 429 passed, 0 failed, none listed as failing (`top/wbb_starve_top` seeds 1 and 2, listed until then, now pass) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
-| mutants of the enabled units (all nine), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent | `make mutants` (in the last `.ci/run`, whose whole mutant step took 1,721 s) |
-| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 31 killed and M058 proved equivalent with eqy in the last `.ci/run`; M076 was not run there because its baseline failed `write_fill` (known issue 13), and after the test was changed it is killed (`scripts/mutants.py run --ids M076,M066,M005 --jobs 3` on the final tree: 3 killed, 317 s) | `make mutants`, then `scripts/mutants.py run --ids M076` |
+| mutants of the enabled units (all nine), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in the last `.ci/run` and again in `make mutants JOBS=2` on this tree with guarded builds | `make mutants` |
+| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 31 killed and M058 proved equivalent with eqy in the last `.ci/run`; M076 was not run there because its baseline failed `write_fill` (known issue 13), and after the test was changed it is killed (`scripts/mutants.py run --ids M076,M066,M005 --jobs 3` on the final tree: 3 killed, 317 s). `make mutants JOBS=2` on this tree with guarded builds: 32 killed, M058 proved equivalent | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.663 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
