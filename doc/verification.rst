@@ -2324,7 +2324,9 @@ temporaries of its DFG pass across modules, so one changed line moved the
 code of every later file. Mutant builds and their baselines are now made
 with ``-fno-inline -fno-dfg``. For row M040 the mutated copy then differed
 from the baseline in two generated files (``akm_mig_slot``), against 23
-with ``-fno-inline`` alone. The same row, measured both ways:
+with ``-fno-inline`` alone. Since the guarded builds (under Mutants), only a
+suite with rows that cannot be guarded is built this way. The same row,
+measured both ways before that change:
 
 .. list-table:: Mutant row M040 (migration engine testbench)
    :header-rows: 1
