@@ -1711,7 +1711,9 @@ change (an ``if`` condition, for example), the right-hand side of an
 ``assign`` or the operand of a dropped ``!`` or ``~`` becomes a conditional
 expression with the new text on the selected side. Every form is checked as
 it is made: taking either side must give back exactly the row's old or new
-line, and the guarded line keeps its line number. A row fits none of the
+line, and the guarded line keeps its line number. Outside an always block
+only the expression forms are used, and none inside an ``if`` or ``case``
+line, because a generate condition must be constant. A row fits none of the
 forms when it changes an operator whose operands run over several lines, and
 a file with signed arithmetic takes only the statement form, because a
 conditional with one signed and one unsigned side would change the old side.
@@ -1719,7 +1721,8 @@ Such rows (M017, M022, M032, M035, M049 and M052 at present) are built one
 by one from the guarded copy with their plain change, and the compiler cache
 reuses every module they leave alone. A suite that has such rows is built
 with ``-fno-inline -fno-dfg``, so that one changed module changes only its
-own generated files.
+own generated files. If a guarded build fails to build, its suite is
+copied again without guards and every row is built on its own.
 
 Selector 0 selects no row. The baseline of a suite is its guarded build run
 at selector 0 with every test that its rows name, and it must pass before
