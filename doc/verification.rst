@@ -1734,9 +1734,10 @@ fails unless every test gets the same verdict both ways, at selector 0 as
 well as for each row.
 
 The comparison was run for rows M002, M008, M024, M029, M074 and M075 (host
-agent), M033 and M034 (hotness tracker), M014, M072 and M073 (remap walker)
-and M070 and M071 (control). In every test of their suites (18 for the host
-agent and the hotness tracker, 19 for the remap walker and 32 for control)
+agent), M033 and M034 (hotness tracker), M014, M072 and M073 (remap walker),
+M070 and M071 (control) and M076 (memory ports). In every test of their
+suites (18 for the host agent and the hotness tracker, 19 for the remap
+walker, 32 for control and 11 for the memory ports)
 each row got the same verdict on the guarded build as on its plain copy, and
 both baselines passed every test. For example, M024 fails the two seeds of
 ``unexpected`` and passes the other 16 tests both ways.

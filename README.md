@@ -378,7 +378,7 @@ its reason.
     Six rows (M017, M022, M032, M035, M049 and M052) cannot be guarded and
     are still built one by one. A guarded row runs on a build that also
     holds the other rows of its suite behind their selectors, and that the
-    verdicts match the plain copies was shown for 13 rows and their
+    verdicts match the plain copies was shown for 14 rows and their
     baselines (`scripts/mutants.py compare`), not for every row. The
     elaboration pass `check` still spends most of its time copying the
     ports of wide cells, and which cells was not found. A niced background
