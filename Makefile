@@ -21,6 +21,9 @@ COVERAGE_BUILD_TIMEOUT ?= 3600
 # out of TEST_CORES (all cores unless set).
 THREADS ?=
 TEST_CORES ?=
+# gcc optimization of the fast generated files of every testbench whose
+# build.opts sets none, for make test and make mutants
+FAST_OPT ?=
 CORES := $(shell nproc)
 
 export TOP BUILD RTL_F CHK_F TEST_CORES
@@ -37,13 +40,13 @@ test:
 	@if [[ -n "$(THREADS)" ]]; then echo "test: THREADS is not supported with COVERAGE=1"; exit 1; fi
 	python3 scripts/coverage.py --run-only --build-dir $(BUILD)/cov --jobs $(JOBS) \
 	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) --test-timeout $(TEST_TIMEOUT) \
-	  --suite "$(SUITE)" --tests "$(TESTS)"
+	  --suite "$(SUITE)" --tests "$(TESTS)" --fast-opt="$(FAST_OPT)"
 else
 test:
 	python3 scripts/run_tests.py --build-dir $(BUILD)/test$(if $(THREADS),_threads$(THREADS)) \
 	  --jobs $(JOBS) $(if $(THREADS),--threads $(THREADS)) \
 	  --build-timeout $(BUILD_TIMEOUT) --test-timeout $(TEST_TIMEOUT) \
-	  --suite "$(SUITE)" --tests "$(TESTS)"
+	  --suite "$(SUITE)" --tests "$(TESTS)" --fast-opt="$(FAST_OPT)"
 endif
 
 elab:
@@ -84,7 +87,7 @@ synth:
 # Every parallel mutant run has its own builds, so each gets its share of the cores
 mutants:
 	TEST_CORES=$${TEST_CORES:-$$(( $(CORES) > $(JOBS) ? $(CORES) / $(JOBS) : 1 ))} \
-	  python3 scripts/mutants.py run --jobs $(JOBS)
+	  python3 scripts/mutants.py run --jobs $(JOBS) --fast-opt="$(FAST_OPT)"
 
 # SymbiYosys proofs at small sizes
 .PHONY: formal
@@ -105,13 +108,14 @@ endif
 # coverage step reports on the data of that run. Each step reports its wall
 # time and the CPU time of everything it ran.
 #
-# The steps in CI_BACKGROUND start at nice 10 when the run starts and report
-# at their own turn. Elaboration is one single-threaded Yosys process, so on a
-# small machine it would leave the other cores idle for its whole run. In the
-# background it takes the cycles that the other steps leave, and it has no
-# time limit that a slow start could break.
+# The steps in CI_BACKGROUND start when the run starts and report at their
+# own turn. Elaboration and the proofs run one single-threaded process at a
+# time, so on a small machine either would leave a core idle for its whole
+# run. Elaboration runs at nice 10, because it has no time limit that a slow
+# start could break. The proofs keep the normal priority, because each task
+# has a wall-clock limit.
 CI_STEPS ?= lint test elab formal coverage mutants
-CI_BACKGROUND ?= elab
+CI_BACKGROUND ?= elab formal
 CI_LOGS := $(BUILD)/ci
 ci:
 	@failed=""; \
@@ -122,13 +126,19 @@ ci:
 	    coverage) echo "REPORT_ONLY=1" ;; \
 	  esac; \
 	}; \
+	niceness_for() { \
+	  case $$1 in \
+	    elab) echo 10 ;; \
+	    *) echo 0 ;; \
+	  esac; \
+	}; \
 	rm -rf $(CI_LOGS); mkdir -p $(CI_LOGS); \
 	for target in $(CI_BACKGROUND); do \
 	  [[ " $(CI_STEPS) " == *" $$target "* ]] || continue; \
 	  settings=$$(settings_for $$target); \
 	  echo "=== make $$target$${settings:+ $$settings} started in the background ($$(date -u +%H:%M:%S))"; \
 	  ( TIMEFORMAT="=== make $$target took %0R s in the background, CPU %0U s user + %0S s system"; \
-	    time nice -n 10 $(MAKE) --no-print-directory $$target $$settings ) >$(CI_LOGS)/$$target.log 2>&1 & \
+	    time nice -n $$(niceness_for $$target) $(MAKE) --no-print-directory $$target $$settings ) >$(CI_LOGS)/$$target.log 2>&1 & \
 	  background[$$target]=$$!; \
 	done; \
 	for target in $(CI_STEPS); do \

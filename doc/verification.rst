@@ -1690,6 +1690,58 @@ needs a new test or an eqy proof in ``dv/mutants/equivalent/<id>.eqy``, which
 the runner starts with the repository as gold and the mutated copy as gate.
 At most two rows may be waived in ``dv/mutants/waived.txt``.
 
+Guarded builds
+--------------
+
+Building a testbench takes far longer than running a row's tests, so a
+suite's testbench is built once for all its rows. ``scripts/mutants.py``
+copies the tree to ``build/mutants/guarded/<suite>`` and rewrites the line of
+every row of that suite so that both its old and its new text are there,
+chosen by a selector that the test reads from ``+MUTANT=<row number>``
+(package ``akm_mutant_select_pkg``, generated into the copy only). Row M003,
+for example, becomes:
+
+.. code-block:: systemverilog
+
+   if (akm_mutant_select_pkg::selected == 3) begin fault_pointer <= fault_idx + 1'b0; end else begin fault_pointer <= fault_idx + 1'b1; end
+
+A whole statement inside an always block becomes an ``if`` on the selector
+like this one. Otherwise the innermost parenthesized expression around the
+change (an ``if`` condition, for example), the right-hand side of an
+``assign`` or the operand of a dropped ``!`` or ``~`` becomes a conditional
+expression with the new text on the selected side. Every form is checked as
+it is made: taking either side must give back exactly the row's old or new
+line, and the guarded line keeps its line number. Outside an always block
+only the expression forms are used, and none inside an ``if`` or ``case``
+line, because a generate condition must be constant. A row fits none of the
+forms when it changes an operator whose operands run over several lines, and
+a file with signed arithmetic takes only the statement form, because a
+conditional with one signed and one unsigned side would change the old side.
+Such rows (M017, M022, M032, M035, M049 and M052 at present) are built one
+by one from the guarded copy with their plain change, and the compiler cache
+reuses every module they leave alone. A suite that has such rows is built
+with ``-fno-inline -fno-dfg``, so that one changed module changes only its
+own generated files. If a guarded build fails to build, its suite is
+copied again without guards and every row is built on its own.
+
+Selector 0 selects no row. The baseline of a suite is its guarded build run
+at selector 0 with every test that its rows name, and it must pass before
+any row of the suite counts. Each row then runs on the same binary with its
+own selector. ``scripts/mutants.py run --plain`` builds every row on its
+own as before, and ``scripts/mutants.py compare --ids <rows>`` runs every
+test of each row's suite both ways, with no stop at the first failure, and
+fails unless every test gets the same verdict both ways, at selector 0 as
+well as for each row.
+
+The comparison was run for rows M002, M008, M024, M029, M074 and M075 (host
+agent), M033 and M034 (hotness tracker), M014, M072 and M073 (remap walker),
+M070 and M071 (control) and M076 (memory ports). In every test of their
+suites (18 for the host agent and the hotness tracker, 19 for the remap
+walker, 32 for control and 11 for the memory ports)
+each row got the same verdict on the guarded build as on its plain copy, and
+both baselines passed every test. For example, M024 fails the two seeds of
+``unexpected`` and passes the other 16 tests both ways.
+
 The rows of the hotness tracker, the frame allocator and the migration engine
 were drawn with one call per unit, four rows each and half of them control,
 for example ``scripts/mutants.py draw 4 --units hot --seed akimiski-hot``
@@ -2182,11 +2234,13 @@ figure to set beside them.
 CI time
 =======
 
-``make ci`` runs its six steps one after the other, with one exception.
+``make ci`` runs its six steps one after the other, with two exceptions.
 ``make elab`` is a single-threaded Yosys run with no time limit, so it starts
 at nice 10 together with ``make lint`` and reports at its own turn. On a
 small machine it then uses the cycles that the other steps leave idle
-instead of holding one core while the other waits. Every step prints its
+instead of holding one core while the other waits. ``make formal`` runs its
+proofs one at a time, so it starts in the background as well, at the normal
+priority, because every proof has a wall-clock limit (1,800 s by default). Every step prints its
 wall time and the CPU time (user plus system) of everything it ran. The test
 runner prints the CPU time of each build and of each suite's runs (the
 ``cpu`` lines, also kept in ``cpu.json`` of the build folder). CPU seconds
@@ -2274,7 +2328,9 @@ temporaries of its DFG pass across modules, so one changed line moved the
 code of every later file. Mutant builds and their baselines are now made
 with ``-fno-inline -fno-dfg``. For row M040 the mutated copy then differed
 from the baseline in two generated files (``akm_mig_slot``), against 23
-with ``-fno-inline`` alone. The same row, measured both ways:
+with ``-fno-inline`` alone. Since the guarded builds (under Mutants), only a
+suite with rows that cannot be guarded is built this way. The same row,
+measured both ways before that change:
 
 .. list-table:: Mutant row M040 (migration engine testbench)
    :header-rows: 1
@@ -2347,78 +2403,188 @@ fresh clone ran the top-level tests in ``tests.txt`` order, which put
 Two cores
 ---------
 
-A two-core ``.ci/run`` was then started as ``taskset -c 6,7 .ci/run`` with
-an empty ``HOME`` on a fresh clone of commit 0a1b2c9, while a six-core
+A two-core ``.ci/run`` was started as ``taskset -c 6,7 .ci/run`` with an
+empty ``HOME`` on a fresh clone of commit 0a1b2c9, while a six-core
 ``.ci/run``, a full-size synthesis and nothing else shared the other six
 cores. Lint took 112 s and the test step 4,975 s (8,857 s of user and 344 s
 of system CPU), and the background elaboration ended in the same minute as
 the test step. The formal and mutant steps had not finished when this was
 written. The six-core run of commit 50e9986 spent 388 s of CPU on formal
 and 5,612 s on mutants, so on two cores the whole run would take about
-112 + 4,975 + 388 + 15 + 2,806, or about 8,300 s, which agrees with the
-estimate below.
+112 + 4,975 + 388 + 15 + 2,806, or about 8,300 s.
 
-Before that run, the two-core figures were an estimate from CPU seconds. On two cores a step that keeps both
-busy takes half its CPU time, and a step that runs one process at a time
-(lint, formal and the coverage report) takes all of it. Elaboration runs
-alone on the second core during lint and shares both cores with the test
-step after that.
+On two cores a step that keeps both busy takes half its CPU time, and a step
+that runs one process at a time takes all of it. The mutant step was the
+largest step that was not the tests themselves, and most of it was builds:
+ten baselines with ``-fno-inline -fno-dfg`` and one build per row. It now
+builds each suite once (guarded builds, under Mutants), and the proofs run
+in the background beside elaboration. The mutant step of this tree was run
+as ``make mutants JOBS=2`` in a fresh clone with an empty ``HOME`` and an
+empty compiler cache, on the shared machine at a load of 35 to 60 on six
+cores and without ``taskset``, so only its CPU time is a guide.
 
-.. list-table:: Estimated ``make ci`` on two cores (``JOBS=2``)
+.. list-table:: ``make ci`` on two cores (``JOBS=2``)
    :header-rows: 1
 
    * - Step
      - CPU before
+     - Two-core wall before
      - CPU now
      - Two-core wall now
    * - lint
      - 114 s
-     - 114 s
-     - 114 s
+     - 112 s (measured)
+     - unchanged
+     - 112 s
    * - test
-     - 9,600 s
-     - 9,600 s
-     - 4,800 s
+     - 9,201 s
+     - 4,975 s (measured, with elaboration beside it)
+     - unchanged
+     - 4,975 s
    * - elab
-     - 950 s, alone after test
-     - 865 s, in the background
-     - 375 s added to test
+     - 886 s
+     - in the background
+     - unchanged
+     - in the background
    * - formal
-     - 438 s
-     - 438 s
-     - 438 s
+     - 388 s
+     - 367 s
+     - 388 s
+     - about 194 s, in the background
    * - coverage report
-     - 16 s
-     - 16 s
-     - 16 s
+     - 15 s
+     - 15 s
+     - unchanged
+     - 15 s
    * - mutants
-     - about 7,500 s
-     - about 5,200 s
-     - 2,590 s
+     - 5,612 s
+     - about 2,806 s
+     - 3,035 s
+     - about 1,520 s
    * - whole run
-     - about 10,400 s of wall time
      -
-     - about 8,300 s (139 minutes)
+     - about 8,300 s
+     -
+     - about 6,800 s (113 minutes)
 
-The test step is the top-level coverage build (1,357 s), the unit coverage
-builds and runs (3,305 s and 309 s) and the top-level runs (4,629 s). The
-mutant step is the ten baseline builds (1.8 times their wall time in
-the last run, the ratio measured for the bank and migration engine, plus 30%
-for ``-fno-inline -fno-dfg``, about 3,150 s), the baseline and mutant runs of
-the last run (530 s), and 60 mutant builds at about 25 s each (about 1,500
-s). The estimate before takes the same baselines without the 30%, the same
-runs, the twelve slow rows at 1.8 times their 1,732 s and the other rows at
-about 30 s each. Before, a fresh clone
-also ran the five longest top-level tests last, which can leave one core
-idle for a few hundred seconds at the end of the test step.
+The test step was not run again, because nothing in it changed. The
+figure for formal now is its CPU time spread over both cores, which it shares
+with the test step. The mutant figure now is its CPU time over two cores.
 
-By this estimate the two-core run still takes about 139 minutes, past CI's
-limit of 120. Nearly half of it is the top-level runs, whose CPU time no
-build option here touches. Two changes were not tried: building the unit
-testbenches and the mutant baselines at ``-O0``, which saves compile time
-but slows their runs by an unmeasured amount, and sharing one build between
-the unit coverage suites and the mutant baselines, which would need the
-same Verilator options in both.
+The mutant run took 4,210 s of wall time and 3,035 s of CPU (2,805 s user,
+230 s system) for all 73 rows. Its verdicts are those of the earlier
+per-row runs: 69 killed, M042 and M058 proved equivalent with eqy, and M001
+and M013 surviving as waived. Every baseline passed. The guarded builds
+took these CPU times, beside the per-row flow's baselines where they were
+measured (above):
+
+.. list-table:: Guarded builds of the mutant run, CPU seconds
+   :header-rows: 1
+
+   * - Suite
+     - Guarded build
+     - Rows in it
+     - Rows built alone
+     - Baseline before
+   * - ``unit/mig``
+     - 384 s
+     - 9
+     - 1
+     - 505 s
+   * - ``unit/bank``
+     - 325 s
+     - 15
+     - 2
+     - 423 s
+   * - ``unit/ingress`` (three testbenches)
+     - 586 s
+     - 7
+     - 0
+     - not measured
+   * - ``unit/frame``
+     - 217 s
+     - 8
+     - 1
+     - not measured
+   * - ``unit/bank_smoke``
+     - 158 s
+     - 8
+     - 0
+     - not measured
+   * - ``unit/lane``
+     - 138 s
+     - 5
+     - 0
+     - not measured
+   * - ``unit/mem``
+     - 130 s
+     - 1
+     - 0
+     - not measured
+   * - ``unit/hot``
+     - 119 s
+     - 2
+     - 2
+     - 113 s
+   * - ``unit/remap``
+     - 83 s
+     - 4
+     - 0
+     - not measured
+   * - ``unit/ctrl``
+     - 68 s
+     - 2
+     - 0
+     - not measured
+   * - ``unit/host``
+     - 63 s
+     - 6
+     - 0
+     - 138 s
+
+The host agent's suite was also run both ways in one sitting with
+``scripts/mutants.py run --units host --jobs 2``: 190 s of CPU row by row
+(the old script on the committed tree) and 88 s guarded, with the same six
+rows killed by the same first failing test. For the hotness tracker the two
+ways took 173 s and 146 s, because two of its four rows are built alone.
+There three rows stopped at a different first failing test, because the two
+runs ordered the tests by their own baseline times, which were not the
+same. The comparison under Mutants, which runs every test, shows
+the same verdict in each.
+
+Three other build changes were measured on the frame allocator's coverage
+build (``scripts/run_tests.py --coverage --suite dv/unit/frame --jobs 1``
+with the compiler cache off) and not adopted:
+
+.. list-table:: Frame allocator coverage build, CPU seconds
+   :header-rows: 1
+
+   * - Build
+     - Build
+     - 32 runs
+   * - as in CI (fast files at ``-Os``)
+     - 242 s
+     - 11 s
+   * - fast files at ``-O0`` (``--fast-opt=-O0``)
+     - 99 s
+     - 89 s
+   * - fast files at ``-O1``
+     - 245 s
+     - 16 s
+   * - ``--output-split-cfuncs 1000``
+     - 209 s
+     - not measured
+
+``-O0`` builds in 40% of the CPU, but the tests run eight times slower, so
+it only pays for a suite whose runs take under about a twelfth of its build.
+Of the unit suites only the frame allocator, the bank smoke suite and the
+library suites come near that, for about 150 s of CPU in all. ``-O1``
+saves nothing here. Splitting the functions saves 14% of the build, but it
+changes the build of every unit suite, and the whole unit test set could not
+be run again to show the same verdicts in the time there was. The option
+``FAST_OPT`` (``make test FAST_OPT=-O0``) stays for such trials and is empty
+by default. No change to the top-level build or its runs (4,453 s of CPU in
+the 77 runs) was measured, because each trial needs two top-level builds.
 
 Threaded builds
 ===============

@@ -96,8 +96,9 @@ runs. The block is written in SystemVerilog for ASAP7 at 480 MHz on one clock.
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make test`, `make
-elab`, `make formal`, `make coverage` and `make mutants`, in that order, and
-fails if any of them fails. The tests are built and run only once, with
+elab`, `make formal`, `make coverage` and `make mutants`, and fails if any
+of them fails. The steps report in that order, and elaboration and the
+proofs run in the background from the start. The tests are built and run only once, with
 coverage instrumentation (`make test COVERAGE=1`), and `make coverage
 REPORT_ONLY=1` then reports on the data of that run. The test verdicts are
 the same as those of a plain `make test`. `.ci/run` installs what is missing
@@ -105,14 +106,17 @@ the same as those of a plain `make test`. `.ci/run` installs what is missing
 the cores it finds. The tools are Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys, eqy and Python 3.
 
-Builds go through ccache when it is installed. Every mutant is a copy of
-the tree whose testbench must be rebuilt, and the cache lets it recompile
-only the generated files that its changed line reaches. Mutant builds and
-their baselines are made with Verilator `-fno-inline -fno-dfg`, because
-otherwise one changed line moves the code of every later generated file and
-the whole testbench compiles again. A mutant's run starts with the shortest
-tests of its baseline and stops at the first test that fails, because one
-failure is enough to kill it. The builds of one run share a make job server with one slot for every
+Builds go through ccache when it is installed. `make mutants` builds each
+suite's testbench once for all its rows. A copy of the tree holds the line
+of every row of the suite with both its old and its new text, chosen by a
+selector that the test reads from `+MUTANT=<row number>`, and each row runs
+its tests on that one build with its own selector. Selector 0 selects no
+row, and the suite's baseline runs at it. The few rows whose change spans an
+expression over several lines are built one by one from the same copy, with
+Verilator `-fno-inline -fno-dfg` so that the cache recompiles only the
+module they change. A mutant's run starts with the shortest tests of its
+baseline and stops at the first test that fails, because one failure is
+enough to kill it. The builds of one run share a make job server with one slot for every
 core that the run's test jobs leave free (`TEST_CORES` limits the cores),
 so the last long build compiles on all the cores that the finished suites
 give back. Generated files over 8 MB are compiled at `-O0`, like
@@ -120,11 +124,11 @@ Verilator's slow files. A build folder without a record of its own starts
 the longest builds and tests first by the times in `dv/test_times.txt`,
 which `scripts/run_tests.py --write-seed-times` writes from a run.
 
-In `make ci`, `make elab` starts at nice 10 together with the first step and
-reports at its own turn, so its single Yosys process uses the cores that
-the other steps leave idle. Every step prints its wall time and the CPU
-time of all it ran, and the test runner prints the CPU time of each build
-and each suite's runs.
+In `make ci`, `make elab` (at nice 10) and `make formal` start together with
+the first step and report at their own turn, so their single-threaded
+processes use the cores that the other steps leave idle. Every step prints
+its wall time and the CPU time of all it ran, and the test runner prints the
+CPU time of each build and each suite's runs.
 
 | target | what it does |
 | --- | --- |
@@ -151,8 +155,8 @@ repository, by the make target named beside it.
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 429 passed, 0 failed, none listed as failing (`top/wbb_starve_top` seeds 1 and 2, listed until then, now pass) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
-| mutants of the enabled units (all nine), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent | `make mutants` (in the last `.ci/run`, whose whole mutant step took 1,721 s) |
-| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 31 killed and M058 proved equivalent with eqy in the last `.ci/run`; M076 was not run there because its baseline failed `write_fill` (known issue 13), and after the test was changed it is killed (`scripts/mutants.py run --ids M076,M066,M005 --jobs 3` on the final tree: 3 killed, 317 s) | `make mutants`, then `scripts/mutants.py run --ids M076` |
+| mutants of the enabled units (all nine), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in the last `.ci/run` and again in `make mutants JOBS=2` on this tree with guarded builds | `make mutants` |
+| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 31 killed and M058 proved equivalent with eqy in the last `.ci/run`; M076 was not run there because its baseline failed `write_fill` (known issue 13), and after the test was changed it is killed (`scripts/mutants.py run --ids M076,M066,M005 --jobs 3` on the final tree: 3 killed, 317 s). `make mutants JOBS=2` on this tree with guarded builds: 32 killed, M058 proved equivalent | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.663 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -184,8 +188,9 @@ the last reviews, made by reading and not yet reproduced, would cost the
 isolation target if they hold: returning parked writes of a busy tenant can
 hold a lane's translate stage (item 1), and reads held in a starved bank
 can keep other tenants' hits out of that bank for up to one write-back
-latency (item 4). A CI run on a machine with two cores is estimated to take
-longer than CI's 120 minutes (item 10).
+latency (item 4). A CI run on a machine with two cores is estimated at
+about 6,800 s (113 minutes), inside CI's 120 minutes but over the 90
+aimed at (item 10).
 
 ## Known issues
 
@@ -378,24 +383,26 @@ its reason.
     beside it) took 4,328 s: lint 106 s, test 2,116 s (built and run with
     coverage, 9,942 s of CPU), elab 1,658 s in the background (886 s of
     CPU), formal 367 s, coverage report 15 s and mutants 1,721 s (5,612 s of
-    CPU), far past the half hour CI aims at. Its mutant step failed, because
-    the baseline of `unit/mem` failed `write_fill` (see item 13), so row M076
-    was not run. The test was changed and `make mutants` was run again on
-    the changed tree (figures in the measured results). A run on two cores
-    (`taskset -c 6,7 .ci/run`, empty HOME, fresh clone of 0a1b2c9, which
-    lacks only `wbb_starve_top` and document changes) took 112 s for lint
-    and 4,975 s for the test step (9,201 s of CPU), and elaboration finished
-    in the background at the same time. Its later steps had not finished
-    when this list was written. With the formal and mutant steps of the
-    six-core run at their CPU time over two cores, the two-core run would
-    take about 8,300 s, past CI's limit of 120 minutes. Nearly half of the
-    test step is the 77 top-level runs (4,453 s of CPU), and the rest is
-    mostly unit builds. `make ci` runs `make elab` in the background, mutant
-    builds reuse unchanged modules through ccache, and a fresh clone starts
-    the longest builds and tests first. The elaboration pass `check` still
-    spends most of its time copying the ports of wide cells, and which cells
-    was not found. Mutant builds and their baselines use Verilator options
-    that the test step does not (`-fno-inline -fno-dfg`). A niced background
+    CPU), far past the half hour CI aims at. A run on two cores (`taskset -c
+    6,7 .ci/run`, empty HOME, fresh clone of 0a1b2c9) took 112 s for lint
+    and 4,975 s for the test step (9,201 s of CPU), with elaboration
+    finishing beside it. `make mutants` now builds each suite once with every
+    row behind a run-time selector, and the proofs run in the background. In
+    a fresh clone with an empty HOME, `make mutants JOBS=2` on this tree
+    took 3,035 s of CPU (69 killed, 2 proved equivalent, 2 waived, as
+    before), so the two-core run is now estimated at about 6,800 s, or 113
+    minutes (the verification plan, two cores). That is inside CI's 120
+    minutes but not under the 90 minutes aimed at, and far from the half
+    hour. The test step was not changed and is most of what is left: the 77
+    top-level runs take 4,453 s of CPU and the unit coverage builds about
+    3,300 s. No whole `.ci/run` was made on this tree, on two cores or six.
+    Six rows (M017, M022, M032, M035, M049 and M052) cannot be guarded and
+    are still built one by one. A guarded row runs on a build that also
+    holds the other rows of its suite behind their selectors, and that the
+    verdicts match the plain copies was shown for 14 rows and their
+    baselines (`scripts/mutants.py compare`), not for every row. The
+    elaboration pass `check` still spends most of its time copying the
+    ports of wide cells, and which cells was not found. A niced background
     elaboration can be slowed a long way by other work on a shared CI
     machine (5,134 s in the two-core run), and it has no time limit of its
     own.
