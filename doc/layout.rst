@@ -136,12 +136,12 @@ produce the figure.
      - 726.41
      - pass
    * - ``akm_mig``
-     - 80,177
-     - 8,728
+     - 110,862
+     - 9,369
      - 16
-     - 139.83
-     - 549.52
-     - pass
+     - -33.37
+     - 409.03
+     - fail, setup at WC
    * - ``akm_lane`` (lane 0)
      - 81,939
      - 16,020
@@ -392,13 +392,21 @@ start decision in ``akm_mig_start`` and the charge into the 18-bit adders of
 the token buckets (arrival 2,292 ps). The buckets now compute the next count
 both with and without a charge and only select on the charge.
 
-The worst path of ``akm_mig`` now starts at the candidate port's
-``head_valid`` of tenant 2 (``cand_forward[418]``), runs through the start
-decision in ``akm_mig_start`` and the charge select of the token buckets, and
-ends at ``tokens[2]`` of ``u_bucket``, with an arrival of 1,873 ps and 139.83
-ps of slack at WC. The worst path of the I/O clock group has 281.85 ps of
-slack. Hold slack before clock tree synthesis is -58.08 ps at WC and -102.65
-ps at BC, on the I/O paths, and is not judged at this stage.
+Those changes met setup with 139.83 ps to spare (80,177 cells). On the tree
+at commit 67cf37a the unit holds 110,862 cells and misses setup at WC by
+33.37 ps. The worst path starts at bit 0 of the page of the frame
+allocator's demotion offer (``frame_backward[20]``), which arrives at
+824.90 ps with the port delay. It runs through the page compare and the
+start decision in ``akm_mig_start`` (13 cells) and the charge select of the
+token buckets in ``akm_mig_bucket`` (14 cells) into ``tokens[220]`` of
+``u_bucket``, with an arrival of 2,048.05 ps. The next nine endpoints are
+other bits of the same bucket count on the same path, between -29.56 ps and
+the worst. So the demotion offer's page compare now sits in series with the
+start decision and the token charge in one cycle, and the fix belongs in
+the RTL (for example a register on the demotion offer ahead of the compare).
+The paths were read with ``scripts/worst_paths.py build/pnr/akm_mig_pnr``.
+Hold slack before clock tree synthesis is -58.08 ps at WC and -102.65 ps at
+BC, on the I/O paths, and is not judged at this stage.
 
 The fault reports of ``akm_ctrl`` got an input register in front of the
 fault queue. Before it, the worst path started at the fault input of ingress
@@ -406,14 +414,16 @@ port 0 and ended at ``count[3]`` of ``u_faults``, through 50 cells of the
 queue's ranking and counting of 16 reports, and missed setup at WC by 123.36
 ps (68,214 cells, 6,383 flip-flops). With the register, an earlier tree met
 setup with 30.47 ps to spare (71,396 cells) on the APB read from
-``apb_paddr[6]`` to ``apb_prdata[12]``. On the current tree the same read is
-18.67 ps short before placement. It runs from ``apb_paddr[6]`` through a
-buffer tree of 15 levels on the address, the read select of
+``apb_paddr[6]`` to ``apb_prdata[12]``. On the tree at commit 67cf37a the
+synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` gives the row above,
+and the same read is 18.67 ps short before placement. It runs from
+``apb_paddr[6]`` through a buffer tree on the address, the read select of
 ``u_tier_counters`` and the register read multiplexer into
-``apb_prdata[7]``, with an arrival of 2,044 ps (read with OpenSTA on the
-netlist at WC, with the reset excluded as in the flow). Placement repairs it,
-because the flow found no setup violation after CTS (see the layout results
-below). The RTL has not been changed for it. The post-synthesis hold figures are -58.08 ps (WC) and -102.65 ps (BC), both on
+``apb_prdata[7]``, 33 cells with an arrival of 2,044.20 ps
+(``scripts/worst_paths.py build/pnr/akm_ctrl_pnr``). The run before found
+no setup violation after CTS (see the layout results below), so we expect
+placement to repair it, and the RTL has not been changed for it. The
+post-synthesis hold figures are -58.08 ps (WC) and -102.65 ps (BC), both on
 the ``io_clock`` paths that layout repairs.
 
 The ``akm_frame`` row comes from ``make pnr PNR_TARGET=synth
@@ -521,10 +531,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - 0
      - none kept, all 14,134 cells of ``u_regulator`` are flattened
    * - ``akm_ctrl``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 73,498
+     - 7,332
+     - 0
+     - ``u_faults`` 24,207, ``u_counters`` 10,430, ``u_tier_counters``
+       10,204
    * - ``akm_ingress`` (port 0)
      - 45,544
      - 7,001
@@ -532,10 +543,10 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - ``u_rob`` 30,307 (``u_out`` 7,922 of them), ``u_wtrack`` 8,791,
        ``u_wr_burst`` 689
    * - ``akm_mig``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 110,862
+     - 9,369
+     - 16
+     - ``u_copy`` 20,083, ``u_start`` 15,741, ``u_flip`` 11,561
    * - ``akm_lane`` (lane 0)
      - \-
      - \-
