@@ -494,9 +494,8 @@ access step of global routing, about 2 hours after it started on a machine
 shared with other builds, so it has no routing, DRC or per-corner figures.
 An earlier run on an older tree stopped in the first detailed-route pass at
 90%, with 3,055 violations still open.
-The control RTL has not changed since, and a third run on the tree at
-commit 67cf37a synthesized the same netlist (73,498 cells, 7,332
-flip-flops). That run was stopped in timing-driven global placement after
+A third run, on the tree at commit 67cf37a, synthesized a netlist with the
+same figures as the run before (73,498 cells, 7,332 flip-flops). That run was stopped in timing-driven global placement after
 46 minutes, to free the machine for the synthesis rows of the area table,
 because the run before it had needed about 2 hours to reach global routing.
 The control layout therefore still has no routing, DRC or per-corner figures.
