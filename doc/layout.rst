@@ -558,10 +558,10 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - \-
      - not measured on this tree
    * - ``akm_hot``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 95,576
+     - 13,248
+     - 16
+     - ``u_cand`` 21,179, ``u_quota`` 14,785, ``g_sub[2]`` 14,156
    * - ``akm_host_agent``
      - \-
      - \-
