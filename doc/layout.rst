@@ -573,10 +573,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - \-
      - not measured on this tree
    * - ``akm_frame``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 148,116
+     - 15,537
+     - 32
+     - ``u_bitmap`` 74,818 (eight lines of 7,087), ``u_rebuild`` 22,470,
+       ``u_mem`` 17,769
    * - ``akm_bank`` (bank 0)
      - 343,208
      - 37,006
