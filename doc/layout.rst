@@ -568,10 +568,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - \-
      - not measured on this tree
    * - ``akm_req_xbar``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 76,501
+     - 11,632
+     - 36
+     - ``g_bank[0]`` to ``g_bank[3]`` host queues 5,451 each, and
+       ``u_req_xbar`` keeps 54,673 of its own
    * - ``akm_frame``
      - 148,116
      - 15,537
