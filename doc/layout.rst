@@ -201,24 +201,25 @@ produce the figure.
 
 The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
 measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
-PNR_UNITS=<wrapper>``, one wrapper at a time. The
-``akm_ctrl`` row was measured on an earlier tree by the synthesis step of
-``make pnr PNR_UNITS=akm_ctrl_pnr``, read back with ``scripts/pnr_report.py
---stage synth``. The ``akm_hot`` and ``akm_frame`` rows were measured with
-``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``, one wrapper at a time,
-after the changes described below.
-The ``akm_mig`` row was measured the same way on the tree
-with bias flips, after the timing changes described below, and so were the
-``akm_req_xbar`` and ``akm_bank`` rows, on the tree with bias flips and the
-tenant hold but before the bank's modules were split, and the ``akm_lane``
-row, after the lanes got their tenant shares and the
-walker 32 walks, and the ``akm_mem_ports`` row after its write data moved
-into RAMs and the second round of timing changes described below. The
+PNR_UNITS=<wrapper>``, one wrapper at a time. The rows of ``akm_ctrl``,
+``akm_mig``, ``akm_hot``, ``akm_req_xbar`` and ``akm_frame`` were measured
+on the tree at commit 67cf37a, the ``akm_ctrl`` row by the synthesis step of
+``make pnr PNR_UNITS=akm_ctrl_pnr`` and the others with ``make pnr
+PNR_TARGET=synth PNR_UNITS=<wrapper>``. The runs of ``akm_hot``,
+``akm_req_xbar`` and ``akm_frame`` were stopped in the flow's closing metrics
+and power report, after the netlist and our timing reports had been
+written, and these rows and that of ``akm_ctrl`` were read back with
+``scripts/pnr_report.py --stage synth``. The figures of ``akm_ctrl``,
+``akm_hot``, ``akm_req_xbar`` and ``akm_frame`` equal those of the earlier
+runs described below, and their worst paths are the same. The ``akm_lane``
+row was measured on an earlier tree, after the lanes got their tenant shares
+and the walker 32 walks, and the ``akm_mem_ports`` row after its write data
+moved into RAMs and the second round of timing changes described below. The
 ``akm_remap`` row was measured with ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_remap_pnr`` on the current tree, after its way RAMs moved into
-macros (see the area section below). The other rows come from
-earlier runs on an older tree and were not repeated. Those runs did not count
-flip-flops.
+PNR_UNITS=akm_remap_pnr`` on a tree later than commit 2068d6f, after its
+way RAMs moved into macros (see the area section below). The
+``akm_host_agent`` row comes from an earlier run on an older tree, which did
+not count flip-flops.
 
 The lane met setup with 254.51 ps to spare on the tree before its tenant
 shares. The first build with them missed by 197.31 ps (80,961 cells), on a
