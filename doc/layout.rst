@@ -601,6 +601,39 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - 32
      - ``u_walker`` 22,132, ``g_slots[3]`` 16,366, ``g_slots[1]`` 16,274
 
+We looked for flop arrays over 4,096 bits in the netlists of the rows
+measured at commit 67cf37a by grouping each module's flip-flops by register
+name, and found none. The largest array in each unit is listed below.
+
+.. list-table:: Largest flop arrays at commit 67cf37a
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Bits
+   * - ``akm_ctrl``
+     - the configuration registers that drive the outputs (``cfg``)
+     - 2,384
+   * - ``akm_mig``
+     - the memory request queue of ``u_copy``, four requests with a line
+       of data each
+     - 2,508
+   * - ``akm_hot``
+     - the candidate queue's pages in ``u_cand`` (``slot_page``)
+     - 1,664
+   * - ``akm_req_xbar``
+     - the registered bank outputs (``out_payload``, four of 576 bits),
+       beside 16 header queues of 216 bits
+     - 2,304
+   * - ``akm_frame``
+     - the slot pages of ``u_rebuild`` and of ``u_hand`` (``slot_page``),
+       each
+     - 1,664
+
+The accessed-bitmap cache of ``akm_frame`` holds 4,096 bits as well, but in
+eight line modules of 512 bits, because every line takes the sets of four
+lanes and the hand's clear in the same cycle.
+
 Nearly all of the bank sits in ``akm_bank_pipe`` (300,126 cells), which also
 keeps 32,822 cells of its own outside its submodules. The MSHR file is large
 because its 132 trackers are flops, each compared with the S2 line and
