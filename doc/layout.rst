@@ -157,11 +157,11 @@ produce the figure.
      - 961.21
      - pass
    * - ``akm_host_agent``
-     - 110,178
-     - \-
+     - 111,263
+     - 19,724
      - 106
-     - 178.20
-     - 907.47
+     - 64.38
+     - 943.50
      - pass
    * - ``akm_remap``
      - 102,348
@@ -202,11 +202,12 @@ produce the figure.
 The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
 measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
 PNR_UNITS=<wrapper>``, one wrapper at a time. The rows of ``akm_ctrl``,
-``akm_mig``, ``akm_hot``, ``akm_req_xbar`` and ``akm_frame`` were measured
+``akm_mig``, ``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and
+``akm_frame`` were measured
 on the tree at commit 67cf37a, the ``akm_ctrl`` row by the synthesis step of
 ``make pnr PNR_UNITS=akm_ctrl_pnr`` and the others with ``make pnr
 PNR_TARGET=synth PNR_UNITS=<wrapper>``. The runs of ``akm_hot``,
-``akm_req_xbar`` and ``akm_frame`` were stopped in the flow's closing metrics
+``akm_host_agent``, ``akm_req_xbar`` and ``akm_frame`` were stopped in the flow's closing metrics
 and power report, after the netlist and our timing reports had been
 written, and these rows and that of ``akm_ctrl`` were read back with
 ``scripts/pnr_report.py --stage synth``. The figures of ``akm_ctrl``,
@@ -217,9 +218,15 @@ and the walker 32 walks, and the ``akm_mem_ports`` row after its write data
 moved into RAMs and the second round of timing changes described below. The
 ``akm_remap`` row was measured with ``make pnr PNR_TARGET=synth
 PNR_UNITS=akm_remap_pnr`` on a tree later than commit 2068d6f, after its
-way RAMs moved into macros (see the area section below). The
-``akm_host_agent`` row comes from an earlier run on an older tree, which did
-not count flip-flops.
+way RAMs moved into macros (see the area section below).
+
+The host agent meets setup with less margin than on the older tree (64.38 ps
+at WC, was 178.20 ps with 110,178 cells). Its worst path starts at a flop in
+the request input of host port 0 (``g_port[0].u_req_in``) and runs through
+20 cells of that unit, which include a buffer tree of 18 loads and a
+compare, into the fault report and through 17 cells of the fault queue's
+count update to ``count[2]`` of ``u_fault_queue``, with an arrival of
+1,948.99 ps (``scripts/worst_paths.py build/pnr/akm_host_agent_pnr``).
 
 The lane met setup with 254.51 ps to spare on the tree before its tenant
 shares. The first build with them missed by 197.31 ps (80,961 cells), on a
@@ -564,10 +571,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - 16
      - ``u_cand`` 21,179, ``u_quota`` 14,785, ``g_sub[2]`` 14,156
    * - ``akm_host_agent``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 111,263
+     - 19,724
+     - 106
+     - ``g_port[1].u_req_in`` 29,859, ``g_port[0].u_req_in`` 29,731,
+       ``g_port[1].u_grant_out`` 8,485
    * - ``akm_req_xbar``
      - 76,501
      - 11,632
@@ -625,6 +633,10 @@ name, and found none. The largest array in each unit is listed below.
      - the registered bank outputs (``out_payload``, four of 576 bits),
        beside 16 header queues of 216 bits
      - 2,304
+   * - ``akm_host_agent``
+     - the four bank queues of each port's request input (``storage`` of
+       ``g_out[0]`` to ``g_out[3]``, two requests each), each
+     - 1,250
    * - ``akm_frame``
      - the slot pages of ``u_rebuild`` and of ``u_hand`` (``slot_page``),
        each
