@@ -942,6 +942,18 @@ The control bench runs although the control layout has not passed (see
 above), because its netlist was at hand and its run times set the estimate
 below.
 
+Both rows are from earlier trees. On the tree at commit 67cf37a we ran
+``make gates GATE_UNITS=akm_ingress_regulator_pnr`` on the netlist of the
+regulator's synthesis row above (14,142 cells), and it passed: the reset
+from X in Icarus and ``random`` seed 8 in Verilator. The Verilator build
+took 378 s on the loaded machine. For control, only the reset check was
+run on this tree, with the Icarus commands of ``scripts/gates.sh`` on the
+netlist of the control layout's synthesis step, and it passed with no
+unknown control output. The control unit tests were not run on this
+netlist, because their Verilator build took almost 2 hours before.
+No other unit has a passing layout, so ``GATE_UNITS`` still names only the
+regulator.
+
 A top-level test on the whole synthesized netlist has not been run, and it
 cannot be run on this machine (24 GB of memory and 8 cores). There is no
 netlist of the whole block at the reduced size, and the synthesis rows above
