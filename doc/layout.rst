@@ -818,27 +818,27 @@ counts of the netlist, not from a tool.
 What was not run
 ================
 
-Only units under about 40,000 cells are laid out in full, because larger
-ones take hours to route and more memory than the build machines can spare
-beside other work. ``akm_ingress_regulator`` is the only unit whose layout
-has finished, and the control layout stopped in global routing. The layouts
-run one at a time with two threads, smallest unit first, because the
-detailed router needed 11.9 GB even for the regulator. The next in line are
-the control layout (to be run again from the start), then ``akm_hot``,
-``akm_mig``, ``akm_frame``, ``akm_ingress``, ``akm_lane``, ``akm_req_xbar``
+``akm_ingress_regulator`` is the only unit whose layout has finished. The
+control layout passed CTS once and stopped in global routing, and its third
+run was stopped in placement (see the layout results above). The layouts
+run one at a time with two threads, because the detailed router needed
+11.9 GB even for the regulator. After control, the next in line are
+``akm_mig``, ``akm_hot``, ``akm_frame``, ``akm_ingress``, ``akm_req_xbar``
 and ``akm_host_agent``, and none of them has been started. They,
-``akm_remap``, ``akm_mem_ports`` and ``akm_bank`` have synthesis figures
-only, so ``make gates`` has no new wrapper to check.
+``akm_lane``, ``akm_remap``, ``akm_mem_ports`` and ``akm_bank`` have
+synthesis figures only, so ``make gates`` has no new wrapper to check.
 
-On the tree at commit 2068d6f only ``akm_ingress_regulator``,
-``akm_ingress`` and ``akm_bank`` were synthesized. The other area rows are marked as not
-measured, and their timing rows are from the earlier trees named under the
-results table. The build machine was shared with a full-size synthesis and
-other builds, and our flow was stopped when less than 4 GB of memory was
-available. The first two bank synthesis runs were stopped that way. The third
-was paused once for about a minute until memory came back and finished after
-62 minutes, most of it in ABC. That used the time that the other synthesis
-runs and the layouts needed.
+The lane has no area row, because it was synthesized on neither tree. The
+synthesis runs at commit 67cf37a took 7 minutes (the regulator) to 45
+minutes (``akm_mig``), two at a time beside a full-size synthesis and other
+builds. The flow's closing metrics and power report, which comes after our
+figures and is not used by ``scripts/pnr_report.py``, took another 18
+minutes on ``akm_mig``, so it was stopped on the runs after it.
+
+On the tree at commit 2068d6f, our flow was stopped when less than 4 GB of
+memory was available. The first two bank synthesis runs were stopped that
+way. The third was paused once for about a minute until memory came back
+and finished after 62 minutes, most of it in ABC.
 
 The full-size synthesis (``make synth``) has run once to its timing
 estimate, on the tree before bias flips, the tenant hold and the table-line
