@@ -829,9 +829,9 @@ and ``akm_host_agent``, and none of them has been started. They,
 synthesis figures only, so ``make gates`` has no new wrapper to check.
 
 The lane has no area row, because it was synthesized on neither tree. The
-synthesis runs at commit 67cf37a took 7 minutes (the regulator) to 45
-minutes (``akm_mig``), two at a time beside a full-size synthesis and other
-builds. The flow's closing metrics and power report, which comes after our
+synthesis runs at commit 67cf37a took from 7 minutes (the regulator) to 42
+minutes (``akm_frame``) to reach their timing reports, two at a time beside a
+full-size synthesis and other builds. The flow's closing metrics and power report, which comes after our
 figures and is not used by ``scripts/pnr_report.py``, took another 18
 minutes on ``akm_mig``, so it was stopped on the runs after it.
 
