@@ -177,8 +177,9 @@ from `doc/layout.rst`.
 Release 1.0 is held back. Every feature of the requirements is built and
 runs at the top level, every listed test passes, and the known-issues list
 holds no known data corruption or hang. What keeps the release back is
-timing and layout: the bank misses setup at the slow corner after synthesis
-at the reduced size, only one unit layout has finished, and the full-size
+timing and layout: the bank and the migration engine miss setup at the
+slow corner after synthesis at the reduced size, only one unit layout has
+finished, and the full-size
 synthesis of this tree has not been read (items 7 and 8). Two findings of
 the last reviews, made by reading and not yet reproduced, would cost the
 isolation target if they hold: returning parked writes of a busy tenant can
@@ -283,7 +284,7 @@ its reason.
 6. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
-   (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
+   (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
    the slow corner. `akm_bank` misses by 514.85 ps (`PNR_UNITS=akm_bank_pnr`,
    on the tree at commit 2068d6f, with the quota per tenant from flops, the
    kept buffer entry and the lane busy bits), against 473.68 ps before those
@@ -302,27 +303,37 @@ its reason.
    `req_ready`), and holds 135,005 cells against its budget of 150,000 (was
    156,515). A write's ready no longer comes from the port's acceptance
    grant, and the accepted write is selected by the one-hot grant again.
-   The area table of `doc/layout.rst` has measured rows for the regulator,
-   the ingress port, the bank, the memory ports and the remap unit, and the
-   other wrappers were not synthesized on this tree. `akm_ctrl` misses by
-   18.67 ps on the APB read from
-   `apb_paddr[6]` through the tier counters' read select, which placement
-   repaired (no setup violation after CTS). `akm_mig`, `akm_lane`,
-   `akm_req_xbar`, `akm_hot` and `akm_frame` (by 3.41 ps) meet setup on
-   earlier trees, and `akm_ingress_regulator` (63.64 ps), `akm_ingress`
-   (439.19 ps) and the remap unit (171.29 ps, `PNR_UNITS=akm_remap_pnr`,
-   with its way RAMs in 32 macros) on this one. The lane's busy bit change
-   has not been synthesized. Of the unit layouts only `akm_ingress_regulator` has finished
-   (`make pnr PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC
-   error, worst setup and hold slack 0.08 ps). The control layout passed
-   CTS with no setup or hold violation and was stopped in global routing.
-   `akm_mig`, `akm_hot`, `akm_frame`, `akm_ingress`, `akm_lane`,
-   `akm_req_xbar`, `akm_host_agent`, the remap unit, `akm_mem_ports` and
-   `akm_bank` have not been laid out. `make gates` passes for the regulator
-   and for control (reset from X in Icarus, and unit tests on the
-   synthesized netlist). A top-level test on the whole synthesized netlist
-   has not been run, because the netlist holds about 3.5 million cells at
-   full size and would need more memory than the 24 GB build machines have.
+   `akm_mig` misses by 33.37 ps (`PNR_UNITS=akm_mig_pnr`, at commit
+   67cf37a, 110,862 cells), against 139.83 ps of slack on an older tree
+   with 80,177 cells. Its worst path runs from the page of the frame
+   allocator's demotion offer at the port through the page compare and the
+   start decision in `akm_mig_start` into the token buckets' charge, so a
+   register in the RTL ahead of that compare is the expected fix.
+   `akm_ctrl` misses by 18.67 ps on the APB read from `apb_paddr[6]`
+   through the tier counters' read select (`PNR_UNITS=akm_ctrl_pnr`, at
+   commit 67cf37a), which placement repaired in an earlier run (no setup
+   violation after CTS). At commit 67cf37a `akm_host_agent` meets setup
+   with 64.38 ps (was 178.20 ps on an older tree), `akm_req_xbar` with
+   187.54 ps, `akm_hot` with 143.33 ps and `akm_frame` with 3.41 ps, and
+   at commit 2068d6f or later `akm_ingress_regulator` (63.64 ps),
+   `akm_ingress` (439.19 ps) and the remap unit (171.29 ps,
+   `PNR_UNITS=akm_remap_pnr`, with its way RAMs in 32 macros). `akm_lane`
+   meets setup on an older tree and was not synthesized again, so the
+   lane's busy bit change has not been synthesized. No unit re-measured at
+   commit 67cf37a holds a flop array over 4,096 bits. Of the unit layouts
+   only `akm_ingress_regulator` has finished (`make pnr
+   PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC error,
+   worst setup and hold slack 0.08 ps). The control layout passed CTS with
+   no setup or hold violation and was stopped in global routing, and a
+   later run was stopped in placement. `akm_mig`, `akm_hot`, `akm_frame`,
+   `akm_ingress`, `akm_lane`, `akm_req_xbar`, `akm_host_agent`, the remap
+   unit, `akm_mem_ports` and `akm_bank` have not been laid out. `make gates
+   GATE_UNITS=akm_ingress_regulator_pnr` passes at commit 67cf37a, and for
+   control the reset from X passes on that tree and its unit tests passed
+   on the synthesized netlist of an earlier one. A top-level test on the
+   whole synthesized netlist has not been run, because the netlist holds
+   about 3.5 million cells at full size and would need more memory than the
+   24 GB build machines have.
 8. The full-size `make synth` has run to its timing estimate once, on the
    tree before bias flips and the tenant hold: 3,487,555 cells and setup
    missed by 7,349.85 ps at the slow corner before placement and buffering.
