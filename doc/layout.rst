@@ -212,8 +212,8 @@ and power report, after the netlist and our timing reports had been
 written, and these rows and that of ``akm_ctrl`` were read back with
 ``scripts/pnr_report.py --stage synth``. The figures of ``akm_ctrl``,
 ``akm_hot``, ``akm_req_xbar`` and ``akm_frame`` equal those of the earlier
-runs, and the worst paths of the first, second and fourth are the ones
-described below. The worst path of ``akm_req_xbar`` runs from a bank's tenant
+runs, and the worst paths of ``akm_ctrl``, ``akm_hot`` and ``akm_frame``
+are the ones described below. The worst path of ``akm_req_xbar`` runs from a bank's tenant
 hold input (``bank_tenant_hold[29]``) through 16 cells into ``slot_free[19]``
 of the crossbar, with an arrival of 1,836.04 ps. The ``akm_lane``
 row was measured on an earlier tree, after the lanes got their tenant shares
