@@ -203,31 +203,31 @@ The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
 measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
 PNR_UNITS=<wrapper>``, one wrapper at a time. The rows of ``akm_ctrl``,
 ``akm_mig``, ``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and
-``akm_frame`` were measured
-on the tree at commit 67cf37a, the ``akm_ctrl`` row by the synthesis step of
-``make pnr PNR_UNITS=akm_ctrl_pnr`` and the others with ``make pnr
-PNR_TARGET=synth PNR_UNITS=<wrapper>``. The runs of ``akm_hot``,
-``akm_host_agent``, ``akm_req_xbar`` and ``akm_frame`` were stopped in the flow's closing metrics
-and power report, after the netlist and our timing reports had been
-written, and these rows and that of ``akm_ctrl`` were read back with
-``scripts/pnr_report.py --stage synth``. The figures of ``akm_ctrl``,
-``akm_hot``, ``akm_req_xbar`` and ``akm_frame`` equal those of the earlier
-runs, and the worst paths of ``akm_ctrl``, ``akm_hot`` and ``akm_frame``
-are the ones described below. The worst path of ``akm_req_xbar`` runs from a bank's tenant
-hold input (``bank_tenant_hold[29]``) through 16 cells into ``slot_free[19]``
-of the crossbar, with an arrival of 1,836.04 ps. The ``akm_lane``
-row was measured on an earlier tree, after the lanes got their tenant shares
-and the walker 32 walks, and the ``akm_mem_ports`` row after its write data
-moved into RAMs and the second round of timing changes described below. The
-``akm_remap`` row was measured with ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_remap_pnr`` on a tree later than commit 2068d6f, after its
-way RAMs moved into macros (see the area section below).
+``akm_frame`` were measured on the tree at commit 67cf37a, the ``akm_ctrl``
+row by the synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` and the
+others with ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``. The runs of
+``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and ``akm_frame`` were
+stopped in the flow's closing metrics and power report, after the netlist
+and our timing reports had been written, and these rows and that of
+``akm_ctrl`` were read back with ``scripts/pnr_report.py --stage synth``.
+The figures of ``akm_ctrl``, ``akm_hot``, ``akm_req_xbar`` and ``akm_frame``
+equal those of the earlier runs, and the worst paths of ``akm_ctrl``,
+``akm_hot`` and ``akm_frame`` are the ones described below. The worst path
+of ``akm_req_xbar`` runs from a bank's tenant hold input
+(``bank_tenant_hold[29]``) through 16 cells into ``slot_free[19]`` of the
+crossbar, with an arrival of 1,836.04 ps. The ``akm_lane`` row was measured
+on an earlier tree, after the lanes got their tenant shares and the walker
+32 walks, and the ``akm_mem_ports`` row after its write data moved into RAMs
+and the second round of timing changes described below. The ``akm_remap``
+row was measured with ``make pnr PNR_TARGET=synth PNR_UNITS=akm_remap_pnr``
+on a tree later than commit 2068d6f, after its way RAMs moved into macros
+(see the area section below).
 
 The host agent meets setup with less margin than on the older tree (64.38 ps
 at WC, was 178.20 ps with 110,178 cells). Its worst path starts at a flop in
 the request input of host port 0 (``g_port[0].u_req_in``) and runs through
-20 cells of that unit, which include a buffer tree of 18 loads and a
-compare, into the fault report and through 17 cells of the fault queue's
+20 cells of that unit, one of them a buffer that drives 18 loads, into its
+fault report and through 17 cells of the fault queue's
 count update to ``count[2]`` of ``u_fault_queue``, with an arrival of
 1,948.99 ps (``scripts/worst_paths.py build/pnr/akm_host_agent_pnr``).
 
