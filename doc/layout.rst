@@ -201,7 +201,8 @@ produce the figure.
 
 The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
 measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
-PNR_UNITS=<wrapper>``, one wrapper at a time. The rows of ``akm_ctrl``,
+PNR_UNITS=<wrapper>``, one wrapper at a time, and the regulator gave the
+same figures again at commit 67cf37a. The rows of ``akm_ctrl``,
 ``akm_mig``, ``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and
 ``akm_frame`` were measured on the tree at commit 67cf37a, the ``akm_ctrl``
 row by the synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` and the
@@ -226,8 +227,8 @@ on a tree later than commit 2068d6f, after its way RAMs moved into macros
 The host agent meets setup with less margin than on the older tree (64.38 ps
 at WC, was 178.20 ps with 110,178 cells). Its worst path starts at a flop in
 the request input of host port 0 (``g_port[0].u_req_in``) and runs through
-20 cells of that unit, one of them a buffer that drives 18 loads, into its
-fault report and through 17 cells of the fault queue's
+20 cells of that unit, one of them a buffer that drives 18 loads, then
+through an OR gate in ``akm_host_agent`` and 17 cells of the fault queue's
 count update to ``count[2]`` of ``u_fault_queue``, with an arrival of
 1,948.99 ps (``scripts/worst_paths.py build/pnr/akm_host_agent_pnr``).
 
