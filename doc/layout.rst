@@ -408,8 +408,10 @@ Those changes met setup with 139.83 ps to spare (80,177 cells). On the tree
 at commit 67cf37a the unit holds 110,862 cells and misses setup at WC by
 33.37 ps. The worst path starts at bit 0 of the page of the frame
 allocator's demotion offer (``frame_backward[20]``), which arrives at
-824.90 ps with the port delay. It runs through the page compare and the
-start decision in ``akm_mig_start`` (13 cells) and the charge select of the
+824.90 ps with the port delay. It runs through the compare of that page
+with the pages claimed by pending bias flips (``demote_claimed``), the
+demotion's ``demote_ready`` and the start decision in ``akm_mig_start`` (13
+cells) and the charge select of the
 token buckets in ``akm_mig_bucket`` (14 cells) into ``tokens[220]`` of
 ``u_bucket``, with an arrival of 2,048.05 ps. The next nine endpoints are
 other bits of the same bucket count on the same path, between -29.56 ps and

@@ -306,9 +306,11 @@ its reason.
    `akm_mig` misses by 33.37 ps (`PNR_UNITS=akm_mig_pnr`, at commit
    67cf37a, 110,862 cells), against 139.83 ps of slack on an older tree
    with 80,177 cells. Its worst path runs from the page of the frame
-   allocator's demotion offer at the port through the page compare and the
-   start decision in `akm_mig_start` into the token buckets' charge, so a
-   register in the RTL ahead of that compare is the expected fix.
+   allocator's demotion offer at the port through its compare with the
+   pages claimed by pending bias flips (`demote_claimed` in
+   `akm_mig_start`) and the start decision into the token buckets' charge.
+   The fix belongs in the RTL, for example a register ahead of that
+   compare.
    `akm_ctrl` misses by 18.67 ps on the APB read from `apb_paddr[6]`
    through the tier counters' read select (`PNR_UNITS=akm_ctrl_pnr`, at
    commit 67cf37a), which placement repaired in an earlier run (no setup
