@@ -408,16 +408,17 @@ Those changes met setup with 139.83 ps to spare (80,177 cells). On the tree
 at commit 67cf37a the unit holds 110,862 cells and misses setup at WC by
 33.37 ps. The worst path starts at bit 0 of the page of the frame
 allocator's demotion offer (``frame_backward[20]``), which arrives at
-824.90 ps with the port delay. It runs through the compare of that page
-with the pages claimed by pending bias flips (``demote_claimed``), the
-demotion's ``demote_ready`` and the start decision in ``akm_mig_start`` (13
-cells) and the charge select of the
-token buckets in ``akm_mig_bucket`` (14 cells) into ``tokens[220]`` of
-``u_bucket``, with an arrival of 2,048.05 ps. The next nine endpoints are
-other bits of the same bucket count on the same path, between -29.56 ps and
-the worst. So the demotion offer's page compare now sits in series with the
-start decision and the token charge in one cycle, and the fix belongs in
-the RTL (for example a register on the demotion offer ahead of the compare).
+824.90 ps with the port delay. It runs through the compares of that page
+with the pages of pending and running bias flips (``demote_claimed`` and the
+``flip_page`` check), the demotion's ``demote_ready`` and the start decision
+in ``akm_mig_start`` (13 cells), and through the charge select of the token
+buckets in ``akm_mig_bucket`` (14 cells) into ``tokens[220]`` of
+``u_bucket``, with an arrival of 2,048.05 ps. The report holds 20 failing
+endpoints, between -33.37 ps and -2.56 ps, and every one of them starts at
+that input and ends in the buckets (``tokens``, ``carry`` and
+``fraction``). The demotion offer's page compares thus sit in series with
+the start decision and the token charge in one cycle, and the fix belongs
+in the RTL (for example a register ahead of the compares).
 The paths were read with ``scripts/worst_paths.py build/pnr/akm_mig_pnr``.
 Hold slack before clock tree synthesis is -58.08 ps at WC and -102.65 ps at
 BC, on the I/O paths, and is not judged at this stage.

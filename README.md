@@ -306,9 +306,10 @@ its reason.
    `akm_mig` misses by 33.37 ps (`PNR_UNITS=akm_mig_pnr`, at commit
    67cf37a, 110,862 cells), against 139.83 ps of slack on an older tree
    with 80,177 cells. Its worst path runs from the page of the frame
-   allocator's demotion offer at the port through its compare with the
-   pages claimed by pending bias flips (`demote_claimed` in
-   `akm_mig_start`) and the start decision into the token buckets' charge.
+   allocator's demotion offer at the port through its compares with the
+   pages of pending and running bias flips (`demote_claimed` and the
+   `flip_page` check in `akm_mig_start`) and the start decision into the
+   token buckets' charge.
    The fix belongs in the RTL, for example a register ahead of that
    compare.
    `akm_ctrl` misses by 18.67 ps on the APB read from `apb_paddr[6]`
