@@ -136,12 +136,12 @@ produce the figure.
      - 726.41
      - pass
    * - ``akm_mig``
-     - 80,177
-     - 8,728
+     - 110,862
+     - 9,369
      - 16
-     - 139.83
-     - 549.52
-     - pass
+     - -33.37
+     - 409.03
+     - fail, setup at WC
    * - ``akm_lane`` (lane 0)
      - 81,939
      - 16,020
@@ -157,11 +157,11 @@ produce the figure.
      - 961.21
      - pass
    * - ``akm_host_agent``
-     - 110,178
-     - \-
+     - 111,263
+     - 19,724
      - 106
-     - 178.20
-     - 907.47
+     - 64.38
+     - 943.50
      - pass
    * - ``akm_remap``
      - 102,348
@@ -201,24 +201,36 @@ produce the figure.
 
 The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
 measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
-PNR_UNITS=<wrapper>``, one wrapper at a time. The
-``akm_ctrl`` row was measured on an earlier tree by the synthesis step of
-``make pnr PNR_UNITS=akm_ctrl_pnr``, read back with ``scripts/pnr_report.py
---stage synth``. The ``akm_hot`` and ``akm_frame`` rows were measured with
-``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``, one wrapper at a time,
-after the changes described below.
-The ``akm_mig`` row was measured the same way on the tree
-with bias flips, after the timing changes described below, and so were the
-``akm_req_xbar`` and ``akm_bank`` rows, on the tree with bias flips and the
-tenant hold but before the bank's modules were split, and the ``akm_lane``
-row, after the lanes got their tenant shares and the
-walker 32 walks, and the ``akm_mem_ports`` row after its write data moved
-into RAMs and the second round of timing changes described below. The
-``akm_remap`` row was measured with ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_remap_pnr`` on the current tree, after its way RAMs moved into
-macros (see the area section below). The other rows come from
-earlier runs on an older tree and were not repeated. Those runs did not count
-flip-flops.
+PNR_UNITS=<wrapper>``, one wrapper at a time, and the regulator gave the
+same figures again at commit 67cf37a. The rows of ``akm_ctrl``,
+``akm_mig``, ``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and
+``akm_frame`` were measured on the tree at commit 67cf37a, the ``akm_ctrl``
+row by the synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` and the
+others with ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``. The runs of
+``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and ``akm_frame`` were
+stopped in the flow's closing metrics and power report, after the netlist
+and our timing reports had been written, and these rows and that of
+``akm_ctrl`` were read back with ``scripts/pnr_report.py --stage synth``.
+The figures of ``akm_ctrl``, ``akm_hot``, ``akm_req_xbar`` and ``akm_frame``
+equal those of the earlier runs, and the worst paths of ``akm_ctrl``,
+``akm_hot`` and ``akm_frame`` are the ones described below. The worst path
+of ``akm_req_xbar`` runs from a bank's tenant hold input
+(``bank_tenant_hold[29]``) through 16 cells into ``slot_free[19]`` of the
+crossbar, with an arrival of 1,836.04 ps. The ``akm_lane`` row was measured
+on an earlier tree, after the lanes got their tenant shares and the walker
+32 walks, and the ``akm_mem_ports`` row after its write data moved into RAMs
+and the second round of timing changes described below. The ``akm_remap``
+row was measured with ``make pnr PNR_TARGET=synth PNR_UNITS=akm_remap_pnr``
+on a tree later than commit 2068d6f, after its way RAMs moved into macros
+(see the area section below).
+
+The host agent meets setup with less margin than on the older tree (64.38 ps
+at WC, was 178.20 ps with 110,178 cells). Its worst path starts at a flop in
+the request input of host port 0 (``g_port[0].u_req_in``) and runs through
+20 cells of that unit, one of them a buffer that drives 18 loads, then
+through an OR gate in ``akm_host_agent`` and 17 cells of the fault queue's
+count update to ``count[2]`` of ``u_fault_queue``, with an arrival of
+1,948.99 ps (``scripts/worst_paths.py build/pnr/akm_host_agent_pnr``).
 
 The lane met setup with 254.51 ps to spare on the tree before its tenant
 shares. The first build with them missed by 197.31 ps (80,961 cells), on a
@@ -392,13 +404,24 @@ start decision in ``akm_mig_start`` and the charge into the 18-bit adders of
 the token buckets (arrival 2,292 ps). The buckets now compute the next count
 both with and without a charge and only select on the charge.
 
-The worst path of ``akm_mig`` now starts at the candidate port's
-``head_valid`` of tenant 2 (``cand_forward[418]``), runs through the start
-decision in ``akm_mig_start`` and the charge select of the token buckets, and
-ends at ``tokens[2]`` of ``u_bucket``, with an arrival of 1,873 ps and 139.83
-ps of slack at WC. The worst path of the I/O clock group has 281.85 ps of
-slack. Hold slack before clock tree synthesis is -58.08 ps at WC and -102.65
-ps at BC, on the I/O paths, and is not judged at this stage.
+Those changes met setup with 139.83 ps to spare (80,177 cells). On the tree
+at commit 67cf37a the unit holds 110,862 cells and misses setup at WC by
+33.37 ps. The worst path starts at bit 0 of the page of the frame
+allocator's demotion offer (``frame_backward[20]``), which arrives at
+824.90 ps with the port delay. It runs through the compares of that page
+with the pages of pending and running bias flips (``demote_claimed`` and the
+``flip_page`` check), the demotion's ``demote_ready`` and the start decision
+in ``akm_mig_start`` (13 cells), and through the charge select of the token
+buckets in ``akm_mig_bucket`` (14 cells) into ``tokens[220]`` of
+``u_bucket``, with an arrival of 2,048.05 ps. The report holds 20 failing
+endpoints, between -33.37 ps and -2.56 ps, and every one of them starts at
+that input and ends in the buckets (``tokens``, ``carry`` and
+``fraction``). The demotion offer's page compares thus sit in series with
+the start decision and the token charge in one cycle, and the fix belongs
+in the RTL (for example a register ahead of the compares).
+The paths were read with ``scripts/worst_paths.py build/pnr/akm_mig_pnr``.
+Hold slack before clock tree synthesis is -58.08 ps at WC and -102.65 ps at
+BC, on the I/O paths, and is not judged at this stage.
 
 The fault reports of ``akm_ctrl`` got an input register in front of the
 fault queue. Before it, the worst path started at the fault input of ingress
@@ -406,14 +429,16 @@ port 0 and ended at ``count[3]`` of ``u_faults``, through 50 cells of the
 queue's ranking and counting of 16 reports, and missed setup at WC by 123.36
 ps (68,214 cells, 6,383 flip-flops). With the register, an earlier tree met
 setup with 30.47 ps to spare (71,396 cells) on the APB read from
-``apb_paddr[6]`` to ``apb_prdata[12]``. On the current tree the same read is
-18.67 ps short before placement. It runs from ``apb_paddr[6]`` through a
-buffer tree of 15 levels on the address, the read select of
+``apb_paddr[6]`` to ``apb_prdata[12]``. On the tree at commit 67cf37a the
+synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` gives the row above,
+and the same read is 18.67 ps short before placement. It runs from
+``apb_paddr[6]`` through a buffer tree on the address, the read select of
 ``u_tier_counters`` and the register read multiplexer into
-``apb_prdata[7]``, with an arrival of 2,044 ps (read with OpenSTA on the
-netlist at WC, with the reset excluded as in the flow). Placement repairs it,
-because the flow found no setup violation after CTS (see the layout results
-below). The RTL has not been changed for it. The post-synthesis hold figures are -58.08 ps (WC) and -102.65 ps (BC), both on
+``apb_prdata[7]``, 33 cells with an arrival of 2,044.20 ps
+(``scripts/worst_paths.py build/pnr/akm_ctrl_pnr``). The run before found
+no setup violation after CTS (see the layout results below), so we expect
+placement to repair it, and the RTL has not been changed for it. The
+post-synthesis hold figures are -58.08 ps (WC) and -102.65 ps (BC), both on
 the ``io_clock`` paths that layout repairs.
 
 The ``akm_frame`` row comes from ``make pnr PNR_TARGET=synth
@@ -484,6 +509,11 @@ access step of global routing, about 2 hours after it started on a machine
 shared with other builds, so it has no routing, DRC or per-corner figures.
 An earlier run on an older tree stopped in the first detailed-route pass at
 90%, with 3,055 violations still open.
+A third run, on the tree at commit 67cf37a, synthesized a netlist with the
+same figures as the run before (73,498 cells, 7,332 flip-flops). That run was stopped in timing-driven global placement after
+46 minutes, to free the machine for the synthesis rows of the area table,
+because the run before it had needed about 2 hours to reach global routing.
+The control layout therefore still has no routing, DRC or per-corner figures.
 
 The regulator sits on the request buses of all four ports, so its wrapper
 has 7,883 pins. At the flow's usual 40% utilization the die edge holds only
@@ -521,10 +551,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - 0
      - none kept, all 14,134 cells of ``u_regulator`` are flattened
    * - ``akm_ctrl``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 73,498
+     - 7,332
+     - 0
+     - ``u_faults`` 24,207, ``u_counters`` 10,430, ``u_tier_counters``
+       10,204
    * - ``akm_ingress`` (port 0)
      - 45,544
      - 7,001
@@ -532,35 +563,38 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - ``u_rob`` 30,307 (``u_out`` 7,922 of them), ``u_wtrack`` 8,791,
        ``u_wr_burst`` 689
    * - ``akm_mig``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 110,862
+     - 9,369
+     - 16
+     - ``u_copy`` 20,083, ``u_start`` 15,741, ``u_flip`` 11,561
    * - ``akm_lane`` (lane 0)
      - \-
      - \-
      - \-
      - not measured on this tree
    * - ``akm_hot``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 95,576
+     - 13,248
+     - 16
+     - ``u_cand`` 21,179, ``u_quota`` 14,785, ``g_sub[2]`` 14,156
    * - ``akm_host_agent``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 111,263
+     - 19,724
+     - 106
+     - ``g_port[1].u_req_in`` 29,859, ``g_port[0].u_req_in`` 29,731,
+       ``g_port[1].u_grant_out`` 8,485
    * - ``akm_req_xbar``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 76,501
+     - 11,632
+     - 36
+     - ``g_bank[0]`` to ``g_bank[3]`` host queues 5,451 each, and
+       ``u_req_xbar`` keeps 54,673 of its own
    * - ``akm_frame``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 148,116
+     - 15,537
+     - 32
+     - ``u_bitmap`` 74,818 (eight lines of 7,087), ``u_rebuild`` 22,470,
+       ``u_mem`` 17,769
    * - ``akm_bank`` (bank 0)
      - 343,208
      - 37,006
@@ -581,6 +615,43 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - 6,380
      - 32
      - ``u_walker`` 22,132, ``g_slots[3]`` 16,366, ``g_slots[1]`` 16,274
+
+We looked for flop arrays over 4,096 bits in the netlists of the rows
+measured at commit 67cf37a by grouping each module's flip-flops by register
+name, and found none. The largest array in each unit is listed below.
+
+.. list-table:: Largest flop arrays at commit 67cf37a
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Bits
+   * - ``akm_ctrl``
+     - the configuration registers that drive the outputs (``cfg``)
+     - 2,384
+   * - ``akm_mig``
+     - the memory request queue of ``u_copy``, four requests with a line
+       of data each
+     - 2,508
+   * - ``akm_hot``
+     - the candidate queue's pages in ``u_cand`` (``slot_page``)
+     - 1,664
+   * - ``akm_req_xbar``
+     - the registered bank outputs (``out_payload``, four of 576 bits),
+       beside 16 header queues of 216 bits
+     - 2,304
+   * - ``akm_host_agent``
+     - the four bank queues of each port's request input (``storage`` of
+       ``g_out[0]`` to ``g_out[3]``, two requests each), each
+     - 1,250
+   * - ``akm_frame``
+     - the slot pages of ``u_rebuild`` and of ``u_hand`` (``slot_page``),
+       each
+     - 1,664
+
+The accessed-bitmap cache of ``akm_frame`` holds 4,096 bits as well, but in
+eight line modules of 512 bits, because every line takes the sets of four
+lanes and the hand's clear in the same cycle.
 
 Nearly all of the bank sits in ``akm_bank_pipe`` (300,126 cells), which also
 keeps 32,822 cells of its own outside its submodules. The MSHR file is large
@@ -754,27 +825,27 @@ counts of the netlist, not from a tool.
 What was not run
 ================
 
-Only units under about 40,000 cells are laid out in full, because larger
-ones take hours to route and more memory than the build machines can spare
-beside other work. ``akm_ingress_regulator`` is the only unit whose layout
-has finished, and the control layout stopped in global routing. The layouts
-run one at a time with two threads, smallest unit first, because the
-detailed router needed 11.9 GB even for the regulator. The next in line are
-the control layout (to be run again from the start), then ``akm_hot``,
-``akm_mig``, ``akm_frame``, ``akm_ingress``, ``akm_lane``, ``akm_req_xbar``
+``akm_ingress_regulator`` is the only unit whose layout has finished. The
+control layout passed CTS once and stopped in global routing, and its third
+run was stopped in placement (see the layout results above). The layouts
+run one at a time with two threads, because the detailed router needed
+11.9 GB even for the regulator. After control, the next in line are
+``akm_mig``, ``akm_hot``, ``akm_frame``, ``akm_ingress``, ``akm_req_xbar``
 and ``akm_host_agent``, and none of them has been started. They,
-``akm_remap``, ``akm_mem_ports`` and ``akm_bank`` have synthesis figures
-only, so ``make gates`` has no new wrapper to check.
+``akm_lane``, ``akm_remap``, ``akm_mem_ports`` and ``akm_bank`` have
+synthesis figures only, so ``make gates`` has no new wrapper to check.
 
-On the tree at commit 2068d6f only ``akm_ingress_regulator``,
-``akm_ingress`` and ``akm_bank`` were synthesized. The other area rows are marked as not
-measured, and their timing rows are from the earlier trees named under the
-results table. The build machine was shared with a full-size synthesis and
-other builds, and our flow was stopped when less than 4 GB of memory was
-available. The first two bank synthesis runs were stopped that way. The third
-was paused once for about a minute until memory came back and finished after
-62 minutes, most of it in ABC. That used the time that the other synthesis
-runs and the layouts needed.
+The lane has no area row, because it was synthesized on neither tree. The
+synthesis runs at commit 67cf37a took from 7 minutes (the regulator) to 42
+minutes (``akm_frame``) to reach their timing reports, two at a time beside a
+full-size synthesis and other builds. The flow's closing metrics and power report, which comes after our
+figures and is not used by ``scripts/pnr_report.py``, took another 18
+minutes on ``akm_mig``, so it was stopped on the runs after it.
+
+On the tree at commit 2068d6f, our flow was stopped when less than 4 GB of
+memory was available. The first two bank synthesis runs were stopped that
+way. The third was paused once for about a minute until memory came back
+and finished after 62 minutes, most of it in ABC.
 
 The full-size synthesis (``make synth``) has run once to its timing
 estimate, on the tree before bias flips, the tenant hold and the table-line
@@ -877,6 +948,18 @@ unit test does.
 The control bench runs although the control layout has not passed (see
 above), because its netlist was at hand and its run times set the estimate
 below.
+
+Both rows are from earlier trees. On the tree at commit 67cf37a we ran
+``make gates GATE_UNITS=akm_ingress_regulator_pnr`` on the netlist of the
+regulator's synthesis row above (14,142 cells), and it passed: the reset
+from X in Icarus and ``random`` seed 8 in Verilator. The Verilator build
+took 378 s on the loaded machine. For control, only the reset check was
+run on this tree, with the Icarus commands of ``scripts/gates.sh`` on the
+netlist of the control layout's synthesis step, and it passed with no
+unknown control output. The control unit tests were not run on this
+netlist, because their Verilator build took almost 2 hours before.
+No other unit has a passing layout, so ``GATE_UNITS`` still names only the
+regulator.
 
 A top-level test on the whole synthesized netlist has not been run, and it
 cannot be run on this machine (24 GB of memory and 8 cores). There is no
