@@ -143,11 +143,11 @@ produce the figure.
      - 409.03
      - fail, setup at WC
    * - ``akm_lane`` (lane 0)
-     - 81,939
-     - 16,020
+     - 98,993
+     - 18,378
      - 0
-     - 191.07
-     - 609.28
+     - 29.53
+     - 607.84
      - pass
    * - ``akm_hot``
      - 95,576
@@ -217,9 +217,11 @@ equal those of the earlier runs, and the worst paths of ``akm_ctrl``,
 of ``akm_req_xbar`` runs from a bank's tenant hold input
 (``bank_tenant_hold[29]``) through 16 cells into ``slot_free[19]`` of the
 crossbar, with an arrival of 1,836.04 ps. The ``akm_lane`` row was measured
-on an earlier tree, after the lanes got their tenant shares and the walker
-32 walks, and the ``akm_mem_ports`` row after its write data moved into RAMs
-and the second round of timing changes described below. The ``akm_remap``
+after the busy bit and park changes (``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_lane_pnr``), and its worst path runs from the remap answer
+port through the miss unit's install into the translation buffer, which had
+191.07 ps of slack on an earlier tree. The ``akm_mem_ports`` row was
+measured after its write data moved into RAMs and the second round of timing changes described below. The ``akm_remap``
 row was measured with ``make pnr PNR_TARGET=synth PNR_UNITS=akm_remap_pnr``
 on a tree later than commit 2068d6f, after its way RAMs moved into macros
 (see the area section below).
@@ -568,10 +570,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - 16
      - ``u_copy`` 20,083, ``u_start`` 15,741, ``u_flip`` 11,561
    * - ``akm_lane`` (lane 0)
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 98,993
+     - 18,378
+     - 0
+     - ``u_park`` 23,657 (its data RAM 21,470 of them), ``u_miss`` 29,975
+       (its data RAM 21,282), ``u_out_fifo`` 9,526
    * - ``akm_hot``
      - 95,576
      - 13,248
