@@ -133,9 +133,12 @@ class tb_iso_tests extends tb_flip_tests;
       // An access counts in the phase it was queued in
       if (victim_phase_of[txn.uid] != null) begin
         tb_iso_phase phase = victim_phase_of[txn.uid];
-        if (txn.write) phase.writes++;
-        else
+        if (txn.write) begin
+          phase.writes++;
+        end else begin
           phase.add_read(txn.finish - victim_queued[txn.uid], txn.finish - txn.issue, slow_limit);
+          victim_read_seen(phase, txn, txn.finish - victim_queued[txn.uid]);
+        end
       end
       victim_queued.delete(txn.uid);
       victim_phase_of.delete(txn.uid);
@@ -223,6 +226,36 @@ class tb_iso_tests extends tb_flip_tests;
     phase.misses = misses_after - misses_before;
   endtask
 
+  // Variants of the isolation test change these; the defaults give iso_victim
+  virtual function int unsigned iso_port_tenant(int unsigned port, int unsigned aggressor);
+    return aggressor;
+  endfunction
+
+  virtual function int unsigned iso_victim_mshr_min();
+    return 16;
+  endfunction
+
+  virtual task iso_start();
+    env.start();
+  endtask
+
+  virtual task iso_prepare();
+  endtask
+
+  virtual task iso_aggressor_on();
+    foreach (env.dev[p]) if (p != victim_port) env.dev[p].enabled = 1;
+  endtask
+
+  virtual task iso_aggressor_off();
+  endtask
+
+  virtual task iso_report();
+  endtask
+
+  virtual function void victim_read_seen(tb_iso_phase phase, tb_axi_txn txn,
+                                         longint unsigned latency);
+  endfunction
+
   // A victim tenant alone, then with an aggressor on the other three ports
   task iso_victim(int unsigned default_rate);
     int unsigned aggressor = 9;
@@ -233,7 +266,7 @@ class tb_iso_tests extends tb_flip_tests;
     int unsigned warm_cycles;
     int unsigned phase_cycles;
     longint unsigned pages[$];
-    tb_addr_set aggressor_set = new();
+    tb_addr_set aggressor_sets[int unsigned];
     tb_iso_phase solo = new("solo");
     tb_iso_phase shared = new("shared");
     real hit_ratio;
@@ -273,33 +306,49 @@ class tb_iso_tests extends tb_flip_tests;
     foreach (pages[i]) page_lines(pages[i], 0, LINES_PER_PAGE, victim_lines);
     foreach (victim_lines[i]) env.preload(victim_lines[i], random_line());
 
-    // Aggressor lines over 4,096 further pages by default, 16 MiB, so nearly every access misses
-    for (int i = 0; i < aggressor_pages; i++) begin
-      page_lines(fresh_page(), 0, LINES_PER_PAGE, aggressor_set.lines);
+    // Aggressor lines over 4,096 further pages by default, 16 MiB, so nearly every access misses.
+    // Every aggressor tenant gets a range of its own.
+    for (int p = 0; p < NUM_DEV_PORTS; p++) begin
+      int unsigned tenant = iso_port_tenant(p, aggressor);
+      if (p == victim_port || aggressor_sets.exists(tenant)) continue;
+      aggressor_sets[tenant] = new();
+      for (int i = 0; i < aggressor_pages; i++) begin
+        page_lines(fresh_page(), 0, LINES_PER_PAGE, aggressor_sets[tenant].lines);
+      end
     end
 
     env.set_memory_latency(100, 100, 100, 1);
-    env.start();
+    iso_start();
     directed_mode();
 
     // Partitions and limits
     env.set_all_tenants(TREG_WAY_MASK, 32'hFFF0);
     env.set_tenant(victim_tenant, TREG_WAY_MASK, 32'h000F);
-    env.set_tenant(victim_tenant, ISO_TREG_MSHR_MIN, 16);
-    env.set_tenant(aggressor, ISO_TREG_MSHR_MAX, aggressor_mshr_max);
-    env.set_tenant(aggressor, ISO_TREG_INGRESS_RATE, aggressor_rate);
-    env.set_tenant(aggressor, ISO_TREG_INGRESS_DEPTH, 64);
-    $display(
-        "iso_victim: victim tenant %0d on port %0d (ways 0x000F, MSHR_MIN 16, %0d reads open, %0d%% writes, %0d lines), aggressor tenant %0d on the other three ports (ways 0xFFF0, MSHR_MAX %0d, INGRESS_RATE %0d, write chance %0d%%, %0d lines), 100-cycle memory",
-        victim_tenant, victim_port, victim_reads_max, victim_write_percent, victim_lines.size(),
-        aggressor, aggressor_mshr_max, aggressor_rate, aggressor_writes,
-        aggressor_set.lines.size());
+    env.set_tenant(victim_tenant, ISO_TREG_MSHR_MIN, iso_victim_mshr_min());
+    foreach (aggressor_sets[tenant]) begin
+      env.set_tenant(tenant, ISO_TREG_MSHR_MAX, aggressor_mshr_max);
+      env.set_tenant(tenant, ISO_TREG_INGRESS_RATE, aggressor_rate);
+      env.set_tenant(tenant, ISO_TREG_INGRESS_DEPTH, 64);
+    end
+    foreach (aggressor_sets[tenant]) begin
+      string ports = "";
+      for (int p = 0; p < NUM_DEV_PORTS; p++) begin
+        if (p != victim_port && iso_port_tenant(p, aggressor) == tenant) begin
+          ports = {ports, $sformatf(" %0d", p)};
+        end
+      end
+      $display(
+          "iso_victim: victim tenant %0d on port %0d (ways 0x000F, MSHR_MIN %0d, %0d reads open, %0d%% writes, %0d lines), aggressor tenant %0d on ports%s (ways 0xFFF0, MSHR_MAX %0d, INGRESS_RATE %0d, write chance %0d%%, %0d lines), 100-cycle memory",
+          victim_tenant, victim_port, iso_victim_mshr_min(), victim_reads_max,
+          victim_write_percent, victim_lines.size(), tenant, ports, aggressor_mshr_max, aggressor_rate,
+          aggressor_writes, aggressor_sets[tenant].lines.size());
+    end
 
     for (int p = 0; p < NUM_DEV_PORTS; p++) begin
       if (p == victim_port) continue;
-      env.dev[p].addr_set = aggressor_set;
+      env.dev[p].addr_set = aggressor_sets[iso_port_tenant(p, aggressor)];
       env.dev[p].random_tenant = 0;
-      env.dev[p].tenant = aggressor;
+      env.dev[p].tenant = iso_port_tenant(p, aggressor);
       env.dev[p].single_lines = 1;
       env.dev[p].full_writes = 1;
       env.dev[p].stray_strobes = 0;
@@ -310,6 +359,8 @@ class tb_iso_tests extends tb_flip_tests;
       env.dev[p].id_count = 16;
     end
 
+    iso_prepare();
+
     // Compulsory misses first, then the victim alone, then with the aggressor
     env.sweep(victim_lines, victim_tenant);
     victim_stop = 0;
@@ -318,13 +369,14 @@ class tb_iso_tests extends tb_flip_tests;
       begin
         env.cycles(warm_cycles);
         victim_measure(solo, phase_cycles);
-        foreach (env.dev[p]) if (p != victim_port) env.dev[p].enabled = 1;
+        iso_aggressor_on();
         $display("iso_victim: aggressor on from cycle %0d", env.now);
         env.cycles(warm_cycles);
         victim_measure(shared, phase_cycles);
         victim_stop = 1;
       end
     join
+    iso_aggressor_off();
     env.drain(40000);
     solo.show();
     shared.show();
@@ -339,6 +391,7 @@ class tb_iso_tests extends tb_flip_tests;
       $display("iso_victim aggressor: %0d read beats, %0d write beats on its three ports",
                read_beats, write_beats);
     end
+    iso_report();
 
     // Figures against the targets
     if (solo.hits + solo.misses == 0 || solo.slow_reads < 100 || shared.slow_reads == 0) begin

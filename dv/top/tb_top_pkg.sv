@@ -19,4 +19,5 @@ package tb_top_pkg;
   `include "tb_verif_tests.svh"
   `include "tb_close_tests.svh"
   `include "tb_starve_tests.svh"
+  `include "tb_iso2_tests.svh"
 endpackage
