@@ -3,6 +3,7 @@
 localparam int unsigned ISO_AGGRESSOR = 9;
 localparam int unsigned ISO_SECOND_AGGRESSOR = 10;
 localparam int unsigned ISO_PROMOTER = 12;
+localparam int unsigned ISO_EVICTOR = 13;
 localparam int unsigned ISO_PROMOTE_THRESHOLD = 16;
 localparam int unsigned ISO_AGGRESSOR_HOT_QUOTA = 64;
 localparam logic [31:0] ISO_ONE_WAY = 32'h0010;
@@ -150,9 +151,9 @@ class tb_iso2_tests extends tb_starve_tests;
     env.set_tenant(ISO_PROMOTER, TREG_FRAME_QUOTA, TEST_FRAMES);
     env.set_tenant(ISO_AGGRESSOR, TREG_HOT_QUOTA, ISO_AGGRESSOR_HOT_QUOTA);
     $display(
-        "iso_parked_busy: promoter tenant %0d (HOT_THRESHOLD %0d), aggressor %0d dirties %0d lines of every bank of each page, %0d pages evict them, HBM writes answered after %0d cycles from the last copy write to the commit",
-        ISO_PROMOTER, ISO_PROMOTE_THRESHOLD, ISO_AGGRESSOR, park_lines, park_conflicts,
-        commit_write_latency);
+        "iso_parked_busy: promoter tenant %0d (HOT_THRESHOLD %0d), aggressor %0d dirties %0d lines of every bank of each page, tenant %0d reads %0d pages that evict them, HBM writes answered after %0d cycles from the last copy write to the commit",
+        ISO_PROMOTER, ISO_PROMOTE_THRESHOLD, ISO_AGGRESSOR, park_lines, ISO_EVICTOR,
+        park_conflicts, commit_write_latency);
   endtask
 
   task promotion_rounds();
@@ -256,11 +257,12 @@ class tb_iso2_tests extends tb_starve_tests;
     foreach (env.hbm[p]) env.hbm[p].write_latency = commit_write_latency;
     copied_at = env.now;
 
-    // The promoter's reads of the other pages evict the dirty lines
+    // Another tenant's reads of the other pages evict the dirty lines. It has no threshold, so
+    // these pages never promote.
     foreach (conflicts[i]) begin
       txns.push_back(env.dev[aggressor_ports[i%aggressor_ports.size()]].read_line(
                      conflicts[i], AXI_ID_W'(ISO_ROUND_ID + 16 + (i / aggressor_ports.size()) % 16),
-                     AXI_USER_W'(ISO_PROMOTER)));
+                     AXI_USER_W'(ISO_EVICTOR)));
       wait_all(txns, ISO_CONFLICTS_OPEN);
     end
     wait_all(txns, 0);
