@@ -11,7 +11,7 @@ localparam logic [31:0] ISO_ONE_WAY = 32'h0010;
 // Parked writes: dirty lines per bank, pages that evict them and the slow commit
 localparam int unsigned ISO_PARK_LINES = 6;
 localparam int unsigned ISO_PARK_CONFLICTS = 16;
-localparam int unsigned ISO_COMMIT_WRITE_LATENCY = 2000;
+localparam int unsigned ISO_COMMIT_WRITE_LATENCY = 3000;
 localparam int unsigned ISO_CONFLICTS_OPEN = 48;
 localparam int unsigned ISO_ROUND_ID = 32;
 localparam int unsigned ISO_ROUND_LIMIT = 30000;
@@ -180,6 +180,8 @@ class tb_iso2_tests extends tb_starve_tests;
     int unsigned parked[NUM_BANKS];
     int unsigned parked_sum = 0;
     int unsigned parked_max = 0;
+    cycle_t first_back = NEVER;
+    cycle_t last_back = 0;
     int unsigned written = 0;
     int unsigned waited = 0;
     tb_axi_txn txns[$];
@@ -281,20 +283,28 @@ class tb_iso2_tests extends tb_starve_tests;
                   entry, page, ISO_PROMOTER, frame));
     promoted_pages.push_back(page);
 
-    // Dirty lines written to the frame after the commit waited for it in a park place
+    // The wake comes after the B of the commit's table write, so a dirty line evicted before
+    // then and written to the frame after the commit's table write waited in a park place
     env.cycles(commit_write_latency + 1000);
     foreach (parked[b]) parked[b] = 0;
     foreach (dirty[i]) begin
       longint unsigned frame_line = (frame << LINE_IN_PAGE_W) + dirty[i] % LINES_PER_PAGE;
       if (env.ctx.hbm.count_between(1, frame_line, commit_at, env.now) > 0) begin
         parked[map_bank(dirty[i])]++;
+        foreach (env.ctx.hbm.watched_writes[frame_line][k]) begin
+          cycle_t at = env.ctx.hbm.watched_writes[frame_line][k];
+          if (at <= commit_at) continue;
+          if (at < first_back) first_back = at;
+          if (at > last_back) last_back = at;
+          break;
+        end
       end
     end
     foreach (parked[b]) begin
       parked_sum += parked[b];
       if (parked[b] > parked_max) parked_max = parked[b];
     end
-    clean = evicted_at < commit_at;
+    clean = evicted_at <= commit_at + commit_write_latency;
     rounds_done++;
     if (clean) begin
       rounds_clean++;
@@ -302,15 +312,15 @@ class tb_iso2_tests extends tb_starve_tests;
       if (parked_max > parked_most) parked_most = parked_max;
     end
     $display(
-        "iso_parked_busy round %0d: page %h frame %h, frame take %0d, copy written %0d, evictions done %0d, commit %0d, dirty lines written to the frame after the commit %0d (per bank %0d %0d %0d %0d)%s",
-        rounds_done, page, frame, take_at, copied_at, evicted_at, commit_at, parked_sum,
-        parked[0], parked[1], parked[2], parked[3],
-        clean ? "" : ", evictions not done by the commit");
+        "iso_parked_busy round %0d: page %h frame %h, frame take %0d, copy written %0d, commit table write %0d, evictions done %0d, dirty lines written to the frame after the table write %0d (per bank %0d %0d %0d %0d) from %0d to %0d%s",
+        rounds_done, page, frame, take_at, copied_at, commit_at, evicted_at, parked_sum,
+        parked[0], parked[1], parked[2], parked[3], first_back == NEVER ? 0 : first_back,
+        last_back, clean ? "" : ", evictions not done by the earliest wake");
   endtask
 
   task parked_report();
     $display(
-        "iso_parked_busy: %0d promotion rounds, %0d with every eviction before the commit, %0d dirty lines returned after their commit in those, at most %0d in one bank",
+        "iso_parked_busy: %0d promotion rounds, %0d with every eviction before the earliest wake, %0d dirty lines returned after their commit in those, at most %0d in one bank",
         rounds_done, rounds_clean, parked_total, parked_most);
     tb_log::check(parked_most >= ISO_PARK_LEAST, $sformatf(
                   "iso_parked_busy: at most %0d parked writes of the aggressor returned in one bank after a commit, want %0d",
