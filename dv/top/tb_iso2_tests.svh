@@ -290,9 +290,10 @@ class tb_iso2_tests extends tb_starve_tests;
     foreach (dirty[i]) begin
       longint unsigned frame_line = (frame << LINE_IN_PAGE_W) + dirty[i] % LINES_PER_PAGE;
       if (env.ctx.hbm.count_between(1, frame_line, commit_at, env.now) > 0) begin
+        cycle_t times[$] = env.ctx.hbm.watched_writes[frame_line];
         parked[map_bank(dirty[i])]++;
-        foreach (env.ctx.hbm.watched_writes[frame_line][k]) begin
-          cycle_t at = env.ctx.hbm.watched_writes[frame_line][k];
+        foreach (times[k]) begin
+          cycle_t at = times[k];
           if (at <= commit_at) continue;
           if (at < first_back) first_back = at;
           if (at > last_back) last_back = at;
