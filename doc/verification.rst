@@ -1591,6 +1591,166 @@ with every claim well inside its bound.
      - 780
      - 880
 
+Isolation under further aggressor patterns
+------------------------------------------
+
+Four more tests (``tb_iso2_tests.svh``) run ``iso_victim_full`` with a
+changed aggressor or victim and judge the same two figures against the same
+targets: the victim's hit rate with the aggressor over its solo hit rate must
+be at least 0.95, and its mean miss latency with the aggressor over its solo
+figure at most 1.15. Everything not named below is as in ``iso_victim_full``
+(Tenant targets), including the victim's working set and traffic, the
+100-cycle memory and the unregulated aggressor (INGRESS_RATE 0). To keep each
+run near three minutes of CPU time, the phases are shorter: 5,000 cycles of
+warm-up before each phase (``+WARM``) and 20,000 measured cycles
+(``+CYCLES``). Each test runs on seeds 1 and 2.
+
+.. list-table:: Isolation variants
+   :header-rows: 1
+
+   * - Test
+     - What changes
+     - Why
+   * - ``iso_two_aggressors``
+     - tenant 9 streams on two of the three other ports and tenant 10 on the
+       third, each over 4,096 pages of its own with MSHR_MAX 96, ways 0xFFF0
+       and INGRESS_RATE 0
+     - two tenants at their lane shares at once
+   * - ``iso_parked_busy``
+     - rounds of promotion, described below, run beside tenant 9's stream
+       during the shared phase
+     - returning parked writes of a busy tenant (design review C1)
+   * - ``iso_victim_min0``
+     - the victim's MSHR_MIN is 0, so it takes MSHRs from the shared pool
+       only
+     - the victim has no reservation to fall back on
+   * - ``iso_starved_bank``
+     - tenant 9 has one way (0x0010) and, instead of its random stream,
+       runs 31 read-then-write streams in sets 0 to 30 of one bank, as in
+       ``wbb_starve_top``, on the three other ports; DDR5 writes are
+       answered after 1,000 cycles in both phases
+     - a starved write-back buffer in the bank that serves a quarter of
+       the victim's hits
+
+``iso_parked_busy`` builds the case of design review C1. It starts the block
+with 256 usable frames and promotion on. Only tenant 12 (the promoter) has a
+HOT_THRESHOLD, 16, and a FRAME_QUOTA, and tenant 9 has a HOT_QUOTA of 64 so
+that its stream cannot push the promoter's entries out of the hotness table.
+From the moment the aggressor turns on until the end of the shared phase,
+rounds run one after another on the aggressor's ports:
+
+1. Tenant 9 writes whole lines to the first six lines of every bank of a
+   fresh page P, so 24 lines of P are dirty in tenant 9's ways.
+2. Tenant 12 reads 16 other lines of P. Each is a fill from DDR5, so P
+   crosses the threshold and is promoted.
+3. Once every line of P has been written to its frame by the copy, the HBM
+   models answer writes only after 3,000 cycles (``+COMMIT_WRITE_LATENCY``)
+   until the commit's table write is seen, so the commit is slow.
+4. Tenant 13, which has no threshold, reads the matching lines of 16 other
+   pages with the same low eight page bits, 384 fills into the same sets.
+   They evict the dirty lines, whose write-backs carry tenant 9 and park until
+   the commit.
+5. The commit must write ``{tenant 12, in HBM, frame}``. The lanes are woken
+   only after the ``B`` of that table write, at least 3,000 cycles after the
+   write reached HBM. In a round whose evicting reads have all returned by
+   then, every dirty line that reaches the frame after the table write was
+   evicted before the wake and waited for it in a park place. The test counts
+   these lines per bank in such rounds and prints when the first and the
+   last of them reached the frame.
+
+Tenant 9's stream of misses runs at full rate beside the rounds, so it is
+expected to hold its lane shares, as it does in ``iso_victim_full``. The
+ports do not show the shares, so the test cannot check this. The test fails if no round returns at least five parked
+writes in one bank, because it would then not have built the case. At the
+end the tables must agree at rest, PROMOTIONS must match the commits and the
+last promoted page is read back from its frame.
+
+The figures are taken exactly as in ``iso_victim_full``, so the victim's
+misses in the shared phase include those that waited behind the returning
+writes. In ``iso_starved_bank`` a victim hit held in the starved bank for more
+than 100 cycles counts as a slow read in the miss latency figure, because the
+test cannot tell it from a miss at the port. The test prints the victim's
+reads of the starved bank for each phase separately, with their mean and
+longest latency, and fails if the streams never held at least 24 write-backs
+of the bank at the DDR5 ports.
+of the bank at the DDR5 ports.
+
+Results
+~~~~~~~
+
+The runs below are of ``make test SUITE=dv/top TESTS=iso_parked_busy,
+iso_starved_bank,iso_two_aggressors,iso_victim_min0 JOBS=2 TEST_TIMEOUT=2400``
+on commit c7ab952. The time-out was raised from 1,200 s because the machine was loaded and every run took
+9 to 13 minutes of wall time for 131 to 193 s of CPU time.
+
+.. list-table:: Isolation variants, hit rate kept and miss latency rise
+   :header-rows: 1
+
+   * - Run
+     - Hit rate kept (at least 0.95)
+     - Miss latency rise (at most 1.15)
+     - Result
+   * - ``iso_two_aggressors`` 1
+     - 1.0027 (0.9376 over 0.9350)
+     - 1.5077 (208.5 cycles over 138.3)
+     - fails
+   * - ``iso_two_aggressors`` 2
+     - 1.0020 (0.9383 over 0.9365)
+     - 1.4577 (201.5 over 138.2)
+     - fails
+   * - ``iso_starved_bank`` 1
+     - 1.0014 (0.9356 over 0.9343)
+     - 1.0891 (150.5 over 138.2)
+     - passes
+   * - ``iso_starved_bank`` 2
+     - 1.0022 (0.9411 over 0.9390)
+     - 1.0857 (149.9 over 138.1)
+     - passes
+   * - ``iso_victim_min0`` 1
+     - 0.9997 (0.9370 over 0.9373)
+     - 1.0872 (150.6 over 138.5)
+     - passes
+   * - ``iso_victim_min0`` 2
+     - 1.0018 (0.9405 over 0.9388)
+     - 1.0862 (149.8 over 137.9)
+     - passes
+   * - ``iso_parked_busy`` 1, first version
+     - 1.0085 (0.9426 over 0.9347)
+     - 1.1191 (154.8 over 138.4)
+     - fails on its own round check (see below)
+   * - ``iso_parked_busy`` 2, first version
+     - 1.0023 (0.9383 over 0.9361)
+     - 1.1505 (159.0 over 138.2)
+     - fails the latency target and its own round check
+
+With two aggressors the victim's hits slow only from 17.1 to about 21
+cycles, while its misses take 1.46 to 1.51 times their solo latency. The
+test does not break the rise down, so where the time goes is not known. Two
+tenants cannot both hold their shares of one lane (Lane, Tenant shares), so
+the second aggressor's requests may wait in the translate stage, where
+victim requests wait behind them, but this was not observed directly.
+
+In ``iso_starved_bank`` the streams held 31 write-backs of the bank at the
+DDR5 ports at their peak and 29.4 to 29.6 on average. Both figures meet
+their targets, but the victim's reads of the starved bank took 43.5 and 41.0
+cycles on average in the shared phase against 25.6 and 23.0 alone, and the
+slowest took 955 and 930 cycles against 146 and 149 alone. That is close to
+the DDR5 write latency of 1,000 cycles, as the bank document's limit for
+reads held in a starved bank predicts. The ports cannot tell whether these
+reads were hits or misses.
+
+The first version of ``iso_parked_busy`` (the runs above) counted a round
+only when its evicting reads had returned before the commit's table write
+reached HBM, with a table write answered after 2,000 cycles. The wake comes
+only after that write's ``B``, so the count was too strict, and no round
+counted, which failed the test on both seeds. Its printed rounds show that
+the case was built. On each seed, in the first three of five rounds the
+evicting reads returned before the ``B`` could have come back, and all 24
+dirty lines, six in every bank, reached the frame after the table write.
+The test now counts against the earliest ``B`` and waits 3,000 cycles for
+it. This version was built but its runs had not finished when this was
+written, so its figures are not given here.
+
 Cover points
 ============
 

@@ -224,9 +224,10 @@ its reason.
    not reproduced), memory backpressure holds a lane's requests
    behind its oldest, held accessed-bit reports stop DDR5 requests too, and
    a busy tenant's skipped fill also delays what waits on its line in the
-   bank (B2). No test runs two aggressors, parked writes of a busy tenant or
-   a victim with MSHR_MIN 0, and no check covers the share wait queue's
-   select at a place other than the first (C2, C3).
+   bank (B2). No check covers the share wait queue's select at a place other
+   than the first (C2, C3). Tests with two aggressors, parked writes of a
+   busy aggressor, a victim with MSHR_MIN 0 and a starved bank are in item
+   14.
 2. A host miss reserves its snoop-filter way before it learns its page's
    bias, so in a full set it can evict a host line for a page that turns out
    device-biased. That costs a snoop and loses no data.
@@ -409,3 +410,22 @@ its reason.
     listed seeds pass in both builds, and of 24 extra runs (seeds 1 to 10,
     13 and 606 in both builds) 23 pass and seed 9 in the mutant build fails,
     with one port at 11 writes after 30,000 cycles.
+14. Isolation under further aggressor patterns (`doc/verification.rst`,
+    Isolation under further aggressor patterns), measured as in
+    `iso_victim_full` with 20,000-cycle phases, on seeds 1 and 2 (`make test
+    SUITE=dv/top TESTS=iso_parked_busy,iso_starved_bank,iso_two_aggressors,iso_victim_min0`).
+    `top/iso_two_aggressors` fails: with two unregulated aggressor tenants
+    the victim's mean miss latency rises to 1.5077 and 1.4577 of solo
+    (limit 1.15), while its hit rate keeps 1.0027 and 1.0020 of solo. Where
+    the time goes has not been broken down. `top/iso_starved_bank` passes
+    (1.0891 and 1.0857), but the victim's slowest read of the starved bank
+    took 955 and 930 cycles against 146 and 149 alone, which shows the bank's
+    limit for reads held in a starved bank (item 4) at the ports.
+    `top/iso_victim_min0` passes (1.0872 and 1.0862, hit rate kept 0.9997
+    and 1.0018).
+    The first version of `top/iso_parked_busy` built the case of design
+    review C1 (24 parked writes of the busy aggressor, six in every bank,
+    returned after each of three commits per seed) and gave 1.1191 and
+    1.1505, so seed 2 missed the latency limit, but it failed both seeds on
+    a count of its own that was too strict. The corrected test was not run
+    to the end in time, so its figures are not known.
