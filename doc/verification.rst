@@ -1660,8 +1660,9 @@ rounds run one after another on the aggressor's ports:
 
 Tenant 9's stream of misses runs at full rate beside the rounds, so it is
 expected to hold its lane shares, as it does in ``iso_victim_full``. The
-ports do not show the shares, so the test cannot check this. The test fails if no round returns at least five parked
-writes in one bank, because it would then not have built the case. At the
+ports do not show the shares, so the test cannot check this. The test fails
+if no round returns at least five parked writes in one bank, because it
+would then not have built the case. At the
 end the tables must agree at rest, PROMOTIONS must match the commits and the
 last promoted page is read back from its frame.
 
@@ -1673,15 +1674,16 @@ test cannot tell it from a miss at the port. The test prints the victim's
 reads of the starved bank for each phase separately, with their mean and
 longest latency, and fails if the streams never held at least 24 write-backs
 of the bank at the DDR5 ports.
-of the bank at the DDR5 ports.
 
 Results
 ~~~~~~~
 
 The runs below are of ``make test SUITE=dv/top TESTS=iso_parked_busy,
 iso_starved_bank,iso_two_aggressors,iso_victim_min0 JOBS=2 TEST_TIMEOUT=2400``
-on commit c7ab952. The time-out was raised from 1,200 s because the machine was loaded and every run took
-9 to 13 minutes of wall time for 131 to 193 s of CPU time.
+with the testbench of commit 8f10f04 and the ``tests.txt`` lines of commit
+c7ab952. The time-out was raised from 1,200 s because the machine was
+loaded, and every run took 9 to 13 minutes of wall time for 131 to 193 s of
+CPU time.
 
 .. list-table:: Isolation variants, hit rate kept and miss latency rise
    :header-rows: 1
@@ -1725,18 +1727,16 @@ on commit c7ab952. The time-out was raised from 1,200 s because the machine was 
 
 With two aggressors the victim's hits slow only from 17.1 to about 21
 cycles, while its misses take 1.46 to 1.51 times their solo latency. The
-test does not break the rise down, so where the time goes is not known. Two
-tenants cannot both hold their shares of one lane (Lane, Tenant shares), so
-the second aggressor's requests may wait in the translate stage, where
-victim requests wait behind them, but this was not observed directly.
+test does not break the rise down, so where the time goes is not known.
 
 In ``iso_starved_bank`` the streams held 31 write-backs of the bank at the
 DDR5 ports at their peak and 29.4 to 29.6 on average. Both figures meet
 their targets, but the victim's reads of the starved bank took 43.5 and 41.0
 cycles on average in the shared phase against 25.6 and 23.0 alone, and the
 slowest took 955 and 930 cycles against 146 and 149 alone. That is close to
-the DDR5 write latency of 1,000 cycles, as the bank document's limit for
-reads held in a starved bank predicts. The ports cannot tell whether these
+the DDR5 write latency of 1,000 cycles, as the bank's known limit for reads
+held while its buffer is starved predicts (Cache bank, Known limits, design
+review D1). The ports cannot tell whether these
 reads were hits or misses.
 
 The first version of ``iso_parked_busy`` (the runs above) counted a round
