@@ -1739,6 +1739,13 @@ held while its buffer is starved predicts (Cache bank, Known limits, design
 review D1). The ports cannot tell whether these
 reads were hits or misses.
 
+The four tests share the phases and figures of ``iso_victim`` through a few
+hooks in ``tb_iso_tests.svh``. After the hooks were added, ``iso_victim_full``
+seed 1 was run once from the same build with the runner's command line and
+gave the same figures as before them, a hit rate kept of 0.9977 and a miss
+latency rise of 1.1140 (154.9 cycles over 139.1). The other seeds of
+``iso_victim_full`` and ``iso_victim`` were not run again.
+
 The first version of ``iso_parked_busy`` (the runs above) counted a round
 only when its evicting reads had returned before the commit's table write
 reached HBM, with a table write answered after 2,000 cycles. The wake comes
