@@ -184,7 +184,9 @@ the last reviews, made by reading and not yet reproduced, would cost the
 isolation target if they hold: returning parked writes of a busy tenant can
 hold a lane's translate stage (item 1), and reads held in a starved bank
 can keep other tenants' hits out of that bank for up to one write-back
-latency (item 4). A CI run on a machine with two cores is estimated to take
+latency (item 4). Item 14 gives the tests that now build both cases, and a
+test with two aggressor tenants that misses the latency target. A CI run on
+a machine with two cores is estimated to take
 longer than CI's 120 minutes (item 10).
 
 ## Known issues
