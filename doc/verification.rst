@@ -1681,7 +1681,9 @@ Results
 The runs below are of ``make test SUITE=dv/top TESTS=iso_parked_busy,
 iso_starved_bank,iso_two_aggressors,iso_victim_min0 JOBS=2 TEST_TIMEOUT=2400``
 with the testbench of commit 8f10f04 and the ``tests.txt`` lines of commit
-c7ab952. The time-out was raised from 1,200 s because the machine was
+c7ab952, except the corrected ``iso_parked_busy``, which was run with
+``make test SUITE=dv/top BUILD=build_b TESTS=iso_parked_busy JOBS=2
+TEST_TIMEOUT=2400`` on the testbench of commit 074b593. The time-out was raised from 1,200 s because the machine was
 loaded, and every run took 9 to 13 minutes of wall time for 131 to 193 s of
 CPU time.
 
@@ -1716,6 +1718,14 @@ CPU time.
      - 1.0018 (0.9405 over 0.9388)
      - 1.0862 (149.8 over 137.9)
      - passes
+   * - ``iso_parked_busy`` 1
+     - 0.9998 (0.9346 over 0.9347)
+     - 1.1511 (159.3 over 138.4)
+     - fails
+   * - ``iso_parked_busy`` 2
+     - 1.0010 (0.9371 over 0.9361)
+     - 1.1614 (160.5 over 138.2)
+     - fails
    * - ``iso_parked_busy`` 1, first version
      - 1.0085 (0.9426 over 0.9347)
      - 1.1191 (154.8 over 138.4)
@@ -1755,8 +1765,19 @@ the case was built. On each seed, in the first three of five rounds the
 evicting reads returned before the ``B`` could have come back, and all 24
 dirty lines, six in every bank, reached the frame after the table write.
 The test now counts against the earliest ``B`` and waits 3,000 cycles for
-it. This version was built but its runs had not finished when this was
-written, so its figures are not given here.
+it.
+
+In the corrected runs four promotion rounds fit into the aggressor's time on
+each seed, and in three of them every eviction came before the earliest
+wake. Those three rounds returned 70 (seed 1) and 72 (seed 2) parked writes
+of tenant 9, six in every bank in most rounds. In five of the six rounds all
+of them reached the frame within 6 to 8 cycles, 3,140 to 3,250 cycles after
+the commit's table write, so they came back together at the wake. The
+victim's miss latency rose to 1.1511 and 1.1614 of solo, just above the
+limit. The same set-up without the rounds is not run, so how much of the
+rise the returning writes cause is not known. At 20,000-cycle phases
+``iso_starved_bank`` and ``iso_victim_min0`` gave 1.086 to 1.089, and
+``iso_victim_full`` seed 1 gives 1.1140 at 40,000 cycles.
 
 Cover points
 ============

@@ -425,9 +425,9 @@ its reason.
     limit for reads held in a starved bank (item 4) at the ports.
     `top/iso_victim_min0` passes (1.0872 and 1.0862, hit rate kept 0.9997
     and 1.0018).
-    The first version of `top/iso_parked_busy` built the case of design
-    review C1 (24 parked writes of the busy aggressor, six in every bank,
-    returned after each of three commits per seed) and gave 1.1191 and
-    1.1505, so seed 2 missed the latency limit, but it failed both seeds on
-    a count of its own that was too strict. The corrected test was not run
-    to the end in time, so its figures are not known.
+    `top/iso_parked_busy` builds the case of design review C1 (about 24
+    parked write-backs of the busy aggressor, six in every bank, come back
+    together at each of three promotion commits per seed) and fails: the
+    victim's mean miss latency rises to 1.1511 and 1.1614 of solo, just above
+    the limit, with a hit rate kept of 0.9998 and 1.0010. How much of the
+    rise the returning writes cause has not been measured.
