@@ -1771,7 +1771,7 @@ In the corrected runs four promotion rounds fit into the aggressor's time on
 each seed, and in three of them every eviction came before the earliest
 wake. Those three rounds returned 70 (seed 1) and 72 (seed 2) parked writes
 of tenant 9, six in every bank in most rounds. In five of the six rounds all
-of them reached the frame within 6 to 8 cycles, 3,140 to 3,250 cycles after
+of them reached the frame within 5 to 8 cycles, 3,142 to 3,242 cycles after
 the commit's table write, so they came back together at the wake. The
 victim's miss latency rose to 1.1511 and 1.1614 of solo, just above the
 limit. The same set-up without the rounds is not run, so how much of the
