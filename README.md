@@ -189,7 +189,9 @@ the last reviews, made by reading and not yet reproduced, would cost the
 isolation target if they hold: returning parked writes of a busy tenant can
 hold a lane's translate stage (item 1), and reads held in a starved bank
 can keep other tenants' hits out of that bank for up to one write-back
-latency (item 4). A CI run on a machine with two cores is estimated at
+latency (item 4). Item 14 gives the top-level tests that now build both
+cases, and a test with two aggressor tenants that misses the latency
+target. A CI run on a machine with two cores is estimated at
 about 6,800 s (113 minutes), inside CI's 120 minutes but over the 90
 aimed at (item 10).
 
@@ -246,8 +248,9 @@ its reason.
    checker compares the share wait queue with its own shadow queue in every
    cycle (C2), but no test takes an entry from a place other than the first
    or loads the queue in the cycle of a take, because both need two tenants
-   near their shares, and no test runs two aggressors or a victim with
-   MSHR_MIN 0. The bank model of the lane tests now has the bank's four
+   near their shares. Top-level tests with two aggressors, parked writes of
+   a busy aggressor, a victim with MSHR_MIN 0 and a starved bank are in
+   item 14. The bank model of the lane tests now has the bank's four
    places and write-back path (C3), and the queue reaches four entries only
    in `tenant_park_busy`.
 2. A host miss reserves its snoop-filter way before it learns its page's
@@ -450,3 +453,22 @@ its reason.
     listed seeds pass in both builds, and of 24 extra runs (seeds 1 to 10,
     13 and 606 in both builds) 23 pass and seed 9 in the mutant build fails,
     with one port at 11 writes after 30,000 cycles.
+14. Isolation under further aggressor patterns (`doc/verification.rst`,
+    Isolation under further aggressor patterns), measured as in
+    `iso_victim_full` with 20,000-cycle phases, on seeds 1 and 2 (`make test
+    SUITE=dv/top TESTS=iso_parked_busy,iso_starved_bank,iso_two_aggressors,iso_victim_min0`).
+    `top/iso_two_aggressors` fails: with two unregulated aggressor tenants
+    the victim's mean miss latency rises to 1.5077 and 1.4577 of solo
+    (limit 1.15), while its hit rate keeps 1.0027 and 1.0020 of solo. Where
+    the time goes has not been broken down. `top/iso_starved_bank` passes
+    (1.0891 and 1.0857), but the victim's slowest read of the starved bank
+    took 955 and 930 cycles against 146 and 149 alone, which shows the bank's
+    limit for reads held in a starved bank (item 4) at the ports.
+    `top/iso_victim_min0` passes (1.0872 and 1.0862, hit rate kept 0.9997
+    and 1.0018).
+    `top/iso_parked_busy` builds the case of design review C1 (about 24
+    parked write-backs of the busy aggressor, six in every bank, come back
+    together at each of three promotion commits per seed) and fails: the
+    victim's mean miss latency rises to 1.1511 and 1.1614 of solo, just above
+    the limit, with a hit rate kept of 0.9998 and 1.0010. How much of the
+    rise the returning writes cause has not been measured.
