@@ -87,6 +87,9 @@ module akm_wb_buffer
   logic [WBB_W-1:0] issue_pointer;
   logic issue_candidate_valid;
   logic [WBB_W-1:0] issue_candidate_idx;
+  logic issue_search_valid;
+  logic [WBB_W-1:0] issue_search_idx;
+  logic issue_keep;
   logic issue_next_valid;
   logic [WBB_W-1:0] issue_next_idx;
   logic [WBB_W-1:0] fault_pointer;
@@ -241,6 +244,7 @@ module akm_wb_buffer
   // its data is about to be replaced. The entry to issue is chosen a cycle
   // ahead from the flops, skipping the one offered now, and checked again
   // against this cycle's claim, so the claim only meets a five-bit compare.
+  // An offer that is not taken keeps its turn (see below).
   always_comb begin
     for (int i = 0; i < WBB_ENTRIES; i++) begin
       issuable[i] = valid[i] && has_data[i] && !hold[i] && !issued[i];
@@ -264,12 +268,12 @@ module akm_wb_buffer
     end
     upper_found = 1'b0;
     upper_idx = '0;
-    issue_next_valid = 1'b0;
-    issue_next_idx = '0;
+    issue_search_valid = 1'b0;
+    issue_search_idx = '0;
     for (int i = WBB_ENTRIES - 1; i >= 0; i--) begin
       if (search[i]) begin
-        issue_next_valid = 1'b1;
-        issue_next_idx   = WBB_W'(i);
+        issue_search_valid = 1'b1;
+        issue_search_idx   = WBB_W'(i);
         if (WBB_W'(i) >= issue_pointer) begin
           upper_found = 1'b1;
           upper_idx   = WBB_W'(i);
@@ -277,9 +281,20 @@ module akm_wb_buffer
       end
     end
     if (upper_found) begin
-      issue_next_idx = upper_idx;
+      issue_search_idx = upper_idx;
     end
   end
+
+  // A refused offer is made again in the next cycle. If it gave up its turn,
+  // a lane that is full exactly at one entry's offers would let every other
+  // entry pass it, without bound. A newer write to the entry or a busy tenant
+  // still ends the turn, and the search result is used instead. Only the
+  // take reaches this select, and the search stays off the late signals.
+  assign issue_keep = issue_candidate_valid && issuable[issue_candidate_idx] &&
+      !issue_busy[issue_candidate_idx] && !(claim.valid && claim.idx == issue_candidate_idx) &&
+      !(issue_valid && issue_take);
+  assign issue_next_valid = issue_keep || issue_search_valid;
+  assign issue_next_idx = issue_keep ? issue_candidate_idx : issue_search_idx;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
