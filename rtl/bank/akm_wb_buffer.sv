@@ -313,11 +313,15 @@ module akm_wb_buffer
   assign issue_line = line[issue_idx];
   assign issue_tenant = tenant[issue_idx];
 
+  // The pointer follows the candidate, not the last issue. The search for the
+  // entry after the candidate must start behind the candidate, or it starts
+  // behind the entry issued before and can choose an entry that was just
+  // passed a second time.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_pointer <= '0;
-    end else if (issue_valid && issue_take) begin
-      issue_pointer <= issue_idx + 1'b1;
+    end else if (!issue_keep && issue_search_valid) begin
+      issue_pointer <= issue_search_idx + 1'b1;
     end
   end
 

@@ -1,4 +1,4 @@
-// Write-back issue under a lane that refuses chosen entries
+// Write-back issue under a lane that refuses chosen entries, and reads after a lost write-back
 
 class tb_wbfair_tests extends tb_scrub_tests;
 
@@ -19,6 +19,7 @@ class tb_wbfair_tests extends tb_scrub_tests;
   virtual task automatic run_test();
     case (test_name)
       "wbb_offer_refused": test_wbb_offer_refused();
+      "wb_err_read_after": test_wb_err_read_after();
       default: super.run_test();
     endcase
   endtask
@@ -83,6 +84,37 @@ class tb_wbfair_tests extends tb_scrub_tests;
                     bus.wb_offer_wait_max,
                     OFFER_WAIT_BOUND
                     ));
+    end
+  endtask
+
+  // A device read fills from a failed entry and leaves a clean bank copy of the lost data,
+  // which the scrub must drop. A second read that reaches the bank after the WB_ERR, while
+  // the model still holds the lost data as the newest version, must get memory's data.
+  task automatic test_wb_err_read_after();
+    line_t line;
+    bank_op read;
+    int unsigned served_before;
+    wait_init();
+    for (int round = 0; round < 2; round++) begin
+      line = bank_line(620 + round, 1);
+      dirty_known(line, 0);
+      lane.fail_writes[line] = 1;
+      lane.hold_writes = 1'b1;
+      void'(host.request(OP_H_RDOWN, line, 4));
+      wait_host(line);
+      dev_read(read, 1, line);
+      wait_op(read);
+      lane.hold_writes = 1'b0;
+      wait_wb_errors(round + 1, "failed write-back of a line read since");
+      wait_idle("scrub");
+      served_before = tb_log::seen("device read served from memory after a lost write-back");
+      dev_read(read, 2, line);
+      wait_op(read);
+      expect_true(tb_log::seen("device read served from memory after a lost write-back") ==
+                  served_before + 1, $sformatf(
+                  "round %0d: read of line %08h after its WB_ERR was not served from memory",
+                  round, line));
+      check_one_value(line, 1'b0, $sformatf("round %0d", round));
     end
   endtask
 
