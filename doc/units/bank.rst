@@ -346,15 +346,17 @@ is made a cycle ahead, starts after the entry offered now and skips it. A
 register in front of the offer takes the search result only when the offer
 was taken or the entry lost its turn. An offer that is not taken keeps its
 turn, and the same entry is offered again in the next cycle. Only a newer
-write claiming the entry and a busy tenant end a turn. The search once
-started after the entry issued last, which lags the offer by one issue, and
-an entry could then be chosen a second time while another ready entry
-waited. A busy tenant's entries are passed over on purpose (see
-the lane busy bits above). The bound that verification checks is this.
-Once an entry is offered, no other entry is issued before it unless a newer
-write claims it or its tenant turns busy. An entry that stays ready and
-whose tenant is not busy never sees another entry issued twice before it,
-however often the lane refuses.
+write claiming the entry and a busy tenant end a turn. A busy tenant's
+entries are passed over on purpose (see the lane busy bits above). The
+search must start after the offered entry. Started after the entry issued
+last, it lags the offer by one issue, and an entry could be chosen a second
+time while another ready entry waited.
+
+The bound that verification checks is this. Once an entry is offered, no
+other entry is issued before it unless a newer write claims it or its
+tenant turns busy. An entry that stays ready and whose tenant is not busy
+never sees another entry issued twice before it, however often the lane
+refuses. An issue chosen before the entry became ready does not count.
 
 If a refused offer gave up its turn, a lane that happens to be full at
 exactly one entry's offers would let every other entry pass that entry, and
@@ -436,9 +438,9 @@ free. It ends when the bit clears, which needs a claim made with two
 entries free, or when two entries stay free for L cycles. A single cycle
 with two entries free, such as one taken by a fill for its victim, only
 pauses the count. The count also pauses while an entry holds a failed
-write, because a scrub can wait for the host, and while a write at the lane
-has waited longer than L, because the bound assumes a lane that answers
-within L. Every write's own wait from its issue to its B is bounded
+write, because a scrub can wait for the host, and while a write sent to the
+lane has been waiting longer than L since its claim, because the bound
+assumes a lane that answers within L. Every write's own wait from its issue to its B is bounded
 separately at 8,192 cycles (``ack_within_limit``), which covers the longest
 B latency of the bank testbench (1,000 cycles) and the B that its tests
 hold back. So a B that never comes is caught by that limit and not by the
@@ -997,7 +999,7 @@ Known limits
   reserve, and the bank then takes only probes, so other tenants' hits wait
   up to one write-back latency (design review D1).
 * ``starved_buffer_drains`` pauses while an entry holds a failed write and
-  while a write at the lane is older than L. A buffer that always holds a
+  while a write sent to the lane has waited longer than L. A buffer that always holds a
   failed write is therefore never checked, and a B that never comes is
   caught only by ``ack_within_limit`` after 8,192 cycles.
 * An offered write-back keeps its turn for as long as the lane refuses it,
