@@ -284,7 +284,7 @@ and ``tb_top`` tests in ``dv/top``.
    * - W3
      - A write-back whose offer is not taken gives its turn to the next ready entry, because the search for the next offer skips the entry offered now. A lane whose request queue is full at exactly entry 3's offers and has room at the others' lets every other entry pass entry 3, so entry 3 waits as long as other write-backs keep coming.
      - Starvation
-     - A refused offer keeps its turn. The register in front of the offer keeps the entry unless it was taken, a newer write claims it or its tenant is busy, and takes the search result otherwise. ``akm_wb_buffer_chk`` asserts that no other entry is issued while an offered entry holds its turn (``offer_not_passed``) and that an entry that stays ready sees no other entry issued twice before it (``round_robin_bound``).
+     - A refused offer keeps its turn. The register in front of the offer keeps the entry unless it was taken, a newer write claims it or its tenant is busy, and takes the search result otherwise. The search starts after the offered entry rather than after the entry issued last, which let an entry be chosen twice while another waited. ``akm_wb_buffer_chk`` asserts that no other entry is issued while an offered entry holds its turn (``offer_not_passed``) and that an entry that stays ready sees no other entry issued twice before it (``round_robin_bound``).
      - ``tb_bank: wbb_offer_refused`` (on the buffer from before the fix entry 3 waited 989 cycles from its offer to its acceptance against the test's bound of 32 on seed 73, and ``offer_not_passed`` failed. With the fix the longest wait was 8 and 11 cycles on seeds 73 and 74.)
    * - X1
      - Tenant 5 has one way per set, and 31 streams each alternate partial writes between two dirty lines of their set. Every fill pins its own line's entry before that entry's B is in, waits for the B and then takes the kept entry as its line's entry retires, so the buffer stays at one free entry. Only these fills can claim it, and a host DirtyEvict, a flush of a dirty line, a flip probe of a host-E line and other tenants' dirty evictions wait until a stream slips (1,647 cycles for a DirtyEvict at a write-back latency of 400).
