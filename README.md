@@ -355,7 +355,9 @@ its reason.
    seeds 73 and 74 (`make test SUITE=dv/unit/bank TESTS=wbb_offer_refused`).
    A refused offer now
    keeps its turn, and the buffer checker asserts the bound (design review
-   W3). The frame quota checker's
+   W3). An offered write-back therefore holds the others back for as long
+   as the lane refuses it, and the test's lane model reads the buffer's next
+   offer by signal name. The frame quota checker's
    `minimum_offered` assertion judged each cycle by that cycle's limits,
    while `avail` follows a new limit one cycle later, as the frame allocator
    document allows, so it stopped `avail_raise` on a correct design. It now
