@@ -1558,7 +1558,9 @@ both seeds pass in the test step of ``.ci/run`` (``make test COVERAGE=1``),
 with every claim well inside its bound. Once a refused write-back offer
 kept its turn in the bank's buffer, both seeds passed again (``make test
 SUITE=dv/top TESTS=wbb_starve_top``), but tenant 6's dirty eviction on
-seed 1 took 2,050 cycles against 780 before, within its bound of 2,850.
+seed 1 took 2,050 cycles, within its bound of 2,850. The tree just before
+that change (commit 67cf37a) still gives 780 on the same seed, so the kept
+turn causes the rise. Why it does has not been traced.
 
 .. list-table:: ``wbb_starve_top`` results (cycles from the claim)
    :header-rows: 1

@@ -359,8 +359,10 @@ its reason.
    as the lane refuses it, and the test's lane model reads the buffer's next
    offer by signal name. At the top level `wbb_starve_top` still passes on
    both seeds, but on seed 1 tenant 6's dirty eviction took 2,050 cycles
-   against 780 on commit 50e9986 (bound 2,850). The buffer change has not
-   been synthesized. The frame quota checker's
+   against 780 on the tree just before the change (commit 67cf37a, bound
+   2,850), and why has not been traced. `flush_under_traffic` timed out at
+   1,200 s on both seeds on a loaded machine, so it gave no verdict on the
+   change, and the buffer change has not been synthesized. The frame quota checker's
    `minimum_offered` assertion judged each cycle by that cycle's limits,
    while `avail` follows a new limit one cycle later, as the frame allocator
    document allows, so it stopped `avail_raise` on a correct design. It now
