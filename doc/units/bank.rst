@@ -1004,7 +1004,9 @@ Known limits
   caught only by ``ack_within_limit`` after 8,192 cycles.
 * An offered write-back keeps its turn for as long as the lane refuses it,
   so every other write-back waits behind it. Its own wait is bounded only
-  by the lane. The lane model of ``wbb_offer_refused`` reads the buffer's
+  by the lane. At the top level the change lengthened tenant 6's dirty
+  eviction in ``wbb_starve_top`` seed 1 from 780 to 2,050 cycles (bound
+  2,850), for a reason not yet traced. The lane model of ``wbb_offer_refused`` reads the buffer's
   next offer by name, so the test depends on the buffer's signal names.
 * That the buffer always drains is argued, not proved. The argument assumes
   that the lane returns every B and every fill, and that the host answers
