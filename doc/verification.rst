@@ -2424,355 +2424,616 @@ Threaded builds
 ===============
 
 ``make test THREADS=2`` builds the testbenches with Verilator ``--threads 2``
-into ``build/test_threads2``, beside the plain build, and runs the same tests.
-Coverage builds are always plain, and ``make test COVERAGE=1 THREADS=2`` stops
-with an error.
+into ``build/test_threads2``, beside the plain build in ``build/test``, and
+runs the same tests. Coverage builds are always plain, and ``make test
+COVERAGE=1 THREADS=2`` stops with an error.
 
-The top-level suite was run each way on the tree of commit 2068d6f, the
-threaded way first. The threaded binary was built with ``make test
-SUITE=dv/top THREADS=2 TESTS=apb_smoke JOBS=1 BUILD_TIMEOUT=5400`` (34 minutes
-at a load of 20 to 47 on eight cores), and the suite was then run with ``nice
--n -5 make test SUITE=dv/top THREADS=2 JOBS=2 TEST_TIMEOUT=7200``. The raised
-priority keeps the two spinning threads of each run from being starved by
-other builds on the shared machine, and the time-out was raised from 1,200 s
+A simulation race once made ``apb_smoke`` change its result under
+``--threads 2``. It was in the top-level testbench, which drove and read the
+block's ports at the rising edge. ``tb_top`` now moves the block's inputs at
+the falling edge and reads its outputs one time step later.
+
+Comparison on commit 67cf37a
+----------------------------
+
+Both binaries were built from commit 67cf37a, one after the other and each in
+its own folder, with these commands:
+
+.. code-block:: sh
+
+   make test SUITE=dv/top TESTS=apb_smoke JOBS=1 BUILD_TIMEOUT=5400
+   make test SUITE=dv/top THREADS=2 TESTS=apb_smoke JOBS=1 BUILD_TIMEOUT=5400
+
+The plain build took 1,324 s (847 CPU s) and the threaded one 2,187 s (870
+CPU s), at a load of 36 to 57 on six cores. The runs were then started in
+batches of test names, two at a time:
+
+.. code-block:: sh
+
+   nice -n -5 make test SUITE=dv/top JOBS=2 TEST_TIMEOUT=7200 TESTS=<names>
+   nice -n -5 make test SUITE=dv/top THREADS=2 JOBS=2 TEST_TIMEOUT=7200 TESTS=<names>
+
+The raised priority keeps the two threads of a threaded run from being
+starved by other work on the machine. The time-out was raised from 1,200 s
 because a wall-clock time-out on such a machine says nothing about the design.
+The batches took the runs that the earlier comparison (below) had not ended
+both ways, shortest first. To get that order we wrote the run times of
+``dv/test_times.txt``, negated, into each build folder's ``times.json``,
+because the runner starts the longest runs first.
 
-The plain build of that commit could not start, because the machine's
-top-level build slots stayed taken, and it was given up after 17 minutes. The
-plain column therefore comes from the binary of ``make test SUITE=dv/top
-BUILD=build_b``, built from commit 0f2b235, which adds ``wbb_starve_top``, and
-run with ``nice -n -5 make test SUITE=dv/top BUILD=build_b TESTS=<every other
-test> JOBS=2 TEST_TIMEOUT=7200``. That commit changes no RTL. Its testbench
-adds a test class that the other tests never enter and a write latency of the
-memory model that stays zero in every other test, so the 75 runs get the same
-stimulus in both binaries. This follows from reading the change and was not
-checked by running the plain binary of 2068d6f.
+The machine was shared with other builds and runs, and a threaded run got
+about a fifth of a core per thread, so the threaded batch could not end in
+the time it had. The plain runs of ``mig_bandwidth`` seed 1 and
+``iso_victim_full`` seed 4 were stopped after 20 and 2 minutes, and those of
+``tier_reset_mid`` seed 3 and ``tier_all_random`` seed 4 after 7 minutes, to
+leave the cores to the shorter runs. None of their threaded runs could have
+ended in time. They are marked not finished.
 
-When the table was taken, 44 of the 75 runs of ``tests.txt`` had ended plain and
-44 threaded, and 44 had ended both ways. Every one of those runs has the same verdict in both builds.
-Neither suite had finished, so the comparison covers only those runs, and
-the table says which runs had not finished or not started. The runner prints
-its verdicts, and checks the exit status, only when the whole suite ends, so
-the verdicts were read from each test's own log by the runner's rule (a
-``TEST PASSED`` line and no error line). The exit status is not in the log
-and was not checked. A failed run of a test listed in ``dv/known_issues.txt``
-is marked known. Both suites take the tests in ``tests.txt`` order.
+When the table was taken, 4 runs had ended both ways on this commit, all
+with the same verdict. The comparison is still running.
 
-On the runs that ended both ways the threaded binary used 8.8 times
-the CPU of the plain one at most (``sf_evict_cross`` seed 1, 220.4 s against
-25.0 s) and 1.4 times at least (``flip_park_full`` seed 1, 17.5 s against
-12.4 s), as Verilator reports it at the end of each run. On a loaded
-machine ``--threads 2`` only slows the suite down. An earlier run on an older
-tree ended 25 runs both ways with the same verdicts, at 3.1 to 11.0 times the
-CPU.
+The earlier comparison ran the suite each way on older trees, the threaded
+binary built from commit 2068d6f and the plain one from commit 0f2b235,
+which adds ``wbb_starve_top`` and changes no RTL. It ended 44 runs both ways,
+every one with the same verdict, and those runs were not run again on
+67cf37a. Its last column in the table gives that result.
 
-.. list-table:: Top-level verdicts, plain and with ``--threads 2``
+Verdicts were read from each test's own log by the runner's rule (a ``TEST
+PASSED`` line and no error line), because a stopped batch prints no summary.
+The batches that ended printed the same verdicts and ``0 failed``. CPU
+seconds are those Verilator reports at the end of each run, which agree with
+the runner's own figures to within 0.1 s for the plain runs. A failed run of
+a test listed in ``dv/known_issues.txt`` would be marked known.
+
+.. list-table:: Top-level verdicts on commit 67cf37a, plain and with ``--threads 2``
    :header-rows: 1
 
    * - Test
      - Seed
      - Plain
      - Threaded
+     - Plain CPU (s)
+     - Threaded CPU (s)
+     - Earlier comparison
    * - ``apb_smoke``
      - 1
      - pass
      - pass
+     - 2.2
+     - 25.2
+     - pass both ways
    * - ``apb_tiering``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``rand_coherence``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``rand_coherence``
      - 2
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``rand_coherence``
      - 3
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``rand_coherence``
      - 4
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``rand_coherence``
      - 5
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``snoop_dirty_evict``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``snoop_clean_evict``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``snoop_rdown_shared``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``sf_evict_cross``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``host_vs_device_miss``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``host_wrline_partial``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``host_rdown_dirty``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``same_id_goack``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``dev_bias``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``reset_mid_traffic``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``reset_mid_traffic``
      - 2
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``reset_host_handshake``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mem_errors``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``decerr``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``throughput``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``flush_under_traffic``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_promote_latency``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_data_random``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_data_random``
      - 2
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_data_random``
      - 3
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_dirty_evict_copy``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_demote_queued``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_remap_race``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_quota_burst``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_wb_stall``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_copy_error``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_reset``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_frame_min``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``flush_under_traffic``
      - 2
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``model_invalidate_in_flight``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``iso_victim``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``mig_bandwidth``
      - 1
      - not finished
-     - not finished
+     - not run
+     -
+     -
+     - not compared
    * - ``mig_table_line``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``flip_host_dev_page``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``flip_park_full``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``flip_park_full``
      - 5
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``flip_to_device_host_m``
      - 1
-     - pass
-     - pass
+     - not run
+     - not run
+     -
+     -
+     - pass both ways
    * - ``flip_random``
      - 1
      - pass
-     - pass
+     - not run
+     - 31.2
+     -
+     - pass both ways
    * - ``flip_random``
      - 2
-     - not finished
-     - not finished
+     - pass
+     - not run
+     - 33.6
+     -
+     - not compared
    * - ``flip_vs_promotion``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 10.9
+     -
+     - not compared
    * - ``flip_error``
      - 1
-     - not started
-     - not started
+     - pass
+     - not finished
+     - 9.2
+     -
+     - not compared
    * - ``flip_host_while_busy``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 13.2
+     -
+     - not compared
    * - ``flip_busy_dev_traffic``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 14.3
+     -
+     - not compared
    * - ``tier_all_random``
      - 1
-     - not started
-     - not started
+     - not run
+     - not run
+     -
+     -
+     - not compared
    * - ``tier_all_random``
      - 2
-     - not started
-     - not started
+     - not run
+     - not run
+     -
+     -
+     - not compared
    * - ``tier_all_random``
      - 3
-     - not started
-     - not started
+     - not run
+     - not run
+     -
+     -
+     - not compared
    * - ``tier_reset_mid``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 72.0
+     -
+     - not compared
    * - ``tier_reset_mid``
      - 2
-     - not started
-     - not started
+     - pass
+     - not run
+     - 75.8
+     -
+     - not compared
    * - ``tier_all_random``
      - 4
-     - not started
-     - not started
+     - not finished
+     - not run
+     -
+     -
+     - not compared
    * - ``tier_all_random``
      - 5
-     - not started
-     - not started
+     - not run
+     - not run
+     -
+     -
+     - not compared
    * - ``tier_reset_mid``
      - 3
-     - not started
-     - not started
+     - not finished
+     - not run
+     -
+     -
+     - not compared
    * - ``flip_behind_flush``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 48.0
+     -
+     - not compared
    * - ``flush_behind_flip``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 17.3
+     -
+     - not compared
    * - ``host_wrline_fill_err``
      - 1
-     - not started
-     - not started
+     - pass
+     - pass
+     - 6.6
+     - 63.6
+     - not compared
    * - ``wb_walk_err``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 9.3
+     -
+     - not compared
    * - ``flip_behind_flush``
      - 2
-     - not started
-     - not started
+     - pass
+     - not run
+     - 18.3
+     -
+     - not compared
    * - ``flip_park_mshr``
      - 1
-     - not started
-     - not started
+     - pass
+     - pass
+     - 5.6
+     - 59.9
+     - not compared
    * - ``flip_token_wait``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 40.5
+     -
+     - not compared
    * - ``flip_err_table_read``
      - 1
-     - not started
-     - not started
+     - pass
+     - pass
+     - 5.8
+     - 57.2
+     - not compared
    * - ``flip_err_table_write_host``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 6.8
+     -
+     - not compared
    * - ``flip_table_write_err``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 28.8
+     -
+     - not compared
    * - ``mig_eight_copies``
      - 1
-     - not started
-     - not started
+     - pass
+     - not run
+     - 40.6
+     -
+     - not compared
    * - ``wb_err_after_grant``
      - 1
-     - not started
-     - not started
+     - pass
+     - not finished
+     - 10.2
+     -
+     - not compared
    * - ``wb_err_after_grant``
      - 2
-     - not started
-     - not started
+     - pass
+     - not run
+     - 8.8
+     -
+     - not compared
    * - ``iso_victim_full``
      - 1
-     - not started
-     - not started
+     - not run
+     - not run
+     -
+     -
+     - not compared
    * - ``iso_victim_full``
      - 2
-     - not started
-     - not started
+     - not run
+     - not run
+     -
+     -
+     - not compared
    * - ``iso_victim_full``
      - 3
-     - not started
-     - not started
+     - pass
+     - not run
+     - 199.8
+     -
+     - not compared
    * - ``iso_victim_full``
      - 4
-     - not started
-     - not started
+     - not finished
+     - not run
+     -
+     -
+     - not compared
+   * - ``wbb_starve_top``
+     - 1
+     - not run
+     - not run
+     -
+     -
+     - not run
+   * - ``wbb_starve_top``
+     - 2
+     - not run
+     - not run
+     -
+     -
+     - not run
 
 Status
 ======
