@@ -2461,22 +2461,44 @@ both ways, shortest first. To get that order we wrote the run times of
 ``dv/test_times.txt``, negated, into each build folder's ``times.json``,
 because the runner starts the longest runs first.
 
-The machine was shared with other builds and runs, and a threaded run got
-about a fifth of a core per thread, so the threaded batch could not end in
-the time it had. The plain runs of ``mig_bandwidth`` seed 1 and
-``iso_victim_full`` seed 4 were stopped after 20 and 2 minutes, and those of
-``tier_reset_mid`` seed 3 and ``tier_all_random`` seed 4 after 7 minutes, to
-leave the cores to the shorter runs. None of their threaded runs could have
-ended in time. They are marked not finished.
+When the table was taken, 16 runs had ended both ways on this commit
+and every one of them passed both ways, so no verdict differed. 15 of
+them are runs that the earlier comparison had not ended both ways. 23 runs had ended
+plain and 16 threaded. The threaded batch had not finished, and the
+other runs of the suite were not run on this commit.
+The threaded binary used 5.6 to 11.7 times the CPU of the plain one
+(``flush_behind_flip`` seed 1, 96.9 s against 17.3 s, and ``wb_walk_err`` seed 1,
+109.3 s against 9.3 s). On a loaded machine ``--threads 2`` only slows
+the suite down. ``apb_smoke`` took 406 s of wall time threaded against 5.6 s
+plain.
 
-When the table was taken, 4 runs had ended both ways on this commit, all
-with the same verdict. The comparison is still running.
+Each threaded run got about a fifth of a core per thread on the shared
+machine, so the threaded batch could not end in the time it had. The plain
+runs of ``mig_bandwidth`` seed 1 and ``iso_victim_full`` seed 4 were
+stopped after 20 and 2 minutes, and those of ``tier_reset_mid`` seed 3 and
+``tier_all_random`` seed 4 after 7 minutes, to leave the cores to the
+shorter runs, because none of their threaded runs could have ended in time.
+They are marked not finished, as are the threaded runs that were still
+running. A run that neither build reached is marked not run.
+
+Note that the two binaries do not simulate the same stimulus for a seed.
+Every random draw of the testbench comes from one stream shared by its
+processes, and ``--threads 2`` changes the order in which they run, the
+effect that the README lists under known issues for the mutant builds. None
+of the 16 pairs of logs is the same apart from Verilator's closing report,
+and their check counts differ by up to 13.3%. Each binary repeats its own
+runs exactly. ``apb_smoke`` and ``flip_park_mshr`` seed 1, run again from
+the threaded binary, and ``apb_smoke``, ``flip_err_table_read`` and
+``host_wrline_fill_err`` seed 1, run again from the plain one, gave logs
+identical to their first runs. The table therefore shows that the threaded
+build passes the same tests on other random stimulus, not that the two
+builds simulate the same cycles.
 
 The earlier comparison ran the suite each way on older trees, the threaded
 binary built from commit 2068d6f and the plain one from commit 0f2b235,
 which adds ``wbb_starve_top`` and changes no RTL. It ended 44 runs both ways,
 every one with the same verdict, and those runs were not run again on
-67cf37a. Its last column in the table gives that result.
+67cf37a. The last column of the table gives that result.
 
 Verdicts were read from each test's own log by the runner's rule (a ``TEST
 PASSED`` line and no error line), because a stopped batch prints no summary.
@@ -2806,44 +2828,44 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``flip_random``
      - 1
      - pass
-     - not run
+     - not finished
      - 31.2
      -
      - pass both ways
    * - ``flip_random``
      - 2
      - pass
-     - not run
+     - pass
      - 33.6
-     -
+     - 260.8
      - not compared
    * - ``flip_vs_promotion``
      - 1
      - pass
-     - not run
+     - pass
      - 10.9
-     -
+     - 100.9
      - not compared
    * - ``flip_error``
      - 1
      - pass
-     - not finished
+     - pass
      - 9.2
-     -
+     - 98.3
      - not compared
    * - ``flip_host_while_busy``
      - 1
      - pass
-     - not run
+     - pass
      - 13.2
-     -
+     - 132.5
      - not compared
    * - ``flip_busy_dev_traffic``
      - 1
      - pass
-     - not run
+     - pass
      - 14.3
-     -
+     - 126.0
      - not compared
    * - ``tier_all_random``
      - 1
@@ -2911,9 +2933,9 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``flush_behind_flip``
      - 1
      - pass
-     - not run
+     - pass
      - 17.3
-     -
+     - 96.9
      - not compared
    * - ``host_wrline_fill_err``
      - 1
@@ -2925,16 +2947,16 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``wb_walk_err``
      - 1
      - pass
-     - not run
+     - pass
      - 9.3
-     -
+     - 109.3
      - not compared
    * - ``flip_behind_flush``
      - 2
      - pass
-     - not run
+     - pass
      - 18.3
-     -
+     - 169.6
      - not compared
    * - ``flip_park_mshr``
      - 1
@@ -2946,7 +2968,7 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``flip_token_wait``
      - 1
      - pass
-     - not run
+     - not finished
      - 40.5
      -
      - not compared
@@ -2960,16 +2982,16 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``flip_err_table_write_host``
      - 1
      - pass
-     - not run
+     - pass
      - 6.8
-     -
+     - 68.8
      - not compared
    * - ``flip_table_write_err``
      - 1
      - pass
-     - not run
+     - pass
      - 28.8
-     -
+     - 207.7
      - not compared
    * - ``mig_eight_copies``
      - 1
@@ -2981,16 +3003,16 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``wb_err_after_grant``
      - 1
      - pass
-     - not finished
+     - pass
      - 10.2
-     -
+     - 98.0
      - not compared
    * - ``wb_err_after_grant``
      - 2
      - pass
-     - not run
+     - pass
      - 8.8
-     -
+     - 88.8
      - not compared
    * - ``iso_victim_full``
      - 1
