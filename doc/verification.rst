@@ -2461,38 +2461,37 @@ both ways, shortest first. To get that order we wrote the run times of
 ``dv/test_times.txt``, negated, into each build folder's ``times.json``,
 because the runner starts the longest runs first.
 
-When the table was taken, 16 runs had ended both ways on this commit
-and every one of them passed both ways, so no verdict differed. 15 of
-them are runs that the earlier comparison had not ended both ways. 23 runs had ended
-plain and 16 threaded. The threaded batch had not finished, and the
-other runs of the suite were not run on this commit.
-The threaded binary used 5.6 to 11.7 times the CPU of the plain one
-(``flush_behind_flip`` seed 1, 96.9 s against 17.3 s, and ``wb_walk_err`` seed 1,
-109.3 s against 9.3 s). On a loaded machine ``--threads 2`` only slows
-the suite down. ``apb_smoke`` took 406 s of wall time threaded against 5.6 s
-plain.
+When the table was taken, 17 runs had ended both ways on this commit and every
+one of them passed both ways, so no verdict differed. Of these, 15 had not
+ended both ways in the earlier comparison. In all, 23 runs had ended plain and
+17 threaded. The threaded batch had not finished, and the other runs of the
+suite were not run on this commit. The threaded binary used 5.6 to 11.7 times
+the CPU of the plain one (``flush_behind_flip`` seed 1, 96.9 s against 17.3 s,
+and ``wb_walk_err`` seed 1, 109.3 s against 9.3 s). On a loaded machine
+``--threads 2`` only slows the suite down. ``apb_smoke`` took 406 s of wall
+time threaded against 5.6 s plain.
 
-Each threaded run got about a fifth of a core per thread on the shared
-machine, so the threaded batch could not end in the time it had. The plain
-runs of ``mig_bandwidth`` seed 1 and ``iso_victim_full`` seed 4 were
-stopped after 20 and 2 minutes, and those of ``tier_reset_mid`` seed 3 and
-``tier_all_random`` seed 4 after 7 minutes, to leave the cores to the
-shorter runs, because none of their threaded runs could have ended in time.
-They are marked not finished, as are the threaded runs that were still
-running. A run that neither build reached is marked not run.
+Each threaded run got 0.03 to 0.3 of a core per thread on the shared machine
+(Verilator's CPU time over its wall time), so the threaded batch could not end
+in the time it had. The plain runs of ``mig_bandwidth`` seed 1 and
+``iso_victim_full`` seed 4 were stopped after 20 and 2 minutes, and those of
+``tier_reset_mid`` seed 3 and ``tier_all_random`` seed 4 after about 8
+minutes, to leave the cores to the shorter runs, because none of their
+threaded runs could have ended in time. They are marked not finished, as are
+the threaded runs that were still running. A run that neither build reached is
+marked not run.
 
-Note that the two binaries do not simulate the same stimulus for a seed.
-Every random draw of the testbench comes from one stream shared by its
-processes, and ``--threads 2`` changes the order in which they run, the
-effect that the README lists under known issues for the mutant builds. None
-of the 16 pairs of logs is the same apart from Verilator's closing report,
-and their check counts differ by up to 13.3%. Each binary repeats its own
-runs exactly. ``apb_smoke`` and ``flip_park_mshr`` seed 1, run again from
-the threaded binary, and ``apb_smoke``, ``flip_err_table_read`` and
-``host_wrline_fill_err`` seed 1, run again from the plain one, gave logs
-identical to their first runs. The table therefore shows that the threaded
-build passes the same tests on other random stimulus, not that the two
-builds simulate the same cycles.
+Note that the two binaries do not simulate the same stimulus for a seed. Every
+random draw of the testbench comes from one stream shared by its processes,
+and ``--threads 2`` changes the order in which they run, the effect that the
+README lists under known issues for the mutant builds. None of the 17 pairs of
+logs is the same apart from Verilator's closing report, and their check counts
+differ by up to 13.3%. Each binary repeats its own runs exactly. ``apb_smoke``
+and ``flip_park_mshr`` seed 1, run again from the threaded binary, and
+``apb_smoke``, ``flip_err_table_read`` and ``host_wrline_fill_err`` seed 1,
+run again from the plain one, gave logs identical to their first runs. The
+table therefore shows that the threaded build passes the same tests on other
+random stimulus, not that the two builds simulate the same cycles.
 
 The earlier comparison ran the suite each way on older trees, the threaded
 binary built from commit 2068d6f and the plain one from commit 0f2b235,
@@ -2828,9 +2827,9 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``flip_random``
      - 1
      - pass
-     - not finished
+     - pass
      - 31.2
-     -
+     - 212.7
      - pass both ways
    * - ``flip_random``
      - 2
@@ -2996,7 +2995,7 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``mig_eight_copies``
      - 1
      - pass
-     - not run
+     - not finished
      - 40.6
      -
      - not compared

@@ -383,11 +383,11 @@ its reason.
     TESTS=apb_smoke JOBS=1 BUILD_TIMEOUT=5400`, and the same with
     `THREADS=2`), and the runs that an earlier comparison had left open were
     started shortest first with `nice -n -5 make test SUITE=dv/top JOBS=2
-    TEST_TIMEOUT=7200 TESTS=<names>`, and the same with `THREADS=2`. 16 runs
+    TEST_TIMEOUT=7200 TESTS=<names>`, and the same with `THREADS=2`. 17 runs
     ended both ways and all of them pass in both builds. 23 ended plain and
-    16 threaded, and the threaded batch did not finish, because each
-    threaded run got about a fifth of a core per thread on the shared
-    machine and used 5.6 to 11.7 times the CPU of its plain run. The earlier
+    17 threaded, and the threaded batch did not finish, because each
+    threaded run got 0.03 to 0.3 of a core per thread on the shared machine
+    and used 5.6 to 11.7 times the CPU of its plain run. The earlier
     comparison, with its threaded binary from commit 2068d6f and its plain
     one from 0f2b235 (which changes no RTL), ended 44 runs both ways with
     the same verdicts. No run has been seen to change its verdict under
