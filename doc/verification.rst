@@ -2481,17 +2481,17 @@ threaded runs could have ended in time. They are marked not finished, as are
 the threaded runs that were still running. A run that neither build reached is
 marked not run.
 
-Note that the two binaries do not simulate the same stimulus for a seed. Every
-random draw of the testbench comes from one stream shared by its processes,
-and ``--threads 2`` changes the order in which they run, the effect that the
-README lists under known issues for the mutant builds. None of the 17 pairs of
-logs is the same apart from Verilator's closing report, and their check counts
-differ by up to 13.3%. Each binary repeats its own runs exactly. ``apb_smoke``
-and ``flip_park_mshr`` seed 1, run again from the threaded binary, and
-``apb_smoke``, ``flip_err_table_read`` and ``host_wrline_fill_err`` seed 1,
-run again from the plain one, gave logs identical to their first runs. The
-table therefore shows that the threaded build passes the same tests on other
-random stimulus, not that the two builds simulate the same cycles.
+Note that the two binaries do not simulate the same stimulus for a seed. A
+test's stimulus for a seed depends on the build, as the README's known issues
+describe for the mutant builds, and the threaded build is another such build.
+None of the 17 pairs of logs is the same apart from Verilator's closing
+report, and their check counts differ by up to 13.3%. Each binary repeats its
+own runs exactly. ``apb_smoke`` and ``flip_park_mshr`` seed 1, run again from
+the threaded binary, and ``apb_smoke``, ``flip_err_table_read`` and
+``host_wrline_fill_err`` seed 1, run again from the plain one, gave logs
+identical to their first runs. The table therefore shows that the threaded
+build passes the same tests on other random stimulus, not that the two builds
+simulate the same cycles.
 
 The earlier comparison ran the suite each way on older trees, the threaded
 binary built from commit 2068d6f and the plain one from commit 0f2b235,
