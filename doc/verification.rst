@@ -2461,12 +2461,12 @@ both ways, shortest first. To get that order we wrote the run times of
 ``dv/test_times.txt``, negated, into each build folder's ``times.json``,
 because the runner starts the longest runs first.
 
-When the table was taken, 17 runs had ended both ways on this commit and every
-one of them passed both ways, so no verdict differed. Of these, 15 had not
+When the table was taken, 19 runs had ended both ways on this commit and every
+one of them passed both ways, so no verdict differed. Of these, 17 had not
 ended both ways in the earlier comparison. In all, 23 runs had ended plain and
-17 threaded. The threaded batch had not finished, and the other runs of the
-suite were not run on this commit. The threaded binary used 5.6 to 11.7 times
-the CPU of the plain one (``flush_behind_flip`` seed 1, 96.9 s against 17.3 s,
+19 threaded. The threaded batch had not finished, and the other runs of the
+suite were not run on this commit. The threaded binary used 4.7 to 11.7 times
+the CPU of the plain one (``mig_eight_copies`` seed 1, 191.5 s against 40.6 s,
 and ``wb_walk_err`` seed 1, 109.3 s against 9.3 s). On a loaded machine
 ``--threads 2`` only slows the suite down. ``apb_smoke`` took 406 s of wall
 time threaded against 5.6 s plain.
@@ -2484,7 +2484,7 @@ marked not run.
 Note that the two binaries do not simulate the same stimulus for a seed. A
 test's stimulus for a seed depends on the build, as the README's known issues
 describe for the mutant builds, and the threaded build is another such build.
-None of the 17 pairs of logs is the same apart from Verilator's closing
+None of the 19 pairs of logs is the same apart from Verilator's closing
 report, and their check counts differ by up to 13.3%. Each binary repeats its
 own runs exactly. ``apb_smoke`` and ``flip_park_mshr`` seed 1, run again from
 the threaded binary, and ``apb_smoke``, ``flip_err_table_read`` and
@@ -2925,7 +2925,7 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``flip_behind_flush``
      - 1
      - pass
-     - not run
+     - not finished
      - 48.0
      -
      - not compared
@@ -2967,9 +2967,9 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``flip_token_wait``
      - 1
      - pass
-     - not finished
+     - pass
      - 40.5
-     -
+     - 311.4
      - not compared
    * - ``flip_err_table_read``
      - 1
@@ -2995,9 +2995,9 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``mig_eight_copies``
      - 1
      - pass
-     - not finished
+     - pass
      - 40.6
-     -
+     - 191.5
      - not compared
    * - ``wb_err_after_grant``
      - 1
