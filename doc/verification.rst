@@ -2461,15 +2461,15 @@ both ways, shortest first. To get that order we wrote the run times of
 ``dv/test_times.txt``, negated, into each build folder's ``times.json``,
 because the runner starts the longest runs first.
 
-When the table was taken, 19 runs had ended both ways on this commit and every
-one of them passed both ways, so no verdict differed. Of these, 17 had not
+When the table was taken, 20 runs had ended both ways on this commit and every
+one of them passed both ways, so no verdict differed. Of these, 18 had not
 ended both ways in the earlier comparison. In all, 23 runs had ended plain and
-19 threaded. The threaded batch had not finished, and the other runs of the
-suite were not run on this commit. The threaded binary used 4.7 to 11.7 times
-the CPU of the plain one (``mig_eight_copies`` seed 1, 191.5 s against 40.6 s,
-and ``wb_walk_err`` seed 1, 109.3 s against 9.3 s). On a loaded machine
-``--threads 2`` only slows the suite down. ``apb_smoke`` took 406 s of wall
-time threaded against 5.6 s plain.
+20 threaded. The threaded batch had not finished and was stopped then, and the
+other runs of the suite were not run on this commit. The threaded binary used
+4.7 to 11.7 times the CPU of the plain one (``flip_behind_flush`` seed 1,
+225.0 s against 48.0 s, and ``wb_walk_err`` seed 1, 109.3 s against 9.3 s). On
+a loaded machine ``--threads 2`` only slows the suite down. ``apb_smoke`` took
+406 s of wall time threaded against 5.6 s plain.
 
 Each threaded run got 0.03 to 0.3 of a core per thread on the shared machine
 (Verilator's CPU time over its wall time), so the threaded batch could not end
@@ -2484,7 +2484,7 @@ marked not run.
 Note that the two binaries do not simulate the same stimulus for a seed. A
 test's stimulus for a seed depends on the build, as the README's known issues
 describe for the mutant builds, and the threaded build is another such build.
-None of the 19 pairs of logs is the same apart from Verilator's closing
+None of the 20 pairs of logs is the same apart from Verilator's closing
 report, and their check counts differ by up to 13.3%. Each binary repeats its
 own runs exactly. ``apb_smoke`` and ``flip_park_mshr`` seed 1, run again from
 the threaded binary, and ``apb_smoke``, ``flip_err_table_read`` and
@@ -2503,7 +2503,7 @@ Verdicts were read from each test's own log by the runner's rule (a ``TEST
 PASSED`` line and no error line), because a stopped batch prints no summary.
 The batches that ended printed the same verdicts and ``0 failed``. CPU
 seconds are those Verilator reports at the end of each run, which agree with
-the runner's own figures to within 0.1 s for the plain runs. A failed run of
+the runner's own figures to within 0.1 s. A failed run of
 a test listed in ``dv/known_issues.txt`` would be marked known.
 
 .. list-table:: Top-level verdicts on commit 67cf37a, plain and with ``--threads 2``
@@ -2890,14 +2890,14 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``tier_reset_mid``
      - 1
      - pass
-     - not run
+     - not finished
      - 72.0
      -
      - not compared
    * - ``tier_reset_mid``
      - 2
      - pass
-     - not run
+     - not finished
      - 75.8
      -
      - not compared
@@ -2925,9 +2925,9 @@ a test listed in ``dv/known_issues.txt`` would be marked known.
    * - ``flip_behind_flush``
      - 1
      - pass
-     - not finished
+     - pass
      - 48.0
-     -
+     - 225.0
      - not compared
    * - ``flush_behind_flip``
      - 1

@@ -383,15 +383,15 @@ its reason.
     TESTS=apb_smoke JOBS=1 BUILD_TIMEOUT=5400`, and the same with
     `THREADS=2`), and the runs that an earlier comparison had left open were
     started shortest first with `nice -n -5 make test SUITE=dv/top JOBS=2
-    TEST_TIMEOUT=7200 TESTS=<names>`, and the same with `THREADS=2`. 19 runs
+    TEST_TIMEOUT=7200 TESTS=<names>`, and the same with `THREADS=2`. 20 runs
     ended both ways and all of them pass in both builds. 23 ended plain and
-    19 threaded, and the threaded batch did not finish, because each
+    20 threaded, and the threaded batch did not finish, because each
     threaded run got 0.03 to 0.3 of a core per thread on the shared machine
     and used 4.7 to 11.7 times the CPU of its plain run. The earlier
     comparison, with its threaded binary from commit 2068d6f and its plain
     one from 0f2b235 (which changes no RTL), ended 44 runs both ways with
     the same verdicts. No run has been seen to change its verdict under
-    `--threads 2`, but 16 of the 77 runs have still not ended both ways on
+    `--threads 2`, but 15 of the 77 runs have still not ended both ways on
     any tree (`doc/verification.rst`, Threaded builds). The two builds draw
     other stimulus for the same seed (item 13), so a matching verdict is not
     a replay of the same cycles. The race that made `apb_smoke` change its
