@@ -54,13 +54,15 @@ class tb_hold_tests extends tb_scrub_tests;
   // alternating between two dirty lines of their set, as in wbb_kept_starve_read. Host
   // DirtyEvicts, one after another, each find only the kept entry free and starve the buffer,
   // so the streams' reads are held. Tenant 2 reads lines it holds in its own ways from port 3
-  // all the while. Its worst hit latency must stay within its worst alone plus two slots for
-  // each stream's replay and fill (4 x 31 cycles), because only ops already in the bank may go
-  // ahead of it once tenant 5 is held. Without the hold the replay queue falls to its probe
-  // reserve and the hits wait for a B, up to one write-back latency. Each DirtyEvict must
-  // finish within 2L + 250 cycles. With fill_streams set, tenant 6 (one way of its own) also
-  // reads new lines and writes them whole, so each of its fills comes from memory with a dirty
-  // victim and competes with the DirtyEvict for the second free entry.
+  // all the while. S0 takes a new request only when no fill or replay is waiting, so a hit
+  // waits for the ops already in the bank. The streams are closed loops with one op each in
+  // the bank, and each op takes at most its first pass, two replays and its fill at two slots
+  // each. So the worst hit latency must stay within the worst alone plus 8 cycles per stream.
+  // Without the hold the replay queue falls to its probe reserve and the hits wait for a B,
+  // up to one write-back latency. Each DirtyEvict must finish within 2L + 250 cycles. With
+  // fill_streams set, tenant 6 (one way of its own) also reads new lines and writes them
+  // whole, so each of its fills comes from memory with a dirty victim and competes with the
+  // DirtyEvict for the second free entry.
   task automatic test_starve_victim(bit fill_streams);
     line_t first[STREAM_SETS];
     line_t second[STREAM_SETS];
@@ -194,7 +196,7 @@ class tb_hold_tests extends tb_scrub_tests;
     streams_running = 1'b0;
     while (!hits_done) tick();
 
-    bound = solo_max + 4 * streams;
+    bound = solo_max + 8 * (streams + (fill_streams ? FILL_STREAMS : 0));
     tb_log::info($sformatf(
                  "hits beside starved streams: %0d, mean %.1f cycles, worst %0d, bound %0d, stream writes %0d",
                  hit_count,
