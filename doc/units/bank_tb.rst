@@ -375,6 +375,22 @@ every event of one line.
        miss that pins the entry is a read and the write hits, at a
        write-back latency of 1,000
      - design review X3
+   * - ``wbb_starve_victim``
+     - the streams of ``wbb_kept_starve_read`` on ports 0 to 2 at a
+       write-back latency of 1,000, four host DirtyEvicts one after another,
+       each of which starves the buffer, and tenant 2 reading lines it holds
+       from port 3, one read at a time. The worst hit latency must stay
+       within the worst alone plus 8 cycles per stream, because S0 takes a
+       new request only when no fill or replay waits and each stream has one
+       op in the bank, which takes at most its first pass, two replays and
+       its fill at two slots each. Each DirtyEvict must finish within
+       2L + 250 cycles
+     - design review D1, ops held on the buffer and the tenant hold
+   * - ``wbb_starve_owner``
+     - the same beside six streams of tenant 6 (one way of its own) that
+       read new lines and write them whole, so their fills come from memory
+       with dirty victims and compete for the second free entry
+     - design review D5, the owner of the starvation bit
    * - ``tenant_hold_chain``
      - an aggressor at MSHR_MAX 4 with its fills held has two more misses
        waiting for an MSHR and sends 40 reads of those two lines. It must be
@@ -392,7 +408,7 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 74 lines of ``tests.txt``. Every
+bank from the working tree and ran all 79 lines of ``tests.txt``. Every
 line passed.
 
 .. list-table::
@@ -443,6 +459,10 @@ line passed.
    * - wb_err_full_scrub 63, wbb_full_pinned 64, wb_err_miss_waits 65
      - pass
    * - wbb_kept_starve 66, 67, wbb_kept_starve_read 69
+     - pass
+   * - park_pass_slot 70, wbb_issue_order 71, 72
+     - pass
+   * - wbb_starve_victim 73, wbb_starve_owner 74
      - pass
 
 The four ``wb_err_*`` tests were also run on a copy of the tree from before
