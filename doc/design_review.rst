@@ -320,7 +320,7 @@ and ``tb_top`` tests in ``dv/top``.
      - The starvation bit does not name the op that set it. A host DirtyEvict goes short and sets it, the B of an unpinned entry frees a second entry, and a fill from memory with a dirty victim, which S0 picks ahead of replays, takes it first. The DirtyEvict goes short again, and while such fills keep coming it can lose every time.
      - Starvation
      - The bit keeps the replay entry (or tracker, for a fill) of the op that set it, and while it is set no other op may claim a new entry beyond the kept one. It clears at the owner's next decision unless the owner goes back for a resource again with only the kept entry free. ``akm_bank_pipe_chk`` asserts ``starved_claim_by_owner``. A claimant that goes short while another op owns the bit can still lose turns to fills (bank document, Known limits).
-     - ``tb_bank: wbb_starve_owner`` (the streams of D1 beside six streams of another tenant whose fills come from memory with dirty victims, and four host DirtyEvicts, each within 2L + 250 cycles). FIGURES_D5
+     - ``tb_bank: wbb_starve_owner`` (the streams of D1 beside six streams of another tenant whose fills come from memory with dirty victims, and four host DirtyEvicts, each within 2L + 250 cycles). With the rule the DirtyEvicts took 128, 427, 545 and 8 cycles against a bound of 2,250, and at most 1,572 with 24 such streams (``+FILLS=24``, outside ``tests.txt``). On a copy of the bank with the rule taken out, ``starved_claim_by_owner`` failed in ``wbb_kept_starve``, ``wbb_kept_starve_read``, ``wbb_starve_victim`` and ``wbb_starve_owner``. With the assertion removed from that copy too, ``wbb_starve_owner`` passed (DirtyEvicts at most 1,055 cycles with ``+FILLS=24``), so only the assertion catches a missing rule.
    * - I1
      - A tenant at its lane share has a request set aside, and the lane refuses the tenant's further requests. The bank keeps pushing them into its four-entry lane queue, which fills, and a victim fill can no longer be pushed. A refused request also cannot be swapped for another, because the lane channel must hold its payload until taken.
      - Isolation target

@@ -9,7 +9,6 @@ class tb_hold_tests extends tb_scrub_tests;
   localparam int unsigned STREAM_SETS = 32;
   localparam int unsigned EVICTS = 4;
   localparam tenant_t FILL_TENANT = 6;
-  localparam int unsigned FILL_STREAMS = 6;
 
   bit hits_running;
   bit hits_done;
@@ -60,9 +59,9 @@ class tb_hold_tests extends tb_scrub_tests;
   // each. So the worst hit latency must stay within the worst alone plus 8 cycles per stream.
   // Without the hold the replay queue falls to its probe reserve and the hits wait for a B,
   // up to one write-back latency. Each DirtyEvict must finish within 2L + 250 cycles. With
-  // fill_streams set, tenant 6 (one way of its own) also reads new lines and writes them
-  // whole, so each of its fills comes from memory with a dirty victim and competes with the
-  // DirtyEvict for the second free entry.
+  // fill_streams set, +FILLS streams of tenant 6 (one way of its own, 6 unless given) also
+  // read new lines and write them whole, so each of their fills comes from memory with a
+  // dirty victim and competes with the DirtyEvict for the second free entry.
   task automatic test_starve_victim(bit fill_streams);
     line_t first[STREAM_SETS];
     line_t second[STREAM_SETS];
@@ -74,6 +73,7 @@ class tb_hold_tests extends tb_scrub_tests;
     longint unsigned solo_max;
     real solo_mean;
     int unsigned streams;
+    int unsigned fills;
     int unsigned latency;
     int unsigned bound;
     int unsigned evicts_late;
@@ -82,6 +82,7 @@ class tb_hold_tests extends tb_scrub_tests;
 
     port_arbiter = 1'b1;
     streams = arg("STREAMS", 31);
+    fills = fill_streams ? arg("FILLS", 6) : 0;
     latency = arg("WLAT", 1000);
     cycle_limit = 400000;
     wb_err_in_order = 1'b0;
@@ -153,7 +154,7 @@ class tb_hold_tests extends tb_scrub_tests;
       join_none
     end
     if (fill_streams) begin
-      for (int s = 0; s < FILL_STREAMS; s++) begin
+      for (int s = 0; s < fills; s++) begin
         fork
           automatic int unsigned k = s;
           begin
@@ -196,7 +197,7 @@ class tb_hold_tests extends tb_scrub_tests;
     streams_running = 1'b0;
     while (!hits_done) tick();
 
-    bound = solo_max + 8 * (streams + (fill_streams ? FILL_STREAMS : 0));
+    bound = solo_max + 8 * (streams + fills);
     tb_log::info($sformatf(
                  "hits beside starved streams: %0d, mean %.1f cycles, worst %0d, bound %0d, stream writes %0d",
                  hit_count,

@@ -242,7 +242,8 @@ its reason.
    that the buffer has two entries free again within two write-back
    latencies plus 250 cycles. The starvation bit names the op that set it,
    and no other op may take the second free entry (D5, asserted by
-   `starved_claim_by_owner`). The wait of a claimant itself (host
+   `starved_claim_by_owner`, which fails on a copy without the rule, while
+   `wbb_starve_owner` alone still passes there). The wait of a claimant itself (host
    DirtyEvict, flush and flip drain probes of dirty lines, other tenants'
    dirty evictions) is bounded only by test, for three traffic patterns
    (`wbb_kept_starve`, `wbb_kept_starve_read`, `wbb_starve_owner`), and a
@@ -255,7 +256,8 @@ its reason.
    on seeds 1 and 2 (the DirtyEvict and the flip still waited after 30,000
    cycles against bounds of 3,950 and 7,000). With the read hold both seeds
    passed, every claim finishing within 710 to 1,238 cycles (`make test
-   SUITE=dv/top TESTS=wbb_starve_top`). TOP_RUN A review of the read hold
+   SUITE=dv/top TESTS=wbb_starve_top`). It has not been run since the fixes
+   of D1 and D5 below. A review of the read hold
    found that held reads were not marked for the tenant hold and were woken
    ahead of new requests, so about 30 of them could take the bank's replay
    queue down to its reserve and other tenants' hits then waited up to one
