@@ -239,36 +239,36 @@ its reason.
    design review W1 and W2 (`wb_err_full_scrub`, `wbb_full_pinned`). While an
    op is short of an entry, device read, partial write and WrLine misses wait
    instead of pinning an entry without its B (X1, X3), and a checker asserts
-   that the buffer has two entries free again within two write-back
-   latencies plus 250 cycles. The starvation bit names the op that set it,
-   and no other op may take the second free entry (D5, asserted by
+   that the buffer has two entries free again within two write-back latencies
+   plus 250 cycles. The starvation bit names the op that set it, and no other
+   op may take the second free entry (D5, asserted by
    `starved_claim_by_owner`, which fails on a copy without the rule, while
-   `wbb_starve_owner` alone still passes there). The wait of a claimant itself (host
-   DirtyEvict, flush and flip drain probes of dirty lines, other tenants'
-   dirty evictions) is bounded only by test, for three traffic patterns
-   (`wbb_kept_starve`, `wbb_kept_starve_read`, `wbb_starve_owner`), and a
-   claimant that goes short while another op owns the bit can still lose
-   turns to fills from memory, which no test builds. The top-level
+   `wbb_starve_owner` alone still passes there). The wait of a claimant
+   itself (host DirtyEvict, flush and flip drain probes of dirty lines, other
+   tenants' dirty evictions) is bounded only by test, for three traffic
+   patterns (`wbb_kept_starve`, `wbb_kept_starve_read`, `wbb_starve_owner`),
+   and a claimant that goes short while another op owns the bit can still
+   lose turns to fills from memory, which no test builds. The top-level
    `wbb_starve_top` sends read-then-write streams through the AXI ports with
    a host DirtyEvict, a range flush, a flip and another tenant's dirty
    eviction, each with its own bound (`doc/verification.rst`, Write-back
-   buffer starvation). On the tree before device reads were held it failed
-   on seeds 1 and 2 (the DirtyEvict and the flip still waited after 30,000
+   buffer starvation). On the tree before device reads were held it failed on
+   seeds 1 and 2 (the DirtyEvict and the flip still waited after 30,000
    cycles against bounds of 3,950 and 7,000). With the read hold both seeds
    passed, every claim finishing within 710 to 1,238 cycles (`make test
    SUITE=dv/top TESTS=wbb_starve_top`). It has not been run since the fixes
-   of D1 and D5 below. A review of the read hold
-   found that held reads were not marked for the tenant hold and were woken
-   ahead of new requests, so about 30 of them could take the bank's replay
-   queue down to its reserve and other tenants' hits then waited up to one
-   write-back latency (design review D1). The bank test `wbb_starve_victim`
-   builds this at a write-back latency of 1,000. On the bank from before the
-   fix the other tenant's worst hit took 901 cycles (8 alone). Held ops now
-   wait for their own entry's B or scrub and count for the tenant hold, and
-   the worst hit takes 178 cycles against a bound of 256 (`make test
-   SUITE=dv/unit/bank TESTS=wbb_starve_victim`). The drain checker can still
-   miss a B that never comes or be reset by failed write-backs (D2, D3).
-   That the buffer always drains is argued in the bank document, not proved.
+   of D1 and D5 below. A review of the read hold found that held reads were
+   not marked for the tenant hold and were woken ahead of new requests, so
+   about 30 of them could take the bank's replay queue down to its reserve
+   and other tenants' hits then waited up to one write-back latency (design
+   review D1). The bank test `wbb_starve_victim` builds this at a write-back
+   latency of 1,000. On the bank from before the fix the other tenant's worst
+   hit took 901 cycles (8 alone). Held ops now wait for their own entry's B
+   or scrub and count for the tenant hold, and the worst hit takes 178 cycles
+   against a bound of 256 (`make test SUITE=dv/unit/bank
+   TESTS=wbb_starve_victim`). The drain checker can still miss a B that never
+   comes or be reset by failed write-backs (D2, D3). That the buffer always
+   drains is argued in the bank document, not proved.
 5. The host credit proof is complete for its request entries but bounded at
    depth 12 for its write-data checks, which never fills the write-data
    buffer, because no inductive set of helpers was found for them. The
