@@ -382,9 +382,10 @@ every event of one line.
        from port 3, one read at a time. The worst hit latency must stay
        within the worst alone plus 8 cycles per stream, because S0 takes a
        new request only when no fill or replay waits and each stream has one
-       op in the bank, which takes at most its first pass, two replays and
-       its fill at two slots each. Each DirtyEvict must finish within
-       2L + 250 cycles
+       op in the bank, which is allowed its first pass, two replays and its
+       fill at two slots each. An op that waits for a resource may replay
+       more often, so this is an allowance, not a proved bound. Each
+       DirtyEvict must finish within 2L + 250 cycles
      - design review D1, ops held on the buffer and the tenant hold
    * - ``wbb_starve_owner``
      - the same beside six streams of tenant 6 (one way of its own, ``+FILLS``

@@ -55,7 +55,7 @@ class tb_hold_tests extends tb_scrub_tests;
   // so the streams' reads are held. Tenant 2 reads lines it holds in its own ways from port 3
   // all the while. S0 takes a new request only when no fill or replay is waiting, so a hit
   // waits for the ops already in the bank. The streams are closed loops with one op each in
-  // the bank, and each op takes at most its first pass, two replays and its fill at two slots
+  // the bank, and we allow each op its first pass, two replays and its fill at two slots
   // each. So the worst hit latency must stay within the worst alone plus 8 cycles per stream.
   // Without the hold the replay queue falls to its probe reserve and the hits wait for a B,
   // up to one write-back latency. Each DirtyEvict must finish within 2L + 250 cycles. With
