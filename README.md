@@ -256,19 +256,23 @@ its reason.
    seeds 1 and 2 (the DirtyEvict and the flip still waited after 30,000
    cycles against bounds of 3,950 and 7,000). With the read hold both seeds
    passed, every claim finishing within 710 to 1,238 cycles (`make test
-   SUITE=dv/top TESTS=wbb_starve_top`). It has not been run since the fixes
-   of D1 and D5 below. A review of the read hold found that held reads were
-   not marked for the tenant hold and were woken ahead of new requests, so
-   about 30 of them could take the bank's replay queue down to its reserve
-   and other tenants' hits then waited up to one write-back latency (design
-   review D1). The bank test `wbb_starve_victim` builds this at a write-back
-   latency of 1,000. On the bank from before the fix the other tenant's worst
-   hit took 901 cycles (8 alone). Held ops now wait for their own entry's B
-   or scrub and count for the tenant hold, and the worst hit takes 178 cycles
-   against a bound of 256 (`make test SUITE=dv/unit/bank
-   TESTS=wbb_starve_victim`). The drain checker can still miss a B that never
-   comes or be reset by failed write-backs (D2, D3). That the buffer always
-   drains is argued in the bank document, not proved.
+   SUITE=dv/top TESTS=wbb_starve_top`). After the fixes of D1 and D5 below
+   both seeds pass again, each DirtyEvict in 700 cycles, each flush and flip
+   in 1,147 and the other tenant's eviction in 1,050 and 1,040, and
+   `rand_coherence` seeds 1 to 5 and `iso_victim` seed 1 (hit rate kept
+   1.0016, miss latency rise 1.0758) pass on the same build. A review of the
+   read hold found that held reads were not marked for the tenant hold and
+   were woken ahead of new requests, so about 30 of them could take the
+   bank's replay queue down to its reserve and other tenants' hits then
+   waited up to one write-back latency (design review D1). The bank test
+   `wbb_starve_victim` builds this at a write-back latency of 1,000. On the
+   bank from before the fix the other tenant's worst hit took 901 cycles (8
+   alone). Held ops now wait for their own entry's B or scrub and count for
+   the tenant hold, and the worst hit takes 178 cycles against a bound of 256
+   (`make test SUITE=dv/unit/bank TESTS=wbb_starve_victim`). The drain
+   checker can still miss a B that never comes or be reset by failed
+   write-backs (D2, D3). That the buffer always drains is argued in the bank
+   document, not proved.
 5. The host credit proof is complete for its request entries but bounded at
    depth 12 for its write-data checks, which never fills the write-data
    buffer, because no inductive set of helpers was found for them. The
