@@ -1012,4 +1012,10 @@ Known limits
   sleep bits add a 16-to-1 select per entry in front of the replay pick, and
   the page bias and flip logic, which adds the fence match to S2, the bias
   checks to the S3 decision, the bias bits to the tag RAM and the host park
-  array in front of S0. The bank has not been synthesized since.
+  array in front of S0. After the held-op and owner changes of design review
+  D1 and D5, ``make pnr PNR_TARGET=synth PNR_UNITS=akm_bank_pnr`` gives a
+  worst setup slack at the slow corner of -689.05 ps (core clock, 347,643
+  cells), against -514.85 ps reported before them. Its worst path runs from
+  the S3 op through the forwarding compare and the decision into the state
+  flops of a replay entry (the insert and requeue wake), so the change
+  lengthened a worst path and must be reworked.
