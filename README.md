@@ -272,7 +272,10 @@ its reason.
    (`make test SUITE=dv/unit/bank TESTS=wbb_starve_victim`). The drain
    checker can still miss a B that never comes or be reset by failed
    write-backs (D2, D3). That the buffer always drains is argued in the bank
-   document, not proved.
+   document, not proved. The fixes lengthened the bank's worst path. At the
+   reduced size the slow-corner setup slack is -689.05 ps against -514.85 ps
+   before them (`make pnr PNR_TARGET=synth PNR_UNITS=akm_bank_pnr`), on a path
+   from the S3 op into the state flops of a replay entry.
 5. The host credit proof is complete for its request entries but bounded at
    depth 12 for its write-data checks, which never fills the write-data
    buffer, because no inductive set of helpers was found for them. The
