@@ -2586,6 +2586,65 @@ be run again to show the same verdicts in the time there was. The option
 by default. No change to the top-level build or its runs (4,453 s of CPU in
 the 77 runs) was measured, because each trial needs two top-level builds.
 
+Grouped unit builds
+-------------------
+
+A unit testbench generates many small files, mostly one per test class and
+per dynamic scope. In the bank testbench 94 of its 130 files are under 20 kB,
+and each of them still costs gcc about 0.7 s of CPU to start and to load the
+precompiled header. Every unit suite except the migration engine now builds
+with ``--output-groups 6`` (its own ``build.opts``), so Verilator joins its
+files into six compile units. The code and the optimization level stay the
+same, so the coverage points and the simulation are unchanged. The migration
+engine keeps its options, because its 18.8 MB test sequence must stay a file
+of its own to be compiled at ``-O0``, and grouping it was not tried.
+
+The figures below come from ``make test COVERAGE=1 SUITE=<suites> JOBS=1``
+with ``TEST_CORES=1`` and ``CCACHE_DISABLE=1``, on the plain tree (in a copy)
+and with the grouped files, side by side on the shared machine.
+
+.. list-table:: Unit coverage builds, CPU seconds
+   :header-rows: 1
+
+   * - Suite
+     - Build before
+     - Build grouped
+     - Runs before
+     - Runs grouped
+   * - bank (77 runs)
+     - 294 s
+     - 205 s
+     - 51 s
+     - 48 s
+   * - lane
+     - 161 s
+     - 150 s
+     - RUNS_LANE_BEFORE
+     - RUNS_LANE_AFTER
+
+For the bank suite every one of the 77 logs is the same both ways apart from
+Verilator's own wall and CPU line, and every coverage data file is the same
+byte for byte. ``-O1`` for the fast files was also tried on the bank suite
+and saves nothing (268 s of build and 58 s of runs, against 273 s and 51 s at
+``-Os`` in the same sitting with the compiler cache on).
+
+Top-level run profile
+---------------------
+
+``perf record`` was run on the coverage build of the top-level testbench
+for ``tier_all_random`` seed 1 with ``+CYCLES=10000`` (64 s of CPU) and for
+``mig_bandwidth`` seed 1 cut short by ``+CYCLE_LIMIT=60000``. The generated
+model of the design, the testbench modules and their coverage counters take
+67% and 73% of the samples. Verilator's run-time test of whether assertions
+are on (``assertOnMask`` and ``assertCtlGet``) takes 9% in both, because it
+is called for every assertion it evaluates. The testbench classes, their
+queues and associative arrays, memory allocation and string formatting take
+18% and 14%. The testbench is therefore not where the top-level time goes,
+and it was not changed. No build option of the top-level testbench was
+tried, because each trial needs a top-level build of about 1,000 s of CPU
+(1,037 s for the coverage build of this tree, with a cold compiler cache
+apart from Verilator's own library).
+
 Threaded builds
 ===============
 

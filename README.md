@@ -395,7 +395,17 @@ its reason.
     minutes but not under the 90 minutes aimed at, and far from the half
     hour. The test step was not changed and is most of what is left: the 77
     top-level runs take 4,453 s of CPU and the unit coverage builds about
-    3,300 s. No whole `.ci/run` was made on this tree, on two cores or six.
+    3,300 s. The unit suites other than the migration engine now build
+    with `--output-groups 6`, which cut the bank coverage build from 294 s
+    to 205 s of CPU and the lane build from 161 s to 150 s, with the same
+    bank logs and coverage data. That is about 50 s on two cores, far from
+    the 1,500 s aimed at, so the two-core estimate stays at about 6,750 s. A
+    profile of two top-level runs puts 67 to 73% of their time in the
+    generated model and 9% in Verilator's per-assertion enable test, and
+    only 14 to 18% in the testbench classes, so the testbench was not
+    changed. No top-level build option was tried (the verification plan,
+    Grouped unit builds and Top-level run profile). No whole `.ci/run` was
+    made on this tree, on two cores or six.
     Six rows (M017, M022, M032, M035, M049 and M052) cannot be guarded and
     are still built one by one. A guarded row runs on a build that also
     holds the other rows of its suite behind their selectors, and that the
