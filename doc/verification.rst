@@ -2592,16 +2592,19 @@ Grouped unit builds
 A unit testbench generates many small files, mostly one per test class and
 per dynamic scope. In the bank testbench 94 of its 130 files are under 20 kB,
 and each of them still costs gcc about 0.7 s of CPU to start and to load the
-precompiled header. Every unit suite except the migration engine now builds
-with ``--output-groups 6`` (its own ``build.opts``), so Verilator joins its
-files into six compile units. The code and the optimization level stay the
-same, so the coverage points and the simulation are unchanged. The migration
-engine keeps its options, because its 18.8 MB test sequence must stay a file
-of its own to be compiled at ``-O0``, and grouping it was not tried.
+precompiled header. The runner therefore builds every suite that has no
+``build.opts`` of its own with ``--output-groups 6``, so Verilator joins its
+small files into six compile units. Files over about 8 MB stay alone, so the
+``-O0`` rule for large files still applies to them. The code and the
+optimization level stay the same, so the coverage points and the simulation
+are unchanged. The top-level and migration engine testbenches keep their own
+options, because no grouped build of either was tried.
 
-The figures below come from ``make test COVERAGE=1 SUITE=<suites> JOBS=1``
-with ``TEST_CORES=1`` and ``CCACHE_DISABLE=1``, on the plain tree (in a copy)
-and with the grouped files, side by side on the shared machine.
+The figures below come from ``make test COVERAGE=1 SUITE=<suites>`` with
+``CCACHE_DISABLE=1``, once on the tree before the change (in a copy) and once
+with grouping, at about the same time on the shared machine. The "before"
+builds used ``JOBS=1 TEST_CORES=1``. The grouped bank build did too, and the
+grouped lane and write stream builds used ``JOBS=2 TEST_CORES=2``.
 
 .. list-table:: Unit coverage builds, CPU seconds
    :header-rows: 1
@@ -2619,8 +2622,18 @@ and with the grouped files, side by side on the shared machine.
    * - lane
      - 161 s
      - 150 s
-     - RUNS_LANE_BEFORE
-     - RUNS_LANE_AFTER
+     - not finished
+     - not finished
+   * - write stream
+     - 299 s
+     - 284 s
+     - not finished
+     - not finished
+
+The other grouped builds took 219 s (frame allocator, with its 32 runs
+passing in 10 s), 266 s (device ingress) and 203 s (bank smoke suite), and
+were not built the old way in the same sitting. The remaining unit suites
+were not built grouped before this was written.
 
 For the bank suite every one of the 77 logs is the same both ways apart from
 Verilator's own wall and CPU line, and every coverage data file is the same

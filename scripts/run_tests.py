@@ -34,6 +34,11 @@ VERILATOR_FLAGS = [
 # A suite can add Verilator options in its own build.opts, one option and its
 # value per line. These options would weaken the checks, so they are refused.
 BUILD_OPTS = "build.opts"
+
+# Options of a suite without its own build.opts. The test classes generate
+# many small files, and each pays gcc start-up and the precompiled header load,
+# so Verilator joins them into six compile units.
+DEFAULT_BUILD_OPTS = ["--output-groups", "6"]
 REFUSED_OPTS = ("--no-assert", "--x-assign", "--x-initial", "--no-timing")
 
 # Generated files this large compile at -O0. Coroutines are never split, and the
@@ -123,7 +128,7 @@ def read_build_opts(folder):
     """Returns (options, problems) from the suite's build.opts, if it has one."""
     path = folder / BUILD_OPTS
     if not path.is_file():
-        return [], []
+        return list(DEFAULT_BUILD_OPTS), []
     options = []
     problems = []
     for number, line in enumerate(path.read_text().splitlines(), 1):

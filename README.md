@@ -395,10 +395,11 @@ its reason.
     minutes but not under the 90 minutes aimed at, and far from the half
     hour. The test step was not changed and is most of what is left: the 77
     top-level runs take 4,453 s of CPU and the unit coverage builds about
-    3,300 s. The unit suites other than the migration engine now build
-    with `--output-groups 6`, which cut the bank coverage build from 294 s
-    to 205 s of CPU and the lane build from 161 s to 150 s, with the same
-    bank logs and coverage data. That is about 50 s on two cores, far from
+    3,300 s. Unit suites without their own build options now build with
+    `--output-groups 6`, which cut the bank coverage build from 294 s to
+    205 s of CPU, the lane build from 161 s to 150 s and the write stream
+    build from 299 s to 284 s, with the same bank logs and coverage data.
+    Only the bank suite was run to its end both ways. That is about 60 s on two cores, far from
     the 1,500 s aimed at, so the two-core estimate stays at about 6,750 s. A
     profile of two top-level runs puts 67 to 73% of their time in the
     generated model and 9% in Verilator's per-assertion enable test, and
