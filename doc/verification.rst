@@ -2635,6 +2635,16 @@ passing in 10 s), 266 s (device ingress) and 203 s (bank smoke suite), and
 were not built the old way in the same sitting. The remaining unit suites
 were not built grouped before this was written.
 
+Mutant builds go through the same runner and are grouped too. For the six
+rows that are still built one by one, a changed file now recompiles its
+whole group instead of itself, and what that costs was not measured.
+
+The order of the test step was read and left as it is. The top-level build
+starts first, the unit builds share the other core, and the top-level runs
+are queued longest first from ``dv/test_times.txt``, so the two jobs end
+within a short run of each other. That file was not refreshed, because no
+whole coverage run of this tree was made.
+
 For the bank suite every one of the 77 logs is the same both ways apart from
 Verilator's own wall and CPU line, and every coverage data file is the same
 byte for byte. ``-O1`` for the fast files was also tried on the bank suite
