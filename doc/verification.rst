@@ -2641,8 +2641,8 @@ whole group instead of itself, and what that costs was not measured.
 
 The order of the test step was read and left as it is. The top-level build
 starts first, the unit builds share the other core, and the top-level runs
-are queued longest first from ``dv/test_times.txt``, so the two jobs end
-within a short run of each other. That file was not refreshed, because no
+are queued longest first from ``dv/test_times.txt``. Read from the runner,
+that leaves short runs for the end, and it was not timed on two cores. That file was not refreshed, because no
 whole coverage run of this tree was made.
 
 For the bank suite every one of the 77 logs is the same both ways apart from
