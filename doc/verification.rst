@@ -2619,21 +2619,27 @@ grouped lane and write stream builds used ``JOBS=2 TEST_CORES=2``.
      - 205 s
      - 51 s
      - 48 s
-   * - lane
+   * - lane (48 runs)
      - 161 s
      - 150 s
-     - not finished
-     - not finished
-   * - write stream
+     - 37 s
+     - 40 s
+   * - write stream (3 runs)
      - 299 s
      - 284 s
-     - not finished
-     - not finished
+     - 16 s
+     - 15 s
 
-The other grouped builds took 219 s (frame allocator, with its 32 runs
-passing in 10 s), 266 s (device ingress) and 203 s (bank smoke suite), and
-were not built the old way in the same sitting. The remaining unit suites
-were not built grouped before this was written.
+In these three suites every log is the same both ways apart from Verilator's
+own wall and CPU line, and every coverage data file is the same byte for
+byte. The other twelve grouped suites were built only grouped, and all their
+runs passed. Their builds took 2,015 s of CPU with the bank, lane and write
+stream included (frame allocator 219 s, device ingress 266 s, bank smoke
+suite 202 s, memory ports 141 s, the other seven 458 s). With the migration
+engine's 577 s that is about 2,590 s for the 16 unit builds, against 3,305 s
+in the earlier measurement in the table above. That was taken on another day
+with a shared compiler cache, so only the side-by-side rows are a fair
+comparison.
 
 Mutant builds go through the same runner and are grouped too. For the six
 rows that are still built one by one, a changed file now recompiles its
@@ -2645,9 +2651,7 @@ are queued longest first from ``dv/test_times.txt``. Read from the runner,
 that leaves short runs for the end, and it was not timed on two cores. That file was not refreshed, because no
 whole coverage run of this tree was made.
 
-For the bank suite every one of the 77 logs is the same both ways apart from
-Verilator's own wall and CPU line, and every coverage data file is the same
-byte for byte. ``-O1`` for the fast files was also tried on the bank suite
+``-O1`` for the fast files was also tried on the bank suite
 and saves nothing (268 s of build and 58 s of runs, against 273 s and 51 s at
 ``-Os`` in the same sitting with the compiler cache on).
 
