@@ -2635,7 +2635,7 @@ own wall and CPU line, and every coverage data file is the same byte for
 byte. The other twelve grouped suites were built only grouped, and all their
 runs passed. Their builds took 2,015 s of CPU with the bank, lane and write
 stream included (frame allocator 219 s, device ingress 266 s, bank smoke
-suite 202 s, memory ports 141 s, the other seven 458 s). With the migration
+suite 202 s, memory ports 141 s, the other eight 548 s). With the migration
 engine's 577 s that is about 2,590 s for the 16 unit builds, against 3,305 s
 in the earlier measurement in the table above. That was taken on another day
 with a shared compiler cache, so only the side-by-side rows are a fair
