@@ -393,21 +393,22 @@ its reason.
     before), so the two-core run is now estimated at about 6,800 s, or 113
     minutes (the verification plan, two cores). That is inside CI's 120
     minutes but not under the 90 minutes aimed at, and far from the half
-    hour. The test step was not changed and is most of what is left: the 77
-    top-level runs take 4,453 s of CPU and the unit coverage builds about
-    3,300 s. Unit suites without their own build options now build with
-    `--output-groups 6`, which cut the bank coverage build from 294 s to
-    205 s of CPU, the lane build from 161 s to 150 s and the write stream
-    build from 299 s to 284 s, with the same logs and coverage data in
-    those three suites. All 16 grouped unit builds would take about 2,590 s
-    of CPU against the 3,305 s measured on another day. That is about 60 s on two cores, far from
-    the 1,500 s aimed at, so the two-core estimate stays at about 6,750 s. A
-    profile of two top-level runs puts 67 to 73% of their time in the
-    generated model and 9% in Verilator's per-assertion enable test, and
-    only 14 to 18% in the testbench classes, so the testbench was not
-    changed. No top-level build option was tried (the verification plan,
-    Grouped unit builds and Top-level run profile). No whole `.ci/run` was
-    made on this tree, on two cores or six.
+    hour. The test step is most of what is left: the 77 top-level runs
+    take 4,453 s of CPU and the unit coverage builds about 3,300 s. Unit
+    suites without their own build options now build with
+    `--output-groups 6`. Side by side this cut the bank coverage build from
+    294 s to 205 s of CPU, the lane build from 161 s to 150 s and the write
+    stream build from 299 s to 284 s, with the same logs and coverage data,
+    or about 60 s on two cores. All 16 unit builds, grouped, would take
+    about 2,590 s of CPU against 3,305 s measured on another day, which
+    would be about 360 s on two cores. Either way the test step is far
+    from the 1,500 s less that was aimed at, and the two-core estimate stays
+    between 6,450 and 6,750 s. A profile of two top-level runs puts 67 to
+    73% of their time in the generated model and 9% in Verilator's
+    per-assertion enable test, and only 14 to 18% in the testbench classes,
+    so the testbench was not changed. No top-level build option was tried
+    (the verification plan, Grouped unit builds and Top-level run profile).
+    No whole `.ci/run` was made on this tree, on two cores or six.
     Six rows (M017, M022, M032, M035, M049 and M052) cannot be guarded and
     are still built one by one. A guarded row runs on a build that also
     holds the other rows of its suite behind their selectors, and that the
