@@ -2660,7 +2660,8 @@ Top-level run profile
 
 ``perf record`` was run on the coverage build of the top-level testbench
 for ``tier_all_random`` seed 1 with ``+CYCLES=10000`` (64 s of CPU) and for
-``mig_bandwidth`` seed 1 cut short by ``+CYCLE_LIMIT=60000``. The generated
+``mig_bandwidth`` seed 1 cut short by ``+CYCLE_LIMIT=60000`` (it stops there
+with the cycle limit error, as a profile needs no verdict). The generated
 model of the design, the testbench modules and their coverage counters take
 67% and 73% of the samples. Verilator's run-time test of whether assertions
 are on (``assertOnMask`` and ``assertCtlGet``) takes 9% in both, because it
