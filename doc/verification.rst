@@ -2789,6 +2789,93 @@ be run again to show the same verdicts in the time there was. The option
 by default. No change to the top-level build or its runs (4,453 s of CPU in
 the 77 runs) was measured, because each trial needs two top-level builds.
 
+Grouped unit builds
+-------------------
+
+A unit testbench generates many small files, mostly one per test class and
+per dynamic scope. In the bank testbench 94 of its 130 files are under 20 kB,
+and each of them still costs gcc about 0.7 s of CPU to start and to load the
+precompiled header. The runner therefore builds every suite that has no
+``build.opts`` of its own with ``--output-groups 6``, so Verilator joins its
+small files into six compile units. Files over about 8 MB stay alone, so the
+``-O0`` rule for large files still applies to them. The code and the
+optimization level stay the same, so the coverage points and the simulation
+are unchanged. The top-level and migration engine testbenches keep their own
+options, because no grouped build of either was tried.
+
+The figures below come from ``make test COVERAGE=1 SUITE=<suites>`` with
+``CCACHE_DISABLE=1``, once on the tree before the change (in a copy) and once
+with grouping, at about the same time on the shared machine. The "before"
+builds used ``JOBS=1 TEST_CORES=1``. The grouped bank build did too, and the
+grouped lane and write stream builds used ``JOBS=2 TEST_CORES=2``.
+
+.. list-table:: Unit coverage builds, CPU seconds
+   :header-rows: 1
+
+   * - Suite
+     - Build before
+     - Build grouped
+     - Runs before
+     - Runs grouped
+   * - bank (77 runs)
+     - 294 s
+     - 205 s
+     - 51 s
+     - 48 s
+   * - lane (48 runs)
+     - 161 s
+     - 150 s
+     - 37 s
+     - 40 s
+   * - write stream (3 runs)
+     - 299 s
+     - 284 s
+     - 16 s
+     - 15 s
+
+In these three suites every log is the same both ways apart from Verilator's
+own wall and CPU line, and every coverage data file is the same byte for
+byte. The other twelve grouped suites were built only grouped, and all their
+runs passed. Their builds took 2,015 s of CPU with the bank, lane and write
+stream included (frame allocator 219 s, device ingress 266 s, bank smoke
+suite 202 s, memory ports 141 s, the other eight 548 s). With the migration
+engine's 577 s that is about 2,590 s for the 16 unit builds, against 3,305 s
+in the earlier measurement in the table above. That was taken on another day
+with a shared compiler cache, so only the side-by-side rows are a fair
+comparison.
+
+Mutant builds go through the same runner and are grouped too. For the six
+rows that are still built one by one, a changed file now recompiles its
+whole group instead of itself, and what that costs was not measured.
+
+The order of the test step was read and left as it is. The top-level build
+starts first, the unit builds share the other core, and the top-level runs
+are queued longest first from ``dv/test_times.txt``. Read from the runner,
+that leaves short runs for the end, and it was not timed on two cores. That file was not refreshed, because no
+whole coverage run of this tree was made.
+
+``-O1`` for the fast files was also tried on the bank suite
+and saves nothing (268 s of build and 58 s of runs, against 273 s and 51 s at
+``-Os`` in the same sitting with the compiler cache on).
+
+Top-level run profile
+---------------------
+
+``perf record`` was run on the coverage build of the top-level testbench
+for ``tier_all_random`` seed 1 with ``+CYCLES=10000`` (64 s of CPU) and for
+``mig_bandwidth`` seed 1 cut short by ``+CYCLE_LIMIT=60000`` (it stops there
+with the cycle limit error, as a profile needs no verdict). The generated
+model of the design, the testbench modules and their coverage counters take
+67% and 73% of the samples. Verilator's run-time test of whether assertions
+are on (``assertOnMask`` and ``assertCtlGet``) takes 9% in both, because it
+is called for every assertion it evaluates. The testbench classes, their
+queues and associative arrays, memory allocation and string formatting take
+18% and 14%. The testbench is therefore not where the top-level time goes,
+and it was not changed. No build option of the top-level testbench was
+tried, because each trial needs a top-level build of about 1,000 s of CPU
+(1,037 s for the coverage build of this tree, with a cold compiler cache
+apart from Verilator's own library).
+
 Threaded builds
 ===============
 
