@@ -1113,7 +1113,8 @@ Soak
 ~~~~
 
 ``dv/top/soak.txt`` lists a run of ``tier_all_random`` that is too long for
-``make test``. It takes the tests.txt format and is started on a built
+``make test``, and seed 2 of each isolation variant (Isolation under further
+aggressor patterns). It takes the tests.txt format and is started on a built
 testbench by hand, for example ``build/test/top/obj/tb_top
 +TEST=tier_all_random +verilator+seed+101 +verilator+rand+reset+2`` with the
 plusargs of its line.
@@ -1618,7 +1619,9 @@ figure at most 1.15. Everything not named below is as in ``iso_victim_full``
 100-cycle memory and the unregulated aggressor (INGRESS_RATE 0). To keep each
 run near three minutes of CPU time, the phases are shorter: 5,000 cycles of
 warm-up before each phase (``+WARM``) and 20,000 measured cycles
-(``+CYCLES``). Each test runs on seeds 1 and 2.
+(``+CYCLES``). Seed 1 of each test runs in ``make test``. Seed 2 of each is
+in ``dv/top/soak.txt``, to keep CI inside its time on a two-core machine, and
+its figures below come from runs on the same testbench before it moved there.
 
 .. list-table:: Isolation variants
    :header-rows: 1

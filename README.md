@@ -513,7 +513,10 @@ its reason.
 14. Isolation under further aggressor patterns (`doc/verification.rst`,
     Isolation under further aggressor patterns), measured as in
     `iso_victim_full` with 20,000-cycle phases, on seeds 1 and 2 (`make test
-    SUITE=dv/top TESTS=iso_parked_busy,iso_starved_bank,iso_two_aggressors,iso_victim_min0`).
+    SUITE=dv/top TESTS=iso_parked_busy,iso_starved_bank,iso_two_aggressors,iso_victim_min0`,
+    on the tree before the lane and bank fixes of items 1 and 4). Seed 1 of
+    each runs in `make test`, and seed 2 of each moved to `dv/top/soak.txt`
+    to save CI time (item 10).
     `top/iso_two_aggressors` fails: with two unregulated aggressor tenants
     the victim's mean miss latency rises to 1.5077 and 1.4577 of solo
     (limit 1.15), while its hit rate keeps 1.0027 and 1.0020 of solo. Where
