@@ -557,6 +557,10 @@ backpressure and error injection, checks port hashes and that the engine
 never has two accesses to one line in flight, counting a table write from its
 acceptance at the remap port until its ``write_done``. ``akm_mig_chk``
 asserts the same for table lines at the engine's ports (``table_line_alone``).
+It also asserts that a demotion starts with exactly the offer on
+``frame.demote_*`` in that cycle, that the offer stays unchanged while it
+waits, and that no demotion starts on the page of a running flip or of a
+pending flip with its tokens (``demote_off_flip_page``).
 
 For flips, each bank model holds a flip request until it is taken, asks
 again after the next wake when it was refused, and checks that all four banks
