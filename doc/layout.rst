@@ -136,12 +136,12 @@ produce the figure.
      - 726.41
      - pass
    * - ``akm_mig``
-     - 80,177
-     - 8,728
+     - 111,144
+     - 9,422
      - 16
-     - 139.83
-     - 549.52
-     - pass
+     - -37.24
+     - 396.92
+     - fail, setup at WC
    * - ``akm_lane`` (lane 0)
      - 81,939
      - 16,020
@@ -207,8 +207,9 @@ PNR_UNITS=<wrapper>``, one wrapper at a time. The
 --stage synth``. The ``akm_hot`` and ``akm_frame`` rows were measured with
 ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``, one wrapper at a time,
 after the changes described below.
-The ``akm_mig`` row was measured the same way on the tree
-with bias flips, after the timing changes described below, and so were the
+The ``akm_mig`` rows were measured the same way, with
+``make pnr PNR_TARGET=synth PNR_UNITS=akm_mig_pnr``, on the tree with the
+registered demotion offer described below. The
 ``akm_req_xbar`` and ``akm_bank`` rows, on the tree with bias flips and the
 tenant hold but before the bank's modules were split, and the ``akm_lane``
 row, after the lanes got their tenant shares and the
@@ -392,13 +393,28 @@ start decision in ``akm_mig_start`` and the charge into the 18-bit adders of
 the token buckets (arrival 2,292 ps). The buckets now compute the next count
 both with and without a charge and only select on the charge.
 
-The worst path of ``akm_mig`` now starts at the candidate port's
-``head_valid`` of tenant 2 (``cand_forward[418]``), runs through the start
-decision in ``akm_mig_start`` and the charge select of the token buckets, and
-ends at ``tokens[2]`` of ``u_bucket``, with an arrival of 1,873 ps and 139.83
-ps of slack at WC. The worst path of the I/O clock group has 281.85 ps of
-slack. Hold slack before clock tree synthesis is -58.08 ps at WC and -102.65
-ps at BC, on the I/O paths, and is not judged at this stage.
+On the tree with bias flips the engine met setup with 139.83 ps to spare
+(80,177 cells). As the design grew to about 110,900 cells it missed setup at
+WC by 33.37 ps, and all 20 failing endpoints started at bit 0 of the page of
+the demotion offer (``frame_backward[20]``). That path ran through the
+offer's compares with the running flip's page and the pending flips' pages
+(``demote_claimed``), into ``demote_ready``, the start decision and the
+charge of the token buckets. The start logic now registers the offer and
+accepts it at the earliest in its second cycle, so those compares start at
+flops. They are made in the cycle of acceptance, against the flips of that
+cycle.
+
+That path now meets setup. The run still misses at WC by 37.24 ps, on a
+path through the unit from port to port. It starts at the valid of bank 2's
+flip request (``flip_req_valid[2]``) and runs through the intake round robin
+of ``akm_mig_flip``, the select of the intake page, its 26-bit compare with
+the page of the control command (``cmd_new``) and ends at ``flip_cmd_ready``
+(arrival 1,645 ps, 820 ps of it inside the unit). The next core-clock path
+starts at the candidate port's ``head_valid`` of tenant 2
+(``cand_forward[421]``) and runs through the start decision in
+``akm_mig_start`` into ``tokens[220]`` of ``u_bucket``, with 57.63 ps of
+slack. Hold slack before clock tree synthesis is -58.08 ps at WC and
+-102.65 ps at BC, on the I/O paths, and is not judged at this stage.
 
 The fault reports of ``akm_ctrl`` got an input register in front of the
 fault queue. Before it, the worst path started at the fault input of ingress
@@ -532,10 +548,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - ``u_rob`` 30,307 (``u_out`` 7,922 of them), ``u_wtrack`` 8,791,
        ``u_wr_burst`` 689
    * - ``akm_mig``
-     - \-
-     - \-
-     - \-
-     - not measured on this tree
+     - 111,144
+     - 9,422
+     - 16
+     - ``u_copy`` 20,083, ``u_start`` 15,606, ``u_flip`` 11,978,
+       ``u_lookup`` 10,626, ``u_bucket`` 9,947, each copy slot about 4,450
    * - ``akm_lane`` (lane 0)
      - \-
      - \-

@@ -309,7 +309,7 @@ its reason.
 6. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
-   (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
+   (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
    the slow corner. `akm_bank` misses by 514.85 ps (`PNR_UNITS=akm_bank_pnr`,
    on the tree at commit 2068d6f, with the quota per tenant from flops, the
    kept buffer entry and the lane busy bits), against 473.68 ps before those
@@ -333,7 +333,12 @@ its reason.
    other wrappers were not synthesized on this tree. `akm_ctrl` misses by
    18.67 ps on the APB read from
    `apb_paddr[6]` through the tier counters' read select, which placement
-   repaired (no setup violation after CTS). `akm_mig`, `akm_lane`,
+   repaired (no setup violation after CTS). `akm_mig` misses by 37.24 ps
+   (`PNR_UNITS=akm_mig_pnr`, 111,144 cells) on a path from port to port,
+   from a bank's flip request valid through the flip intake's page compare
+   with the control command into `flip_cmd_ready`. Its former worst path,
+   from the page of the demotion offer into the token charge (33.37 ps
+   short), meets setup since the offer is registered. `akm_lane`,
    `akm_req_xbar`, `akm_hot` and `akm_frame` (by 3.41 ps) meet setup on
    earlier trees, and `akm_ingress_regulator` (63.64 ps), `akm_ingress`
    (439.19 ps) and the remap unit (171.29 ps, `PNR_UNITS=akm_remap_pnr`,
