@@ -181,14 +181,9 @@ module akm_mig_start
     pick_tenant = upper_found ? upper : lower;
   end
 
-  // Held demotion offer
-  //
-  // The offer is registered and is taken at the earliest in its second
-  // cycle, so the page compares below start at flops rather than at the port.
-  // This relies on the allocator holding the offer unchanged while it is not
-  // taken. The compares are made in the cycle of the take itself, against the
-  // flips pending and running then, so a flip started or a claim raised while
-  // the offer waits still keeps the demotion off its page.
+  // We take the offer from a copy registered a cycle earlier, because the
+  // page compares from the port missed timing. The allocator holds an offer
+  // unchanged until it is taken or withdrawn.
   logic offer_held;
   logic [FRAME_W-1:0] demote_frame;
   logic [PAGE_W-1:0] demote_page;
