@@ -355,12 +355,15 @@ its reason.
    `req_ready`), and holds 135,005 cells against its budget of 150,000 (was
    156,515). A write's ready no longer comes from the port's acceptance
    grant, and the accepted write is selected by the one-hot grant again.
-   `akm_mig` misses by 37.24 ps
-   (`PNR_UNITS=akm_mig_pnr`, 111,144 cells) on a path from port to port,
-   from a bank's flip request valid through the flip intake's page compare
-   with the control command into `flip_cmd_ready`. Its former worst path,
-   from the page of the demotion offer into the token charge (33.37 ps
-   short), meets setup since the offer is registered.
+   `akm_mig` misses by 33.37 ps (`PNR_UNITS=akm_mig_pnr`, at commit
+   67cf37a, 110,862 cells), against 139.83 ps of slack on an older tree
+   with 80,177 cells. Its worst path runs from the page of the frame
+   allocator's demotion offer at the port through its compares with the
+   pages of pending and running bias flips (`demote_claimed` and the
+   `flip_page` check in `akm_mig_start`) and the start decision into the
+   token buckets' charge.
+   The fix belongs in the RTL, for example a register ahead of that
+   compare.
    `akm_ctrl` misses by 18.67 ps on the APB read from `apb_paddr[6]`
    through the tier counters' read select (`PNR_UNITS=akm_ctrl_pnr`, at
    commit 67cf37a), which placement repaired in an earlier run (no setup
