@@ -178,11 +178,11 @@ produce the figure.
      - 659.20
      - pass
    * - ``akm_bank`` (bank 0)
-     - 347,643
-     - 37,211
+     - 343,208
+     - 37,006
      - 85
-     - -689.05
-     - 684.39
+     - -514.85
+     - 565.63
      - fail, setup at WC
    * - ``akm_mem_ports``
      - 135,005
@@ -199,11 +199,8 @@ produce the figure.
      - 630.65
      - pass
 
-The ``akm_bank`` rows were measured after ops held on a starved write-back
-buffer got a wait of their own and the starvation bit its owner, and before
-a refused write-back offer kept its turn (``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_bank_pnr``). The rows of ``akm_ingress_regulator`` and
-``akm_ingress`` were measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
+The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
+measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
 PNR_UNITS=<wrapper>``, one wrapper at a time, and the regulator gave the
 same figures again at commit 67cf37a. The rows of ``akm_ctrl``,
 ``akm_mig``, ``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and
@@ -375,16 +372,6 @@ the retry offer check in ``akm_mshr_file`` and the replay queue to
 ``req_ready``, arriving at 1,742.78 ps against 1,608.10 ps required. Two
 attempts at this unit's timing have been made on top of the two earlier
 ones, so the miss stays listed in the README.
-
-The held-op change made the bank's worst path longer. At the slow corner
-the core clock misses by 689.05 ps and the I/O clock by 153.38 ps. The worst
-path starts at the S3 op code (``s3[64]`` of ``u_stages``) as before, runs
-through the S3 forwarding compare and the decision, then through a chain of
-wide OR gates in the write-back buffer (``u_wbb``) and into the state flops
-of a replay entry (``state[42][1]`` of ``u_replay``), arriving at
-2,713.62 ps. Which signal of the buffer carries it has not been traced. Hold
-at the slow corner is 23.77 ps on the core clock and -58.08 ps on the I/O
-clock before clock tree synthesis, which is not judged at this stage.
 
 Before its searches moved a cycle ahead, the worst path of ``akm_bank``
 after synthesis started at ``s1[77]`` in ``akm_bank_pipe`` and ended at
@@ -612,10 +599,10 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - ``u_bitmap`` 74,818 (eight lines of 7,087), ``u_rebuild`` 22,470,
        ``u_mem`` 17,769
    * - ``akm_bank`` (bank 0)
-     - 347,643
-     - 37,211
+     - 343,208
+     - 37,006
      - 85
-     - ``u_mshr`` 98,512, ``u_decide`` 35,581, ``u_replay`` 25,607
+     - ``u_mshr`` 100,948, ``u_decide`` 43,211, ``u_stages`` 28,857
    * - ``akm_mem_ports``
      - 135,005
      - 17,867

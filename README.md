@@ -336,19 +336,18 @@ its reason.
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
    (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
-   the slow corner. `akm_bank` misses by 689.05 ps (`PNR_UNITS=akm_bank_pnr`,
-   after ops held on a starved write-back buffer got their own wait and the
-   starvation bit its owner, item 4), against 514.85 ps at commit 2068d6f,
-   473.68 ps before the quota, kept-entry and busy-bit changes, and
-   250.63 ps on an older tree before its forwarded tracker index was
-   registered a stage earlier. Two changes of structure have been made for
-   it, so the miss stays listed with its best figure, 473.68 ps. The held-op
-   change lengthened its worst path, which now runs from the S3 op code
-   through the forwarding compare and the decision, through wide OR chains
-   of the write-back buffer, into the state flops of a replay entry. Which
-   buffer signal carries it has not been traced. `req_ready` misses by
-   153.38 ps (134.68 ps before) through the S0 pick and the replay queue.
-   The refused-offer change of the write-back buffer (item 9) has not been
+   the slow corner. `akm_bank` misses by 514.85 ps (`PNR_UNITS=akm_bank_pnr`,
+   on the tree at commit 2068d6f, with the quota per tenant from flops, the
+   kept buffer entry and the lane busy bits), against 473.68 ps before those
+   changes and 250.63 ps on an older tree before its forwarded tracker index
+   was registered a stage earlier. Two changes of structure have been made
+   for it, so the miss stays listed with its best figure, 473.68 ps. Its
+   worst path runs from the S3 op code through the forwarding compare and
+   the decision, and an unbuffered net of 17 loads, into the fairness unit's
+   wait counts. `req_ready` misses by 134.68 ps (was 109.99 ps) through the
+   S0 pick, the retry offer check and the replay queue. Registering the
+   fairness unit's inputs is the next step. The later write-back buffer
+   change (device reads held while the buffer is starved) has not been
    synthesized.
    `akm_mem_ports` now meets setup, with 101.46 ps to spare at the slow
    corner (`PNR_UNITS=akm_mem_ports_pnr`, was -40.79 ps on a write's
