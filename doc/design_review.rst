@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X1 and X2, and a test of that fix with read misses found X3. The fix of X3 was reviewed once more after it was merged, which added the rows marked D1 to D4. D1 was then reproduced in a test and fixed. D2 to D4 are gaps of the checkers and the scoreboard, closed since, and that change has not been reviewed. D5 was listed among the bank's known limits and was fixed together with D1. Row W3 was found later by working a case through the buffer, and a test reproduced it before it was fixed. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B. The fix of B1 and B3 was reviewed the same way once it was merged, from the requirements, the documents and the change, which added the rows marked C. C1 was then reproduced in a lane test before it was fixed.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X1 and X2, and a test of that fix with read misses found X3. The fix of X3 was reviewed once more after it was merged, which added the rows marked D. None of them has been reproduced in a test. Row W3 was found later by working a case through the buffer, and a test reproduced it before it was fixed. Its fix and the checker changes for D2 to D4 have not been reviewed. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B. The fix of B1 and B3 was reviewed the same way once it was merged, from the requirements, the documents and the change, which added the rows marked C. C1 was then reproduced in a lane test before it was fixed.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -304,8 +304,8 @@ and ``tb_top`` tests in ``dv/top``.
    * - D1
      - Reads held while the buffer is starved are not marked, so the tenant hold does not count them or the requests behind them on their lines, and every resource event wakes them ahead of new requests. About 30 held reads of one tenant (the pattern of X3) take the replay queue down to its reserve, and the crossbar then loads only probes for that bank, so other tenants' hits to the bank wait up to one write-back latency per starved episode.
      - Starvation (isolation target)
-     - A held op waits in a wait kind of its own (``WAIT_BUFFER``), which only its entry's B, the end of its scrub or its release wakes, a cycle after the event. The fairness unit counts held ops like marked ones, from registered copies of the decision, and charges requests that chain behind them to their tenant. The held writes of X1 are covered the same way.
-     - ``tb_bank: wbb_starve_victim`` (31 read-then-write streams of one tenant, four host DirtyEvicts that starve the buffer, and another tenant's hits to the bank at L = 1,000). On the bank from before the fix the worst hit took 901 cycles (mean 15.8, 8 alone), and with the fix 178 (mean 9.5) against a bound of 256, the worst alone plus 8 cycles per stream op in the bank. ``wbb_starve_owner`` adds fills from memory and gives 243 against 304.
+     - None yet. Proposed: a wait kind woken only by the entry's own B or the end of its scrub, with held ops counted as marked by the fairness unit. The same would cover the held writes of X1.
+     - None
    * - D2
      - ``starved_buffer_drains`` takes its latency L from every entry still waiting, so when a B never comes the bound grows twice as fast as the starved run and the checker never fires. Only the cycle watchdog stops such a hang.
      - Verification gap
@@ -321,11 +321,6 @@ and ``tb_top`` tests in ``dv/top``.
      - Verification gap
      - Once the line's ``WB_ERR`` is seen, the scoreboard fails a device read that reached the bank later and returns the lost data (unless memory holds the same data).
      - ``tb_bank: wb_err_read_after``. On a copy whose scrub keeps the clean bank copy (a deliberate test bug) the check fails it and ``wb_err_scrub_cross``.
-   * - D5
-     - The starvation bit does not name the op that set it. A host DirtyEvict goes short and sets it, the B of an unpinned entry frees a second entry, and a fill from memory with a dirty victim, which S0 picks ahead of replays, takes it first. The DirtyEvict goes short again, and while such fills keep coming it can lose every time.
-     - Starvation
-     - The bit keeps the replay entry (or tracker, for a fill) of the op that set it, and while it is set no other op may claim a new entry beyond the kept one. It clears at the owner's next decision unless the owner goes back for a resource again with only the kept entry free. ``akm_bank_pipe_chk`` asserts ``starved_claim_by_owner``. A claimant that goes short while another op owns the bit can still lose turns to fills (bank document, Known limits).
-     - ``tb_bank: wbb_starve_owner`` (the streams of D1 beside six streams of another tenant whose fills come from memory with dirty victims, and four host DirtyEvicts, each within 2L + 250 cycles). With the rule the DirtyEvicts took 128, 427, 545 and 8 cycles against a bound of 2,250, and at most 1,572 with 24 such streams (``+FILLS=24``, outside ``tests.txt``). On a copy of the bank with the rule taken out, ``starved_claim_by_owner`` failed in ``wbb_kept_starve``, ``wbb_kept_starve_read``, ``wbb_starve_victim`` and ``wbb_starve_owner``. With the assertion removed from that copy too, ``wbb_starve_owner`` passed (DirtyEvicts at most 1,055 cycles with ``+FILLS=24``), so only the assertion catches a missing rule.
    * - I1
      - A tenant at its lane share has a request set aside, and the lane refuses the tenant's further requests. The bank keeps pushing them into its four-entry lane queue, which fills, and a victim fill can no longer be pushed. A refused request also cannot be swapped for another, because the lane channel must hold its payload until taken.
      - Isolation target

@@ -2157,12 +2157,12 @@ a copy made the same way against its whole suite with
      - ``unit/lane/routing``
      - killed, requests still open after 20,000 cycles (seed 1)
    * - M060
-     - ``akm_bank_fair.sv:156``
+     - ``akm_bank_fair.sv:144``
      - waiting total decremented on a move, not on a release
      - ``unit/bank/tenant_hold``
      - survived ``bank_smoke/replay_full``, killed by ``bank/tenant_hold`` (``waiting_matches_marks`` assertion in ``akm_bank_fair_chk``)
    * - M061
-     - ``akm_bank_fair.sv:140``
+     - ``akm_bank_fair.sv:128``
      - per-tenant waiting counts reset to all ones
      - ``unit/bank_smoke/replay_full``
      - killed, ``waiting_matches_marks`` assertion in ``akm_bank_fair_chk``
@@ -2178,12 +2178,12 @@ a copy made the same way against its whole suite with
      - survived ``flip_park``, killed by the new ``park_pass_slot``
        (``slot_after_writer`` assertion in ``tb_bank``)
    * - M064
-     - ``akm_replay_queue.sv:225``
+     - ``akm_replay_queue.sv:219``
      - replay payload written only without an insert
      - ``unit/bank_smoke/replay_full``
      - killed, ``one_chain_tail`` assertion in ``akm_bank_fwd_chk``
    * - M065
-     - ``akm_replay_queue.sv:146``
+     - ``akm_replay_queue.sv:140``
      - replay pick finds a lower entry when there is none
      - ``unit/bank_smoke/replay_full``
      - killed, ``release_of_valid`` assertion in ``akm_replay_queue_chk``

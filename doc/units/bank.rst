@@ -160,22 +160,11 @@ more than the hold saves. The registered copy of the rule can be up to two
 cycles old. A stale yes costs one replay that waits again, and a stale no
 only delays the entry by a cycle or two.
 
-An op held on a starved write-back buffer (see the write-back buffer below)
-counts like a marked entry, and a request that joins its chain is charged to
-its tenant. The fairness unit counts these entries a cycle after their
-decision, from registered copies of the decision's outcome, so the S3 path
-into the mark counts stays as it was. They do not sleep, because only their
-own buffer entry wakes them. For example, with 31 read-then-write streams of
-tenant 5 and a starved buffer, tenant 5 is held once 8 of its reads wait in
-the replay queue, and its other streams wait at the crossbar instead of
-taking the replay entries that other tenants' hits need.
-
 The hold cannot deadlock. A marked entry waits only for a tracker to be
 freed, and trackers are freed in bounded time (fills return, the host answers
 snoops and sends GoAck), so the tenant's count falls and its hold drops. A
 charged entry waits for the entry ahead of it in its chain, which is marked or
-charged itself, so the same bound holds down the chain. An op held on the
-buffer waits for its entry's B or scrub, which the lane and the host end.
+charged itself, so the same bound holds down the chain.
 Host and probe requests are never held, so they never wait behind a held
 head. Note that a tenant with MSHR_MAX 0 can never take an MSHR, so its first
 miss to a bank holds its port heads for that bank until the limit is raised.
@@ -406,30 +395,16 @@ host-E line and any other tenant's dirty eviction then wait until the
 aggressor slips.
 
 To avoid this, an op that goes back for want of a new entry while only the
-kept entry is free sets the ``buffer_starved`` flop and owns it. The S3 wait
-is noted in a flop first and sets the bit a cycle later, to keep it off the
-decision path, and the op's replay entry (its tracker, for a fill) is kept
-with the bit. While the bit is set, only the owner may claim a new entry
-beyond the kept one, so a fill from memory with a dirty victim, which S0
-picks ahead of replays, cannot take the second free entry from under it. A
-fill that gives up its own pin may still take the kept entry.
-
-While the bit is set, a device read, a partial device write or a host
+kept entry is free sets the ``buffer_starved`` flop. The S3 wait is noted in
+a flop first and sets the bit a cycle later, to keep it off the decision
+path. While the bit is set, a device read, a partial device write or a host
 WrLine that misses a line whose entry has no B yet waits in the replay queue
-like a miss behind a failed write, holding no tracker and no pin. Such an op
-waits for its line's entry alone (``WAIT_BUFFER``) and is woken only by that
-entry's B, the end of its scrub or its release, a cycle after the event. It
-is not woken by other resource events, so it does not go ahead of new
-requests again and again. The fills that already pin entries drain through
-the kept entry, and the next B of an entry that nobody pins frees a second
-one, which wakes the owner.
-
-The bit clears at the owner's next decision unless the owner goes back for a
-resource again with only the kept entry free. A wait for an MSHR, a line or a
-flip ends it, and so does any wait while two entries are free, so an owner
-that no longer needs an entry does not keep others out. Waits for a tracker
-or a snoop slot with one entry free also set the bit, which then holds
-pinning misses and other claimants back until the owner's next pass. Host
+like a miss behind a failed write, holding no tracker and no pin. The fills
+that already pin entries drain through the kept entry, and the next B of an
+entry that nobody pins frees a second one. The bit clears when a new entry
+is claimed by any op other than a fill that gives up its own pin, which is
+normally the op that went short. Waits for a tracker or a snoop slot also
+set the bit, which only holds such misses back until their entry's B. Host
 RdShared and RdOwn misses still pin, because their fills need no victim
 entry.
 
@@ -469,18 +444,13 @@ assumes a lane that answers within L. Every write's own wait from its issue to i
 separately at 8,192 cycles (``ack_within_limit``), which covers the longest
 B latency of the bank testbench (1,000 cycles) and the B that its tests
 hold back. So a B that never comes is caught by that limit and not by the
-drain bound. The owner is woken by the event that frees the second entry, and no
-other op may claim it, so we expect the owner's own wait to be the same bound
-plus its replay. That is argued and measured, not asserted. For the claimants themselves, with 31 streams of one tenant (one way
+drain bound. For the claimants themselves, with 31 streams of one tenant (one way
 per set) that alternate partial writes between two dirty lines of their set,
 a host DirtyEvict, a flush of a dirty line and the drain of a flip to device
 bias of a page with a host-E line each finish within 2L + 250 cycles, with L
 set as the lane model's write-back latency. The streams either write their
 lines directly (``wbb_kept_starve``, L = 400) or read each line before the
-write (``wbb_kept_starve_read``, L = 1,000). In ``wbb_starve_owner`` the
-read-then-write streams run beside a tenant whose fills come from memory with
-dirty victims, and four host DirtyEvicts in a row must each finish within
-the same bound.
+write (``wbb_kept_starve_read``, L = 1,000).
 
 Write-back errors
 -----------------
@@ -840,8 +810,7 @@ cycle of a wake is ready in the next one. ``akm_bank_chk`` checks that the
 flip request is held until the engine takes it and that ``req_refused`` comes
 only with ``req_ready``.
 ``akm_bank_fair_chk`` checks the per-tenant counts against the marked and
-charged entries and those held on the buffer, that no entry is both marked
-and charged, that only a tenant with counted
+charged entries, that no entry is both, that only a tenant with counted
 entries is held, and that no sleeping entry is issued. ``akm_wb_buffer_chk``
 also checks that an entry whose write failed is freed only after its scrub has ended, that the scrub
 ends once per failure, and that only failed entries are offered for a scrub.
@@ -854,9 +823,7 @@ and that only a host read pins a failed entry again. While
 ``buffer_starved`` is set, it checks that no device read, partial device
 write or WrLine miss pins an entry whose B is not in, and
 ``starved_buffer_drains`` checks the starvation bound given under the
-write-back buffer. ``akm_bank_pipe_chk`` checks that while the bit is set no
-op but its owner claims a new entry, apart from a fill that gives up its pin
-(``starved_claim_by_owner``). ``akm_wb_buffer_chk``
+write-back buffer. ``akm_wb_buffer_chk``
 checks the two-free signal against a count of the free entries, the issue
 bound given under the write-back buffer (``offer_not_passed`` and
 ``round_robin_bound``), and that every write has its B within 8,192 cycles
@@ -1026,11 +993,11 @@ Known limits
 ------------
 
 * Partial writes, fills, replays and park passes take two pipeline slots.
-* Ops held on the buffer are counted for the tenant hold a cycle after their
-  decision, so a request that joins one's chain in that cycle is not charged.
-  S0 still takes a new request only when no fill or replay waits, so a hit
-  of another tenant waits for every op already in the bank
-  (``wbb_starve_victim`` bounds that wait at 8 cycles per stream op).
+* Reads and writes held while the buffer is starved are not marked for the
+  tenant hold, and every resource event wakes them ahead of new requests.
+  About 30 of them from one tenant can take the replay queue down to its
+  reserve, and the bank then takes only probes, so other tenants' hits wait
+  up to one write-back latency (design review D1).
 * ``starved_buffer_drains`` pauses while an entry holds a failed write and
   while a write sent to the lane has waited longer than L. A buffer that always holds a
   failed write is therefore never checked, and a B that never comes is
@@ -1052,16 +1019,12 @@ Known limits
   through the kept entry, the scrub meets only trackers that the lane or the
   host ends. No formal proof covers the buffer, and the tests build only the
   cases of design review W1 and W2 and a miss behind a waiting scrub.
-* The starvation bound on the buffer is asserted, and that no op but the
-  owner takes the second free entry, but the owner's own wait is measured
-  only for three stream patterns and is not proved. An owner that waits for
-  a tracker or a snoop slot while one entry is free keeps the second entry
-  from others until its next pass. Only the first op to go short owns the
-  bit. Another claimant that goes short meanwhile competes again once the
-  owner has claimed, and fills, which S0 picks ahead of replays, tend to go
-  short and take the bit first, so a replayed claimant such as a host
-  DirtyEvict can lose several turns in a row while fills from memory with
-  dirty victims keep coming. No test builds that.
+* The starvation bound on the buffer is asserted, but the bound on a
+  claimant's own wait is measured only for the two stream patterns and is
+  not proved. The bit does not name the op that set it, so an op that went
+  short can lose the second free entry to another op that needs a new one,
+  such as a fill from memory with a dirty victim, which S0 picks ahead of
+  replays. It then goes short again and sets the bit once more.
 * A device read whose snoop of the host turns into a fill from the buffer
   pins the entry even while the buffer is starved, because the snoop result
   cannot wait. That needs a host copy of a line whose write-back is still in
@@ -1084,10 +1047,4 @@ Known limits
   sleep bits add a 16-to-1 select per entry in front of the replay pick, and
   the page bias and flip logic, which adds the fence match to S2, the bias
   checks to the S3 decision, the bias bits to the tag RAM and the host park
-  array in front of S0. After the held-op and owner changes of design review
-  D1 and D5, ``make pnr PNR_TARGET=synth PNR_UNITS=akm_bank_pnr`` gives a
-  worst setup slack at the slow corner of -689.05 ps (core clock, 347,643
-  cells), against -514.85 ps reported before them. Its worst path runs from
-  the S3 op through the forwarding compare and the decision into the state
-  flops of a replay entry (the insert and requeue wake), so the change
-  lengthened a worst path and must be reworked.
+  array in front of S0. The bank has not been synthesized since.

@@ -375,24 +375,6 @@ every event of one line.
        miss that pins the entry is a read and the write hits, at a
        write-back latency of 1,000
      - design review X3
-   * - ``wbb_starve_victim``
-     - the streams of ``wbb_kept_starve_read`` on ports 0 to 2 at a
-       write-back latency of 1,000, four host DirtyEvicts one after another,
-       each of which starves the buffer, and tenant 2 reading lines it holds
-       from port 3, one read at a time. The worst hit latency must stay
-       within the worst alone plus 8 cycles per stream, because S0 takes a
-       new request only when no fill or replay waits and each stream has one
-       op in the bank, which is allowed its first pass, two replays and its
-       fill at two slots each. An op that waits for a resource may replay
-       more often, so this is an allowance, not a proved bound. Each
-       DirtyEvict must finish within 2L + 250 cycles
-     - design review D1, ops held on the buffer and the tenant hold
-   * - ``wbb_starve_owner``
-     - the same beside six streams of tenant 6 (one way of its own, ``+FILLS``
-       sets the number) that read new lines and write them whole, so their
-       fills come from memory with dirty victims and compete for the second
-       free entry
-     - design review D5, the owner of the starvation bit
    * - ``tenant_hold_chain``
      - an aggressor at MSHR_MAX 4 with its fills held has two more misses
        waiting for an MSHR and sends 40 reads of those two lines. It must be
@@ -410,7 +392,7 @@ Results
 -------
 
 The last run of ``make test SUITE=dv/unit/bank`` built the testbench with the
-bank from the working tree and ran all 79 lines of ``tests.txt``. Every
+bank from the working tree and ran all 74 lines of ``tests.txt``. Every
 line passed.
 
 .. list-table::
@@ -462,10 +444,6 @@ line passed.
      - pass
    * - wbb_kept_starve 66, 67, wbb_kept_starve_read 69
      - pass
-   * - park_pass_slot 70, wbb_issue_order 71, 72
-     - pass
-   * - wbb_starve_victim 73, wbb_starve_owner 74
-     - pass
 
 The four ``wb_err_*`` tests were also run on a copy of the tree from before
 the scrub, with the report-order check as it was then, and each failed: the
@@ -498,37 +476,6 @@ device read pinned an entry without its B. With that assertion narrowed back
 to writes in the copy as well, ``starved_buffer_drains`` failed after 2,317
 cycles with one entry free at a B latency of 1,033 (bound 2,316).
 
-``wbb_starve_victim`` and ``wbb_starve_owner`` were run on a copy of the tree
-with the bank RTL from before held ops waited for their own entry and counted
-for the tenant hold. The worst hit of tenant 2 took 901 cycles against a
-bound of 256 and 616 against 304, with a mean of 15.8 and 11.7 cycles (8.0
-alone). With the change the worst hits take 178 and 243 cycles, with means
-of 9.5 and 10.1. A first form of the bound allowed 4 cycles per stream (132
-cycles). It left out the ops' first passes and fills and failed with the
-change too (178 and 243 cycles), so the bound was derived again before the
-runs above. Both tests were also run on a copy without the rule that only
-the owner of the starvation bit claims the second free entry, a deliberate
-test bug. ``starved_claim_by_owner`` failed in both, and in
-``wbb_kept_starve`` and ``wbb_kept_starve_read``. With that assertion
-removed from the copy as well, ``wbb_starve_owner`` passed with 6, 12 and 24
-fill streams, so the test alone does not catch a missing rule.
-
-.. list-table:: ``wbb_starve_owner`` seed 74 at L = 1,000, DirtyEvict times in cycles (bound 2,250)
-   :header-rows: 1
-
-   * - Fill streams
-     - With the owner rule
-     - Without it (copy, assertion removed)
-   * - 6 (``tests.txt``)
-     - 128, 427, 545, 8
-     - 108, 447, 511, 8
-   * - 12 (``+FILLS=12``, outside ``tests.txt``)
-     - 160, 573, 433, 417
-     - 152, 465, 451, 8
-   * - 24 (``+FILLS=24``, outside ``tests.txt``)
-     - 1,147, 1,572, 453, 777
-     - 1,055, 511, 511, 511
-
 The claims of the starvation tests took these numbers of cycles in the last
 run. The runs outside ``tests.txt`` were started from the built testbench
 with the plusargs shown.
@@ -543,44 +490,44 @@ with the plusargs shown.
      - Flip drain
    * - wbb_kept_starve 66
      - 1,050
-     - 49
-     - 766
-     - 163
+     - 424
+     - 504
+     - 425
    * - wbb_kept_starve 67
      - 1,050
-     - 49
-     - 766
-     - 163
+     - 424
+     - 504
+     - 422
    * - wbb_kept_starve_read 69 (``+WLAT=1000``)
      - 2,250
-     - 1,088
-     - 1,106
-     - 31
+     - 1,154
+     - 1,344
+     - 779
    * - wbb_kept_starve 71 ``+STREAMS=32``, outside ``tests.txt``
      - 1,050
-     - 37
-     - 429
-     - 362
+     - 394
+     - 516
+     - 296
    * - wbb_kept_starve_read 68 ``+WLAT=400``, outside ``tests.txt``
      - 1,050
-     - 110
-     - 497
-     - 86
+     - 348
+     - 468
+     - 331
    * - wbb_kept_starve_read 70 ``+WLAT=400 +STREAMS=32``, outside ``tests.txt``
      - 1,050
-     - 8
-     - 415
-     - 418
+     - 337
+     - 490
+     - 319
    * - wbb_kept_starve_read 72 ``+WLAT=150``, outside ``tests.txt``
      - 550
-     - 84
-     - 225
-     - 85
+     - 61
+     - 254
+     - 127
    * - wbb_kept_starve_read 73 ``+WLAT=1000 +STREAMS=32``, outside ``tests.txt``
      - 2,250
      - 8
-     - 1,015
-     - 248
+     - 1,023
+     - 306
 
 The ``wb_error`` and ``crossings`` tests wait for the write-back they count
 to reach the lane before they check it. The testbench cannot see a write-back

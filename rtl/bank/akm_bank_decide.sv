@@ -177,9 +177,7 @@ module akm_bank_decide
   // miss also waits if its line's entry has no B yet. The fills that already
   // pin entries drain through the kept entry, and the next B of an unpinned
   // entry frees a second one for the op that went short. A read held here can
-  // meet a failed write-back and then fills after the scrub, from memory. Held
-  // ops sleep until their entry's own B or scrub end, so resource events do
-  // not replay them.
+  // meet a failed write-back and then fills after the scrub, from memory.
   assign pin_wait = wbb_fault_wait | ({WBB_ENTRIES{buffer_starved}} & ~wbb_acked);
   assign pin_held = fills_line && !hit && wbb_hit[0] && pin_wait[wbb_idx[0]];
 
@@ -488,8 +486,6 @@ module akm_bank_decide
 
           end else if (pin_held) begin
             wait_now = 1'b1;
-            wait_kind = WAIT_BUFFER;
-            wait_trk = TRACKER_W'(wbb_idx[0]);
 
           end else begin
             mshr_wait = op_mshr_wait;

@@ -3,9 +3,8 @@
 // behind a marked or charged one on its line to the marked entry's tenant. We
 // count marks and charges per tenant and raise the tenant's hold to the
 // crossbar when it has more than its share, so the replay queue keeps room for
-// every other tenant. An entry held on a starved write-back buffer counts like
-// a marked one. A marked entry also sleeps until its tenant could take an
-// MSHR, so a freed tracker does not wake a whole tenant's worth of replays
+// every other tenant. A marked entry also sleeps until its tenant could take
+// an MSHR, so a freed tracker does not wake a whole tenant's worth of replays
 // that would only wait again.
 module akm_bank_fair
   import akm_pkg::*;
@@ -56,17 +55,6 @@ module akm_bank_fair
   logic [TENANT_W-1:0] charge_tenant[REPLAY_ENTRIES];
   logic [NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] waiting;
   logic [REPLAY_COUNT_W-1:0] waiting_total;
-  logic [REPLAY_ENTRIES-1:0] held;
-  logic [NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] held_count;
-  logic [REPLAY_COUNT_W-1:0] held_total;
-  logic held_write_q;
-  logic held_new_q;
-  logic [REPLAY_W-1:0] held_idx_q;
-  logic [TENANT_W-1:0] held_tenant_q;
-  logic held_up;
-  logic held_down;
-  logic [NUM_TENANTS-1:0][REPLAY_COUNT_W:0] hold_count;
-  logic [REPLAY_COUNT_W:0] hold_total;
 
   logic mark_write;
   logic [REPLAY_W-1:0] mark_idx;
@@ -106,9 +94,9 @@ module akm_bank_fair
     charge_new = 1'b0;
     new_tenant = decide_tenant;
     if (insert_valid && wait_kind == WAIT_PREVIOUS && insert_prev_valid) begin
-      charge_new = marked[insert_prev_idx] || held[insert_prev_idx] || charged[insert_prev_idx];
-      new_tenant = (marked[insert_prev_idx] || held[insert_prev_idx]) ?
-          entry_tenant[insert_prev_idx] : charge_tenant[insert_prev_idx];
+      charge_new = marked[insert_prev_idx] || charged[insert_prev_idx];
+      new_tenant = marked[insert_prev_idx] ? entry_tenant[insert_prev_idx] :
+          charge_tenant[insert_prev_idx];
     end else if (requeue_valid && wait_kind == WAIT_PREVIOUS) begin
       charge_new = charged[decide_idx];
       new_tenant = charge_tenant[decide_idx];
@@ -168,62 +156,14 @@ module akm_bank_fair
     end
   end
 
-  // Entries held on the buffer, counted a cycle after their decision to keep
-  // the decision path as it is. An entry decides at most once in three
-  // cycles, so the late update never meets the entry's next one. It is always
-  // the entry's own tenant that is counted.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_write_q <= 1'b0;
-      held_new_q   <= 1'b0;
-    end else begin
-      held_write_q <= mark_write;
-      held_new_q   <= (insert_valid || requeue_valid) && wait_kind == WAIT_BUFFER;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    held_idx_q <= mark_idx;
-    held_tenant_q <= decide_tenant;
-  end
-
-  assign held_up   = held_write_q && held_new_q && !held[held_idx_q];
-  assign held_down = held_write_q && !held_new_q && held[held_idx_q];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= '0;
-      held_count <= '0;
-      held_total <= '0;
-    end else begin
-      if (held_write_q) begin
-        held[held_idx_q] <= held_new_q;
-      end
-      if (held_up) begin
-        held_count[held_tenant_q] <= held_count[held_tenant_q] + 1'b1;
-        held_total <= held_total + 1'b1;
-      end else if (held_down) begin
-        held_count[held_tenant_q] <= held_count[held_tenant_q] - 1'b1;
-        held_total <= held_total - 1'b1;
-      end
-    end
-  end
-
   // Hold to the crossbar
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      hold_count[t] = {1'b0, waiting[t]} + {1'b0, held_count[t]};
-    end
-    hold_total = {1'b0, waiting_total} + {1'b0, held_total};
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold <= '0;
     end else begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        hold[t] <= hold_count[t] != '0 && (hold_count[t] >= (REPLAY_COUNT_W + 1)'(HOLD_SHARE) ||
-                                           hold_total >= (REPLAY_COUNT_W + 1)'(HOLD_TOTAL));
+        hold[t] <= waiting[t] != '0 && (waiting[t] >= REPLAY_COUNT_W'(HOLD_SHARE) ||
+                                        waiting_total >= REPLAY_COUNT_W'(HOLD_TOTAL));
       end
     end
   end

@@ -11,9 +11,6 @@ module akm_bank_fair_chk
     input logic [      TENANT_W-1:0]                     charge_tenant[REPLAY_ENTRIES],
     input logic [   NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] waiting,
     input logic [REPLAY_COUNT_W-1:0]                     waiting_total,
-    input logic [REPLAY_ENTRIES-1:0]                     held,
-    input logic [   NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] held_count,
-    input logic [REPLAY_COUNT_W-1:0]                     held_total,
     input logic [   NUM_TENANTS-1:0]                     hold,
     input logic [REPLAY_ENTRIES-1:0]                     sleep,
     input logic                                          pick_fire,
@@ -22,8 +19,6 @@ module akm_bank_fair_chk
 
   logic [NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] recount;
   logic [REPLAY_COUNT_W-1:0] recount_total;
-  logic [NUM_TENANTS-1:0][REPLAY_COUNT_W-1:0] held_recount;
-  logic [REPLAY_COUNT_W-1:0] held_recount_total;
 
   always_comb begin
     recount = '0;
@@ -40,27 +35,11 @@ module akm_bank_fair_chk
     end
   end
 
-  always_comb begin
-    held_recount = '0;
-    held_recount_total = '0;
-    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      if (held[i]) begin
-        held_recount[entry_tenant[i]] = held_recount[entry_tenant[i]] + 1'b1;
-        held_recount_total = held_recount_total + 1'b1;
-      end
-    end
-  end
-
   // Counts against the marks and charges
   waiting_matches_marks :
   assert property (@(posedge clk) disable iff (!rst_n)
       waiting == recount && waiting_total == recount_total)
   else $error("%m: waiting counts disagree with the marked and charged replay entries");
-
-  held_counts_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      held_count == held_recount && held_total == held_recount_total)
-  else $error("%m: held counts disagree with the replay entries held on the buffer");
 
   marked_or_charged :
   assert property (@(posedge clk) disable iff (!rst_n) (marked & charged) == '0)
@@ -69,9 +48,8 @@ module akm_bank_fair_chk
   // Only a tenant with waiting entries is held
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_hold
     hold_has_waiters :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        hold[t] |-> $past(waiting[t]) != '0 || $past(held_count[t]) != '0)
-    else $error("%m: tenant %0d held with no entry waiting for an MSHR or the buffer", t);
+    assert property (@(posedge clk) disable iff (!rst_n) hold[t] |-> $past(waiting[t]) != '0)
+    else $error("%m: tenant %0d held with no entry waiting for an MSHR", t);
   end
 
   // Only marked entries sleep, and a sleeping entry is never picked
@@ -94,9 +72,6 @@ bind akm_bank_fair akm_bank_fair_chk u_akm_bank_fair_chk (
     .charge_tenant(charge_tenant),
     .waiting(waiting),
     .waiting_total(waiting_total),
-    .held(held),
-    .held_count(held_count),
-    .held_total(held_total),
     .hold(hold),
     .sleep(sleep),
     .pick_fire(pick_valid && pick_take),

@@ -181,15 +181,7 @@ module akm_bank_pipe
   logic [WBB_ENTRIES-1:0] wbb_fault_wait;
   logic entry_short;
   logic entry_short_q;
-  logic short_fill_q;
-  logic [TRACKER_W-1:0] short_idx_q;
   logic buffer_starved;
-  logic starved_fill;
-  logic [TRACKER_W-1:0] starved_idx;
-  logic starved_owner;
-  logic starved_end;
-  logic claim_open;
-  logic [WBB_ENTRIES-1:0] buffer_wake;
   logic wbb_write_valid;
   logic [WBB_W-1:0] wbb_write_idx;
   logic [DATA_W-1:0] wbb_write_data;
@@ -322,7 +314,6 @@ module akm_bank_pipe
       .trk_event_idx(decision.trk_free_idx),
       .resource_event(resource_event),
       .flip_wake(flip_wake),
-      .buffer_wake(buffer_wake),
       .pick_allow(rq_pick_allow),
       .pick_allow_host(grant_room),
       .pick_sleep(rq_sleep),
@@ -584,9 +575,8 @@ module akm_bank_pipe
       .wbb_writable(wbb_writable),
       .wbb_has_data(wbb_has_data),
       .wbb_hold(wbb_hold),
-      // Only a fill of a buffered line may take the last free entry, and
-      // only the op that starved the buffer may take the second
-      .wbb_free_any(wbb_free_shared && claim_open),
+      // Only a fill of a buffered line may take the last free entry
+      .wbb_free_any(wbb_free_shared),
       .wbb_read_data(wbb_read_data),
       .s2_wbb_read(s2_wbb_read),
       .s2_wbb_idx(s2_wbb_idx),
@@ -637,22 +627,9 @@ module akm_bank_pipe
   );
 
   // Buffer starvation. An op that went back for a new entry while only the
-  // kept entry was free is noted a cycle later, off the decision path, and
-  // owns the bit. While it is set, no other op may claim a new entry beyond
-  // the kept one, so the owner cannot lose the second free entry to a fill
-  // from memory that S0 picks ahead of it. The bit clears at the owner's next
-  // decision unless it goes back for a resource again with only the kept
-  // entry free. Waits for an MSHR or for anything else while two entries are
-  // free end it too, so an owner that no longer waits for an entry does not
-  // keep the buffer from others. A fill that gives up its own pin may still
-  // take the kept entry.
-  assign starved_owner = buffer_starved && s3.valid && s3.kind == PIPE_REQUEST &&
-      (starved_fill ? s3.fill && s3.trk == starved_idx :
-                      s3.replay && TRACKER_W'(s3.rq_idx) == starved_idx);
-  assign claim_open = !buffer_starved || starved_owner;
-  assign starved_end = starved_owner && (!decision.wait_now ||
-      decision.wait_kind != WAIT_RESOURCE || decision_mshr_wait || wbb_free_shared);
-
+  // kept entry was free is noted a cycle later, off the decision path. The
+  // bit clears when a new entry is claimed by anything but a fill that gives
+  // up its own pin.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_short_q  <= 1'b0;
@@ -660,33 +637,10 @@ module akm_bank_pipe
     end else begin
       entry_short_q <= s3.valid && s3.kind == PIPE_REQUEST && entry_short && wbb_free_any &&
           !wbb_free_shared;
-      if (entry_short_q && (!buffer_starved || starved_end)) begin
-        buffer_starved <= 1'b1;
-      end else if (starved_end) begin
+      if (decision.claim.valid && decision.claim.allocate && !decision.unpin_valid) begin
         buffer_starved <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    short_fill_q <= s3.fill;
-    short_idx_q  <= s3.fill ? s3.trk : TRACKER_W'(s3.replay ? s3.rq_idx : rq_free_idx);
-    if (entry_short_q && (!buffer_starved || starved_end)) begin
-      starved_fill <= short_fill_q;
-      starved_idx  <= short_idx_q;
-    end
-  end
-
-  // Wakes of ops held on a buffer entry, registered
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      buffer_wake <= '0;
-    end else begin
-      for (int e = 0; e < WBB_ENTRIES; e++) begin
-        buffer_wake[e] <= (lane_rsp_valid && lane_rsp.write &&
-                           lane_rsp.tag[WBB_W-1:0] == WBB_W'(e)) ||
-            (scrub_end_valid && scrub_end_idx == WBB_W'(e)) ||
-            (decision.release_valid && decision.release_idx == WBB_W'(e));
+      end else if (entry_short_q) begin
+        buffer_starved <= 1'b1;
       end
     end
   end

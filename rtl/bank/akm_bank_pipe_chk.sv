@@ -63,8 +63,6 @@ module akm_bank_pipe_chk
     input logic                            unpin_valid,
     input logic                            pin_valid,
     input logic                            claim_any,
-    input logic                            buffer_starved,
-    input logic                            starved_owner,
 
     // Host park array and what its requests hold
     input logic         [PARK_ENTRIES-1:0] park_valid,
@@ -295,14 +293,6 @@ module akm_bank_pipe_chk
       (!s2_wbb_read || s2_wbb_idx == trk_entry[s2_trk].wbb_idx))
   else $error("%m: fill's buffer entry changed between S1 and S2");
 
-
-  // While the buffer is starved, only the op that starved it claims a new
-  // entry, apart from a fill that gives up its own pin for the kept one
-  starved_claim_by_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      buffer_starved && claim_any && claim_new && !unpin_valid |-> starved_owner)
-  else $error("%m: a new buffer entry claimed by an op other than the one that starved the buffer");
-
 endmodule
 
 bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
@@ -359,8 +349,6 @@ bind akm_bank_pipe akm_bank_pipe_chk u_akm_bank_pipe_chk (
     .unpin_valid(decision.unpin_valid),
     .pin_valid(decision.pin_valid),
     .claim_any(decision.claim.valid),
-    .buffer_starved(buffer_starved),
-    .starved_owner(starved_owner),
     .park_valid(park_valid),
     .park_ctl(u_park.ctl),
     .park_release(park_release_valid),

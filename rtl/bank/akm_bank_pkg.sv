@@ -88,13 +88,11 @@ package akm_bank_pkg;
     TRK_SCRUB = 3'd4
   } akm_trk_kind_e;
 
-  // WAIT_BUFFER keeps the buffer entry index in the low bits of wait_trk
-  typedef enum logic [2:0] {
-    WAIT_TRACKER  = 3'd0,
-    WAIT_RESOURCE = 3'd1,
-    WAIT_PREVIOUS = 3'd2,
-    WAIT_FLIP     = 3'd3,
-    WAIT_BUFFER   = 3'd4
+  typedef enum logic [1:0] {
+    WAIT_TRACKER  = 2'd0,
+    WAIT_RESOURCE = 2'd1,
+    WAIT_PREVIOUS = 2'd2,
+    WAIT_FLIP     = 2'd3
   } akm_wait_e;
 
   typedef enum logic [1:0] {

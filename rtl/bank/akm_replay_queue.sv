@@ -1,9 +1,8 @@
 // Replay queue: requests that met a busy line or a full resource wait here
 // for the event that frees them (their line's tracker freed, any freed
-// resource, their line's buffer entry answered or scrubbed, or the older
-// request on the same line leaving). Requests to one line form a chain in
-// arrival order, and a chained entry may issue only behind its predecessor, so
-// per-line order survives every replay.
+// resource, or the older request on the same line leaving). Requests to one line form a chain
+// in arrival order, and a chained entry may issue only behind its
+// predecessor, so per-line order survives every replay.
 module akm_replay_queue
   import akm_pkg::*;
   import akm_bank_pkg::*;
@@ -46,7 +45,6 @@ module akm_replay_queue
     input logic [TRACKER_W-1:0] trk_event_idx,
     input logic                 resource_event,
     input logic                 flip_wake,
-    input logic [WBB_ENTRIES-1:0] buffer_wake,
 
     input  logic                         pick_allow,
     input  logic                         pick_allow_host,
@@ -113,13 +111,9 @@ module akm_replay_queue
         (kind == WAIT_FLIP && flip_wake);
   endfunction
 
-  // Buffer wakes come a cycle after the B, scrub end or release they report.
-  // The decision already reads the entry's flops from that cycle on, so an
-  // entry never misses its wake and none is needed at insert.
   always_comb begin
     for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      woken[i] = state[i] == RQ_WAIT && (event_hits(wait_kind[i], wait_trk[i]) ||
-          (wait_kind[i] == WAIT_BUFFER && buffer_wake[wait_trk[i][WBB_W-1:0]]));
+      woken[i] = state[i] == RQ_WAIT && event_hits(wait_kind[i], wait_trk[i]);
     end
   end
 

@@ -268,47 +268,33 @@ its reason.
    design review W1 and W2 (`wb_err_full_scrub`, `wbb_full_pinned`). While an
    op is short of an entry, device read, partial write and WrLine misses wait
    instead of pinning an entry without its B (X1, X3), and a checker asserts
-   that the buffer has two entries free again within two write-back latencies
-   plus 250 cycles. The starvation bit names the op that set it, and no other
-   op may take the second free entry (D5, asserted by
-   `starved_claim_by_owner`, which fails on a copy without the rule, while
-   `wbb_starve_owner` alone still passes there). The wait of a claimant
-   itself (host DirtyEvict, flush and flip drain probes of dirty lines, other
-   tenants' dirty evictions) is bounded only by test, for three traffic
-   patterns (`wbb_kept_starve`, `wbb_kept_starve_read`, `wbb_starve_owner`),
-   and a claimant that goes short while another op owns the bit can still
-   lose turns to fills from memory, which no test builds. The top-level
+   that the buffer has two entries free again within two write-back
+   latencies plus 250 cycles. The wait of a claimant itself (host
+   DirtyEvict, flush and flip drain probes of dirty lines, other tenants'
+   dirty evictions) is bounded only by test, for two traffic patterns
+   (`wbb_kept_starve`, `wbb_kept_starve_read`). An op that went short can
+   still lose the second free entry to another op that needs one, because
+   the starvation bit does not name the op that set it. The top-level
    `wbb_starve_top` sends read-then-write streams through the AXI ports with
    a host DirtyEvict, a range flush, a flip and another tenant's dirty
    eviction, each with its own bound (`doc/verification.rst`, Write-back
-   buffer starvation). On the tree before device reads were held it failed on
-   seeds 1 and 2 (the DirtyEvict and the flip still waited after 30,000
+   buffer starvation). On the tree before device reads were held it failed
+   on seeds 1 and 2 (the DirtyEvict and the flip still waited after 30,000
    cycles against bounds of 3,950 and 7,000). With the read hold both seeds
-   passed, every claim finishing within 710 to 1,238 cycles (`make test
-   SUITE=dv/top TESTS=wbb_starve_top`). After the fixes of D1 and D5 below
-   both seeds pass again, each DirtyEvict in 700 cycles, each flush and flip
-   in 1,147 and the other tenant's eviction in 1,050 and 1,040, and
-   `rand_coherence` seeds 1 to 5 and `iso_victim` seed 1 (hit rate kept
-   1.0016, miss latency rise 1.0758) pass on the same build. A review of the
-   read hold found that held reads were not marked for the tenant hold and
-   were woken ahead of new requests, so about 30 of them could take the
-   bank's replay queue down to its reserve and other tenants' hits then
-   waited up to one write-back latency (design review D1). The bank test
-   `wbb_starve_victim` builds this at a write-back latency of 1,000. On the
-   bank from before the fix the other tenant's worst hit took 901 cycles (8
-   alone). Held ops now wait for their own entry's B or scrub and count for
-   the tenant hold, and the worst hit takes 178 cycles against a bound of 256
-   (`make test SUITE=dv/unit/bank TESTS=wbb_starve_victim`). The drain checker now takes its write-back latency only from B that have
-   come in, bounds every write's wait for its B at 8,192 cycles, and pauses
-   instead of restarting during a scrub or a cycle with two entries free (D2,
-   D3). It still pauses while a failed write waits for its scrub, so a buffer
-   that always holds one is not checked. The bank scoreboard now fails a read
-   that reaches the bank after its line's WB_ERR and returns the lost data
-   (D4). That the buffer always drains is argued in the bank
-   document, not proved. The fixes lengthened the bank's worst path. At the
-   reduced size the slow-corner setup slack is -689.05 ps against -514.85 ps
-   before them (`make pnr PNR_TARGET=synth PNR_UNITS=akm_bank_pnr`), on a path
-   from the S3 op into the state flops of a replay entry.
+   pass, every claim finishing within 710 to 1,238 cycles (`make test
+   SUITE=dv/top TESTS=wbb_starve_top`). A review of the read hold, by
+   reading only, found that held reads are not marked for the tenant hold
+   and are woken ahead of new requests, so about 30 of them can take the
+   bank's replay queue down to its reserve, after which the bank takes only
+   probes and other tenants' hits wait up to one write-back latency (design
+   review D1). The drain checker now takes its write-back latency only from
+   B that have come in, bounds every write's wait for its B at 8,192 cycles,
+   and pauses instead of restarting during a scrub or a cycle with two
+   entries free (D2, D3). It still pauses while a failed write waits for its
+   scrub, so a buffer that always holds one is not checked. The bank
+   scoreboard now fails a read that reaches the bank after its line's
+   WB_ERR and returns the lost data (D4). That the buffer always drains is
+   argued in the bank document, not proved.
 5. Every SymbiYosys task is a complete proof by k-induction, but some run at
    reduced sizes or with modelled neighbours. The host credit proofs
    (request entries and write data) hold at the full 16 entries and 16 data
