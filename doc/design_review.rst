@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X1 and X2, and a test of that fix with read misses found X3. The fix of X3 was reviewed once more after it was merged, which added the rows marked D. None of them has been reproduced in a test. Row W3 was found later by working a case through the buffer, and a test reproduced it before it was fixed. Its fix and the checker changes for D2 to D4 have not been reviewed. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B. The fix of B1 and B3 was reviewed the same way once it was merged, from the requirements, the documents and the change, which added the rows marked C. C1 was then reproduced in a lane test before it was fixed.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X1 and X2, and a test of that fix with read misses found X3. The fix of X3 was reviewed once more after it was merged, which added the rows marked D. None of them has been reproduced in a test. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B. The fix of B1 and B3 was reviewed the same way once it was merged, from the requirements, the documents and the change, which added the rows marked C. C1 was then reproduced in a lane test before it was fixed.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -281,11 +281,6 @@ and ``tb_top`` tests in ``dv/top``.
      - Hang
      - The kept entry of W1.
      - ``tb_bank: wbb_full_pinned`` (fails on the bank from before the fix, by the watchdog)
-   * - W3
-     - A write-back whose offer is not taken gives its turn to the next ready entry, because the search for the next offer skips the entry offered now. A lane whose request queue is full at exactly entry 3's offers and has room at the others' lets every other entry pass entry 3, so entry 3 waits as long as other write-backs keep coming.
-     - Starvation
-     - A refused offer keeps its turn. The register in front of the offer keeps the entry unless it was taken, a newer write claims it or its tenant is busy, and takes the search result otherwise. The search starts after the offered entry rather than after the entry issued last, which let an entry be chosen twice while another waited. ``akm_wb_buffer_chk`` asserts that no other entry is issued while an offered entry holds its turn (``offer_not_passed``) and that an entry that stays ready sees no other entry issued twice before it (``round_robin_bound``).
-     - ``tb_bank: wbb_offer_refused`` (on the buffer from before the fix entry 3 waited 989 cycles from its offer to its acceptance against the test's bound of 32 on seed 73, and ``offer_not_passed`` failed. With the fix the longest wait was 8 and 11 cycles on seeds 73 and 74.)
    * - X1
      - Tenant 5 has one way per set, and 31 streams each alternate partial writes between two dirty lines of their set. Every fill pins its own line's entry before that entry's B is in, waits for the B and then takes the kept entry as its line's entry retires, so the buffer stays at one free entry. Only these fills can claim it, and a host DirtyEvict, a flush of a dirty line, a flip probe of a host-E line and other tenants' dirty evictions wait until a stream slips (1,647 cycles for a DirtyEvict at a write-back latency of 400).
      - Starvation
@@ -309,18 +304,18 @@ and ``tb_top`` tests in ``dv/top``.
    * - D2
      - ``starved_buffer_drains`` takes its latency L from every entry still waiting, so when a B never comes the bound grows twice as fast as the starved run and the checker never fires. Only the cycle watchdog stops such a hang.
      - Verification gap
-     - L is taken only when a B arrives. Every write's wait from its issue to its B is bounded on its own at 8,192 cycles (``ack_within_limit``), above the bank testbench's longest write latency and held B. The starved count pauses while a write at the lane is older than L.
-     - ``tb_bank: wbb_kept_starve`` on a copy whose buffer ignores the B of entry 7 (a deliberate test bug), where ``ack_within_limit`` fails after 8,193 cycles
+     - None yet. Proposed: take L only when a B arrives, and bound the wait of any one entry on its own.
+     - None
    * - D3
      - The starved-run counter of ``starved_buffer_drains`` restarts, rather than pausing, whenever an entry holds a failed write for its scrub, and after one cycle with two entries free. With a failed write-back every 1,000 cycles at a latency of 400 it can never fire.
      - Verification gap
-     - The count pauses while an entry holds a failed write and in a cycle with two entries free. A run ends when ``buffer_starved`` clears, which needs a claim made with two entries free, or when two entries stay free for L cycles.
-     - ``tb_bank: wbb_kept_starve_read`` on a copy without the read hold of X3 (a deliberate test bug), where ``starved_buffer_drains`` fails at a run of 2,267 cycles against 2 × 1,008 + 250. The pause during a scrub has not been shown to fail on its own.
+     - None yet. Proposed: pause the count during a scrub, and end a run only when two entries stay free for a whole write-back latency.
+     - None
    * - D4
      - The bank testbench keeps a line's lost version until the test resets it, so a read that reaches the block after the line's ``WB_ERR`` and returns the lost data still passes, although the specification says it returns what memory holds.
      - Verification gap
-     - Once the line's ``WB_ERR`` is seen, the scoreboard fails a device read that reached the bank later and returns the lost data (unless memory holds the same data).
-     - ``tb_bank: wb_err_read_after``. On a copy whose scrub keeps the clean bank copy (a deliberate test bug) the check fails it and ``wb_err_scrub_cross``.
+     - None yet. Proposed: drop the lost version from the accepted values when ``WB_ERR`` is logged.
+     - None
    * - I1
      - A tenant at its lane share has a request set aside, and the lane refuses the tenant's further requests. The bank keeps pushing them into its four-entry lane queue, which fills, and a victim fill can no longer be pushed. A refused request also cannot be swapped for another, because the lane channel must hold its payload until taken.
      - Isolation target

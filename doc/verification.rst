@@ -1556,12 +1556,7 @@ removed.
 
 On commit 50e9986, with the read hold in the bank and the waits removed,
 both seeds pass in the test step of ``.ci/run`` (``make test COVERAGE=1``),
-with every claim well inside its bound. Once a refused write-back offer
-kept its turn in the bank's buffer, both seeds passed again (``make test
-SUITE=dv/top TESTS=wbb_starve_top``), but tenant 6's dirty eviction on
-seed 1 took 2,050 cycles, within its bound of 2,850. The tree just before
-that change (commit 67cf37a) still gives 780 on the same seed, so the kept
-turn causes the rise. Why it does has not been traced.
+with every claim well inside its bound.
 
 .. list-table:: ``wbb_starve_top`` results (cycles from the claim)
    :header-rows: 1
@@ -1572,14 +1567,10 @@ turn causes the rise. Why it does has not been traced.
      - Seed 2 (bank 1), before the read hold
      - Seed 1, commit 50e9986
      - Seed 2, commit 50e9986
-     - Seed 1, kept write-back turn
-     - Seed 2, kept write-back turn
    * - host DirtyEvict
      - 3,950
      - over 30,000
      - over 30,000
-     - 710
-     - 710
      - 710
      - 710
    * - range flush
@@ -1588,24 +1579,18 @@ turn causes the rise. Why it does has not been traced.
      - 2,356
      - 1,121
      - 1,108
-     - 1,121
-     - 1,108
    * - flip to device bias
      - 7,000
      - over 30,007
      - over 30,007
      - 1,238
      - 1,147
-     - 1,147
-     - 1,212
    * - tenant 6 dirty eviction
      - 2,850
      - over 30,000
      - 18,700
      - 780
      - 880
-     - 2,050
-     - 870
 
 Isolation under further aggressor patterns
 ------------------------------------------

@@ -341,33 +341,12 @@ newer write to a line whose entry has been sent waits until its B returns. A
 read miss of a buffered line is filled from the buffer, which is pinned until
 the fill is taken, and a pin in the cycle of the entry's B keeps the entry.
 
-Entries go to the lane round-robin by index. The search for the next entry
-is made a cycle ahead, starts after the entry offered now and skips it. A
-register in front of the offer takes the search result only when the offer
-was taken or the entry lost its turn. An offer that is not taken keeps its
-turn, and the same entry is offered again in the next cycle. Only a newer
-write claiming the entry and a busy tenant end a turn. A busy tenant's
-entries are passed over on purpose (see the lane busy bits above). The
-search must start after the offered entry. Started after the entry issued
-last, it lags the offer by one issue, and an entry could be chosen a second
-time while another ready entry waited.
-
-The bound that verification checks is this. Once an entry is offered, no
-other entry is issued before it unless a newer write claims it or its
-tenant turns busy. An entry that stays ready and whose tenant is not busy
-never sees another entry issued twice before it, however often the lane
-refuses. An issue chosen before the entry became ready does not count.
-
-If a refused offer gave up its turn, a lane that happens to be full at
-exactly one entry's offers would let every other entry pass that entry, and
-its wait would have no bound. The test ``wbb_offer_refused`` builds that
-lane. The lane model reads the entry that the buffer will offer next and
-keeps its request queue full whenever that is entry 3, and it lets entry 3
-through only after four refusals in a row. On the buffer from before the
-fix, entry 3 was never offered twice in a row, so it waited until the other
-write-backs ran out (989 cycles from its first offer on seed 73, against the
-test's bound of 32). With the fix no entry waited more than 8 and 11 cycles
-on seeds 73 and 74 (``make test SUITE=dv/unit/bank TESTS=wbb_offer_refused``).
+Entries go to the lane round-robin by index, starting after the entry issued
+last. So while the lane takes every write it is offered, an entry that is
+ready to issue never sees another entry issued twice before it. An offer
+that is not taken (the lane refused it, or a claim or a buffer read held it
+back) loses its turn, because the next search skips the entry offered in
+that cycle (see Known limits).
 
 The last free entry is kept for the dirty victim of a fill whose own line has
 a buffer entry with its B in. Every other op that needs a new entry waits
@@ -413,12 +392,7 @@ for the scrub like any miss after the failure and is filled from memory
 instead of from the entry. The specification (Lost write-backs) allows
 either answer for a request that is unanswered at the memory port's error
 response, and the bank testbench's scoreboard accepts memory's data for such
-a read. Once the line's WB_ERR has been seen, the scoreboard no longer
-accepts the lost data for a read that reaches the bank later, as the
-specification (Lost write-backs) requires. ``wb_err_read_after`` reads such
-a line right after its WB_ERR, while the model still holds the lost data as
-the line's newest version, after an earlier read had left a clean bank copy
-of it.
+a read.
 
 For example, take the streams of tenant 5 again, each reading a line and
 then writing it, at a write-back latency L. When a host DirtyEvict goes
@@ -431,20 +405,10 @@ DirtyEvict.
 
 The bound that verification checks is this. Once the bit is set and only one
 entry is free, two entries are free again within 2L + 250 cycles, where L is
-the longest wait from a claim to its B among the B that have come in since
-reset. The 250 cycles cover the wake-up and replay of the waiting fills. The
-starved run is counted in the cycles with the bit set and one entry or none
-free. It ends when the bit clears, which needs a claim made with two
-entries free, or when two entries stay free for L cycles. A single cycle
-with two entries free, such as one taken by a fill for its victim, only
-pauses the count. The count also pauses while an entry holds a failed
-write, because a scrub can wait for the host, and while a write sent to the
-lane has been waiting longer than L since its claim, because the bound
-assumes a lane that answers within L. Every write's own wait from its issue to its B is bounded
-separately at 8,192 cycles (``ack_within_limit``), which covers the longest
-B latency of the bank testbench (1,000 cycles) and the B that its tests
-hold back. So a B that never comes is caught by that limit and not by the
-drain bound. For the claimants themselves, with 31 streams of one tenant (one way
+the longest time any entry has waited for its B since its claim. The 250
+cycles cover the wake-up and replay of the waiting fills. A scrub can wait
+for the host, so the bound does not apply while an entry holds a failed
+write. For the claimants themselves, with 31 streams of one tenant (one way
 per set) that alternate partial writes between two dirty lines of their set,
 a host DirtyEvict, a flush of a dirty line and the drain of a flip to device
 bias of a page with a host-E line each finish within 2L + 250 cycles, with L
@@ -824,39 +788,7 @@ and that only a host read pins a failed entry again. While
 write or WrLine miss pins an entry whose B is not in, and
 ``starved_buffer_drains`` checks the starvation bound given under the
 write-back buffer. ``akm_wb_buffer_chk``
-checks the two-free signal against a count of the free entries, the issue
-bound given under the write-back buffer (``offer_not_passed`` and
-``round_robin_bound``), and that every write has its B within 8,192 cycles
-of its issue (``ack_within_limit``).
-
-The buffer checks above and the scoreboard rule for reads after a lost
-write-back were each run once against a deliberate test bug, to show that
-they can fail. Each bug was applied to a copy of the repository outside it,
-and none of them is in the mutant table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - deliberate test bug (copy only)
-     - run
-     - result
-   * - the buffer from before a refused offer kept its turn
-     - ``wbb_offer_refused`` seed 73
-     - ``offer_not_passed`` fails. Run on past the assertions, entry 3 waits
-       989 cycles from its offer against the test's bound of 32.
-   * - the buffer ignores the B of entry 7
-     - ``wbb_kept_starve`` seed 66
-     - ``ack_within_limit`` fails with entry 7 at 8,193 cycles
-   * - device read misses are not held while the buffer is starved (the fix
-       of design review X3 removed)
-     - ``wbb_kept_starve_read`` seed 69
-     - ``no_unacked_pin_when_starved`` fails first. Run on past it,
-       ``starved_buffer_drains`` fails at a run of 2,267 cycles with L =
-       1,008.
-   * - the scrub keeps a clean bank copy of the lost data
-     - ``wb_err_read_after`` seed 75, ``wb_err_scrub_cross`` seed 58
-     - the scoreboard fails a read that reached the bank after the WB_ERR
-       and returned the lost data
+checks the two-free signal against a count of the free entries.
 
 The tenant limits are checked in ``akm_bank_pipe_chk``. A line is installed
 only in a way of its tenant's mask as it stood at the victim choice (a mask
@@ -997,17 +929,13 @@ Known limits
   tenant hold, and every resource event wakes them ahead of new requests.
   About 30 of them from one tenant can take the replay queue down to its
   reserve, and the bank then takes only probes, so other tenants' hits wait
-  up to one write-back latency (design review D1).
-* ``starved_buffer_drains`` pauses while an entry holds a failed write and
-  while a write sent to the lane has waited longer than L. A buffer that always holds a
-  failed write is therefore never checked, and a B that never comes is
-  caught only by ``ack_within_limit`` after 8,192 cycles.
-* An offered write-back keeps its turn for as long as the lane refuses it,
-  so every other write-back waits behind it. Its own wait is bounded only
-  by the lane. At the top level the change lengthened tenant 6's dirty
-  eviction in ``wbb_starve_top`` seed 1 from 780 to 2,050 cycles (bound
-  2,850), for a reason not yet traced. The lane model of ``wbb_offer_refused`` reads the buffer's
-  next offer by name, so the test depends on the buffer's signal names.
+  up to one write-back latency (design review D1). The drain checker
+  ``starved_buffer_drains`` cannot see a B that never comes, and failed
+  write-backs reset its count (D2, D3).
+* A write-back whose offer the lane refuses loses its turn to the next ready
+  entry. A lane that refused exactly at one entry's turns could hold that
+  entry back without bound. No test builds such a pattern, and no bound on a
+  write-back's wait under backpressure is checked.
 * That the buffer always drains is argued, not proved. The argument assumes
   that the lane returns every B and every fill, and that the host answers
   every snoop and sends every GoAck. The buffer fills up only when a fill

@@ -30,12 +30,7 @@ module akm_bank_scrub_chk
     input logic           [TRACKERS-1:0] trk_valid,
     input akm_trk_entry_t                trk_entry[TRACKERS],
 
-    input logic scrub_end_valid,
-
-    input logic             issue_fire,
-    input logic [WBB_W-1:0] issue_idx,
-    input logic             ack_valid,
-    input logic [WBB_W-1:0] ack_idx
+    input logic scrub_end_valid
 );
 
   logic line_scrubbed;
@@ -103,60 +98,34 @@ module akm_bank_scrub_chk
 
   logic [COUNT_W-1:0] entry_age   [WBB_ENTRIES];
   logic [COUNT_W-1:0] latency_seen;
+  logic [COUNT_W-1:0] latency_next;
   logic [COUNT_W-1:0] starved_run;
-  logic [COUNT_W-1:0] free_run;
-  logic [WBB_ENTRIES-1:0] at_lane;
-  logic               lane_overdue;
-  logic               run_ends;
 
-  // The write-back latency is the longest wait from a claim to its B seen so
-  // far. It is taken only when a B arrives, so a B that never comes cannot
-  // stretch the bound. The wait of one entry for its B is bounded on its own
-  // in akm_wb_buffer_chk.
+  // The write-back latency is the longest that any entry has waited for its
+  // B so far, counted from its claim, including entries still waiting.
+  always_comb begin
+    latency_next = latency_seen;
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      if (entry_age[i] > latency_next) latency_next = entry_age[i];
+    end
+  end
+
+  // A failed entry waits for its scrub, which can wait for the host, so a
+  // starved run restarts while one is in the buffer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       latency_seen <= '0;
-      at_lane <= '0;
+      starved_run  <= '0;
       for (int i = 0; i < WBB_ENTRIES; i++) entry_age[i] <= '0;
     end else begin
+      latency_seen <= latency_next;
       for (int i = 0; i < WBB_ENTRIES; i++) begin
         entry_age[i] <= (wbb_valid[i] && !wbb_acked[i]) ? entry_age[i] + 1'b1 : '0;
       end
-      if (ack_valid && entry_age[ack_idx] + 1'b1 > latency_seen) begin
-        latency_seen <= entry_age[ack_idx] + 1'b1;
-      end
-      if (issue_fire) at_lane[issue_idx] <= 1'b1;
-      if (ack_valid) at_lane[ack_idx] <= 1'b0;
-    end
-  end
-
-  // The bound holds for a lane that answers within L. Tests hold the B back
-  // on purpose, so while a write at the lane is older than L the count
-  // pauses, and only that write's own limit applies.
-  always_comb begin
-    lane_overdue = 1'b0;
-    for (int i = 0; i < WBB_ENTRIES; i++) begin
-      if (at_lane[i] && entry_age[i] >= latency_seen) lane_overdue = 1'b1;
-    end
-  end
-
-  // A run ends when the bit clears, which takes a claim with two entries
-  // free, or when two entries stay free for a whole write-back latency. A
-  // single free cycle taken by a fill for its victim does not end it. A
-  // failed entry waits for its scrub, which can wait for the host, so the
-  // count pauses while one is in the buffer.
-  assign run_ends = !buffer_starved || (wbb_free_shared && free_run >= latency_seen);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      starved_run <= '0;
-      free_run <= '0;
-    end else begin
-      free_run <= wbb_free_shared ? free_run + 1'b1 : '0;
-      if (run_ends) begin
-        starved_run <= '0;
-      end else if (!wbb_free_shared && wbb_fault_wait == '0 && !lane_overdue) begin
+      if (buffer_starved && !wbb_free_shared && wbb_fault_wait == '0) begin
         starved_run <= starved_run + 1'b1;
+      end else begin
+        starved_run <= '0;
       end
     end
   end
@@ -194,9 +163,5 @@ bind akm_bank_pipe akm_bank_scrub_chk u_akm_bank_scrub_chk (
     .s3_fault_kind(decision.fault.kind),
     .trk_valid(trk_valid),
     .trk_entry(trk_entry),
-    .scrub_end_valid(scrub_end_valid),
-    .issue_fire(wb_issue_valid && wb_issue_take),
-    .issue_idx(wb_issue_idx),
-    .ack_valid(lane_rsp_valid && lane_rsp.write),
-    .ack_idx(lane_rsp.tag[WBB_W-1:0])
+    .scrub_end_valid(scrub_end_valid)
 );

@@ -87,9 +87,6 @@ module akm_wb_buffer
   logic [WBB_W-1:0] issue_pointer;
   logic issue_candidate_valid;
   logic [WBB_W-1:0] issue_candidate_idx;
-  logic issue_search_valid;
-  logic [WBB_W-1:0] issue_search_idx;
-  logic issue_keep;
   logic issue_next_valid;
   logic [WBB_W-1:0] issue_next_idx;
   logic [WBB_W-1:0] fault_pointer;
@@ -244,7 +241,6 @@ module akm_wb_buffer
   // its data is about to be replaced. The entry to issue is chosen a cycle
   // ahead from the flops, skipping the one offered now, and checked again
   // against this cycle's claim, so the claim only meets a five-bit compare.
-  // An offer that is not taken keeps its turn (see below).
   always_comb begin
     for (int i = 0; i < WBB_ENTRIES; i++) begin
       issuable[i] = valid[i] && has_data[i] && !hold[i] && !issued[i];
@@ -268,12 +264,12 @@ module akm_wb_buffer
     end
     upper_found = 1'b0;
     upper_idx = '0;
-    issue_search_valid = 1'b0;
-    issue_search_idx = '0;
+    issue_next_valid = 1'b0;
+    issue_next_idx = '0;
     for (int i = WBB_ENTRIES - 1; i >= 0; i--) begin
       if (search[i]) begin
-        issue_search_valid = 1'b1;
-        issue_search_idx   = WBB_W'(i);
+        issue_next_valid = 1'b1;
+        issue_next_idx   = WBB_W'(i);
         if (WBB_W'(i) >= issue_pointer) begin
           upper_found = 1'b1;
           upper_idx   = WBB_W'(i);
@@ -281,20 +277,9 @@ module akm_wb_buffer
       end
     end
     if (upper_found) begin
-      issue_search_idx = upper_idx;
+      issue_next_idx = upper_idx;
     end
   end
-
-  // A refused offer is made again in the next cycle. If it gave up its turn,
-  // a lane that is full exactly at one entry's offers would let every other
-  // entry pass it, without bound. A newer write to the entry or a busy tenant
-  // still ends the turn, and the search result is used instead. Only the
-  // take reaches this select, and the search stays off the late signals.
-  assign issue_keep = issue_candidate_valid && issuable[issue_candidate_idx] &&
-      !issue_busy[issue_candidate_idx] && !(claim.valid && claim.idx == issue_candidate_idx) &&
-      !(issue_valid && issue_take);
-  assign issue_next_valid = issue_keep || issue_search_valid;
-  assign issue_next_idx = issue_keep ? issue_candidate_idx : issue_search_idx;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -313,15 +298,11 @@ module akm_wb_buffer
   assign issue_line = line[issue_idx];
   assign issue_tenant = tenant[issue_idx];
 
-  // The pointer follows the candidate, not the last issue. The search for the
-  // entry after the candidate must start behind the candidate, or it starts
-  // behind the entry issued before and can choose an entry that was just
-  // passed a second time.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_pointer <= '0;
-    end else if (!issue_keep && issue_search_valid) begin
-      issue_pointer <= issue_search_idx + 1'b1;
+    end else if (issue_valid && issue_take) begin
+      issue_pointer <= issue_idx + 1'b1;
     end
   end
 

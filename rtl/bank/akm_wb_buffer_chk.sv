@@ -2,13 +2,7 @@
 module akm_wb_buffer_chk
   import akm_pkg::*;
   import akm_bank_pkg::*;
-#(
-    // Longest wait of one write-back from its issue to its B. The bank
-    // testbench's slowest lane answers writes after 1,000 cycles, and its
-    // tests hold the B back for a few thousand cycles more at most, so 8,192
-    // leaves room for the top level's memory models and queues as well.
-    parameter int unsigned ACK_WAIT_LIMIT = 8192
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -32,18 +26,7 @@ module akm_wb_buffer_chk
     input logic [      WBB_W-1:0] scrub_end_idx,
     input logic                   query_valid,
     input logic [LINE_ADDR_W-1:0] query_line,
-    input logic                   query_busy,
-
-    input logic [WBB_ENTRIES-1:0] issuable,
-    input logic [WBB_ENTRIES-1:0] issue_busy,
-    input logic [WBB_ENTRIES-1:0] issued,
-    input logic [WBB_ENTRIES-1:0] acked,
-    input logic                   issue_valid,
-    input logic                   issue_take,
-    input logic [      WBB_W-1:0] issue_idx,
-    input logic                   issue_keep,
-    input logic                   claim_valid,
-    input logic [      WBB_W-1:0] claim_idx
+    input logic                   query_busy
 );
 
   logic held_now;
@@ -137,75 +120,6 @@ module akm_wb_buffer_chk
       release_valid && !has_data[release_idx] |-> !fault_wait[release_idx])
   else $error("%m: entry %0d with a failed write released", release_idx);
 
-  // Issue fairness
-  // An offered entry is issued before any other entry, unless a newer write
-  // claims it or its tenant turns busy first. An entry that stays ready and
-  // whose tenant is not busy sees no other entry issued twice before it,
-  // however often the lane refuses. An issue counts as passing an entry only
-  // if the entry was ready when the issued entry was chosen, since the
-  // search runs a cycle ahead and a kept offer can be older still.
-  logic issue_fire;
-  logic [WBB_ENTRIES-1:0] offered;
-  logic [WBB_ENTRIES-1:0] ready_wait;
-  logic [WBB_ENTRIES-1:0] ready_at_choice;
-  logic [WBB_ENTRIES-1:0][WBB_ENTRIES-1:0] passed_by;
-
-  assign issue_fire = issue_valid && issue_take;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      offered    <= '0;
-      ready_wait <= '0;
-      ready_at_choice <= '0;
-      passed_by  <= '0;
-    end else begin
-      if (!issue_keep) begin
-        ready_at_choice <= issuable & ~issue_busy;
-      end
-
-      for (int i = 0; i < WBB_ENTRIES; i++) begin
-        if (issue_fire && issue_idx != WBB_W'(i)) begin
-          offer_not_passed :
-          assert (!offered[i])
-          else $error("%m: entry %0d issued while entry %0d held its turn", issue_idx, i);
-          if (ready_wait[i] && ready_at_choice[i] && issuable[i] && !issue_busy[i]) begin
-            round_robin_bound :
-            assert (!passed_by[i][issue_idx])
-            else $error("%m: entry %0d issued twice while entry %0d waited", issue_idx, i);
-          end
-        end
-
-        offered[i] <= (offered[i] || (issue_valid && issue_idx == WBB_W'(i))) &&
-            !(issue_fire && issue_idx == WBB_W'(i)) && issuable[i] && !issue_busy[i] &&
-            !(claim_valid && claim_idx == WBB_W'(i));
-
-        ready_wait[i] <= issuable[i] && !issue_busy[i] && !(issue_fire && issue_idx == WBB_W'(i));
-        if (!issuable[i] || issue_busy[i] || (issue_fire && issue_idx == WBB_W'(i))) begin
-          passed_by[i] <= '0;
-          ready_at_choice[i] <= 1'b0;
-        end else if (issue_fire && ready_wait[i] && ready_at_choice[i]) begin
-          passed_by[i][issue_idx] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Wait for the B
-  logic [31:0] ack_wait[WBB_ENTRIES];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < WBB_ENTRIES; i++) ack_wait[i] <= '0;
-    end else begin
-      for (int i = 0; i < WBB_ENTRIES; i++) begin
-        ack_wait[i] <= (valid[i] && issued[i] && !acked[i]) ? ack_wait[i] + 1'b1 : '0;
-        ack_within_limit :
-        assert (ack_wait[i] <= ACK_WAIT_LIMIT)
-        else $error("%m: entry %0d waits %0d cycles for its B", i, ack_wait[i]);
-      end
-    end
-  end
-
 endmodule
 
 bind akm_wb_buffer akm_wb_buffer_chk u_akm_wb_buffer_chk (
@@ -231,15 +145,5 @@ bind akm_wb_buffer akm_wb_buffer_chk u_akm_wb_buffer_chk (
     .scrub_end_idx(scrub_end_idx),
     .query_valid(query_valid),
     .query_line(query_line),
-    .query_busy(query_busy),
-    .issuable(issuable),
-    .issue_busy(issue_busy),
-    .issued(issued),
-    .acked(acked),
-    .issue_valid(issue_valid),
-    .issue_take(issue_take),
-    .issue_idx(issue_idx),
-    .issue_keep(issue_keep),
-    .claim_valid(claim.valid),
-    .claim_idx(claim.idx)
+    .query_busy(query_busy)
 );

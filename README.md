@@ -259,10 +259,7 @@ its reason.
 3. A bank that writes one line back without pause can hold off that line's
    copy, because a copy read waits while the bank's write-back buffer holds a
    write of the line. The migration model proves only that completion can
-   always be reached. A bound could come from the buffer keeping the line of
-   a query that answered busy, with S3 holding back a new entry for that
-   line until the engine's next query of it answers idle. That needs a new
-   wait in the bank's decision and has not been built.
+   always be reached.
 4. The bank keeps its last free write-back buffer entry for the dirty victim
    of a fill whose own line is buffered with its B in, which ends the hang of
    design review W1 and W2 (`wb_err_full_scrub`, `wbb_full_pinned`). While an
@@ -287,13 +284,8 @@ its reason.
    and are woken ahead of new requests, so about 30 of them can take the
    bank's replay queue down to its reserve, after which the bank takes only
    probes and other tenants' hits wait up to one write-back latency (design
-   review D1). The drain checker now takes its write-back latency only from
-   B that have come in, bounds every write's wait for its B at 8,192 cycles,
-   and pauses instead of restarting during a scrub or a cycle with two
-   entries free (D2, D3). It still pauses while a failed write waits for its
-   scrub, so a buffer that always holds one is not checked. The bank
-   scoreboard now fails a read that reaches the bank after its line's
-   WB_ERR and returns the lost data (D4). That the buffer always drains is
+   review D1), and that the drain checker can miss a B that never comes or
+   be reset by failed write-backs (D2, D3). That the buffer always drains is
    argued in the bank document, not proved.
 5. Every SymbiYosys task is a complete proof by k-induction, but some run at
    reduced sizes or with modelled neighbours. The host credit proofs
@@ -388,23 +380,10 @@ its reason.
 9. Weaknesses found while the last mutant rows were finished. Rows M044 to
    M076 (deliberate test bugs) are now all killed, or proved equivalent with
    eqy (M058), and `dv/mutants/pending.txt` lists none of them. The bank's
-   write-back buffer gave the turn of an offer that the lane refused to the
+   write-back buffer gives the turn of an offer that the lane refuses to the
    next ready entry, so a lane that refused at exactly one entry's turns
-   could hold that entry back without bound. The bank test
-   `wbb_offer_refused` builds that lane. On the buffer from before the fix
-   the refused entry waited 989 cycles from its offer against the test's
-   bound of 32 (seed 73), and now no entry waits more than 11 cycles on
-   seeds 73 and 74 (`make test SUITE=dv/unit/bank TESTS=wbb_offer_refused`).
-   A refused offer now
-   keeps its turn, and the buffer checker asserts the bound (design review
-   W3). An offered write-back therefore holds the others back for as long
-   as the lane refuses it, and the test's lane model reads the buffer's next
-   offer by signal name. At the top level `wbb_starve_top` still passes on
-   both seeds, but on seed 1 tenant 6's dirty eviction took 2,050 cycles
-   against 780 on the tree just before the change (commit 67cf37a, bound
-   2,850), and why has not been traced. `flush_under_traffic` timed out at
-   1,200 s on both seeds on a loaded machine, so it gave no verdict on the
-   change, and the buffer change has not been synthesized. The frame quota checker's
+   could hold that entry back without bound. No test builds that pattern
+   (bank document, Known limits). The frame quota checker's
    `minimum_offered` assertion judged each cycle by that cycle's limits,
    while `avail` follows a new limit one cycle later, as the frame allocator
    document allows, so it stopped `avail_raise` on a correct design. It now
