@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X1 and X2, and a test of that fix with read misses found X3. The fix of X3 was reviewed once more after it was merged, which added the rows marked D. None of them has been reproduced in a test. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B. The fix of B1 and B3 was reviewed the same way once it was merged, from the requirements, the documents and the change, which added the rows marked C. C1 was then reproduced in a lane test before it was fixed.
+The architecture was reviewed before any RTL was written. The reviewers had no part in the plan and were given only the requirements and the plan. Their job was to break it with concrete cases (requests meeting on one line, full queues, errors and resets in the middle of an operation) and to recompute its budgets. Every fault they could show is listed below with the fix that went into the plan. A second review of the revised plan added the rows marked with letters, and the protocol models added the rows marked M. Rows marked T were found by tests after the bias flips and the tenant hold were added. Those two changes of the architecture were then reviewed in the same way, from the requirements and the documents alone, and with a Murphi model of the flips (see Protocol models), which added the rows marked R. That review worked through a flip meeting host requests in flight, a host dirty write-back, a snoop filter eviction, a promotion or demotion of the page, a range flush, a second flip of the page, full replay queues and MSHRs, a reset during a flip, a held tenant whose MSHR frees while its requests sleep, and tenants with an MSHR_MIN or MSHR_MAX of 0. R1 is fixed, and R3 is settled by configuration limits that control enforces. The fixes of R2, R4, R5, R6 and T6, and the engine's eighth copy slot, changed the plan again and were reviewed the same way before their RTL was written. That review added the rows marked V, and its fixes went into the plan before the RTL. The rows marked W were found later by working cases through the bank's write-back buffer. Their fix was then reviewed the same way, which added the rows marked X1 and X2, and a test of that fix with read misses found X3. The fix of X3 was reviewed once more after it was merged, which added the rows marked D. D1 has since been reproduced in a bank test, which fails, and D4 is closed in the bank scoreboard. The refused-offer turn of the write-back buffer, listed among the bank's known limits, is reproduced by ``tb_bank: wbb_offer_refused``, which fails too. The isolation work below the crossbar (the lane's busy bits and share wait) was reviewed the same way from the requirements and the documents, and added the rows marked I. Its first plan gave a reserved class to traffic within a tenant's MSHR_MIN. The review broke that plan (I1, I4, I5, I6, I8), and the busy bits replaced it before the RTL was written. The busy bits were then reviewed the same way, which added the rows marked B. The fix of B1 and B3 was reviewed the same way once it was merged, from the requirements, the documents and the change, which added the rows marked C. C1 was then reproduced in a lane test before it was fixed.
 
 The README's known-issues list says which of the named tests fail today. Tests named ``tb_mig``, ``tb_hot``,
 ``tb_frame`` and ``tb_lane`` are in the unit testbenches under ``dv/unit``,
@@ -299,8 +299,8 @@ and ``tb_top`` tests in ``dv/top``.
    * - D1
      - Reads held while the buffer is starved are not marked, so the tenant hold does not count them or the requests behind them on their lines, and every resource event wakes them ahead of new requests. About 30 held reads of one tenant (the pattern of X3) take the replay queue down to its reserve, and the crossbar then loads only probes for that bank, so other tenants' hits to the bank wait up to one write-back latency per starved episode.
      - Starvation (isolation target)
-     - None yet. Proposed: a wait kind woken only by the entry's own B or the end of its scrub, with held ops counted as marked by the fairness unit. The same would cover the held writes of X1.
-     - None
+     - None yet. Proposed: a wait kind woken only by the entry's own B or the end of its scrub, with held ops counted as marked by the fairness unit. Such a fix, with an owner for the starvation bit, was built and passed the bank tests, and was taken out because of two top-level regressions (README known issue 4).
+     - ``tb_bank: wbb_starve_victim`` and ``wbb_starve_owner`` fail on this bank (another tenant's hit waits 901 and 616 cycles against allowances of 256 and 304) and are listed as known issues.
    * - D2
      - ``starved_buffer_drains`` takes its latency L from every entry still waiting, so when a B never comes the bound grows twice as fast as the starved run and the checker never fires. Only the cycle watchdog stops such a hang.
      - Verification gap
@@ -314,8 +314,8 @@ and ``tb_top`` tests in ``dv/top``.
    * - D4
      - The bank testbench keeps a line's lost version until the test resets it, so a read that reaches the block after the line's ``WB_ERR`` and returns the lost data still passes, although the specification says it returns what memory holds.
      - Verification gap
-     - None yet. Proposed: drop the lost version from the accepted values when ``WB_ERR`` is logged.
-     - None
+     - Once the line's ``WB_ERR`` is seen, the scoreboard fails a device read that reached the bank later and returns the lost data (unless memory holds the same data).
+     - ``tb_bank: wb_err_read_after``, which passes.
    * - I1
      - A tenant at its lane share has a request set aside, and the lane refuses the tenant's further requests. The bank keeps pushing them into its four-entry lane queue, which fills, and a victim fill can no longer be pushed. A refused request also cannot be swapped for another, because the lane channel must hold its payload until taken.
      - Isolation target

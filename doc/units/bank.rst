@@ -929,13 +929,15 @@ Known limits
   tenant hold, and every resource event wakes them ahead of new requests.
   About 30 of them from one tenant can take the replay queue down to its
   reserve, and the bank then takes only probes, so other tenants' hits wait
-  up to one write-back latency (design review D1). The drain checker
+  up to one write-back latency (design review D1). ``wbb_starve_victim``
+  and ``wbb_starve_owner`` build this and fail (known issues). The drain checker
   ``starved_buffer_drains`` cannot see a B that never comes, and failed
   write-backs reset its count (D2, D3).
 * A write-back whose offer the lane refuses loses its turn to the next ready
   entry. A lane that refused exactly at one entry's turns could hold that
-  entry back without bound. No test builds such a pattern, and no bound on a
-  write-back's wait under backpressure is checked.
+  entry back without bound. ``wbb_offer_refused`` builds that pattern and
+  fails (a known issue), and no bound on a write-back's wait under
+  backpressure is checked.
 * That the buffer always drains is argued, not proved. The argument assumes
   that the lane returns every B and every fill, and that the host answers
   every snoop and sends every GoAck. The buffer fills up only when a fill

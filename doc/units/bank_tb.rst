@@ -375,6 +375,27 @@ every event of one line.
        miss that pins the entry is a read and the write hits, at a
        write-back latency of 1,000
      - design review X3
+   * - ``wbb_starve_victim``
+     - the streams of ``wbb_kept_starve_read`` with four host DirtyEvicts that
+       starve the buffer, at a write-back latency of 1,000, and another
+       tenant's hits to lines it holds in the bank. Each hit must be answered
+       within its latency alone plus 8 cycles for every stream op already in
+       the bank (256 cycles here), an allowance rather than a proved bound
+     - design review D1, held reads and the tenant hold
+   * - ``wbb_starve_owner``
+     - the same beside six streams of another tenant whose fills come from
+       memory with dirty victims (``+FILLS`` sets the number), and each of the
+       four DirtyEvicts must finish within 2L + 250 cycles
+     - an op that starved the buffer losing the second free entry
+   * - ``wbb_offer_refused``
+     - a lane model that is full exactly at the turns of one buffer entry
+       and takes every other write-back. No write-back may wait more than 32
+       cycles from its offer to its acceptance
+     - a refused offer losing its turn
+   * - ``wb_err_read_after``
+     - a device read that reaches the bank after its line's WB_ERR must
+       return memory's data, never the lost write
+     - lost write-backs, reads after the fault
    * - ``tenant_hold_chain``
      - an aggressor at MSHR_MAX 4 with its fills held has two more misses
        waiting for an MSHR and sends 40 reads of those two lines. It must be
@@ -444,6 +465,10 @@ line passed.
      - pass
    * - wbb_kept_starve 66, 67, wbb_kept_starve_read 69
      - pass
+   * - wbb_starve_victim 73, wbb_starve_owner 74, wbb_offer_refused 73, 74
+     - fail, listed in ``dv/known_issues.txt``
+   * - wb_err_read_after 75
+     - pass
 
 The four ``wb_err_*`` tests were also run on a copy of the tree from before
 the scrub, with the report-order check as it was then, and each failed: the
@@ -460,6 +485,13 @@ entry.
 ``wbb_kept_starve`` was run on the bank from before the starvation bit, and
 both seeds failed with the DirtyEvict at 1,647 cycles and the flush at 1,223
 against a bound of 1,050 (the flip drain took 426 and met it).
+``wbb_starve_victim`` fails on this bank with another tenant's hit at 901
+cycles against 256, ``wbb_starve_owner`` with a hit at 616 against 304, and
+``wbb_offer_refused`` with a write-back passed over for 989 and 1,010
+cycles against 32. A bank with held ops in a wait of their own, an owner of
+the starvation bit and a refused offer that keeps its turn passed all
+three, and was taken out again because of the top-level results given in
+the README (known issue 4).
 ``wbb_kept_starve_read`` was run on the bank from before device reads were
 held, and the DirtyEvict was still waiting after 30,000 cycles against a
 bound of 2,250. Holding the reads made ``wb_err_full_scrub`` fail at first,

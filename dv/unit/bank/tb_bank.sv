@@ -52,6 +52,10 @@ module tb_bank;
   assign bus.flip_req_valid_now = flip_if.req_valid;
   assign bus.flip_req_page_now = flip_if.req_page;
   assign bus.flip_req_tenant_now = flip_if.req_tenant;
+  assign bus.wb_next_valid_now = u_bank.u_pipe.u_wbb.issue_next_valid;
+  assign bus.wb_next_idx_now = u_bank.u_pipe.u_wbb.issue_next_idx;
+  assign bus.lane_queue_next_now = int'(u_bank.lane_count) + int'(u_bank.lane_push) +
+      int'(u_bank.wb_issue_take);
 
   akm_bank #(
       .BANK_ID(BANK_ID)
@@ -221,6 +225,29 @@ module tb_bank;
       bus.wb_long_waits <= 0;
     end else if (wb_fire && $countones(wb_passed[wb_issued]) >= 8) begin
       bus.wb_long_waits <= bus.wb_long_waits + 1;
+    end
+  end
+
+  // Wait from an entry's first offer to its acceptance, while it stays ready
+  int unsigned wb_offer_age[WBB_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    int unsigned longest;
+    if (!bus.rst_n) begin
+      bus.wb_offer_wait_max <= 0;
+      for (int entry = 0; entry < WBB_ENTRIES; entry++) wb_offer_age[entry] <= 0;
+    end else begin
+      longest = bus.wb_offer_wait_max;
+      for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+        if (wb_offer_age[entry] > longest) longest = wb_offer_age[entry];
+        if (!u_bank.u_pipe.u_wbb.issuable[entry] || (wb_fire && wb_issued == entry)) begin
+          wb_offer_age[entry] <= 0;
+        end else if (wb_offer_age[entry] != 0 || (u_bank.u_pipe.u_wbb.issue_valid &&
+                                                   int'(u_bank.u_pipe.u_wbb.issue_idx) == entry)) begin
+          wb_offer_age[entry] <= wb_offer_age[entry] + 1;
+        end
+      end
+      bus.wb_offer_wait_max <= longest;
     end
   end
 

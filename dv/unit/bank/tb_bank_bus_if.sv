@@ -76,4 +76,13 @@ interface tb_bank_bus_if (
 
   // Write-backs issued after a wait in which eight or more other entries issued
   int unsigned wb_long_waits;
+
+  // The buffer's offer in the next cycle and the lane queue as it will stand then, for a
+  // lane that refuses chosen entries
+  logic wb_next_valid_now;
+  logic [WBB_W-1:0] wb_next_idx_now;
+  int unsigned lane_queue_next_now;
+
+  // Longest wait of a write-back from its first offer to its acceptance
+  int unsigned wb_offer_wait_max;
 endinterface

@@ -74,6 +74,11 @@ class tb_env;
   int unsigned wb_err_checked;
   bit wb_err_in_order;
 
+  // Data lost by a failed write-back, by line, and the step at which its WB_ERR was seen.
+  // A read that reaches the bank after that step gets what memory holds, never this data.
+  data_t lost_reported[line_t];
+  longint unsigned lost_report_step[line_t];
+
   // Stray GoAcks, one per cycle, which keep the pipeline raising faults
   int unsigned stray_goacks;
   line_t stray_goack_line;
@@ -433,6 +438,11 @@ class tb_env;
     return lane.lost_data.exists(op.line) && op.expected == lane.lost_data[op.line];
   endfunction
 
+  function bit lost_after_report(bank_op op, data_t data);
+    return lost_reported.exists(op.line) && op.accept_cycle > lost_report_step[op.line] &&
+        data == lost_reported[op.line] && data != lane.read_mem(op.line);
+  endfunction
+
   function void check_read(bank_op op, bit err, data_t data);
     bit failed_fill;
     int version;
@@ -458,6 +468,12 @@ class tb_env;
       end
     end else if (op.expect_err) begin
       tb_log::error($sformatf("read expected SLVERR, got OKAY: %s", op.describe()));
+    end else if (lost_after_report(op, data)) begin
+      tb_log::error($sformatf(
+                    "read that reached the bank after the line's WB_ERR (step %0d) returned the lost data: %s",
+                    lost_report_step[op.line],
+                    op.describe()
+                    ));
     end else if (data != op.expected && lost_write_window(op) && data == lane.read_mem(op.line)) begin
       tb_log::count("device read served from memory after a lost write-back");
     end else if (data != op.expected) begin
@@ -619,7 +635,13 @@ class tb_env;
                         fault.line
                         ));
         end
-        if (fault.kind == FLT_WB_ERR) check_wb_error_order(fault.line);
+        if (fault.kind == FLT_WB_ERR) begin
+          check_wb_error_order(fault.line);
+          if (lane.lost_data.exists(fault.line)) begin
+            lost_reported[fault.line] = lane.lost_data[fault.line];
+            lost_report_step[fault.line] = cycle;
+          end
+        end
       end
       FLT_HOST_UNEXPECTED: begin
         host_unexpected_faults++;
@@ -906,10 +928,14 @@ class tb_env;
 
     drive_query();
 
-    bus.lane_req_ready = lane.ready(bus.lane_req_valid_now, bus.lane_req_write_now);
+    bus.lane_req_ready = lane_ready();
     bus.lane_rsp_valid = lane.respond(cycle, rsp);
     bus.lane_rsp = rsp;
     if (bus.lane_rsp_valid && rsp.write && rsp.err) note_wb_error(int'(rsp.tag[WBB_W-1:0]));
+  endfunction
+
+  virtual function bit lane_ready();
+    return lane.ready(bus.lane_req_valid_now, bus.lane_req_write_now);
   endfunction
 
   // A line that nobody has written can have no buffer entry. The model is asked only about

@@ -1106,6 +1106,8 @@ package tb_bank_pkg;
   `include "tb_bank_tests_fair.svh"
   `include "tb_bank_tests_park.svh"
   `include "tb_bank_tests_scrub.svh"
+  `include "tb_bank_tests_wbfair.svh"
+  `include "tb_bank_tests_hold.svh"
   `include "tb_bank_tests_flush.svh"
 
 endpackage

@@ -1,7 +1,7 @@
 // Requests that wait for a bias flip, against range flushes and a failing flip; this class is
 // the one the top runs
 
-class tb_tests extends tb_scrub_tests;
+class tb_tests extends tb_hold_tests;
 
   function new(virtual tb_bank_bus_if bus, int unsigned bank_id);
     super.new(bus, bank_id);

@@ -179,21 +179,19 @@ from `doc/layout.rst`.
 ## Release status
 
 Release 1.0 is held back. Every feature of the requirements is built and
-runs at the top level, every listed test passes, and the known-issues list
-holds no known data corruption or hang. What keeps the release back is
-timing and layout: the bank and the migration engine miss setup at the
-slow corner after synthesis at the reduced size, only one unit layout has
-finished, and the full-size
-synthesis of this tree has not been read (items 7 and 8). Two findings of
-the last reviews, made by reading and not yet reproduced, would cost the
-isolation target if they hold: returning parked writes of a busy tenant can
-hold a lane's translate stage (item 1), and reads held in a starved bank
-can keep other tenants' hits out of that bank for up to one write-back
-latency (item 4). Item 14 gives the top-level tests that now build both
-cases, and a test with two aggressor tenants that misses the latency
-target. A CI run on a machine with two cores is estimated at
-about 6,800 s (113 minutes), inside CI's 120 minutes but over the 90
-aimed at (item 10).
+runs at the top level, and the known-issues list holds no known data
+corruption or hang. What keeps the release back is `make pnr`, which a
+release must pass. Three units miss setup at the slow corner after
+synthesis at the reduced size (the bank, the migration engine and control),
+only one unit layout has finished, and the full-size synthesis of this tree
+has not been read (items 7 and 8). The isolation target is met by the
+tests that measure the requirement's case, but two further patterns miss it
+(item 14): two unregulated aggressor tenants at once, and parked writes of
+a busy aggressor returning at promotion commits. The finding C1 of the
+last reviews is fixed in the lane and reproduced in a lane test (item 1).
+The finding D1 is reproduced in a bank test that fails, and its fix is not
+in (item 4). A CI run on a machine with two cores is estimated at about 6,800 s
+(113 minutes), inside CI's 120 minutes but over the 90 aimed at (item 10).
 
 ## Known issues
 
@@ -286,7 +284,22 @@ its reason.
    probes and other tenants' hits wait up to one write-back latency (design
    review D1), and that the drain checker can miss a B that never comes or
    be reset by failed write-backs (D2, D3). That the buffer always drains is
-   argued in the bank document, not proved.
+   argued in the bank document, not proved. The bank tests
+   `wbb_starve_victim` and `wbb_starve_owner` build D1 and fail on this bank
+   (another tenant's worst hit waits 901 and 616 cycles against allowances
+   of 256 and 304, `make test SUITE=dv/unit/bank`), and they are listed in
+   `dv/known_issues.txt`. The bank scoreboard now fails a read that reaches
+   the bank after its line's WB_ERR and returns the lost data (D4,
+   `wb_err_read_after` passes). Fixes for D1 to D3, for an owner of the
+   starvation bit and for the refused-offer turn of item 9 were built and
+   passed every bank unit test, these three included. They were taken out again before landing, because on the tree
+   with both changes `top/iso_victim_full` seed 2 missed the latency target
+   (1.1608 against 1.15) and `top/tier_all_random` seeds 4 and 5 fell short
+   of their demotion and promotion minimums (11 of 12 and 21 of 24), while
+   the tree without them passes all nine runs (`make test COVERAGE=1
+   SUITE=dv/top TESTS=tier_all_random,iso_victim_full`). Which of the two
+   changes causes which has not been found. The held-op change also made
+   the bank's worst setup path 174 ps longer after synthesis (-689.05 ps).
 5. Every SymbiYosys task is a complete proof by k-induction, but some run at
    reduced sizes or with modelled neighbours. The host credit proofs
    (request entries and write data) hold at the full 16 entries and 16 data
@@ -341,6 +354,14 @@ its reason.
    token buckets' charge.
    The fix belongs in the RTL, for example a register ahead of that
    compare.
+   A change that registers the demotion offer was built and met that path,
+   but the unit still missed by 37.24 ps on a path from a bank's flip
+   request valid to `flip_cmd_ready`. On the tree with it and the bank
+   changes of item 4, `top/tier_all_random` seed 3 returned wrong data
+   (a line of page 8f448 read back with bytes of zero after failed copy
+   reads of that page) and seed 1 missed a cover point, and the tree with the
+   bank changes but without it passed seed 3. The change was taken out
+   before landing, and the wrong data has not been explained.
    `akm_ctrl` misses by 18.67 ps on the APB read from `apb_paddr[6]`
    through the tier counters' read select (`PNR_UNITS=akm_ctrl_pnr`, at
    commit 67cf37a), which placement repaired in an earlier run (no setup
@@ -382,8 +403,10 @@ its reason.
    eqy (M058), and `dv/mutants/pending.txt` lists none of them. The bank's
    write-back buffer gives the turn of an offer that the lane refuses to the
    next ready entry, so a lane that refused at exactly one entry's turns
-   could hold that entry back without bound. No test builds that pattern
-   (bank document, Known limits). The frame quota checker's
+   could hold that entry back without bound. The bank test
+   `wbb_offer_refused` builds that pattern and fails, with a write-back
+   passed over for 989 and 1,010 cycles against a bound of 32, and it is
+   listed in `dv/known_issues.txt` (bank document, Known limits). The frame quota checker's
    `minimum_offered` assertion judged each cycle by that cycle's limits,
    while `avail` follows a new limit one cycle later, as the frame allocator
    document allows, so it stopped `avail_raise` on a correct design. It now
