@@ -92,9 +92,10 @@ Results
 
 The figures below come from the test and coverage steps of one ``.ci/run``
 (``make test COVERAGE=1`` with four jobs, then ``make coverage
-REPORT_ONLY=1``), with an empty HOME on a fresh clone of commit ``50e9986``.
-All 431 runs wrote their data and passed, two of them listed known issues
-that now pass (``wbb_starve_top`` seeds 1 and 2). The step passed, with
+REPORT_ONLY=1``), with an empty HOME on a fresh clone of commit ``ca70c02``.
+All 437 runs wrote their data. 435 passed, ``iso_two_aggressors`` seed 1
+failed as a listed known issue and its coverage is included, and
+``iso_parked_busy`` seed 1, then listed, passed. The step passed, with
 99.9% of lines and 99.3% of branches against the target of 90%.
 
 .. list-table:: Coverage per unit

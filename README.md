@@ -154,9 +154,9 @@ repository, by the make target named beside it.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 429 passed, 0 failed, none listed as failing (`top/wbb_starve_top` seeds 1 and 2, listed until then, now pass) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
-| mutants of the enabled units (all nine), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in the last `.ci/run` and again in `make mutants JOBS=2` on this tree with guarded builds | `make mutants` |
-| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 31 killed and M058 proved equivalent with eqy in the last `.ci/run`; M076 was not run there because its baseline failed `write_fill` (known issue 13), and after the test was changed it is killed (`scripts/mutants.py run --ids M076,M066,M005 --jobs 3` on the final tree: 3 killed, 317 s). `make mutants JOBS=2` on this tree with guarded builds: 32 killed, M058 proved equivalent | `make mutants` |
+| unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 435 passed, 0 failed, 1 listed run failed as listed (`top/iso_two_aggressors` seed 1), 1 listed run now passes (`top/iso_parked_busy` seed 1, since taken off the list); the three bank tests listed later were run with `make test SUITE=dv/unit/bank` on the same RTL (78 passed, the 3 listed tests failed in 4 runs) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
+| mutants of the enabled units (all nine), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in the last `.ci/run` with guarded builds | `make mutants` |
+| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 32 killed and M058 proved equivalent with eqy, in the last `.ci/run` (its whole mutant step: 69 killed, 2 proved equivalent, 2 waived, none not run, 757 s) | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.663 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -166,8 +166,8 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
-| SymbiYosys proofs | every proof passes | 11 of 11 tasks, all complete proofs by k-induction (the host credit write-data proof and the 8-ID memory ID proof among them), 950 s of wall clock on a loaded machine | `make formal` |
-| line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 431 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
+| SymbiYosys proofs | every proof passes | 11 of 11 tasks, all complete proofs by k-induction (the host credit write-data proof and the 8-ID memory ID proof among them), 1,026 s in the background of the last `.ci/run` (`host_credit/entries` 768 s of its 900 s limit on the loaded machine) | `make formal` |
+| line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 437 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0016 of solo, mean miss latency 1.0758 times solo (149.6 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
 | isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9977, 1.0007, 1.0012 and 1.0005 of solo, mean miss latency 1.1140, 1.1093, 1.1216 and 1.1059 times solo | `make test SUITE=dv/top TESTS=iso_victim_full` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
@@ -180,18 +180,20 @@ from `doc/layout.rst`.
 
 Release 1.0 is held back. Every feature of the requirements is built and
 runs at the top level, and the known-issues list holds no known data
-corruption or hang. What keeps the release back is `make pnr`, which a
-release must pass. Three units miss setup at the slow corner after
-synthesis at the reduced size (the bank, the migration engine and control),
-only one unit layout has finished, and the full-size synthesis of this tree
-has not been read (items 7 and 8). The isolation target is met by the
-tests that measure the requirement's case, but two further patterns miss it
-(item 14): two unregulated aggressor tenants at once, and parked writes of
-a busy aggressor returning at promotion commits. The finding C1 of the
-last reviews is fixed in the lane and reproduced in a lane test (item 1).
-The finding D1 is reproduced in a bank test that fails, and its fix is not
-in (item 4). A CI run on a machine with two cores is estimated at about 6,800 s
-(113 minutes), inside CI's 120 minutes but over the 90 aimed at (item 10).
+corruption. No test has shown a hang, but item 9 holds a starvation without
+a bound: a write-back whose offers the lane refuses at its turns can be
+passed over again and again (`wbb_offer_refused` fails with 989 cycles).
+What also keeps the release back is `make pnr`, which a release must pass.
+Three units miss setup at the slow corner after synthesis at the reduced
+size (the bank, the migration engine and control), only one unit layout has
+finished, and the full-size synthesis of this tree has not been read (items
+7 and 8). The isolation target is met by the tests that measure the
+requirement's case. Two unregulated aggressor tenants at once miss it by
+far, and parked writes of a busy aggressor returning at promotion commits
+meet it with little margin since the lane fix of review finding C1 (items 1
+and 14). Review finding D1 is reproduced in a bank test that fails, and its
+fix is not in (item 4). A CI run on a machine with two cores is estimated at about 5,700 s (95
+minutes), inside CI's 120 minutes (item 10).
 
 ## Known issues
 
@@ -417,47 +419,37 @@ its reason.
    testbench assertions that read pipeline and buffer signals by name. With
    no row pending, `make mutants` now runs all 33 rows, M058's eqy proof
    included (218 s in its last run), and it has not yet been run that way.
-10. CI time. The last `.ci/run` (empty HOME, fresh clone of 50e9986, four
-    jobs on six cores, with a full-size synthesis and a two-core CI run
-    beside it) took 4,328 s: lint 106 s, test 2,116 s (built and run with
-    coverage, 9,942 s of CPU), elab 1,658 s in the background (886 s of
-    CPU), formal 367 s, coverage report 15 s and mutants 1,721 s (5,612 s of
-    CPU), far past the half hour CI aims at. A run on two cores (`taskset -c
-    6,7 .ci/run`, empty HOME, fresh clone of 0a1b2c9) took 112 s for lint
-    and 4,975 s for the test step (9,201 s of CPU), with elaboration
-    finishing beside it. `make mutants` now builds each suite once with every
-    row behind a run-time selector, and the proofs run in the background. In
-    a fresh clone with an empty HOME, `make mutants JOBS=2` on this tree
-    took 3,035 s of CPU (69 killed, 2 proved equivalent, 2 waived, as
-    before), so the two-core run is now estimated at about 6,800 s, or 113
-    minutes (the verification plan, two cores). That is inside CI's 120
-    minutes but not under the 90 minutes aimed at, and far from the half
-    hour. The test step is most of what is left: the 77 top-level runs
-    take 4,453 s of CPU and the unit coverage builds about 3,300 s. Unit
-    suites without their own build options now build with
-    `--output-groups 6`. Side by side this cut the bank coverage build from
-    294 s to 205 s of CPU, the lane build from 161 s to 150 s and the write
-    stream build from 299 s to 284 s, with the same logs and coverage data,
-    or about 60 s on two cores. All 16 unit builds, grouped, would take
-    about 2,590 s of CPU against 3,305 s measured on another day, which
-    would be about 360 s on two cores. Either way the test step is far
-    from the 1,500 s less that was aimed at, and the two-core estimate stays
-    between 6,450 and 6,750 s. A profile of two top-level runs puts 67 to
-    73% of their time in the generated model and 9% in Verilator's
-    per-assertion enable test, and only 14 to 18% in the testbench classes,
-    so the testbench was not changed. No top-level build option was tried
-    (the verification plan, Grouped unit builds and Top-level run profile).
-    No whole `.ci/run` was made on this tree, on two cores or six.
-    Six rows (M017, M022, M032, M035, M049 and M052) cannot be guarded and
-    are still built one by one. A guarded row runs on a build that also
-    holds the other rows of its suite behind their selectors, and that the
-    verdicts match the plain copies was shown for 14 rows and their
-    baselines (`scripts/mutants.py compare`), not for every row. The
-    elaboration pass `check` still spends most of its time copying the
-    ports of wide cells, and which cells was not found. A niced background
+10. CI time. The last `.ci/run` (empty HOME, fresh clone of ca70c02, four
+    jobs on six cores, with a full-size synthesis beside it) passed in about
+    2,770 s: lint 128 s, test 1,789 s (built and run with coverage, 7,660 s
+    of CPU), elab 1,987 s in the background (685 s of CPU), formal 1,026 s
+    in the background (359 s of CPU), coverage report 14 s and mutants
+    757 s (2,549 s of CPU). Its CPU adds up to about 11,360 s, so a run on
+    two cores is estimated at about 5,700 s, or 95 minutes, inside CI's 120
+    minutes but over the 90 aimed at and far from the half hour. No run on
+    two cores was made on this tree. The earlier two-core run (`taskset -c
+    6,7 .ci/run`, fresh clone of 0a1b2c9) took 112 s for lint and 4,975 s
+    for the test step (9,201 s of CPU). Since then `make mutants` builds
+    each suite once with every row behind a run-time selector (5,612 s of
+    CPU before, 2,549 s now), unit suites without their own build options
+    build with `--output-groups 6` (bank coverage build 294 s to 205 s of
+    CPU, with the same logs and coverage data), and the proofs run in the
+    background. The test step is most of what is left, and the 81 top-level
+    runs take 3,971 s of CPU of it. A profile of two top-level runs puts 67
+    to 73% of their time in the generated model, 9% in Verilator's
+    per-assertion enable test and 14 to 18% in the testbench classes, so the
+    testbench was not changed, and no top-level build option was tried (the
+    verification plan, Grouped unit builds and Top-level run profile). Seed
+    2 of each of the four isolation variants of item 14 moved to
+    `dv/top/soak.txt` to keep the two-core time down. Six mutant rows (M017,
+    M022, M032, M035, M049 and M052) cannot be guarded and are still built
+    one by one, and that guarded verdicts match the plain copies was shown
+    for 14 rows and their baselines (`scripts/mutants.py compare`), not for
+    every row. The proofs have wall-clock limits, and on this loaded machine
+    `host_credit/entries` took 768 s of its 900 s. A niced background
     elaboration can be slowed a long way by other work on a shared CI
-    machine (5,134 s in the two-core run), and it has no time limit of its
-    own.
+    machine (5,134 s in the earlier two-core run), and it has no time limit
+    of its own.
 11. The top-level suite has not yet been run whole both ways on one tree. On
     commit 67cf37a both binaries were built (`make test SUITE=dv/top
     TESTS=apb_smoke JOBS=1 BUILD_TIMEOUT=5400`, and the same with
@@ -501,7 +493,7 @@ its reason.
     Isolation under further aggressor patterns), measured as in
     `iso_victim_full` with 20,000-cycle phases, on seeds 1 and 2 (`make test
     SUITE=dv/top TESTS=iso_parked_busy,iso_starved_bank,iso_two_aggressors,iso_victim_min0`,
-    on the tree before the lane and bank fixes of items 1 and 4). Seed 1 of
+    on the tree before the lane fix of item 1). Seed 1 of
     each runs in `make test`, and seed 2 of each moved to `dv/top/soak.txt`
     to save CI time (item 10).
     `top/iso_two_aggressors` fails: with two unregulated aggressor tenants
@@ -515,7 +507,9 @@ its reason.
     and 1.0018).
     `top/iso_parked_busy` builds the case of design review C1 (about 24
     parked write-backs of the busy aggressor, six in every bank, come back
-    together at each of three promotion commits per seed) and fails: the
-    victim's mean miss latency rises to 1.1511 and 1.1614 of solo, just above
-    the limit, with a hit rate kept of 0.9998 and 1.0010. How much of the
-    rise the returning writes cause has not been measured.
+    together at each of three promotion commits per seed). Before the lane
+    fix of C1 (item 1) it failed, the victim's mean miss latency rising to
+    1.1511 and 1.1614 of solo with a hit rate kept of 0.9998 and 1.0010.
+    With the fix seed 1 passes in the last `.ci/run` (1.1359, hit rate kept
+    1.0060), with little margin, and seed 2 has not been run again. How much
+    of the rise the returning writes cause has not been measured.
