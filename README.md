@@ -399,7 +399,10 @@ its reason.
    mutant steps of two CI runs, which kept every mutant's compiled
    testbench (about 19 GB a run), beside other builds.
    `scripts/mutants.py` now drops each row's compiled testbench once the
-   row has its verdict.
+   row has its verdict. A second run, on commit 67cf37a, started with its
+   own raised priority beside the other work and was still in ABC after
+   4 hours 25 minutes, with 416 modules mapped and up to 18 GB in use, when
+   this list was written. It has no netlist or timing report yet.
 9. Weaknesses found while the last mutant rows were finished. Rows M044 to
    M076 (deliberate test bugs) are now all killed, or proved equivalent with
    eqy (M058), and `dv/mutants/pending.txt` lists none of them. The bank's
