@@ -1776,6 +1776,25 @@ module tb_lane;
     end
   end
 
+  // Victim pages warmed by one read each, then the flood's pages, which
+  // alone take random traffic
+  task automatic share_pages(ref bit [25:0] victim_pages[$]);
+    for (int index = 0; index < 4; index++) begin
+      victim_pages.push_back(fresh_page());
+      add_page(victim_pages[index], make_entry(index % 2));
+      page_tenant[victim_pages[index]] = SHARE_VICTIM;
+    end
+    foreach (victim_pages[index]) begin
+      directed_read({victim_pages[index], 6'd0}, 1'b0);
+    end
+    pages.delete();
+    for (int index = 0; index < 600; index++) begin
+      bit [25:0] page = fresh_page();
+      add_page(page, make_entry(0));
+      page_tenant[page] = SHARE_FLOOD;
+    end
+  endtask
+
   task automatic test_tenant_share(input int unsigned flood_write_percent);
     bit [25:0] victim_pages[$];
     longint worst;
@@ -1785,22 +1804,7 @@ module tb_lane;
     write_percent = flood_write_percent;
     open_limit = 128;
     offer_percent = 100;
-    for (int index = 0; index < 4; index++) begin
-      victim_pages.push_back(fresh_page());
-      add_page(victim_pages[index], make_entry(index % 2));
-      page_tenant[victim_pages[index]] = SHARE_VICTIM;
-    end
-    foreach (victim_pages[index]) begin
-      directed_read({victim_pages[index], 6'd0}, 1'b0);
-    end
-
-    // Only the flood's pages take random traffic
-    pages.delete();
-    for (int index = 0; index < 600; index++) begin
-      bit [25:0] page = fresh_page();
-      add_page(page, make_entry(0));
-      page_tenant[page] = SHARE_FLOOD;
-    end
+    share_pages(victim_pages);
     traffic_on = 1'b1;
     repeat (500) @(posedge clk);
     share_watch = 1'b1;
@@ -1880,20 +1884,7 @@ module tb_lane;
     wake_deadline = (PARK_WRITES + 2) * (max_latency + 100);
     busy_at_wake = 0;
 
-    for (int index = 0; index < 4; index++) begin
-      victim_pages.push_back(fresh_page());
-      add_page(victim_pages[index], make_entry(index % 2));
-      page_tenant[victim_pages[index]] = SHARE_VICTIM;
-    end
-    foreach (victim_pages[index]) begin
-      directed_read({victim_pages[index], 6'd0}, 1'b0);
-    end
-    pages.delete();
-    for (int index = 0; index < 600; index++) begin
-      bit [25:0] page = fresh_page();
-      add_page(page, make_entry(0));
-      page_tenant[page] = SHARE_FLOOD;
-    end
+    share_pages(victim_pages);
 
     for (int round = 0; round < PARK_ROUNDS; round++) begin
       bit [25:0] page;
