@@ -1776,6 +1776,17 @@ module tb_lane;
     end
   end
 
+  // Worst and mean wait of the victim's reads to memory
+  function automatic void share_wait_figures(output longint worst, output real mean);
+    worst = 0;
+    mean  = 0.0;
+    foreach (share_waits[index]) begin
+      worst = share_waits[index] > worst ? share_waits[index] : worst;
+      mean += real'(share_waits[index]);
+    end
+    mean = share_waits.size() == 0 ? 0.0 : mean / real'(share_waits.size());
+  endfunction
+
   // Victim pages warmed by one read each, then the flood's pages, which
   // alone take random traffic
   task automatic share_pages(ref bit [25:0] victim_pages[$]);
@@ -1820,13 +1831,7 @@ module tb_lane;
     drain(20000);
     share_watch = 1'b0;
 
-    worst = 0;
-    mean = 0.0;
-    foreach (share_waits[index]) begin
-      worst = share_waits[index] > worst ? share_waits[index] : worst;
-      mean += real'(share_waits[index]);
-    end
-    mean = share_waits.size() == 0 ? 0.0 : mean / real'(share_waits.size());
+    share_wait_figures(worst, mean);
     $display(
         "tenant_share: %0d reads of tenant %0d beside %0d flood requests, wait to memory mean %0.1f worst %0d cycles (bound %0d)",
         share_waits.size(), SHARE_VICTIM, issued, mean, worst, SHARE_BOUND);
@@ -1955,13 +1960,7 @@ module tb_lane;
       drain(20000);
     end
 
-    worst = 0;
-    mean  = 0.0;
-    foreach (share_waits[index]) begin
-      worst = share_waits[index] > worst ? share_waits[index] : worst;
-      mean += real'(share_waits[index]);
-    end
-    mean = share_waits.size() == 0 ? 0.0 : mean / real'(share_waits.size());
+    share_wait_figures(worst, mean);
     $display(
         "tenant_park_busy: %0d rounds of %0d parked writes, tenant %0d at its share at %0d wakes",
         PARK_ROUNDS, PARK_WRITES, SHARE_FLOOD, busy_at_wake);
