@@ -372,7 +372,8 @@ module akm_ctrl
   end
 
   // Counters
-  logic [APB_DATA_W-1:0] counter_value;
+  logic [APB_DATA_W-1:0] hits_value;
+  logic [APB_DATA_W-1:0] misses_value;
 
   akm_ctrl_counters u_counters (
       .clk(clk),
@@ -385,15 +386,17 @@ module akm_ctrl
       .write_miss(tenant_offset == TENANT_MISSES),
       .write_tenant(tenant_index),
       .write_value(apb_pwdata),
-      .read_miss(tenant_offset == TENANT_MISSES),
       .read_tenant(tenant_index),
-      .read_value(counter_value)
+      .hits_value(hits_value),
+      .misses_value(misses_value)
   );
 
   // Tiering counters
   logic [NUM_COUNTERS-1:0] tier_write;
-  logic [COUNTER_INDEX_W-1:0] tier_read_index;
-  logic [APB_DATA_W-1:0] tier_counter_value;
+  logic [APB_DATA_W-1:0] promotions_value;
+  logic [APB_DATA_W-1:0] demotions_value;
+  logic [APB_DATA_W-1:0] dropped_value;
+  logic [APB_DATA_W-1:0] untracked_value;
 
   always_comb begin
     tier_write = '0;
@@ -403,15 +406,6 @@ module akm_ctrl
         && (tenant_offset == TENANT_PROMOTIONS);
     tier_write[DEMOTIONS_FIRST+int'(tenant_index)] = tenant_write
         && (tenant_offset == TENANT_DEMOTIONS);
-
-    if (tenant_space) begin
-      tier_read_index = COUNTER_INDEX_W'((tenant_offset == TENANT_DEMOTIONS)
-          ? DEMOTIONS_FIRST : PROMOTIONS_FIRST) + COUNTER_INDEX_W'(tenant_index);
-    end else if (apb_paddr == ADDR_UNTRACKED) begin
-      tier_read_index = COUNTER_INDEX_W'(COUNTER_UNTRACKED);
-    end else begin
-      tier_read_index = COUNTER_INDEX_W'(COUNTER_DROPPED);
-    end
   end
 
   akm_ctrl_tier_counters u_tier_counters (
@@ -420,8 +414,11 @@ module akm_ctrl
       .tier(tier),
       .write_valid(tier_write),
       .write_value(apb_pwdata),
-      .read_index(tier_read_index),
-      .read_value(tier_counter_value)
+      .read_tenant(tenant_index),
+      .promotions_value(promotions_value),
+      .demotions_value(demotions_value),
+      .dropped_value(dropped_value),
+      .untracked_value(untracked_value)
   );
 
   // Allocator status, registered to keep the read path short
@@ -555,8 +552,10 @@ module akm_ctrl
         TENANT_WAY_MASK: read_data = APB_DATA_W'(way_mask[tenant_index]);
         TENANT_MSHR_MIN: read_data = APB_DATA_W'(mshr_min[tenant_index]);
         TENANT_MSHR_MAX: read_data = APB_DATA_W'(mshr_max[tenant_index]);
-        TENANT_HITS, TENANT_MISSES: read_data = counter_value;
-        TENANT_PROMOTIONS, TENANT_DEMOTIONS: read_data = tier_counter_value;
+        TENANT_HITS: read_data = hits_value;
+        TENANT_MISSES: read_data = misses_value;
+        TENANT_PROMOTIONS: read_data = promotions_value;
+        TENANT_DEMOTIONS: read_data = demotions_value;
         TENANT_HOT_THRESHOLD: read_data = APB_DATA_W'(hot_threshold[tenant_index]);
         TENANT_HOT_QUOTA: read_data = APB_DATA_W'(hot_quota[tenant_index]);
         TENANT_FRAME_QUOTA: read_data = APB_DATA_W'(frame_quota[tenant_index]);
@@ -609,7 +608,8 @@ module akm_ctrl
           read_data[FRAME_COUNT_W-1:0] = free_frames_q;
           read_data[31] = rebuild_done_q;
         end
-        ADDR_DROPPED_CANDIDATES, ADDR_UNTRACKED: read_data = tier_counter_value;
+        ADDR_DROPPED_CANDIDATES: read_data = dropped_value;
+        ADDR_UNTRACKED: read_data = untracked_value;
         default: read_data = '0;
       endcase
     end

@@ -1,7 +1,8 @@
 // Per-tenant hit and miss counters, 32 bits, wrapping.
 // Up to one event per bank per cycle is summed per tenant first, then added
 // to the low half of the counter; its carry reaches the high half a cycle
-// later, so no add is wider than 17 bits. Reads fold a pending carry back in.
+// later, so no add is wider than 17 bits. Reads see the high half with a
+// pending carry already folded in.
 module akm_ctrl_counters
   import akm_pkg::*;
 (
@@ -14,9 +15,9 @@ module akm_ctrl_counters
     input  logic                                write_miss,
     input  logic [  TENANT_W-1:0]               write_tenant,
     input  logic [APB_DATA_W-1:0]               write_value,
-    input  logic                                read_miss,
     input  logic [  TENANT_W-1:0]               read_tenant,
-    output logic [APB_DATA_W-1:0]               read_value
+    output logic [APB_DATA_W-1:0]               hits_value,
+    output logic [APB_DATA_W-1:0]               misses_value
 );
 
   localparam int unsigned HALF_W = APB_DATA_W / 2;
@@ -28,6 +29,17 @@ module akm_ctrl_counters
   logic [KINDS-1:0][NUM_TENANTS-1:0][HALF_W-1:0] low;
   logic [KINDS-1:0][NUM_TENANTS-1:0][HALF_W-1:0] high;
   logic [KINDS-1:0][NUM_TENANTS-1:0] carry_q;
+  logic [KINDS-1:0][NUM_TENANTS-1:0][HALF_W-1:0] high_folded;
+  logic [KINDS-1:0][NUM_TENANTS-1:0][APB_DATA_W-1:0] count;
+
+  // The carry is folded in ahead of the read select, as in the tiering
+  // counters, to keep the add off the APB address path
+  for (genvar k = 0; k < KINDS; k++) begin : g_kind
+    for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_fold
+      assign high_folded[k][t] = high[k][t] + HALF_W'(carry_q[k][t]);
+      assign count[k][t] = {high_folded[k][t], low[k][t]};
+    end
+  end
 
   // Events per tenant this cycle
   always_ff @(posedge clk) begin
@@ -67,21 +79,14 @@ module akm_ctrl_counters
               + (HALF_W + 1)'(delta_q[k][t]);
           low[k][t] <= low_sum[HALF_W-1:0];
           carry_q[k][t] <= low_sum[HALF_W];
-          high[k][t] <= written ? write_value[APB_DATA_W-1:HALF_W]
-              : high[k][t] + HALF_W'(carry_q[k][t]);
+          high[k][t] <= written ? write_value[APB_DATA_W-1:HALF_W] : high_folded[k][t];
         end
       end
     end
   end
 
-  // Read port
-  logic [HALF_W-1:0] read_low;
-  logic [HALF_W-1:0] read_high;
-  logic read_carry;
-
-  assign read_low   = low[read_miss][read_tenant];
-  assign read_high  = high[read_miss][read_tenant];
-  assign read_carry = carry_q[read_miss][read_tenant];
-  assign read_value = {read_high + HALF_W'(read_carry), read_low};
+  // Read ports
+  assign hits_value   = count[0][read_tenant];
+  assign misses_value = count[1][read_tenant];
 
 endmodule

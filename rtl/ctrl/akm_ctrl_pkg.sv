@@ -55,6 +55,5 @@ package akm_ctrl_pkg;
   localparam int unsigned COUNTER_DROPPED = 2 * NUM_TENANTS;
   localparam int unsigned COUNTER_UNTRACKED = 2 * NUM_TENANTS + 1;
   localparam int unsigned NUM_COUNTERS = 2 * NUM_TENANTS + 2;
-  localparam int unsigned COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
 
 endpackage

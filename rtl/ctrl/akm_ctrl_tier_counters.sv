@@ -2,7 +2,7 @@
 // dropped candidates and untracked hotness updates.
 // Events are registered first and added to the low half of a counter; its
 // carry reaches the high half a cycle later, so no add is wider than 17 bits.
-// Reads fold a pending carry back in.
+// Reads see the high half with a pending carry already folded in.
 module akm_ctrl_tier_counters
   import akm_pkg::*;
   import akm_ctrl_pkg::*;
@@ -15,8 +15,11 @@ module akm_ctrl_tier_counters
     input logic [NUM_COUNTERS-1:0] write_valid,
     input logic [  APB_DATA_W-1:0] write_value,
 
-    input  logic [COUNTER_INDEX_W-1:0] read_index,
-    output logic [     APB_DATA_W-1:0] read_value
+    input  logic [       TENANT_W-1:0] read_tenant,
+    output logic [     APB_DATA_W-1:0] promotions_value,
+    output logic [     APB_DATA_W-1:0] demotions_value,
+    output logic [     APB_DATA_W-1:0] dropped_value,
+    output logic [     APB_DATA_W-1:0] untracked_value
 );
 
   localparam int unsigned HALF_W = APB_DATA_W / 2;
@@ -26,6 +29,16 @@ module akm_ctrl_tier_counters
   logic [NUM_COUNTERS-1:0][HALF_W-1:0] low;
   logic [NUM_COUNTERS-1:0][HALF_W-1:0] high;
   logic [NUM_COUNTERS-1:0] carry_q;
+  logic [NUM_COUNTERS-1:0][HALF_W-1:0] high_folded;
+  logic [NUM_COUNTERS-1:0][APB_DATA_W-1:0] count;
+
+  // We fold the carry in per counter, ahead of the read select, because
+  // behind the select the add sat on the APB address path. It is the same add
+  // that updates the high half.
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_fold
+    assign high_folded[index] = high[index] + HALF_W'(carry_q[index]);
+    assign count[index] = {high_folded[index], low[index]};
+  end
 
   // Events of this cycle per counter
   always_ff @(posedge clk) begin
@@ -57,12 +70,20 @@ module akm_ctrl_tier_counters
         low[index] <= low_sum[HALF_W-1:0];
         carry_q[index] <= low_sum[HALF_W];
         high[index] <= write_valid[index] ? write_value[APB_DATA_W-1:HALF_W]
-            : high[index] + HALF_W'(carry_q[index]);
+            : high_folded[index];
       end
     end
   end
 
-  // Read port
-  assign read_value = {high[read_index] + HALF_W'(carry_q[read_index]), low[read_index]};
+  // Read ports
+  logic [NUM_TENANTS-1:0][APB_DATA_W-1:0] promotions;
+  logic [NUM_TENANTS-1:0][APB_DATA_W-1:0] demotions;
+
+  assign promotions = count[PROMOTIONS_FIRST+:NUM_TENANTS];
+  assign demotions = count[DEMOTIONS_FIRST+:NUM_TENANTS];
+  assign promotions_value = promotions[read_tenant];
+  assign demotions_value = demotions[read_tenant];
+  assign dropped_value    = count[COUNTER_DROPPED];
+  assign untracked_value  = count[COUNTER_UNTRACKED];
 
 endmodule
