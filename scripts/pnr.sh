@@ -46,11 +46,12 @@ expand() {
   expand "$root/syn/wrap/wrap.f"
 } >"$work/files.txt"
 
-# The synthesis step alone also times the netlist before placement
+# The synthesis step alone also times the netlist before placement. It stops
+# before the flow's own metrics and power report (synth-report), which we do
+# not read and which took 40% of the akm_frame run.
 flow_target=$target
 stage=finish
 if [[ $target == synth ]]; then
-  flow_target=synth-report
   stage=synth
 fi
 
