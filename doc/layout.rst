@@ -122,12 +122,12 @@ produce the figure.
      - 440.22
      - pass
    * - ``akm_ctrl``
-     - 73,498
+     - 72,430
      - 7,332
      - 0
-     - -18.67
-     - 611.76
-     - fail, setup at WC
+     - 181.96
+     - 686.26
+     - pass
    * - ``akm_ingress`` (port 0)
      - 45,544
      - 7,001
@@ -202,18 +202,21 @@ produce the figure.
 The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
 measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
 PNR_UNITS=<wrapper>``, one wrapper at a time, and the regulator gave the
-same figures again at commit 67cf37a. The rows of ``akm_ctrl``,
-``akm_mig``, ``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and
-``akm_frame`` were measured on the tree at commit 67cf37a, the ``akm_ctrl``
-row by the synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` and the
-others with ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``. The runs of
-``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and ``akm_frame`` were
-stopped in the flow's closing metrics and power report, after the netlist
-and our timing reports had been written, and these rows and that of
-``akm_ctrl`` were read back with ``scripts/pnr_report.py --stage synth``.
-The figures of ``akm_ctrl``, ``akm_hot``, ``akm_req_xbar`` and ``akm_frame``
-equal those of the earlier runs, and the worst paths of ``akm_ctrl``,
-``akm_hot`` and ``akm_frame`` are the ones described below. The worst path
+same figures again at commit 67cf37a. The rows of ``akm_mig``,
+``akm_hot``, ``akm_host_agent`` and ``akm_req_xbar`` were measured on the
+tree at commit 67cf37a with ``make pnr PNR_TARGET=synth
+PNR_UNITS=<wrapper>``. The runs of ``akm_hot``, ``akm_host_agent`` and
+``akm_req_xbar`` were stopped in the flow's closing metrics and power
+report, after the netlist and our timing reports had been written, and
+these rows were read back with ``scripts/pnr_report.py --stage synth``. The
+figures of ``akm_hot`` and ``akm_req_xbar`` equal those of the earlier
+runs, and the worst path of ``akm_hot`` is the one described below. The
+``akm_ctrl`` row was measured with ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_ctrl_pnr`` at commit 385e3e7, after the change to its
+counter reads described below. The ``akm_frame`` row was measured with
+``make pnr PNR_TARGET=synth PNR_UNITS=akm_frame_pnr`` at commit 1f70adf,
+where the run went through to its end, and it gave the same figures and
+worst path as the run at commit 67cf37a. The worst path
 of ``akm_req_xbar`` runs from a bank's tenant hold input
 (``bank_tenant_hold[29]``) through 16 cells into ``slot_free[19]`` of the
 crossbar, with an arrival of 1,836.04 ps. The ``akm_lane`` row was measured
@@ -432,16 +435,34 @@ queue's ranking and counting of 16 reports, and missed setup at WC by 123.36
 ps (68,214 cells, 6,383 flip-flops). With the register, an earlier tree met
 setup with 30.47 ps to spare (71,396 cells) on the APB read from
 ``apb_paddr[6]`` to ``apb_prdata[12]``. On the tree at commit 67cf37a the
-synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` gives the row above,
-and the same read is 18.67 ps short before placement. It runs from
-``apb_paddr[6]`` through a buffer tree on the address, the read select of
-``u_tier_counters`` and the register read multiplexer into
-``apb_prdata[7]``, 33 cells with an arrival of 2,044.20 ps
-(``scripts/worst_paths.py build/pnr/akm_ctrl_pnr``). The run before found
-no setup violation after CTS (see the layout results below), so we expect
-placement to repair it, and the RTL has not been changed for it. The
-post-synthesis hold figures are -58.08 ps (WC) and -102.65 ps (BC), both on
-the ``io_clock`` paths that layout repairs.
+synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` gave 73,498 cells and
+a worst setup slack of -18.67 ps at WC (611.76 ps at BC) on the same read.
+It ran from ``apb_paddr[6]`` through a buffer tree on the address, the read
+select of ``u_tier_counters`` and the register read multiplexer into
+``apb_prdata[7]``, 33 cells with an arrival of 2,044.20 ps. The read select
+took an index that was computed from the decoded address, and the pending
+carry was added to the high half after the select.
+
+Both counter files now add the carry for every counter ahead of the read
+select, which is the same add that already updates the high half, and the
+tiering counters give one read value per kind (PROMOTIONS, DEMOTIONS,
+DROPPED_CANDIDATES, UNTRACKED), each selected by the tenant bits of the
+address alone. What is seen at the APB port is unchanged. With this change
+(commit 385e3e7) the unit holds 72,430 cells and meets setup with 181.96 ps
+to spare at WC and 686.26 ps at BC. The worst path now runs from
+``apb_paddr[9]`` through the limit check of ``u_limits`` into
+``refused_q``, 23 cells with an arrival of 1,843.17 ps. The other 19 of the
+20 worst endpoints (``scripts/worst_paths.py build/pnr/akm_ctrl_pnr``) are
+counter flops of ``u_counters`` and ``u_tier_counters`` reached through the
+write decode, with 338.36 to 354.04 ps of slack. The worst read into
+``apb_prdata`` runs from ``apb_paddr[6]`` through the read select of
+``u_tier_counters`` into ``apb_prdata[19]``, 16 cells with an arrival of
+1,496.43 ps and 528.87 ps of slack. We read that path with
+``report_checks`` in OpenSTA from the run's netlist and
+``syn/constraint.sdc``, with the slow corner libraries and the reset
+excluded as in ``syn/post_synth.tcl``, and the worst slack of that session
+equals the run's own. The post-synthesis hold figures are -58.08 ps (WC)
+and -102.65 ps (BC), both on the ``io_clock`` paths that layout repairs.
 
 The ``akm_frame`` row comes from ``make pnr PNR_TARGET=synth
 PNR_UNITS=akm_frame_pnr`` after two changes. Before them the unit gave
@@ -553,11 +574,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - 0
      - none kept, all 14,134 cells of ``u_regulator`` are flattened
    * - ``akm_ctrl``
-     - 73,498
+     - 72,430
      - 7,332
      - 0
-     - ``u_faults`` 24,207, ``u_counters`` 10,430, ``u_tier_counters``
-       10,204
+     - ``u_faults`` 23,303, ``u_counters`` 10,478, ``u_tier_counters``
+       9,766
    * - ``akm_ingress`` (port 0)
      - 45,544
      - 7,001
@@ -961,6 +982,10 @@ run on this tree, with the Icarus commands of ``scripts/gates.sh`` on the
 netlist of the control layout's synthesis step, and it passed with no
 unknown control output. The control unit tests were not run on this
 netlist, because their Verilator build took almost 2 hours before.
+After the change to the counter reads (commit 385e3e7) the reset check was
+run the same way on the 72,430-cell netlist of the control row above, and it
+passed again with no unknown control output. The unit tests were not run on
+that netlist either.
 No other unit has a passing layout, so ``GATE_UNITS`` still names only the
 regulator.
 

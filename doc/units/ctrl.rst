@@ -111,8 +111,11 @@ Counters
 Each bank reports at most one hit and one miss per cycle with its tenant.
 The first stage adds up the events of every tenant (0 to 4). The second adds
 that count to the low 16 bits of the counter and keeps the carry, which
-reaches the high half a cycle later. A read adds a pending carry back in,
-so it is always exact. An event in cycle t is seen by a read whose setup
+reaches the high half a cycle later. A read sees the high half with a
+pending carry added back in, so it is always exact. That add is made for
+every counter ahead of the read select, where it is the same add that
+updates the high half, because after the select it lengthened the read path
+from ``apb_paddr``. An event in cycle t is seen by a read whose setup
 phase is in cycle t+2 or later. A write sets the counter, and events from
 the write's access cycle and the cycle before it are added on top of the
 written value.
@@ -122,6 +125,8 @@ Tiering counters and status
 
 PROMOTIONS and DEMOTIONS of each tenant, DROPPED_CANDIDATES and UNTRACKED
 sit in ``akm_ctrl_tier_counters`` and work like the hit and miss counters.
+The tenant's PROMOTIONS and DEMOTIONS are each selected by the tenant bits
+of the address alone, and the register read multiplexer picks among them.
 The events from ``akm_tier_stat_if`` are registered first, so the hotness
 tracker's and the migration engine's drops of one cycle count 2 and UNTRACKED
 takes the tracker's count of 0 to 7. The sum then goes into the low half

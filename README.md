@@ -184,8 +184,8 @@ corruption. No test has shown a hang, but item 9 holds a starvation without
 a bound: a write-back whose offers the lane refuses at its turns can be
 passed over again and again (`wbb_offer_refused` fails with 989 cycles).
 What also keeps the release back is `make pnr`, which a release must pass.
-Three units miss setup at the slow corner after synthesis at the reduced
-size (the bank, the migration engine and control), only one unit layout has
+Two units miss setup at the slow corner after synthesis at the reduced
+size (the bank and the migration engine), only one unit layout has
 finished, and the full-size synthesis of this tree has not been read (items
 7 and 8). The isolation target is met by the tests that measure the
 requirement's case. Two unregulated aggressor tenants at once miss it by
@@ -328,7 +328,7 @@ its reason.
 6. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
-   (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
+   (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
    the slow corner. `akm_bank` misses by 514.85 ps (`PNR_UNITS=akm_bank_pnr`,
    on the tree at commit 2068d6f, with the quota per tenant from flops, the
    kept buffer entry and the lane busy bits), against 473.68 ps before those
@@ -364,12 +364,24 @@ its reason.
    reads of that page) and seed 1 missed a cover point, and the tree with the
    bank changes but without it passed seed 3. The change was taken out
    before landing, and the wrong data has not been explained.
-   `akm_ctrl` misses by 18.67 ps on the APB read from `apb_paddr[6]`
-   through the tier counters' read select (`PNR_UNITS=akm_ctrl_pnr`, at
-   commit 67cf37a), which placement repaired in an earlier run (no setup
-   violation after CTS). At commit 67cf37a `akm_host_agent` meets setup
-   with 64.38 ps (was 178.20 ps on an older tree), `akm_req_xbar` with
-   187.54 ps, `akm_hot` with 143.33 ps and `akm_frame` with 3.41 ps, and
+   `akm_ctrl` now meets setup with 181.96 ps to spare at WC and 686.26 ps
+   at BC (`PNR_UNITS=akm_ctrl_pnr`, at commit 385e3e7, 72,430 cells). At
+   commit 67cf37a it missed by 18.67 ps on the APB read from
+   `apb_paddr[6]` through the tier counters' read select. The counters now
+   add a pending carry ahead of the read select, and each tiering counter
+   kind has its own select by the tenant bits of the address. The worst
+   read into `apb_prdata` now has 528.87 ps of slack, and the worst path
+   runs from `apb_paddr[9]` through the limit check into `refused_q`.
+   `akm_frame` meets setup with 3.41 ps at commit 1f70adf, the same figure
+   and worst path as at commit 67cf37a, which leaves almost no margin. Its
+   synthesis run took 24.5 minutes on the loaded machine, 10.5 of them in
+   ABC, spread over its modules roughly by size, and 9.8 in the flow's own
+   metrics and power report, which our figures do not use. `make pnr
+   PNR_TARGET=synth` now stops before that report. No module's mapping
+   stood out, so the RTL was not changed for the run time. At commit
+   67cf37a `akm_host_agent` meets setup with 64.38 ps (was 178.20 ps on an
+   older tree), `akm_req_xbar` with 187.54 ps and `akm_hot` with
+   143.33 ps, and
    at commit 2068d6f or later `akm_ingress_regulator` (63.64 ps),
    `akm_ingress` (439.19 ps) and the remap unit (171.29 ps,
    `PNR_UNITS=akm_remap_pnr`, with its way RAMs in 32 macros). `akm_lane`
@@ -383,8 +395,9 @@ its reason.
    `akm_ingress`, `akm_lane`, `akm_req_xbar`, `akm_host_agent`, the remap
    unit, `akm_mem_ports` and `akm_bank` have not been laid out. `make gates
    GATE_UNITS=akm_ingress_regulator_pnr` passes at commit 67cf37a, and for
-   control the reset from X passes on that tree and its unit tests passed
-   on the synthesized netlist of an earlier one. A top-level test on the
+   control the reset from X passes on that tree and on the netlist of
+   commit 385e3e7, and its unit tests passed on the synthesized netlist of
+   an earlier one. A top-level test on the
    whole synthesized netlist has not been run, because the netlist holds
    about 3.5 million cells at full size and would need more memory than the
    24 GB build machines have.
