@@ -492,6 +492,132 @@ not mapped to the end again for comparison. A run of the same script on it
 outside the flow, at low priority on the loaded machine, was stopped by its
 one-hour time-out before it finished, so no figure for it is given.
 
+We timed two runs of ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_frame_pnr`` on the same RTL, run 1 at commit 1f70adf and run
+2 at commit e38920e, both beside a full-size synthesis and other builds at
+a load average of 25 to 42 on 8 cores. The times of the flow's steps come
+from its logs, and the times inside Yosys from a timestamp put on each
+heading of its log as it was written. In run 2 the CPU time of every ABC
+process was also sampled once a second. Both runs gave the row above
+(148,116 cells, 15,537 flip-flops, 32 macros) and the same 20 worst paths.
+
+.. list-table:: Step times of the ``akm_frame`` synthesis
+   :header-rows: 1
+
+   * - Step
+     - Run 1 wall
+     - Run 1 CPU
+     - Run 2 wall
+     - Run 2 CPU
+   * - reading the RTL through slang
+     - 4.7 s
+     - 4.5 s
+     - 5.7 s
+     - 3.6 s
+   * - Yosys up to ABC
+     - 1 min 47 s
+     - \-
+     - 2 min 59 s
+     - \-
+   * - ABC, 19 modules one after another
+     - 10 min 28 s
+     - 438 s
+     - 13 min 20 s
+     - 448 s
+   * - whole Yosys step
+     - 12 min 39 s
+     - 555 s
+     - 16 min 42 s
+     - 586 s
+   * - netlist into OpenROAD, with our timing reports
+     - 1 min 36 s
+     - 61 s
+     - 1 min 50 s
+     - 87 s
+   * - the flow's metrics and power report
+     - 9 min 47 s
+     - 377 s
+     - not run
+     - \-
+   * - whole ``make pnr`` run
+     - 24 min 30 s
+     - 1,012 s
+     - 18 min 57 s
+     - 688 s
+
+.. list-table:: ABC per module of ``akm_frame``
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Run 2 CPU
+     - Run 1 wall
+     - Run 2 wall
+   * - ``u_bitmap`` own logic
+     - 16,870
+     - about 100 s
+     - 119 s
+     - 117 s
+   * - ``u_mem``
+     - 17,769
+     - 63.1 s
+     - 79 s
+     - 86 s
+   * - ``u_rebuild``
+     - 22,470
+     - 48.3 s
+     - 64 s
+     - 64 s
+   * - ``u_quota``
+     - 11,633
+     - 46.1 s
+     - 72 s
+     - 62 s
+   * - ``u_hand``
+     - 16,262
+     - 34.4 s
+     - 45 s
+     - 78 s
+   * - the eight line modules together
+     - 56,696
+     - 143.8 s
+     - 220 s
+     - 354 s
+   * - ``u_pool``
+     - 4,582
+     - 11.2 s
+     - 11 s
+     - 16 s
+   * - the wrapper and the four queue RAM wrappers
+     - 1,834
+     - 2.5 s
+     - 6 s
+     - 6 s
+
+The CPU time of ``u_bitmap`` was not sampled, because the sampling started
+after its ABC run, and the figure is the pass total less the other modules.
+ABC takes 77 to 79% of the CPU time of the Yosys step, but no module
+dominates it. The
+cache module's own logic is the largest single job and the most costly per
+cell (about 6 ms against 2 to 4 ms elsewhere). The eight line modules are
+mapped one by one, as separate copies, and take 16.5 to 20.4 s of CPU time
+each. Their wall times in run 1 spread from 13 to 46 s for the same 7,087
+cells, which shows how far the wall times follow the load. The run at
+commit 67cf37a needed 42 minutes to reach our timing reports, against 14.5
+minutes for run 1 with the same RTL and the same netlist, and we take the
+difference to be the load of that machine. We found no structure in the
+RTL whose change would shorten the run by much, so the RTL was not changed
+for the run time.
+
+The flow's metrics and power report took 40% of run 1, and none of our
+figures come from it. In an OpenSTA session of our own on the same netlist,
+with the slow corner libraries only, its timing reports took about 35 s
+together and ``report_power`` took 157.6 s, and the flow reports power at
+both corners. ``scripts/pnr.sh`` therefore stops ``make pnr
+PNR_TARGET=synth`` at the flow's ``synth`` target, which still runs our
+timing hooks (``syn/post_synth.tcl``), and run 2 is the first run without
+that report.
+
 .. list-table:: After layout, measured by ``make pnr``
    :header-rows: 1
 
@@ -864,7 +990,9 @@ synthesis runs at commit 67cf37a took from 7 minutes (the regulator) to 42
 minutes (``akm_frame``) to reach their timing reports, two at a time beside a
 full-size synthesis and other builds. The flow's closing metrics and power report, which comes after our
 figures and is not used by ``scripts/pnr_report.py``, took another 18
-minutes on ``akm_mig``, so it was stopped on the runs after it.
+minutes on ``akm_mig``, so it was stopped on the runs after it. ``make pnr
+PNR_TARGET=synth`` no longer runs that report (see the ``akm_frame`` text
+above).
 
 On the tree at commit 2068d6f, our flow was stopped when less than 4 GB of
 memory was available. The first two bank synthesis runs were stopped that

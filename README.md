@@ -375,10 +375,12 @@ its reason.
    `akm_frame` meets setup with 3.41 ps at commit 1f70adf, the same figure
    and worst path as at commit 67cf37a, which leaves almost no margin. Its
    synthesis run took 24.5 minutes on the loaded machine, 10.5 of them in
-   ABC, spread over its modules roughly by size, and 9.8 in the flow's own
-   metrics and power report, which our figures do not use. `make pnr
-   PNR_TARGET=synth` now stops before that report. No module's mapping
-   stood out, so the RTL was not changed for the run time. At commit
+   ABC and 9.8 in the flow's own metrics and power report, which our
+   figures do not use. `make pnr PNR_TARGET=synth` now stops before that
+   report, and the next run took 19 minutes with the same figures. No
+   module dominates ABC (the bitmap cache's own logic is the largest job,
+   about 100 s of 448 s of CPU time), so the RTL was not changed for the
+   run time. At commit
    67cf37a `akm_host_agent` meets setup with 64.38 ps (was 178.20 ps on an
    older tree), `akm_req_xbar` with 187.54 ps and `akm_hot` with
    143.33 ps, and
