@@ -614,7 +614,8 @@ figures come from it. In an OpenSTA session of our own on the same netlist,
 with the slow corner libraries only, its timing reports took about 35 s
 together and ``report_power`` took 157.6 s, and the flow reports power at
 both corners. ``scripts/pnr.sh`` therefore stops ``make pnr
-PNR_TARGET=synth`` at the flow's ``synth`` target, which still runs our
+PNR_TARGET=synth`` and ``make synth`` at the flow's ``synth`` target, which
+still runs our
 timing hooks (``syn/post_synth.tcl``), and run 2 is the first run without
 that report.
 

@@ -393,10 +393,10 @@ module akm_ctrl
 
   // Tiering counters
   logic [NUM_COUNTERS-1:0] tier_write;
-  logic [APB_DATA_W-1:0] promotions_value;
-  logic [APB_DATA_W-1:0] demotions_value;
-  logic [APB_DATA_W-1:0] dropped_value;
-  logic [APB_DATA_W-1:0] untracked_value;
+  logic [  APB_DATA_W-1:0] promotions_value;
+  logic [  APB_DATA_W-1:0] demotions_value;
+  logic [  APB_DATA_W-1:0] dropped_value;
+  logic [  APB_DATA_W-1:0] untracked_value;
 
   always_comb begin
     tier_write = '0;

@@ -15,11 +15,11 @@ module akm_ctrl_tier_counters
     input logic [NUM_COUNTERS-1:0] write_valid,
     input logic [  APB_DATA_W-1:0] write_value,
 
-    input  logic [       TENANT_W-1:0] read_tenant,
-    output logic [     APB_DATA_W-1:0] promotions_value,
-    output logic [     APB_DATA_W-1:0] demotions_value,
-    output logic [     APB_DATA_W-1:0] dropped_value,
-    output logic [     APB_DATA_W-1:0] untracked_value
+    input  logic [  TENANT_W-1:0] read_tenant,
+    output logic [APB_DATA_W-1:0] promotions_value,
+    output logic [APB_DATA_W-1:0] demotions_value,
+    output logic [APB_DATA_W-1:0] dropped_value,
+    output logic [APB_DATA_W-1:0] untracked_value
 );
 
   localparam int unsigned HALF_W = APB_DATA_W / 2;
@@ -69,8 +69,7 @@ module akm_ctrl_tier_counters
             + (HALF_W + 1)'(delta_q[index]);
         low[index] <= low_sum[HALF_W-1:0];
         carry_q[index] <= low_sum[HALF_W];
-        high[index] <= write_valid[index] ? write_value[APB_DATA_W-1:HALF_W]
-            : high_folded[index];
+        high[index] <= write_valid[index] ? write_value[APB_DATA_W-1:HALF_W] : high_folded[index];
       end
     end
   end
