@@ -596,16 +596,15 @@ process was also sampled once a second. Both runs gave the row above
 
 The CPU time of ``u_bitmap`` was not sampled, because the sampling started
 after its ABC run, and the figure is the pass total less the other modules.
-ABC takes 77 to 79% of the CPU time of the Yosys step, but no module
-dominates it. The
-cache module's own logic is the largest single job and the most costly per
-cell (about 6 ms against 2 to 4 ms elsewhere). The eight line modules are
+ABC takes 76 to 79% of the CPU time of the Yosys step, but no module
+dominates it. The cache module's own logic is the largest single job and
+the most costly per cell (about 6 ms against 2 to 4 ms elsewhere). The eight line modules are
 mapped one by one, as separate copies, and take 16.5 to 20.4 s of CPU time
 each. Their wall times in run 1 spread from 13 to 46 s for the same 7,087
 cells, which shows how far the wall times follow the load. The run at
 commit 67cf37a needed 42 minutes to reach our timing reports, against 14.5
-minutes for run 1 with the same RTL and the same netlist, and we take the
-difference to be the load of that machine. We found no structure in the
+minutes for run 1 with the same frame allocator RTL and the same netlist
+figures, and we take the difference to be the load of that machine. We found no structure in the
 RTL whose change would shorten the run by much, so the RTL was not changed
 for the run time.
 
@@ -614,10 +613,9 @@ figures come from it. In an OpenSTA session of our own on the same netlist,
 with the slow corner libraries only, its timing reports took about 35 s
 together and ``report_power`` took 157.6 s, and the flow reports power at
 both corners. ``scripts/pnr.sh`` therefore stops ``make pnr
-PNR_TARGET=synth`` and ``make synth`` at the flow's ``synth`` target, which
-still runs our
-timing hooks (``syn/post_synth.tcl``), and run 2 is the first run without
-that report.
+PNR_TARGET=synth`` and ``make synth`` at the flow's ``synth`` target,
+which still runs our timing hooks (``syn/post_synth.tcl``), and run 2 is
+the first run without that report.
 
 .. list-table:: After layout, measured by ``make pnr``
    :header-rows: 1
