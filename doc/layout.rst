@@ -122,12 +122,12 @@ produce the figure.
      - 440.22
      - pass
    * - ``akm_ctrl``
-     - 73,498
+     - 72,430
      - 7,332
      - 0
-     - -18.67
-     - 611.76
-     - fail, setup at WC
+     - 181.96
+     - 686.26
+     - pass
    * - ``akm_ingress`` (port 0)
      - 45,544
      - 7,001
@@ -202,18 +202,21 @@ produce the figure.
 The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
 measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
 PNR_UNITS=<wrapper>``, one wrapper at a time, and the regulator gave the
-same figures again at commit 67cf37a. The rows of ``akm_ctrl``,
-``akm_mig``, ``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and
-``akm_frame`` were measured on the tree at commit 67cf37a, the ``akm_ctrl``
-row by the synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` and the
-others with ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``. The runs of
-``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and ``akm_frame`` were
-stopped in the flow's closing metrics and power report, after the netlist
-and our timing reports had been written, and these rows and that of
-``akm_ctrl`` were read back with ``scripts/pnr_report.py --stage synth``.
-The figures of ``akm_ctrl``, ``akm_hot``, ``akm_req_xbar`` and ``akm_frame``
-equal those of the earlier runs, and the worst paths of ``akm_ctrl``,
-``akm_hot`` and ``akm_frame`` are the ones described below. The worst path
+same figures again at commit 67cf37a. The rows of ``akm_mig``,
+``akm_hot``, ``akm_host_agent`` and ``akm_req_xbar`` were measured on the
+tree at commit 67cf37a with ``make pnr PNR_TARGET=synth
+PNR_UNITS=<wrapper>``. The runs of ``akm_hot``, ``akm_host_agent`` and
+``akm_req_xbar`` were stopped in the flow's closing metrics and power
+report, after the netlist and our timing reports had been written, and
+these rows were read back with ``scripts/pnr_report.py --stage synth``. The
+figures of ``akm_hot`` and ``akm_req_xbar`` equal those of the earlier
+runs, and the worst path of ``akm_hot`` is the one described below. The
+``akm_ctrl`` row was measured with ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_ctrl_pnr`` at commit 385e3e7, after the change to its
+counter reads described below. The ``akm_frame`` row was measured with
+``make pnr PNR_TARGET=synth PNR_UNITS=akm_frame_pnr`` at commit 1f70adf,
+where the run went through to its end, and it gave the same figures and
+worst path as the run at commit 67cf37a. The worst path
 of ``akm_req_xbar`` runs from a bank's tenant hold input
 (``bank_tenant_hold[29]``) through 16 cells into ``slot_free[19]`` of the
 crossbar, with an arrival of 1,836.04 ps. The ``akm_lane`` row was measured
@@ -432,16 +435,34 @@ queue's ranking and counting of 16 reports, and missed setup at WC by 123.36
 ps (68,214 cells, 6,383 flip-flops). With the register, an earlier tree met
 setup with 30.47 ps to spare (71,396 cells) on the APB read from
 ``apb_paddr[6]`` to ``apb_prdata[12]``. On the tree at commit 67cf37a the
-synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` gives the row above,
-and the same read is 18.67 ps short before placement. It runs from
-``apb_paddr[6]`` through a buffer tree on the address, the read select of
-``u_tier_counters`` and the register read multiplexer into
-``apb_prdata[7]``, 33 cells with an arrival of 2,044.20 ps
-(``scripts/worst_paths.py build/pnr/akm_ctrl_pnr``). The run before found
-no setup violation after CTS (see the layout results below), so we expect
-placement to repair it, and the RTL has not been changed for it. The
-post-synthesis hold figures are -58.08 ps (WC) and -102.65 ps (BC), both on
-the ``io_clock`` paths that layout repairs.
+synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` gave 73,498 cells and
+a worst setup slack of -18.67 ps at WC (611.76 ps at BC) on the same read.
+It ran from ``apb_paddr[6]`` through a buffer tree on the address, the read
+select of ``u_tier_counters`` and the register read multiplexer into
+``apb_prdata[7]``, 33 cells with an arrival of 2,044.20 ps. The read select
+took an index that was computed from the decoded address, and the pending
+carry was added to the high half after the select.
+
+Both counter files now add the carry for every counter ahead of the read
+select, which is the same add that already updates the high half, and the
+tiering counters give one read value per kind (PROMOTIONS, DEMOTIONS,
+DROPPED_CANDIDATES, UNTRACKED), each selected by the tenant bits of the
+address alone. What is seen at the APB port is unchanged. With this change
+(commit 385e3e7) the unit holds 72,430 cells and meets setup with 181.96 ps
+to spare at WC and 686.26 ps at BC. The worst path now runs from
+``apb_paddr[9]`` through the limit check of ``u_limits`` into
+``refused_q``, 23 cells with an arrival of 1,843.17 ps. The other 19 of the
+20 worst endpoints (``scripts/worst_paths.py build/pnr/akm_ctrl_pnr``) are
+counter flops of ``u_counters`` and ``u_tier_counters`` reached through the
+write decode, with 338.36 to 354.04 ps of slack. The worst read into
+``apb_prdata`` runs from ``apb_paddr[6]`` through the read select of
+``u_tier_counters`` into ``apb_prdata[19]``, 16 cells with an arrival of
+1,496.43 ps and 528.87 ps of slack. We read that path with
+``report_checks`` in OpenSTA from the run's netlist and
+``syn/constraint.sdc``, with the slow corner libraries and the reset
+excluded as in ``syn/post_synth.tcl``, and the worst slack of that session
+equals the run's own. The post-synthesis hold figures are -58.08 ps (WC)
+and -102.65 ps (BC), both on the ``io_clock`` paths that layout repairs.
 
 The ``akm_frame`` row comes from ``make pnr PNR_TARGET=synth
 PNR_UNITS=akm_frame_pnr`` after two changes. Before them the unit gave
@@ -470,6 +491,131 @@ of CPU time. The whole Yosys step of the run above took 711 s of CPU time
 not mapped to the end again for comparison. A run of the same script on it
 outside the flow, at low priority on the loaded machine, was stopped by its
 one-hour time-out before it finished, so no figure for it is given.
+
+We timed two runs of ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_frame_pnr`` on the same RTL, run 1 at commit 1f70adf and run
+2 at commit e38920e, both beside a full-size synthesis and other builds at
+a load average of 25 to 42 on 8 cores. The times of the flow's steps come
+from its logs, and the times inside Yosys from a timestamp put on each
+heading of its log as it was written. In run 2 the CPU time of every ABC
+process was also sampled once a second. Both runs gave the row above
+(148,116 cells, 15,537 flip-flops, 32 macros) and the same 20 worst paths.
+
+.. list-table:: Step times of the ``akm_frame`` synthesis
+   :header-rows: 1
+
+   * - Step
+     - Run 1 wall
+     - Run 1 CPU
+     - Run 2 wall
+     - Run 2 CPU
+   * - reading the RTL through slang
+     - 4.7 s
+     - 4.5 s
+     - 5.7 s
+     - 3.6 s
+   * - Yosys up to ABC
+     - 1 min 47 s
+     - \-
+     - 2 min 59 s
+     - \-
+   * - ABC, 19 modules one after another
+     - 10 min 28 s
+     - 438 s
+     - 13 min 20 s
+     - 448 s
+   * - whole Yosys step
+     - 12 min 39 s
+     - 555 s
+     - 16 min 42 s
+     - 586 s
+   * - netlist into OpenROAD, with our timing reports
+     - 1 min 36 s
+     - 61 s
+     - 1 min 50 s
+     - 87 s
+   * - the flow's metrics and power report
+     - 9 min 47 s
+     - 377 s
+     - not run
+     - \-
+   * - whole ``make pnr`` run
+     - 24 min 30 s
+     - 1,012 s
+     - 18 min 57 s
+     - 688 s
+
+.. list-table:: ABC per module of ``akm_frame``
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Run 2 CPU
+     - Run 1 wall
+     - Run 2 wall
+   * - ``u_bitmap`` own logic
+     - 16,870
+     - about 100 s
+     - 119 s
+     - 117 s
+   * - ``u_mem``
+     - 17,769
+     - 63.1 s
+     - 79 s
+     - 86 s
+   * - ``u_rebuild``
+     - 22,470
+     - 48.3 s
+     - 64 s
+     - 64 s
+   * - ``u_quota``
+     - 11,633
+     - 46.1 s
+     - 72 s
+     - 62 s
+   * - ``u_hand``
+     - 16,262
+     - 34.4 s
+     - 45 s
+     - 78 s
+   * - the eight line modules together
+     - 56,696
+     - 143.8 s
+     - 220 s
+     - 354 s
+   * - ``u_pool``
+     - 4,582
+     - 11.2 s
+     - 11 s
+     - 16 s
+   * - the wrapper and the four queue RAM wrappers
+     - 1,834
+     - 2.5 s
+     - 6 s
+     - 6 s
+
+The CPU time of ``u_bitmap`` was not sampled, because the sampling started
+after its ABC run, and the figure is the pass total less the other modules.
+ABC takes 76 to 79% of the CPU time of the Yosys step, but no module
+dominates it. The cache module's own logic is the largest single job and
+the most costly per cell (about 6 ms against 2 to 4 ms elsewhere). The eight line modules are
+mapped one by one, as separate copies, and take 16.5 to 20.4 s of CPU time
+each. Their wall times in run 1 spread from 13 to 46 s for the same 7,087
+cells, which shows how far the wall times follow the load. The run at
+commit 67cf37a needed 42 minutes to reach our timing reports, against 14.5
+minutes for run 1 with the same frame allocator RTL and the same netlist
+figures, and we take the difference to be the load of that machine. We found no structure in the
+RTL whose change would shorten the run by much, so the RTL was not changed
+for the run time.
+
+The flow's metrics and power report took 40% of run 1, and none of our
+figures come from it. In an OpenSTA session of our own on the same netlist,
+with the slow corner libraries only, its timing reports took about 35 s
+together and ``report_power`` took 157.6 s, and the flow reports power at
+both corners. ``scripts/pnr.sh`` therefore stops ``make pnr
+PNR_TARGET=synth`` and ``make synth`` at the flow's ``synth`` target,
+which still runs our timing hooks (``syn/post_synth.tcl``), and run 2 is
+the first run without that report.
 
 .. list-table:: After layout, measured by ``make pnr``
    :header-rows: 1
@@ -553,11 +699,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - 0
      - none kept, all 14,134 cells of ``u_regulator`` are flattened
    * - ``akm_ctrl``
-     - 73,498
+     - 72,430
      - 7,332
      - 0
-     - ``u_faults`` 24,207, ``u_counters`` 10,430, ``u_tier_counters``
-       10,204
+     - ``u_faults`` 23,303, ``u_counters`` 10,478, ``u_tier_counters``
+       9,766
    * - ``akm_ingress`` (port 0)
      - 45,544
      - 7,001
@@ -843,7 +989,9 @@ synthesis runs at commit 67cf37a took from 7 minutes (the regulator) to 42
 minutes (``akm_frame``) to reach their timing reports, two at a time beside a
 full-size synthesis and other builds. The flow's closing metrics and power report, which comes after our
 figures and is not used by ``scripts/pnr_report.py``, took another 18
-minutes on ``akm_mig``, so it was stopped on the runs after it.
+minutes on ``akm_mig``, so it was stopped on the runs after it. ``make pnr
+PNR_TARGET=synth`` no longer runs that report (see the ``akm_frame`` text
+above).
 
 On the tree at commit 2068d6f, our flow was stopped when less than 4 GB of
 memory was available. The first two bank synthesis runs were stopped that
@@ -961,6 +1109,10 @@ run on this tree, with the Icarus commands of ``scripts/gates.sh`` on the
 netlist of the control layout's synthesis step, and it passed with no
 unknown control output. The control unit tests were not run on this
 netlist, because their Verilator build took almost 2 hours before.
+After the change to the counter reads (commit 385e3e7) the reset check was
+run the same way on the 72,430-cell netlist of the control row above, and it
+passed again with no unknown control output. The unit tests were not run on
+that netlist either.
 No other unit has a passing layout, so ``GATE_UNITS`` still names only the
 regulator.
 
