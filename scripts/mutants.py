@@ -33,6 +33,7 @@ TABLE = MUTANT_DIR / "mutants.tsv"
 ENABLED = MUTANT_DIR / "enabled_units.txt"
 WAIVED = MUTANT_DIR / "waived.txt"
 PENDING = MUTANT_DIR / "pending.txt"
+RETIRED = MUTANT_DIR / "retired.txt"
 EQUIVALENT = MUTANT_DIR / "equivalent"
 COLUMNS = ["id", "file", "line", "old", "new", "class", "unit", "test"]
 NOT_UNITS = {"pkg", "lib", "lint"}
@@ -258,7 +259,10 @@ def draw(args):
         raise SystemExit("ERROR draw needs either --units or --modules")
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    next_id = 1 + max((int(r["id"].lstrip("M")) for r in rows), default=0)
+    # Ids of rows that left the table are never given out again
+    used = [int(r["id"].lstrip("M")) for r in rows]
+    used += [int(entry.split()[0].lstrip("M")) for entry in read_list(RETIRED)]
+    next_id = 1 + max(used, default=0)
 
     # With --modules, count rows come from each module on its own draw
     seed = f"{args.seed}:{len(rows)}"
