@@ -390,6 +390,9 @@ def guard_expression(code, new_code, number):
         if before.endswith("'") or (re.search(r"[\w$]$", before)
                                     and not GROUP_KEYWORD.search(before)):
             continue
+        # The width of a size cast must stay constant
+        if code[right + 1:right + 2] == "'":
+            continue
         inner = code[left + 1:right]
         if top_level_comma(inner):
             continue
