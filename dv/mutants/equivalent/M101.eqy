@@ -1,0 +1,41 @@
+# M101 resets the snoop opcode register toward the host to one instead of
+# zero. The host reads the opcode only while tx_snp_valid is set, which is
+# reset to zero in the same branch, and the opcode is loaded with every snoop
+# sent. So we compare the two snoop senders as the host sees them (opcode
+# masked by valid), from the state that one reset cycle leaves behind. The
+# snoop data RAM is mapped to flops and the wires of slang's unnamed blocks
+# are hidden, as in M058, because the partitioner crashes otherwise.
+# The mutant runner links gold to the repository and gate to the mutated copy.
+
+[gold]
+read_slang gold/rtl/pkg/akm_pkg.sv gold/rtl/lib/akm_fifo.sv gold/rtl/lib/akm_rr_arb.sv gold/rtl/lib/akm_ram_1r1w.sv gold/rtl/host/akm_host_snoop.sv gold/dv/mutants/equivalent/akm_host_snoop_seen.sv --top akm_host_snoop_seen
+hierarchy -top akm_host_snoop_seen
+proc
+flatten
+memory_map
+rename -hide w:u_snoop.$*
+opt_clean
+sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
+
+[gate]
+read_slang gate/rtl/pkg/akm_pkg.sv gate/rtl/lib/akm_fifo.sv gate/rtl/lib/akm_rr_arb.sv gate/rtl/lib/akm_ram_1r1w.sv gate/rtl/host/akm_host_snoop.sv gate/dv/mutants/equivalent/akm_host_snoop_seen.sv --top akm_host_snoop_seen
+hierarchy -top akm_host_snoop_seen
+proc
+flatten
+memory_map
+rename -hide w:u_snoop.$*
+opt_clean
+sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
+
+# Keep the raw opcode register inside the partition of the masked output
+[match *]
+gold-nomatch tx_snp_opcode
+gold-nomatch u_snoop.tx_snp_opcode
+
+# One partition, so that eqy starts one proof instead of one per output bit
+[collect *]
+group *
+
+[strategy sby]
+use sby
+depth 3
