@@ -94,6 +94,17 @@ module tb_mem_model #(
     request_log.push_back(record);
   endfunction
 
+  function automatic akm_mem_rsp_t noise_rsp();
+    akm_mem_rsp_t rsp;
+    rsp.write = 1'($urandom);
+    rsp.tag = MEM_TAG_W'($urandom);
+    rsp.resp = 2'($urandom);
+    for (int word = 0; word < DATA_W / 32; word++) begin
+      rsp.data[32*word+:32] = $urandom;
+    end
+    return rsp;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -123,6 +134,11 @@ module tb_mem_model #(
         pending.delete(pick);
       end else begin
         mem.rsp_valid <= 1'b0;
+        // Random answer payload while no answer is valid, which the source
+        // must ignore
+        if (idle_noise) begin
+          mem.rsp <= noise_rsp();
+        end
       end
 
       mem.req_ready <= ($urandom_range(99) >= stall_percent);

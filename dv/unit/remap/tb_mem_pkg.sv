@@ -24,6 +24,7 @@ package tb_mem_pkg;
   int unsigned min_latency = 20;
   int unsigned max_latency = 60;
   int unsigned stall_percent = 10;
+  bit idle_noise = 1'b0;
 
   // Hashes, typed in from the address map
   function automatic int hbm_port(input bit [33:0] hbm_addr);

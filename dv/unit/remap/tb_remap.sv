@@ -722,6 +722,13 @@ module tb_remap;
     $display("random: %0d answers, %0d error answers, %0d faults", answers, answer_errs, faults);
   endtask
 
+  // The random mix with noise on the answer channel between answers
+  task automatic test_idle_noise();
+    idle_noise = 1'b1;
+    test_random();
+    idle_noise = 1'b0;
+  endtask
+
   task automatic test_reset();
     bit [25:0] page;
 
@@ -789,6 +796,7 @@ module tb_remap;
       "table_line_race": test_table_line_race();
       "random": test_random();
       "reset": test_reset();
+      "idle_noise": test_idle_noise();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
