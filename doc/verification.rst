@@ -1908,7 +1908,9 @@ line, because a generate condition must be constant. A row fits none of the
 forms when it changes an operator whose operands run over several lines, and
 a file with signed arithmetic takes only the statement form, because a
 conditional with one signed and one unsigned side would change the old side.
-Such rows (M017, M022, M032, M035, M049 and M052 at present) are built one
+A change inside the width of a size cast is not guarded either, because the
+width must stay constant (M093 widens ``(REPLAY_COUNT_W + 1)'(...)``).
+Such rows (M017, M022, M032, M035, M049, M052 and M093 at present) are built one
 by one from the guarded copy with their plain change, and the compiler cache
 reuses every module they leave alone. A suite that has such rows is built
 with ``-fno-inline -fno-dfg``, so that one changed module changes only its
