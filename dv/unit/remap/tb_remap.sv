@@ -729,6 +729,14 @@ module tb_remap;
     idle_noise = 1'b0;
   endtask
 
+  // Whole-line walks with noise on the answer channel, so that the cycles in
+  // which a line is installed see random idle payload
+  task automatic test_walk_merge_noise();
+    idle_noise = 1'b1;
+    test_walk_merge();
+    idle_noise = 1'b0;
+  endtask
+
   task automatic test_reset();
     bit [25:0] page;
 
@@ -797,6 +805,7 @@ module tb_remap;
       "random": test_random();
       "reset": test_reset();
       "idle_noise": test_idle_noise();
+      "walk_merge_noise": test_walk_merge_noise();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
