@@ -737,6 +737,32 @@ module tb_remap;
     idle_noise = 1'b0;
   endtask
 
+  // Whole lines looked up in a shuffled stream, so that a walk is often
+  // opened again for a new line while the line it answered is still being
+  // installed. The second pass hits every installed entry.
+  task automatic test_walk_reuse();
+    bit [25:0] base_page;
+    bit [25:0] pages[$];
+
+    min_latency = 20;
+    max_latency = 80;
+    set_limits(SLOTS);
+    for (int round = 0; round < 8; round++) begin
+      pages = {};
+      for (int line = 0; line < 24; line++) begin
+        base_page = random_page() & ~26'hF;
+        for (int index = 0; index < 16; index++) begin
+          define_page(base_page + 26'(index), random_entry());
+          pages.push_back(base_page + 26'(index));
+        end
+      end
+      shuffle_into_lanes(pages);
+      wait_idle(20000);
+      shuffle_into_lanes(pages);
+      wait_idle(20000);
+    end
+  endtask
+
   task automatic test_reset();
     bit [25:0] page;
 
@@ -806,6 +832,7 @@ module tb_remap;
       "reset": test_reset();
       "idle_noise": test_idle_noise();
       "walk_merge_noise": test_walk_merge_noise();
+      "walk_reuse": test_walk_reuse();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
