@@ -2316,6 +2316,238 @@ Notes on the rows that survived their first test:
   down to its walks going one at a time. ``random`` fails with lookups still open
   after 20,000 cycles, so the row now names it.
 
+Second module draw
+------------------
+
+Rows M078 to M103 put two more faults into thirteen of those modules, one of
+each pair in control logic. ``akm_bank_fair``, ``akm_replay_queue``,
+``akm_wb_buffer`` and ``akm_mig_start`` were left out, because they were
+being changed at the time, and get their rows in a later draw. The rows come
+from one call with a seed of their own::
+
+   scripts/mutants.py draw 2 --seed akimiski-modules-2 --modules \
+       akm_mig_flip,akm_mig_copy,akm_frame_pool,akm_frame_rebuild,\
+       akm_frame_quota,akm_lane_park,akm_lane_miss,akm_bank_pick,akm_req_xbar,\
+       akm_ctrl_flush,akm_remap_walker,akm_host_snoop,akm_mem_port
+
+Every module had both kinds of line, so the draw gave 13 control and 13 data
+rows. The script no longer gives out the id of a row that has left the table
+(they are listed in ``dv/mutants/retired.txt``), so the draw starts at M078
+and not at the id of the old M077. Each row names its whole unit suite, the
+crossbar rows the ``ingress`` suite and the remap walker rows ``remap``, and
+the table was committed as drawn before any run. All 26 rows were listed in
+``dv/mutants/pending.txt`` until they had a verdict.
+
+The rows ran with ``TEST_CORES=2 scripts/mutants.py run --ids M078,...,M103
+--jobs 2 --build-timeout 5400`` on a machine shared with a full-size
+synthesis and other builds (load average 27 to 48 on 8 cores). By
+``/usr/bin/time`` the run took 5,305 s of wall time and 3,571 s of CPU,
+counting everything it started. The eleven suite builds (the ``ingress``
+suite has three) took 2,372 s of that CPU, and the last row had its test
+verdict 48 minutes after the start. The rest went to the eqy proofs of the
+survivors, among them about 40 minutes of a first M101 proof that we
+stopped unfinished. Rows that were run again after a fix name their own run
+below, each ``scripts/mutants.py run --ids <row> --jobs 1`` with a
+``--work-dir`` of its own.
+
+.. list-table:: Second draw of module mutants
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Result
+   * - M078
+     - ``akm_mig_flip.sv:305``
+     - shootdown state left while the grant is low
+     - killed by ``mig/flip_table_error`` seed 25, ``slot_busy_while_running``
+       assertion in ``akm_mig_flip_chk``
+   * - M079
+     - ``akm_mig_flip.sv:348``
+     - flip from the control registers not marked as software
+     - killed by ``mig/flip_unchanged`` seed 21, flip end without ``cmd_done``
+   * - M080
+     - ``akm_mig_copy.sv:251``
+     - second-stage memory request reset to all ones
+     - survived all 41 ``mig`` runs, eqy proof not closed, listed in
+       ``dv/mutants/pending.txt``
+   * - M081
+     - ``akm_mig_copy.sv:250``
+     - second stage reset to all ones, so valid out of reset
+     - killed by ``mig/flip_unchanged`` seed 21, ``outstanding_bounded``
+       assertion in ``akm_mig_slot_chk``
+   * - M082
+     - ``akm_frame_pool.sv:161``
+     - take marked sent by any request
+     - killed by ``frame/random`` seed 14, ``take_done`` never came
+   * - M083
+     - ``akm_frame_pool.sv:177``
+     - ``take_err`` reset to one
+     - survived all 32 ``frame`` runs, proved equivalent by eqy (``M083.eqy``)
+   * - M084
+     - ``akm_frame_rebuild.sv:250``
+     - table read retried for slots not waiting for one
+     - killed by ``frame/avail_raise`` seed 32, ``window_order`` assertion in
+       ``akm_frame_rebuild_chk``
+   * - M085
+     - ``akm_frame_rebuild.sv:202``
+     - expanded entry left in the rest of the line
+     - killed by ``frame/clock`` seed 6, testbench cycle watchdog (400,000
+       cycles)
+   * - M086
+     - ``akm_frame_quota.sv:101``
+     - free count loaded from ``frame_count`` except at a rebuild start
+     - killed by ``frame/avail_raise`` seed 32, free frames 64 against 59 in
+       the reference
+   * - M087
+     - ``akm_frame_quota.sv:87``
+     - returned take counted for a tenant without a return
+     - killed by ``frame/avail_raise`` seed 32, a tenant denied a frame for
+       3,000 cycles
+   * - M088
+     - ``akm_lane_park.sv:70``
+     - free park slot looked for among the used ones
+     - killed by ``lane/mig_park_wake`` seed 28, parked write not looked up
+       again after a wake
+   * - M089
+     - ``akm_lane_park.sv:140``
+     - held parked write blocked while it is valid
+     - killed by ``lane/mig_park_wake`` seed 28, as M088
+   * - M090
+     - ``akm_lane_miss.sv:97``
+     - reset test inverted
+     - killed by ``lane/shootdown`` seed 7, testbench cycle watchdog (200,000
+       cycles)
+   * - M091
+     - ``akm_lane_miss.sv:98``
+     - running flag set in reset
+     - RESULT_M091
+   * - M092
+     - ``akm_bank_pick.sv:149``
+     - replays and new requests allowed only when a parked op goes
+     - killed by ``bank/wbb_hit`` seed 13, a write not answered within
+       20,000 cycles
+   * - M093
+     - ``akm_bank_pick.sv:122``
+     - probe reserve cast two bits wider
+     - survived the 78 ``bank`` runs that pass on the design (the 4 listed
+       runs failed as listed), proved equivalent by eqy (``M093.eqy``)
+   * - M094
+     - ``akm_req_xbar.sv:158``
+     - write slot freed in every cycle it is not read
+     - killed by ``ingress/smoke``, ``read_of_used_slot`` assertion in
+       ``akm_req_xbar_chk``
+   * - M095
+     - ``akm_req_xbar.sv:141``
+     - free slot number all ones while no slot is free
+     - survived all 36 ``ingress`` runs, no test or proof, listed in
+       ``dv/mutants/pending.txt``
+   * - M096
+     - ``akm_ctrl_flush.sv:238``
+     - bank walk started in every cycle but a launch
+     - killed by ``ctrl/regs_reset``, ``probe_only_when_running`` assertion
+       in ``akm_ctrl_flush_chk``
+   * - M097
+     - ``akm_ctrl_flush.sv:91``
+     - flush finished once any bank has drained
+     - killed by ``ctrl/reset`` seed 12, ``done_only_when_drained`` assertion
+   * - M098
+     - ``akm_remap_walker.sv:417``
+     - fill line and entries loaded from any answer without an error
+     - survived all 19 ``remap`` runs, killed by the new ``remap/walk_reuse``
+       seed 25, a page answered with an entry of another line
+   * - M099
+     - ``akm_remap_walker.sv:161``
+     - walk made stale by a shootdown of any other line
+     - killed by ``remap/reset`` seed 16, a lookup answered with an entry
+       that the table does not hold
+   * - M100
+     - ``akm_host_snoop.sv:91``
+     - snoop sent only with no credit
+     - killed by ``host/unexpected`` seed 5, testbench cycle watchdog
+       (60,000 cycles)
+   * - M101
+     - ``akm_host_snoop.sv:111``
+     - snoop opcode toward the host reset to one
+     - RESULT_M101
+   * - M102
+     - ``akm_mem_port.sv:503``
+     - write ID release valid set by reset
+     - killed by ``mem/answer_fairness`` seed 5, ``release_taken_id`` assertion
+       in ``akm_mem_id_pool_chk``
+   * - M103
+     - ``akm_mem_port.sv:373``
+     - W beat RAM read in every step, valid or not
+     - killed by ``mem/answer_fairness`` seed 5, ``w_load_in_use`` assertion
+       in ``akm_mem_port_chk``
+
+Notes on the rows that survived their suite:
+
+* M083 resets ``take_err`` to one. The migration engine reads it only with
+  ``take_done``, as the frame allocator document says, and ``take_done`` is
+  reset to zero in the same branch. ``M083.eqy`` compares the two pools
+  through ``akm_frame_pool_seen.sv``, which masks ``take_err`` with
+  ``take_done``, from the state that one reset cycle leaves, in the way of
+  M042.
+* M093 widens the cast of ``REPLAY_PROBE_RESERVE`` in the admission check of
+  S0. The sum beside it is at most 3 + 4, so neither width can overflow.
+  ``M093.eqy`` proves the combinational module equivalent in one partition.
+  Its guarded form, a conditional inside the cast width, did not build, so
+  this run built both bank rows one by one, and ``scripts/mutants.py`` now
+  leaves such a change unguarded.
+* M098 loads the fill line and entries from the held answer register in every
+  cycle without an error, not only when an answer is captured. The walker
+  registers an answer only while it is valid, so the held register is that of
+  the last answer, and the install changes only when that answer's walk is
+  opened again for another line while its own line is still being installed
+  (one entry per sub-bank per cycle). None of the 19 ``remap`` runs did that.
+  We first added ``idle_noise`` and ``walk_merge_noise``, which put random
+  payload on the answer channel between answers. They pass on the design and
+  on the mutant, because that payload never reaches the walker's register.
+  The new ``walk_reuse`` looks up whole table lines in a shuffled stream, so
+  that walks are opened again at once, and then looks up every page again
+  from the installed entries, checking each answer against the testbench's
+  table. On a plain copy with the mutant, seed 25 of the four-round version
+  failed with a page answered with another line's entry and seed 24 passed.
+  The test now runs eight rounds, and in the run of M098 on the guarded
+  build seed 25 fails the same way while the baseline passes all 25 ``remap``
+  runs.
+* M091 sets the miss queue's running flag in reset, so ``alloc_ready`` can be
+  high in reset and in the first cycle after it. The lane raises
+  ``alloc_valid`` only from its translate register, which loads only while
+  the lane's own running flag is set, and it reads ``alloc_ready`` only with
+  ``alloc_valid``. ``M091.eqy`` wraps the flat miss queue of M058 in
+  ``akm_lane_miss_seen.sv``, which gives ``alloc_valid`` the same gate and
+  shows the accept instead of the ready. Its first form, with M058's
+  one-step ``sat`` only, left ``alloc_accept`` and ``alloc_fire`` open,
+  because one step from any state does not tie the two running flags
+  together. It now starts from the state after one reset cycle and passes
+  the partitions that ``sat`` leaves open to ``sby``. RESULT_M091_NOTE
+* M101 resets the snoop opcode toward the host to one. The host reads the
+  opcode only while ``tx_snp_valid`` is set, which is reset in the same
+  branch. ``M101.eqy`` compares the senders through
+  ``akm_host_snoop_seen.sv``, which masks the opcode with the valid.
+  RESULT_M101_NOTE
+* M080 resets the copy path's second-stage memory request to all ones. It is
+  pushed into the memory queue only while the second stage is valid, which
+  is reset to zero in the same branch, and every field is loaded again in the
+  first cycle out of reset. ``M080.eqy`` compares the copy paths through
+  ``akm_mig_copy_flat.sv`` with the copy buffer RAM as a black box. The
+  ``sby`` strategy stops in Yosys on ``count_id(cell->name) == 0`` for its
+  grouped partition, as it did for M058, and ``sat`` over three steps had not
+  closed that partition after 10 minutes, when we stopped it. The row stays
+  in ``dv/mutants/pending.txt``.
+* M095 sets the crossbar's free slot number to all ones while no write slot
+  is free, where it was zero. The slot number is used only for a write that
+  is accepted, and a port has one slot for every entry of its bank queues,
+  so, as we read the crossbar, a write is never accepted with no slot free
+  (``akm_req_xbar_chk`` asserts it in every test). No test can reach the
+  difference, but eqy cannot use the invariant either, and an induction over
+  the crossbar fails on the unreachable states in which every slot is held
+  and the queues are empty. The row stays in ``dv/mutants/pending.txt``
+  until the invariant is proved by SymbiYosys or the row is proved another
+  way.
+
 Gate-level checks
 =================
 

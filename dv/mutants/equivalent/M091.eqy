@@ -26,13 +26,16 @@ rename -hide w:u_flat.u_miss.$*
 opt_clean
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
 
-# The running flags of the miss queue and of the wrapper stay inside the
-# partitions that read them. One step from any state cannot tie them
+# The running flags of the miss queue and of the wrapper, and the gated
+# alloc_valid, stay inside the partitions that read them. One step from any state cannot tie them
 # together, so the partitions that sat leaves open go to sby, which starts
 # from the state that one reset cycle leaves behind.
 [match *]
 gold-nomatch u_flat.u_miss.running
 gold-nomatch lane_running
+gold-nomatch alloc_valid_lane
+gold-nomatch u_flat.alloc_valid
+gold-nomatch u_flat.u_miss.alloc_valid
 gold-nomatch u_flat.u_miss.alloc_ready
 gold-nomatch u_flat.alloc_ready
 gold-nomatch alloc_ready

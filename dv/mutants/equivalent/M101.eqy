@@ -32,9 +32,21 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
 gold-nomatch tx_snp_opcode
 gold-nomatch u_snoop.tx_snp_opcode
 
-# One partition, so that eqy starts one proof instead of one per output bit
+# The sender's own outputs form one small group, in which the valid register
+# is not cut from the opcode, and the wide state goes into a few groups so
+# that eqy does not start one proof per bit
 [collect *]
-group *
+group *tx_snp*
+group *u_data_ram*
+group *entry*
+group *stage*
+group *finished*
+group *sdat*
+group *done*
+
+[strategy sat]
+use sat
+depth 1
 
 [strategy sby]
 use sby

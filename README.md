@@ -157,6 +157,7 @@ repository, by the make target named beside it.
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 435 passed, 0 failed, 1 listed run failed as listed (`top/iso_two_aggressors` seed 1), 1 listed run now passes (`top/iso_parked_busy` seed 1, since taken off the list); the three bank tests listed later were run with `make test SUITE=dv/unit/bank` on the same RTL (78 passed, the 3 listed tests failed in 4 runs) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
 | mutants of the enabled units (all nine), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in the last `.ci/run` with guarded builds | `make mutants` |
 | mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 32 killed and M058 proved equivalent with eqy, in the last `.ci/run` (its whole mutant step: 69 killed, 2 proved equivalent, 2 waived, none not run, 757 s) | `make mutants` |
+| mutants M078 to M103 (deliberate test bugs, two more in each of thirteen modules) | every row killed, proved equivalent or waived | README_COUNTS, in `TEST_CORES=2 scripts/mutants.py run --ids M078,...,M103 --jobs 2` and the reruns of single rows named in the verification plan, not yet in a `.ci/run` | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.663 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -419,9 +420,11 @@ its reason.
    (`make test SUITE=dv/unit/frame`). `avail_limits` raises a minimum only
    while the free count covers every unused minimum. M048 is killed by one
    seed of `flip_random` only, and the kills of M063 and M066 rest on bank
-   testbench assertions that read pipeline and buffer signals by name. With
-   no row pending, `make mutants` now runs all 33 rows, M058's eqy proof
-   included (218 s in its last run), and it has not yet been run that way.
+   testbench assertions that read pipeline and buffer signals by name.
+   `make mutants` runs all 33 of those rows, M058's eqy proof included, and
+   the last `.ci/run` ran them (Measured results). A second draw
+   over thirteen of the modules added rows M078 to M103 (the verification
+   plan, Second module draw). ITEM9_SECOND
 10. CI time. The last `.ci/run` (empty HOME, fresh clone of ca70c02, four
     jobs on six cores, with a full-size synthesis beside it) passed in about
     2,770 s: lint 128 s, test 1,789 s (built and run with coverage, 7,660 s
@@ -444,11 +447,18 @@ its reason.
     testbench was not changed, and no top-level build option was tried (the
     verification plan, Grouped unit builds and Top-level run profile). Seed
     2 of each of the four isolation variants of item 14 moved to
-    `dv/top/soak.txt` to keep the two-core time down. Six mutant rows (M017,
-    M022, M032, M035, M049 and M052) cannot be guarded and are still built
+    `dv/top/soak.txt` to keep the two-core time down. Seven mutant rows (M017,
+    M022, M032, M035, M049, M052 and M093) cannot be guarded and are still built
     one by one, and that guarded verdicts match the plain copies was shown
     for 14 rows and their baselines (`scripts/mutants.py compare`), not for
-    every row. The proofs have wall-clock limits, and on this loaded machine
+    every row, and for none of M078 to M103. The mutant step with rows M078
+    to M103 has not been run. Their own run (item 9) took 5,305 s of wall
+    time and 3,571 s of CPU at two jobs on the loaded machine, but it built
+    each suite again for them alone, and in `make mutants` they join the
+    guarded builds of suites that are built anyway. What they add there is
+    their runs, one more bank build for M093 and the eqy proofs CI_PROOFS,
+    against 757 s of wall time and 2,549 s of CPU for the whole step in the
+    last `.ci/run`. The proofs have wall-clock limits, and on this loaded machine
     `host_credit/entries` took 768 s of its 900 s. A niced background
     elaboration can be slowed a long way by other work on a shared CI
     machine (5,134 s in the earlier two-core run), and it has no time limit
