@@ -2421,7 +2421,7 @@ below, each ``scripts/mutants.py run --ids <row> --jobs 1`` with a
    * - M091
      - ``akm_lane_miss.sv:98``
      - running flag set in reset
-     - RESULT_M091
+     - survived all 48 ``lane`` runs, proved equivalent by eqy (``M091.eqy``)
    * - M092
      - ``akm_bank_pick.sv:149``
      - replays and new requests allowed only when a parked op goes
@@ -2522,12 +2522,27 @@ Notes on the rows that survived their suite:
   one-step ``sat`` only, left ``alloc_accept`` and ``alloc_fire`` open,
   because one step from any state does not tie the two running flags
   together. It now starts from the state after one reset cycle and passes
-  the partitions that ``sat`` leaves open to ``sby``. RESULT_M091_NOTE
+  the partitions that ``sat`` leaves open to ``sby``. That form failed too,
+  because the gated ``alloc_valid`` between the wrapper and the miss queue
+  was matched and so cut from the wrapper's running flag, and ``sat`` found
+  a step in reset with ``alloc_valid`` high. With that signal unmatched as
+  well, ``sat`` proves all 218 partitions (173 s of processor time). This
+  last proof was started by hand in the runner's own folder
+  (``build/mutants_m091/plain/M091_eqy``, gold the repository and gate the
+  runner's mutated copy, ``eqy -f -j 1 M091.eqy``), after the runner's
+  ``scripts/mutants.py run --ids M091 --jobs 1`` had shown the row surviving
+  all 48 ``lane`` runs again and failing the previous form.
 * M101 resets the snoop opcode toward the host to one. The host reads the
   opcode only while ``tx_snp_valid`` is set, which is reset in the same
   branch. ``M101.eqy`` compares the senders through
   ``akm_host_snoop_seen.sv``, which masks the opcode with the valid.
   RESULT_M101_NOTE
+* To show that these proofs can fail, each of ``M083.eqy``, ``M091.eqy``
+  and ``M093.eqy`` was run once by hand with a gate that is not equivalent:
+  the pool with ``take_err`` loaded from ``take_answer || answer_err``, the
+  miss queue with the reset test of its running flag inverted (the fault of
+  M090), and S0 with the fault of M092. All three failed, each with one
+  partition not equivalent (``dropped``, ``alloc_fire`` and ``admit``).
 * M080 resets the copy path's second-stage memory request to all ones. It is
   pushed into the memory queue only while the second stage is valid, which
   is reset to zero in the same branch, and every field is loaded again in the

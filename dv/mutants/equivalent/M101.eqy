@@ -34,10 +34,23 @@ gold-nomatch u_snoop.tx_snp_opcode
 
 # The sender's own outputs form one small group, in which the valid register
 # is not cut from the opcode, and the wide state goes into a few groups so
-# that eqy does not start one proof per bit
+# that eqy does not start one proof per bit. The sby strategy is a
+# fallback for partitions that sat leaves open
 [collect *]
 group *tx_snp*
-group *u_data_ram*
+group *u_data_ram.rdata*
+# One group per RAM word, as in M058 (the last one takes words 10 to 15)
+group *memory?0?*
+group *memory?1?*
+group *memory?2?*
+group *memory?3?*
+group *memory?4?*
+group *memory?5?*
+group *memory?6?*
+group *memory?7?*
+group *memory?8?*
+group *memory?9?*
+group *memory?1??*
 group *entry*
 group *stage*
 group *finished*

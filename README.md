@@ -157,7 +157,7 @@ repository, by the make target named beside it.
 | unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 435 passed, 0 failed, 1 listed run failed as listed (`top/iso_two_aggressors` seed 1), 1 listed run now passes (`top/iso_parked_busy` seed 1, since taken off the list); the three bank tests listed later were run with `make test SUITE=dv/unit/bank` on the same RTL (78 passed, the 3 listed tests failed in 4 runs) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
 | mutants of the enabled units (all nine), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in the last `.ci/run` with guarded builds | `make mutants` |
 | mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 32 killed and M058 proved equivalent with eqy, in the last `.ci/run` (its whole mutant step: 69 killed, 2 proved equivalent, 2 waived, none not run, 757 s) | `make mutants` |
-| mutants M078 to M103 (deliberate test bugs, two more in each of thirteen modules) | every row killed, proved equivalent or waived | README_COUNTS, in `TEST_CORES=2 scripts/mutants.py run --ids M078,...,M103 --jobs 2` and the reruns of single rows named in the verification plan, not yet in a `.ci/run` | `make mutants` |
+| mutants M078 to M103 (deliberate test bugs, two more in each of thirteen modules) | every row killed, proved equivalent or waived | 20 killed, M083, M091 and M093 proved equivalent with eqy, M080, M095 and M101 open (listed in `dv/mutants/pending.txt`), in `TEST_CORES=2 scripts/mutants.py run --ids M078,...,M103 --jobs 2` and the reruns of single rows named in the verification plan, not yet in a `.ci/run` | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.663 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -424,7 +424,23 @@ its reason.
    `make mutants` runs all 33 of those rows, M058's eqy proof included, and
    the last `.ci/run` ran them (Measured results). A second draw
    over thirteen of the modules added rows M078 to M103 (the verification
-   plan, Second module draw). ITEM9_SECOND
+   plan, Second module draw). Of its 26 rows 20 are killed, M098 only by
+   the new `remap/walk_reuse` and on one of its two seeds, and M083, M091
+   and M093 are proved equivalent with eqy. M080, M095 and M101 are
+   listed in `dv/mutants/pending.txt`, so `make mutants` does not run them.
+   M080's eqy proof does not close (sby stops in Yosys on
+   `count_id(cell->name) == 0` and sat had not finished after 10 minutes).
+   M095 can only make a difference when a write is accepted with no free
+   crossbar slot, which `akm_req_xbar_chk` asserts never happens but no
+   proof covers, so it has neither a test nor a proof. The proofs of M083,
+   M091 and M101 compare each module as its neighbor uses it (an output
+   masked by its valid, or `alloc_valid` gated as the lane gates it), in
+   the way of M042, so they rest on our reading of that neighbor. M091's
+   last proof was started by hand in the runner's folder, not by the
+   runner. The remap tests `idle_noise` and `walk_merge_noise`, which put
+   random payload on the answer channel between answers, were written for
+   M098 and do not kill it. The size cast of M093 broke the guarded bank
+   build of that run, and the script now builds such a row on its own.
 10. CI time. The last `.ci/run` (empty HOME, fresh clone of ca70c02, four
     jobs on six cores, with a full-size synthesis beside it) passed in about
     2,770 s: lint 128 s, test 1,789 s (built and run with coverage, 7,660 s
@@ -456,7 +472,8 @@ its reason.
     time and 3,571 s of CPU at two jobs on the loaded machine, but it built
     each suite again for them alone, and in `make mutants` they join the
     guarded builds of suites that are built anyway. What they add there is
-    their runs, one more bank build for M093 and the eqy proofs CI_PROOFS,
+    their runs, one more bank build for M093 and the eqy proofs of M083, M091 and M093 (155, 173 and 134 s of eqy
+    processor time in these runs),
     against 757 s of wall time and 2,549 s of CPU for the whole step in the
     last `.ci/run`. The proofs have wall-clock limits, and on this loaded machine
     `host_credit/entries` took 768 s of its 900 s. A niced background
