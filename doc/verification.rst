@@ -2334,16 +2334,17 @@ Every module had both kinds of line, so the draw gave 13 control and 13 data
 rows. The script no longer gives out the id of a row that has left the table
 (they are listed in ``dv/mutants/retired.txt``), so the draw starts at M078
 and not at the id of the old M077. Each row names its whole unit suite, the
-crossbar rows the ``ingress`` suite and the remap walker rows ``remap``, and
-the table was committed as drawn before any run. All 26 rows were listed in
-``dv/mutants/pending.txt`` until they had a verdict.
+crossbar rows the ``ingress`` suite and the remap walker rows ``remap``.
+That column was set and the table committed before any run, and all 26 rows
+were listed in ``dv/mutants/pending.txt`` until they had a verdict.
 
 The rows ran with ``TEST_CORES=2 scripts/mutants.py run --ids M078,...,M103
 --jobs 2 --build-timeout 5400`` on a machine shared with a full-size
 synthesis and other builds (load average 27 to 48 on 8 cores). By
 ``/usr/bin/time`` the run took 5,305 s of wall time and 3,571 s of CPU,
-counting everything it started. The eleven suite builds (the ``ingress``
-suite has three) took 2,372 s of that CPU, and the last row had its test
+counting everything it started. The testbench builds that passed (three
+for ``ingress``, two bank builds of one row each and one for every other
+suite) took 2,372 s of that CPU, and the last row had its test
 verdict 48 minutes after the start. The rest went to the eqy proofs of the
 survivors, among them about 40 minutes of a first M101 proof that we
 stopped unfinished. Rows that were run again after a fix name their own run
@@ -2469,7 +2470,8 @@ below, each ``scripts/mutants.py run --ids <row> --jobs 1`` with a
    * - M101
      - ``akm_host_snoop.sv:111``
      - snoop opcode toward the host reset to one
-     - RESULT_M101
+     - survived all 18 ``host`` runs, eqy proof not closed, listed in
+       ``dv/mutants/pending.txt``
    * - M102
      - ``akm_mem_port.sv:503``
      - write ID release valid set by reset
@@ -2536,7 +2538,14 @@ Notes on the rows that survived their suite:
   opcode only while ``tx_snp_valid`` is set, which is reset in the same
   branch. ``M101.eqy`` compares the senders through
   ``akm_host_snoop_seen.sv``, which masks the opcode with the valid.
-  RESULT_M101_NOTE
+  With one group for the whole module, as for M083, the runner's proof was
+  still in its induction step after about 40 minutes, and we stopped it. In
+  the form now in ``M101.eqy``, with the sender's outputs in a group of their
+  own and ``sat`` first, a run by hand proved 220 partitions in about three
+  minutes, the one that holds the changed opcode register among them. The
+  partitions of the snoop data RAM (its words, its read register and its
+  write data, bit by bit) were still open after three more minutes, when we
+  stopped it, so the row stays in ``dv/mutants/pending.txt``.
 * To show that these proofs can fail, each of ``M083.eqy``, ``M091.eqy``
   and ``M093.eqy`` was run once by hand with a gate that is not equivalent:
   the pool with ``take_err`` loaded from ``take_answer || answer_err``, the
