@@ -527,14 +527,46 @@ previous cycle compared with the page of the op now in S3, and that the
 stage registers carry a failed flip only on host requests. The task is a
 full proof at induction depth 2.
 
-The proof does not cover the fence itself. That it is up in every bank from
-the cycle after a flip starts until its wake, and names the flip's page, is
-checked in simulation by ``akm_mig_flip_chk`` (``fence_while_running``,
-``fence_page_held``). Ops that passed S2 before the fence rose, device hits on
-E and M lines, fills, host evictions and probes are allowed to go on by the
-specification and are outside the property. The concurrent version,
+Ops that passed S2 before the fence rose, device hits on E and M lines,
+fills, host evictions and probes are allowed to go on by the specification
+and are outside the property. The concurrent version,
 ``fenced_device_miss_waits`` in ``rtl/bank/akm_bank_fence_sva.sv``, is bound
 to every ``akm_bank_pipe`` and listed in ``rtl/bank/bank_chk.f``.
+
+The ``prove`` task takes the fence as a free input, so it holds for any fence
+the banks can see. The ``flip`` task drives the same bank stages from the
+migration engine's flip slot (``akm_mig_flip``), wired as in ``akm_mig``:
+``fence_valid`` comes from the slot and ``fence_page`` is its ``page``. Every
+input of the flip slot is free in every cycle (bank and control requests,
+copy slot pages, tokens, table, drain, commit, shootdown and fault answers),
+so the copy slots, ``akm_mig_start`` and the remap unit are not needed. The
+properties of this task speak of the flip as its start and wake pulses show
+it. A flip is open from the cycle after its start up to the cycle before its
+wake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``flip_fence_up``
+     - The fence is up exactly while a flip is open.
+   * - ``flip_start_closed``, ``flip_wake_open``
+     - A flip starts only while none is open, and every wake ends an open one.
+   * - ``flip_device_miss_waits``
+     - A device read that misses, or a device write that misses or hits an S
+       line, whose S2 cycle lay inside an open flip of its page, waits in S3
+       as above.
+
+The helpers state that the flip slot's state is a known one, that a flip is
+open exactly while the slot is busy, and that an open flip in the S2 cycle
+means the fence was up then. The task is a full proof at induction depth 2,
+at the full flip slot (16 tenant entries and control's, eight copy slot pages,
+four bank requests) and one bank in the reduced configuration. The other
+three banks see the same two wires and have the same stages, so one bank
+stands for all of them. ``rtl/top/akm_flip_fence_sva.sv`` holds the same
+properties, bound to ``akm_top``, where they read the flip slot's start, wake
+and page and the S3 op of all four banks.
 
 The same kind of check was run on copies of the bank files, as bounded runs
 of depth 5. A device read that misses no longer parks

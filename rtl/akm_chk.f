@@ -9,3 +9,4 @@
 -f rtl/hot/hot_chk.f
 -f rtl/frame/frame_chk.f
 -f rtl/mig/mig_chk.f
+-f rtl/top/top_chk.f

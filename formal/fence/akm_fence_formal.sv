@@ -1,16 +1,21 @@
 // Formal harness for the flip fence of one bank: the S2 page compare and
 // stage registers (akm_bank_stages) in front of the S3 decision
 // (akm_bank_decide). Trackers, replay entries, the write-back buffer and the
-// data stages are free inputs, and so is the op that enters S1.
+// data stages are free inputs, and so is the op that enters S1. The fence is
+// a free input too, or with FROM_FLIP it comes from the migration engine's
+// flip slot (akm_mig_flip), whose own inputs are all free.
 module akm_fence_formal
   import akm_pkg::*;
   import akm_bank_pkg::*;
-(
+  import akm_mig_pkg::*;
+#(
+    parameter bit FROM_FLIP = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                      fence_valid,
-    input logic             [PAGE_W-1:0]             fence_page,
+    input logic                                      free_fence_valid,
+    input logic             [PAGE_W-1:0]             free_fence_page,
     input akm_pipe_op_t                              s0,
     input akm_payload_t                              s0_payload,
     input logic             [NUM_TENANTS-1:0][BANK_WAYS-1:0] way_mask,
@@ -53,8 +58,104 @@ module akm_fence_formal
 
     input logic       data_busy,
     input logic [1:0] data_busy_group,
-    input logic       flip_req_busy
+    input logic       flip_req_busy,
+
+    input logic             [NUM_BANKS-1:0]               bank_req_valid,
+    input logic             [NUM_BANKS-1:0][  PAGE_W-1:0] bank_req_page,
+    input logic             [NUM_BANKS-1:0][TENANT_W-1:0] bank_req_tenant,
+    input logic                                           cmd_valid,
+    input logic             [   PAGE_W-1:0]               cmd_page,
+    input logic                                           cmd_to_device,
+    input logic             [ TENANT_W-1:0]               cmd_tenant,
+    input logic             [      OPS-1:0]               slot_busy,
+    input logic             [      OPS-1:0][  PAGE_W-1:0] slot_page,
+    input logic                                           alloc_last,
+    input logic             [NUM_TENANTS-1:0]             tokens_ok,
+    input logic                                           table_grant,
+    input logic                                           table_rsp_valid,
+    input logic                                           table_rsp_err,
+    input akm_remap_entry_t                               table_rsp_entry,
+    input logic                                           drain_ready,
+    input logic                                           drain_done,
+    input logic                                           commit_grant,
+    input logic                                           commit_done,
+    input logic                                           commit_err,
+    input logic                                           shoot_grant,
+    input logic                                           fault_grant
 );
+
+  // Fence source
+  logic fence_valid;
+  logic [PAGE_W-1:0] fence_page;
+  logic flip_start;
+  logic flip_busy;
+  logic flip_wake;
+  logic [PAGE_W-1:0] flip_page;
+
+  if (FROM_FLIP) begin : g_flip
+    akm_mig_flip u_flip (
+        .clk(clk),
+        .rst_n(rst_n),
+        .bank_req_valid(bank_req_valid),
+        .bank_req_page(bank_req_page),
+        .bank_req_tenant(bank_req_tenant),
+        .bank_req_ready(),
+        .bank_req_refused(),
+        .cmd_valid(cmd_valid),
+        .cmd_page(cmd_page),
+        .cmd_to_device(cmd_to_device),
+        .cmd_tenant(cmd_tenant),
+        .cmd_ready(),
+        .cmd_done(),
+        .cmd_err(),
+        .slot_busy(slot_busy),
+        .slot_page(slot_page),
+        .alloc_last(alloc_last),
+        .tokens_ok(tokens_ok),
+        .start(flip_start),
+        .start_tenant(),
+        .busy(flip_busy),
+        .hold(),
+        .page(flip_page),
+        .tenant(),
+        .dest(),
+        .claim_valid(),
+        .claim_page(),
+        .tenant_pending(),
+        .table_req(),
+        .table_grant(table_grant),
+        .table_rsp_valid(table_rsp_valid),
+        .table_rsp_err(table_rsp_err),
+        .table_rsp_entry(table_rsp_entry),
+        .drain_valid(),
+        .drain_ready(drain_ready),
+        .drain_page(),
+        .drain_to_device(),
+        .drain_done(drain_done),
+        .commit_req(),
+        .commit_grant(commit_grant),
+        .commit_done(commit_done),
+        .commit_err(commit_err),
+        .shoot_req(),
+        .shoot_grant(shoot_grant),
+        .fault_req(),
+        .fault_grant(fault_grant),
+        .fence_valid(fence_valid),
+        .wake(flip_wake),
+        .wake_failed(),
+        .wake_to_device()
+    );
+
+    // The banks take the flip slot's page as the fence page, as in akm_mig
+    assign fence_page = flip_page;
+  end else begin : g_free
+    assign fence_valid = free_fence_valid;
+    assign fence_page = free_fence_page;
+    assign flip_start = 1'b0;
+    assign flip_busy = 1'b0;
+    assign flip_wake = 1'b0;
+    assign flip_page = '0;
+  end
 
   akm_trk_entry_t trk_entry[TRACKERS];
   logic wbb_lookup_hit_each[3];
@@ -267,6 +368,57 @@ module akm_fence_formal
   always_comb begin
     if (rst_n) begin
       fenced_miss_reached : cover (device_miss && under_fence);
+    end
+  end
+
+  // Flips as the flip slot's start and wake show them
+  // A flip is open from the cycle after its start up to the cycle before its
+  // wake. These properties speak of that interval and the flip's page, not of
+  // the fence wires.
+  if (FROM_FLIP) begin : g_flip_checks
+    logic flip_open;
+    logic open_now;
+    logic open_before;
+    logic [PAGE_W-1:0] open_page_before;
+    logic flipped_miss;
+
+    assign open_now = flip_open && !flip_wake;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flip_open <= 1'b0;
+        open_before <= 1'b0;
+        open_page_before <= '0;
+      end else begin
+        if (flip_start) begin
+          flip_open <= 1'b1;
+        end else if (flip_wake) begin
+          flip_open <= 1'b0;
+        end
+        open_before <= open_now;
+        open_page_before <= flip_page;
+      end
+    end
+
+    assign flipped_miss = device_miss && open_before &&
+        (page_of(s3.ctl.line) == open_page_before);
+
+    always_comb begin
+      if (rst_n) begin
+        flip_fence_up : assert (fence_valid == open_now);
+        flip_wake_open : assert (!flip_wake || flip_open);
+        flip_start_closed : assert (!flip_start || !flip_open);
+        flip_device_miss_waits : assert (!flipped_miss || !passed);
+      end
+    end
+
+    // Helpers: the flip slot is in a known state, busy exactly while open
+    always_comb begin
+      if (rst_n) begin
+        flip_state_known : assert (g_flip.u_flip.state <= FLIP_END);
+        flip_open_busy : assert (flip_open == flip_busy);
+        flip_open_before : assert (!open_before || fence_before);
+      end
     end
   end
 

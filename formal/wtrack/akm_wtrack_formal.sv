@@ -2,13 +2,28 @@
 // One burst is tracked, any burst the solver picks at its AW. Its B must be
 // the B of its ID that follows every earlier burst of that ID, must follow its
 // last beat, must carry its worst response, and must leave within a bounded
-// number of cycles.
+// number of cycles. The source may fill every slot.
+
+// The slots task proves the structure checks, and the tracked task takes
+// them as given and proves the checks of the tracked burst
+`define AKM_STRUCTURE(label, expression) \
+  if (PART == TRACKED_ONLY) begin \
+    label``_proved : assume (expression); \
+  end else begin \
+    label : assert (expression); \
+  end
+`define AKM_TRACKED(label, expression) \
+  if (PART != SLOTS_ONLY) begin \
+    label : assert (expression); \
+  end
+
 module akm_wtrack_formal
   import akm_pkg::*;
 #(
     parameter int unsigned FORMAL_IDS = 4,
     parameter int unsigned MAX_BEATS = 4,
-    parameter int unsigned MAX_OUTSTANDING = 4
+    parameter int unsigned MAX_IN_FLIGHT = WR_SLOTS + 2,
+    parameter int unsigned PART = 0
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -25,12 +40,15 @@ module akm_wtrack_formal
     input logic                                tracked_pick
 );
 
-  localparam int unsigned OWED_W = $clog2(MAX_BEATS + 1);
-  localparam int unsigned COUNT_W = $clog2(MAX_OUTSTANDING + 1);
-  localparam int unsigned ID_INDEX_W = (FORMAL_IDS > 1) ? $clog2(FORMAL_IDS) : 1;
+  localparam int unsigned SLOTS_ONLY = 1;
+  localparam int unsigned TRACKED_ONLY = 2;
   localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned SLOT_LIMIT = (MAX_IN_FLIGHT < WR_SLOTS) ? MAX_IN_FLIGHT : WR_SLOTS;
+  localparam int unsigned OWED_W = $clog2(MAX_BEATS + 1);
+  localparam int unsigned COUNT_W = $clog2(MAX_IN_FLIGHT + 1);
+  localparam int unsigned ID_INDEX_W = (FORMAL_IDS > 1) ? $clog2(FORMAL_IDS) : 1;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned WAIT_LIMIT = MAX_OUTSTANDING + OUT_DEPTH + 1;
+  localparam int unsigned WAIT_LIMIT = SLOT_LIMIT + OUT_DEPTH + 1;
   localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
 
   logic free_any;
@@ -73,12 +91,17 @@ module akm_wtrack_formal
   end
 
   // Beats owed per slot and bursts per ID, as the source sees them
+  // Every ID also counts its AWs and its Bs modulo 2^COUNT_W. A burst is
+  // known by its ID and its AW number, and its place in the order of its ID
+  // is that number less the Bs of the ID so far.
   logic b_fire;
   logic [OWED_W-1:0] owed[WR_SLOTS];
   logic [OWED_W:0] done_beats[WR_SLOTS];
   logic [WR_SLOTS-1:0] slot_err;
   logic [COUNT_W-1:0] outstanding;
   logic [COUNT_W-1:0] id_count[FORMAL_IDS];
+  logic [COUNT_W-1:0] b_number[FORMAL_IDS];
+  logic [COUNT_W-1:0] aw_number[FORMAL_IDS];
 
   assign b_fire = b_valid && b_ready;
 
@@ -98,6 +121,10 @@ module akm_wtrack_formal
     end
   end
 
+  for (genvar i = 0; i < FORMAL_IDS; i++) begin : g_aw_number
+    assign aw_number[i] = b_number[i] + id_count[i];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int w = 0; w < WR_SLOTS; w++) begin
@@ -105,6 +132,7 @@ module akm_wtrack_formal
       end
       for (int i = 0; i < FORMAL_IDS; i++) begin
         id_count[i] <= '0;
+        b_number[i] <= '0;
       end
       outstanding <= '0;
     end else begin
@@ -118,23 +146,25 @@ module akm_wtrack_formal
       for (int i = 0; i < FORMAL_IDS; i++) begin
         id_count[i] <= id_count[i] + COUNT_W'(alloc && (alloc_id == AXI_ID_W'(i)))
             - COUNT_W'(b_fire && (b_id == AXI_ID_W'(i)));
+        b_number[i] <= b_number[i] + COUNT_W'(b_fire && (b_id == AXI_ID_W'(i)));
       end
       outstanding <= outstanding + COUNT_W'(alloc) - COUNT_W'(b_fire);
     end
   end
 
-  // Source behaviour: few IDs, short bursts, a bounded number in flight, and
-  // no acknowledgement beyond the beats owed. With few bursts in flight only
-  // the lowest slots are used, and saying so up front speeds up the solver.
+  // Source behaviour: few IDs, bounded bursts, an AW only into a free slot,
+  // a bounded number of bursts in flight, and no acknowledgement beyond the
+  // beats owed. With fewer bursts in flight than slots only the lowest slots
+  // are used, and saying so up front speeds up the solver.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      assume (!ack_valid[b] || (32'(ack_slot[b]) < MAX_OUTSTANDING));
+      assume (!ack_valid[b] || (32'(ack_slot[b]) < SLOT_LIMIT));
     end
-    assume (!beat_drop || (32'(beat_drop_slot) < MAX_OUTSTANDING));
+    assume (!beat_drop || (32'(beat_drop_slot) < SLOT_LIMIT));
     assume (32'(alloc_id) < FORMAL_IDS);
     assume (!alloc || ((alloc_beats != '0) && (32'(alloc_beats) <= MAX_BEATS)));
     if (rst_n) begin
-      assume (!alloc || (free_any && (32'(outstanding) < MAX_OUTSTANDING)));
+      assume (!alloc || (free_any && (32'(outstanding) < MAX_IN_FLIGHT)));
       for (int w = 0; w < WR_SLOTS; w++) begin
         assume (32'(done_beats[w]) <= 32'(owed[w]));
       end
@@ -152,6 +182,7 @@ module akm_wtrack_formal
   logic tracked_live;
   logic [AXI_ID_W-1:0] tracked_id;
   logic [WR_SLOT_W-1:0] tracked_slot;
+  logic [COUNT_W-1:0] tracked_number;
   logic [OWED_W-1:0] tracked_owed;
   logic [1:0] tracked_resp;
   logic [COUNT_W-1:0] ahead;
@@ -172,6 +203,7 @@ module akm_wtrack_formal
       tracked_live <= 1'b0;
       tracked_id <= '0;
       tracked_slot <= '0;
+      tracked_number <= '0;
       tracked_owed <= '0;
       tracked_resp <= AXI_RESP_OKAY;
       ahead <= '0;
@@ -185,6 +217,7 @@ module akm_wtrack_formal
         tracked_live <= 1'b1;
         tracked_id <= alloc_id;
         tracked_slot <= free_slot;
+        tracked_number <= aw_number[ID_INDEX_W'(alloc_id)];
         tracked_owed <= OWED_W'(alloc_beats);
         tracked_resp <= alloc_decerr ? AXI_RESP_DECERR : AXI_RESP_OKAY;
         ahead <= id_count[ID_INDEX_W'(alloc_id)] - COUNT_W'(b_fire && (b_id == alloc_id));
@@ -211,45 +244,62 @@ module akm_wtrack_formal
   end
 
   // Properties
+  logic [WR_SLOTS-1:0] used;
+  logic [WR_SLOTS-1:0] below_free;
+
+  assign used = u_wtrack.used;
+  assign below_free = (WR_SLOTS'(1) << free_slot) - 1'b1;
+
   always_comb begin
     if (rst_n) begin
-      alloc_free_slot : assert (!alloc || (owed[free_slot] == '0));
-      alloc_lowest_slot : assert (!alloc || (32'(free_slot) < MAX_OUTSTANDING));
-      b_has_burst :
-      assert (!b_fire || ((32'(b_id) < FORMAL_IDS) && (id_count[ID_INDEX_W'(b_id)] != '0)));
-      b_in_order : assert (!tracked_b || (tracked_owed == '0));
-      b_resp_matches : assert (!tracked_b || (b_resp == tracked_resp));
-      b_not_idle : assert (!(tracked_due && tracked_due_before) || b_valid);
-      b_within_bound : assert (32'(wait_cycles) < WAIT_LIMIT);
+      `AKM_STRUCTURE(alloc_free_slot, !alloc || (owed[free_slot] == '0))
+      `AKM_STRUCTURE(alloc_lowest_slot, !alloc || (!used[free_slot] && ((used & below_free) == below_free)))
+      `AKM_STRUCTURE(b_has_burst, !b_fire || ((32'(b_id) < FORMAL_IDS) && (id_count[ID_INDEX_W'(b_id)] != '0)))
+      `AKM_TRACKED(b_in_order, !tracked_b || (tracked_owed == '0))
+      `AKM_TRACKED(b_resp_matches, !tracked_b || (b_resp == tracked_resp))
+      `AKM_TRACKED(b_not_idle, !(tracked_due && tracked_due_before) || b_valid)
+      `AKM_TRACKED(b_within_bound, 32'(wait_cycles) < WAIT_LIMIT)
     end
   end
 
   // Induction strengthening
   // Every burst in flight is either a B in the output queue or a used slot.
-  // The used slots of one ID form a chain from its head through slot_next to
-  // its tail, in AW order and after the queued B of that ID. The tracked burst
-  // sits in that order at its count of bursts ahead.
+  // A used slot notes the AW number of its burst in a ghost register, and so
+  // does every queued B. Each helper then looks at one slot, one link or one
+  // pair of slots: the head and tail flags sit at the first and last place of
+  // the ID, every link names the slot of the next AW number, and no two slots
+  // of one ID hold one number. No helper follows a chain of links.
   localparam int unsigned OUT_W = AXI_ID_W + 2;
+  localparam int unsigned POINTER_W = (OUT_DEPTH > 1) ? $clog2(OUT_DEPTH) : 1;
 
-  logic [WR_SLOTS-1:0] used;
   logic [WR_SLOTS-1:0] head;
   logic [WR_SLOTS-1:0] tail;
   logic [WR_SLOT_W-1:0] next_link[WR_SLOTS];
   logic [AXI_ID_W-1:0] slot_id[WR_SLOTS];
   logic [AXI_LEN_W:0] remaining[WR_SLOTS];
   logic [1:0] slot_resp[WR_SLOTS];
+  logic [COUNT_W-1:0] slot_number[WR_SLOTS];
+  logic [COUNT_W-1:0] out_number_store[OUT_DEPTH];
   logic [OUT_COUNT_W-1:0] out_count;
-  logic out_read;
+  logic [POINTER_W-1:0] out_read;
+  logic [POINTER_W-1:0] out_write;
   logic [OUT_W-1:0] out_storage[OUT_DEPTH];
   logic [AXI_ID_W-1:0] out_id[OUT_DEPTH];
   logic [1:0] out_resp[OUT_DEPTH];
+  logic [COUNT_W-1:0] out_number[OUT_DEPTH];
   logic [OUT_DEPTH-1:0] out_held;
+  logic pick;
+  logic [WR_SLOT_W-1:0] pick_slot;
+  logic [WR_SLOT_W-1:0] pick_pointer;
 
-  assign used = u_wtrack.used;
   assign head = u_wtrack.head;
   assign tail = u_wtrack.tail;
   assign out_count = u_wtrack.u_out.count;
   assign out_read = u_wtrack.u_out.read_pointer;
+  assign out_write = u_wtrack.u_out.write_pointer;
+  assign pick = u_wtrack.pick;
+  assign pick_slot = u_wtrack.pick_slot;
+  assign pick_pointer = u_wtrack.pick_pointer;
 
   // Copy the arrays entry by entry first, because a read of slot_next
   // addressed by another read of slot_next is taken for a logic loop
@@ -260,9 +310,20 @@ module akm_wtrack_formal
     assign slot_resp[w] = u_wtrack.slot_resp[w];
   end
 
+  // AW numbers of the slots and of the queued Bs
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      slot_number[free_slot] <= aw_number[ID_INDEX_W'(alloc_id)];
+    end
+    if (pick) begin
+      out_number_store[out_write] <= slot_number[pick_slot];
+    end
+  end
+
   for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_out_copy
     assign out_storage[k] = u_wtrack.u_out.storage[k];
-    assign {out_id[k], out_resp[k]} = out_storage[1'(out_read+1'(k))];
+    assign {out_id[k], out_resp[k]} = out_storage[POINTER_W'(out_read+POINTER_W'(k))];
+    assign out_number[k] = out_number_store[POINTER_W'(out_read+POINTER_W'(k))];
     assign out_held[k] = (OUT_COUNT_W'(k) < out_count);
   end
 
@@ -270,179 +331,194 @@ module akm_wtrack_formal
 
   always_comb begin
     used_total = 0;
-    for (int w = 0; w < WR_SLOTS; w++) begin
+    for (int w = 0; w < SLOT_LIMIT; w++) begin
       used_total += int'(used[w]);
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      out_pointers :
-      assert (u_wtrack.u_out.write_pointer == 1'(out_read + 1'(out_count)));
-      out_count_in_range : assert (32'(out_count) <= OUT_DEPTH);
-      in_flight_total : assert (used_total + 32'(out_count) == 32'(outstanding));
-      in_flight_bound : assert (32'(outstanding) <= MAX_OUTSTANDING);
-      unused_ids_idle : assert ((u_wtrack.id_busy >> FORMAL_IDS) == '0);
+      `AKM_STRUCTURE(out_pointers, out_write == POINTER_W'(out_read + POINTER_W'(out_count)))
+      `AKM_STRUCTURE(out_count_in_range, 32'(out_count) <= OUT_DEPTH)
+      `AKM_STRUCTURE(in_flight_total, used_total + 32'(out_count) == 32'(outstanding))
+      `AKM_STRUCTURE(unused_ids_idle, (u_wtrack.id_busy >> FORMAL_IDS) == '0)
+      `AKM_STRUCTURE(in_flight_bound, 32'(outstanding) <= MAX_IN_FLIGHT)
+      `AKM_STRUCTURE(pointer_in_range, (SLOT_LIMIT == WR_SLOTS) || (32'(pick_pointer) <= SLOT_LIMIT))
     end
   end
 
-  for (genvar w = 0; w < WR_SLOTS; w++) begin : g_slot
-    always_comb begin
-      if (rst_n) begin
-        if (32'(w) >= MAX_OUTSTANDING) begin
-          high_slot_unused : assert (!used[w]);
-        end
-        free_slot_owes_nothing : assert (used[w] || (owed[w] == '0));
-        free_slot_unlinked : assert (used[w] || (!head[w] && !tail[w]));
-        remaining_matches : assert (!used[w] || (32'(remaining[w]) == 32'(owed[w])));
-        slot_id_in_range : assert (!used[w] || (32'(slot_id[w]) < FORMAL_IDS));
-      end
-    end
-  end
-
-  for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_out
-    always_comb begin
-      if (rst_n) begin
-        out_id_in_range : assert (!out_held[k] || (32'(out_id[k]) < FORMAL_IDS));
-      end
-    end
-  end
-
-  // Chains per ID
-  logic [WR_SLOT_W-1:0] chain[FORMAL_IDS][MAX_OUTSTANDING];
-  logic [COUNT_W-1:0] listed[FORMAL_IDS];
+  // Queued Bs per ID
   logic [COUNT_W-1:0] queued[FORMAL_IDS];
 
-  for (genvar i = 0; i < FORMAL_IDS; i++) begin : g_id
-    int unsigned heads;
-    int unsigned tails;
-    int unsigned slots_of_id;
+  for (genvar i = 0; i < FORMAL_IDS; i++) begin : g_queued
     int unsigned queued_of_id;
 
     always_comb begin
-      chain[i][0] = '0;
-      heads = 0;
-      tails = 0;
-      slots_of_id = 0;
-      for (int w = WR_SLOTS - 1; w >= 0; w--) begin
-        if (used[w] && (slot_id[w] == AXI_ID_W'(i))) begin
-          slots_of_id += 1;
-          heads += int'(head[w]);
-          tails += int'(tail[w]);
-          if (head[w]) begin
-            chain[i][0] = WR_SLOT_W'(w);
-          end
-        end
-      end
       queued_of_id = 0;
       for (int k = 0; k < OUT_DEPTH; k++) begin
         queued_of_id += int'(out_held[k] && (out_id[k] == AXI_ID_W'(i)));
       end
     end
 
-    for (genvar k = 1; k < MAX_OUTSTANDING; k++) begin : g_link
-      assign chain[i][k] = next_link[chain[i][k-1]];
+    assign queued[i] = COUNT_W'(queued_of_id);
+  end
+
+  // A queued B sits at the place given by the queued Bs of its ID before it
+  for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_out
+    int unsigned same_ahead;
+    logic [ID_INDEX_W-1:0] id_index;
+
+    assign id_index = ID_INDEX_W'(out_id[k]);
+
+    always_comb begin
+      same_ahead = 0;
+      for (int j = 0; j < k; j++) begin
+        same_ahead += int'(out_id[j] == out_id[k]);
+      end
     end
 
-    assign listed[i] = COUNT_W'(slots_of_id);
-    assign queued[i] = COUNT_W'(queued_of_id);
+    always_comb begin
+      if (rst_n && out_held[k]) begin
+        `AKM_STRUCTURE(out_id_in_range, 32'(out_id[k]) < FORMAL_IDS)
+        `AKM_STRUCTURE(out_at_place, out_number[k] == b_number[id_index] + COUNT_W'(same_ahead))
+      end
+    end
+  end
+
+  // Slots the source can reach
+  for (genvar w = SLOT_LIMIT; w < WR_SLOTS; w++) begin : g_high_slot
+    always_comb begin
+      if (rst_n) begin
+        `AKM_STRUCTURE(high_slot_unused, !used[w] && (owed[w] == '0) && !head[w] && !tail[w])
+      end
+    end
+  end
+
+  for (genvar w = 0; w < SLOT_LIMIT; w++) begin : g_slot
+    logic [ID_INDEX_W-1:0] id_index;
+    logic [COUNT_W-1:0] place;
+    logic [WR_SLOT_W-1:0] link;
+
+    assign id_index = ID_INDEX_W'(slot_id[w]);
+    assign place = slot_number[w] - b_number[id_index];
+    assign link = next_link[w];
 
     always_comb begin
       if (rst_n) begin
-        id_count_matches : assert (32'(id_count[i]) == slots_of_id + queued_of_id);
-        one_head : assert (heads == int'(slots_of_id != 0));
-        one_tail : assert (tails == int'(slots_of_id != 0));
-        busy_iff_listed : assert (u_wtrack.id_busy[i] == (slots_of_id != 0));
-        tail_ends_chain :
-        assert (slots_of_id == 0 || (u_wtrack.id_tail[i] == chain[i][listed[i]-1'b1]));
+        `AKM_STRUCTURE(free_slot_owes_nothing, used[w] || (owed[w] == '0))
+        `AKM_STRUCTURE(free_slot_unlinked, used[w] || (!head[w] && !tail[w]))
+        if (used[w]) begin
+          `AKM_STRUCTURE(remaining_matches, 32'(remaining[w]) == 32'(owed[w]))
+          `AKM_STRUCTURE(slot_id_in_range, 32'(slot_id[w]) < FORMAL_IDS)
+          `AKM_STRUCTURE(place_after_queue, place >= queued[id_index])
+          `AKM_STRUCTURE(place_in_list, place < id_count[id_index])
+          `AKM_STRUCTURE(head_at_front, head[w] == (place == queued[id_index]))
+          `AKM_STRUCTURE(tail_at_back, tail[w] == (place == id_count[id_index] - 1'b1))
+        end
+        if (used[w] && !tail[w]) begin
+          `AKM_STRUCTURE(link_to_next, used[link] && (slot_id[link] == slot_id[w])
+              && (slot_number[link] == slot_number[w] + 1'b1))
+        end
       end
     end
 
-    for (genvar j = 0; j < MAX_OUTSTANDING; j++) begin : g_j
+    for (genvar v = w + 1; v < SLOT_LIMIT; v++) begin : g_other
       always_comb begin
-        if (rst_n && (COUNT_W'(j) < listed[i])) begin
-          chain_used : assert (used[chain[i][j]] && (slot_id[chain[i][j]] == AXI_ID_W'(i)));
-          chain_tail : assert (tail[chain[i][j]] == (COUNT_W'(j) == listed[i] - 1'b1));
+        if (rst_n && used[w] && used[v] && (slot_id[w] == slot_id[v])) begin
+          `AKM_STRUCTURE(numbers_distinct, slot_number[w] != slot_number[v])
         end
       end
+    end
+  end
 
-      for (genvar k = j + 1; k < MAX_OUTSTANDING; k++) begin : g_k
-        always_comb begin
-          if (rst_n && (COUNT_W'(k) < listed[i])) begin
-            chain_distinct : assert (chain[i][j] != chain[i][k]);
-          end
-        end
+  // IDs
+  for (genvar i = 0; i < FORMAL_IDS; i++) begin : g_id
+    int unsigned slots_of_id;
+    logic [WR_SLOT_W-1:0] id_tail;
+
+    assign id_tail = u_wtrack.id_tail[i];
+
+    always_comb begin
+      slots_of_id = 0;
+      for (int w = 0; w < SLOT_LIMIT; w++) begin
+        slots_of_id += int'(used[w] && (slot_id[w] == AXI_ID_W'(i)));
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        `AKM_STRUCTURE(id_count_matches, 32'(id_count[i]) == slots_of_id + 32'(queued[i]))
+        `AKM_STRUCTURE(busy_iff_listed, u_wtrack.id_busy[i] == (slots_of_id != 0))
+        `AKM_STRUCTURE(tail_named, slots_of_id == 0 || (used[id_tail] && tail[id_tail]
+            && (slot_id[id_tail] == AXI_ID_W'(i))))
       end
     end
   end
 
   // Where the tracked burst is
   logic [COUNT_W-1:0] tracked_queued;
-  logic [COUNT_W-1:0] tracked_place;
-  logic [WR_SLOT_W-1:0] tracked_chain_slot;
   logic tracked_in_queue;
   logic [OUT_COUNT_W-1:0] tracked_queue_place;
   logic tracked_queue_found;
   logic [1:0] tracked_queue_resp;
+  int unsigned slots_ahead;
   int unsigned to_go;
 
   assign tracked_queued = queued[ID_INDEX_W'(tracked_id)];
   assign tracked_in_queue = (ahead < tracked_queued);
-  assign tracked_place = ahead - tracked_queued;
-  assign tracked_chain_slot = chain[ID_INDEX_W'(tracked_id)][tracked_place];
 
   always_comb begin
-    logic [COUNT_W-1:0] seen;
-
-    seen = '0;
     tracked_queue_found = 1'b0;
     tracked_queue_place = '0;
     tracked_queue_resp = AXI_RESP_OKAY;
     for (int k = 0; k < OUT_DEPTH; k++) begin
-      if (out_held[k] && (out_id[k] == tracked_id)) begin
-        if (seen == ahead) begin
-          tracked_queue_found = 1'b1;
-          tracked_queue_place = OUT_COUNT_W'(k);
-          tracked_queue_resp = out_resp[k];
-        end
-        seen += 1'b1;
+      if (out_held[k] && (out_id[k] == tracked_id) && (out_number[k] == tracked_number)) begin
+        tracked_queue_found = 1'b1;
+        tracked_queue_place = OUT_COUNT_W'(k);
+        tracked_queue_resp = out_resp[k];
       end
     end
   end
 
-  // Cycles with BREADY high that can pass before the tracked B. From a slot
-  // it takes at most one pick and one pop for every other burst in flight,
-  // less the picks already done for the Bs in the queue, and one for itself.
-  // This count only holds with at most two bursts in flight, because with
-  // more a later burst can be picked ahead while the queue is full.
+  // Cycles with BREADY high that can pass before the tracked B. From the
+  // queue it is its place there. From its slot, while it is due, the pick
+  // goes round-robin and cannot pass it, so every pick ahead of it lies
+  // between the pick pointer and its slot (slots_ahead), and it takes the
+  // Bs already queued plus one cycle while the queue is still empty.
+  assign slots_ahead = (pick_pointer <= tracked_slot) ? 32'(tracked_slot - pick_pointer)
+      : 32'(tracked_slot) + SLOT_LIMIT - 32'(pick_pointer);
+
   always_comb begin
     if (tracked_in_queue) begin
       to_go = 32'(tracked_queue_place);
     end else begin
-      to_go = 2 * (32'(outstanding) - 1) - 32'(out_count) + 1;
+      to_go = 32'(out_count) + slots_ahead + 32'(out_count == '0);
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      tracked_id_in_range : assert (!tracked_live || (32'(tracked_id) < FORMAL_IDS));
-      tracked_ahead_in_range :
-      assert (!tracked_live || (ahead < id_count[ID_INDEX_W'(tracked_id)]));
-      tracked_live_chosen : assert (!tracked_live || tracked_chosen);
+      `AKM_TRACKED(tracked_id_in_range, !tracked_live || (32'(tracked_id) < FORMAL_IDS))
+      `AKM_TRACKED(tracked_ahead_in_range, !tracked_live || (ahead < id_count[ID_INDEX_W'(tracked_id)]))
+      `AKM_TRACKED(tracked_ahead_number, !tracked_live || (ahead == tracked_number - b_number[ID_INDEX_W'(tracked_id)]))
+      `AKM_TRACKED(tracked_live_chosen, !tracked_live || tracked_chosen)
       if (tracked_live && tracked_in_queue) begin
-        tracked_queue_done : assert (tracked_owed == '0);
-        tracked_queue_entry : assert (tracked_queue_found && (tracked_queue_resp == tracked_resp));
+        `AKM_TRACKED(tracked_queue_done, tracked_owed == '0)
+        `AKM_TRACKED(tracked_queue_entry, tracked_queue_found && (tracked_queue_resp == tracked_resp))
       end
       if (tracked_live && !tracked_in_queue) begin
-        tracked_slot_in_chain : assert (tracked_chain_slot == tracked_slot);
-        tracked_slot_state :
-        assert (used[tracked_slot] && (32'(remaining[tracked_slot]) == 32'(tracked_owed))
-            && (slot_resp[tracked_slot] == tracked_resp));
+        `AKM_TRACKED(tracked_slot_state, used[tracked_slot] && (slot_id[tracked_slot] == tracked_id)
+            && (slot_number[tracked_slot] == tracked_number)
+            && (32'(remaining[tracked_slot]) == 32'(tracked_owed))
+            && (slot_resp[tracked_slot] == tracked_resp))
       end
-      wait_only_when_due : assert (tracked_due || (wait_cycles == '0));
-      due_before_still_due : assert (!tracked_due_before || tracked_due);
-      wait_measure : assert (!tracked_due || (32'(wait_cycles) + to_go <= 2 * MAX_OUTSTANDING - 1));
+      `AKM_TRACKED(wait_only_when_due, tracked_due || (wait_cycles == '0))
+      `AKM_TRACKED(due_before_still_due, !tracked_due_before || tracked_due)
+      `AKM_TRACKED(wait_measure, !tracked_due || (32'(wait_cycles) + to_go <= SLOT_LIMIT + 1))
     end
   end
 
 endmodule
+
+`undef AKM_STRUCTURE
+`undef AKM_TRACKED

@@ -1,5 +1,5 @@
 [tasks]
-out2
+out4
 
 [options]
 mode prove
@@ -10,7 +10,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D AKM_CFG_REDUCED akm_pkg.sv akm_fifo.sv akm_ingress_pick.sv akm_ingress_wtrack.sv akm_wtrack_formal.sv --top akm_wtrack_formal -G FORMAL_IDS=4 -G MAX_BEATS=4 -G MAX_OUTSTANDING=2
+read_slang -D AKM_CFG_REDUCED akm_pkg.sv akm_fifo.sv akm_ingress_pick.sv akm_ingress_wtrack.sv akm_wtrack_formal.sv --top akm_wtrack_formal -G FORMAL_IDS=4 -G MAX_BEATS=4 -G MAX_IN_FLIGHT=4
 prep -top akm_wtrack_formal
 
 [files]

@@ -6,6 +6,7 @@ module akm_wtrack_sva
 ) (
     input logic                                clk,
     input logic                                rst_n,
+    input logic [ WR_SLOTS-1:0]                used,
     input logic                                free_slot_valid,
     input logic [WR_SLOT_W-1:0]                free_slot,
     input logic                                alloc,
@@ -58,7 +59,10 @@ module akm_wtrack_sva
   int unsigned longest_wait;
   logic any_due_twice;
 
+  logic [WR_SLOTS-1:0] below_free;
+
   assign b_fire = b_valid && b_ready;
+  assign below_free = (WR_SLOTS'(1) << free_slot) - 1'b1;
 
   always_comb begin
     for (int w = 0; w < int'(WR_SLOTS); w++) begin
@@ -172,6 +176,11 @@ module akm_wtrack_sva
       alloc |-> free_slot_valid && owed[free_slot] == 0)
   else $error("%m: slot %0d handed out with %0d beats still owed", free_slot, owed[free_slot]);
 
+  alloc_lowest_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc |-> !used[free_slot] && ((used & below_free) == below_free))
+  else $error("%m: slot %0d handed out above a free slot", free_slot);
+
   finish_listed :
   assert property (@(posedge clk) disable iff (!rst_n) finish_unmatched == '0)
   else $error("%m: a slot finished a burst that is not listed under its ID");
@@ -201,6 +210,7 @@ endmodule
 bind akm_ingress_wtrack akm_wtrack_sva u_akm_wtrack_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .used(used),
     .free_slot_valid(free_any),
     .free_slot(free_slot),
     .alloc(alloc),

@@ -1,0 +1,1 @@
+rtl/top/akm_flip_fence_sva.sv
