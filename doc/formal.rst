@@ -235,26 +235,63 @@ keeps every list as a queue model, so its places are the model's positions,
 and it also checks ``head_at_place``, ``tail_at_place`` and ``link_to_next``
 against a copy of the links taken at the RAM's write port.
 
-The shipped pools have 128 IDs and the lists serve 7 sources, so the question
-is whether 8 IDs and 3 sources are enough. The lists use an ID only as an
-index into the link RAM and as a value they store, so renaming the IDs maps
-every run onto another run, and the tracked ID, which the solver picks freely,
-stands for every ID. That symmetry does not carry the proof from 8 IDs to 128,
-for two reasons. The pool is not symmetric, because it hands out the lowest
-free ID first. And the widths of the IDs, the list counts and the link RAM
-addresses grow with the size, so a fault that needs more than eight IDs in one
-list, or that sits in a count or pointer at a width the small build does not
-have, is not excluded. The proof covers every order of answers for up to
-eight IDs over three sources, and no more. The 4-ID task stays as a quick
-check.
+The shipped pools have 128 IDs and the lists serve 7 sources. Four tasks
+share the harness:
 
-Both tasks are full proofs at induction depth 1 on bitwuzla, with the times
-given under Results. Yices had not finished the 8-ID step after 90 s of
-processor time, when we stopped it. Without ``memory_map``, bitwuzla did not
-finish the 8-ID step within 600 s of wall clock on the loaded machine, and
-yices had not finished it when we stopped it after seven minutes. A try
-at 16 IDs (bitwuzla, ``memory_map``) had not finished after 4 minutes of
-processor time, when we stopped it.
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - IDs
+     - Sources
+     - What it holds
+   * - ``entries4``
+     - 4
+     - 3
+     - pool and lists
+   * - ``entries8``
+     - 8
+     - 3
+     - pool and lists
+   * - ``entries4_sources7``
+     - 4
+     - 7
+     - pool and lists
+   * - ``pool128``
+     - 128
+     - 7
+     - pool alone
+
+In ``pool128`` (``POOL_ONLY``) the lists are left out, and a release may name
+any ID that is in use and answered, in any cycle. That is exactly what
+``release_outstanding_id`` proves for the lists in the other tasks and what
+``akm_mem_ready_lists_chk`` and ``akm_mem_port_chk`` check at full size in
+simulation. The task proves ``take_free_id`` and ``available_iff_free`` with
+the pool helpers for the shipped 128 IDs, so the one part that is not
+symmetric in the IDs (the lowest free ID goes first) holds at full size.
+
+The lists use an ID only as an index into the link RAM and as a value they
+store, so renaming the IDs maps every run onto another run, and the tracked ID,
+which the solver picks freely, stands for every ID. That symmetry does not
+carry the list proof to 128 IDs, because the widths of the IDs, the list
+counts and the link RAM addresses grow with the size. A fault that needs more
+than eight IDs in one list, or that sits in a count or pointer at a width the
+small build does not have, is not excluded. The lists are proved over every
+order of answers for up to eight IDs over three sources and for up to four
+IDs over all seven sources, and no more.
+
+All four tasks are full proofs at induction depth 1 on bitwuzla, with the
+times given under Results. The lists stop at these sizes because the next ones
+did not close. With the lists alone at 8 IDs and 7 sources (the pool left out
+and a take assumed free), the induction step had not finished after 6 minutes
+of wall clock at a load of 30 to 50, when we stopped it, with the helpers as
+above or with one popcount of all answered IDs against the sum of the list
+lengths in place of one per list. Yices had not finished the 8-ID step at 3
+sources after 90 s of processor time. Without ``memory_map``, bitwuzla did not
+finish that step within 600 s of wall clock on the loaded machine, and yices
+had not finished it when we stopped it after seven minutes. A try at 16 IDs
+(bitwuzla, ``memory_map``) had not finished after 4 minutes of processor
+time, when we stopped it.
 
 To see that the proof can fail, we ran the 4-ID harness as a bounded run
 (``mode bmc``, depth 12) on copies of the pool and the lists with one
@@ -285,9 +322,10 @@ Device ingress write tracking
 
 ``akm_ingress_wtrack`` takes its sizes from ``akm_pkg`` (32 slots, 6-bit IDs),
 so it runs at full size with a constrained source. The source uses 4 IDs,
-bursts of one to four beats and at most two bursts in flight. A source model
-counts the beats owed per slot and acknowledges no more than that, from any
-bank or as a dropped beat, in any cycle.
+bursts of one to four beats and at most four bursts in flight, counting the
+Bs in the output queue. A source model counts the beats owed per slot and
+acknowledges no more than that, from any bank or as a dropped beat, in any
+cycle.
 
 The harness tracks one burst, which the solver picks at its AW with the free
 input ``tracked_pick``, so every burst of every run can be the tracked one. At
@@ -316,41 +354,57 @@ reset, no run length has to be assumed.
        BREADY high.
    * - ``alloc_free_slot``, ``alloc_lowest_slot``
      - A slot is never handed out with beats owed, and it is the lowest free
-       one.
+       one (every slot below it is used).
 
 ``b_in_order`` and ``b_resp_matches`` together mean that every burst gets
-exactly one B, in AW order per ID. The task is a full proof at induction depth
-1 with these helpers:
+exactly one B, in AW order per ID. Each ID counts its AWs and its Bs in the
+harness, and every used slot and every queued B notes the AW number of its
+burst in a ghost register. The place of a burst in the order of its ID is its
+AW number less the Bs of the ID so far. The task is a full proof at induction
+depth 1 with these helpers, each of which looks at one slot, one link, one
+queue word or one pair of slots:
 
-- Every burst in flight is either a used slot or a B in the output queue, in
-  total and per ID. Used slots lie below the in-flight limit, their
+- Every burst in flight is a used slot or a B in the output queue, in total
+  and per ID. Slots the source cannot reach are free, a used slot's
   ``remaining`` equals the beats owed, and a free slot owes nothing and has
   neither its head nor its tail flag set.
-- The used slots of one ID form one chain from its only head slot through
-  ``slot_next`` to its only tail slot, which ``id_tail`` names and ``id_busy``
-  marks. The output queue pointers match its count.
-- The tracked burst is the one at its count of earlier bursts in the order of
-  its ID, with the queued Bs of the ID first and then the chain. It carries the
-  tracked response there, and while it is in its slot it also has the tracked
-  beats owed.
-- The wait counter is zero unless the tracked burst is due, and while it is
-  due, the wait so far plus the BREADY cycles still needed is at most 2n - 1
-  for n bursts in flight at most. From the queue, the cycles still needed are
-  its place in the queue. From its slot, every other burst in flight can take
-  one pick and one pop ahead of it, the Bs already queued have had their pick,
-  and it needs one more for itself.
+- A queued B sits at the place given by the queued Bs of its ID ahead of it.
+  A used slot lies after them, before the end of its ID, and carries the head
+  flag exactly at the first place after the queue and the tail flag exactly at
+  the last place. ``id_tail`` names a used tail of the ID and ``id_busy``
+  marks the IDs with a used slot.
+- The link of every used slot but a tail names a used slot of the same ID
+  with the next AW number, and no two used slots of one ID hold the same
+  number.
+- The tracked burst is at its AW number, in the queue or in its slot, with the
+  tracked response and, in its slot, the tracked beats owed.
+- The wait counter is zero unless the tracked burst is due. While it is due,
+  the wait so far plus the cycles with BREADY high still needed is at most
+  (slots reached + 1). From the queue the cycles still needed are its place
+  there. From its slot they are the Bs already queued, plus one while the
+  queue is empty, plus the slots between the pick pointer and its own. The
+  pick goes round-robin over finished list heads, the tracked burst is one of
+  them, so every pick ahead of it moves the pointer closer, and a pick is made
+  in every cycle with room in the queue.
 
-The last helper is written for at most two bursts in flight. With three, a
-burst that arrives while the tracked one waits for room in the full output
-queue can be picked ahead of it and the count as written can grow, so it would
-also have to follow the round-robin pointer, and we have not written that. The limit of two therefore
-stays as in the earlier bounded task, while the IDs went from two to four and
-the bursts from two beats to four.
+With eight bursts in flight the same harness did not finish the induction
+step in 10 minutes of wall clock, with the structure helpers alone (no
+tracked burst) not in 7 minutes, and with 2 IDs and two-beat bursts not in 6
+minutes. At the full count (32 slots and 2 queued Bs, with no limit on the
+source) the whole task ran 10 minutes on bitwuzla and 5 minutes on yices
+without a result, and the structure helpers alone 8 minutes, when we stopped
+them. The machine ran at a load of 35 to 50 on eight cores at the time. The
+helpers are written for any count, and the one that moved from two bursts to
+more is the wait measure, which now follows the round-robin pointer. Four is
+the largest count that closed within the task's 900 s limit. Each ID and each
+burst length behaves alike in the tracker, so the open question past four is
+only whether a fault needs more bursts in flight at once.
 
 As a check that the properties can fail, a copy of the tracker with a
 deliberate test bug (every new slot marked as its list head, also when it is
-linked behind an older burst) was run against the properties without the
-helpers, as a bounded run of depth 10. ``b_in_order`` fails at step 5.
+linked behind an older burst) was run with the same harness as a bounded run
+of depth 10. The helper ``head_at_front`` fails at step 3, and with every
+helper taken out, ``b_in_order`` and ``b_resp_matches`` fail at step 5.
 
 The concurrent SVA version, ``rtl/ingress/akm_wtrack_sva.sv``, checks every
 ID with the bound at 32 bursts in flight (35 cycles). It numbers every burst
@@ -715,9 +769,13 @@ path, memory, remap unit, flip slot and starts are models in the harness, not
 ``akm_mig_copy``, ``akm_mig_start`` and ``akm_mig_flip``. A fault that needs
 more lines or buffers, or that sits in a count or index at a width the small
 slot does not have, is not excluded, although the concurrent versions of its
-helpers run at full size in every simulation. The fence proof covers one
-bank's S2 to S3 path and takes the fence itself from simulation. The memory
-port ID proof runs at 8 IDs and 3 sources, for the reasons given in its
-section. The ingress write tracker is proved with at most two bursts in
-flight. The host agent is proved unit by unit with its input registers
-modelled, not as the whole ``akm_host_agent``.
+helpers run at full size in every simulation. The fence proofs cover one
+bank's S2 to S3 path, with the fence either free or driven by the flip slot.
+Of the flip slot only the fence is proved, not its drains, table writes or
+pending flips. The memory port
+ID pool is proved at 128 IDs, and the ready lists at 8 IDs over 3 sources and
+4 IDs over 7 sources, for the reasons given in their section. The ingress
+write tracker is proved with at most four bursts in flight, against 32 slots
+and two queued Bs. The tenant hold of the migration engine has no proof. The host agent is
+proved unit by unit with its input registers modelled, not as the whole
+``akm_host_agent``.

@@ -2,13 +2,12 @@
 // The pool and the ready lists are wired as in akm_mem_port: an ID taken from
 // the pool goes to memory, comes back in any order, waits in the ready list of
 // the source that owns it, and returns to the pool when that source takes it.
-// Memory is free to answer any ID it holds, once. PART selects both units, or
-// one of them with the other replaced by free inputs that keep its proved
-// guarantee.
+// Memory is free to answer any ID it holds, once. With POOL_ONLY the lists
+// are left out, and a release may name any answered ID in use.
 module akm_mem_ids_formal #(
     parameter int unsigned ENTRIES = 4,
     parameter int unsigned LISTS = 3,
-    parameter int unsigned PART = 0,
+    parameter bit POOL_ONLY = 1'b0,
     localparam int unsigned ID_W = $clog2(ENTRIES),
     localparam int unsigned LIST_W = $clog2(LISTS)
 ) (
@@ -21,16 +20,11 @@ module akm_mem_ids_formal #(
     input logic              pop_request,
     input logic [LIST_W-1:0] pop_list,
     input logic [  ID_W-1:0] tracked_id,
-    input logic [  ID_W-1:0] free_take_id,
     input logic [  ID_W-1:0] free_release_id
 );
 
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
-  localparam int unsigned BOTH = 0;
-  localparam int unsigned POOL_ONLY = 1;
-  localparam int unsigned LISTS_ONLY = 2;
-  localparam bit HAS_POOL = (PART != LISTS_ONLY);
-  localparam bit HAS_LISTS = (PART != POOL_ONLY);
+  localparam bit HAS_LISTS = !POOL_ONLY;
 
   logic available;
   logic take;
@@ -43,23 +37,17 @@ module akm_mem_ids_formal #(
 
   assign take = take_request && available;
 
-  if (HAS_POOL) begin : g_pool
-    akm_mem_id_pool #(
-        .ENTRIES(ENTRIES)
-    ) u_pool (
-        .clk(clk),
-        .rst_n(rst_n),
-        .available(available),
-        .take(take),
-        .id(id),
-        .release_valid(release_valid),
-        .release_id(release_id)
-    );
-  end else begin : g_free_take
-    // Any ID not in use, as the pool task proves (take_free_id)
-    assign available = 1'b1;
-    assign id = free_take_id;
-  end
+  akm_mem_id_pool #(
+      .ENTRIES(ENTRIES)
+  ) u_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .available(available),
+      .take(take),
+      .id(id),
+      .release_valid(release_valid),
+      .release_id(release_id)
+  );
 
   if (HAS_LISTS) begin : g_lists
     akm_mem_ready_lists #(
@@ -80,7 +68,7 @@ module akm_mem_ids_formal #(
     assign release_valid = pop_request;
     assign release_id = pop_id;
   end else begin : g_free_release
-    // Any answered ID in use, as the list task proves (release_outstanding_id)
+    // Any answered ID in use, as the lists guarantee (release_outstanding_id)
     assign release_valid = pop_request;
     assign release_id = free_release_id;
     assign pop_id = free_release_id;
@@ -145,16 +133,11 @@ module akm_mem_ids_formal #(
     end
   end
 
-  // The other unit's guarantee, where that unit is left out
+  // What the lists guarantee, where they are left out
   always_comb begin
-    if (rst_n) begin
-      if (!HAS_POOL) begin
-        take_free_id_proved : assume (!take || !in_use[id]);
-      end
-      if (!HAS_LISTS) begin
-        release_outstanding_id_proved :
-        assume (!release_valid || (in_use[release_id] && answered[release_id]));
-      end
+    if (rst_n && !HAS_LISTS) begin
+      release_outstanding_id_given :
+      assume (!release_valid || (in_use[release_id] && answered[release_id]));
     end
   end
 
@@ -212,10 +195,8 @@ module akm_mem_ids_formal #(
   // Properties
   always_comb begin
     if (rst_n) begin
-      if (HAS_POOL) begin
-        take_free_id : assert (!take || !in_use[id]);
-        available_iff_free : assert (available == !(&in_use));
-      end
+      take_free_id : assert (!take || !in_use[id]);
+      available_iff_free : assert (available == !(&in_use));
       if (HAS_LISTS) begin
         release_outstanding_id :
         assert (!release_valid || (in_use[release_id] && answered[release_id]));
@@ -245,28 +226,26 @@ module akm_mem_ids_formal #(
   // IDs of its owner. No helper follows a chain of links or counts IDs
   // against places.
   // Pool
-  if (HAS_POOL) begin : g_pool_helpers
-    logic [ENTRIES-1:0] pool_free;
-    logic offer_valid;
-    logic [ID_W-1:0] offer_id;
+  logic [ENTRIES-1:0] pool_free;
+  logic offer_valid;
+  logic [ID_W-1:0] offer_id;
 
-    assign pool_free = g_pool.u_pool.free;
-    assign offer_valid = g_pool.u_pool.offer_valid;
-    assign offer_id = g_pool.u_pool.offer_id;
+  assign pool_free = u_pool.free;
+  assign offer_valid = u_pool.offer_valid;
+  assign offer_id = u_pool.offer_id;
 
+  always_comb begin
+    if (rst_n) begin
+      offer_not_free : assert (!offer_valid || (!pool_free[offer_id] && !in_use[offer_id]));
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_pool_id
     always_comb begin
       if (rst_n) begin
-        offer_not_free : assert (!offer_valid || (!pool_free[offer_id] && !in_use[offer_id]));
-      end
-    end
-
-    for (genvar i = 0; i < ENTRIES; i++) begin : g_id
-      always_comb begin
-        if (rst_n) begin
-          free_not_in_use : assert (!pool_free[i] || !in_use[i]);
-          unused_in_pool :
-          assert (in_use[i] || pool_free[i] || (offer_valid && (offer_id == ID_W'(i))));
-        end
+        free_not_in_use : assert (!pool_free[i] || !in_use[i]);
+        unused_in_pool :
+        assert (in_use[i] || pool_free[i] || (offer_valid && (offer_id == ID_W'(i))));
       end
     end
   end
@@ -296,8 +275,7 @@ module akm_mem_ids_formal #(
     logic [COUNT_W-1:0] dut_count[LISTS];
     logic [ID_W-1:0] dut_tail[LISTS];
     logic [LISTS-1:0] fetched;
-    int unsigned answered_total;
-    int unsigned listed_total;
+    int unsigned owned_total[LISTS];
 
     assign fetched = g_lists.u_lists.fetched;
 
@@ -330,20 +308,17 @@ module akm_mem_ids_formal #(
     end
 
     always_comb begin
-      answered_total = 0;
-      for (int i = 0; i < ENTRIES; i++) begin
-        answered_total += int'(answered[i]);
-      end
-      listed_total = 0;
       for (int l = 0; l < LISTS; l++) begin
-        listed_total += int'(list_count[l]);
+        owned_total[l] = 0;
+        for (int i = 0; i < ENTRIES; i++) begin
+          owned_total[l] += int'(answered[i] && (owner[i] == LIST_W'(l)));
+        end
       end
     end
 
     always_comb begin
       if (rst_n) begin
         one_fetch : assert ((fetched & (fetched - 1'b1)) == '0);
-        count_is_answered : assert (listed_total == answered_total);
         tracked_listed_iff_answered : assert (tracked_listed == answered[tracked_id]);
         tracked_list_is_owner : assert (!tracked_listed || (tracked_list == owner[tracked_id]));
         tracked_ahead_in_range : assert (!tracked_listed || (ahead < list_count[tracked_list]));
@@ -391,6 +366,7 @@ module akm_mem_ids_formal #(
       always_comb begin
         if (rst_n) begin
           count_matches : assert (dut_count[l] == list_count[l]);
+          count_is_owned : assert (32'(list_count[l]) == owned_total[l]);
           fetched_long : assert (!fetched[l] || (list_count[l] >= COUNT_W'(2)));
           head_at_place :
           assert (list_count[l] == '0 || (answered[head_id] && (owner[head_id] == LIST_W'(l))

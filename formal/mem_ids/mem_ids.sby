@@ -1,9 +1,8 @@
 [tasks]
 entries4
 entries8
+entries4_sources7
 pool128
-lists4
-lists8
 
 [options]
 mode prove
@@ -16,9 +15,8 @@ smtbmc bitwuzla
 [script]
 entries4: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=4 -G LISTS=3
 entries8: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=8 -G LISTS=3
-pool128: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=128 -G LISTS=7 -G PART=1
-lists4: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=4 -G LISTS=7 -G PART=2
-lists8: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=8 -G LISTS=7 -G PART=2
+entries4_sources7: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=4 -G LISTS=7
+pool128: read_slang akm_ram_1r1w.sv akm_mem_id_pool.sv akm_mem_ready_lists.sv akm_mem_ids_formal.sv --top akm_mem_ids_formal -G ENTRIES=128 -G LISTS=7 -G POOL_ONLY=1
 prep -top akm_mem_ids_formal
 memory_map
 

@@ -309,16 +309,19 @@ its reason.
    the entry task. The commit proof of the migration engine is complete over
    eight copy slots, four lanes and the retirement ports, at four lines and
    two buffers per slot, with the copy path, memory, starts and flip slot
-   modelled in its harness. The fence proof covers one bank's S2 compare and
-   S3 decision and takes the fence itself from simulation. The
-   write-tracking proof is complete but allows at most two bursts in flight,
-   and the memory ID proof covers 8 IDs over 3 sources, against 128 IDs and
-   7 sources in the shipped ports. The task limits are wall clock, so an
-   overloaded machine can fail `make formal`. At a load average near 60,
-   `fence/prove` reached its 900 s limit, and it passes in about 90 s at a
-   load of 30 to 40. The flip slot and the tenant hold have no proof, and
-   the tenant hold is not in the Murphi models. The bias flip model
-   (`akm_flip.m`) starts a range flush only while a flip reads the table and
+   modelled in its harness. The fence proofs cover one bank's S2 compare and
+   S3 decision, once with a free fence and once with the fence of the flip
+   slot itself (`fence/flip`), whose other inputs are free. Of the flip slot
+   only the fence is proved. The write-tracking proof allows at most four
+   bursts in flight, against 32 slots and two queued Bs, because at eight the
+   induction step did not finish in 10 minutes. The memory ID pool is proved
+   at the shipped 128 IDs, but the ready lists only at 8 IDs over 3 sources
+   and at 4 IDs over all 7 sources, because 8 IDs over 7 sources did not
+   finish in 6 minutes. The task limits are wall clock, so an overloaded
+   machine can fail `make formal`. At a load average near 60, `fence/prove`
+   reached its 900 s limit, and it passes in about 90 s at a load of 30 to
+   40. The tenant hold has no proof and is not in the Murphi models. The
+   bias flip model (`akm_flip.m`) starts a range flush only while a flip reads the table and
    a host request is parked, probes one line with it, and has the host drop
    line 1 only silently, to stay within five minutes. It leaves out failed
    table reads, the GO_ERR of a failed flip, the flip's tokens and the host
