@@ -632,6 +632,13 @@ helpers ``fenced_device_miss_waits`` fails at step 4. A replayed op skips the
 fence: ``fenced_device_miss_waits`` fails at step 4. In cover mode the harness
 reaches a fenced device miss in S3 at step 4.
 
+For the ``flip`` task, a copy of ``akm_mig_flip`` with a deliberate test bug
+lowers the fence in the whole shootdown state instead of at its grant. With
+``flip_fence_up`` and the helper ``flip_open_before`` taken out of a copy of
+the harness, the proof fails ``flip_device_miss_waits`` in the induction
+step. A bounded run of depth 8 on the same copies finds no failure, because
+the shortest run from reset to a shootdown is longer than that.
+
 Host link credits
 -----------------
 

@@ -630,7 +630,10 @@ that started before the fence drain with it.
 
 SymbiYosys proves the device half of this rule, that a fenced device miss or
 device write to an S line waits, on the S2 compare and the S3 decision
-(``formal/fence``, described in the formal document under Flip fence).
+(``formal/fence``, described in the formal document under Flip fence). It
+holds for any fence, and a second task drives the fence from the migration
+engine's flip slot, so a device miss that is in S2 after the flip's start and
+before its wake waits.
 ``akm_bank_fence_sva`` checks the same rule in every simulation.
 
 A host request also parks when its hit line is known device-biased, or when

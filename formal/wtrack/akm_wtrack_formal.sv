@@ -2,28 +2,15 @@
 // One burst is tracked, any burst the solver picks at its AW. Its B must be
 // the B of its ID that follows every earlier burst of that ID, must follow its
 // last beat, must carry its worst response, and must leave within a bounded
-// number of cycles. The source may fill every slot.
-
-// The slots task proves the structure checks, and the tracked task takes
-// them as given and proves the checks of the tracked burst
-`define AKM_STRUCTURE(label, expression) \
-  if (PART == TRACKED_ONLY) begin \
-    label``_proved : assume (expression); \
-  end else begin \
-    label : assert (expression); \
-  end
-`define AKM_TRACKED(label, expression) \
-  if (PART != SLOTS_ONLY) begin \
-    label : assert (expression); \
-  end
+// number of cycles. MAX_IN_FLIGHT limits the bursts in flight, Bs queued
+// included.
 
 module akm_wtrack_formal
   import akm_pkg::*;
 #(
     parameter int unsigned FORMAL_IDS = 4,
     parameter int unsigned MAX_BEATS = 4,
-    parameter int unsigned MAX_IN_FLIGHT = WR_SLOTS + 2,
-    parameter int unsigned PART = 0
+    parameter int unsigned MAX_IN_FLIGHT = WR_SLOTS + 2
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -40,8 +27,6 @@ module akm_wtrack_formal
     input logic                                tracked_pick
 );
 
-  localparam int unsigned SLOTS_ONLY = 1;
-  localparam int unsigned TRACKED_ONLY = 2;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned SLOT_LIMIT = (MAX_IN_FLIGHT < WR_SLOTS) ? MAX_IN_FLIGHT : WR_SLOTS;
   localparam int unsigned OWED_W = $clog2(MAX_BEATS + 1);
@@ -252,13 +237,15 @@ module akm_wtrack_formal
 
   always_comb begin
     if (rst_n) begin
-      `AKM_STRUCTURE(alloc_free_slot, !alloc || (owed[free_slot] == '0))
-      `AKM_STRUCTURE(alloc_lowest_slot, !alloc || (!used[free_slot] && ((used & below_free) == below_free)))
-      `AKM_STRUCTURE(b_has_burst, !b_fire || ((32'(b_id) < FORMAL_IDS) && (id_count[ID_INDEX_W'(b_id)] != '0)))
-      `AKM_TRACKED(b_in_order, !tracked_b || (tracked_owed == '0))
-      `AKM_TRACKED(b_resp_matches, !tracked_b || (b_resp == tracked_resp))
-      `AKM_TRACKED(b_not_idle, !(tracked_due && tracked_due_before) || b_valid)
-      `AKM_TRACKED(b_within_bound, 32'(wait_cycles) < WAIT_LIMIT)
+      alloc_free_slot : assert (!alloc || (owed[free_slot] == '0));
+      alloc_lowest_slot :
+      assert (!alloc || (!used[free_slot] && ((used & below_free) == below_free)));
+      b_has_burst :
+      assert (!b_fire || ((32'(b_id) < FORMAL_IDS) && (id_count[ID_INDEX_W'(b_id)] != '0)));
+      b_in_order : assert (!tracked_b || (tracked_owed == '0));
+      b_resp_matches : assert (!tracked_b || (b_resp == tracked_resp));
+      b_not_idle : assert (!(tracked_due && tracked_due_before) || b_valid);
+      b_within_bound : assert (32'(wait_cycles) < WAIT_LIMIT);
     end
   end
 
@@ -338,12 +325,12 @@ module akm_wtrack_formal
 
   always_comb begin
     if (rst_n) begin
-      `AKM_STRUCTURE(out_pointers, out_write == POINTER_W'(out_read + POINTER_W'(out_count)))
-      `AKM_STRUCTURE(out_count_in_range, 32'(out_count) <= OUT_DEPTH)
-      `AKM_STRUCTURE(in_flight_total, used_total + 32'(out_count) == 32'(outstanding))
-      `AKM_STRUCTURE(unused_ids_idle, (u_wtrack.id_busy >> FORMAL_IDS) == '0)
-      `AKM_STRUCTURE(in_flight_bound, 32'(outstanding) <= MAX_IN_FLIGHT)
-      `AKM_STRUCTURE(pointer_in_range, (SLOT_LIMIT == WR_SLOTS) || (32'(pick_pointer) <= SLOT_LIMIT))
+      out_pointers : assert (out_write == POINTER_W'(out_read + POINTER_W'(out_count)));
+      out_count_in_range : assert (32'(out_count) <= OUT_DEPTH);
+      in_flight_total : assert (used_total + 32'(out_count) == 32'(outstanding));
+      unused_ids_idle : assert ((u_wtrack.id_busy >> FORMAL_IDS) == '0);
+      in_flight_bound : assert (32'(outstanding) <= MAX_IN_FLIGHT);
+      pointer_in_range : assert ((SLOT_LIMIT == WR_SLOTS) || (32'(pick_pointer) <= SLOT_LIMIT));
     end
   end
 
@@ -379,8 +366,8 @@ module akm_wtrack_formal
 
     always_comb begin
       if (rst_n && out_held[k]) begin
-        `AKM_STRUCTURE(out_id_in_range, 32'(out_id[k]) < FORMAL_IDS)
-        `AKM_STRUCTURE(out_at_place, out_number[k] == b_number[id_index] + COUNT_W'(same_ahead))
+        out_id_in_range : assert (32'(out_id[k]) < FORMAL_IDS);
+        out_at_place : assert (out_number[k] == b_number[id_index] + COUNT_W'(same_ahead));
       end
     end
   end
@@ -389,7 +376,7 @@ module akm_wtrack_formal
   for (genvar w = SLOT_LIMIT; w < WR_SLOTS; w++) begin : g_high_slot
     always_comb begin
       if (rst_n) begin
-        `AKM_STRUCTURE(high_slot_unused, !used[w] && (owed[w] == '0) && !head[w] && !tail[w])
+        high_slot_unused : assert (!used[w] && (owed[w] == '0) && !head[w] && !tail[w]);
       end
     end
   end
@@ -405,19 +392,19 @@ module akm_wtrack_formal
 
     always_comb begin
       if (rst_n) begin
-        `AKM_STRUCTURE(free_slot_owes_nothing, used[w] || (owed[w] == '0))
-        `AKM_STRUCTURE(free_slot_unlinked, used[w] || (!head[w] && !tail[w]))
+        free_slot_owes_nothing : assert (used[w] || (owed[w] == '0));
+        free_slot_unlinked : assert (used[w] || (!head[w] && !tail[w]));
         if (used[w]) begin
-          `AKM_STRUCTURE(remaining_matches, 32'(remaining[w]) == 32'(owed[w]))
-          `AKM_STRUCTURE(slot_id_in_range, 32'(slot_id[w]) < FORMAL_IDS)
-          `AKM_STRUCTURE(place_after_queue, place >= queued[id_index])
-          `AKM_STRUCTURE(place_in_list, place < id_count[id_index])
-          `AKM_STRUCTURE(head_at_front, head[w] == (place == queued[id_index]))
-          `AKM_STRUCTURE(tail_at_back, tail[w] == (place == id_count[id_index] - 1'b1))
+          remaining_matches : assert (32'(remaining[w]) == 32'(owed[w]));
+          slot_id_in_range : assert (32'(slot_id[w]) < FORMAL_IDS);
+          place_after_queue : assert (place >= queued[id_index]);
+          place_in_list : assert (place < id_count[id_index]);
+          head_at_front : assert (head[w] == (place == queued[id_index]));
+          tail_at_back : assert (tail[w] == (place == id_count[id_index] - 1'b1));
         end
         if (used[w] && !tail[w]) begin
-          `AKM_STRUCTURE(link_to_next, used[link] && (slot_id[link] == slot_id[w])
-              && (slot_number[link] == slot_number[w] + 1'b1))
+          link_to_next : assert (used[link] && (slot_id[link] == slot_id[w])
+              && (slot_number[link] == slot_number[w] + 1'b1));
         end
       end
     end
@@ -425,7 +412,7 @@ module akm_wtrack_formal
     for (genvar v = w + 1; v < SLOT_LIMIT; v++) begin : g_other
       always_comb begin
         if (rst_n && used[w] && used[v] && (slot_id[w] == slot_id[v])) begin
-          `AKM_STRUCTURE(numbers_distinct, slot_number[w] != slot_number[v])
+          numbers_distinct : assert (slot_number[w] != slot_number[v]);
         end
       end
     end
@@ -447,10 +434,10 @@ module akm_wtrack_formal
 
     always_comb begin
       if (rst_n) begin
-        `AKM_STRUCTURE(id_count_matches, 32'(id_count[i]) == slots_of_id + 32'(queued[i]))
-        `AKM_STRUCTURE(busy_iff_listed, u_wtrack.id_busy[i] == (slots_of_id != 0))
-        `AKM_STRUCTURE(tail_named, slots_of_id == 0 || (used[id_tail] && tail[id_tail]
-            && (slot_id[id_tail] == AXI_ID_W'(i))))
+        id_count_matches : assert (32'(id_count[i]) == slots_of_id + 32'(queued[i]));
+        busy_iff_listed : assert (u_wtrack.id_busy[i] == (slots_of_id != 0));
+        tail_named : assert (slots_of_id == 0 || (used[id_tail] && tail[id_tail]
+            && (slot_id[id_tail] == AXI_ID_W'(i))));
       end
     end
   end
@@ -498,27 +485,26 @@ module akm_wtrack_formal
 
   always_comb begin
     if (rst_n) begin
-      `AKM_TRACKED(tracked_id_in_range, !tracked_live || (32'(tracked_id) < FORMAL_IDS))
-      `AKM_TRACKED(tracked_ahead_in_range, !tracked_live || (ahead < id_count[ID_INDEX_W'(tracked_id)]))
-      `AKM_TRACKED(tracked_ahead_number, !tracked_live || (ahead == tracked_number - b_number[ID_INDEX_W'(tracked_id)]))
-      `AKM_TRACKED(tracked_live_chosen, !tracked_live || tracked_chosen)
+      tracked_id_in_range : assert (!tracked_live || (32'(tracked_id) < FORMAL_IDS));
+      tracked_ahead_in_range :
+      assert (!tracked_live || (ahead < id_count[ID_INDEX_W'(tracked_id)]));
+      tracked_ahead_number :
+      assert (!tracked_live || (ahead == tracked_number - b_number[ID_INDEX_W'(tracked_id)]));
+      tracked_live_chosen : assert (!tracked_live || tracked_chosen);
       if (tracked_live && tracked_in_queue) begin
-        `AKM_TRACKED(tracked_queue_done, tracked_owed == '0)
-        `AKM_TRACKED(tracked_queue_entry, tracked_queue_found && (tracked_queue_resp == tracked_resp))
+        tracked_queue_done : assert (tracked_owed == '0);
+        tracked_queue_entry : assert (tracked_queue_found && (tracked_queue_resp == tracked_resp));
       end
       if (tracked_live && !tracked_in_queue) begin
-        `AKM_TRACKED(tracked_slot_state, used[tracked_slot] && (slot_id[tracked_slot] == tracked_id)
+        tracked_slot_state : assert (used[tracked_slot] && (slot_id[tracked_slot] == tracked_id)
             && (slot_number[tracked_slot] == tracked_number)
             && (32'(remaining[tracked_slot]) == 32'(tracked_owed))
-            && (slot_resp[tracked_slot] == tracked_resp))
+            && (slot_resp[tracked_slot] == tracked_resp));
       end
-      `AKM_TRACKED(wait_only_when_due, tracked_due || (wait_cycles == '0))
-      `AKM_TRACKED(due_before_still_due, !tracked_due_before || tracked_due)
-      `AKM_TRACKED(wait_measure, !tracked_due || (32'(wait_cycles) + to_go <= SLOT_LIMIT + 1))
+      wait_only_when_due : assert (tracked_due || (wait_cycles == '0));
+      due_before_still_due : assert (!tracked_due_before || tracked_due);
+      wait_measure : assert (!tracked_due || (32'(wait_cycles) + to_go <= SLOT_LIMIT + 1));
     end
   end
 
 endmodule
-
-`undef AKM_STRUCTURE
-`undef AKM_TRACKED
