@@ -48,17 +48,16 @@ listed in the unit checker file lists (``rtl/mem/mem_chk.f``,
 Results
 -------
 
-Run times are wall clock, from one whole ``make formal`` run (under
-``nice``) on the formal and RTL files of commit ``c5506f5``. The machine was
-shared and loaded, with a load average of 27 to 38 on six cores, so the times
-are long. Every task is a complete proof by k-induction, none is bounded,
-and every task passed. The target took 950 s of wall clock. The
-process times that ``sby`` reports add up to 468 s, 238 s of them for
-``host_credit/entries``.
+Run times are wall clock, from one whole ``make formal`` run on the formal
+and RTL files of commit ``f8ee09e``, with the Verilator build of a unit
+testbench and its tests running beside it. The machine was shared, with a
+load average of 20 to 25 on eight cores. Every task is a complete proof by
+k-induction, none is bounded, and all 14 tasks passed. The target took 887 s
+of wall clock and 595 s of processor time (586 s user, 9 s system).
 
-A run just before, at a load average of up to 60, passed every task but
-``fence/prove``, which reached its 900 s limit after Yosys had spent 13
-minutes reading the bank files.
+An earlier run of the 11 tasks before these changes, at a load average of up
+to 60, passed every task but ``fence/prove``, which reached its 900 s limit
+after Yosys had spent 13 minutes reading the bank files.
 
 .. list-table::
    :header-rows: 1
@@ -70,10 +69,15 @@ minutes reading the bank files.
      - Run time
    * - ``fence/prove``
      - ``akm_bank_stages`` and ``akm_bank_decide`` of one bank, reduced
-       configuration
+       configuration, free fence
      - proof, k-induction depth 2
      - pass
-     - 87 s
+     - 67 s
+   * - ``fence/flip``
+     - the same, fence from ``akm_mig_flip`` at full size
+     - proof, k-induction depth 2
+     - pass
+     - 64 s
    * - ``fifo/depth3``
      - ``akm_fifo``, depth 3, 4-bit words
      - proof, k-induction depth 8
@@ -83,54 +87,66 @@ minutes reading the bank files.
      - ``akm_fifo``, depth 4, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 4 s
+     - 3 s
    * - ``host_credit/prove``
      - ``akm_host_req_in``, ``akm_host_grant_out``, ``akm_host_snoop``
      - proof, k-induction depth 8
      - pass
-     - 12 s
+     - 9 s
    * - ``host_credit/slots``
      - the same, write-data checks, entry helpers assumed
      - proof, k-induction depth 1
      - pass
-     - 100 s
+     - 73 s
    * - ``host_credit/entries``
      - the same, entry-level checks
      - proof, k-induction depth 1
      - pass
-     - 458 s
+     - 342 s
    * - ``mem_ids/entries4``
      - ``akm_mem_id_pool`` and ``akm_mem_ready_lists``, 4 IDs, 3 sources
      - proof, k-induction depth 1
      - pass
-     - 17 s
+     - 10 s
    * - ``mem_ids/entries8``
      - the same, 8 IDs, 3 sources
      - proof, k-induction depth 1
      - pass
-     - 171 s
+     - 113 s
+   * - ``mem_ids/entries4_sources7``
+     - the same, 4 IDs, 7 sources
+     - proof, k-induction depth 1
+     - pass
+     - 37 s
+   * - ``mem_ids/pool128``
+     - ``akm_mem_id_pool`` alone, 128 IDs
+     - proof, k-induction depth 1
+     - pass
+     - 16 s
    * - ``mig_commit/prove``
      - eight ``akm_mig_slot`` (four lines, two buffers), ``akm_mig_lookup``
        (four lanes) and ``akm_mig_retire``
      - proof, k-induction depth 2
      - pass
-     - 43 s
+     - 36 s
    * - ``rr_arb/n4``
      - ``akm_rr_arb``, N = 4
      - proof, k-induction depth 8
      - pass
-     - 3 s
-   * - ``wtrack/out2``
+     - 2 s
+   * - ``wtrack/out4``
      - ``akm_ingress_wtrack`` at full size, 4 IDs, bursts of up to 4 beats,
-       2 bursts in flight
+       4 bursts in flight
      - proof, k-induction depth 1
      - pass
-     - 64 s
+     - 101 s
 
-The ``host_credit/entries`` proof and the Yosys elaboration of the bank
-stages for ``fence/prove`` take most of the time. The whole target fits in
-the half hour that CI aims at, but on a machine this loaded it leaves little
-room for the other steps.
+The ``host_credit/entries`` proof takes the most time, and both fence tasks
+spend most of theirs in Yosys reading the bank files. The three new tasks
+(``fence/flip``, ``mem_ids/entries4_sources7`` and ``mem_ids/pool128``) took
+117 s together, and ``wtrack/out4`` took 101 s, where ``wtrack/out2`` had
+taken 64 s in an earlier run at a load of 27 to 38. Every task stayed well within its limit here, but the limits
+are wall clock, and at a load near 60 a task can still reach its limit.
 
 FIFO
 ----
@@ -263,10 +279,10 @@ share the harness:
      - pool alone
 
 In ``pool128`` (``POOL_ONLY``) the lists are left out, and a release may name
-any ID that is in use and answered, in any cycle. That is exactly what
-``release_outstanding_id`` proves for the lists in the other tasks and what
-``akm_mem_ready_lists_chk`` and ``akm_mem_port_chk`` check at full size in
-simulation. The task proves ``take_free_id`` and ``available_iff_free`` with
+any ID that is in use and answered, in any cycle. That assumption is
+``release_outstanding_id``, which the other tasks prove for the lists at
+their sizes and which ``akm_mem_ready_lists_chk`` and ``akm_mem_port_chk``
+check at full size in simulation. It is not proved at 128 IDs. The task proves ``take_free_id`` and ``available_iff_free`` with
 the pool helpers for the shipped 128 IDs, so the one part that is not
 symmetric in the IDs (the lowest free ID goes first) holds at full size.
 
@@ -316,6 +332,11 @@ so this is an equivalent change that only the stricter helper sees. The same
 change in simulation (``make test SUITE=dv/unit/mem TESTS=random`` on a copy
 of the tree) stops all three seeds on ``link_to_next`` of the list checker.
 ``id_exhaust`` and ``saturate`` pass with it, and we did not look into why.
+
+The pool bug (``refill`` only on a take) was also run against ``pool128``. A
+bounded run of depth 12 finds nothing, because the offer only runs dry after
+all 128 IDs are taken, but the proof fails ``available_iff_free`` in the
+induction step.
 
 Device ingress write tracking
 -----------------------------
@@ -411,8 +432,11 @@ ID with the bound at 32 bursts in flight (35 cycles). It numbers every burst
 at its AW and keeps completion and response per burst, because a slot can be
 handed out again while the B of its previous burst still waits in the output
 queue. It sees a burst as done one cycle after its last beat, still no later
-than the earliest B. ``akm_ingress_wtrack_chk`` adds the slot-level
-``response_in_order``.
+than the earliest B. It also holds ``alloc_free_slot`` and
+``alloc_lowest_slot``, the latter reading the tracker's ``used`` flags.
+``akm_ingress_wtrack_chk`` adds the slot-level ``response_in_order``. The
+helpers of this harness (AW numbers, places and the wait measure) have no
+counterpart in simulation.
 
 Migration commit
 ----------------
@@ -620,7 +644,11 @@ four bank requests) and one bank in the reduced configuration. The other
 three banks see the same two wires and have the same stages, so one bank
 stands for all of them. ``rtl/top/akm_flip_fence_sva.sv`` holds the same
 properties, bound to ``akm_top``, where they read the flip slot's start, wake
-and page and the S3 op of all four banks.
+and page and the S3 op of all four banks. The three helpers have no
+counterpart in simulation. The top-level flip tests ``flip_random`` (seeds 1
+and 2), ``flip_busy_dev_traffic`` and ``flip_host_dev_page`` passed with the
+checker bound. Whether those runs reached a device miss under an open flip
+was not measured, because the checker has no cover property.
 
 The same kind of check was run on copies of the bank files, as bounded runs
 of depth 5. A device read that misses no longer parks

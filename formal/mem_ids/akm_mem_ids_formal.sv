@@ -225,6 +225,7 @@ module akm_mem_ids_formal #(
   // list share a place, and each list count is the popcount of the answered
   // IDs of its owner. No helper follows a chain of links or counts IDs
   // against places.
+
   // Pool
   logic [ENTRIES-1:0] pool_free;
   logic offer_valid;
