@@ -408,18 +408,19 @@ queue word or one pair of slots:
   them, so every pick ahead of it moves the pointer closer, and a pick is made
   in every cycle with room in the queue.
 
-With eight bursts in flight the same harness did not finish the induction
-step in 10 minutes of wall clock, with the structure helpers alone (no
-tracked burst) not in 7 minutes, and with 2 IDs and two-beat bursts not in 6
-minutes. At the full count (32 slots and 2 queued Bs, with no limit on the
-source) the whole task ran 10 minutes on bitwuzla and 5 minutes on yices
-without a result, and the structure helpers alone 8 minutes, when we stopped
-them. The machine ran at a load of 35 to 50 on eight cores at the time. The
-helpers are written for any count, and the one that moved from two bursts to
-more is the wait measure, which now follows the round-robin pointer. Four is
-the largest count that closed within the task's 900 s limit. Each ID and each
-burst length behaves alike in the tracker, so the open question past four is
-only whether a fault needs more bursts in flight at once.
+We tried larger counts, at a load of 35 to 50 on eight cores unless noted,
+and stopped each try by hand. With eight bursts in flight the same harness
+did not finish the induction step in 10 minutes of wall clock, with the
+structure helpers alone (no tracked burst) not in 7 minutes, and with 2 IDs
+and two-beat bursts not in 6 minutes. With six it had not finished after 7
+minutes at a load of 25 to 30. At the full count (32 slots and 2 queued Bs,
+with no limit on the source) the whole task ran 10 minutes on bitwuzla and 5
+minutes on yices without a result, and the structure helpers alone 8 minutes.
+Five was not tried. The helpers are written for any count, and the one that
+changed most from the two-burst task is the wait measure, which now follows
+the round-robin pointer. Four is therefore the largest count proved. A fault
+that needs more than four bursts in flight at once, more than four IDs or
+bursts longer than four beats is not excluded.
 
 As a check that the properties can fail, a copy of the tracker with a
 deliberate test bug (every new slot marked as its list head, also when it is

@@ -313,21 +313,22 @@ its reason.
    S3 decision, once with a free fence and once with the fence of the flip
    slot itself (`fence/flip`), whose other inputs are free. Of the flip slot
    only the fence is proved. The write-tracking proof allows at most four
-   bursts in flight, against 32 slots and two queued Bs, because at eight the
-   induction step did not finish in 10 minutes. The memory ID pool is proved
-   at the shipped 128 IDs, but the ready lists only at 8 IDs over 3 sources
-   and at 4 IDs over all 7 sources, because 8 IDs over 7 sources did not
-   finish in 6 minutes. The task limits are wall clock, so an overloaded
-   machine can fail `make formal`. At a load average near 60, `fence/prove`
-   reached its 900 s limit, and it passes in about 90 s at a load of 30 to
-   40. The tenant hold has no proof and is not in the Murphi models. The
-   bias flip model (`akm_flip.m`) starts a range flush only while a flip reads the table and
-   a host request is parked, probes one line with it, and has the host drop
-   line 1 only silently, to stay within five minutes. It leaves out failed
-   table reads, the GO_ERR of a failed flip, the flip's tokens and the host
-   park array (a parked request sits in its tracker or replay entry in the
-   model). On an overloaded machine the bank pipeline model has run past its
-   five-minute limit (353 s against 115 s).
+   bursts in flight, against 32 slots and two queued Bs, because at six and
+   eight the induction step did not finish in 7 and 10 minutes. The memory
+   ID pool is proved at the shipped 128 IDs, but the ready lists only at 8
+   IDs over 3 sources and at 4 IDs over all 7 sources, because the lists
+   alone at 8 IDs over 7 sources did not finish in 6 minutes. The task
+   limits are wall clock, so an overloaded machine can fail `make formal`.
+   At a load average near 60, `fence/prove` reached its 900 s limit, and it
+   passes in about 90 s at a load of 30 to 40. The tenant hold has no proof
+   and is not in the Murphi models. The bias flip model (`akm_flip.m`)
+   starts a range flush only while a flip reads the table and a host request
+   is parked, probes one line with it, and has the host drop line 1 only
+   silently, to stay within five minutes. It leaves out failed table reads,
+   the GO_ERR of a failed flip, the flip's tokens and the host park array (a
+   parked request sits in its tracker or replay entry in the model). On an
+   overloaded machine the bank pipeline model has run past its five-minute
+   limit (353 s against 115 s).
 6. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
