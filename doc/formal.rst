@@ -667,6 +667,10 @@ lowers the fence in the whole shootdown state instead of at its grant. With
 the harness, the proof fails ``flip_device_miss_waits`` in the induction
 step. A bounded run of depth 8 on the same copies finds no failure, because
 the shortest run from reset to a shootdown is longer than that.
+In cover mode (the ``flip`` task in ``mode cover``, depth 14, outside ``make
+formal``) the harness reaches a device miss in S3 under an open flip of its
+page (``flipped_miss_reached``) at step 5, in 93 s of wall clock, so the
+assumptions leave room for the case the property is about.
 
 Host link credits
 -----------------

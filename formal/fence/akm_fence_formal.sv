@@ -412,6 +412,12 @@ module akm_fence_formal
       end
     end
 
+    always_comb begin
+      if (rst_n) begin
+        flipped_miss_reached : cover (flipped_miss);
+      end
+    end
+
     // Helpers: the flip slot is in a known state, busy exactly while open
     always_comb begin
       if (rst_n) begin
