@@ -54,6 +54,11 @@ testbench and its tests running beside it. The machine was shared, with a
 load average of 20 to 25 on eight cores. Every task is a complete proof by
 k-induction, none is bounded, and all 14 tasks passed. The target took 887 s
 of wall clock and 595 s of processor time (586 s user, 9 s system).
+A second run on commit ``e0872cc``, which adds only a cover statement to the
+fence harness, passed all 14 tasks in 806 s of wall clock and 644 s of
+processor time at a load of 23 to 25, with no other build of ours beside
+it. Its slowest tasks were ``host_credit/entries`` (328 s), ``mem_ids/entries8``
+(105 s) and ``fence/prove`` (80 s).
 
 An earlier run of the 11 tasks before these changes, at a load average of up
 to 60, passed every task but ``fence/prove``, which reached its 900 s limit

@@ -166,7 +166,7 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
-| SymbiYosys proofs | every proof passes | 14 of 14 tasks, all complete proofs by k-induction (the fence driven by the flip slot and the 128-ID memory ID pool among them), 887 s in one run beside a unit testbench build at a load of 20 to 25 (`host_credit/entries` 342 s of its 1,200 s limit). The last `.ci/run`, with 11 tasks, took 1,026 s in the background | `make formal` |
+| SymbiYosys proofs | every proof passes | 14 of 14 tasks, all complete proofs by k-induction (the fence driven by the flip slot and the 128-ID memory ID pool among them), 887 s in one run beside a unit testbench build at a load of 20 to 25 and 806 s in a second run alone (`host_credit/entries` 342 s and 328 s of its 1,200 s limit). The last `.ci/run`, with 11 tasks, took 1,026 s in the background | `make formal` |
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 437 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0016 of solo, mean miss latency 1.0758 times solo (149.6 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
 | isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9977, 1.0007, 1.0012 and 1.0005 of solo, mean miss latency 1.1140, 1.1093, 1.1216 and 1.1059 times solo | `make test SUITE=dv/top TESTS=iso_victim_full` |
