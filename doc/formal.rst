@@ -48,17 +48,21 @@ listed in the unit checker file lists (``rtl/mem/mem_chk.f``,
 Results
 -------
 
-Run times are wall clock, from one whole ``make formal`` run (under
-``nice``) on the formal and RTL files of commit ``c5506f5``. The machine was
-shared and loaded, with a load average of 27 to 38 on six cores, so the times
-are long. Every task is a complete proof by k-induction, none is bounded,
-and every task passed. The target took 950 s of wall clock. The
-process times that ``sby`` reports add up to 468 s, 238 s of them for
-``host_credit/entries``.
+Run times are wall clock, from one whole ``make formal`` run on the formal
+and RTL files of commit ``f8ee09e``, with the Verilator build of a unit
+testbench and its tests running beside it. The machine was shared, with a
+load average of 20 to 25 on eight cores. Every task is a complete proof by
+k-induction, none is bounded, and all 14 tasks passed. The target took 887 s
+of wall clock and 595 s of processor time (586 s user, 9 s system).
+A second run on commit ``e0872cc``, which adds only a cover statement to the
+fence harness, passed all 14 tasks in 806 s of wall clock and 644 s of
+processor time at a load of 23 to 25, with no other build of ours beside
+it. Its slowest tasks were ``host_credit/entries`` (328 s), ``mem_ids/entries8``
+(105 s) and ``fence/prove`` (80 s).
 
-A run just before, at a load average of up to 60, passed every task but
-``fence/prove``, which reached its 900 s limit after Yosys had spent 13
-minutes reading the bank files.
+An earlier run of the 11 tasks before these changes, at a load average of up
+to 60, passed every task but ``fence/prove``, which reached its 900 s limit
+after Yosys had spent 13 minutes reading the bank files.
 
 .. list-table::
    :header-rows: 1
@@ -70,10 +74,15 @@ minutes reading the bank files.
      - Run time
    * - ``fence/prove``
      - ``akm_bank_stages`` and ``akm_bank_decide`` of one bank, reduced
-       configuration
+       configuration, free fence
      - proof, k-induction depth 2
      - pass
-     - 87 s
+     - 67 s
+   * - ``fence/flip``
+     - the same, fence from ``akm_mig_flip`` at full size
+     - proof, k-induction depth 2
+     - pass
+     - 64 s
    * - ``fifo/depth3``
      - ``akm_fifo``, depth 3, 4-bit words
      - proof, k-induction depth 8
@@ -83,54 +92,66 @@ minutes reading the bank files.
      - ``akm_fifo``, depth 4, 4-bit words
      - proof, k-induction depth 8
      - pass
-     - 4 s
+     - 3 s
    * - ``host_credit/prove``
      - ``akm_host_req_in``, ``akm_host_grant_out``, ``akm_host_snoop``
      - proof, k-induction depth 8
      - pass
-     - 12 s
+     - 9 s
    * - ``host_credit/slots``
      - the same, write-data checks, entry helpers assumed
      - proof, k-induction depth 1
      - pass
-     - 100 s
+     - 73 s
    * - ``host_credit/entries``
      - the same, entry-level checks
      - proof, k-induction depth 1
      - pass
-     - 458 s
+     - 342 s
    * - ``mem_ids/entries4``
      - ``akm_mem_id_pool`` and ``akm_mem_ready_lists``, 4 IDs, 3 sources
      - proof, k-induction depth 1
      - pass
-     - 17 s
+     - 10 s
    * - ``mem_ids/entries8``
      - the same, 8 IDs, 3 sources
      - proof, k-induction depth 1
      - pass
-     - 171 s
+     - 113 s
+   * - ``mem_ids/entries4_sources7``
+     - the same, 4 IDs, 7 sources
+     - proof, k-induction depth 1
+     - pass
+     - 37 s
+   * - ``mem_ids/pool128``
+     - ``akm_mem_id_pool`` alone, 128 IDs
+     - proof, k-induction depth 1
+     - pass
+     - 16 s
    * - ``mig_commit/prove``
      - eight ``akm_mig_slot`` (four lines, two buffers), ``akm_mig_lookup``
        (four lanes) and ``akm_mig_retire``
      - proof, k-induction depth 2
      - pass
-     - 43 s
+     - 36 s
    * - ``rr_arb/n4``
      - ``akm_rr_arb``, N = 4
      - proof, k-induction depth 8
      - pass
-     - 3 s
-   * - ``wtrack/out2``
+     - 2 s
+   * - ``wtrack/out4``
      - ``akm_ingress_wtrack`` at full size, 4 IDs, bursts of up to 4 beats,
-       2 bursts in flight
+       4 bursts in flight
      - proof, k-induction depth 1
      - pass
-     - 64 s
+     - 101 s
 
-The ``host_credit/entries`` proof and the Yosys elaboration of the bank
-stages for ``fence/prove`` take most of the time. The whole target fits in
-the half hour that CI aims at, but on a machine this loaded it leaves little
-room for the other steps.
+The ``host_credit/entries`` proof takes the most time, and both fence tasks
+spend most of theirs in Yosys reading the bank files. The three new tasks
+(``fence/flip``, ``mem_ids/entries4_sources7`` and ``mem_ids/pool128``) took
+117 s together, and ``wtrack/out4`` took 101 s, where ``wtrack/out2`` had
+taken 64 s in an earlier run at a load of 27 to 38. Every task stayed well within its limit here, but the limits
+are wall clock, and at a load near 60 a task can still reach its limit.
 
 FIFO
 ----
@@ -235,26 +256,63 @@ keeps every list as a queue model, so its places are the model's positions,
 and it also checks ``head_at_place``, ``tail_at_place`` and ``link_to_next``
 against a copy of the links taken at the RAM's write port.
 
-The shipped pools have 128 IDs and the lists serve 7 sources, so the question
-is whether 8 IDs and 3 sources are enough. The lists use an ID only as an
-index into the link RAM and as a value they store, so renaming the IDs maps
-every run onto another run, and the tracked ID, which the solver picks freely,
-stands for every ID. That symmetry does not carry the proof from 8 IDs to 128,
-for two reasons. The pool is not symmetric, because it hands out the lowest
-free ID first. And the widths of the IDs, the list counts and the link RAM
-addresses grow with the size, so a fault that needs more than eight IDs in one
-list, or that sits in a count or pointer at a width the small build does not
-have, is not excluded. The proof covers every order of answers for up to
-eight IDs over three sources, and no more. The 4-ID task stays as a quick
-check.
+The shipped pools have 128 IDs and the lists serve 7 sources. Four tasks
+share the harness:
 
-Both tasks are full proofs at induction depth 1 on bitwuzla, with the times
-given under Results. Yices had not finished the 8-ID step after 90 s of
-processor time, when we stopped it. Without ``memory_map``, bitwuzla did not
-finish the 8-ID step within 600 s of wall clock on the loaded machine, and
-yices had not finished it when we stopped it after seven minutes. A try
-at 16 IDs (bitwuzla, ``memory_map``) had not finished after 4 minutes of
-processor time, when we stopped it.
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - IDs
+     - Sources
+     - What it holds
+   * - ``entries4``
+     - 4
+     - 3
+     - pool and lists
+   * - ``entries8``
+     - 8
+     - 3
+     - pool and lists
+   * - ``entries4_sources7``
+     - 4
+     - 7
+     - pool and lists
+   * - ``pool128``
+     - 128
+     - 7
+     - pool alone
+
+In ``pool128`` (``POOL_ONLY``) the lists are left out, and a release may name
+any ID that is in use and answered, in any cycle. That assumption is
+``release_outstanding_id``, which the other tasks prove for the lists at
+their sizes and which ``akm_mem_ready_lists_chk`` and ``akm_mem_port_chk``
+check at full size in simulation. It is not proved at 128 IDs. The task proves ``take_free_id`` and ``available_iff_free`` with
+the pool helpers for the shipped 128 IDs, so the one part that is not
+symmetric in the IDs (the lowest free ID goes first) holds at full size.
+
+The lists use an ID only as an index into the link RAM and as a value they
+store, so renaming the IDs maps every run onto another run, and the tracked ID,
+which the solver picks freely, stands for every ID. That symmetry does not
+carry the list proof to 128 IDs, because the widths of the IDs, the list
+counts and the link RAM addresses grow with the size. A fault that needs more
+than eight IDs in one list, or that sits in a count or pointer at a width the
+small build does not have, is not excluded. The lists are proved over every
+order of answers for up to eight IDs over three sources and for up to four
+IDs over all seven sources, and no more.
+
+All four tasks are full proofs at induction depth 1 on bitwuzla, with the
+times given under Results. The lists stop at these sizes because the next ones
+did not close. With the lists alone at 8 IDs and 7 sources (the pool left out
+and a take assumed free), the induction step had not finished after 6 minutes
+of wall clock at a load of 30 to 50, when we stopped it, with the helpers as
+above or with one popcount of all answered IDs against the sum of the list
+lengths in place of one per list. Yices had not finished the 8-ID step at 3
+sources after 90 s of processor time. Without ``memory_map``, bitwuzla did not
+finish that step within 600 s of wall clock on the loaded machine, and yices
+had not finished it when we stopped it after seven minutes. A try at 16 IDs
+(bitwuzla, ``memory_map``) had not finished after 4 minutes of processor
+time, when we stopped it.
 
 To see that the proof can fail, we ran the 4-ID harness as a bounded run
 (``mode bmc``, depth 12) on copies of the pool and the lists with one
@@ -280,14 +338,20 @@ change in simulation (``make test SUITE=dv/unit/mem TESTS=random`` on a copy
 of the tree) stops all three seeds on ``link_to_next`` of the list checker.
 ``id_exhaust`` and ``saturate`` pass with it, and we did not look into why.
 
+The pool bug (``refill`` only on a take) was also run against ``pool128``. A
+bounded run of depth 12 finds nothing, because the offer only runs dry after
+all 128 IDs are taken, but the proof fails ``available_iff_free`` in the
+induction step.
+
 Device ingress write tracking
 -----------------------------
 
 ``akm_ingress_wtrack`` takes its sizes from ``akm_pkg`` (32 slots, 6-bit IDs),
 so it runs at full size with a constrained source. The source uses 4 IDs,
-bursts of one to four beats and at most two bursts in flight. A source model
-counts the beats owed per slot and acknowledges no more than that, from any
-bank or as a dropped beat, in any cycle.
+bursts of one to four beats and at most four bursts in flight, counting the
+Bs in the output queue. A source model counts the beats owed per slot and
+acknowledges no more than that, from any bank or as a dropped beat, in any
+cycle.
 
 The harness tracks one burst, which the solver picks at its AW with the free
 input ``tracked_pick``, so every burst of every run can be the tracked one. At
@@ -316,49 +380,69 @@ reset, no run length has to be assumed.
        BREADY high.
    * - ``alloc_free_slot``, ``alloc_lowest_slot``
      - A slot is never handed out with beats owed, and it is the lowest free
-       one.
+       one (every slot below it is used).
 
 ``b_in_order`` and ``b_resp_matches`` together mean that every burst gets
-exactly one B, in AW order per ID. The task is a full proof at induction depth
-1 with these helpers:
+exactly one B, in AW order per ID. Each ID counts its AWs and its Bs in the
+harness, and every used slot and every queued B notes the AW number of its
+burst in a ghost register. The place of a burst in the order of its ID is its
+AW number less the Bs of the ID so far. The task is a full proof at induction
+depth 1 with these helpers, each of which looks at one slot, one link, one
+queue word or one pair of slots:
 
-- Every burst in flight is either a used slot or a B in the output queue, in
-  total and per ID. Used slots lie below the in-flight limit, their
+- Every burst in flight is a used slot or a B in the output queue, in total
+  and per ID. Slots the source cannot reach are free, a used slot's
   ``remaining`` equals the beats owed, and a free slot owes nothing and has
   neither its head nor its tail flag set.
-- The used slots of one ID form one chain from its only head slot through
-  ``slot_next`` to its only tail slot, which ``id_tail`` names and ``id_busy``
-  marks. The output queue pointers match its count.
-- The tracked burst is the one at its count of earlier bursts in the order of
-  its ID, with the queued Bs of the ID first and then the chain. It carries the
-  tracked response there, and while it is in its slot it also has the tracked
-  beats owed.
-- The wait counter is zero unless the tracked burst is due, and while it is
-  due, the wait so far plus the BREADY cycles still needed is at most 2n - 1
-  for n bursts in flight at most. From the queue, the cycles still needed are
-  its place in the queue. From its slot, every other burst in flight can take
-  one pick and one pop ahead of it, the Bs already queued have had their pick,
-  and it needs one more for itself.
+- A queued B sits at the place given by the queued Bs of its ID ahead of it.
+  A used slot lies after them, before the end of its ID, and carries the head
+  flag exactly at the first place after the queue and the tail flag exactly at
+  the last place. ``id_tail`` names a used tail of the ID and ``id_busy``
+  marks the IDs with a used slot.
+- The link of every used slot but a tail names a used slot of the same ID
+  with the next AW number, and no two used slots of one ID hold the same
+  number.
+- The tracked burst is at its AW number, in the queue or in its slot, with the
+  tracked response and, in its slot, the tracked beats owed.
+- The wait counter is zero unless the tracked burst is due. While it is due,
+  the wait so far plus the cycles with BREADY high still needed is at most
+  (slots reached + 1). From the queue the cycles still needed are its place
+  there. From its slot they are the Bs already queued, plus one while the
+  queue is empty, plus the slots between the pick pointer and its own. The
+  pick goes round-robin over finished list heads, the tracked burst is one of
+  them, so every pick ahead of it moves the pointer closer, and a pick is made
+  in every cycle with room in the queue.
 
-The last helper is written for at most two bursts in flight. With three, a
-burst that arrives while the tracked one waits for room in the full output
-queue can be picked ahead of it and the count as written can grow, so it would
-also have to follow the round-robin pointer, and we have not written that. The limit of two therefore
-stays as in the earlier bounded task, while the IDs went from two to four and
-the bursts from two beats to four.
+We tried larger counts, at a load of 35 to 50 on eight cores unless noted,
+and stopped each try by hand. With eight bursts in flight the same harness
+did not finish the induction step in 10 minutes of wall clock, with the
+structure helpers alone (no tracked burst) not in 7 minutes, and with 2 IDs
+and two-beat bursts not in 6 minutes. With six it had not finished after 7
+minutes at a load of 25 to 30. At the full count (32 slots and 2 queued Bs,
+with no limit on the source) the whole task ran 10 minutes on bitwuzla and 5
+minutes on yices without a result, and the structure helpers alone 8 minutes.
+Five was not tried. The helpers are written for any count, and the one that
+changed most from the two-burst task is the wait measure, which now follows
+the round-robin pointer. Four is therefore the largest count proved. A fault
+that needs more than four bursts in flight at once, more than four IDs or
+bursts longer than four beats is not excluded.
 
 As a check that the properties can fail, a copy of the tracker with a
 deliberate test bug (every new slot marked as its list head, also when it is
-linked behind an older burst) was run against the properties without the
-helpers, as a bounded run of depth 10. ``b_in_order`` fails at step 5.
+linked behind an older burst) was run with the same harness as a bounded run
+of depth 10. The helper ``head_at_front`` fails at step 3, and with every
+helper taken out, ``b_in_order`` and ``b_resp_matches`` fail at step 5.
 
 The concurrent SVA version, ``rtl/ingress/akm_wtrack_sva.sv``, checks every
 ID with the bound at 32 bursts in flight (35 cycles). It numbers every burst
 at its AW and keeps completion and response per burst, because a slot can be
 handed out again while the B of its previous burst still waits in the output
 queue. It sees a burst as done one cycle after its last beat, still no later
-than the earliest B. ``akm_ingress_wtrack_chk`` adds the slot-level
-``response_in_order``.
+than the earliest B. It also holds ``alloc_free_slot`` and
+``alloc_lowest_slot``, the latter reading the tracker's ``used`` flags.
+``akm_ingress_wtrack_chk`` adds the slot-level ``response_in_order``. The
+helpers of this harness (AW numbers, places and the wait measure) have no
+counterpart in simulation.
 
 Migration commit
 ----------------
@@ -527,14 +611,50 @@ previous cycle compared with the page of the op now in S3, and that the
 stage registers carry a failed flip only on host requests. The task is a
 full proof at induction depth 2.
 
-The proof does not cover the fence itself. That it is up in every bank from
-the cycle after a flip starts until its wake, and names the flip's page, is
-checked in simulation by ``akm_mig_flip_chk`` (``fence_while_running``,
-``fence_page_held``). Ops that passed S2 before the fence rose, device hits on
-E and M lines, fills, host evictions and probes are allowed to go on by the
-specification and are outside the property. The concurrent version,
+Ops that passed S2 before the fence rose, device hits on E and M lines,
+fills, host evictions and probes are allowed to go on by the specification
+and are outside the property. The concurrent version,
 ``fenced_device_miss_waits`` in ``rtl/bank/akm_bank_fence_sva.sv``, is bound
 to every ``akm_bank_pipe`` and listed in ``rtl/bank/bank_chk.f``.
+
+The ``prove`` task takes the fence as a free input, so it holds for any fence
+the banks can see. The ``flip`` task drives the same bank stages from the
+migration engine's flip slot (``akm_mig_flip``), wired as in ``akm_mig``:
+``fence_valid`` comes from the slot and ``fence_page`` is its ``page``. Every
+input of the flip slot is free in every cycle (bank and control requests,
+copy slot pages, tokens, table, drain, commit, shootdown and fault answers),
+so the copy slots, ``akm_mig_start`` and the remap unit are not needed. The
+properties of this task speak of the flip as its start and wake pulses show
+it. A flip is open from the cycle after its start up to the cycle before its
+wake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``flip_fence_up``
+     - The fence is up exactly while a flip is open.
+   * - ``flip_start_closed``, ``flip_wake_open``
+     - A flip starts only while none is open, and every wake ends an open one.
+   * - ``flip_device_miss_waits``
+     - A device read that misses, or a device write that misses or hits an S
+       line, whose S2 cycle lay inside an open flip of its page, waits in S3
+       as above.
+
+The helpers state that the flip slot's state is a known one, that a flip is
+open exactly while the slot is busy, and that an open flip in the S2 cycle
+means the fence was up then. The task is a full proof at induction depth 2,
+at the full flip slot (16 tenant entries and control's, eight copy slot pages,
+four bank requests) and one bank in the reduced configuration. The other
+three banks see the same two wires and have the same stages, so one bank
+stands for all of them. ``rtl/top/akm_flip_fence_sva.sv`` holds the same
+properties, bound to ``akm_top``, where they read the flip slot's start, wake
+and page and the S3 op of all four banks. The three helpers have no
+counterpart in simulation. The top-level flip tests ``flip_random`` (seeds 1
+and 2), ``flip_busy_dev_traffic`` and ``flip_host_dev_page`` passed with the
+checker bound. Whether those runs reached a device miss under an open flip
+was not measured, because the checker has no cover property.
 
 The same kind of check was run on copies of the bank files, as bounded runs
 of depth 5. A device read that misses no longer parks
@@ -545,6 +665,17 @@ the op in S1: the helper ``fence_match_held`` fails at step 3, and without the
 helpers ``fenced_device_miss_waits`` fails at step 4. A replayed op skips the
 fence: ``fenced_device_miss_waits`` fails at step 4. In cover mode the harness
 reaches a fenced device miss in S3 at step 4.
+
+For the ``flip`` task, a copy of ``akm_mig_flip`` with a deliberate test bug
+lowers the fence in the whole shootdown state instead of at its grant. With
+``flip_fence_up`` and the helper ``flip_open_before`` taken out of a copy of
+the harness, the proof fails ``flip_device_miss_waits`` in the induction
+step. A bounded run of depth 8 on the same copies finds no failure, because
+the shortest run from reset to a shootdown is longer than that.
+In cover mode (the ``flip`` task in ``mode cover``, depth 14, outside ``make
+formal``) the harness reaches a device miss in S3 under an open flip of its
+page (``flipped_miss_reached``) at step 5, in 93 s of wall clock, so the
+assumptions leave room for the case the property is about.
 
 Host link credits
 -----------------
@@ -683,9 +814,13 @@ path, memory, remap unit, flip slot and starts are models in the harness, not
 ``akm_mig_copy``, ``akm_mig_start`` and ``akm_mig_flip``. A fault that needs
 more lines or buffers, or that sits in a count or index at a width the small
 slot does not have, is not excluded, although the concurrent versions of its
-helpers run at full size in every simulation. The fence proof covers one
-bank's S2 to S3 path and takes the fence itself from simulation. The memory
-port ID proof runs at 8 IDs and 3 sources, for the reasons given in its
-section. The ingress write tracker is proved with at most two bursts in
-flight. The host agent is proved unit by unit with its input registers
-modelled, not as the whole ``akm_host_agent``.
+helpers run at full size in every simulation. The fence proofs cover one
+bank's S2 to S3 path, with the fence either free or driven by the flip slot.
+Of the flip slot only the fence is proved, not its drains, table writes or
+pending flips. The memory port
+ID pool is proved at 128 IDs, and the ready lists at 8 IDs over 3 sources and
+4 IDs over 7 sources, for the reasons given in their section. The ingress
+write tracker is proved with at most four bursts in flight, against 32 slots
+and two queued Bs. The tenant hold of the migration engine has no proof. The host agent is
+proved unit by unit with its input registers modelled, not as the whole
+``akm_host_agent``.

@@ -167,7 +167,7 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
-| SymbiYosys proofs | every proof passes | 11 of 11 tasks, all complete proofs by k-induction (the host credit write-data proof and the 8-ID memory ID proof among them), 1,026 s in the background of the last `.ci/run` (`host_credit/entries` 768 s of its 900 s limit on the loaded machine) | `make formal` |
+| SymbiYosys proofs | every proof passes | 14 of 14 tasks, all complete proofs by k-induction (the fence driven by the flip slot and the 128-ID memory ID pool among them), 887 s in one run beside a unit testbench build at a load of 20 to 25 and 806 s in a second run alone (`host_credit/entries` 342 s and 328 s of its 1,200 s limit). The last `.ci/run`, with 11 tasks, took 1,026 s in the background | `make formal` |
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 437 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0016 of solo, mean miss latency 1.0758 times solo (149.6 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
 | isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9977, 1.0007, 1.0012 and 1.0005 of solo, mean miss latency 1.1140, 1.1093, 1.1216 and 1.1059 times solo | `make test SUITE=dv/top TESTS=iso_victim_full` |
@@ -310,22 +310,26 @@ its reason.
    the entry task. The commit proof of the migration engine is complete over
    eight copy slots, four lanes and the retirement ports, at four lines and
    two buffers per slot, with the copy path, memory, starts and flip slot
-   modelled in its harness. The fence proof covers one bank's S2 compare and
-   S3 decision and takes the fence itself from simulation. The
-   write-tracking proof is complete but allows at most two bursts in flight,
-   and the memory ID proof covers 8 IDs over 3 sources, against 128 IDs and
-   7 sources in the shipped ports. The task limits are wall clock, so an
-   overloaded machine can fail `make formal`. At a load average near 60,
-   `fence/prove` reached its 900 s limit, and it passes in about 90 s at a
-   load of 30 to 40. The flip slot and the tenant hold have no proof, and
-   the tenant hold is not in the Murphi models. The bias flip model
-   (`akm_flip.m`) starts a range flush only while a flip reads the table and
-   a host request is parked, probes one line with it, and has the host drop
-   line 1 only silently, to stay within five minutes. It leaves out failed
-   table reads, the GO_ERR of a failed flip, the flip's tokens and the host
-   park array (a parked request sits in its tracker or replay entry in the
-   model). On an overloaded machine the bank pipeline model has run past its
-   five-minute limit (353 s against 115 s).
+   modelled in its harness. The fence proofs cover one bank's S2 compare and
+   S3 decision, once with a free fence and once with the fence of the flip
+   slot itself (`fence/flip`), whose other inputs are free. Of the flip slot
+   only the fence is proved. The write-tracking proof allows at most four
+   bursts in flight, against 32 slots and two queued Bs, because at six and
+   eight the induction step did not finish in 7 and 10 minutes. The memory
+   ID pool is proved at the shipped 128 IDs, but the ready lists only at 8
+   IDs over 3 sources and at 4 IDs over all 7 sources, because the lists
+   alone at 8 IDs over 7 sources did not finish in 6 minutes. The task
+   limits are wall clock, so an overloaded machine can fail `make formal`.
+   At a load average near 60, `fence/prove` reached its 900 s limit, and it
+   passes in about 90 s at a load of 30 to 40. The tenant hold has no proof
+   and is not in the Murphi models. The bias flip model (`akm_flip.m`)
+   starts a range flush only while a flip reads the table and a host request
+   is parked, probes one line with it, and has the host drop line 1 only
+   silently, to stay within five minutes. It leaves out failed table reads,
+   the GO_ERR of a failed flip, the flip's tokens and the host park array (a
+   parked request sits in its tracker or replay entry in the model). On an
+   overloaded machine the bank pipeline model has run past its five-minute
+   limit (353 s against 115 s).
 6. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
