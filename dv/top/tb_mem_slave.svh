@@ -33,6 +33,27 @@ class tb_sparse_mem;
   bit keep_failures;
   tb_mem_failure_t failures[$];
 
+  // Planned errors: the next read or write of a line fails once, and every hit is kept
+  bit fail_next_read[longint unsigned];
+  bit fail_next_write[longint unsigned];
+  tb_mem_failure_t planned_hits[$];
+
+  // Last write of each line answered with OKAY
+  cycle_t last_ok_write[longint unsigned];
+
+  function bit take_planned(bit is_write, longint unsigned line, cycle_t now);
+    tb_mem_failure_t hit;
+    if (is_write ? !fail_next_write.exists(line) : !fail_next_read.exists(line)) return 0;
+    if (is_write) fail_next_write.delete(line);
+    else fail_next_read.delete(line);
+    hit.at = now;
+    hit.is_write = is_write;
+    hit.line = line;
+    hit.strb = '0;
+    planned_hits.push_back(hit);
+    return 1;
+  endfunction
+
   function void note_failure(bit is_write, longint unsigned line, line_mask_t strb, cycle_t now);
     tb_mem_failure_t failure;
     if (!keep_failures) return;
@@ -443,6 +464,7 @@ class tb_mem_access;
   line_mask_t strb;
   cycle_t due;
   bit has_data;
+  bit planned_fail;
   logic [1:0] resp;
 endclass
 
@@ -594,6 +616,7 @@ class tb_mem_slave;
       access.id   = vif.arid;
       access.line = vif.araddr[MEM_ADDR_W-1:LINE_OFFSET_W];
       access.due  = due_time(now);
+      access.planned_fail = mem.take_planned(0, access.line, now);
       if (read_ids.exists(access.id)) begin
         tb_log::error($sformatf("%s: read ID %0d reused while outstanding", name, access.id));
       end
@@ -672,7 +695,7 @@ class tb_mem_slave;
       vif.rvalid <= 1'b1;
       vif.rid <= read_head.id;
       vif.rlast <= 1'b1;
-      if (mem.read_error.exists(read_head.line)) begin
+      if (mem.read_error.exists(read_head.line) || read_head.planned_fail) begin
         mem.note_failure(0, read_head.line, '0, now);
         vif.rresp <= AXI_RESP_SLVERR;
         vif.rdata <= random_line();
@@ -707,13 +730,14 @@ class tb_mem_slave;
                   && (watch.in_remap_table(access.line) || watch.in_frame_table(access.line)),
                   $sformatf("%s: write of line %h with strobe %h outside the entry tables", name,
                             access.line, strb));
-    if (mem.write_error.exists(access.line)) begin
+    if (mem.write_error.exists(access.line) || mem.take_planned(1, access.line, now)) begin
       mem.note_failure(1, access.line, strb, now);
       access.resp = AXI_RESP_SLVERR;
     end else begin
       line_data_t old_data = mem.peek(access.line);
       if (watch != null && is_hbm) data = watch.frame_write_data(access.line, data);
       mem.merge(access.line, data, strb);
+      mem.last_ok_write[access.line] = now;
       access.resp = AXI_RESP_OKAY;
       if (watch != null) watch.written(access.line, old_data, mem.peek(access.line), strb, now);
     end

@@ -20,4 +20,5 @@ package tb_top_pkg;
   `include "tb_close_tests.svh"
   `include "tb_starve_tests.svh"
   `include "tb_iso2_tests.svh"
+  `include "tb_migerr_tests.svh"
 endpackage
