@@ -1782,6 +1782,93 @@ rise the returning writes cause is not known. At 20,000-cycle phases
 ``iso_starved_bank`` and ``iso_victim_min0`` gave 1.086 to 1.089, and
 ``iso_victim_full`` seed 1 gives 1.1140 at 40,000 cycles.
 
+Copy errors under traffic
+-------------------------
+
+These tests live in ``tb_migerr_tests.svh``. They look for lost or stale data
+when a page copy fails part way while the device and the host keep working
+on the page. The memory models fail planned accesses: the next read or the
+next write of a chosen memory line answers SLVERR once, and every such hit
+is kept with its cycle. We choose the lines so that only the copy can meet
+them. A promotion's first write to a frame line is always its copy write,
+because lanes write a line to the destination only once it is copied. Copy
+reads can fail only on quiet lines, which no lane touches while a copy may
+run, and lanes never write DDR5 for a page in HBM, so a demotion's first
+write to a DDR5 line is its copy write. Device traffic uses single-line
+bursts to keep beats off the quiet lines. The plans of a promotion are armed
+when its frame table write lands, and planned failures that no copy has met
+are dropped when the operation ends.
+
+Besides the scoreboard on every read, the tests check the following:
+
+* A commit must follow an OKAY write of every line of the page by the same
+  operation (into the frame after its take for a promotion, into DDR5 after
+  the last change or failed copy access for a demotion), and no failed copy
+  access of a promotion may precede its commit.
+* After a failed copy access the page stays at its source, the promotion's
+  frame is freed, and no access reaches the frame between its free and its
+  next take.
+* The only faults are COPY_ERR from source 14 with the page's first line and
+  the operation's tenant. A page whose copy met planned failures logs at
+  least one COPY_ERR and at most one per failed access, and a page whose copy
+  met none logs none.
+* Once the page is at rest, every line is read through the device ports and
+  with host RdShared, the page is flushed and its home compared with the
+  model, and the page is read back from its home alone.
+
+.. list-table:: Tests of copy errors under traffic
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - ``migerr_promote``
+     - three pages of tenant 4 (threshold 16), 16 traffic lines and 48 quiet
+       lines each; random device and host traffic on the traffic lines before
+       the copy with promotion off, during the copy and for 600 to 1,200
+       cycles after it. Round 0 fails the copy reads of 10% of the quiet
+       lines, round 1 the copy writes of 8% of all lines, and round 2 either
+       3% of each or nothing, always at least one line when the share is not
+       zero; a page with a failed copy access must stay in DDR5, and a clean
+       one must commit with its frame and tenant
+     - requirements invariant (every read returns the last write, whatever
+       migration is under way); migration error table
+   * - ``migerr_demote``
+     - three pages of tenant 7 placed in frames before reset, 16 frames; in
+       each of three rounds every page still in HBM gets planned failures
+       (12% of the quiet frame lines' copy reads, 8% of the DDR5 copy writes,
+       or 4% of each), traffic runs on the traffic lines, and FREE_WATERMARK
+       is set one above the free count, so the CLOCK hand demotes and retries
+       after each abort until one page commits. Lane accesses keep a frame
+       hot, so once the hand is on, traffic runs only from a copy's first
+       DDR5 write until the next COPY_ERR is read
+     - the same, for demotion
+   * - ``migerr_requeue``
+     - three candidates of one page, with a sweep (EPOCH_CYCLES 1 for
+       17,384 cycles) between them: two of tenant 3, one of tenant 9, both
+       with MIG_RATE 1 and MIG_DEPTH 64. A flip that finds host bias already
+       set empties tenant 9's bucket. The first promotion fails one or more
+       quiet copy reads and must abort; writing MIG_RATE again refills
+       tenant 3's bucket, so the second candidate starts at once and must
+       commit. The hand then demotes the page while tenant 9's candidate
+       still lacks tokens (less than 16,384 cycles after the flip). Tenant
+       9's bucket is refilled during the demotion or after its commit
+       (chosen by seed), and the third candidate must end exactly one way,
+       promoted again for tenant 9 or dropped and counted. Device traffic of
+       tenant 12 runs throughout, and host traffic until the second commit,
+       because host requests keep the frame hot and their random tenants
+       could queue a fourth candidate
+     - requirements corner case (demotion while a promotion of the page is
+       queued), after an abort
+   * - ``migerr_dirty_evict``
+     - four rounds; the host owns eight lines of a page modified, and a
+       quarter of them (at least one) fail their copy read; DirtyEvicts of
+       all eight are sent 0 to 120 cycles after the frame table write, 4 to
+       11 cycles apart; the promotion must abort and the evicted data must be
+       in DDR5
+     - requirements corner case (host dirty write-back to a line being
+       copied), with its copy read failing
+
 Cover points
 ============
 
@@ -1840,6 +1927,22 @@ Directed tests fail when their own crossing is never reached.
      - each abort cause injected
    * - ``mig_reset_in_promotion``, ``mig_reset_in_demotion``
      - a reset that landed before the operation's commit
+   * - ``migerr_promote_abort_read``, ``migerr_promote_abort_write``,
+       ``migerr_demote_abort_read``, ``migerr_demote_abort_write``
+     - a round of ``migerr_promote`` or ``migerr_demote`` whose copy met a
+       planned read or write failure (required)
+   * - ``migerr_promote_commit``, ``migerr_demote_commit``,
+       ``migerr_demote_abort_mixed``
+     - a clean promotion round, a demotion round that committed, and a
+       demotion round with both kinds of failure
+   * - ``migerr_promote_after_abort``, ``migerr_demote_with_queued_promotion``,
+       ``migerr_promote_after_demotion``
+     - in ``migerr_requeue``, the second candidate's commit after the abort
+       and the demotion chosen while the third candidate lacked tokens
+       (both required), and the third candidate's promotion
+   * - ``migerr_dirty_evict_at_failed_read``
+     - a DDR5 write of a line within 200 cycles of its failed copy read
+       (required)
 
 Self-check of the environment
 =============================

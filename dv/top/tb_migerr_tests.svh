@@ -452,7 +452,7 @@ class tb_migerr_tests extends tb_iso2_tests;
       bit committed;
       bit aborted;
       logic [31:0] entry;
-      int unsigned kind = round == 2 ? pick(3) : round;
+      int unsigned kind = round < 2 ? round : 2 + pick(2);
       pages.push_back(page);
       page_tenant[page] = tenant;
       preload_page(page);
@@ -460,8 +460,8 @@ class tb_migerr_tests extends tb_iso2_tests;
       split_page(page, MIGERR_TRAFFIC_LINES, busy);
       foreach (errors.quiet_lines[line]) if (page_of(line) == page) quiet.push_back(line);
 
-      // Kind 0 fails copy reads, 1 copy writes, 2 both at a small share
-      errors.plan(page, 0, kind == 1 ? 0 : (kind == 0 ? 10 : 3), kind == 0 ? 0 : (kind == 1 ? 8 : 3));
+      // Kind 0 fails copy reads, 1 copy writes, 2 both at a small share, 3 none
+      errors.plan(page, 0, kind == 0 ? 10 : (kind == 2 ? 3 : 0), kind == 1 ? 8 : (kind == 2 ? 3 : 0));
       $display("migerr_promote round %0d: page %h kind %0d", round, page, kind);
 
       // Before: traffic with promotion off, then a candidate from fills of quiet lines
@@ -577,21 +577,45 @@ class tb_migerr_tests extends tb_iso2_tests;
       $display("migerr_demote round %0d: %0d pages in HBM, kind %0d", round, left.size(), kind);
       traffic_on(lines);
       env.cycles(500 + pick(500));
+      env.drain();
 
-      // One demotion, retried by the hand after each abort until it commits
+      // One demotion, retried by the hand after each abort until it commits. Lane accesses make a
+      // frame hot and the hand passes hot frames, so traffic runs only while a copy does.
       env.apb.write(REG_FREE_WATERMARK, frames - left.size() + 1);
       env.apb.write(REG_TIER_CTRL, TIER_DEMOTE);
-      while (!found && waited < 3 * MIGERR_OP_LIMIT) begin
-        env.cycles(50);
-        waited += 50;
-        foreach (left[k]) begin
-          logic [31:0] entry;
-          if (env.ctx.tiers.remap_change_at(left[k], since, entry) != NEVER) begin
-            found = 1;
-            gone = left[k];
+      begin
+        cycle_t quiet_since = env.now;
+        int unsigned logged = 0;
+        bit copying = 0;
+        while (!found && waited < 3 * MIGERR_OP_LIMIT) begin
+          int unsigned now_logged = 0;
+          env.cycles(10);
+          waited += 10;
+          foreach (left[k]) begin
+            logic [31:0] entry;
+            if (env.ctx.tiers.remap_change_at(left[k], since, entry) != NEVER) begin
+              found = 1;
+              gone = left[k];
+            end
+            for (int i = 0; i < LINES_PER_PAGE && !copying; i++) begin
+              line_t line = page_line(left[k], i);
+              if (env.ctx.ddr.write_at.exists(line) && env.ctx.ddr.write_at[line] > quiet_since) begin
+                copying = 1;
+                traffic_on(lines);
+                tb_log::count("migerr_demote_traffic_in_copy");
+              end
+            end
+          end
+          if (waited % 200 != 0) continue;
+          collect_faults();
+          foreach (left[k]) now_logged += copy_errors_of(left[k], since);
+          if (now_logged != logged) begin
+            logged = now_logged;
+            copying = 0;
+            env.random_traffic(0);
+            quiet_since = env.now;
           end
         end
-        if (waited % 1000 == 0) collect_faults();
       end
       tb_log::check(found, $sformatf("round %0d: no page demoted in %0d cycles", round, waited));
       env.apb.write(REG_TIER_CTRL, 0);
@@ -735,6 +759,16 @@ class tb_migerr_tests extends tb_iso2_tests;
     end
     tb_log::count("migerr_promote_after_abort");
 
+    // Host requests reach the frame and keep it hot for the hand, and their random tenants could
+    // queue another candidate of the page once the third is dropped, so only device traffic goes
+    // on from here
+    env.host.enabled = 0;
+    waited = 0;
+    while (!env.host.idle() && waited < 5000) begin
+      env.cycles(1);
+      waited++;
+    end
+
     // The hand demotes the page while the third candidate still waits for tokens
     env.apb.write(REG_FREE_WATERMARK, MIGERR_FRAMES + 1);
     env.set_tenant(first, TREG_MIG_RATE, 1);
@@ -751,6 +785,7 @@ class tb_migerr_tests extends tb_iso2_tests;
       end
     end
     tb_log::check(demote_at != NEVER, $sformatf("page %h not demoted in %0d cycles", page, waited));
+
     if (demote_at != NEVER && demote_at < flip_at + MIGERR_BUCKET_REFILL) begin
       tb_log::count("migerr_demote_with_queued_promotion");
     end
