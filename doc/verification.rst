@@ -1848,9 +1848,9 @@ Besides the scoreboard on every read, the tests check the following:
        17,384 cycles) between them: two of tenant 3, one of tenant 9, both
        with MIG_RATE 1 and MIG_DEPTH 64. A flip that finds host bias already
        set empties tenant 9's bucket. The first promotion fails one or more
-       quiet copy reads and must abort; writing MIG_RATE again refills
-       tenant 3's bucket, so the second candidate starts at once and must
-       commit. The hand then demotes the page while tenant 9's candidate
+       quiet copy reads and must abort; once its frame is freed, writing
+       MIG_RATE again refills tenant 3's bucket, so the second candidate
+       starts at once and must commit. The hand then demotes the page while tenant 9's candidate
        still lacks tokens (less than 16,384 cycles after the flip). Tenant
        9's bucket is refilled during the demotion or after its commit
        (chosen by seed), and the third candidate must end exactly one way,

@@ -740,7 +740,12 @@ class tb_migerr_tests extends tb_iso2_tests;
                   "first promotion of page %h: aborted %0d committed %0d, want an abort", page,
                   aborted, committed));
 
-    // A refilled bucket lets the second candidate start at once
+    // Once the aborted frame is back, a refilled bucket lets the second candidate start at once
+    waited = 0;
+    while (env.ctx.tiers.frame_free_at(frame_a, take_a) == NEVER && waited < 5000) begin
+      env.cycles(1);
+      waited++;
+    end
     env.set_tenant(first, TREG_MIG_RATE, 1);
     env.wait_frame_take(page, take_a + 1, 5000, take_b, frame_b);
     tb_log::check(take_b != NEVER, $sformatf(
