@@ -1835,9 +1835,10 @@ Besides the scoreboard on every read, the tests check the following:
        migration is under way); migration error table
    * - ``migerr_demote``
      - three pages of tenant 7 placed in frames before reset, 16 frames; in
-       each of three rounds every page still in HBM gets planned failures
-       (12% of the quiet frame lines' copy reads, 8% of the DDR5 copy writes,
-       or 4% of each), traffic runs on the traffic lines, and FREE_WATERMARK
+       each of two rounds every page still in HBM gets planned failures
+       (round 0 fails 12% of the quiet frame lines' copy reads, round 1 8% of
+       the DDR5 copy writes and 3% of the copy reads), traffic runs on the
+       traffic lines, and FREE_WATERMARK
        is set one above the free count, so the CLOCK hand demotes and retries
        after each abort until one page commits. Lane accesses keep a frame
        hot, so once the hand is on, traffic runs only from a copy's first
@@ -1927,14 +1928,16 @@ Directed tests fail when their own crossing is never reached.
      - each abort cause injected
    * - ``mig_reset_in_promotion``, ``mig_reset_in_demotion``
      - a reset that landed before the operation's commit
-   * - ``migerr_promote_abort_read``, ``migerr_promote_abort_write``,
-       ``migerr_demote_abort_read``, ``migerr_demote_abort_write``
-     - a round of ``migerr_promote`` or ``migerr_demote`` whose copy met a
-       planned read or write failure (required)
+   * - ``migerr_promote_abort_read``, ``migerr_promote_abort_write``
+     - a round of ``migerr_promote`` whose copy met planned read or write
+       failures (required)
+   * - ``migerr_demote_abort_read``, ``migerr_demote_abort_write``
+     - a planned copy read or write failure met by the demoted page in its
+       round of ``migerr_demote``, counted per failure (required)
    * - ``migerr_promote_commit``, ``migerr_demote_commit``,
-       ``migerr_demote_abort_mixed``
-     - a clean promotion round, a demotion round that committed, and a
-       demotion round with both kinds of failure
+       ``migerr_demote_traffic_in_copy``
+     - a clean promotion round, a demotion round that committed, and traffic
+       started at a demotion's first copy write
    * - ``migerr_promote_after_abort``, ``migerr_demote_with_queued_promotion``,
        ``migerr_promote_after_demotion``
      - in ``migerr_requeue``, the second candidate's commit after the abort

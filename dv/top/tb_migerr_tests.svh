@@ -437,9 +437,11 @@ class tb_migerr_tests extends tb_iso2_tests;
     install_errors();
     env.start_tiered(RESET_FRAME_FIRST, TEST_FRAMES);
     traffic_setup(tenant);
-    env.set_all_tenants(TREG_HOT_THRESHOLD, 0);
+
+    // Host requests carry random tenants, and a crossing by a tenant with a threshold of zero
+    // would use up the page's crossing, so every tenant may queue the candidate
+    env.set_all_tenants(TREG_HOT_THRESHOLD, 16);
     env.set_all_tenants(TREG_FRAME_QUOTA, 16);
-    env.set_tenant(tenant, TREG_HOT_THRESHOLD, 16);
     env.apb.write(REG_EPOCH_CYCLES, 0);
     env.apb.write(REG_TIER_CTRL, 0);
     for (int round = 0; round < 3; round++) begin
@@ -453,8 +455,8 @@ class tb_migerr_tests extends tb_iso2_tests;
       bit aborted;
       logic [31:0] entry;
       int unsigned kind = round < 2 ? round : 2 + pick(2);
+      int unsigned owner;
       pages.push_back(page);
-      page_tenant[page] = tenant;
       preload_page(page);
       watch_page(page);
       split_page(page, MIGERR_TRAFFIC_LINES, busy);
@@ -484,6 +486,9 @@ class tb_migerr_tests extends tb_iso2_tests;
         env.apb.write(REG_TIER_CTRL, 0);
         continue;
       end
+      entry = env.ctx.tiers.frame_entry(frame);
+      owner = entry[29:26];
+      page_tenant[page] = owner;
       wait_op_end(page, take, MIGERR_OP_LIMIT, committed, aborted);
       tb_log::check(committed || aborted, $sformatf(
                     "round %0d: promotion of page %h neither committed nor aborted in %0d cycles",
@@ -506,13 +511,13 @@ class tb_migerr_tests extends tb_iso2_tests;
         if (kind == 0) tb_log::count("migerr_promote_abort_read");
         if (kind == 1) tb_log::count("migerr_promote_abort_write");
       end else begin
-        tb_log::check(entry == remap_word(tenant, 0, 1, frame), $sformatf(
-                      "round %0d: page %h remap entry %h after a clean copy into frame %h", round,
-                      page, entry, frame));
+        tb_log::check(entry == remap_word(owner, 0, 1, frame), $sformatf(
+                      "round %0d: page %h remap entry %h after a clean copy into frame %h of tenant %0d",
+                      round, page, entry, frame, owner));
         commits++;
         tb_log::count("migerr_promote_commit");
       end
-      check_page_both_sides(page, tenant);
+      check_page_both_sides(page, owner);
       collect_faults();
     end
     $display("migerr_promote: %0d aborted, %0d committed, %0d commits checked", aborts, commits,
@@ -557,21 +562,20 @@ class tb_migerr_tests extends tb_iso2_tests;
     env.apb.write(REG_TIER_CTRL, 0);
 
     // Errors on every page still in HBM; the hand picks which one goes
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 2; round++) begin
       line_t lines[$];
       longint unsigned left[$];
       longint unsigned gone = 0;
       bit found = 0;
       int unsigned waited = 0;
       cycle_t since = env.now;
-      int unsigned kind = round < 2 ? round : pick(3);
+      int unsigned kind = round;
       foreach (pages[k]) begin
         logic [31:0] entry = env.ctx.tiers.remap_entry(pages[k]);
         if (!entry[REMAP_IN_HBM]) continue;
         left.push_back(pages[k]);
         foreach (busy[k][i]) lines.push_back(busy[k][i]);
-        errors.arm_demotion(pages[k], kind == 1 ? 0 : (kind == 0 ? 12 : 4),
-                            kind == 0 ? 0 : (kind == 1 ? 8 : 4));
+        errors.arm_demotion(pages[k], kind == 0 ? 12 : 3, kind == 0 ? 0 : 8);
       end
       if (left.size() == 0) break;
       $display("migerr_demote round %0d: %0d pages in HBM, kind %0d", round, left.size(), kind);
@@ -626,14 +630,29 @@ class tb_migerr_tests extends tb_iso2_tests;
       foreach (left[k]) errors.disarm(left[k]);
       if (found) begin
         demoted++;
-        if (hits_of(gone, since) > 0) begin
-          tb_log::count(kind == 1 ? "migerr_demote_abort_write" :
-                        (kind == 0 ? "migerr_demote_abort_read" : "migerr_demote_abort_mixed"));
+        foreach (env.ctx.hbm.planned_hits[h]) begin
+          longint unsigned hit_on;
+          if (env.ctx.hbm.planned_hits[h].at >= since
+              && errors.hit_page(env.ctx.hbm.planned_hits[h], 1, hit_on) && hit_on == gone) begin
+            tb_log::count("migerr_demote_abort_read");
+          end
+        end
+        foreach (env.ctx.ddr.planned_hits[h]) begin
+          if (env.ctx.ddr.planned_hits[h].at >= since
+              && page_of(line_t'(env.ctx.ddr.planned_hits[h].line)) == gone) begin
+            tb_log::count("migerr_demote_abort_write");
+          end
         end
         tb_log::count("migerr_demote_commit");
         check_page_both_sides(gone, tenant);
       end
-      foreach (left[k]) if (left[k] != gone) check_page_home(left[k]);
+      foreach (left[k]) begin
+        line_t all[$];
+        if (left[k] == gone) continue;
+        page_lines(left[k], 0, LINES_PER_PAGE, all);
+        env.sweep(all, tenant);
+        check_page_home(left[k]);
+      end
       collect_faults();
     end
     $display("migerr_demote: %0d demotions, %0d commits checked", demoted, errors.commits_checked);
