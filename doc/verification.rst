@@ -1823,7 +1823,9 @@ Besides the scoreboard on every read, the tests check the following:
      - Stimulus and checks
      - Covers
    * - ``migerr_promote``
-     - three pages of tenant 4 (threshold 16), 16 traffic lines and 48 quiet
+     - three pages with a threshold of 16 for every tenant, because the
+       host's requests carry random tenants and the page becomes a candidate
+       of whichever tenant crosses, 16 traffic lines and 48 quiet
        lines each; random device and host traffic on the traffic lines before
        the copy with promotion off, during the copy and for 600 to 1,200
        cycles after it. Round 0 fails the copy reads of 10% of the quiet
@@ -1853,8 +1855,8 @@ Besides the scoreboard on every read, the tests check the following:
        MIG_RATE again refills tenant 3's bucket, so the second candidate
        starts at once and must commit. The hand then demotes the page while tenant 9's candidate
        still lacks tokens (less than 16,384 cycles after the flip). Tenant
-       9's bucket is refilled during the demotion or after its commit
-       (chosen by seed), and the third candidate must end exactly one way,
+       9's bucket is refilled during the demotion, or after its commit with
+       ``+REFILL_AFTER``, and the third candidate must end exactly one way,
        promoted again for tenant 9 or dropped and counted. Device traffic of
        tenant 12 runs throughout, and host traffic until the second commit,
        because host requests keep the frame hot and their random tenants
@@ -1862,7 +1864,8 @@ Besides the scoreboard on every read, the tests check the following:
      - requirements corner case (demotion while a promotion of the page is
        queued), after an abort
    * - ``migerr_dirty_evict``
-     - four rounds; the host owns eight lines of a page modified, and a
+     - four rounds with a threshold of 24 for every tenant; the host owns
+       eight lines of a page modified, and a
        quarter of them (at least one) fail their copy read; DirtyEvicts of
        all eight are sent 0 to 120 cycles after the frame table write, 4 to
        11 cycles apart; the promotion must abort and the evicted data must be

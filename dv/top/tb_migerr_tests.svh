@@ -688,7 +688,7 @@ class tb_migerr_tests extends tb_iso2_tests;
     logic [APB_DATA_W-1:0] dropped_after;
     bit committed;
     bit aborted;
-    bit refill_early = chance(50);
+    bit refill_early = !$test$plusargs("REFILL_AFTER");
     int unsigned waited;
     install_errors();
     env.start_tiered(RESET_FRAME_FIRST, MIGERR_FRAMES);
@@ -864,9 +864,10 @@ class tb_migerr_tests extends tb_iso2_tests;
     install_errors();
     env.start_tiered(RESET_FRAME_FIRST, TEST_FRAMES);
     directed_mode();
-    env.set_all_tenants(TREG_HOT_THRESHOLD, 0);
+
+    // The host's fills come first, as tenant 0, so every tenant gets the threshold
+    env.set_all_tenants(TREG_HOT_THRESHOLD, 24);
     env.set_all_tenants(TREG_FRAME_QUOTA, 16);
-    env.set_tenant(tenant, TREG_HOT_THRESHOLD, 24);
     env.apb.write(REG_EPOCH_CYCLES, 0);
     env.apb.write(REG_TIER_CTRL, TIER_PROMOTE);
     for (int round = 0; round < 4; round++) begin
@@ -879,7 +880,6 @@ class tb_migerr_tests extends tb_iso2_tests;
       tb_host_req evicts[$];
       line_t owned[$];
       pages.push_back(page);
-      page_tenant[page] = tenant;
       preload_page(page);
       watch_page(page);
 
@@ -897,6 +897,8 @@ class tb_migerr_tests extends tb_iso2_tests;
         tb_log::error($sformatf("round %0d: page %h never got a frame", round, page));
         continue;
       end
+      entry = env.ctx.tiers.frame_entry(frame);
+      page_tenant[page] = entry[29:26];
       env.cycles(40 * round);
       foreach (owned[i]) begin
         evicts.push_back(env.host.request(HREQ_DIRTYEVICT, owned[i], 0, '0, '0, 0));
