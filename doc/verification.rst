@@ -1828,7 +1828,9 @@ Besides the scoreboard on every read, the tests check the following:
        of whichever tenant crosses, 16 traffic lines and 48 quiet
        lines each; random device and host traffic on the traffic lines before
        the copy with promotion off, during the copy and for 600 to 1,200
-       cycles after it. Round 0 fails the copy reads of 10% of the quiet
+       cycles after it. While the copy runs, the page is flushed again and
+       again, so lane reads miss and dirty lines go back during the copy.
+       Round 0 fails the copy reads of 10% of the quiet
        lines, round 1 the copy writes of 8% of all lines, and round 2 either
        3% of each or nothing, always at least one line when the share is not
        zero; a page with a failed copy access must stay in DDR5, and a clean
@@ -1844,7 +1846,8 @@ Besides the scoreboard on every read, the tests check the following:
        is set one above the free count, so the CLOCK hand demotes and retries
        after each abort until one page commits. Lane accesses keep a frame
        hot, so once the hand is on, traffic runs only from a copy's first
-       DDR5 write until the next COPY_ERR is read
+       DDR5 write until the next COPY_ERR is read, and the page being copied
+       is flushed every 200 cycles meanwhile
      - the same, for demotion
    * - ``migerr_requeue``
      - three candidates of one page, with a sweep (EPOCH_CYCLES 1 for
@@ -1938,9 +1941,10 @@ Directed tests fail when their own crossing is never reached.
      - a planned copy read or write failure met by the demoted page in its
        round of ``migerr_demote``, counted per failure (required)
    * - ``migerr_promote_commit``, ``migerr_demote_commit``,
-       ``migerr_demote_traffic_in_copy``
-     - a clean promotion round, a demotion round that committed, and traffic
-       started at a demotion's first copy write
+       ``migerr_demote_traffic_in_copy``, ``migerr_flush_in_copy``
+     - a clean promotion round, a demotion round that committed, traffic
+       started at a demotion's first copy write, and a flush of the page
+       while its copy ran
    * - ``migerr_promote_after_abort``, ``migerr_demote_with_queued_promotion``,
        ``migerr_promote_after_demotion``
      - in ``migerr_requeue``, the second candidate's commit after the abort

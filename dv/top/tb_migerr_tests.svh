@@ -322,16 +322,24 @@ class tb_migerr_tests extends tb_iso2_tests;
   endfunction
 
   // Waits until the page's remap entry changes after a cycle or a COPY_ERR of the page arrives
+  // With flushes set, the page is flushed again and again meanwhile, so that lane reads miss and
+  // dirty lines go back while the copy runs
   task wait_op_end(longint unsigned page, cycle_t since, int unsigned limit, output bit committed,
-                   output bit aborted);
+                   output bit aborted, input bit flushes = 0);
     int unsigned waited = 0;
     int unsigned errors_before = copy_errors_of(page);
     logic [31:0] entry;
     committed = 0;
     aborted = 0;
     while (waited < limit) begin
-      env.cycles(50);
-      waited += 50;
+      cycle_t start = env.now;
+      if (flushes) begin
+        env.flush(page_line(page, 0), page_line(page, LINES_PER_PAGE - 1), 0);
+        tb_log::count("migerr_flush_in_copy");
+      end else begin
+        env.cycles(50);
+      end
+      waited += env.now - start;
       collect_faults();
       if (env.ctx.tiers.remap_change_at(page, since, entry) != NEVER) committed = 1;
       if (copy_errors_of(page) > errors_before) aborted = 1;
@@ -489,7 +497,7 @@ class tb_migerr_tests extends tb_iso2_tests;
       entry = env.ctx.tiers.frame_entry(frame);
       owner = entry[29:26];
       page_tenant[page] = owner;
-      wait_op_end(page, take, MIGERR_OP_LIMIT, committed, aborted);
+      wait_op_end(page, take, MIGERR_OP_LIMIT, committed, aborted, 1);
       tb_log::check(committed || aborted, $sformatf(
                     "round %0d: promotion of page %h neither committed nor aborted in %0d cycles",
                     round, page, MIGERR_OP_LIMIT));
@@ -591,6 +599,8 @@ class tb_migerr_tests extends tb_iso2_tests;
         cycle_t quiet_since = env.now;
         int unsigned logged = 0;
         bit copying = 0;
+        longint unsigned copy_page = 0;
+        int unsigned polls = 0;
         while (!found && waited < 3 * MIGERR_OP_LIMIT) begin
           int unsigned now_logged = 0;
           env.cycles(10);
@@ -605,12 +615,20 @@ class tb_migerr_tests extends tb_iso2_tests;
               line_t line = page_line(left[k], i);
               if (env.ctx.ddr.write_at.exists(line) && env.ctx.ddr.write_at[line] > quiet_since) begin
                 copying = 1;
+                copy_page = left[k];
                 traffic_on(lines);
                 tb_log::count("migerr_demote_traffic_in_copy");
               end
             end
           end
-          if (waited % 200 != 0) continue;
+          polls++;
+          if (polls % 20 != 0) continue;
+          if (copying && !found) begin
+            cycle_t start = env.now;
+            env.flush(page_line(copy_page, 0), page_line(copy_page, LINES_PER_PAGE - 1), 0);
+            waited += env.now - start;
+            tb_log::count("migerr_flush_in_copy");
+          end
           collect_faults();
           foreach (left[k]) now_logged += copy_errors_of(left[k], since);
           if (now_logged != logged) begin
