@@ -1858,8 +1858,9 @@ Besides the scoreboard on every read, the tests check the following:
        MIG_RATE again refills tenant 3's bucket, so the second candidate
        starts at once and must commit. The hand then demotes the page while tenant 9's candidate
        still lacks tokens (less than 16,384 cycles after the flip). Tenant
-       9's bucket is refilled during the demotion, or after its commit with
-       ``+REFILL_AFTER``, and the third candidate must end exactly one way,
+       9's bucket is refilled during the demotion, or with ``+REFILL_AFTER``
+       once the demotion has cleared the frame's entry after its commit, and
+       the third candidate must end exactly one way,
        promoted again for tenant 9 or dropped and counted. Device traffic of
        tenant 12 runs throughout, and host traffic until the second commit,
        because host requests keep the frame hot and their random tenants

@@ -244,6 +244,7 @@ class tb_migerr_tests extends tb_iso2_tests;
   function void install_errors();
     errors = new(env.ctx.hbm, env.ctx.ddr);
     errors.trace = env.ctx.tiers.trace;
+    errors.corrupt_frame_write = env.ctx.tiers.corrupt_frame_write;
     errors.bias = env.ctx.bias;
     env.ctx.tiers = errors;
     foreach (env.hbm[p]) env.hbm[p].watch = errors;
@@ -731,8 +732,11 @@ class tb_migerr_tests extends tb_iso2_tests;
       else errors.quiet_lines[page_line(page, i)] = 1;
     end
     errors.plan(page, 0, 5, 0);
-    $display("migerr_requeue: page %h, refill of the third candidate %s the demotion", page,
-             refill_early ? "during" : "after");
+    if (refill_early) begin
+      $display("migerr_requeue: page %h, third candidate refilled during the demotion", page);
+    end else begin
+      $display("migerr_requeue: page %h, third candidate refilled after the demotion", page);
+    end
 
     // Three candidates of the page, with the counter halved below the threshold between them
     touch(page, 0, 10, first);
@@ -835,7 +839,17 @@ class tb_migerr_tests extends tb_iso2_tests;
     env.wait_remap_change(page, commit_b + 1, MIGERR_OP_LIMIT, demote_commit, entry);
     tb_log::check(demote_commit != NEVER && !entry[REMAP_IN_HBM], $sformatf(
                   "demotion of page %h: commit at %0d with entry %h", page, demote_commit, entry));
-    if (!refill_early) env.set_tenant(second, TREG_MIG_RATE, 1);
+    if (!refill_early) begin
+      // The demotion holds the page until the write that clears the frame's entry after the
+      // commit is answered, which takes at most 200 cycles in the memory model
+      waited = 0;
+      while (env.ctx.tiers.frame_free_at(frame_b, commit_b) == NEVER && waited < 5000) begin
+        env.cycles(1);
+        waited++;
+      end
+      env.cycles(300);
+      env.set_tenant(second, TREG_MIG_RATE, 1);
+    end
 
     // The third candidate either promotes the page again or is dropped and counted
     env.cycles(3000);
