@@ -80,7 +80,7 @@ and ``tb_top`` tests in ``dv/top``.
      - The error table could be read as freeing the source frame when a demotion's copy fails.
      - Frame leak, data loss
      - Only a promotion's destination frame is freed on an abort.
-     - ``tb_top: mig_copy_error``; ``tb_mig: random`` injects read errors while demotions run but does not report whether one hit a demotion
+     - ``tb_top: mig_copy_error``, ``tb_top: migerr_demote`` (demotion copies fail and the page keeps its frame with exact data until a later demotion commits); ``tb_mig: random`` injects read errors while demotions run but does not report whether one hit a demotion
    * - 14
      - A reset between the remap table write and the frame table write of a commit leaves a page pointing at a frame that does not record it.
      - Data corruption after reset
@@ -105,7 +105,7 @@ and ``tb_top`` tests in ``dv/top``.
      - An aborted promotion frees its frame while reads and writes routed to it are outstanding, so a late write can land in a frame already granted to another tenant.
      - Data corruption, isolation
      - On abort, routing to the destination stops at once, and the frame is freed only after every access already routed to it has completed.
-     - ``tb_mig: mig_abort_drain``, ``tb_top: mig_copy_error``
+     - ``tb_mig: mig_abort_drain``, ``tb_top: mig_copy_error``, ``tb_top: migerr_promote``
    * - c
      - A bias flip hangs because a miss to the page finds no room in the replay queue to park.
      - Deadlock

@@ -1877,6 +1877,83 @@ Besides the scoreboard on every read, the tests check the following:
      - requirements corner case (host dirty write-back to a line being
        copied), with its copy read failing
 
+Results
+~~~~~~~
+
+The tests were run with ``make test BUILD=build2 SUITE=dv/top
+TESTS='migerr_*' JOBS=2`` (``TEST_CORES=3``, ``BUILD_TIMEOUT=3600``) on
+commit bbfc287. Every run passes. The table gives each run's CPU time and
+what it reached.
+
+.. list-table:: Results of the copy error tests
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``migerr_promote`` 1
+     - pass, 32 s of CPU. Three aborts (copy read, copy write, both), three
+       COPY_ERR, three flushes during the copies
+   * - ``migerr_promote`` 2
+     - pass, 31 s. Two aborts and one clean commit beside traffic, whose
+       lines were all written into the frame with OKAY
+   * - ``migerr_demote`` 1
+     - pass, 74 s. Two demotions committed after 15 COPY_ERR between them
+       (7 planned read and 4 planned write failures met by the demoted
+       pages), traffic started at 12 copy starts
+   * - ``migerr_demote`` 2
+     - pass, 50 s. Two demotions after 9 COPY_ERR
+   * - ``migerr_requeue`` 1
+     - pass, 83 s. The first promotion takes its frame at cycle 36,619 and
+       aborts, the second takes one at 37,066 and commits at 37,585, the
+       hand demotes the page at 42,055 (commit 42,326) while tenant 9's
+       candidate still lacks tokens, and that candidate, refilled during
+       the demotion, is dropped and counted
+   * - ``migerr_requeue`` 2 ``+REFILL_AFTER``
+     - pass, 66 s. Abort, second promotion (37,365) and demotion (37,910)
+       as above, and tenant 9's candidate promotes the page again at 38,634
+   * - ``migerr_dirty_evict`` 1
+     - pass, 17 s. Four aborts, six write-backs reached DDR5 within 200
+       cycles of their line's failed copy read
+   * - ``migerr_dirty_evict`` 2
+     - pass, 21 s, nine such write-backs
+
+No data was lost or read stale in these runs. ``migerr_requeue`` and
+``migerr_demote`` seed 1 take more than a minute of CPU. Two full sweeps
+(17,384 cycles each) make up most of ``migerr_requeue``, and we keep them,
+because the specification bounds a sweep only by 8 x 2,048 cycles.
+
+A run with a deliberate testbench fault must fail, and each test did, with
+``+SELFCHECK=model_write`` added to the runner's command line on seed 1 and
+the binary of commit fa773fb, which differs only in the late refill of
+``migerr_requeue``: ``migerr_promote`` and ``migerr_dirty_evict`` at write
+3, ``migerr_demote`` at write 2,000 and ``migerr_requeue`` at write 1,500,
+each caught by the scoreboard at later reads of the line. On that binary
+``+SELFCHECK=frame_copy`` had no effect, because the tests put in a tier
+watch of their own after the plusarg was read, and the watch now takes the
+setting over. On commit bbfc287, ``migerr_promote`` seed 2 with
+``+SELFCHECK=frame_copy +SELFCHECK_AT=60`` flips a bit of the clean round's
+copy of line 11 into frame 11082 and fails at a device read, a host read, a
+host load and the compare of the page's home. The same seed at writes 110
+and 150, and ``migerr_requeue`` seed 1 at write 80, still pass. We did not
+trace those lines, and a later full write of the line before any read, or a
+write into a frame that is freed again, would explain it.
+
+A few facts came out of the first runs. A page whose hotness entry another
+tenant allocated never became a candidate of the tenant whose access took
+its counter to that tenant's threshold, while the allocating tenant's
+threshold was zero. The specification says only "its tenant's
+HOT_THRESHOLD", so the tests give every tenant the same threshold and take
+the operation's tenant from the frame table entry. A candidate that starts
+right after a demotion's remap write was dropped and counted, as for a
+page in flight, so ``+REFILL_AFTER`` waits until the demotion has cleared
+its frame entry.
+
+The planned failures cannot reach a line that lanes are filling at the same
+time, so a copy read fails only on a line that no lane touches, apart from
+the host's write-backs in ``migerr_dirty_evict``. Lane fills that fail are
+covered by ``tier_all_random``, whose reads of such pages go unchecked for a
+while.
+
 Cover points
 ============
 
