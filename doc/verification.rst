@@ -1782,6 +1782,178 @@ rise the returning writes cause is not known. At 20,000-cycle phases
 ``iso_starved_bank`` and ``iso_victim_min0`` gave 1.086 to 1.089, and
 ``iso_victim_full`` seed 1 gives 1.1140 at 40,000 cycles.
 
+Copy errors under traffic
+-------------------------
+
+These tests live in ``tb_migerr_tests.svh``. They look for lost or stale data
+when a page copy fails part way while the device and the host keep working
+on the page. The memory models fail planned accesses: the next read or the
+next write of a chosen memory line answers SLVERR once, and every such hit
+is kept with its cycle. We choose the lines so that only the copy can meet
+them. A promotion's first write to a frame line is always its copy write,
+because lanes write a line to the destination only once it is copied. Copy
+reads can fail only on quiet lines, which no lane touches while a copy may
+run, and lanes never write DDR5 for a page in HBM, so a demotion's first
+write to a DDR5 line is its copy write. Device traffic uses single-line
+bursts to keep beats off the quiet lines. The plans of a promotion are armed
+when its frame table write lands, and planned failures that no copy has met
+are dropped when the operation ends.
+
+Besides the scoreboard on every read, the tests check the following:
+
+* A commit must follow an OKAY write of every line of the page by the same
+  operation (into the frame after its take for a promotion, into DDR5 after
+  the last change or failed copy access for a demotion), and no failed copy
+  access of a promotion may precede its commit.
+* After a failed copy access the page stays at its source, the promotion's
+  frame is freed, and no access reaches the frame between its free and its
+  next take.
+* The only faults are COPY_ERR from source 14 with the page's first line and
+  the operation's tenant. A page whose copy met planned failures logs at
+  least one COPY_ERR and at most one per failed access, and a page whose copy
+  met none logs none.
+* Once the page is at rest, every line is read through the device ports and
+  with host RdShared, the page is flushed and its home compared with the
+  model, and the page is read back from its home alone.
+
+.. list-table:: Tests of copy errors under traffic
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - ``migerr_promote``
+     - three pages with a threshold of 16 for every tenant, because the
+       host's requests carry random tenants and the page becomes a candidate
+       of whichever tenant crosses, 16 traffic lines and 48 quiet
+       lines each; random device and host traffic on the traffic lines before
+       the copy with promotion off, during the copy and for 600 to 1,200
+       cycles after it. While the copy runs, the page is flushed again and
+       again, so lane reads miss and dirty lines go back during the copy.
+       Round 0 fails the copy reads of 10% of the quiet
+       lines, round 1 the copy writes of 8% of all lines, and round 2 either
+       3% of each or nothing, always at least one line when the share is not
+       zero; a page with a failed copy access must stay in DDR5, and a clean
+       one must commit with its frame and tenant
+     - requirements invariant (every read returns the last write, whatever
+       migration is under way); migration error table
+   * - ``migerr_demote``
+     - three pages of tenant 7 placed in frames before reset, 16 frames; in
+       each of two rounds every page still in HBM gets planned failures
+       (round 0 fails 12% of the quiet frame lines' copy reads, round 1 8% of
+       the DDR5 copy writes and 3% of the copy reads), traffic runs on the
+       traffic lines, and FREE_WATERMARK
+       is set one above the free count, so the CLOCK hand demotes and retries
+       after each abort until one page commits. Lane accesses keep a frame
+       hot, so once the hand is on, traffic runs only from a copy's first
+       DDR5 write until the next COPY_ERR is read, and the page being copied
+       is flushed every 200 cycles meanwhile
+     - the same, for demotion
+   * - ``migerr_requeue``
+     - three candidates of one page, with a sweep (EPOCH_CYCLES 1 for
+       17,384 cycles) between them: two of tenant 3, one of tenant 9, both
+       with MIG_RATE 1 and MIG_DEPTH 64. A flip that finds host bias already
+       set empties tenant 9's bucket. The first promotion fails one or more
+       quiet copy reads and must abort; once its frame is freed, writing
+       MIG_RATE again refills tenant 3's bucket, so the second candidate
+       starts at once and must commit. The hand then demotes the page while tenant 9's candidate
+       still lacks tokens (less than 16,384 cycles after the flip). Tenant
+       9's bucket is refilled during the demotion, or with ``+REFILL_AFTER``
+       once the demotion has cleared the frame's entry after its commit, and
+       the third candidate must end exactly one way,
+       promoted again for tenant 9 or dropped and counted. Device traffic of
+       tenant 12 runs throughout, and host traffic until the second commit,
+       because host requests keep the frame hot and their random tenants
+       could queue a fourth candidate
+     - requirements corner case (demotion while a promotion of the page is
+       queued), after an abort
+   * - ``migerr_dirty_evict``
+     - four rounds with a threshold of 24 for every tenant; the host owns
+       eight lines of a page modified, and a
+       quarter of them (at least one) fail their copy read; DirtyEvicts of
+       all eight are sent 0 to 120 cycles after the frame table write, 4 to
+       11 cycles apart; the promotion must abort and the evicted data must be
+       in DDR5
+     - requirements corner case (host dirty write-back to a line being
+       copied), with its copy read failing
+
+Results
+~~~~~~~
+
+The tests were run with ``make test BUILD=build2 SUITE=dv/top
+TESTS='migerr_*' JOBS=2`` (``TEST_CORES=3``, ``BUILD_TIMEOUT=3600``) on
+commit bbfc287. Every run passes. The table gives each run's CPU time and
+what it reached.
+
+.. list-table:: Results of the copy error tests
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``migerr_promote`` 1
+     - pass, 32 s of CPU. Three aborts (copy read, copy write, both), three
+       COPY_ERR, three flushes during the copies
+   * - ``migerr_promote`` 2
+     - pass, 31 s. Two aborts and one clean commit beside traffic, whose
+       lines were all written into the frame with OKAY
+   * - ``migerr_demote`` 1
+     - pass, 74 s. Two demotions committed after 15 COPY_ERR between them
+       (7 planned read and 4 planned write failures met by the demoted
+       pages), traffic started at 12 copy starts
+   * - ``migerr_demote`` 2
+     - pass, 50 s. Two demotions after 9 COPY_ERR
+   * - ``migerr_requeue`` 1
+     - pass, 83 s. The first promotion takes its frame at cycle 36,619 and
+       aborts, the second takes one at 37,066 and commits at 37,585, the
+       hand demotes the page at 42,055 (commit 42,326) while tenant 9's
+       candidate still lacks tokens, and that candidate, refilled during
+       the demotion, is dropped and counted
+   * - ``migerr_requeue`` 2 ``+REFILL_AFTER``
+     - pass, 66 s. Abort, second promotion (37,365) and demotion (37,910)
+       as above, and tenant 9's candidate promotes the page again at 38,634
+   * - ``migerr_dirty_evict`` 1
+     - pass, 17 s. Four aborts, six write-backs reached DDR5 within 200
+       cycles of their line's failed copy read
+   * - ``migerr_dirty_evict`` 2
+     - pass, 21 s, nine such write-backs
+
+No data was lost or read stale in these runs. ``migerr_requeue`` and
+``migerr_demote`` seed 1 take more than a minute of CPU. Two full sweeps
+(17,384 cycles each) make up most of ``migerr_requeue``, and we keep them,
+because the specification bounds a sweep only by 8 x 2,048 cycles.
+
+A run with a deliberate testbench fault must fail, and each test did, with
+``+SELFCHECK=model_write`` added to the runner's command line on seed 1 and
+the binary of commit fa773fb, which differs only in the late refill of
+``migerr_requeue``: ``migerr_promote`` and ``migerr_dirty_evict`` at write
+3, ``migerr_demote`` at write 2,000 and ``migerr_requeue`` at write 1,500,
+each caught by the scoreboard at later reads of the line. On that binary
+``+SELFCHECK=frame_copy`` had no effect, because the tests put in a tier
+watch of their own after the plusarg was read, and the watch now takes the
+setting over. On commit bbfc287, ``migerr_promote`` seed 2 with
+``+SELFCHECK=frame_copy +SELFCHECK_AT=60`` flips a bit of the clean round's
+copy of line 11 into frame 11082 and fails at a device read, a host read, a
+host load and the compare of the page's home. The same seed at writes 110
+and 150, and ``migerr_requeue`` seed 1 at write 80, still pass. We did not
+trace those lines, and a later full write of the line before any read, or a
+write into a frame that is freed again, would explain it.
+
+A few facts came out of the first runs. A page whose hotness entry another
+tenant allocated never became a candidate of the tenant whose access took
+its counter to that tenant's threshold, while the allocating tenant's
+threshold was zero. The specification says only "its tenant's
+HOT_THRESHOLD", so the tests give every tenant the same threshold and take
+the operation's tenant from the frame table entry. A candidate that starts
+right after a demotion's remap write was dropped and counted, as for a
+page in flight, so ``+REFILL_AFTER`` waits until the demotion has cleared
+its frame entry.
+
+The planned failures cannot reach a line that lanes are filling at the same
+time, so a copy read fails only on a line that no lane touches, apart from
+the host's write-backs in ``migerr_dirty_evict``. Lane fills that fail are
+covered by ``tier_all_random``, whose reads of such pages go unchecked for a
+while.
+
 Cover points
 ============
 
@@ -1840,6 +2012,25 @@ Directed tests fail when their own crossing is never reached.
      - each abort cause injected
    * - ``mig_reset_in_promotion``, ``mig_reset_in_demotion``
      - a reset that landed before the operation's commit
+   * - ``migerr_promote_abort_read``, ``migerr_promote_abort_write``
+     - a round of ``migerr_promote`` whose copy met planned read or write
+       failures (required)
+   * - ``migerr_demote_abort_read``, ``migerr_demote_abort_write``
+     - a planned copy read or write failure met by the demoted page in its
+       round of ``migerr_demote``, counted per failure (required)
+   * - ``migerr_promote_commit``, ``migerr_demote_commit``,
+       ``migerr_demote_traffic_in_copy``, ``migerr_flush_in_copy``
+     - a clean promotion round, a demotion round that committed, traffic
+       started at a demotion's first copy write, and a flush of the page
+       while its copy ran
+   * - ``migerr_promote_after_abort``, ``migerr_demote_with_queued_promotion``,
+       ``migerr_promote_after_demotion``
+     - in ``migerr_requeue``, the second candidate's commit after the abort
+       and the demotion chosen while the third candidate lacked tokens
+       (both required), and the third candidate's promotion
+   * - ``migerr_dirty_evict_at_failed_read``
+     - a DDR5 write of a line within 200 cycles of its failed copy read
+       (required)
 
 Self-check of the environment
 =============================
