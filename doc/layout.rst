@@ -136,11 +136,11 @@ produce the figure.
      - 726.41
      - pass
    * - ``akm_mig``
-     - 110,862
-     - 9,369
+     - 111,144
+     - 9,422
      - 16
-     - -33.37
-     - 409.03
+     - -37.24
+     - 396.92
      - fail, setup at WC
    * - ``akm_lane`` (lane 0)
      - 98,993
@@ -202,9 +202,11 @@ produce the figure.
 The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
 measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
 PNR_UNITS=<wrapper>``, one wrapper at a time, and the regulator gave the
-same figures again at commit 67cf37a. The rows of ``akm_ctrl``,
-``akm_mig``, ``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and
-``akm_frame`` were measured on the tree at commit 67cf37a, the ``akm_ctrl``
+same figures again at commit 67cf37a. The ``akm_mig`` rows were measured with ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_mig_pnr`` on the tree with the registered demotion offer
+described below. The rows of ``akm_ctrl``, ``akm_hot``, ``akm_host_agent``,
+``akm_req_xbar`` and ``akm_frame`` were measured on the tree at commit
+67cf37a, the ``akm_ctrl``
 row by the synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` and the
 others with ``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``. The runs of
 ``akm_hot``, ``akm_host_agent``, ``akm_req_xbar`` and ``akm_frame`` were
@@ -406,24 +408,28 @@ start decision in ``akm_mig_start`` and the charge into the 18-bit adders of
 the token buckets (arrival 2,292 ps). The buckets now compute the next count
 both with and without a charge and only select on the charge.
 
-Those changes met setup with 139.83 ps to spare (80,177 cells). On the tree
-at commit 67cf37a the unit holds 110,862 cells and misses setup at WC by
-33.37 ps. The worst path starts at bit 0 of the page of the frame
-allocator's demotion offer (``frame_backward[20]``), which arrives at
-824.90 ps with the port delay. It runs through the compares of that page
-with the pages of pending and running bias flips (``demote_claimed`` and the
-``flip_page`` check), the demotion's ``demote_ready`` and the start decision
-in ``akm_mig_start`` (13 cells), and through the charge select of the token
-buckets in ``akm_mig_bucket`` (14 cells) into ``tokens[220]`` of
-``u_bucket``, with an arrival of 2,048.05 ps. The report holds 20 failing
-endpoints, between -33.37 ps and -2.56 ps, and every one of them starts at
-that input and ends in the buckets (``tokens``, ``carry`` and
-``fraction``). The demotion offer's page compares thus sit in series with
-the start decision and the token charge in one cycle, and the fix belongs
-in the RTL (for example a register ahead of the compares).
-The paths were read with ``scripts/worst_paths.py build/pnr/akm_mig_pnr``.
-Hold slack before clock tree synthesis is -58.08 ps at WC and -102.65 ps at
-BC, on the I/O paths, and is not judged at this stage.
+On the tree with bias flips the engine met setup with 139.83 ps to spare
+(80,177 cells). As the design grew to about 110,900 cells it missed setup at
+WC by 33.37 ps, and all 20 failing endpoints started at bit 0 of the page of
+the demotion offer (``frame_backward[20]``). That path ran through the
+offer's compares with the running flip's page and the pending flips' pages
+(``demote_claimed``), into ``demote_ready``, the start decision and the
+charge of the token buckets. The start logic now registers the offer and
+accepts it at the earliest in its second cycle, so those compares start at
+flops. They are made in the cycle of acceptance, against the flips of that
+cycle.
+
+That path now meets setup. The run still misses at WC by 37.24 ps, on a
+path through the unit from port to port. It starts at the valid of bank 2's
+flip request (``flip_req_valid[2]``) and runs through the intake round robin
+of ``akm_mig_flip``, the select of the intake page, its 26-bit compare with
+the page of the control command (``cmd_new``) and ends at ``flip_cmd_ready``
+(arrival 1,645 ps, 820 ps of it inside the unit). The next core-clock path
+starts at the candidate port's ``head_valid`` of tenant 2
+(``cand_forward[421]``) and runs through the start decision in
+``akm_mig_start`` into ``tokens[220]`` of ``u_bucket``, with 57.63 ps of
+slack. Hold slack before clock tree synthesis is -58.08 ps at WC and
+-102.65 ps at BC, on the I/O paths, and is not judged at this stage.
 
 The fault reports of ``akm_ctrl`` got an input register in front of the
 fault queue. Before it, the worst path started at the fault input of ingress
@@ -565,10 +571,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - ``u_rob`` 30,307 (``u_out`` 7,922 of them), ``u_wtrack`` 8,791,
        ``u_wr_burst`` 689
    * - ``akm_mig``
-     - 110,862
-     - 9,369
+     - 111,144
+     - 9,422
      - 16
-     - ``u_copy`` 20,083, ``u_start`` 15,741, ``u_flip`` 11,561
+     - ``u_copy`` 20,083, ``u_start`` 15,606, ``u_flip`` 11,978,
+       ``u_lookup`` 10,626, ``u_bucket`` 9,947, each copy slot about 4,450
    * - ``akm_lane`` (lane 0)
      - 98,993
      - 18,378

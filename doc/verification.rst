@@ -2078,7 +2078,7 @@ a copy made the same way against its whole suite with
      - ``unit/mig/promote_basic``
      - killed, page not committed within 6,000 cycles (seed 1)
    * - M048
-     - ``akm_mig_start.sv:191``
+     - ``akm_mig_start.sv:217``
      - demotion held by any pending flip
      - ``unit/mig/flip_random``
      - survived ``flip_promote`` and 40 of the 41 ``mig`` runs, killed by

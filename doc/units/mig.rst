@@ -73,10 +73,17 @@ slot waits at the frame port (one take in flight for the whole engine) until
 ``take_done`` returns. A ``take_err`` drops the candidate (counted, reported,
 tokens kept).
 
-A demotion offered on ``frame.demote_*`` is accepted when demotion is
-enabled, slot 7 is idle, the frame's tenant holds 64 tokens (128 while it has
-a flip pending) and is below its cap, and no pending flip with its tokens
-waits for the page. The 64 tokens are charged at acceptance. If the page is in flight in
+A demotion offered on ``frame.demote_*`` is accepted at the earliest in the
+second cycle of the offer. The engine registers the offer in every cycle it
+is valid, and accepts it when demotion is enabled, slot 7 is idle, the
+frame's tenant holds 64 tokens (128 while it has a flip pending) and is below
+its cap, and no flip runs on the page or waits for it with its tokens. These
+checks are made on the registered copy in the cycle of acceptance, so the
+allocator must hold the offer unchanged until it is taken or withdrawn, and
+it does. In a cycle without an offer, ``demote_ready`` is high when demotion
+is enabled, slot 7 is idle and no start blocks the cycle, and the CLOCK hand
+reads this as the slot being free again. The 64 tokens are charged at
+acceptance. If the page is in flight in
 another slot, or its entry does not name the offered frame in HBM, the
 demotion is dropped without a count or a report and the tokens are refunded.
 Otherwise the page is copied from the frame to its DDR5 home.
@@ -321,8 +328,9 @@ never picked, so it holds nothing.
 Copies of a page keep off while a flip of it is pending with its tokens or
 running. The pending pages with their tokens (``claim_*``) are compared with
 every tenant's head candidate into a register, and a head that matches is not
-eligible and stays in its queue. The demotion offer is compared with them in
-its own cycle, and is not accepted while it matches. The running flip's page
+eligible and stays in its queue. The registered demotion offer is compared
+with them in the cycle it would be accepted, and is not accepted while it
+matches. The running flip's page
 is compared with the heads and the offer as before. A copy that already holds
 the page makes the flip wait, so each side waits for the other and both
 complete. While a tenant has a flip pending (``tenant_pending``), its
@@ -459,9 +467,11 @@ grant, the table-line compares between slots are registered before they hold
 table reads back, and the copy addresses are formed in the stage after the
 grant. The pending flips' pages are compared with the copy slots and with the
 head candidates into registers. The bank intake compares one request with
-the 17 pending pages and the running one in its take cycle, and the demotion
-offer is compared with them in its own cycle, each a 26-bit compare ahead of
-a short OR. The widest adds are the 22-bit table line address and the 18-bit
+the 17 pending pages and the running one in its take cycle, and the
+registered demotion offer is compared with them in its acceptance cycle, each
+a 26-bit compare ahead of a short OR. The offer is registered because its
+compare from the port, through the start decision into the token charge,
+missed setup at the slow corner by 33.37 ps. The widest adds are the 22-bit table line address and the 18-bit
 bucket sum.
 
 Proof
@@ -547,6 +557,10 @@ backpressure and error injection, checks port hashes and that the engine
 never has two accesses to one line in flight, counting a table write from its
 acceptance at the remap port until its ``write_done``. ``akm_mig_chk``
 asserts the same for table lines at the engine's ports (``table_line_alone``).
+It also asserts that a demotion starts with exactly the offer on
+``frame.demote_*`` in that cycle, that the offer stays unchanged while it
+waits, and that no demotion starts on the page of a running flip or of a
+pending flip with its tokens (``demote_off_flip_page``).
 
 For flips, each bank model holds a flip request until it is taken, asks
 again after the next wake when it was refused, and checks that all four banks

@@ -17,6 +17,18 @@ module akm_mig_chk
     input logic             [        OPS-1:0]               slot_demote,
     input logic             [        OPS-1:0][TENANT_W-1:0] slot_tenant,
     input logic             [        OPS-1:0]               alloc,
+    input logic             [     PAGE_W-1:0]               alloc_page,
+    input logic             [   TENANT_W-1:0]               alloc_tenant,
+    input logic             [    FRAME_W-1:0]               alloc_frame,
+    input logic                                             flip_busy,
+    input logic             [     PAGE_W-1:0]               flip_page,
+    input logic             [ FLIP_PENDING-1:0]             claim_valid,
+    input logic             [ FLIP_PENDING-1:0][PAGE_W-1:0] claim_page,
+    input logic                                             demote_valid,
+    input logic                                             demote_ready,
+    input logic             [    FRAME_W-1:0]               demote_frame,
+    input logic             [     PAGE_W-1:0]               demote_page,
+    input logic             [   TENANT_W-1:0]               demote_tenant,
     input logic                                             charge_valid,
     input logic             [   TENANT_W-1:0]               charge_tenant,
     input logic             [NUM_TENANTS-1:0]               tokens_ok,
@@ -74,6 +86,39 @@ module akm_mig_chk
     assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= TENANT_CAP)
     else $error("%m: tenant %0d runs %0d operations", tenant, count);
   end
+
+  // Demotion starts
+  logic demote_start;
+  logic demote_on_claim;
+
+  assign demote_start = alloc[MIG_DEMOTE_SLOT];
+
+  always_comb begin
+    demote_on_claim = 1'b0;
+    for (int index = 0; index < int'(FLIP_PENDING); index++) begin
+      if (claim_valid[index] && (claim_page[index] == alloc_page)) begin
+        demote_on_claim = 1'b1;
+      end
+    end
+  end
+
+  demote_off_flip_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      demote_start |-> !(flip_busy && (alloc_page == flip_page)) && !demote_on_claim)
+  else $error("%m: demotion of page %h starts under a pending or running flip", alloc_page);
+
+  demote_start_is_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      demote_start |-> demote_valid && demote_ready && (alloc_page == demote_page) &&
+      (alloc_tenant == demote_tenant) && (alloc_frame == demote_frame))
+  else $error("%m: demotion starts without the offer of page %h", demote_page);
+
+  // The start takes the offer from a copy made a cycle earlier
+  demote_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      demote_valid && !demote_ready |=> !demote_valid ||
+      $stable({demote_frame, demote_page, demote_tenant}))
+  else $error("%m: demotion offer changed before it was taken");
 
   // The demotion slot demotes, the others promote
   for (genvar index = 0; index < OPS; index++) begin : g_slot
@@ -315,6 +360,18 @@ bind akm_mig akm_mig_chk u_akm_mig_chk (
     .slot_demote(slot_demote),
     .slot_tenant(slot_tenant),
     .alloc(alloc),
+    .alloc_page(alloc_page),
+    .alloc_tenant(alloc_tenant),
+    .alloc_frame(alloc_frame),
+    .flip_busy(flip_busy),
+    .flip_page(flip_page),
+    .claim_valid(claim_valid),
+    .claim_page(claim_page),
+    .demote_valid(frame.demote_valid),
+    .demote_ready(frame.demote_ready),
+    .demote_frame(frame.demote_frame),
+    .demote_page(frame.demote_page),
+    .demote_tenant(frame.demote_tenant),
     .charge_valid(charge_valid),
     .charge_tenant(charge_tenant),
     .tokens_ok(tokens_ok),

@@ -21,9 +21,9 @@ module akm_mig_start
     input  logic [NUM_TENANTS-1:0] avail,
     input  logic                   demote_valid,
     output logic                   demote_ready,
-    input  logic [    FRAME_W-1:0] demote_frame,
-    input  logic [     PAGE_W-1:0] demote_page,
-    input  logic [   TENANT_W-1:0] demote_tenant,
+    input  logic [    FRAME_W-1:0] offer_frame,
+    input  logic [     PAGE_W-1:0] offer_page,
+    input  logic [   TENANT_W-1:0] offer_tenant,
     output logic [NUM_TENANTS-1:0] quota_wait,
     input  logic [NUM_TENANTS-1:0] quota_drop,
 
@@ -181,9 +181,35 @@ module akm_mig_start
     pick_tenant = upper_found ? upper : lower;
   end
 
+  // We take the offer from a copy registered a cycle earlier, because the
+  // page compares from the port missed timing. The allocator holds an offer
+  // unchanged until it is taken or withdrawn.
+  logic offer_held;
+  logic [FRAME_W-1:0] demote_frame;
+  logic [PAGE_W-1:0] demote_page;
+  logic [TENANT_W-1:0] demote_tenant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_held <= 1'b0;
+    end else begin
+      offer_held <= demote_valid && !demote_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (demote_valid) begin
+      demote_frame  <= offer_frame;
+      demote_page   <= offer_page;
+      demote_tenant <= offer_tenant;
+    end
+  end
+
   // Flips, demotions and promotions start in different cycles, never back to
   // back, and a flip goes first
   logic demote_claimed;
+  logic demote_idle_ready;
+  logic demote_offer_clear;
 
   always_comb begin
     demote_claimed = 1'b0;
@@ -194,9 +220,12 @@ module akm_mig_start
     end
   end
 
-  assign demote_ready = demote_enable && !slot_busy[MIG_DEMOTE_SLOT] &&
-      !alloc_last && !flip_start && tokens_ready[demote_tenant] &&
+  // Without an offer, ready only tells the allocator that the slot is free
+  assign demote_idle_ready = demote_enable && !slot_busy[MIG_DEMOTE_SLOT] &&
+      !alloc_last && !flip_start;
+  assign demote_offer_clear = offer_held && tokens_ready[demote_tenant] &&
       under_cap[demote_tenant] && !(flip_busy && (demote_page == flip_page)) && !demote_claimed;
+  assign demote_ready = demote_idle_ready && (!demote_valid || demote_offer_clear);
   assign demote_take = demote_valid && demote_ready;
 
   // Candidates the allocator gave up on
