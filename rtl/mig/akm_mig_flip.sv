@@ -115,6 +115,7 @@ module akm_mig_flip
   logic [TENANT_W-1:0] intake_tenant;
   logic intake_merged;
   logic intake_keep;
+  logic intake_hold;
   logic [NUM_TENANTS-1:0] intake_match;
 
   akm_rr_arb #(
@@ -123,7 +124,7 @@ module akm_mig_flip
       .clk(clk),
       .rst_n(rst_n),
       .req(bank_req_valid),
-      .advance(rst_n),
+      .advance(rst_n && !intake_hold),
       .grant(bank_grant),
       .grant_idx(bank_index),
       .grant_valid(bank_any)
@@ -142,12 +143,12 @@ module akm_mig_flip
   // to the wake cycle itself, because the bank is woken by that same wake
   assign intake_merged = (busy && !to_device && (page == intake_page)) || (intake_match != '0) ||
       (control_pending && !control_to_device && (control_page == intake_page));
-  assign intake_keep = bank_any && !intake_merged && !pending[intake_tenant];
+  assign intake_keep = bank_any && !intake_hold && !intake_merged && !pending[intake_tenant];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    assign bank_req_ready[bank] = rst_n && bank_grant[bank];
-    assign bank_req_refused[bank] = rst_n && bank_grant[bank] && !intake_merged &&
-        pending[intake_tenant];
+    assign bank_req_ready[bank] = rst_n && bank_grant[bank] && !intake_hold;
+    assign bank_req_refused[bank] = rst_n && bank_grant[bank] && !intake_hold &&
+        !intake_merged && pending[intake_tenant];
   end
 
   // Control intake. A command merges into the running flip only while its
@@ -169,10 +170,14 @@ module akm_mig_flip
     end
   end
 
-  // A bank request kept in this cycle for the same page is merged next cycle
-  assign cmd_new = !cmd_merge_running && (cmd_match == '0) && !control_pending &&
-      !(intake_keep && !cmd_to_device && (intake_page == cmd_page));
+  assign cmd_new = !cmd_merge_running && (cmd_match == '0) && !control_pending;
   assign cmd_ready = rst_n && (cmd_merge_running || (cmd_match != '0) || cmd_new);
+
+  // A new command to host bias holds the bank intake for its cycle. A bank
+  // request for the same page then merges into it a cycle later. We hold
+  // every bank rather than compare pages, because cmd_ready waited for the
+  // intake pick and its page compare and missed timing.
+  assign intake_hold = cmd_valid && !cmd_to_device && cmd_new;
 
   // Page hold of every pending flip, registered. An entry is trusted from
   // the second cycle after it was written.
