@@ -2058,12 +2058,12 @@ a copy made the same way against its whole suite with
      - Test
      - Result
    * - M044
-     - ``akm_mig_flip.sv:384``
+     - ``akm_mig_flip.sv:393``
      - pending flips cleared every cycle after reset
      - ``unit/mig/flip_soft``
      - killed, a fence with no pending flip of its page (seed 20)
    * - M045
-     - ``akm_mig_flip.sv:249``
+     - ``akm_mig_flip.sv:258``
      - wake raised in every state but FLIP_END
      - ``unit/mig/flip_soft``
      - killed, ``wake_once_per_end`` assertion in ``akm_mig_flip_chk`` (seed 20)

@@ -116,7 +116,8 @@ module akm_mig_flip
   logic intake_merged;
   logic intake_keep;
   logic intake_hold;
-  logic [NUM_TENANTS-1:0] intake_match;
+  logic [BANKS-1:0] bank_merged;
+  logic [BANKS-1:0] bank_owner_pending;
 
   akm_rr_arb #(
       .N(BANKS)
@@ -133,22 +134,30 @@ module akm_mig_flip
   assign intake_page   = bank_req_page[bank_index];
   assign intake_tenant = bank_req_tenant[bank_index];
 
+  // A bank request for the running flip's page and host bias is merged up
+  // to the wake cycle itself, because the bank is woken by that same wake.
+  // Every bank's request is compared before the pick, so the refusal at the
+  // port waits for the grant only.
   always_comb begin
-    for (int index = 0; index < int'(NUM_TENANTS); index++) begin
-      intake_match[index] = pending[index] && (pending_page[index] == intake_page);
+    for (int bank = 0; bank < int'(BANKS); bank++) begin
+      bank_merged[bank] = (busy && !to_device && (page == bank_req_page[bank])) ||
+          (control_pending && !control_to_device && (control_page == bank_req_page[bank]));
+      for (int index = 0; index < int'(NUM_TENANTS); index++) begin
+        if (pending[index] && (pending_page[index] == bank_req_page[bank])) begin
+          bank_merged[bank] = 1'b1;
+        end
+      end
+      bank_owner_pending[bank] = pending[bank_req_tenant[bank]];
     end
   end
 
-  // A bank request for the running flip's page and host bias is merged up
-  // to the wake cycle itself, because the bank is woken by that same wake
-  assign intake_merged = (busy && !to_device && (page == intake_page)) || (intake_match != '0) ||
-      (control_pending && !control_to_device && (control_page == intake_page));
+  assign intake_merged = (bank_grant & bank_merged) != '0;
   assign intake_keep = bank_any && !intake_hold && !intake_merged && !pending[intake_tenant];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     assign bank_req_ready[bank] = rst_n && bank_grant[bank] && !intake_hold;
     assign bank_req_refused[bank] = rst_n && bank_grant[bank] && !intake_hold &&
-        !intake_merged && pending[intake_tenant];
+        !bank_merged[bank] && bank_owner_pending[bank];
   end
 
   // Control intake. A command merges into the running flip only while its
