@@ -863,10 +863,15 @@ class tb_all_tests extends tb_iso_tests;
     doubts.push_back(doubt);
   endfunction
 
-  // A line whose write-back was lost may hold any value it held before, the others are exact again
+  // A line whose write-back was lost may hold any value it held before, the others are exact again.
+  // A WB_ERR that found the fault queue full was dropped, so after an overflow during the doubt
+  // every line of the page counts as lost.
   function void release_doubts(bit all);
     for (int d = doubts.size() - 1; d >= 0; d--) begin
+      bit overflowed = 0;
       if (!all && doubts[d].release_at > env.now) continue;
+      foreach (overflow_seen[o]) if (overflow_seen[o] >= doubts[d].opened) overflowed = 1;
+      if (overflowed) tb_log::count("all_doubt_overflow");
       for (int i = 0; i < LINES_PER_PAGE; i++) begin
         line_t line = page_line(doubts[d].page, i);
         bit lost = 0;
@@ -876,9 +881,9 @@ class tb_all_tests extends tb_iso_tests;
             lost = 1;
           end
         end
-        if (lost) begin
+        if (lost || overflowed) begin
           env.ctx.model.end_doubt(line);
-          tb_log::count("all_walk_write_back_lost");
+          if (lost) tb_log::count("all_walk_write_back_lost");
         end else begin
           tb_line_state state = env.ctx.model.state_of(line);
           state.in_doubt = 0;

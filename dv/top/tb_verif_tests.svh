@@ -23,6 +23,7 @@ class tb_verif_tests extends tb_all_tests;
       "flush_behind_flip": flush_behind_flip();
       "host_wrline_fill_err": host_wrline_fill_err();
       "wb_walk_err": wb_walk_err();
+      "wb_err_overflow": wb_err_overflow();
       default: super.run_other(name);
     endcase
   endtask
@@ -679,5 +680,89 @@ class tb_verif_tests extends tb_all_tests;
       check_page_home(page);
       expect_bias_faults_only(text, 1);
     end
+  endtask
+  // Dirty write-backs of a page whose table walk fails, while the fault queue is full of fill
+  // errors of another page. Their WB_ERR is dropped and FAULT_OVERFLOW set, so the doubt on the
+  // page must end with its dirty lines allowed any value they held before.
+  task wb_err_overflow();
+    env.start();
+    directed_mode();
+    for (int round = 0; round < 2; round++) begin
+      int unsigned tenant = 1 + pick(NUM_TENANTS - 1);
+      longint unsigned page = fresh_page();
+      longint unsigned filler = fresh_page();
+      longint unsigned table_line = env.ctx.tiers.remap_line(page);
+      line_t dirty[$];
+      line_t fills[$];
+      line_data_t old_memory[$];
+      tb_axi_txn txns[$];
+      logic [APB_DATA_W-1:0] count;
+      logic [APB_DATA_W-1:0] status;
+      int unsigned popped_before = faults_seen.size();
+      int unsigned overflows_before = overflow_seen.size();
+      string text = $sformatf("round %0d", round);
+
+      make_page(page, 0, 0);
+      preload_page(page);
+      preload_page(filler);
+      page_lines(page, 8 * round, 4, dirty);
+      foreach (dirty[i]) begin
+        txns.push_back(env.dev[i%NUM_DEV_PORTS].write_line(
+                       dirty[i], random_line(), '1, 3, AXI_USER_W'(tenant)));
+      end
+      foreach (txns[i]) env.wait_txn(txns[i]);
+      flip_ok(page, 1, tenant);
+      expect_bias_faults_only(text, 1);
+      foreach (dirty[i]) old_memory.push_back(env.ctx.ddr.peek(dirty[i]));
+
+      // Fill errors of the other page take every entry of the fault queue
+      page_lines(filler, 0, FAULT_DEPTH, fills);
+      foreach (fills[i]) begin
+        env.ctx.ddr.read_error[fills[i]] = 1;
+        env.ctx.fail_lines[fills[i]] = 1;
+      end
+      txns.delete();
+      foreach (fills[i]) txns.push_back(env.dev[i%NUM_DEV_PORTS].read_line(fills[i], 1, 3));
+      foreach (txns[i]) env.wait_txn(txns[i]);
+      foreach (fills[i]) begin
+        env.ctx.ddr.read_error.delete(fills[i]);
+        env.ctx.fail_lines.delete(fills[i]);
+      end
+      env.cycles(20);
+      env.apb.read(REG_FAULT_COUNT, count);
+      env.apb.read(REG_INT_STATUS, status);
+      tb_log::check(count[4:0] == FAULT_DEPTH && !status[INT_FAULT_OVERFLOW], $sformatf(
+                    "%s: fault queue holds %0d entries with overflow %0d before the flush, want %0d and 0",
+                    text, count[4:0], status[INT_FAULT_OVERFLOW], FAULT_DEPTH));
+
+      // The page's table line fails while the page is flushed, as the random test does it
+      doubt_page(page, 100);
+      env.ctx.hbm.read_error[table_line] = 1;
+      env.ctx.fail_pages[page] = 1;
+      env.flush(page_line(page, 0), page_line(page, LINES_PER_PAGE - 1), 0);
+      env.cycles(100);
+      env.ctx.hbm.read_error.delete(table_line);
+      env.ctx.fail_pages.delete(page);
+
+      pop_faults();
+      tb_log::check(overflow_seen.size() > overflows_before, {text, ": FAULT_OVERFLOW not set"});
+      for (int i = popped_before; i < faults_seen.size(); i++) begin
+        tb_log::check(faults_seen[i].kind == FLT_FILL_ERR && page_of(faults_seen[i].line) == filler,
+                      $sformatf("%s: fault %s line %h, want only the filler's FILL_ERR", text,
+                                faults_seen[i].kind.name(), faults_seen[i].line));
+      end
+      release_doubts(1);
+
+      // The write-backs never reached memory, and the reads are judged by the model
+      foreach (dirty[i]) begin
+        tb_log::check(env.ctx.ddr.peek(dirty[i]) == old_memory[i], $sformatf(
+                      "%s: line %h was written to memory although its walk failed", text,
+                      dirty[i]));
+        tb_log::count("wb_err_overflow_lost");
+      end
+      foreach (dirty[i]) check_line(dirty[i], (i + 1) % NUM_DEV_PORTS);
+      expect_bias_faults_only(text, 1);
+    end
+    require_cover("wb_err_overflow_lost", 8);
   endtask
 endclass
