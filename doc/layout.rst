@@ -136,12 +136,12 @@ produce the figure.
      - 726.41
      - pass
    * - ``akm_mig``
-     - 111,144
+     - 113,548
      - 9,422
      - 16
-     - -37.24
-     - 396.92
-     - fail, setup at WC
+     - 46.49
+     - 473.15
+     - pass
    * - ``akm_lane`` (lane 0)
      - 98,993
      - 18,378
@@ -203,8 +203,8 @@ The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
 measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
 PNR_UNITS=<wrapper>``, one wrapper at a time, and the regulator gave the
 same figures again at commit 67cf37a. The ``akm_mig`` rows were measured with ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_mig_pnr`` on the tree with the registered demotion offer
-described below. The rows of ``akm_ctrl``, ``akm_hot``, ``akm_host_agent``,
+PNR_UNITS=akm_mig_pnr`` on the tree with the registered demotion offer and
+the flip intake changes described below. The rows of ``akm_ctrl``, ``akm_hot``, ``akm_host_agent``,
 ``akm_req_xbar`` and ``akm_frame`` were measured on the tree at commit
 67cf37a, the ``akm_ctrl``
 row by the synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` and the
@@ -419,17 +419,28 @@ accepts it at the earliest in its second cycle, so those compares start at
 flops. They are made in the cycle of acceptance, against the flips of that
 cycle.
 
-That path now meets setup. The run still misses at WC by 37.24 ps, on a
-path through the unit from port to port. It starts at the valid of bank 2's
-flip request (``flip_req_valid[2]``) and runs through the intake round robin
-of ``akm_mig_flip``, the select of the intake page, its 26-bit compare with
-the page of the control command (``cmd_new``) and ends at ``flip_cmd_ready``
-(arrival 1,645 ps, 820 ps of it inside the unit). The next core-clock path
-starts at the candidate port's ``head_valid`` of tenant 2
-(``cand_forward[421]``) and runs through the start decision in
-``akm_mig_start`` into ``tokens[220]`` of ``u_bucket``, with 57.63 ps of
-slack. Hold slack before clock tree synthesis is -58.08 ps at WC and
--102.65 ps at BC, on the I/O paths, and is not judged at this stage.
+That path then met setup, but the unit still missed at WC by 37.24 ps on a
+path from port to port. It started at the valid of bank 2's flip request
+(``flip_req_valid[2]``) and ran through the intake round robin of
+``akm_mig_flip``, the select of the intake page and its 26-bit compare with
+the page of the control command into ``flip_cmd_ready``. A new command to
+host bias now holds the bank intake for its own cycle instead, so
+``cmd_ready`` no longer looks at the bank requests. The next run missed by
+31.24 ps from ``flip_req_valid[1]`` to ``flip_req_refused[3]``, 19 cells
+through the round robin, the page select and the compares with the pending
+flips. Every bank's request is now compared with the pending and running
+flips before the pick, and the grant only selects the result.
+
+With both changes the unit meets setup at WC with 46.49 ps to spare
+(113,548 cells, ``u_flip`` grew from 11,011 to 14,225 cells with the
+per-bank compares). The worst path starts at the candidate port
+(``cand_forward[430]``) and runs through the start decision in
+``akm_mig_start`` into ``tokens[156]`` of ``u_bucket``, 27 cells with an
+arrival of 1,979.04 ps. The worst port-to-port path runs from
+``frame_backward[95]`` to ``frame_forward[89]`` with 129.94 ps, and no path
+of the flip ports is among the 20 worst of either kind. Hold slack before
+clock tree synthesis is -58.08 ps at WC and -102.65 ps at BC, on the I/O
+paths, and is not judged at this stage.
 
 The fault reports of ``akm_ctrl`` got an input register in front of the
 fault queue. Before it, the worst path started at the fault input of ingress
@@ -571,10 +582,10 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - ``u_rob`` 30,307 (``u_out`` 7,922 of them), ``u_wtrack`` 8,791,
        ``u_wr_burst`` 689
    * - ``akm_mig``
-     - 111,144
+     - 113,548
      - 9,422
      - 16
-     - ``u_copy`` 20,083, ``u_start`` 15,606, ``u_flip`` 11,978,
+     - ``u_copy`` 20,173, ``u_start`` 15,673, ``u_flip`` 14,225,
        ``u_lookup`` 10,626, ``u_bucket`` 9,947, each copy slot about 4,450
    * - ``akm_lane`` (lane 0)
      - 98,993

@@ -907,7 +907,10 @@ two open:
   tell when the drop happened, so while a remap table line fails its reads,
   reads of its pages are not judged, and a line with a ``WB_ERR`` may
   afterwards hold any value it held before. ``wb_walk_err`` checks the exact
-  outcome.
+  outcome. A ``WB_ERR`` that finds the fault queue full is dropped like any
+  other fault (Registers, Fault queue), so when FAULT_OVERFLOW is seen while
+  a page is in doubt, every line of that page may afterwards hold any value
+  it held before. ``wb_err_overflow`` builds that case.
 * Frames, Migration: a failed frame-table write leaves the frame out of use
   until the next rebuild, but the specification does not say whether its
   tenant still holds it. The design gives the tenant a new frame in its
@@ -1182,6 +1185,14 @@ test knows when the drain of a flip sent its first and last snoop.
        ``WALK_ERR``, memory must not be written, and later reads must return
        what memory holds
      - write-back dropped after a failed walk
+   * - ``wb_err_overflow``
+     - as ``wb_walk_err`` for four full-line writes of a page in DDR5, but
+       16 fill errors of another page fill the fault queue first, so the
+       ``WB_ERR`` and ``WALK_ERR`` faults of the flush are dropped. The
+       flush must set FAULT_OVERFLOW, the queue must hold only the 16
+       ``FILL_ERR`` faults, memory must not be written, and the reads after
+       the doubt on the page ends are judged by the reference model
+     - write-back lost with its fault dropped
 
 The host model now takes the write of a WrLine that ends with GO_ERR out of
 the reference model (``write_cancel``), where it used to stop checking the

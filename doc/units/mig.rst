@@ -305,8 +305,12 @@ request, because ``cmd_done`` must come with the wake. A FLIP_CMD to host
 bias merges into a tenant's pending flip of its page, which then carries a
 software bit, and otherwise fills control's pending flip. Control sends one
 command at a time, so its pending flip is always free when a command comes.
-A command that matches a bank request being kept in the same cycle waits one
-cycle and then merges.
+In a cycle where a new FLIP_CMD to host bias is taken into control's pending
+flip, no bank request is taken (``req_ready`` is low for every bank). A bank
+request for the same page then merges into the command's flip a cycle later,
+so the two never hold one page in two pending flips. ``cmd_ready`` depends
+only on the command and the flip slot's own state, never on the bank
+requests.
 
 For example, tenant 3's bank asks for page P while tenant 5's flip of Q runs.
 The request fills tenant 3's entry. A request of tenant 4 for P, a cycle
@@ -466,13 +470,17 @@ mark of a copy read, the line pick of each slot is registered before the
 grant, the table-line compares between slots are registered before they hold
 table reads back, and the copy addresses are formed in the stage after the
 grant. The pending flips' pages are compared with the copy slots and with the
-head candidates into registers. The bank intake compares one request with
-the 17 pending pages and the running one in its take cycle, and the
-registered demotion offer is compared with them in its acceptance cycle, each
-a 26-bit compare ahead of a short OR. The offer is registered because its
-compare from the port, through the start decision into the token charge,
-missed setup at the slow corner by 33.37 ps. The widest adds are the 22-bit table line address and the 18-bit
-bucket sum.
+head candidates into registers. The bank intake compares the request of every
+bank with the 17 pending pages and the running one before the round robin
+picks one, and the registered demotion offer is compared with them in its
+acceptance cycle, each a 26-bit compare ahead of a short OR. The offer is
+registered because its compare from the port, through the start decision into
+the token charge, missed setup at the slow corner by 33.37 ps. The intake
+compares come ahead of the pick because ``req_refused`` waited for the pick,
+the page select and the compares in series and missed by 31.24 ps, after
+``cmd_ready`` had stopped waiting for the intake (it missed by 37.24 ps with
+the registered offer). The widest adds are the 22-bit table line address and
+the 18-bit bucket sum.
 
 Proof
 -----

@@ -328,7 +328,7 @@ its reason.
 6. Device partial-line writes take two bank pipeline slots, because the data
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
-   (`make pnr PNR_TARGET=synth`, before placement) three units miss setup at
+   (`make pnr PNR_TARGET=synth`, before placement) two units miss setup at
    the slow corner. `akm_bank` misses by 514.85 ps (`PNR_UNITS=akm_bank_pnr`,
    on the tree at commit 2068d6f, with the quota per tenant from flops, the
    kept buffer entry and the lane busy bits), against 473.68 ps before those
@@ -347,23 +347,25 @@ its reason.
    `req_ready`), and holds 135,005 cells against its budget of 150,000 (was
    156,515). A write's ready no longer comes from the port's acceptance
    grant, and the accepted write is selected by the one-hot grant again.
-   `akm_mig` misses by 33.37 ps (`PNR_UNITS=akm_mig_pnr`, at commit
-   67cf37a, 110,862 cells), against 139.83 ps of slack on an older tree
-   with 80,177 cells. Its worst path runs from the page of the frame
-   allocator's demotion offer at the port through its compares with the
-   pages of pending and running bias flips (`demote_claimed` and the
-   `flip_page` check in `akm_mig_start`) and the start decision into the
-   token buckets' charge.
-   The fix belongs in the RTL, for example a register ahead of that
-   compare.
-   A change that registers the demotion offer was built and met that path,
-   but the unit still missed by 37.24 ps on a path from a bank's flip
-   request valid to `flip_cmd_ready`. On the tree with it and the bank
-   changes of item 4, `top/tier_all_random` seed 3 returned wrong data
-   (a line of page 8f448 read back with bytes of zero after failed copy
-   reads of that page) and seed 1 missed a cover point, and the tree with the
-   bank changes but without it passed seed 3. The change was taken out
-   before landing, and the wrong data has not been explained.
+   `akm_mig` now meets setup, with 46.49 ps to spare at the slow corner
+   (`PNR_UNITS=akm_mig_pnr`, 113,548 cells), where it missed by 33.37 ps at
+   commit 67cf37a. The demotion offer of the frame allocator is registered
+   before its compares with the pages of pending and running flips, a new
+   FLIP_CMD to host bias holds the bank flip intake for its cycle so that
+   `flip_cmd_ready` no longer waits for the intake (-37.24 ps with the
+   registered offer alone), and the bank requests are compared with the
+   pending flips before the intake pick (-31.24 ps on `flip_req_refused`
+   before that). Its worst path now runs from the candidate port through
+   the start decision into the token buckets. An earlier tree with the
+   registered offer and the bank changes of item 4 returned wrong data in
+   `top/tier_all_random` seed 3 (line 8f448015). The data was lost by
+   design, not by the offer. A dirty write-back of that line failed its
+   table walk during an injected remap read error, so it was dropped with
+   `WB_ERR`, but that `WB_ERR` found the fault queue full and was dropped
+   with FAULT_OVERFLOW. The test took a page's doubt as cleared when it saw
+   no `WB_ERR` for a line, and now takes every line of the page as lost
+   after an overflow during the doubt (`top/wb_err_overflow` builds the
+   case, `doc/verification.rst`).
    `akm_ctrl` misses by 18.67 ps on the APB read from `apb_paddr[6]`
    through the tier counters' read select (`PNR_UNITS=akm_ctrl_pnr`, at
    commit 67cf37a), which placement repaired in an earlier run (no setup
