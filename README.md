@@ -365,7 +365,14 @@ its reason.
    with FAULT_OVERFLOW. The test took a page's doubt as cleared when it saw
    no `WB_ERR` for a line, and now takes every line of the page as lost
    after an overflow during the doubt (`top/wb_err_overflow` builds the
-   case, `doc/verification.rst`).
+   case, `doc/verification.rst`). On the tree with that test fix, seed 3
+   passes again with the registered offer and the bank changes. With the
+   registered offer and the flip intake changes but without the bank
+   changes, `top/tier_all_random` seed 3 commits 11 demotions against its
+   minimum of 12 and fails on that cover point alone (`make test
+   SUITE=dv/top TESTS=tier_all_random`). That run has no flips, so the flip
+   intake changes take no part in it, and the offer is only taken a cycle
+   later than before. Why the count falls below 12 has not been found.
    `akm_ctrl` misses by 18.67 ps on the APB read from `apb_paddr[6]`
    through the tier counters' read select (`PNR_UNITS=akm_ctrl_pnr`, at
    commit 67cf37a), which placement repaired in an earlier run (no setup
