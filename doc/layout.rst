@@ -136,12 +136,12 @@ produce the figure.
      - 726.41
      - pass
    * - ``akm_mig``
-     - 110,862
-     - 9,369
+     - 113,548
+     - 9,422
      - 16
-     - -33.37
-     - 409.03
-     - fail, setup at WC
+     - 46.49
+     - 473.15
+     - pass
    * - ``akm_lane`` (lane 0)
      - 98,993
      - 18,378
@@ -202,9 +202,11 @@ produce the figure.
 The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
 measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
 PNR_UNITS=<wrapper>``, one wrapper at a time, and the regulator gave the
-same figures again at commit 67cf37a. The rows of ``akm_mig``,
-``akm_hot``, ``akm_host_agent`` and ``akm_req_xbar`` were measured on the
-tree at commit 67cf37a with ``make pnr PNR_TARGET=synth
+same figures again at commit 67cf37a. The ``akm_mig`` row was measured with
+``make pnr PNR_TARGET=synth PNR_UNITS=akm_mig_pnr`` at commit d877c8f, with
+the registered demotion offer and the flip intake changes described below.
+The rows of ``akm_hot``, ``akm_host_agent`` and ``akm_req_xbar`` were
+measured on the tree at commit 67cf37a with ``make pnr PNR_TARGET=synth
 PNR_UNITS=<wrapper>``. The runs of ``akm_hot``, ``akm_host_agent`` and
 ``akm_req_xbar`` were stopped in the flow's closing metrics and power
 report, after the netlist and our timing reports had been written, and
@@ -409,24 +411,39 @@ start decision in ``akm_mig_start`` and the charge into the 18-bit adders of
 the token buckets (arrival 2,292 ps). The buckets now compute the next count
 both with and without a charge and only select on the charge.
 
-Those changes met setup with 139.83 ps to spare (80,177 cells). On the tree
-at commit 67cf37a the unit holds 110,862 cells and misses setup at WC by
-33.37 ps. The worst path starts at bit 0 of the page of the frame
-allocator's demotion offer (``frame_backward[20]``), which arrives at
-824.90 ps with the port delay. It runs through the compares of that page
-with the pages of pending and running bias flips (``demote_claimed`` and the
-``flip_page`` check), the demotion's ``demote_ready`` and the start decision
-in ``akm_mig_start`` (13 cells), and through the charge select of the token
-buckets in ``akm_mig_bucket`` (14 cells) into ``tokens[220]`` of
-``u_bucket``, with an arrival of 2,048.05 ps. The report holds 20 failing
-endpoints, between -33.37 ps and -2.56 ps, and every one of them starts at
-that input and ends in the buckets (``tokens``, ``carry`` and
-``fraction``). The demotion offer's page compares thus sit in series with
-the start decision and the token charge in one cycle, and the fix belongs
-in the RTL (for example a register ahead of the compares).
-The paths were read with ``scripts/worst_paths.py build/pnr/akm_mig_pnr``.
-Hold slack before clock tree synthesis is -58.08 ps at WC and -102.65 ps at
-BC, on the I/O paths, and is not judged at this stage.
+On the tree with bias flips the engine met setup with 139.83 ps to spare
+(80,177 cells). As the design grew to about 110,900 cells it missed setup at
+WC by 33.37 ps, and all 20 failing endpoints started at bit 0 of the page of
+the demotion offer (``frame_backward[20]``). That path ran through the
+offer's compares with the running flip's page and the pending flips' pages
+(``demote_claimed``), into ``demote_ready``, the start decision and the
+charge of the token buckets. The start logic now registers the offer and
+accepts it at the earliest in its second cycle, so those compares start at
+flops. They are made in the cycle of acceptance, against the flips of that
+cycle.
+
+That path then met setup, but the unit still missed at WC by 37.24 ps on a
+path from port to port. It started at the valid of bank 2's flip request
+(``flip_req_valid[2]``) and ran through the intake round robin of
+``akm_mig_flip``, the select of the intake page and its 26-bit compare with
+the page of the control command into ``flip_cmd_ready``. A new command to
+host bias now holds the bank intake for its own cycle instead, so
+``cmd_ready`` no longer looks at the bank requests. The next run missed by
+31.24 ps from ``flip_req_valid[1]`` to ``flip_req_refused[3]``, 19 cells
+through the round robin, the page select and the compares with the pending
+flips. Every bank's request is now compared with the pending and running
+flips before the pick, and the grant only selects the result.
+
+With both changes the unit meets setup at WC with 46.49 ps to spare
+(113,548 cells, ``u_flip`` grew from 11,011 to 14,225 cells with the
+per-bank compares). The worst path starts at the candidate port
+(``cand_forward[430]``) and runs through the start decision in
+``akm_mig_start`` into ``tokens[156]`` of ``u_bucket``, 27 cells with an
+arrival of 1,979.04 ps. The worst port-to-port path runs from
+``frame_backward[95]`` to ``frame_forward[89]`` with 129.94 ps, and no path
+of the flip ports is among the 20 worst of either kind. Hold slack before
+clock tree synthesis is -58.08 ps at WC and -102.65 ps at BC, on the I/O
+paths, and is not judged at this stage.
 
 The fault reports of ``akm_ctrl`` got an input register in front of the
 fault queue. Before it, the worst path started at the fault input of ingress
@@ -711,10 +728,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - ``u_rob`` 30,307 (``u_out`` 7,922 of them), ``u_wtrack`` 8,791,
        ``u_wr_burst`` 689
    * - ``akm_mig``
-     - 110,862
-     - 9,369
+     - 113,548
+     - 9,422
      - 16
-     - ``u_copy`` 20,083, ``u_start`` 15,741, ``u_flip`` 11,561
+     - ``u_copy`` 20,173, ``u_start`` 15,673, ``u_flip`` 14,225,
+       ``u_lookup`` 10,626, ``u_bucket`` 9,947, each copy slot about 4,450
    * - ``akm_lane`` (lane 0)
      - 98,993
      - 18,378

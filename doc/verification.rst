@@ -834,6 +834,11 @@ These run beside the tiering checks above, from the testbench only:
 * ``tier_all_random`` needs at least 24 promotions and 12 demotions
   (``+PROMOTIONS`` and ``+DEMOTIONS`` change the goal).
 
+Seed 3 runs for 48,000 cycles instead of 40,000. With the demotion offer of
+the frame allocator registered in the migration engine, its 40,000 cycles
+committed 11 demotions, and 48,000 commit 19 demotions and 36 promotions.
+The goal stays as above. Seed 5 runs for 48,000 cycles for the same reason.
+
 ``tier_reset_mid`` waits until a promotion is 60 to 260 cycles past its
 frame table write, or a demotion has written one of its lines to DDR5 at
 least 20 cycles earlier while the table still puts the page in HBM, and
@@ -907,7 +912,10 @@ two open:
   tell when the drop happened, so while a remap table line fails its reads,
   reads of its pages are not judged, and a line with a ``WB_ERR`` may
   afterwards hold any value it held before. ``wb_walk_err`` checks the exact
-  outcome.
+  outcome. A ``WB_ERR`` that finds the fault queue full is dropped like any
+  other fault (Registers, Fault queue), so when FAULT_OVERFLOW is seen while
+  a page is in doubt, every line of that page may afterwards hold any value
+  it held before. ``wb_err_overflow`` builds that case.
 * Frames, Migration: a failed frame-table write leaves the frame out of use
   until the next rebuild, but the specification does not say whether its
   tenant still holds it. The design gives the tenant a new frame in its
@@ -1182,6 +1190,14 @@ test knows when the drain of a flip sent its first and last snoop.
        ``WALK_ERR``, memory must not be written, and later reads must return
        what memory holds
      - write-back dropped after a failed walk
+   * - ``wb_err_overflow``
+     - as ``wb_walk_err`` for four full-line writes of a page in DDR5, but
+       16 fill errors of another page fill the fault queue first, so the
+       ``WB_ERR`` and ``WALK_ERR`` faults of the flush are dropped. The
+       flush must set FAULT_OVERFLOW, the queue must hold only the 16
+       ``FILL_ERR`` faults, memory must not be written, and the reads after
+       the doubt on the page ends are judged by the reference model
+     - write-back lost with its fault dropped
 
 The host model now takes the write of a WrLine that ends with GO_ERR out of
 the reference model (``write_cancel``), where it used to stop checking the
@@ -2251,12 +2267,12 @@ a copy made the same way against its whole suite with
      - Test
      - Result
    * - M044
-     - ``akm_mig_flip.sv:379``
+     - ``akm_mig_flip.sv:393``
      - pending flips cleared every cycle after reset
      - ``unit/mig/flip_soft``
      - killed, a fence with no pending flip of its page (seed 20)
    * - M045
-     - ``akm_mig_flip.sv:244``
+     - ``akm_mig_flip.sv:258``
      - wake raised in every state but FLIP_END
      - ``unit/mig/flip_soft``
      - killed, ``wake_once_per_end`` assertion in ``akm_mig_flip_chk`` (seed 20)
@@ -2271,7 +2287,7 @@ a copy made the same way against its whole suite with
      - ``unit/mig/promote_basic``
      - killed, page not committed within 6,000 cycles (seed 1)
    * - M048
-     - ``akm_mig_start.sv:191``
+     - ``akm_mig_start.sv:217``
      - demotion held by any pending flip
      - ``unit/mig/flip_random``
      - survived ``flip_promote`` and 40 of the 41 ``mig`` runs, killed by
@@ -2550,12 +2566,12 @@ below, each ``scripts/mutants.py run --ids <row> --jobs 1`` with a
      - Fault
      - Result
    * - M078
-     - ``akm_mig_flip.sv:305``
+     - ``akm_mig_flip.sv:319``
      - shootdown state left while the grant is low
      - killed by ``mig/flip_table_error`` seed 25, ``slot_busy_while_running``
        assertion in ``akm_mig_flip_chk``
    * - M079
-     - ``akm_mig_flip.sv:348``
+     - ``akm_mig_flip.sv:362``
      - flip from the control registers not marked as software
      - killed by ``mig/flip_unchanged`` seed 21, flip end without ``cmd_done``
    * - M080
