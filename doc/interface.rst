@@ -1113,9 +1113,13 @@ on their way into the table, and an update that still finds no room in the
 table's input is dropped and counted in UNTRACKED, so the tracker never holds
 up a lane.
 
-A page whose counter reaches its tenant's HOT_THRESHOLD while the access that
-raised it went to DDR5 becomes a promotion candidate. A threshold of zero
-means the tenant's pages never become candidates. Crossing is counted once:
+A page whose counter reaches the HOT_THRESHOLD of the tenant that holds its
+entry (the tenant that allocated it) while the access that raised it went to
+DDR5 becomes a promotion candidate of that tenant, whichever tenant made the
+access. For example, a page whose entry tenant 3 allocated, with a threshold
+of 0 for tenant 3, never becomes a candidate, even when tenant 5 with a
+threshold of 8 makes every later access. A threshold of zero means the pages
+whose entries the tenant holds never become candidates. Crossing is counted once:
 the counter must fall below the threshold again (halving, or a drop) before
 the page can become a candidate again. The candidate queue holds 64
 candidates, four per tenant in arrival order. A candidate that finds its
@@ -1129,8 +1133,9 @@ not reached yet is halved with it later, and one that meets an entry already
 swept is counted in full.
 
 When a candidate is dropped for any reason and its page stays in DDR5, the
-page's counter, if it is still tracked, is set to half its tenant's threshold
-(rounding down), so that further accesses make it cross again.
+page's counter, if it is still tracked, is set to half the threshold of the
+tenant that holds its entry (rounding down), so that further accesses make it
+cross again.
 
 Migration
 ---------

@@ -1957,9 +1957,11 @@ write into a frame that is freed again, would explain it.
 A few facts came out of the first runs. A page whose hotness entry another
 tenant allocated never became a candidate of the tenant whose access took
 its counter to that tenant's threshold, while the allocating tenant's
-threshold was zero. The specification says only "its tenant's
-HOT_THRESHOLD", so the tests give every tenant the same threshold and take
-the operation's tenant from the frame table entry. A candidate that starts
+threshold was zero. The specification then said only "its tenant's
+HOT_THRESHOLD", and it now names the tenant that holds the page's entry
+(Hotness and candidates), which is what the runs showed. The tests give
+every tenant the same threshold and take the operation's tenant from the
+frame table entry. A candidate that starts
 right after a demotion's remap write was dropped and counted, as for a
 page in flight, so ``+REFILL_AFTER`` waits until the demotion has cleared
 its frame entry.

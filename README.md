@@ -577,16 +577,3 @@ its reason.
     With the fix seed 1 passes in the last `.ci/run` (1.1359, hit rate kept
     1.0060), with little margin, and seed 2 has not been run again. How much
     of the rise the returning writes cause has not been measured.
-15. The specification does not say whose HOT_THRESHOLD decides a crossing
-    when several tenants touch one page. With a threshold of zero for every
-    tenant but one, a page whose first fills came from a tenant with
-    threshold zero never became a candidate of the tenant whose later fills
-    took its counter past that tenant's threshold (first versions of
-    `top/migerr_promote` seed 2 and `top/migerr_dirty_evict`). That fits a
-    rule that takes the threshold of the tenant that allocated the hotness
-    entry, which is one reading of "its tenant's HOT_THRESHOLD". The
-    `migerr_*` tests now give every tenant the same threshold, and the
-    specification should state the rule. The `migerr_*` tests
-    (`make test SUITE=dv/top TESTS='migerr_*'`) pass on seeds 1 and 2, but
-    `migerr_requeue` (66 to 83 s of CPU) and `migerr_demote` seed 1 (74 s)
-    take more than a minute each.
