@@ -300,9 +300,26 @@ its reason.
    (1.1608 against 1.15) and `top/tier_all_random` seeds 4 and 5 fell short
    of their demotion and promotion minimums (11 of 12 and 21 of 24), while
    the tree without them passes all nine runs (`make test COVERAGE=1
-   SUITE=dv/top TESTS=tier_all_random,iso_victim_full`). Which of the two
-   changes causes which has not been found. The held-op change also made
-   the bank's worst setup path 174 ps longer after synthesis (-689.05 ps).
+   SUITE=dv/top TESTS=tier_all_random,iso_victim_full`). Each change was then built again alone on a later tree.
+   The held-op change alone missed the latency target on `iso_victim_full`
+   seeds 3 and 4 (1.1552 and 1.1645). With held ops also woken when the
+   starvation bit clears, the replay queue's total holding only a tenant
+   with marked or charged entries and the resource event registered, the
+   four seeds gave 1.1206, 1.1164, 1.1149 and 1.1262, the two D1 bank tests
+   passed (worst hits of 185 and 243 cycles) and `tier_all_random` seeds 1,
+   2, 3 and 5 passed, but seed 4 never reached its cover point
+   `all_dirty_evict_in_copy`, and the bank missed setup by 549.19 ps after
+   synthesis. A wrong value that one build of it returned on seed 5 was the
+   testbench gap of item 7 (a `WB_ERR` dropped by a full fault queue), not
+   the bank. The refused-offer change alone keeps every `iso_victim_full`
+   seed under the limit (1.1115, 1.1093, 1.1302 and 1.1115) and passes
+   `wbb_offer_refused` (8 and 11 cycles), but `tier_all_random` seed 1 never
+   reaches `all_demote_read_copied`, even in 56,000 cycles, and seeds 4 and
+   5 fall short of their minimums unless they run longer. Counters in a
+   scratch build found no offer kept in front of one the lane would have
+   taken, and copy reads waited less behind buffered writes than with the
+   old turn, so how the changed order costs migrations has not been found.
+   Neither change is in this tree.
 5. Every SymbiYosys task is a complete proof by k-induction, but some run at
    reduced sizes or with modelled neighbours. The host credit proofs
    (request entries and write data) hold at the full 16 entries and 16 data
@@ -409,7 +426,9 @@ its reason.
    PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC error,
    worst setup and hold slack 0.08 ps). The control layout passed CTS with
    no setup or hold violation and was stopped in global routing, and a
-   later run was stopped in placement. `akm_mig`, `akm_hot`, `akm_frame`,
+   later run was stopped in placement. A run at commit 73a16d0, after the
+   counter read change, was stopped in global placement after about 1 hour
+   55 minutes beside other builds. `akm_mig`, `akm_hot`, `akm_frame`,
    `akm_ingress`, `akm_lane`, `akm_req_xbar`, `akm_host_agent`, the remap
    unit, `akm_mem_ports` and `akm_bank` have not been laid out. `make gates
    GATE_UNITS=akm_ingress_regulator_pnr` passes at commit 67cf37a, and for
@@ -433,7 +452,14 @@ its reason.
    row has its verdict. A second run, on commit 67cf37a, started with its
    own raised priority beside the other work and was still in ABC after
    4 hours 25 minutes, with 416 modules mapped and up to 18 GB in use, when
-   this list was written. It has no netlist or timing report yet.
+   this list was written. It was lost with its machine, before it wrote a
+   netlist or a timing report. A third run, on commit 1f70adf at nice 5
+   beside other builds, was stopped after 3 hours 20 minutes, still in
+   Yosys's generic optimization passes before ABC, with up to 15 GB in
+   use, to leave the cores to a CI run. `make synth` now stops after our
+   timing hook, before the flow's own metrics and power report, which took
+   40% of the frame allocator's synthesis run and would take far longer at
+   full size.
 9. Weaknesses found while the last mutant rows were finished. Rows M044 to
    M076 (deliberate test bugs) are now all killed, or proved equivalent with
    eqy (M058), and `dv/mutants/pending.txt` lists none of them. The bank's
@@ -515,20 +541,17 @@ its reason.
     machine (5,134 s in the earlier two-core run), and it has no time limit
     of its own.
 11. The top-level suite has not yet been run whole both ways on one tree. On
-    commit 67cf37a both binaries were built (`make test SUITE=dv/top
-    TESTS=apb_smoke JOBS=1 BUILD_TIMEOUT=5400`, and the same with
-    `THREADS=2`), and the runs that an earlier comparison had left open were
-    started shortest first with `nice -n -5 make test SUITE=dv/top JOBS=2
-    TEST_TIMEOUT=7200 TESTS=<names>`, and the same with `THREADS=2`. 20 runs
-    ended both ways and all of them pass in both builds. 23 ended plain and
-    20 threaded, and the threaded batch did not finish, because each
-    threaded run got 0.03 to 0.3 of a core per thread on the shared machine
-    and used 4.7 to 11.7 times the CPU of its plain run. The earlier
-    comparison, with its threaded binary from commit 2068d6f and its plain
-    one from 0f2b235 (which changes no RTL), ended 44 runs both ways with
-    the same verdicts. No run has been seen to change its verdict under
-    `--threads 2`, but 15 of the 77 runs have still not ended both ways on
-    any tree (`doc/verification.rst`, Threaded builds). The two builds draw
+    commit 1f70adf the plain build ran the whole suite (`make test
+    SUITE=dv/top JOBS=2 TEST_TIMEOUT=7200`, 80 of 81 runs passed and
+    `iso_two_aggressors` failed as listed), and the threaded build (the same
+    with `THREADS=2`) ended 13 runs, each with the plain verdict, before it
+    was stopped beside other work. Seven of them had not ended both ways on
+    any tree before. Earlier comparisons on commits 67cf37a and 2068d6f
+    ended 20 and 44 runs both ways with the same verdicts. No run has been
+    seen to change its verdict under `--threads 2`, but eight runs
+    (`tier_all_random` seeds 1, 2 and 4, `tier_reset_mid` seeds 1 to 3 and
+    `wbb_starve_top` seeds 1 and 2) have still not ended both ways on any
+    tree (`doc/verification.rst`, Threaded builds). The two builds draw
     other stimulus for the same seed (item 13), so a matching verdict is not
     a replay of the same cycles. The race that made `apb_smoke` change its
     result under `--threads 2` was in the top-level testbench, which drove
