@@ -154,10 +154,10 @@ repository, by the make target named beside it.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests, the tiering, bias flip and tenant tests included | all pass | 435 passed, 0 failed, 1 listed run failed as listed (`top/iso_two_aggressors` seed 1), 1 listed run now passes (`top/iso_parked_busy` seed 1, since taken off the list); the three bank tests listed later were run with `make test SUITE=dv/unit/bank` on the same RTL (78 passed, the 3 listed tests failed in 4 runs) | `make test` (with `COVERAGE=1`, in `.ci/run`) |
-| mutants of the enabled units (all nine), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in the last `.ci/run` with guarded builds | `make mutants` |
-| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 32 killed and M058 proved equivalent with eqy, in the last `.ci/run` (its whole mutant step: 69 killed, 2 proved equivalent, 2 waived, none not run, 757 s) | `make mutants` |
-| mutants M078 to M103 (deliberate test bugs, two more in each of thirteen modules) | every row killed, proved equivalent or waived | 20 killed, M083, M091 and M093 proved equivalent with eqy, M080, M095 and M101 open (listed in `dv/mutants/pending.txt`), in `TEST_CORES=2 scripts/mutants.py run --ids M078,...,M103 --jobs 2` and the reruns of single rows named in the verification plan, not yet in a `.ci/run` | `make mutants` |
+| unit and top-level tests, the tiering, bias flip, tenant and copy error tests included | all pass | 452 passed, 0 failed, 5 listed runs failed as listed (`top/iso_two_aggressors` seed 1, `unit/bank/wbb_offer_refused` seeds 73 and 74, `wbb_starve_owner` seed 74 and `wbb_starve_victim` seed 73), none of the listed runs now passes | `make test` (with `COVERAGE=1`, in `.ci/run`) |
+| mutants of the enabled units (all ten), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in the last `.ci/run` with guarded builds | `make mutants` |
+| mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 32 killed and M058 proved equivalent with eqy, in the last `.ci/run` | `make mutants` |
+| mutants M078 to M103 (deliberate test bugs, two more in each of thirteen modules) | every row killed, proved equivalent or waived | 20 killed, M083, M091 and M093 proved equivalent with eqy, M080, M095 and M101 open (listed in `dv/mutants/pending.txt`, not run), in the last `.ci/run` (its whole mutant step: 89 killed, 5 proved equivalent, 2 waived, 3 pending, 934 s) | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.663 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -167,8 +167,8 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
-| SymbiYosys proofs | every proof passes | 14 of 14 tasks, all complete proofs by k-induction (the fence driven by the flip slot and the 128-ID memory ID pool among them), 887 s in one run beside a unit testbench build at a load of 20 to 25 and 806 s in a second run alone (`host_credit/entries` 342 s and 328 s of its 1,200 s limit). The last `.ci/run`, with 11 tasks, took 1,026 s in the background | `make formal` |
-| line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 437 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
+| SymbiYosys proofs | every proof passes | 14 of 14 tasks, all complete proofs by k-induction (the fence driven by the flip slot and the 128-ID memory ID pool among them), 1,817 s in the background of the last `.ci/run` (`host_credit/entries` 1,107 s of its 1,800 s limit), 806 s in a run alone | `make formal` |
+| line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 457 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0016 of solo, mean miss latency 1.0758 times solo (149.6 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
 | isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9977, 1.0007, 1.0012 and 1.0005 of solo, mean miss latency 1.1140, 1.1093, 1.1216 and 1.1059 times solo | `make test SUITE=dv/top TESTS=iso_victim_full` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
@@ -501,15 +501,25 @@ its reason.
    random payload on the answer channel between answers, were written for
    M098 and do not kill it. The size cast of M093 broke the guarded bank
    build of that run, and the script now builds such a row on its own.
-10. CI time. The last `.ci/run` (empty HOME, fresh clone of ca70c02, four
-    jobs on six cores, with a full-size synthesis beside it) passed in about
-    2,770 s: lint 128 s, test 1,789 s (built and run with coverage, 7,660 s
-    of CPU), elab 1,987 s in the background (685 s of CPU), formal 1,026 s
-    in the background (359 s of CPU), coverage report 14 s and mutants
-    757 s (2,549 s of CPU). Its CPU adds up to about 11,360 s, so a run on
-    two cores is estimated at about 5,700 s, or 95 minutes, inside CI's 120
-    minutes but over the 90 aimed at and far from the half hour. No run on
-    two cores was made on this tree. The earlier two-core run (`taskset -c
+10. CI time. The last `.ci/run` (empty HOME, fresh clone of 3dc2f25, four
+    jobs on eight cores, beside two unit debugging builds, a threaded
+    top-level comparison at raised priority, a unit layout and the
+    full-size synthesis for most of its time) passed in 4,770 s: lint 433 s
+    (121 s of CPU), test 3,384 s (built and run with coverage, 12,695 s of
+    CPU, the 90 top-level runs 6,910 s of it), elab 3,485 s in the
+    background (516 s of CPU), formal 1,817 s in the background (553 s of
+    CPU), coverage report 19 s and mutants 934 s (4,011 s of CPU, with the
+    26 new rows and their three eqy proofs). Its CPU adds up to about
+    16,850 s, which would be about 140 minutes on two cores, over CI's 120
+    minutes. The machine was loaded far beyond its cores for most of the
+    run, and the top-level runs used about 1.6 times the wall time they
+    took in the run before (the 75 runs that both ran), so the CPU figure
+    is likely inflated, but no run on two cores was made on this tree. The
+    run before it (fresh clone of ca70c02, four jobs on six cores) passed
+    in about 2,770 s with about 11,360 s of CPU, and since then the tree
+    gained nine top-level runs, 26 mutant rows and three proof tasks, which
+    took about 500, 1,460 and 190 s of CPU in this run. Build time must be
+    cut and a two-core run measured before the next landing. The earlier two-core run (`taskset -c
     6,7 .ci/run`, fresh clone of 0a1b2c9) took 112 s for lint and 4,975 s
     for the test step (9,201 s of CPU). Since then `make mutants` builds
     each suite once with every row behind a run-time selector (5,612 s of
@@ -527,18 +537,14 @@ its reason.
     M022, M032, M035, M049, M052 and M093) cannot be guarded and are still built
     one by one, and that guarded verdicts match the plain copies was shown
     for 14 rows and their baselines (`scripts/mutants.py compare`), not for
-    every row, and for none of M078 to M103. The mutant step with rows M078
-    to M103 has not been run. Their own run (item 9) took 5,305 s of wall
-    time and 3,571 s of CPU at two jobs on the loaded machine, but it built
-    each suite again for them alone, and in `make mutants` they join the
-    guarded builds of suites that are built anyway. What they add there is
-    their runs, one more bank build for M093 and the eqy proofs of M083, M091 and M093 (155, 173 and 134 s of eqy
-    processor time in these runs),
-    against 757 s of wall time and 2,549 s of CPU for the whole step in the
-    last `.ci/run`. The proofs have wall-clock limits, and on this loaded machine
-    `host_credit/entries` took 768 s of its 900 s. A niced background
-    elaboration can be slowed a long way by other work on a shared CI
-    machine (5,134 s in the earlier two-core run), and it has no time limit
+    every row, and for none of M078 to M103. The rows M078 to M103 joined
+    the guarded builds of suites that are built anyway, and what they add
+    is their runs, one more bank build for M093 and the eqy proofs of M083,
+    M091 and M093. The proofs have wall-clock limits of 1,800 s, and in
+    the last `.ci/run` the slowest, `host_credit/entries`, took 1,107 s on
+    the loaded machine. A niced background elaboration can be slowed a
+    long way by other work on a shared CI machine (3,485 s in the last
+    run, 5,134 s in the earlier two-core run), and it has no time limit
     of its own.
 11. The top-level suite has not yet been run whole both ways on one tree. On
     commit 1f70adf the plain build ran the whole suite (`make test
