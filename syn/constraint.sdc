@@ -15,6 +15,11 @@ create_clock -name io_clock -period $clk_period
 set_clock_latency -source $neighbour_latency [get_clocks io_clock]
 set_clock_uncertainty 50 [get_clocks io_clock]
 
+# Before CTS our own flops get the same insertion delay as an ideal latency,
+# so both ends of a port path are late by the same amount. The flow
+# propagates the core clock after CTS, which replaces this with the real tree.
+set_clock_latency $neighbour_latency [get_clocks core_clock]
+
 # Neighbouring blocks register their side of every port: 30% of the cycle
 # outside at most, and at least 5% so hold is checked against a real edge
 set non_clock_inputs [delete_from_list [all_inputs] [get_ports clk]]
