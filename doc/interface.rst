@@ -190,7 +190,7 @@ index.
    * - ``wdata``, ``rdata``, ``wstrb``
      - 512, 64
      - ``wstrb`` is all ones except for remap-table and frame-table entry
-       writes, which strobe the entry's four bytes
+       writes, which strobe the four bytes of each entry they write
    * - ``wlast``, ``rlast``
      - 1
      - ``wlast`` is always 1
@@ -633,11 +633,11 @@ accesses, so the memory may return reads in any order. ``RREADY`` and
 ``BREADY`` are high whenever the block is out of reset.
 
 The block never leaves the order of two accesses to one memory line to the
-memory. At most one access per memory line is in flight from the banks, and
-at most one per remap-table line from the remap unit, the frame allocator's
-and the migration engine's reads of the table included. There is one
-exception: a copy read still in memory when its page operation aborts is
-answered later
+memory, unless both are reads. At most one access per memory line is in
+flight from the banks. A remap-table write is never in flight beside another
+access to its line. Reads of one table line by the remap unit, the frame
+allocator and the migration engine may overlap. There is one exception: a
+copy read still in memory when its page operation aborts is answered later
 and its data dropped, so a lane write to the same source line may be in
 flight with it, and either order is allowed.
 

@@ -373,9 +373,9 @@ of its table line has a read out. It goes out as one 64-byte write with the
 entry in every 4-byte slot and the strobe on the page's slot only. The
 request register keeps just the entry and its index, and the line's data
 and strobes are built from them after the register. Walks of
-that line do not issue until its B returns, so a table line never has two
-accesses in flight. ``write_done`` pulses with the B, and ``write_err`` is set
-when the B is not OKAY. No fault is logged for it, because the migration
+that line do not issue until its B returns, so the unit never has two
+accesses of one table line in flight. ``write_done`` pulses with the B, and
+``write_err`` is set when the B is not OKAY. No fault is logged for it, because the migration
 engine decides what a failed commit means.
 
 The remap checker follows every table access at the unit's memory port from

@@ -185,8 +185,8 @@ one data line in flight.
 Reads of the source and writes of the destination are different memory lines.
 
 Table reads and table writes (commits and flips) of one table line
-(``page >> 4``) are kept apart, because the memory takes one access per line
-at a time. A table read is not granted while a table write of its line is
+(``page >> 4``) are kept apart, because a table write must be alone on its
+line in memory. A table read is not granted while a table write of its line is
 out, from the write's grant until its ``write_done``, and a commit is not
 granted while a table read of its line is out, from the read's grant until
 its answer, or is granted in the same cycle. A waiting commit goes first:
