@@ -699,7 +699,7 @@ The register file is an APB3 slave with 16-bit byte addresses and 32-bit
 registers. ``apb_pready`` is always high, and an access to an unmapped address
 completes with ``apb_pslverr``. So does a write that would break one of the
 configuration limits below, which leaves its register unchanged. Reserved
-bits read zero and ignore writes.
+bits read zero and ignore writes. A read of a WO register returns zero.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -881,7 +881,8 @@ Per-tenant registers sit at ``0x1000 + 0x40 * t`` for tenant ``t`` from 0 to
      - 0
      - [15:0] migration bucket depth in lines
 
-Counters wrap at 2^32. Every bank counts a request once, at its first lookup.
+Counters wrap at 2^32. Every request that reaches a bank, host evictions
+included, counts once as a hit or a miss at its first lookup.
 
 The ingress and migration buckets work the same way. A bucket gains RATE
 tokens every 256 cycles, spread evenly, and holds at most DEPTH tokens, where
@@ -936,8 +937,11 @@ Fault queue
 The fault queue holds 16 entries in arrival order. Every source may report one
 fault per cycle, and all faults of one cycle enter the queue together one
 cycle later, in order of their source number. Control itself is source 16,
-and a refused write counts as its report in the write's access cycle. A fault that finds the queue full is dropped and
-sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
+and a refused write counts as its report in the write's access cycle. A
+fault that finds the queue full is dropped and sets FAULT_OVERFLOW. An entry
+popped in a cycle is free from the next cycle on. A register read returns the
+value of its setup cycle, and a fault reported in cycle N is counted from
+cycle N + 2.
 
 .. list-table:: Fault types and sources
    :header-rows: 1
@@ -947,7 +951,8 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
      - Raised by
    * - DECERR
      - 1
-     - device port (source 0 to 3), address past 256 GiB
+     - device port (source 0 to 3), address past 256 GiB. The tenant is the
+       burst's ``AxUSER`` and FAULT_LINE holds bits 37:6 of its ``AxADDR``.
    * - FILL_ERR
      - 2
      - bank (source 4 to 7), memory error on a fill
@@ -957,14 +962,17 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
        the bank has scrubbed the line
    * - WALK_ERR
      - 4
-     - remap unit (source 13), memory error on a table walk
+     - remap unit (source 13), memory error on a table walk. The tenant is 0
+       and FAULT_LINE is the first line of the page whose walk failed.
    * - BAD_FRAME
      - 5
      - lane (source 9 to 12), entry names a frame outside the usable frames
    * - HOST_UNEXPECTED
      - 6
      - host link agent (source 8) for messages it cannot match; the bank for
-       a DirtyEvict while the host is listed only as shared
+       a DirtyEvict while the host is listed only as shared. From the host
+       link agent, FAULT_LINE is the message's line, and the tenant is that
+       of a request, or 0 for a response or data message.
    * - COPY_ERR
      - 7
      - migration engine (source 14)
@@ -983,7 +991,9 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
    * - FRAME_ERR
      - 9
      - frame allocator (source 15), memory error on a frame-table or bitmap
-       access
+       access. FAULT_LINE is the HBM line address of the failed access, and
+       the tenant is 0 except on a frame take, where it is the tenant the
+       frame is taken for.
 
 MSHR reservation
 ----------------
