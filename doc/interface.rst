@@ -25,12 +25,14 @@ counters. It leaves memory contents alone, so the remap table and frame table
 in HBM stay valid. Dirty lines held in the banks are lost, which is why
 software flushes the range before a planned reset.
 
-While ``rst_n`` is low, no AXI ``READY`` or ``VALID`` is high on any port, no
-host-link message is sent and no credit is given. After ``rst_n`` rises, each
-bank clears its tag and snoop-filter arrays, one set per cycle. This takes
-about 1,030 cycles in the full build, and the hotness tracker clears its
-table in 512 cycles alongside. When every bank and the tracker are done,
-``hl_link_up`` rises on both host ports.
+``rst_n`` is the ARESETn of every AXI port, so the HBM and DDR5 controllers and
+the accelerator masters are reset with the block, and accesses outstanding at
+reset are abandoned. While ``rst_n`` is low, no AXI ``READY`` or ``VALID`` is
+high on any port, no host-link message is sent and no credit is given. After
+``rst_n`` rises, each bank clears its tag and snoop-filter arrays, one set per
+cycle. This takes about 1,030 cycles in the full build, and the hotness tracker
+clears its table in 512 cycles alongside. When every bank and the tracker are
+done, ``hl_link_up`` rises on both host ports.
 
 The host answers by resetting its own credit counters for the link, making sure
 it holds no line of the range, and raising ``hl_host_ready``. A host that still
@@ -457,11 +459,13 @@ Credits
 The block gives the host one request credit per ``hl_rx_req_credit`` pulse and
 one write-data credit per ``hl_rx_dat_credit`` pulse. When traffic is enabled
 it returns 16 of each per port, one pulse per cycle, and afterwards one pulse
-per freed buffer entry. Snoop answers and their data need no credit, because
-the block reserves room for them when it sends the snoop. GoAck needs no
-credit either, because room for it is reserved with the GO. A message that
-needs a credit and arrives without one is dropped and logged. A credit may be
-used from the cycle after its pulse, in both directions.
+per freed buffer entry. A request credit is held back while the request credits
+the host holds and the port's unanswered requests add up to 32. Snoop answers
+and their data need no credit, because the block reserves room for them when it
+sends the snoop. GoAck needs no credit either, because room for it is reserved
+with the GO. A message that needs a credit and arrives without one is dropped
+and logged. A credit may be used from the cycle after its pulse, in both
+directions.
 
 The host gives the block ``hl_tx_rsp_credit``, ``hl_tx_dat_credit`` and
 ``hl_tx_snp_credit`` pulses. The block starts from zero after reset, and the
@@ -476,11 +480,11 @@ Host obligations
 
 The host keeps at most one request in flight per line, from the request until
 its Cmp or GO_ERR, or until the GoAck it sends after a GO. It sends the WRITE
-data of a WrLine or DirtyEvict after the request, in request order. It answers
-every snoop at once and never waits on its own requests to do so. If it holds
-the line modified, it answers with ``dirty`` set and sends the data, and this
-includes a line whose DirtyEvict is still waiting for its Cmp. It may drop
-clean lines silently.
+data of a WrLine or DirtyEvict in the cycle of the request or later, in request
+order. It answers every snoop at once and never waits on its own requests to do
+so. If it holds the line modified, it answers with ``dirty`` set and sends the
+data, and this includes a line whose DirtyEvict is still waiting for its Cmp.
+It may drop clean lines silently.
 
 Outcomes
 --------
@@ -921,15 +925,17 @@ The other per-tenant fields cannot stop another tenant:
 
 * A WAY_MASK of 0 acts as 0xFFFF, so every tenant has a way to allocate.
 * A small INGRESS_RATE or MIG_RATE holds its tenant's own requests, which
-  can delay other tenants behind them on the same device port or in the
-  flip slot. The wait is bounded, because even a rate of 1 gains a token in
-  256 cycles and 64 tokens in 16,384.
+  can delay other tenants behind them on the same device port, in the flip
+  slot, or on the same host port (Bias flips). The wait is bounded, because
+  even a rate of 1 gains a token in 256 cycles and 64 tokens in 16,384.
+  Requests waiting for MSHRs can delay other tenants on their device port in
+  the same way (MSHR reservation).
 * An MSHR_MIN above MSHR_MAX reserves MSHRs that its tenant can never use.
   They count in the sum of the minimums like any other.
 * HOT_THRESHOLD, HOT_QUOTA and FRAME_QUOTA decide only which pages of their
   own tenant are tracked or promoted. A candidate that cannot start waits
-  among its tenant's four places in the candidate queue, and the others are
-  chosen round robin past it.
+  among its tenant's four places in the candidate queue, or is dropped
+  (Frames), and the others are chosen round robin past it.
 
 Fault queue
 -----------
@@ -1004,6 +1010,10 @@ remains beyond the unused reservations of all tenants. The sum of the
 minimums is at most 128 (Configuration limits). A tenant is never denied its
 minimum and never exceeds its limit. Probes and snoop-filter evictions use
 trackers of their own that no tenant can take.
+
+A bank holds a device port's queue of requests to it while the queue's head
+belongs to a tenant with too many requests waiting for MSHRs, so other
+tenants' requests behind that head from the same device port wait too.
 
 Every tenant that issues requests, from a device port or from the host, must
 be able to take an MSHR, because a miss that can never take one waits at its
@@ -1174,7 +1184,8 @@ Demotions are chosen by the CLOCK hand (see Frames). A demotion is charged to
 the frame's tenant, needs the demotion slot and 64 tokens (128 while the
 tenant has a flip pending), and is dropped
 without a count if its page is in flight or its remap entry no longer names
-the frame.
+the frame. Promotions that each need a quota-driven demotion first (Frames)
+are paced by the one demotion slot and can stay below their tenants' budgets.
 
 Each operation has 16 copy buffers. A copy reads the source line and writes it
 to the destination, and a line counts as copied when the destination write's
@@ -1272,7 +1283,8 @@ becomes a demotion.
 When a tenant at its quota has a head candidate waiting only for a frame, the
 hand looks only at that tenant's frames, with the same rules, and demotes the
 first cold one. After one revolution without a victim the candidate is
-dropped and counted.
+dropped and counted. With DEMOTE_ENABLE clear, such a head candidate of a
+tenant at its FRAME_QUOTA is dropped and counted at once.
 
 After reset no frame is granted until the allocator has rebuilt its state,
 shown by ALLOC_STATUS.REBUILD_DONE. It scans the frame table of the usable
@@ -1384,7 +1396,10 @@ finds its page device-biased.
 A host request that waits for a flip holds none of its tenant's MSHRs and no
 room in its bank's queues. Device requests of every tenant, the request's own
 tenant included, that do not wait for a flip themselves go on while it waits,
-however long its flip takes to start.
+however long its flip takes to start. It stays unanswered, though, so once 32
+requests of one host port wait for flips, that port gives no request credit
+(Credits), and host requests of every tenant on that port can wait until a
+flip ends.
 
 Device-biased pages never get snoop-filter entries, so no snoop is ever sent
 for them. A range flush and a flip use one probe engine and run one at a time,
