@@ -14,6 +14,9 @@ The unit builds define ``AKM_CFG_REDUCED``, which shrinks the arrays below
 and leaves the logic alone. They also define ``AKM_ASAP7_MACROS``, so the RAM
 wrappers place every array over 4,096 bits in ASAP7 fakeram7 (one-port) or
 fakeregfile (1R1W) macros. Smaller arrays are built from flops.
+The simulation models of the macros are our own (``rtl/lib/macros``). In
+them ``rd_out`` of a fakeram7 holds its last read word in a write cycle and
+while ``ce_in`` is low.
 
 .. list-table:: Reduced sizes
    :header-rows: 1
