@@ -193,8 +193,8 @@ requirement's case. Two unregulated aggressor tenants at once miss it by
 far, and parked writes of a busy aggressor returning at promotion commits
 meet it with little margin since the lane fix of review finding C1 (items 1
 and 14). Review finding D1 is reproduced in a bank test that fails, and its
-fix is not in (item 4). A CI run on a machine with two cores is estimated at about 5,700 s (95
-minutes), inside CI's 120 minutes (item 10).
+fix is not in (item 4). The CPU time of the last `.ci/run` (item 10) would
+take a machine with two cores past CI's 120 minutes.
 
 ## Known issues
 
