@@ -160,7 +160,7 @@ repository, by the make target named beside it.
 | mutants M078 to M103 (deliberate test bugs, two more in each of thirteen modules) | every row killed, proved equivalent or waived | 20 killed, M083, M091 and M093 proved equivalent with eqy, M080, M095 and M101 open (listed in `dv/mutants/pending.txt`, not run), in the last `.ci/run` (its whole mutant step: 89 killed, 5 proved equivalent, 2 waived, 3 pending, 934 s) | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.663 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
-| promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
+| promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit (from the DDR5 `AR` of the fill that takes the page's counter to the threshold until the HBM model takes the remap-table write, whose `B` comes about 100 cycles later) | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
 | promotion in the migration engine alone, candidate to remap commit | (supports the line above) | 917 cycles | `make test SUITE=dv/unit/mig TESTS=promote_latency` |
 | remap cache hit rate, second pass over 2,048 pages | at least 90% | 97.95% (seed 1), 98.49% (seed 2) | `make test SUITE=dv/unit/remap TESTS=hit_rate` |
 | message model, rumur | under five minutes | 558,964 states, 14 s, no error, liveness proved | `make model` |
@@ -171,7 +171,7 @@ repository, by the make target named beside it.
 | line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 457 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0016 of solo, mean miss latency 1.0758 times solo (149.6 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
 | isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9977, 1.0007, 1.0012 and 1.0005 of solo, mean miss latency 1.1140, 1.1093, 1.1216 and 1.1059 times solo | `make test SUITE=dv/top TESTS=iso_victim_full` |
-| migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1) | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
+| migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1), promotions only, with frames to spare (FRAME_QUOTA 1,024 each of 4,096 frames) and demotion off | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
 
 The model figures come from `doc/protocol_models.rst`, the proofs from
 `doc/formal.rst`, the coverage run from `doc/coverage.rst` and the layout runs
