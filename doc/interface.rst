@@ -1236,7 +1236,10 @@ routed to the destination from the cycle of the abort. Accesses that were
 already issued to it, by the lanes or by the engine, may still reach it. The tokens are not
 returned. A promotion's frame, and a demoted frame after its commit, is
 returned to the free list only after every access already routed to it has
-completed.
+completed. A promotion that aborts after taking its frame is not a drop, so
+its page becomes a candidate again only once a halving takes its counter below
+the threshold. One that aborts on its remap-entry read is a drop for the
+hotness tracker, without a count in DROPPED_CANDIDATES.
 
 Frames
 ------

@@ -16,7 +16,8 @@ wrappers place every array over 4,096 bits in ASAP7 fakeram7 (one-port) or
 fakeregfile (1R1W) macros. Smaller arrays are built from flops.
 The simulation models of the macros are our own (``rtl/lib/macros``). In
 them ``rd_out`` of a fakeram7 holds its last read word in a write cycle and
-while ``ce_in`` is low.
+while ``ce_in`` is low, which the behavioural models that come with the
+ASAP7 platform of the flow do not do.
 
 .. list-table:: Reduced sizes
    :header-rows: 1
