@@ -25,12 +25,14 @@ counters. It leaves memory contents alone, so the remap table and frame table
 in HBM stay valid. Dirty lines held in the banks are lost, which is why
 software flushes the range before a planned reset.
 
-While ``rst_n`` is low, no AXI ``READY`` or ``VALID`` is high on any port, no
-host-link message is sent and no credit is given. After ``rst_n`` rises, each
-bank clears its tag and snoop-filter arrays, one set per cycle. This takes
-about 1,030 cycles in the full build, and the hotness tracker clears its
-table in 512 cycles alongside. When every bank and the tracker are done,
-``hl_link_up`` rises on both host ports.
+``rst_n`` is the ARESETn of every AXI port, so the HBM and DDR5 controllers and
+the accelerator masters are reset with the block, and accesses outstanding at
+reset are abandoned. While ``rst_n`` is low, no AXI ``READY`` or ``VALID`` is
+high on any port, no host-link message is sent and no credit is given. After
+``rst_n`` rises, each bank clears its tag and snoop-filter arrays, one set per
+cycle. This takes about 1,030 cycles in the full build, and the hotness tracker
+clears its table in 512 cycles alongside. When every bank and the tracker are
+done, ``hl_link_up`` rises on both host ports.
 
 The host answers by resetting its own credit counters for the link, making sure
 it holds no line of the range, and raising ``hl_host_ready``. A host that still
@@ -190,7 +192,7 @@ index.
    * - ``wdata``, ``rdata``, ``wstrb``
      - 512, 64
      - ``wstrb`` is all ones except for remap-table and frame-table entry
-       writes, which strobe the entry's four bytes
+       writes, which strobe the four bytes of each entry they write
    * - ``wlast``, ``rlast``
      - 1
      - ``wlast`` is always 1
@@ -457,11 +459,13 @@ Credits
 The block gives the host one request credit per ``hl_rx_req_credit`` pulse and
 one write-data credit per ``hl_rx_dat_credit`` pulse. When traffic is enabled
 it returns 16 of each per port, one pulse per cycle, and afterwards one pulse
-per freed buffer entry. Snoop answers and their data need no credit, because
-the block reserves room for them when it sends the snoop. GoAck needs no
-credit either, because room for it is reserved with the GO. A message that
-needs a credit and arrives without one is dropped and logged. A credit may be
-used from the cycle after its pulse, in both directions.
+per freed buffer entry. A request credit is held back while the request credits
+the host holds and the port's unanswered requests add up to 32. Snoop answers
+and their data need no credit, because the block reserves room for them when it
+sends the snoop. GoAck needs no credit either, because room for it is reserved
+with the GO. A message that needs a credit and arrives without one is dropped
+and logged. A credit may be used from the cycle after its pulse, in both
+directions.
 
 The host gives the block ``hl_tx_rsp_credit``, ``hl_tx_dat_credit`` and
 ``hl_tx_snp_credit`` pulses. The block starts from zero after reset, and the
@@ -476,11 +480,11 @@ Host obligations
 
 The host keeps at most one request in flight per line, from the request until
 its Cmp or GO_ERR, or until the GoAck it sends after a GO. It sends the WRITE
-data of a WrLine or DirtyEvict after the request, in request order. It answers
-every snoop at once and never waits on its own requests to do so. If it holds
-the line modified, it answers with ``dirty`` set and sends the data, and this
-includes a line whose DirtyEvict is still waiting for its Cmp. It may drop
-clean lines silently.
+data of a WrLine or DirtyEvict in the cycle of the request or later, in request
+order. It answers every snoop at once and never waits on its own requests to do
+so. If it holds the line modified, it answers with ``dirty`` set and sends the
+data, and this includes a line whose DirtyEvict is still waiting for its Cmp.
+It may drop clean lines silently.
 
 Outcomes
 --------
@@ -633,11 +637,11 @@ accesses, so the memory may return reads in any order. ``RREADY`` and
 ``BREADY`` are high whenever the block is out of reset.
 
 The block never leaves the order of two accesses to one memory line to the
-memory. At most one access per memory line is in flight from the banks, and
-at most one per remap-table line from the remap unit, the frame allocator's
-and the migration engine's reads of the table included. There is one
-exception: a copy read still in memory when its page operation aborts is
-answered later
+memory, unless both are reads. At most one access per memory line is in
+flight from the banks. A remap-table write is never in flight beside another
+access to its line. Reads of one table line by the remap unit, the frame
+allocator and the migration engine may overlap. There is one exception: a
+copy read still in memory when its page operation aborts is answered later
 and its data dropped, so a lane write to the same source line may be in
 flight with it, and either order is allowed.
 
@@ -699,7 +703,7 @@ The register file is an APB3 slave with 16-bit byte addresses and 32-bit
 registers. ``apb_pready`` is always high, and an access to an unmapped address
 completes with ``apb_pslverr``. So does a write that would break one of the
 configuration limits below, which leaves its register unchanged. Reserved
-bits read zero and ignore writes.
+bits read zero and ignore writes. A read of a WO register returns zero.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -881,7 +885,8 @@ Per-tenant registers sit at ``0x1000 + 0x40 * t`` for tenant ``t`` from 0 to
      - 0
      - [15:0] migration bucket depth in lines
 
-Counters wrap at 2^32. Every bank counts a request once, at its first lookup.
+Counters wrap at 2^32. Every request that reaches a bank, host evictions
+included, counts once as a hit or a miss at its first lookup.
 
 The ingress and migration buckets work the same way. A bucket gains RATE
 tokens every 256 cycles, spread evenly, and holds at most DEPTH tokens, where
@@ -920,15 +925,17 @@ The other per-tenant fields cannot stop another tenant:
 
 * A WAY_MASK of 0 acts as 0xFFFF, so every tenant has a way to allocate.
 * A small INGRESS_RATE or MIG_RATE holds its tenant's own requests, which
-  can delay other tenants behind them on the same device port or in the
-  flip slot. The wait is bounded, because even a rate of 1 gains a token in
-  256 cycles and 64 tokens in 16,384.
+  can delay other tenants behind them on the same device port, in the flip
+  slot, or on the same host port (Bias flips). The wait is bounded, because
+  even a rate of 1 gains a token in 256 cycles and 64 tokens in 16,384.
+  Requests waiting for MSHRs can delay other tenants on their device port in
+  the same way (MSHR reservation).
 * An MSHR_MIN above MSHR_MAX reserves MSHRs that its tenant can never use.
   They count in the sum of the minimums like any other.
 * HOT_THRESHOLD, HOT_QUOTA and FRAME_QUOTA decide only which pages of their
   own tenant are tracked or promoted. A candidate that cannot start waits
-  among its tenant's four places in the candidate queue, and the others are
-  chosen round robin past it.
+  among its tenant's four places in the candidate queue, or is dropped
+  (Frames), and the others are chosen round robin past it.
 
 Fault queue
 -----------
@@ -936,8 +943,11 @@ Fault queue
 The fault queue holds 16 entries in arrival order. Every source may report one
 fault per cycle, and all faults of one cycle enter the queue together one
 cycle later, in order of their source number. Control itself is source 16,
-and a refused write counts as its report in the write's access cycle. A fault that finds the queue full is dropped and
-sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
+and a refused write counts as its report in the write's access cycle. A
+fault that finds the queue full is dropped and sets FAULT_OVERFLOW. An entry
+popped in a cycle is free from the next cycle on. A register read returns the
+value of its setup cycle, and a fault reported in cycle N is counted from
+cycle N + 2.
 
 .. list-table:: Fault types and sources
    :header-rows: 1
@@ -947,7 +957,8 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
      - Raised by
    * - DECERR
      - 1
-     - device port (source 0 to 3), address past 256 GiB
+     - device port (source 0 to 3), address past 256 GiB. The tenant is the
+       burst's ``AxUSER`` and FAULT_LINE holds bits 37:6 of its ``AxADDR``.
    * - FILL_ERR
      - 2
      - bank (source 4 to 7), memory error on a fill
@@ -957,14 +968,17 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
        the bank has scrubbed the line
    * - WALK_ERR
      - 4
-     - remap unit (source 13), memory error on a table walk
+     - remap unit (source 13), memory error on a table walk. The tenant is 0
+       and FAULT_LINE is the first line of the page whose walk failed.
    * - BAD_FRAME
      - 5
      - lane (source 9 to 12), entry names a frame outside the usable frames
    * - HOST_UNEXPECTED
      - 6
      - host link agent (source 8) for messages it cannot match; the bank for
-       a DirtyEvict while the host is listed only as shared
+       a DirtyEvict while the host is listed only as shared. From the host
+       link agent, FAULT_LINE is the message's line, and the tenant is that
+       of a request, or 0 for a response or data message.
    * - COPY_ERR
      - 7
      - migration engine (source 14)
@@ -983,7 +997,9 @@ sets FAULT_OVERFLOW. An entry popped in a cycle is free from the next cycle on.
    * - FRAME_ERR
      - 9
      - frame allocator (source 15), memory error on a frame-table or bitmap
-       access
+       access. FAULT_LINE is the HBM line address of the failed access, and
+       the tenant is 0 except on a frame take, where it is the tenant the
+       frame is taken for.
 
 MSHR reservation
 ----------------
@@ -994,6 +1010,10 @@ remains beyond the unused reservations of all tenants. The sum of the
 minimums is at most 128 (Configuration limits). A tenant is never denied its
 minimum and never exceeds its limit. Probes and snoop-filter evictions use
 trackers of their own that no tenant can take.
+
+A bank holds a device port's queue of requests to it while the queue's head
+belongs to a tenant with too many requests waiting for MSHRs, so other
+tenants' requests behind that head from the same device port wait too.
 
 Every tenant that issues requests, from a device port or from the host, must
 be able to take an MSHR, because a miss that can never take one waits at its
@@ -1164,7 +1184,8 @@ Demotions are chosen by the CLOCK hand (see Frames). A demotion is charged to
 the frame's tenant, needs the demotion slot and 64 tokens (128 while the
 tenant has a flip pending), and is dropped
 without a count if its page is in flight or its remap entry no longer names
-the frame.
+the frame. Promotions that each need a quota-driven demotion first (Frames)
+are paced by the one demotion slot and can stay below their tenants' budgets.
 
 Each operation has 16 copy buffers. A copy reads the source line and writes it
 to the destination, and a line counts as copied when the destination write's
@@ -1215,7 +1236,10 @@ routed to the destination from the cycle of the abort. Accesses that were
 already issued to it, by the lanes or by the engine, may still reach it. The tokens are not
 returned. A promotion's frame, and a demoted frame after its commit, is
 returned to the free list only after every access already routed to it has
-completed.
+completed. A promotion that aborts after taking its frame is not a drop, so
+its page becomes a candidate again only once a halving takes its counter below
+the threshold. One that aborts on its remap-entry read is a drop for the
+hotness tracker, without a count in DROPPED_CANDIDATES.
 
 Frames
 ------
@@ -1262,7 +1286,8 @@ becomes a demotion.
 When a tenant at its quota has a head candidate waiting only for a frame, the
 hand looks only at that tenant's frames, with the same rules, and demotes the
 first cold one. After one revolution without a victim the candidate is
-dropped and counted.
+dropped and counted. With DEMOTE_ENABLE clear, such a head candidate of a
+tenant at its FRAME_QUOTA is dropped and counted at once.
 
 After reset no frame is granted until the allocator has rebuilt its state,
 shown by ALLOC_STATUS.REBUILD_DONE. It scans the frame table of the usable
@@ -1374,7 +1399,10 @@ finds its page device-biased.
 A host request that waits for a flip holds none of its tenant's MSHRs and no
 room in its bank's queues. Device requests of every tenant, the request's own
 tenant included, that do not wait for a flip themselves go on while it waits,
-however long its flip takes to start.
+however long its flip takes to start. It stays unanswered, though, so once 32
+requests of one host port wait for flips, that port gives no request credit
+(Credits), and host requests of every tenant on that port can wait until a
+flip ends.
 
 Device-biased pages never get snoop-filter entries, so no snoop is ever sent
 for them. A range flush and a flip use one probe engine and run one at a time,
