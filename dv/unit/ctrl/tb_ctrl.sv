@@ -513,12 +513,14 @@ module tb_ctrl;
     end
   endfunction
 
+  // Register map of the specification: the global and tiering registers,
+  // and in each tenant's 64 bytes every word but +0x0C
   function automatic bit is_mapped(logic [15:0] addr);
     if (addr[1:0] != 2'b00) begin
       return 1'b0;
     end
     if (addr[15:10] == 6'b000100) begin
-      return 1'b1;
+      return addr[5:0] != 6'h0C;
     end
     case (addr)
       ADDR_ID, ADDR_STATUS, ADDR_REMAP_BASE, ADDR_FRAME_TABLE_BASE, ADDR_BITMAP_BASE,
@@ -653,9 +655,6 @@ module tb_ctrl;
     expect_read(ADDR_ALLOC_STATUS, 32'h0, {when, ": ALLOC_STATUS"});
     build_register_model();
     check_all_rw(when);
-    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
-      expect_read(tenant_addr(t, 'h0C), 32'h0, {when, ": reserved tenant field"});
-    end
     check_cfg(when);
     require(irq == 1'b0, {when, ": irq"});
   endtask
@@ -684,10 +683,10 @@ module tb_ctrl;
         int index = $urandom_range(rw_regs.size() - 1);
         expect_read(rw_regs[index].addr, model_value[rw_regs[index].addr], "RW register");
       end else if (choice < 85) begin
-        // Read-only and reserved fields ignore writes
+        // Read-only registers ignore writes
         logic [15:0] addr;
         case ($urandom_range(
-            8
+            7
         ))
           0: addr = ADDR_ID;
           1: addr = ADDR_STATUS;
@@ -696,8 +695,7 @@ module tb_ctrl;
           4: addr = ADDR_FAULT_LINE;
           5: addr = ADDR_FLIP_STATUS;
           6: addr = ADDR_ALLOC_STATUS;
-          7: addr = ADDR_FLIP_CMD;
-          default: addr = tenant_addr($urandom_range(15), 'h0C);
+          default: addr = ADDR_FLIP_CMD;
         endcase
         // A START would run a flip, which flip_cmd covers
         apb_write(addr, (addr == ADDR_FLIP_CMD) ? ($urandom & 32'hFFFF_FFFE) : $urandom);
@@ -706,9 +704,13 @@ module tb_ctrl;
         logic [15:0] addr;
         do begin
           addr = 16'($urandom);
-          if ($urandom_range(1) == 0) begin
-            addr = 16'($urandom_range('hC0)) | 16'($urandom_range(3));
-          end
+          case ($urandom_range(
+              3
+          ))
+            0: addr = 16'($urandom_range('hC0)) | 16'($urandom_range(3));
+            1: addr = tenant_addr($urandom_range(15), 'h0C);
+            default: ;
+          endcase
         end while (is_mapped(
             addr
         ));
@@ -722,11 +724,111 @@ module tb_ctrl;
     expect_read(ADDR_STATUS, 32'h0, "STATUS after writes");
     expect_read(ADDR_FLIP_STATUS, 32'h0, "FLIP_STATUS after writes");
     expect_read(ADDR_ALLOC_STATUS, 32'h0, "ALLOC_STATUS after writes");
-    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
-      expect_read(tenant_addr(t, 'h0C), 32'h0, "reserved tenant field");
-    end
     run(4);
     check_and_empty_queue("refused writes of random accesses");
+  endtask
+
+  // One word against the map: a read, and for an unmapped word a write too
+  int unsigned gaps_seen;
+
+  task automatic sweep_word(input logic [15:0] addr);
+    logic [31:0] rdata;
+    bit slverr;
+    bit mapped;
+    mapped = is_mapped(addr);
+    apb_access(1'b0, addr, '0, rdata, slverr);
+    require(slverr == !mapped, $sformatf(
+            "read of %h answered PSLVERR %0d, expected %0d", addr, slverr, !mapped));
+    if (mapped && model_value.exists(addr)) begin
+      require(rdata == model_value[addr], $sformatf(
+              "read of %h returned %h, expected %h", addr, rdata, model_value[addr]));
+    end
+    if (!mapped) begin
+      apb_access(1'b1, addr, ($urandom_range(1) == 0) ? 32'hFFFF_FFFF : $urandom, rdata, slverr);
+      require(slverr, $sformatf("write to unmapped %h answered without PSLVERR", addr));
+      gaps_seen++;
+    end
+  endtask
+
+  // Every word of the per-tenant tables and of the global space, and a
+  // sample of the rest, after traffic enable. The per-tenant registers hold
+  // random values first, so that a write that lands anyway shows.
+  task automatic test_regs_gaps();
+    logic [15:0] samples[$];
+
+    init_done_drive <= '1;
+    hl_host_ready   <= '1;
+    run(4);
+    hl_host_ready <= '0;
+    require(cfg_if.cfg.traffic_enable == 1'b1, "traffic not enabled before the sweep");
+
+    // Accepted values in every per-tenant register
+    build_register_model();
+    foreach (rw_regs[i]) begin
+      logic [15:0] addr;
+      logic [31:0] value;
+      addr = rw_regs[i].addr;
+      if (addr[15:10] != 6'b000100) begin
+        continue;
+      end
+      case (addr[5:0])
+        6'h04:   value = $urandom_range(7);
+        6'h08:   value = $urandom_range(255, 1);
+        6'h2C:   value = $urandom_range(1000);
+        default: value = $urandom;
+      endcase
+      limited_write(addr, value, rw_regs[i].mask);
+    end
+    check_all_rw("before the sweep");
+
+    // Per-tenant tables, all 16 words of all 16 tenants
+    gaps_seen = 0;
+    for (int t = 0; t < int'(NUM_TENANTS); t++) begin
+      for (int unsigned offset = 0; offset < TENANT_STRIDE; offset += 4) begin
+        sweep_word(tenant_addr(t, offset));
+      end
+    end
+    require(gaps_seen == NUM_TENANTS, $sformatf(
+            "%0d unmapped tenant words, expected %0d", gaps_seen, NUM_TENANTS));
+
+    // Global space below the tenant tables
+    for (int unsigned addr = 0; addr < 'h100; addr += 4) begin
+      sweep_word(16'(addr));
+    end
+
+    // Misaligned tenant words, the space above the tables and random words
+    for (int t = 0; t < int'(NUM_TENANTS); t += 5) begin
+      samples.push_back(tenant_addr(t, 'h00) | 16'd1);
+      samples.push_back(tenant_addr(t, 'h08) | 16'd2);
+      samples.push_back(tenant_addr(t, 'h3C) | 16'd3);
+    end
+    samples.push_back(16'h0006);
+    samples.push_back(16'h0100);
+    samples.push_back(16'h0FFC);
+    samples.push_back(16'h1400);
+    samples.push_back(16'h1404);
+    samples.push_back(16'h17FC);
+    samples.push_back(16'h1800);
+    samples.push_back(16'h2000);
+    samples.push_back(16'h200C);
+    samples.push_back(16'h8000);
+    samples.push_back(16'hF00C);
+    samples.push_back(16'hFFFC);
+    repeat (32) begin
+      samples.push_back(16'($urandom) & 16'hFFFC);
+    end
+    foreach (samples[i]) begin
+      sweep_word(samples[i]);
+    end
+    $display("regs_gaps: %0d unmapped addresses answered", gaps_seen);
+
+    // Nothing changed, and an unmapped access is not a refused write, so
+    // nothing is logged
+    check_all_rw("after the sweep");
+    check_cfg("after the sweep");
+    run(4);
+    require(model_queue.size() == 0, "fault model holds entries after the sweep");
+    expect_read(ADDR_FAULT_COUNT, 32'h0, "FAULT_COUNT after the sweep");
   endtask
 
   // One directed write of a limited register: the verdict is given by the
@@ -2237,6 +2339,7 @@ module tb_ctrl;
     case (test_name)
       "regs_reset": test_regs_reset();
       "regs_rw": test_regs_rw();
+      "regs_gaps": test_regs_gaps();
       "config_limits": test_config_limits();
       "bucket_refill": test_bucket_refill();
       "startup": test_startup();
