@@ -752,16 +752,19 @@ module tb_host;
     traffic_enable_past = traffic_enable;
   end
 
-  // One cycle into reset the registered outputs must be quiet
+  // The link must be quiet at every edge in reset, and the bank side from one
+  // cycle into reset, when its registered outputs have cleared
   bit reset_past;
+  int unsigned quiet_checks;
   always @(posedge clk) reset_past <= !rst_n;
 
   task automatic check_quiet();
-    if (!reset_past) return;
+    quiet_checks++;
     if (hl_rx_req_credit != '0 || hl_rx_dat_credit != '0) fail("credit given in reset");
     if (hl_tx_rsp_valid != '0 || hl_tx_dat_valid != '0 || hl_tx_snp_valid != '0) begin
       fail("message sent in reset");
     end
+    if (!reset_past) return;
     if (req_valid != '0) fail("bank request in reset");
     if (grant_ready != '0 || snoop_ready != '0) fail("bank channel ready in reset");
     if (goack_valid != '0 || done_valid != '0) fail("GoAck or snoop result in reset");
@@ -1220,6 +1223,86 @@ module tb_host;
     drain(3000);
   endtask
 
+  // Whether the output a round of reset_link waits for is high: a GO, a Cmp,
+  // a snoop, a request credit or a write-data credit of one port
+  function automatic bit link_target(input int unsigned kind, input int p);
+    case (kind)
+      0: return hl_tx_rsp_valid[p] && hl_tx_dat_valid[p];
+      1: return hl_tx_rsp_valid[p] && (hl_tx_rsp_opcode[p] == DRSP_CMP);
+      2: return hl_tx_snp_valid[p];
+      3: return hl_rx_req_credit[p];
+      default: return hl_rx_dat_credit[p];
+    endcase
+  endfunction
+
+  // Resets that fall between two edges in a cycle in which the agent drives
+  // a message or a credit, as a reset from another clock phase would. Every
+  // link valid and credit must drop with rst_n.
+  task automatic test_reset_link();
+    string names[5] = '{"GO", "Cmp", "snoop", "request credit", "write-data credit"};
+    int unsigned caught;
+    start_up(5);
+    caught = 0;
+    for (int round = 0; round < 20; round++) begin
+      int unsigned kind;
+      int p;
+      int unsigned waited;
+      bit seen;
+      string what;
+      kind = round % 5;
+      p = (round / 5) % 2;
+      run_random(50 + $urandom_range(400), 1'b0);
+
+      // Wait between edges for the chosen output
+      what   = $sformatf("round %0d, %s on port %0d", round, names[kind], p);
+      waited = 0;
+      @(negedge clk);
+      seen = link_target(kind, p);
+      while (!seen && waited < 5000) begin
+        @(negedge clk);
+        seen = link_target(kind, p);
+        waited++;
+      end
+      if (!seen) begin
+        fail({what, ": not seen in 5000 cycles"});
+        continue;
+      end
+      caught++;
+
+      rst_n = 1'b0;
+      #1;
+      if (hl_rx_req_credit != '0 || hl_rx_dat_credit != '0) begin
+        fail({what, ": credit still given after rst_n fell"});
+      end
+      if (hl_tx_rsp_valid != '0 || hl_tx_dat_valid != '0 || hl_tx_snp_valid != '0) begin
+        fail({what, ": message still sent after rst_n fell"});
+      end
+
+      // Control clears traffic_enable at the first edge in reset
+      @(posedge clk);
+      traffic_enable <= 1'b0;
+      link_up = 1'b0;
+      generate_traffic = 1'b0;
+      wait_cycles(1 + $urandom_range(4));
+      clear_models();
+      rst_n <= 1'b1;
+      wait_cycles(3);
+      link_up = 1'b1;
+      for (int q = 0; q < PORTS; q++) begin
+        rsp_owed[q] = host_buffer;
+        dat_owed[q] = host_buffer;
+        snp_owed[q] = host_buffer;
+      end
+      wait_cycles(3 + $urandom_range(10));
+      traffic_enable <= 1'b1;
+    end
+    $display("reset_link: %0d resets on a message or credit, %0d edges checked in reset", caught,
+             quiet_checks);
+    if (caught != 20) fail($sformatf("only %0d of 20 resets fell on their target", caught));
+    run_random(1500, 1'b0);
+    drain(3000);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     traffic_enable = 1'b0;
@@ -1306,6 +1389,7 @@ module tb_host;
       "unexpected": test_unexpected();
       "first_cycle": test_first_cycle();
       "reset": test_reset();
+      "reset_link": test_reset_link();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
