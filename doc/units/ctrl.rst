@@ -15,12 +15,12 @@ PREADY is high whenever the block is out of reset, so every transfer takes
 two cycles. Read data and PSLVERR are captured at the end of the setup phase
 and presented in the access phase, and a write takes effect at the end of
 the access phase. A read therefore shows the state of the setup cycle.
-PSLVERR is returned for an address that is not in the map, including any
-address whose low two bits are not zero, and for a write refused by the
-configuration limits. Writes to read-only registers and to reserved
-per-tenant fields are ignored without an error, and reads of write-only
-registers return 0. The whole 64-byte block of each tenant is mapped, so
-offset 0x0C reads 0.
+PSLVERR is returned for an address that is not in the map, and for a write
+refused by the configuration limits. An address whose low two bits are not
+zero is not in the map, and neither is offset 0x0C of a tenant, because the
+per-tenant decode checks the offset as well as the tenant range. Writes to
+read-only registers are ignored without an error, and reads of write-only
+registers return 0.
 
 Configuration limits
 --------------------
@@ -250,10 +250,14 @@ fail a test when a flush probe and a flip probe are open at once.
 Test               What it checks
 =================  ============================================================
 regs_reset         reset value of every register and of ``cfg``
-regs_rw            random RW, RO, reserved and unmapped accesses against the
+regs_rw            random RW, RO and unmapped accesses against the
                    model, ``cfg`` after every access (FLIP_CMD is written
                    without START), PSLVERR of every limited write against the
                    model of the limits, and the refusals in the fault queue
+regs_gaps          every word of the 16 per-tenant tables and of the global
+                   space below 0x100, misaligned and other unmapped words,
+                   read and written after traffic enable, then every register
+                   read back and an empty fault queue
 config_limits      reset values written back, MSHR_MAX 0 and 1, one minimum
                    of 127 and 128, sixteen minimums of 8, one of them set
                    back to 0 and the others raised to 127 and 128, frame minimums up to FRAME_COUNT and

@@ -140,7 +140,14 @@ module akm_ctrl
     address_mapped = 1'b0;
     if (apb_paddr[1:0] == 2'b00) begin
       if (tenant_space) begin
-        address_mapped = 1'b1;
+        case (tenant_offset)
+          TENANT_WAY_MASK, TENANT_MSHR_MIN, TENANT_MSHR_MAX, TENANT_HITS, TENANT_MISSES,
+          TENANT_PROMOTIONS, TENANT_DEMOTIONS, TENANT_HOT_THRESHOLD, TENANT_HOT_QUOTA,
+          TENANT_FRAME_QUOTA, TENANT_FRAME_MIN, TENANT_INGRESS_RATE, TENANT_INGRESS_DEPTH,
+          TENANT_MIG_RATE, TENANT_MIG_DEPTH:
+          address_mapped = 1'b1;
+          default: address_mapped = 1'b0;
+        endcase
       end else begin
         case (apb_paddr)
           ADDR_ID, ADDR_STATUS, ADDR_REMAP_BASE, ADDR_FRAME_TABLE_BASE, ADDR_BITMAP_BASE,
