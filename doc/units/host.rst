@@ -13,6 +13,11 @@ All rx inputs are registered once on entry. A data beat gets a second
 register, so a WRITE beat sent in the same cycle as its request is looked at
 after the request.
 
+Every link valid and credit pulse leaves a flop, and these flops clear only at
+the first clock edge in reset. The agent therefore gates each of them with
+``rst_n``, as the AXI ports do, so a host that samples the link while
+``rst_n`` is low sees neither a message nor a credit.
+
 Requests
 --------
 
@@ -192,12 +197,13 @@ Checks and tests
 ----------------
 
 The bound checkers assert handshake stability on every bank channel and grant
-queue, that a grant is never offered while ``grant_ready`` is low, quiet link
-and bank outputs in reset, no rx credit before ``traffic_enable``, that a
-message sent without a credit is reported, that no tx message leaves without a
-host credit, that GO and its data leave together, the credit and occupancy
-bounds of the request buffer, that no internal queue refuses a push, and at
-most one outstanding snoop and one waiting GO per line and port.
+queue, that a grant is never offered while ``grant_ready`` is low, a quiet
+link at every edge in reset and quiet bank outputs from the second, no rx
+credit before ``traffic_enable``, that a message sent without a credit is
+reported, that no tx message leaves without a host credit, that GO and its
+data leave together, the credit and occupancy bounds of the request buffer,
+that no internal queue refuses a push, and at most one outstanding snoop and
+one waiting GO per line and port.
 
 ``dv/unit/host`` drives the link with a host model and stands in for the banks
 with models that answer requests after random delays, send random snoops and
@@ -216,4 +222,8 @@ Test               What it covers
 ``first_cycle``    a snoop in the first cycle of ``traffic_enable`` and
                    requests with the first credits
 ``reset``          four resets in mid-traffic, then traffic again
+``reset_link``     twenty resets that fall between two edges while a port
+                   sends a GO, a Cmp or a snoop or gives a request or
+                   write-data credit, with the link checked right after the
+                   fall and at every edge in reset
 =================  ===========================================================

@@ -102,6 +102,11 @@ module akm_host_agent
   logic [NUM_HOST_PORTS-1:0][NUM_BANKS-1:0] snoop_pop;
 
   // Per port
+  logic [NUM_HOST_PORTS-1:0] req_credit;
+  logic [NUM_HOST_PORTS-1:0] wdat_credit;
+  logic [NUM_HOST_PORTS-1:0] tx_rsp_valid;
+  logic [NUM_HOST_PORTS-1:0] tx_dat_valid;
+  logic [NUM_HOST_PORTS-1:0] tx_snp_valid;
   logic [NUM_HOST_PORTS-1:0] answer_sent;
   logic [NUM_HOST_PORTS-1:0] ack_valid;
   logic [NUM_HOST_PORTS-1:0][LINE_ADDR_W-1:0] ack_line;
@@ -222,12 +227,12 @@ module akm_host_agent
         .req_opcode(req_opcode[p]),
         .req_line(req_line[p]),
         .req_tenant(req_tenant[p]),
-        .req_credit(hl_rx_req_credit[p]),
+        .req_credit(req_credit[p]),
         .wdat_valid(wdat_in),
         .wdat_line(dat_beat[p].line),
         .wdat_be(dat_beat[p].be),
         .wdat_data(dat_beat[p].data),
-        .wdat_credit(hl_rx_dat_credit[p]),
+        .wdat_credit(wdat_credit[p]),
         .answer_sent(answer_sent[p]),
         .out_valid(out_valid[p]),
         .out_req(out_req[p]),
@@ -245,10 +250,10 @@ module akm_host_agent
         .answer_sent(answer_sent[p]),
         .rsp_credit_in(tx_rsp_credit[p]),
         .dat_credit_in(tx_dat_credit[p]),
-        .tx_rsp_valid(hl_tx_rsp_valid[p]),
+        .tx_rsp_valid(tx_rsp_valid[p]),
         .tx_rsp_opcode(hl_tx_rsp_opcode[p]),
         .tx_rsp_line(hl_tx_rsp_line[p]),
-        .tx_dat_valid(hl_tx_dat_valid[p]),
+        .tx_dat_valid(tx_dat_valid[p]),
         .tx_dat_line(hl_tx_dat_line[p]),
         .tx_dat_data(hl_tx_dat_data[p]),
         .credit_fault(grant_credit_fault[p]),
@@ -267,7 +272,7 @@ module akm_host_agent
         .snoop(snoop_head),
         .snoop_pop(snoop_pop[p]),
         .snp_credit_in(tx_snp_credit[p]),
-        .tx_snp_valid(hl_tx_snp_valid[p]),
+        .tx_snp_valid(tx_snp_valid[p]),
         .tx_snp_opcode(hl_tx_snp_opcode[p]),
         .tx_snp_line(hl_tx_snp_line[p]),
         .credit_fault(snoop_credit_fault[p]),
@@ -294,6 +299,14 @@ module akm_host_agent
     assign report_valid[p*FAULTS_PER_PORT+2] = wdat_fault[p] || sdat_fault[p];
     assign report_valid[p*FAULTS_PER_PORT+3] = grant_credit_fault[p] || snoop_credit_fault[p];
   end
+
+  // The link flops clear on the first reset edge, so valids and credits are
+  // also gated with rst_n to keep them low for the whole reset.
+  assign hl_rx_req_credit = req_credit & {NUM_HOST_PORTS{rst_n}};
+  assign hl_rx_dat_credit = wdat_credit & {NUM_HOST_PORTS{rst_n}};
+  assign hl_tx_rsp_valid  = tx_rsp_valid & {NUM_HOST_PORTS{rst_n}};
+  assign hl_tx_dat_valid  = tx_dat_valid & {NUM_HOST_PORTS{rst_n}};
+  assign hl_tx_snp_valid  = tx_snp_valid & {NUM_HOST_PORTS{rst_n}};
 
   // Fault reports, one group per message channel of each port so that a
   // group has at most one report per cycle

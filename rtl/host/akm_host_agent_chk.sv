@@ -44,8 +44,8 @@ module akm_host_agent_chk
 
   localparam logic [HOST_CREDIT_W-1:0] CREDIT_MAX = '1;
 
-  // The outputs are registered, so they must be quiet from the cycle after
-  // the first reset edge
+  // The bank outputs are registered, so they must be quiet from the cycle
+  // after the first reset edge. The link is gated with rst_n itself.
   logic reset_seen;
   logic in_reset;
 
@@ -60,13 +60,17 @@ module akm_host_agent_chk
     end
   end
 
+  link_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      hl_rx_req_credit == '0 && hl_rx_dat_credit == '0 && hl_tx_rsp_valid == '0
+      && hl_tx_dat_valid == '0 && hl_tx_snp_valid == '0)
+  else $error("%m: link valid or credit high in reset");
+
   quiet_in_reset :
   assert property (@(posedge clk) reset_seen && in_reset |->
-      hl_rx_req_credit == '0 && hl_rx_dat_credit == '0 && hl_tx_rsp_valid == '0
-      && hl_tx_dat_valid == '0 && hl_tx_snp_valid == '0 && bank_req_valid == '0
-      && grant_ready == '0 && snoop_in_ready == '0 && goack_valid == '0
+      bank_req_valid == '0 && grant_ready == '0 && snoop_in_ready == '0 && goack_valid == '0
       && snoop_done_valid == '0 && !fault_valid)
-  else $error("%m: link or bank output active in reset");
+  else $error("%m: bank output active in reset");
 
   // Grants are never refused
   grant_always_taken :
