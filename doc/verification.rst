@@ -2679,8 +2679,7 @@ below, each ``scripts/mutants.py run --ids <row> --jobs 1`` with a
    * - M101
      - ``akm_host_snoop.sv:111``
      - snoop opcode toward the host reset to one
-     - survived all 18 ``host`` runs, eqy proof not closed, listed in
-       ``dv/mutants/pending.txt``
+     - survived all 20 ``host`` runs, proved equivalent with eqy
    * - M102
      - ``akm_mem_port.sv:503``
      - write ID release valid set by reset
@@ -2750,11 +2749,10 @@ Notes on the rows that survived their suite:
   With one group for the whole module, as for M083, the runner's proof was
   still in its induction step after about 40 minutes, and we stopped it. In
   the form now in ``M101.eqy``, with the sender's outputs in a group of their
-  own and ``sat`` first, a run by hand proved 220 partitions in about three
-  minutes, the one that holds the changed opcode register among them. The
-  partitions of the snoop data RAM (its words, its read register and its
-  write data, bit by bit) were still open after three more minutes, when we
-  stopped it, so the row stays in ``dv/mutants/pending.txt``.
+  own and ``sat`` first, the runner's proof (``scripts/mutants.py run --ids
+  M101``) closes every partition, those of the snoop data RAM included, in
+  about four minutes (247 s of wall time, 205 s of processor time), so the
+  row has left ``dv/mutants/pending.txt``.
 * To show that these proofs can fail, each of ``M083.eqy``, ``M091.eqy``
   and ``M093.eqy`` was run once by hand with a gate that is not equivalent:
   the pool with ``take_err`` loaded from ``take_answer || answer_err``, the

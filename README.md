@@ -483,16 +483,15 @@ its reason.
    plan, Second module draw). Of its 26 rows 20 are killed, M098 only by
    seed 25 of the new `remap/walk_reuse` (seed 24 passed on it in a
    four-round form of the test), and M083, M091 and M093 are proved
-   equivalent with eqy. M080, M095 and M101 are
+   equivalent with eqy, and so is M101, whose proof now closes in about
+   four minutes in `scripts/mutants.py run --ids M101`. M080 and M095 are
    listed in `dv/mutants/pending.txt`, so `make mutants` does not run them.
    M080's eqy proof does not close (sby stops in Yosys on
-   `count_id(cell->name) == 0` and sat had not finished after 10 minutes),
-   and M101's proves the partition of the changed register but has not
-   closed those of the snoop data RAM.
+   `count_id(cell->name) == 0` and sat had not finished after 10 minutes).
    M095 can only make a difference when a write is accepted with no free
    crossbar slot, which `akm_req_xbar_chk` asserts never happens but no
    proof covers, so it has neither a test nor a proof. The proofs of M083 and
-   M091, and the open one of M101, compare each module as its neighbor
+   M091 and M101 compare each module as its neighbor
    uses it (an output
    masked by its valid, or `alloc_valid` gated as the lane gates it), in
    the way of M042, so they rest on our reading of that neighbor. M091's
