@@ -178,6 +178,12 @@ up to two cycles before or after the answer, and the random tests take
 ``+CYCLES=<n>`` for the length of their traffic phase. ``+TRACE_HOST``
 prints every host-link message.
 
+``make test`` passes a run of any testbench only when it exits with status
+0, prints ``TEST PASSED`` and prints no error line. An error line starts
+with ``%Error``, ``%Fatal`` or ``ERROR``, after the time stamp in brackets
+that Verilator puts in front of a failed assertion, or it is the notice of a
+``$stop`` ignored under the raised error limit of coverage runs.
+
 .. list-table:: Top-level tests
    :header-rows: 1
 

@@ -75,8 +75,9 @@ while read -r _ test seed plusargs; do
   else
     echo "netlist build failed, see $build_log" >"$log"
   fi
+  # Verilator puts the time in front of an assertion's %Error
   if [[ $status -eq 0 ]] && grep -q '^\s*TEST PASSED\s*$' "$log" \
-    && ! grep -qE '^(%Error|%Fatal|ERROR)' "$log"; then
+    && ! grep -qE '^(\[[^]]*\] *)?(%Error|%Fatal|ERROR)' "$log"; then
     echo "PASS  $unit $test seed $seed (Verilator)"
   else
     echo "FAIL  $unit $test seed $seed (Verilator, log: $log)"

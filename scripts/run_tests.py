@@ -51,7 +51,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # A failing assertion calls $stop, which ends the run before it writes its
 # coverage. Coverage runs raise the error limit so that the test still runs to
-# its end, and the first error line still fails it.
+# its end and exits with status 0, so only its error lines can fail it.
 COVERAGE_RUN_ARGS = ["+verilator+error+limit+100000"]
 
 # Build and run times of the last run in a build folder, so that the next run
@@ -76,7 +76,11 @@ ACTIVE_BUILDS = set()
 JOB_SERVER_FOLDERS = []
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
-ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR)")
+
+# Verilator puts the simulation time in front of an assertion's message, and
+# under the raised error limit a $stop leaves only an -Info line
+ERROR_LINE = re.compile(r"^(\[[^\]]*\]\s*)?(%Error|%Fatal|ERROR)"
+                        r"|^-Info: .*Verilog \$stop, ignored")
 NOT_STARTED = "not started"
 
 

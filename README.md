@@ -101,7 +101,12 @@ of them fails. The steps report in that order, and elaboration and the
 proofs run in the background from the start. The tests are built and run only once, with
 coverage instrumentation (`make test COVERAGE=1`), and `make coverage
 REPORT_ONLY=1` then reports on the data of that run. The test verdicts are
-the same as those of a plain `make test`. `.ci/run` installs what is missing
+the same as those of a plain `make test`. Coverage runs raise Verilator's
+error limit, so that a failed assertion or a `$stop` does not end the run
+before it writes its data. The runner fails a run that exits with an error,
+prints no `TEST PASSED` or prints an error line (`%Error`, `%Fatal` or
+`ERROR`, with or without Verilator's time stamp in front, or the notice of
+an ignored `$stop`). `.ci/run` installs what is missing
 (ccache included) and calls `make ci` with two to four jobs, depending on
 the cores it finds. The tools are Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys, eqy and Python 3.
