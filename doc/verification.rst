@@ -182,7 +182,12 @@ prints every host-link message.
 0, prints ``TEST PASSED`` and prints no error line. An error line starts
 with ``%Error``, ``%Fatal`` or ``ERROR``, after the time stamp in brackets
 that Verilator puts in front of a failed assertion, or it is the notice of a
-``$stop`` ignored under the raised error limit of coverage runs.
+``$stop`` ignored under the raised error limit of coverage runs. Each line
+of ``dv/known_issues.txt`` names a test, its failing seeds and a regular
+expression for the error message of its failing check. A listed run is
+counted as known only when it ended by itself and every error line it
+printed matches that expression, so a time-out, the watchdog, an assertion
+or a failure of any other check still fails it.
 
 .. list-table:: Top-level tests
    :header-rows: 1

@@ -83,6 +83,9 @@ ERROR_LINE = re.compile(r"^(\[[^\]]*\]\s*)?(%Error|%Fatal|ERROR)"
                         r"|^-Info: .*Verilog \$stop, ignored")
 NOT_STARTED = "not started"
 
+# <suite>/<test> <seeds, comma separated, or *> /<message pattern>/ <reason>
+KNOWN_LINE = re.compile(r"^(\S+)\s+(\*|\d+(?:,\d+)*)\s+/(.+?)/\s+(\S.*)$")
+
 
 def suite_id(path):
     return path.relative_to(DV).as_posix()
@@ -153,6 +156,8 @@ def read_build_opts(folder):
 
 
 def read_known_issues():
+    """Returns (known, problems), known mapping suite/test to a list of
+    (seeds or None for every seed, message pattern, reason)."""
     known = {}
     problems = []
     if not KNOWN_ISSUES.is_file():
@@ -162,15 +167,48 @@ def read_known_issues():
         text = line.strip()
         if not text or text.startswith("#"):
             continue
-        fields = text.split(None, 1)
-        if len(fields) < 2:
-            problems.append(f"known_issues.txt line {number} has no reason: {line}")
+        match = KNOWN_LINE.match(text)
+        if not match:
+            problems.append(f"known_issues.txt line {number} is not "
+                            f"'<suite>/<test> <seeds> /<message>/ <reason>': {line}")
             continue
-        key = fields[0]
+        key, seeds, pattern, reason = match.groups()
+        try:
+            pattern = re.compile(pattern)
+        except re.error as error:
+            problems.append(f"known_issues.txt line {number}: {error}")
+            continue
         if key.startswith("dv/"):
             key = key[3:]
-        known[key] = fields[1]
+        seeds = None if seeds == "*" else set(seeds.split(","))
+        known.setdefault(key, []).append((seeds, pattern, reason))
     return known, problems
+
+
+def judge(entries, seed, outcome):
+    """Returns the verdict word of one run, what to print after it and the
+    reason of the known issue that excuses it or that it no longer shows.
+
+    A listed run is excused only when it ended by itself and every error line
+    it printed is the failure that its line names.
+    """
+    reason, problem, errors = outcome
+    listed = [entry for entry in entries if entry[0] is None or seed in entry[0]]
+    if reason is None:
+        return "PASS", "", listed[0][2] if listed else ""
+    if not listed:
+        return "FAIL", reason, ""
+    what = None
+    for _, pattern, text in listed:
+        matched = [line for line in errors if pattern.search(line)]
+        other = [line for line in errors if not pattern.search(line)]
+        if problem is None and matched and not other:
+            return "KNOWN", matched[0][:160], text
+        if what is None:
+            parts = ([problem] if problem else []) + [line[:160] for line in other[:1]]
+            what = ", ".join(parts or [reason])
+            what += ", beside the listed failure" if matched else ", not the listed failure"
+    return "FAIL", what, ""
 
 
 def build_environment():
@@ -395,7 +433,7 @@ def run_test(folder, binary, test, build_root, timeout, coverage=False, extra_pl
         data.unlink(missing_ok=True)
         command += [f"+verilator+coverage+file+{data}", *COVERAGE_RUN_ARGS]
     start = time.monotonic()
-    reason = None
+    problem = None
     cpu = 0.0
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
@@ -404,28 +442,29 @@ def run_test(folder, binary, test, build_root, timeout, coverage=False, extra_pl
             process = subprocess.Popen(command, cwd=REPO, stdout=handle,
                                        stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
         except FileNotFoundError:
-            reason = "binary missing"
+            problem = "binary missing"
         else:
             status, cpu = wait_for(process, timeout)
             if status is None:
                 process.kill()
                 cpu = reap(process)
-                reason = f"timed out after {timeout} s"
+                problem = f"timed out after {timeout} s"
             elif status != 0:
-                reason = f"exit status {status}"
+                problem = f"exit status {status}"
     elapsed = time.monotonic() - start
     passed_line = False
-    error_line = None
+    errors = []
     for line in log.read_text(errors="replace").splitlines()[1:]:
         if PASS_LINE.match(line):
             passed_line = True
-        if error_line is None and ERROR_LINE.match(line):
-            error_line = line.strip()
-    if reason is None and error_line:
-        reason = error_line[:160]
+        if ERROR_LINE.match(line):
+            errors.append(line.strip())
+    reason = problem
+    if reason is None and errors:
+        reason = errors[0][:160]
     if reason is None and not passed_line:
         reason = "no TEST PASSED line"
-    return reason, log, elapsed, cpu
+    return (reason, problem, errors), log, elapsed, cpu
 
 
 def main():
@@ -520,17 +559,17 @@ def main():
 
     def run_unless_stopped(folder, binary, test):
         if stop.is_set():
-            return NOT_STARTED, None, 0.0
-        reason, log, elapsed, cpu = run_test(folder, binary, test, build_root,
-                                             args.test_timeout, args.coverage,
-                                             extra_plusargs)
+            return (NOT_STARTED, "", ""), None, 0.0
+        outcome, log, elapsed, cpu = run_test(folder, binary, test, build_root,
+                                              args.test_timeout, args.coverage,
+                                              extra_plusargs)
         times[f"run {suite_id(folder)}/{test[0]} {test[1]}"] = round(elapsed, 1)
         cpu_times[f"run {suite_id(folder)}/{test[0]} {test[1]}"] = round(cpu, 1)
-        key = f"{suite_id(folder)}/{test[0]}"
-        if (args.stop_on_fail and reason is not None and key not in known
-                and not reason.startswith("timed out")):
+        entries = known.get(f"{suite_id(folder)}/{test[0]}", [])
+        verdict = judge(entries, test[1], outcome)
+        if args.stop_on_fail and verdict[0] == "FAIL" and not verdict[1].startswith("timed out"):
             stop.set()
-        return reason, log, elapsed
+        return verdict, log, elapsed
 
     def run_weight(folder, test):
         return times.get(f"run {suite_id(folder)}/{test[0]} {test[1]}", 0.0)
@@ -558,7 +597,8 @@ def main():
             if status != 0:
                 print(f"BUILD FAIL  {suite_id(folder)} (status {status}, log {rel_log})", flush=True)
                 for test in plan[folder]:
-                    results.append((folder, test, f"build failed, see {rel_log}", None, 0.0))
+                    results.append((folder, test, ("FAIL", f"build failed, see {rel_log}", ""),
+                                    None, 0.0))
                 continue
             if binary_root:
                 print(f"PREBUILT    {suite_id(folder)} ({os.path.relpath(binary, REPO)})",
@@ -573,33 +613,32 @@ def main():
                                reverse=not args.stop_on_fail):
                 runs.append((folder, test, pool.submit(run_unless_stopped, folder, binary, test)))
         for folder, test, future in runs:
-            reason, log, elapsed = future.result()
-            results.append((folder, test, reason, log, elapsed))
+            verdict, log, elapsed = future.result()
+            results.append((folder, test, verdict, log, elapsed))
     slots.close()
     write_times(build_root, times)
     (build_root / CPU_TIMES).write_text(json.dumps(cpu_times, indent=1, sort_keys=True) + "\n")
 
     passed = failed = known_failed = known_passing = not_started = 0
-    for folder, test, reason, log, elapsed in sorted(results, key=lambda r: (suite_id(r[0]), r[1])):
-        key = f"{suite_id(folder)}/{test[0]}"
-        label = f"{key} seed {test[1]}"
+    for folder, test, (word, text, listed), log, elapsed in sorted(
+            results, key=lambda r: (suite_id(r[0]), r[1])):
+        label = f"{suite_id(folder)}/{test[0]} seed {test[1]}"
         where = f", log {os.path.relpath(log, REPO)}" if log else ""
-        if reason is NOT_STARTED:
+        if word is NOT_STARTED:
             not_started += 1
             print(f"SKIP  {label}: not started, an earlier test failed (--stop-on-fail)")
-        elif key in known:
-            if reason is None:
-                known_passing += 1
-                print(f"PASS  {label} ({elapsed:.1f} s), known issue now passes")
-            else:
-                known_failed += 1
-                print(f"KNOWN {label}: {reason}{where} (listed: {known[key]})")
-        elif reason is None:
+        elif word == "PASS" and listed:
+            known_passing += 1
+            print(f"PASS  {label} ({elapsed:.1f} s), known issue now passes")
+        elif word == "PASS":
             passed += 1
             print(f"PASS  {label} ({elapsed:.1f} s)")
+        elif word == "KNOWN":
+            known_failed += 1
+            print(f"KNOWN {label}: {text}{where} (listed: {listed})")
         else:
             failed += 1
-            print(f"FAIL  {label}: {reason}{where}")
+            print(f"FAIL  {label}: {text}{where}")
 
     # CPU seconds per suite, the figure that scales to a machine with fewer cores
     for folder in sorted(plan, key=suite_id):

@@ -106,7 +106,10 @@ error limit, so that a failed assertion or a `$stop` does not end the run
 before it writes its data. The runner fails a run that exits with an error,
 prints no `TEST PASSED` or prints an error line (`%Error`, `%Fatal` or
 `ERROR`, with or without Verilator's time stamp in front, or the notice of
-an ignored `$stop`). `.ci/run` installs what is missing
+an ignored `$stop`). A test listed in `dv/known_issues.txt` does not fail
+`make test` when it fails on a listed seed with only the error message that
+its line gives. Any other error, an assertion, a crash or a time-out fails
+it like any other test. `.ci/run` installs what is missing
 (ccache included) and calls `make ci` with two to four jobs, depending on
 the cores it finds. The tools are Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys, eqy and Python 3.
@@ -204,7 +207,8 @@ minutes), inside CI's 120 minutes (item 10).
 ## Known issues
 
 Features not built yet, failing tests and unmet checks, one item each with
-its reason.
+its reason. The failing tests are also listed in `dv/known_issues.txt`, each
+with its seeds and the error message of its failing check.
 
 1. The isolation target holds at full aggressor rate with a small margin,
    and the lanes keep some limits. `top/iso_victim_full` (INGRESS_RATE 0)
