@@ -686,6 +686,12 @@ line starts while a commit of that line has waited for a cycle
        slots keep a table read of the line ready. The commit must reach the
        remap port within 500 cycles of asking, with 100-cycle memory and a
        104-cycle table write
+   * - ``commit_first_start``
+     - a promotion's commit waits for the 3,000-cycle table write of another
+       line, and meanwhile a promotion and a software flip of two more pages
+       on its table line start. Both ask for their table reads while the
+       commit waits, and both reads must reach memory after the commit's
+       table write was sent
    * - ``flip_bound``
      - two tenants without tokens hold pending flips, and a third tenant's
        flip starts at most 10 cycles after its request, then 15 tenants and

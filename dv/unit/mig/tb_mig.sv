@@ -196,6 +196,8 @@ module tb_mig;
   int unsigned copy_reads;
   int unsigned copy_writes;
   int unsigned table_reads;
+  longint table_read_cycles[key_t][$];
+  bit table_read_by_flip[key_t][$];
   bit [DATA_W-1:0] hbm_written[key_t];
 
   function automatic void mem_accept(input akm_mem_req_t req);
@@ -243,6 +245,8 @@ module tb_mig;
     if (!req.write && hbm && req.addr[33:12] >= REMAP_BASE &&
         req.addr[33:12] < REMAP_BASE + 22'h10000) begin
       table_reads++;
+      table_read_cycles[entry.key].push_back(cycle);
+      table_read_by_flip[entry.key].push_back(req.tag[akm_mig_pkg::TAG_FLIP_BIT]);
     end else if (req.write) begin
       copy_writes++;
     end else begin
@@ -835,6 +839,7 @@ module tb_mig;
   int unsigned promoted_pulses[NUM_TENANTS];
   int unsigned demoted_pulses[NUM_TENANTS];
   longint commit_cycle[bit [25:0]];
+  longint write_sent_cycle[bit [25:0]];
   int unsigned commits;
   bit write_by_flip;
   bit written_flip[bit [25:0]];
@@ -893,6 +898,7 @@ module tb_mig;
         if (!write_by_flip) begin
           check_entry(shootdown.write_page, shootdown.write_entry);
         end
+        write_sent_cycle[shootdown.write_page] = cycle;
         write_pending = 1'b1;
         write_page_held = shootdown.write_page;
         write_entry_held = shootdown.write_entry;
@@ -2920,6 +2926,137 @@ module tb_mig;
     expect_drops = int'(pops) - 1;
   endtask
 
+  // A promotion and a flip start on the table line of a commit that waits
+  // for the table write of another line. Both read the table line, and both
+  // reads must reach memory after the waiting commit's write was sent.
+  task automatic test_commit_first_start();
+    bit [25:0] base;
+    bit [25:0] page[3];
+    bit [25:0] other;
+    bit clash;
+    int slot;
+    int waited;
+    longint asked;
+    bit promote_asked;
+    bit flip_asked;
+    int reads;
+
+    do begin
+      base  = fresh_page() & ~26'hf;
+      clash = 1'b0;
+      for (int index = 0; index < 16; index++) begin
+        clash |= home.exists(base + 26'(index));
+      end
+    end while (clash);
+    for (int index = 0; index < 3; index++) begin
+      page[index] = base + 26'(index);
+      init_page(page[index], 1'b0, '0, 4'(index), 1'b0);
+    end
+    do begin
+      other = fresh_page();
+    end while ((other >> 4) == (base >> 4));
+    init_page(other, 1'b0, '0, 4'(5), 1'b0);
+
+    // The other line's commit keeps the table write busy
+    table_write_latency_min = 3000;
+    table_write_latency_max = 3000;
+    push_candidate(5, other);
+    waited = 0;
+    while (!(write_pending && write_page_held == other) && waited < 6000) begin
+      @(posedge clk);
+      waited++;
+    end
+    table_write_latency_min = 20;
+    table_write_latency_max = 60;
+
+    push_candidate(0, page[0]);
+    slot   = -1;
+    waited = 0;
+    while (slot < 0 && write_pending && waited < 6000) begin
+      for (int index = 0; index < int'(akm_mig_pkg::OPS); index++) begin
+        if (dut.slot_state[index] == akm_mig_pkg::SLOT_COMMIT && dut.slot_page[index] == page[0]) begin
+          slot = index;
+        end
+      end
+      @(posedge clk);
+      waited++;
+    end
+
+    asked = cycle;
+    promote_asked = 1'b0;
+    flip_asked = 1'b0;
+    if (slot < 0) begin
+      $display("ERROR commit of page %h did not ask while the table write of page %h was out",
+               page[0], other);
+      errors++;
+    end else begin
+      wait_cycles(2);
+      push_candidate(1, page[1]);
+      soft_flip(page[2], 1'b1, 2);
+      while (!commit_cycle.exists(
+          page[0]
+      ) && cycle < asked + 8000) begin
+        if (dut.slot_state[slot] == akm_mig_pkg::SLOT_COMMIT) begin
+          for (int index = 0; index < int'(akm_mig_pkg::OPS); index++) begin
+            if (dut.table_req[index] && dut.slot_page[index] == page[1]) begin
+              promote_asked = 1'b1;
+            end
+          end
+          if (dut.table_req[MIG_FLIP_SLOT] && dut.flip_page == page[2]) begin
+            flip_asked = 1'b1;
+          end
+        end
+        @(posedge clk);
+      end
+    end
+
+    wait_commit(page[0], 8000);
+    wait_commit(page[1], 8000);
+    wait_soft_flip(8000);
+    wait_idle(20000);
+
+    if (!promote_asked || !flip_asked) begin
+      $display("ERROR the promotion (%0d) or the flip (%0d) did not ask for its table read",
+               promote_asked, flip_asked);
+      $display("ERROR while the commit of page %h waited", page[0]);
+      errors++;
+    end
+    reads = 0;
+    if (table_read_cycles.exists(table_key(base))) begin
+      foreach (table_read_cycles[table_key(
+          base
+      )][index]) begin
+        longint at;
+        at = table_read_cycles[table_key(base)][index];
+        if (at > asked) begin
+          reads++;
+          if (!write_sent_cycle.exists(page[0]) || at <= write_sent_cycle[page[0]]) begin
+            $display("ERROR %s table read of line %h at cycle %0d ahead of the commit of page %h",
+                     table_read_by_flip[table_key(base)][index] ? "flip" : "copy slot", base >> 4,
+                     at, page[0]);
+            errors++;
+          end
+        end
+      end
+    end
+    if (reads != 2) begin
+      $display("ERROR %0d table reads of line %h after the commit asked, wanted 2", reads,
+               base >> 4);
+      errors++;
+    end
+    for (int index = 0; index < 2; index++) begin
+      if (!home[page[index]].in_hbm) begin
+        $display("ERROR page %h was not promoted", page[index]);
+        errors++;
+      end
+    end
+    expect_bias(page[2], 1'b1, "flip on the line of a waiting commit");
+    $display("commit of page %h asked at %0d and was sent at %0d, %0d later reads of its line",
+             page[0], asked, write_sent_cycle.exists(page[0]) ? write_sent_cycle[page[0]] : -1,
+             reads);
+    expect_drops = 0;
+  endtask
+
   // ------------------------------------------------- pending flips, nine slots
   // A bank that is free takes the request
   task automatic ask_flip(input bit [25:0] page, input int tenant, output int bank);
@@ -3633,6 +3770,12 @@ module tb_mig;
   end
 
   initial begin
+    wait (flip_test == 19);
+    test_commit_first_start();
+    flip_test_done = 1'b1;
+  end
+
+  initial begin
     rst_n = 1'b0;
     cycle = 0;
     expect_flip_faults = 0;
@@ -3709,6 +3852,7 @@ module tb_mig;
       "flip_write_error_drain": run_flip_test(16);
       "flip_wake_bits": run_flip_test(17);
       "flip_refused": run_flip_test(18);
+      "commit_first_start": run_flip_test(19);
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
