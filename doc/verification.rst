@@ -2201,7 +2201,7 @@ queued before the hand pinned its line).
      - lookup slot numbers reset to all ones
      - survived all 19 ``mig`` tests, proved equivalent by eqy
    * - M043
-     - ``akm_mig_retire.sv:215``
+     - ``akm_mig_retire.sv:225``
      - promotion count pulse high in reset
      - killed, a promotion pulse with no commit in every test
 

@@ -199,8 +199,10 @@ to read the table wait for each commit of an earlier page on the line, and
 each commit waits for at most the table read in flight and one read granted
 in the cycle it asked. Other slots are not held up, because each request is
 compared with the one read and the one write that can be out and with the
-lines of the waiting commits. The compare against waiting commits is
-registered, which is why a read can still start in the commit's first cycle.
+lines of the waiting commits. Only the commit requests are registered, which
+is why a read can still start in the commit's first cycle. The pages are
+compared as they are in the cycle of the read's request, because the flip
+slot asks for its table read in the cycle after it loads its page.
 
 Progress of a held-back line
 ----------------------------

@@ -71,6 +71,8 @@ module akm_mig_retire
   logic shoot_any;
   logic [MIG_SLOT_W-1:0] shoot_index;
   logic [MIG_SLOTS-1:0][MIG_SLOTS-1:0] same_line;
+  logic [MIG_SLOTS-1:0] commit_asked;
+  logic [MIG_SLOTS-1:0] commit_waiting;
 
   // A commit waits while a table read of its line is out or granted in this
   // cycle, and a table read waits on the commit write in turn, so the remap
@@ -88,7 +90,9 @@ module akm_mig_retire
   // From the cycle after a commit asks, no new table read of its line is
   // granted. A read granted as the previous one answers would otherwise hold
   // the commit off again, and a stream of operations on one table line could
-  // starve it.
+  // starve it. We register the requests but compare the pages of this cycle,
+  // because the flip slot asks for its table read in the cycle after it loads
+  // its page.
   always_comb begin
     same_line = '0;
     for (int index = 0; index < int'(MIG_SLOTS); index++) begin
@@ -102,11 +106,17 @@ module akm_mig_retire
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      table_read_hold <= '0;
+      commit_asked <= '0;
     end else begin
-      for (int index = 0; index < int'(MIG_SLOTS); index++) begin
-        table_read_hold[index] <= (same_line[index] & commit_req) != '0;
-      end
+      commit_asked <= commit_req;
+    end
+  end
+
+  assign commit_waiting = commit_req & commit_asked;
+
+  always_comb begin
+    for (int index = 0; index < int'(MIG_SLOTS); index++) begin
+      table_read_hold[index] = (same_line[index] & commit_waiting) != '0;
     end
   end
 
