@@ -725,17 +725,19 @@ line starts while a commit of that line has waited for a cycle
        again after another tenant's wake, and gets its flip once it has
        tokens
 
-The last ``make test SUITE=dv/unit/mig`` ran the 41 runs of ``tests.txt``
-with the bound checkers on, and 39 passed. ``flip_random`` seed 28 and
-``flip_tokens_vs_promote`` fail and are listed in ``dv/known_issues.txt``
-with their causes. In ``flip_bound`` the flip started 2 cycles after its
-request while two flips without tokens were pending, and 16 other flips
-started ahead of the late request, none refused. In ``flip_merge_tenants``
-the promotions of the two tenants whose requests were merged started 2 and 4
-cycles after their candidates, and those of the two charged tenants did not
-start within 300 cycles. In ``flip_with_eight_copies`` the flip ended 1,170
-cycles after its start, and in ``round_robin_nine`` the first four starts
-came from tenants 0 to 3. The new tests were not run on the RTL from before
-the pending flips and the ninth slot. The build of this testbench takes about
-15 minutes on a lightly loaded machine and took 79 minutes at a load of 20
-to 29, almost all of it in one function, and the runs take a few seconds.
+The last ``make test SUITE=dv/unit/mig`` ran the 43 runs of ``tests.txt`` with
+the bound checkers on, and all 43 passed. In ``commit_first_start`` the
+waiting commit's table write was sent about 2,580 cycles after the commit
+asked, behind the other line's 3,000-cycle write, and both later reads of its
+line reached memory after it. In ``flip_bound`` the flip started 2 cycles
+after its request while two flips without tokens were pending, and 16 other
+flips started ahead of the late request, none refused. In
+``flip_merge_tenants`` the promotions of the two tenants whose requests were
+merged started 2 and 4 cycles after their candidates, and those of the two
+charged tenants did not start within 300 cycles. In ``flip_with_eight_copies``
+the flip ended 1,170 cycles after its start, and in ``round_robin_nine`` the
+first four starts came from tenants 0 to 3. The pending-flip tests were not
+run on the RTL from before the pending flips and the ninth slot. The build of
+this testbench takes about 15 minutes on a lightly loaded machine and took 79
+minutes at a load of 20 to 29, almost all of it in one function, and the runs
+take a few seconds.
