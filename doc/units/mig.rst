@@ -199,8 +199,10 @@ to read the table wait for each commit of an earlier page on the line, and
 each commit waits for at most the table read in flight and one read granted
 in the cycle it asked. Other slots are not held up, because each request is
 compared with the one read and the one write that can be out and with the
-lines of the waiting commits. The compare against waiting commits is
-registered, which is why a read can still start in the commit's first cycle.
+lines of the waiting commits. Only the commit requests are registered, which
+is why a read can still start in the commit's first cycle. The pages are
+compared as they are in the cycle of the read's request, because the flip
+slot asks for its table read in the cycle after it loads its page.
 
 Progress of a held-back line
 ----------------------------
@@ -686,6 +688,12 @@ line starts while a commit of that line has waited for a cycle
        slots keep a table read of the line ready. The commit must reach the
        remap port within 500 cycles of asking, with 100-cycle memory and a
        104-cycle table write
+   * - ``commit_first_start``
+     - a promotion's commit waits for the 3,000-cycle table write of another
+       line, and meanwhile a promotion and a software flip of two more pages
+       on its table line start. Both ask for their table reads while the
+       commit waits, and both reads must reach memory after the commit's
+       table write was sent
    * - ``flip_bound``
      - two tenants without tokens hold pending flips, and a third tenant's
        flip starts at most 10 cycles after its request, then 15 tenants and
@@ -717,17 +725,19 @@ line starts while a commit of that line has waited for a cycle
        again after another tenant's wake, and gets its flip once it has
        tokens
 
-The last ``make test SUITE=dv/unit/mig`` ran the 41 runs of ``tests.txt``
-with the bound checkers on, and 39 passed. ``flip_random`` seed 28 and
-``flip_tokens_vs_promote`` fail and are listed in ``dv/known_issues.txt``
-with their causes. In ``flip_bound`` the flip started 2 cycles after its
-request while two flips without tokens were pending, and 16 other flips
-started ahead of the late request, none refused. In ``flip_merge_tenants``
-the promotions of the two tenants whose requests were merged started 2 and 4
-cycles after their candidates, and those of the two charged tenants did not
-start within 300 cycles. In ``flip_with_eight_copies`` the flip ended 1,170
-cycles after its start, and in ``round_robin_nine`` the first four starts
-came from tenants 0 to 3. The new tests were not run on the RTL from before
-the pending flips and the ninth slot. The build of this testbench takes about
-15 minutes on a lightly loaded machine and took 79 minutes at a load of 20
-to 29, almost all of it in one function, and the runs take a few seconds.
+The last ``make test SUITE=dv/unit/mig`` ran the 43 runs of ``tests.txt`` with
+the bound checkers on, and all 43 passed. In ``commit_first_start`` the
+waiting commit's table write was sent about 2,580 cycles after the commit
+asked, behind the other line's 3,000-cycle write, and both later reads of its
+line reached memory after it. In ``flip_bound`` the flip started 2 cycles
+after its request while two flips without tokens were pending, and 16 other
+flips started ahead of the late request, none refused. In
+``flip_merge_tenants`` the promotions of the two tenants whose requests were
+merged started 2 and 4 cycles after their candidates, and those of the two
+charged tenants did not start within 300 cycles. In ``flip_with_eight_copies``
+the flip ended 1,170 cycles after its start, and in ``round_robin_nine`` the
+first four starts came from tenants 0 to 3. The pending-flip tests were not
+run on the RTL from before the pending flips and the ninth slot. The build of
+this testbench takes about 15 minutes on a lightly loaded machine and took 79
+minutes at a load of 20 to 29, almost all of it in one function, and the runs
+take a few seconds.
