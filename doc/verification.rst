@@ -3353,741 +3353,36 @@ A simulation race once made ``apb_smoke`` change its result under
 block's ports at the rising edge. ``tb_top`` now moves the block's inputs at
 the falling edge and reads its outputs one time step later.
 
-Comparison on commit 1f70adf
+Comparison on commit 6a5dead
 ----------------------------
 
-Both binaries were built from commit 1f70adf with the commands above, and
-the whole suite was then run in both builds at once, the plain runs with
-``make test SUITE=dv/top JOBS=2 TEST_TIMEOUT=7200`` and the threaded ones
-with ``nice -n -10 make test SUITE=dv/top THREADS=2 JOBS=1
-TEST_TIMEOUT=7200``, beside other builds at a load of 10 to 45 on eight
-cores. Every one of the 81 plain runs ended. 80 passed, and
-``iso_two_aggressors`` seed 1 failed as listed in ``dv/known_issues.txt``.
-The threaded runs were moved to the lowest priority after 40 minutes and
-stopped after 90, when 13 of them had ended, each with the verdict of its
-plain run. Seven of the 13 had not ended both ways on any earlier tree
-(``iso_victim_full`` seeds 1 to 4, ``mig_bandwidth`` seed 1 and
-``tier_all_random`` seeds 3 and 5). A threaded run took 1.04 to 1.87 times
-the CPU of its plain run (``apb_smoke``, which is short, 2.6 times), and its
-wall time was 0.52 to 0.80 of the plain run's CPU time, except for
-``mig_bandwidth`` (1.42). ``iso_victim`` ran while its threads were starved
-by other work and took 8 times the CPU.
-
-.. list-table:: Runs that ended both ways on commit 1f70adf
-   :header-rows: 1
-
-   * - Test
-     - Seed
-     - Verdict
-     - Plain CPU (s)
-     - Threaded CPU (s)
-     - Threaded wall (s)
-   * - ``apb_smoke``
-     - 1
-     - pass both ways
-     - 2.9
-     - 7.5
-     - 12.1
-   * - ``flush_under_traffic``
-     - 1
-     - pass both ways
-     - 264.8
-     - 349.3
-     - 174.8
-   * - ``flush_under_traffic``
-     - 2
-     - pass both ways
-     - 402.0
-     - 531.9
-     - 284.3
-   * - ``iso_victim``
-     - 1
-     - pass both ways
-     - 281.2
-     - 2,247.0
-     - 2,555.0
-   * - ``iso_victim_full``
-     - 1
-     - pass both ways
-     - 329.2
-     - 376.0
-     - 209.2
-   * - ``iso_victim_full``
-     - 2
-     - pass both ways
-     - 343.6
-     - 367.7
-     - 186.9
-   * - ``iso_victim_full``
-     - 3
-     - pass both ways
-     - 316.1
-     - 330.3
-     - 165.3
-   * - ``iso_victim_full``
-     - 4
-     - pass both ways
-     - 340.2
-     - 493.1
-     - 247.4
-   * - ``mig_bandwidth``
-     - 1
-     - pass both ways
-     - 629.6
-     - 1,180.0
-     - 894.5
-   * - ``mig_data_random``
-     - 1
-     - pass both ways
-     - 182.0
-     - 238.0
-     - 119.2
-   * - ``mig_data_random``
-     - 2
-     - pass both ways
-     - 157.8
-     - 231.7
-     - 116.2
-   * - ``tier_all_random``
-     - 3
-     - pass both ways
-     - 118.7
-     - 189.8
-     - 95.0
-   * - ``tier_all_random``
-     - 5
-     - pass both ways
-     - 162.0
-     - 202.0
-     - 101.2
-
-Eight runs of the suite on that commit have still not ended both ways on
-any tree: ``tier_all_random`` seeds 1, 2 and 4, ``tier_reset_mid`` seeds
-1 to 3 and ``wbb_starve_top`` seeds 1 and 2. The isolation variants of the
-known-issues list were compared on this commit only in the plain build.
-
-Comparison on commit 67cf37a
-----------------------------
-
-Both binaries were built from commit 67cf37a, one after the other and each in
-its own folder, with these commands:
+Both binaries were built from commit 6a5dead, whose RTL and testbench are
+those of commit 8b4536d, and the whole suite ran in both builds at once, at
+nice 5 beside other builds at a load of 12 to 19 on eight cores:
 
 .. code-block:: sh
 
-   make test SUITE=dv/top TESTS=apb_smoke JOBS=1 BUILD_TIMEOUT=5400
-   make test SUITE=dv/top THREADS=2 TESTS=apb_smoke JOBS=1 BUILD_TIMEOUT=5400
+   make test SUITE=dv/top JOBS=2 TEST_TIMEOUT=7200
+   make test SUITE=dv/top JOBS=1 THREADS=2 TEST_TIMEOUT=7200
 
-The plain build took 1,324 s (847 CPU s) and the threaded one 2,187 s (870
-CPU s), at a load of 36 to 57 on six cores. The runs were then started in
-batches of test names, two at a time:
+The time-out was raised from 1,200 s because a wall-clock time-out on a
+loaded machine says nothing about the design. Every one of the 90 runs of
+``dv/top/tests.txt`` ended in both builds with the same verdict. 89 passed
+both ways, and ``iso_two_aggressors`` seed 1 failed both ways as listed in
+``dv/known_issues.txt``, with the same latency ratio of 1.5077. The logs of
+every pair are identical apart from the command line and Verilator's closing
+report of times, so on this tree the threaded build simulates the same
+cycles as the plain one.
 
-.. code-block:: sh
+The plain runs took 2,292 s of CPU in all and the threaded runs 4,439 s. A
+threaded run used 1.18 to 3.77 times the CPU of its plain run, 1.66 times at
+the median, the most in ``mig_bandwidth`` (762 s against 202 s, and 1,165 s
+of wall time). The threaded suite took about 61 minutes with one run at a
+time, its build included.
 
-   nice -n -5 make test SUITE=dv/top JOBS=2 TEST_TIMEOUT=7200 TESTS=<names>
-   nice -n -5 make test SUITE=dv/top THREADS=2 JOBS=2 TEST_TIMEOUT=7200 TESTS=<names>
-
-The raised priority keeps the two threads of a threaded run from being
-starved by other work on the machine. The time-out was raised from 1,200 s
-because a wall-clock time-out on such a machine says nothing about the design.
-The batches took the runs that the earlier comparison (below) had not ended
-both ways, shortest first. To get that order we wrote the run times of
-``dv/test_times.txt``, negated, into each build folder's ``times.json``,
-because the runner starts the longest runs first.
-
-When the table was taken, 20 runs had ended both ways on this commit and every
-one of them passed both ways, so no verdict differed. Of these, 18 had not
-ended both ways in the earlier comparison. In all, 23 runs had ended plain and
-20 threaded. The threaded batch had not finished and was stopped then, and the
-other runs of the suite were not run on this commit. The threaded binary used
-4.7 to 11.7 times the CPU of the plain one (``flip_behind_flush`` seed 1,
-225.0 s against 48.0 s, and ``wb_walk_err`` seed 1, 109.3 s against 9.3 s). On
-a loaded machine ``--threads 2`` only slows the suite down. ``apb_smoke`` took
-406 s of wall time threaded against 5.6 s plain.
-
-Each threaded run got 0.03 to 0.3 of a core per thread on the shared machine
-(Verilator's CPU time over its wall time), so the threaded batch could not end
-in the time it had. The plain runs of ``mig_bandwidth`` seed 1 and
-``iso_victim_full`` seed 4 were stopped after 20 and 2 minutes, and those of
-``tier_reset_mid`` seed 3 and ``tier_all_random`` seed 4 after about 8
-minutes, to leave the cores to the shorter runs, because none of their
-threaded runs could have ended in time. They are marked not finished, as are
-the threaded runs that were still running. A run that neither build reached is
-marked not run.
-
-Note that the two binaries do not simulate the same stimulus for a seed. A
-test's stimulus for a seed depends on the build, as the README's known issues
-describe for the mutant builds, and the threaded build is another such build.
-None of the 20 pairs of logs is the same apart from Verilator's closing
-report, and their check counts differ by up to 13.3%. Each binary repeats its
-own runs exactly. ``apb_smoke`` and ``flip_park_mshr`` seed 1, run again from
-the threaded binary, and ``apb_smoke``, ``flip_err_table_read`` and
-``host_wrline_fill_err`` seed 1, run again from the plain one, gave logs
-identical to their first runs. The table therefore shows that the threaded
-build passes the same tests on other random stimulus, not that the two builds
-simulate the same cycles.
-
-The earlier comparison ran the suite each way on older trees, the threaded
-binary built from commit 2068d6f and the plain one from commit 0f2b235,
-which adds ``wbb_starve_top`` and changes no RTL. It ended 44 runs both ways,
-every one with the same verdict, and those runs were not run again on
-67cf37a. The last column of the table gives that result.
-
-Verdicts were read from each test's own log by the runner's rule (a ``TEST
-PASSED`` line and no error line), because a stopped batch prints no summary.
-The batches that ended printed the same verdicts and ``0 failed``. CPU
-seconds are those Verilator reports at the end of each run, which agree with
-the runner's own figures to within 0.1 s. A failed run of
-a test listed in ``dv/known_issues.txt`` would be marked known.
-
-.. list-table:: Top-level verdicts on commit 67cf37a, plain and with ``--threads 2``
-   :header-rows: 1
-
-   * - Test
-     - Seed
-     - Plain
-     - Threaded
-     - Plain CPU (s)
-     - Threaded CPU (s)
-     - Earlier comparison
-   * - ``apb_smoke``
-     - 1
-     - pass
-     - pass
-     - 2.2
-     - 25.2
-     - pass both ways
-   * - ``apb_tiering``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``rand_coherence``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``rand_coherence``
-     - 2
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``rand_coherence``
-     - 3
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``rand_coherence``
-     - 4
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``rand_coherence``
-     - 5
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``snoop_dirty_evict``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``snoop_clean_evict``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``snoop_rdown_shared``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``sf_evict_cross``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``host_vs_device_miss``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``host_wrline_partial``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``host_rdown_dirty``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``same_id_goack``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``dev_bias``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``reset_mid_traffic``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``reset_mid_traffic``
-     - 2
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``reset_host_handshake``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mem_errors``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``decerr``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``throughput``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``flush_under_traffic``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_promote_latency``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_data_random``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_data_random``
-     - 2
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_data_random``
-     - 3
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_dirty_evict_copy``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_demote_queued``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_remap_race``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_quota_burst``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_wb_stall``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_copy_error``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_reset``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_frame_min``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``flush_under_traffic``
-     - 2
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``model_invalidate_in_flight``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``iso_victim``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``mig_bandwidth``
-     - 1
-     - not finished
-     - not run
-     -
-     -
-     - not compared
-   * - ``mig_table_line``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``flip_host_dev_page``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``flip_park_full``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``flip_park_full``
-     - 5
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``flip_to_device_host_m``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - pass both ways
-   * - ``flip_random``
-     - 1
-     - pass
-     - pass
-     - 31.2
-     - 212.7
-     - pass both ways
-   * - ``flip_random``
-     - 2
-     - pass
-     - pass
-     - 33.6
-     - 260.8
-     - not compared
-   * - ``flip_vs_promotion``
-     - 1
-     - pass
-     - pass
-     - 10.9
-     - 100.9
-     - not compared
-   * - ``flip_error``
-     - 1
-     - pass
-     - pass
-     - 9.2
-     - 98.3
-     - not compared
-   * - ``flip_host_while_busy``
-     - 1
-     - pass
-     - pass
-     - 13.2
-     - 132.5
-     - not compared
-   * - ``flip_busy_dev_traffic``
-     - 1
-     - pass
-     - pass
-     - 14.3
-     - 126.0
-     - not compared
-   * - ``tier_all_random``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - not compared
-   * - ``tier_all_random``
-     - 2
-     - not run
-     - not run
-     -
-     -
-     - not compared
-   * - ``tier_all_random``
-     - 3
-     - not run
-     - not run
-     -
-     -
-     - not compared
-   * - ``tier_reset_mid``
-     - 1
-     - pass
-     - not finished
-     - 72.0
-     -
-     - not compared
-   * - ``tier_reset_mid``
-     - 2
-     - pass
-     - not finished
-     - 75.8
-     -
-     - not compared
-   * - ``tier_all_random``
-     - 4
-     - not finished
-     - not run
-     -
-     -
-     - not compared
-   * - ``tier_all_random``
-     - 5
-     - not run
-     - not run
-     -
-     -
-     - not compared
-   * - ``tier_reset_mid``
-     - 3
-     - not finished
-     - not run
-     -
-     -
-     - not compared
-   * - ``flip_behind_flush``
-     - 1
-     - pass
-     - pass
-     - 48.0
-     - 225.0
-     - not compared
-   * - ``flush_behind_flip``
-     - 1
-     - pass
-     - pass
-     - 17.3
-     - 96.9
-     - not compared
-   * - ``host_wrline_fill_err``
-     - 1
-     - pass
-     - pass
-     - 6.6
-     - 63.6
-     - not compared
-   * - ``wb_walk_err``
-     - 1
-     - pass
-     - pass
-     - 9.3
-     - 109.3
-     - not compared
-   * - ``flip_behind_flush``
-     - 2
-     - pass
-     - pass
-     - 18.3
-     - 169.6
-     - not compared
-   * - ``flip_park_mshr``
-     - 1
-     - pass
-     - pass
-     - 5.6
-     - 59.9
-     - not compared
-   * - ``flip_token_wait``
-     - 1
-     - pass
-     - pass
-     - 40.5
-     - 311.4
-     - not compared
-   * - ``flip_err_table_read``
-     - 1
-     - pass
-     - pass
-     - 5.8
-     - 57.2
-     - not compared
-   * - ``flip_err_table_write_host``
-     - 1
-     - pass
-     - pass
-     - 6.8
-     - 68.8
-     - not compared
-   * - ``flip_table_write_err``
-     - 1
-     - pass
-     - pass
-     - 28.8
-     - 207.7
-     - not compared
-   * - ``mig_eight_copies``
-     - 1
-     - pass
-     - pass
-     - 40.6
-     - 191.5
-     - not compared
-   * - ``wb_err_after_grant``
-     - 1
-     - pass
-     - pass
-     - 10.2
-     - 98.0
-     - not compared
-   * - ``wb_err_after_grant``
-     - 2
-     - pass
-     - pass
-     - 8.8
-     - 88.8
-     - not compared
-   * - ``iso_victim_full``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - not compared
-   * - ``iso_victim_full``
-     - 2
-     - not run
-     - not run
-     -
-     -
-     - not compared
-   * - ``iso_victim_full``
-     - 3
-     - pass
-     - not run
-     - 199.8
-     -
-     - not compared
-   * - ``iso_victim_full``
-     - 4
-     - not finished
-     - not run
-     -
-     -
-     - not compared
-   * - ``wbb_starve_top``
-     - 1
-     - not run
-     - not run
-     -
-     -
-     - not run
-   * - ``wbb_starve_top``
-     - 2
-     - not run
-     - not run
-     -
-     -
-     - not run
+Earlier comparisons on commits 1f70adf, 67cf37a and 2068d6f ended only part
+of the suite both ways, because their threaded runs were starved on a
+machine loaded far beyond its cores. None of their runs changed its verdict.
 
 Status
 ======
