@@ -87,6 +87,8 @@ Constraints
      - 104 ps (5% of the cycle)
    * - source latency of the port clock
      - 200 ps
+   * - ideal latency of the core clock, before CTS
+     - 200 ps
 
 The port delays refer to a virtual clock that stands for the flops of the
 neighbouring units. Those flops sit on the same clock tree as ours, so their
@@ -95,6 +97,18 @@ control unit after CTS. With the port delays taken from the ideal edge,
 every input of the control unit failed hold by about 100 ps and the hold
 repair ran out of buffers. The latency is a source latency because the flow
 propagates every clock after CTS, which would drop an ideal latency.
+
+Before CTS our own flops get the same 200 ps as an ideal latency on the core
+clock, so both ends of a port path are late by the same amount and a path
+between two flops is not moved. For example, a path from a flop to an output
+is launched at 200 ps and must arrive by 1,608.10 ps (2,083 + 200 - 50 -
+625), which leaves it the 1,408 ps that it has after CTS, when the launch
+flop is late by its tree. Clock tree synthesis propagates both clocks, which
+removes the ideal latency and keeps the source latency. We checked this with
+``clock_tree_synthesis`` in OpenROAD on a small chain of flops under
+``syn/constraint.sdc``. After it, the core clock path showed its tree delay
+(66 ps) in place of the 200 ps, the port clock kept its 200 ps, and the
+constraints written afterwards held the source latency only.
 
 Before placement the reset is one net with thousands of loads, so the
 post-synthesis estimate leaves paths from ``rst_n`` out. Layout times the
@@ -118,6 +132,7 @@ produce the figure.
      - Setup slack WC
      - Setup slack BC
      - Result
+     - Commit
    * - ``akm_ingress_regulator``
      - 14,142
      - 980
@@ -125,69 +140,79 @@ produce the figure.
      - 63.64
      - 440.22
      - pass
+     - 6a5dead
    * - ``akm_ctrl``
-     - 72,430
+     - 74,394
      - 7,332
      - 0
-     - 181.96
+     - 383.38
      - 686.26
      - pass
+     - de1560b
    * - ``akm_ingress`` (port 0)
      - 45,544
      - 7,001
      - 32
-     - 439.19
+     - 639.19
      - 726.41
      - pass
+     - 6a5dead
    * - ``akm_mig``
      - 113,548
      - 9,422
      - 16
-     - 46.49
+     - 129.94
      - 473.15
      - pass
+     - de1560b
    * - ``akm_lane`` (lane 0)
      - 98,993
      - 18,378
      - 0
-     - 29.53
+     - 145.14
      - 607.84
      - pass
+     - 6a5dead
    * - ``akm_hot``
      - 95,576
      - 13,248
      - 16
      - 143.33
-     - 961.21
+     - 1,139.37
      - pass
+     - 6a5dead
    * - ``akm_host_agent``
-     - 111,263
+     - 110,915
      - 19,724
      - 106
-     - 64.38
-     - 943.50
+     - 185.13
+     - 923.80
      - pass
+     - de1560b
    * - ``akm_remap``
      - 102,348
      - 6,380
      - 32
      - 171.29
-     - 728.35
+     - 729.67
      - pass
+     - 6a5dead
    * - ``akm_req_xbar``
      - 76,501
      - 11,632
      - 36
-     - 187.54
+     - 387.54
      - 659.20
      - pass
+     - 6a5dead
    * - ``akm_bank`` (bank 0)
-     - 343,208
+     - 343,812
      - 37,006
      - 85
-     - -514.85
+     - -483.94
      - 565.63
      - fail, setup at WC
+     - 1756db0
    * - ``akm_mem_ports``
      - 135,005
      - 17,867
@@ -195,448 +220,162 @@ produce the figure.
      - 101.46
      - 454.74
      - pass
+     - 6a5dead
    * - ``akm_frame``
      - 148,116
      - 15,537
      - 32
-     - 3.41
-     - 630.65
+     - 134.80
+     - 830.65
      - pass
+     - 6a5dead
 
-The rows of ``akm_ingress_regulator``, ``akm_ingress`` and ``akm_bank`` were
-measured on the tree at commit 2068d6f with ``make pnr PNR_TARGET=synth
-PNR_UNITS=<wrapper>``, one wrapper at a time, and the regulator gave the
-same figures again at commit 67cf37a. The ``akm_mig`` row was measured with
-``make pnr PNR_TARGET=synth PNR_UNITS=akm_mig_pnr`` at commit d877c8f, with
-the registered demotion offer and the flip intake changes described below.
-The rows of ``akm_hot``, ``akm_host_agent`` and ``akm_req_xbar`` were
-measured on the tree at commit 67cf37a with ``make pnr PNR_TARGET=synth
-PNR_UNITS=<wrapper>``. The runs of ``akm_hot``, ``akm_host_agent`` and
-``akm_req_xbar`` were stopped in the flow's closing metrics and power
-report, after the netlist and our timing reports had been written, and
-these rows were read back with ``scripts/pnr_report.py --stage synth``. The
-figures of ``akm_hot`` and ``akm_req_xbar`` equal those of the earlier
-runs, and the worst path of ``akm_hot`` is the one described below. The
-``akm_ctrl`` row was measured with ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_ctrl_pnr`` at commit 385e3e7, after the change to its
-counter reads described below. The ``akm_frame`` row was measured with
-``make pnr PNR_TARGET=synth PNR_UNITS=akm_frame_pnr`` at commit 1f70adf,
-where the run went through to its end, and it gave the same figures and
-worst path as the run at commit 67cf37a. The worst path
-of ``akm_req_xbar`` runs from a bank's tenant hold input
-(``bank_tenant_hold[29]``) through 16 cells into ``slot_free[19]`` of the
-crossbar, with an arrival of 1,836.04 ps. The ``akm_lane`` row was measured
-after the busy bit and park changes (``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_lane_pnr``), and its worst path runs from the remap answer
-port through the miss unit's install into the translation buffer, which had
-191.07 ps of slack on an earlier tree. The ``akm_mem_ports`` row was
-measured after its write data moved into RAMs and the second round of timing changes described below. The ``akm_remap``
-row was measured with ``make pnr PNR_TARGET=synth PNR_UNITS=akm_remap_pnr``
-on a tree later than commit 2068d6f, after its way RAMs moved into macros
-(see the area section below).
+Every row was measured with ``make pnr PNR_TARGET=synth
+PNR_UNITS=<wrapper>``, one wrapper per command and two commands at a time,
+on the commit named in the row. Commits 6a5dead and 1756db0 have the same
+RTL and constraints. Commit de1560b adds changes to ``akm_ctrl`` and
+``akm_host_agent``, which their rows include. Slack figures from runs before
+the core clock got its ideal latency are not given here, because those runs
+timed every path between a port and a flop about 200 ps off. A path from a
+flop to an output came out 200 ps better than it is, and a path from an
+input to a flop 200 ps worse. Paths between two flops and paths from port to
+port were not moved, and neither was the netlist, because Yosys maps against
+the clock period alone.
 
-The host agent meets setup with less margin than on the older tree (64.38 ps
-at WC, was 178.20 ps with 110,178 cells). Its worst path starts at a flop in
-the request input of host port 0 (``g_port[0].u_req_in``) and runs through
-20 cells of that unit, one of them a buffer that drives 18 loads, then
-through an OR gate in ``akm_host_agent`` and 17 cells of the fault queue's
-count update to ``count[2]`` of ``u_fault_queue``, with an arrival of
-1,948.99 ps (``scripts/worst_paths.py build/pnr/akm_host_agent_pnr``).
+``akm_bank`` misses setup at the slow corner, and every other unit meets it
+at both corners. The table below gives the worst setup path of each unit at
+WC (``scripts/worst_paths.py build/pnr/<wrapper>``). In the reports, a path
+from a flop starts at 200 ps and a path from an input at 825 ps, because the
+clock latency is part of the arrival time.
 
-The lane met setup with 254.51 ps to spare on the tree before its tenant
-shares. The first build with them missed by 197.31 ps (80,961 cells), on a
-path from the remap answer at the port (``remap_backward[60]``) through the
-miss unit's install into the translation buffer's tenant share (the count of
-the installing tenant's entries and the choice of its own next entry to
-replace) to ``evict_pointer[3]`` of ``u_tlb``. The buffer now finds the one
-tenant that can hold its share, and that tenant's next own entry, from
-registered state, and the install cycle only compares the installing tenant
-with it. The worst path now runs from ``remap_backward[61]`` to the install
-write enable ``entry_valid[13]``.
-
-``akm_mem_ports`` held 787,738 cells (115,743 flip-flops) while every
-(source, port) write queue entry carried its 623-bit request. It now keeps
-each write's data once, in a 1R1W RAM per port indexed by write ID, and its
-source, tag, status and ready-list link tables are ``akm_ram_1r1w`` instances
-that are placed in fakeregfile_64x64 macros although they are smaller than
-4,096 bits (``FORCE_MACRO``). The ID pools are free bitmaps and the answer
-registers are loaded through a one-hot AND-OR. A first step, with the write
-RAM and the tables in macros but the pools and the ready-list links still in
-flops, gave 309,751 standard cells. With all of it the unit held 148,186
-standard cells, 17,783 of them flip-flops, and 300 macros, and missed setup
-at the slow corner by 98.08 ps on a path to an output port (the
-``io_clock`` group) and by 50.55 ps inside the unit (``core_clock``). The
-earlier design met setup with 38.33 ps to spare.
-
-The worst internal path of that run started at a ready-list length
-(``count[5][5]`` of ``u_read_lists`` in port 3) and ran through the list's
-nonempty flag, the read offer arbiter, the head select that gives the popped
-ID, and the bitmap decode of the read ID pool into ``free[107]``, with an
-arrival of 2,064.54 ps. The popped ID also drives the address pins of the
-data and tag RAMs, and one gate on it took 673 ps. The worst port path was
-indeed a write's ``req_ready``. It ran from the request fields of a source
-(``src_forward[3135]``) through the port decode, the write acceptance
-arbiter of DDR5 port 4, the buffer tree of the one-hot grant, which also
-selected the 576 bits of write data, and the select of the ready by port in
-``akm_mem_ports`` to ``src_backward[3155]``, arriving at 1,706.18 ps against
-1,608.10 ps required. The next four port paths were the same through other
-ports, between -65.58 ps and -46.38 ps.
-
-Three changes followed. Released IDs are registered before they reach their
-pools, so an ID is free again one cycle after its answer is handed over. A
-write's ``req_ready`` became the OR of its acceptance at the six ports instead
-of a select by port, and the accepted write's strobes, data and tag were
-selected by the encoded grant, to take those loads off the one-hot grant.
-That build (``make pnr PNR_TARGET=synth PNR_UNITS=akm_mem_ports_pnr``) held
-156,515 standard cells (8,329 more, from the encoded data select), 17,867 of
-them flip-flops, and 300 macros. The core clock group met setup with
-308.84 ps to spare, on the same ready-list path into the new release
-register (``read_free_id[5]`` of port 3). The I/O group still missed, by
-40.79 ps, from ``src_forward[4393]`` through the write acceptance of DDR5
-port 5, a two-level buffer tree on the grant (it still drove the write
-queue's push, and the encoded select shared its decode), and the OR of the
-acceptances to ``src_backward[2103]``, arriving at 1,648.89 ps.
-
-In the second round the ready no longer comes from the grant at all. Each
-port works out a ready for every source from flops and from the requests
-that outrank that source from the round-robin pointer, and
-``akm_mem_ports`` selects it by the request's port, as it does for reads.
-The grant is that ready ANDed with the request, and its one-hot bits select
-the accepted write through an AND-OR again, which drops the encoded select.
-The order of acceptance is unchanged. The row above was measured after this
-change with ``make pnr PNR_TARGET=synth PNR_UNITS=akm_mem_ports_pnr``. The
-unit holds 135,005 standard cells, 17,867 of them flip-flops, and 300
-macros. It meets setup at the slow corner with 101.46 ps to spare in the
-I/O group and 223.01 ps in the core clock group, and at the fast corner with
-454.74 ps and 732.24 ps. The worst I/O path now runs from
-``src_forward[626]`` through the ready of port 1 and the select by port to
-``src_backward[2103]``, arriving at 1,506.64 ps against 1,608.10 ps
-required. The worst core clock path starts at a request field
-(``src_forward[3136]``) and runs through the write acceptance of port 3 and
-the take into the write ID pool's bitmap (``free[13]`` of ``u_write_ids``),
-arriving at 1,790.54 ps. These two paths were read with ``report_checks`` in
-OpenSTA from the netlist and constraints that the run wrote, with the slow
-corner libraries and the reset excluded as in ``syn/post_synth.tcl``, and
-their slacks equal the run's own. The unit has not been placed or routed.
-
-The crossbar now queues request headers only and keeps write data once per port in a 1R1W buffer, which took it from
-275,128 to 73,737 cells (11,632 flip-flops, down from 52,700); with the
-flip and hold ports it now holds 76,501 cells.
-
-The bank met -67.62 ps after its searches moved a cycle ahead (from
--1,176.49 ps), on a path from the S3 tenant through the MSHR quota check,
-the decision, a buffer release and the resource event into the replay
-queue's wake-up. With bias flips and the tenant hold added it missed by
-250.63 ps (306,794 cells, 33,463 flip-flops, 76 macros). That path started
-at ``s3[54]`` in ``akm_bank_pipe``, ran through the S3 forwarding compare in
-``akm_bank_fwd`` to the tracker index, then through a buffer tree of ten
-levels in the decision that fanned the index out, the free-tracker choice,
-and into the per-tenant MSHR count ``tenant_count[15]`` in
-``akm_mshr_file``, 47 cells with an arrival of 2,264.58 ps.
-
-The forwarded tracker index is now registered one stage earlier.
-``akm_bank_fwd`` applies the allocation and the free of the decision to the
-S2 result on its way into the register, so the S3 tracker index and hit
-come straight from flops. The bank was synthesized after this change with
-``make pnr PNR_TARGET=synth PNR_UNITS=akm_bank_pnr`` (337,877 cells, 36,953
-flip-flops), on a tree that also had the bank's modules split and the other
-bank changes made since that run. The tree just before the change was not
-synthesized again, so the change's own effect on the slack is not known. The
-tracker index was on none of the ten worst paths any more. All ten start at the S3 tenant (``s3[41]`` of
-``u_stages``) and end at the per-tenant wait counts of the fairness unit
-(``waiting[95]`` of ``u_fair`` on the worst). The worst ran through a chain
-of nine buffers on the tenant in ``akm_mshr_file`` ahead of the selects of
-the tenant's count and limits, the quota compare, the decision in
-``akm_bank_decide_op``, a replay-queue control net in ``akm_bank_pipe`` that
-drives 23 loads without a buffer (373 ps), and the count update in
-``akm_bank_fair``, 45 gates after the start flop with an arrival of
-2,487.77 ps and a slack of -473.68 ps. The I/O group misses by 109.99 ps,
-on a path of 34 gates from ``s1[86]`` through the grant-room count of the S0
-pick, the retry offer check in ``akm_mshr_file`` and the replay pick to
-``req_ready``, which arrives at 1,718.09 ps against 1,608.10 ps required.
-
-Three bank changes followed that run. Every tenant's quota rule is now
-evaluated from the flops and the S3 tenant selects one bit, and the fairness
-counts step by a late select between values computed from the flops. The
-write-back buffer keeps its last free entry for fills of buffered lines, and
-the lane reports its busy tenants, which the bank skips in its fill and
-write-back searches. The row above was measured on the tree with all three
-(343,208 cells, 37,006 flip-flops, 85 macros) and misses setup at WC by
-514.85 ps, 41.17 ps more than the run before them. Their separate effects
-were not measured.
-
-The quota select and compare are off the worst path now. It starts at the
-S3 op code (``s3[81]`` of ``u_stages``), runs through the S3 forwarding
-compare in ``akm_bank_fwd``, the decision in ``akm_bank_decide_op`` and an
-AND gate in ``akm_bank_pipe`` whose output drives 17 loads without a buffer
-(352.62 ps, with a 695 ps slew), and ends in the count update of
-``akm_bank_fair`` at ``waiting[77]`` of ``u_fair``. It is 46 cells deep and
-arrives at 2,523.14 ps. The net between the decision and the fairness unit
-is the same kind of unbuffered fan-out as in the run before, so the fairness
-counts still sit at the end of the S3 decision in one cycle. Registering the
-fairness unit's inputs looks like the next step, but the RTL has not been
-changed for it. The I/O group misses by 134.68 ps (109.99 ps before)
-on the same path as before, 37 cells from ``s1[86]`` through the S0 pick,
-the retry offer check in ``akm_mshr_file`` and the replay queue to
-``req_ready``, arriving at 1,742.78 ps against 1,608.10 ps required. Two
-attempts at this unit's timing have been made on top of the two earlier
-ones, so the miss stays listed in the README.
-
-Before its searches moved a cycle ahead, the worst path of ``akm_bank``
-after synthesis started at ``s1[77]`` in ``akm_bank_pipe`` and ended at
-``in_pipe[88]`` in ``akm_mshr_file``, 68 cells deep with an arrival of
-3,195 ps, through the round-robin tracker search and back into the MSHR file.
-
-The ``akm_hot`` row comes from ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_hot_pnr`` after two changes to the tracker. HOT_QUOTA and
-HOT_THRESHOLD are registered once at the tracker's input, and the candidate
-answer moved from the update stage to a new decide stage, so the quota grant
-and the candidate answer no longer sit in series in one cycle. Before them,
-the worst path started at the configuration input ``cfg[1776]`` and ended at
-``write_data[218]`` of sub-table 3, through the quota check in
-``akm_hot_quota`` (26 cells), the allocation of sub-table 1, the candidate
-answer in ``akm_hot_cand`` and the write data of sub-table 3, and missed
-setup at WC by 708.66 ps (90,119 cells, 11,616 flip-flops). The worst path
-is now the quota grant alone. It starts at the update-stage tenant of
-sub-table 0 (``alloc_tenant[0]``) and ends at ``decide_set[25]`` of the same
-sub-table, 40 cells (28 of them in ``akm_hot_quota``, most of them a buffer
-tree on the tenant select) with an arrival of 1,870 ps and 143.33 ps to
-spare.
-
-``akm_mig`` used to miss setup at WC by 341.25 ps. That path started at the
-page input of lane 3's in-flight lookup and ran through the page compare in
-``akm_mig_lookup``, slot 4, the copy scheduler in ``akm_mig_copy`` and the
-issue logic of slot 3 (arrival 2,367 ps), because a lane write looked up in
-the grant cycle held the copy read back. Such a read is now granted, marked by
-its slot in the next cycle and dropped at the bank query, so the page compares
-feed only registers. The next run missed by 277.15 ps on a path from the
-tenant of the frame port's demotion offer (``frame_backward[17]``) through the
-start decision in ``akm_mig_start`` and the charge into the 18-bit adders of
-the token buckets (arrival 2,292 ps). The buckets now compute the next count
-both with and without a charge and only select on the charge.
-
-On the tree with bias flips the engine met setup with 139.83 ps to spare
-(80,177 cells). As the design grew to about 110,900 cells it missed setup at
-WC by 33.37 ps, and all 20 failing endpoints started at bit 0 of the page of
-the demotion offer (``frame_backward[20]``). That path ran through the
-offer's compares with the running flip's page and the pending flips' pages
-(``demote_claimed``), into ``demote_ready``, the start decision and the
-charge of the token buckets. The start logic now registers the offer and
-accepts it at the earliest in its second cycle, so those compares start at
-flops. They are made in the cycle of acceptance, against the flips of that
-cycle.
-
-That path then met setup, but the unit still missed at WC by 37.24 ps on a
-path from port to port. It started at the valid of bank 2's flip request
-(``flip_req_valid[2]``) and ran through the intake round robin of
-``akm_mig_flip``, the select of the intake page and its 26-bit compare with
-the page of the control command into ``flip_cmd_ready``. A new command to
-host bias now holds the bank intake for its own cycle instead, so
-``cmd_ready`` no longer looks at the bank requests. The next run missed by
-31.24 ps from ``flip_req_valid[1]`` to ``flip_req_refused[3]``, 19 cells
-through the round robin, the page select and the compares with the pending
-flips. Every bank's request is now compared with the pending and running
-flips before the pick, and the grant only selects the result.
-
-With both changes the unit meets setup at WC with 46.49 ps to spare
-(113,548 cells, ``u_flip`` grew from 11,011 to 14,225 cells with the
-per-bank compares). The worst path starts at the candidate port
-(``cand_forward[430]``) and runs through the start decision in
-``akm_mig_start`` into ``tokens[156]`` of ``u_bucket``, 27 cells with an
-arrival of 1,979.04 ps. The worst port-to-port path runs from
-``frame_backward[95]`` to ``frame_forward[89]`` with 129.94 ps, and no path
-of the flip ports is among the 20 worst of either kind. Hold slack before
-clock tree synthesis is -58.08 ps at WC and -102.65 ps at BC, on the I/O
-paths, and is not judged at this stage.
-
-The fault reports of ``akm_ctrl`` got an input register in front of the
-fault queue. Before it, the worst path started at the fault input of ingress
-port 0 and ended at ``count[3]`` of ``u_faults``, through 50 cells of the
-queue's ranking and counting of 16 reports, and missed setup at WC by 123.36
-ps (68,214 cells, 6,383 flip-flops). With the register, an earlier tree met
-setup with 30.47 ps to spare (71,396 cells) on the APB read from
-``apb_paddr[6]`` to ``apb_prdata[12]``. On the tree at commit 67cf37a the
-synthesis step of ``make pnr PNR_UNITS=akm_ctrl_pnr`` gave 73,498 cells and
-a worst setup slack of -18.67 ps at WC (611.76 ps at BC) on the same read.
-It ran from ``apb_paddr[6]`` through a buffer tree on the address, the read
-select of ``u_tier_counters`` and the register read multiplexer into
-``apb_prdata[7]``, 33 cells with an arrival of 2,044.20 ps. The read select
-took an index that was computed from the decoded address, and the pending
-carry was added to the high half after the select.
-
-Both counter files now add the carry for every counter ahead of the read
-select, which is the same add that already updates the high half, and the
-tiering counters give one read value per kind (PROMOTIONS, DEMOTIONS,
-DROPPED_CANDIDATES, UNTRACKED), each selected by the tenant bits of the
-address alone. What is seen at the APB port is unchanged. With this change
-(commit 385e3e7) the unit holds 72,430 cells and meets setup with 181.96 ps
-to spare at WC and 686.26 ps at BC. The worst path now runs from
-``apb_paddr[9]`` through the limit check of ``u_limits`` into
-``refused_q``, 23 cells with an arrival of 1,843.17 ps. The other 19 of the
-20 worst endpoints (``scripts/worst_paths.py build/pnr/akm_ctrl_pnr``) are
-counter flops of ``u_counters`` and ``u_tier_counters`` reached through the
-write decode, with 338.36 to 354.04 ps of slack. The worst read into
-``apb_prdata`` runs from ``apb_paddr[6]`` through the read select of
-``u_tier_counters`` into ``apb_prdata[19]``, 16 cells with an arrival of
-1,496.43 ps and 528.87 ps of slack. We read that path with
-``report_checks`` in OpenSTA from the run's netlist and
-``syn/constraint.sdc``, with the slow corner libraries and the reset
-excluded as in ``syn/post_synth.tcl``, and the worst slack of that session
-equals the run's own. The post-synthesis hold figures are -58.08 ps (WC)
-and -102.65 ps (BC), both on the ``io_clock`` paths that layout repairs.
-
-The ``akm_frame`` row comes from ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_frame_pnr`` after two changes. Before them the unit gave
-141,912 cells and missed setup at WC by 572.35 ps, on a path from the
-``FRAME_FIRST`` input through the CLOCK hand's line evaluation (range check,
-first victim, clear mask) into the quiet counters of the bitmap cache. The
-hand's clear is now registered in the bitmap cache and applied one cycle
-later, and the hand registers the start of the usable range, so the
-evaluation and the line update sit in different cycles. The worst path is
-now elsewhere, from the engine's input ``mig_forward[23]`` through the hand's
-memory request, the arbitration of the allocator's memory source and the
-issue of the rebuild into ``issue_line[17]`` of ``u_rebuild``, with an
-arrival of 2,021 ps and 3.41 ps to spare. This is the first attempt at the
-unit's timing, and the margin is thin.
-
-Synthesis used to spend most of its time in ABC on ``akm_frame_bitmap``,
-which held the eight 512-bit lines and all their per-bit logic (sets from
-four lanes, the hand's clear, the fill merge and the change detection) as one
-module of about 98,000 generic gates after techmap. The flow maps every kept
-module alone, and ABC's run time grows faster than the size of the module.
-Each line is now a module of its own (``akm_frame_bitmap_line``, about
-11,000 gates), and the cache module keeps about 19,000. In a run of the
-flow's ABC script on one line module alone, outside the flow, ABC took 21 s
-of CPU time. The whole Yosys step of the run above took 711 s of CPU time
-(58 minutes on a machine loaded far beyond its cores). The old module was
-not mapped to the end again for comparison. A run of the same script on it
-outside the flow, at low priority on the loaded machine, was stopped by its
-one-hour time-out before it finished, so no figure for it is given.
-
-We timed two runs of ``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_frame_pnr`` on the same RTL, run 1 at commit 1f70adf and run
-2 at commit e38920e, both beside a full-size synthesis and other builds at
-a load average of 25 to 42 on 8 cores. The times of the flow's steps come
-from its logs, and the times inside Yosys from a timestamp put on each
-heading of its log as it was written. In run 2 the CPU time of every ABC
-process was also sampled once a second. Both runs gave the row above
-(148,116 cells, 15,537 flip-flops, 32 macros) and the same 20 worst paths.
-
-.. list-table:: Step times of the ``akm_frame`` synthesis
+.. list-table:: Worst setup path at WC after synthesis
    :header-rows: 1
 
-   * - Step
-     - Run 1 wall
-     - Run 1 CPU
-     - Run 2 wall
-     - Run 2 CPU
-   * - reading the RTL through slang
-     - 4.7 s
-     - 4.5 s
-     - 5.7 s
-     - 3.6 s
-   * - Yosys up to ABC
-     - 1 min 47 s
-     - \-
-     - 2 min 59 s
-     - \-
-   * - ABC, 19 modules one after another
-     - 10 min 28 s
-     - 438 s
-     - 13 min 20 s
-     - 448 s
-   * - whole Yosys step
-     - 12 min 39 s
-     - 555 s
-     - 16 min 42 s
-     - 586 s
-   * - netlist into OpenROAD, with our timing reports
-     - 1 min 36 s
-     - 61 s
-     - 1 min 50 s
-     - 87 s
-   * - the flow's metrics and power report
-     - 9 min 47 s
-     - 377 s
-     - not run
-     - \-
-   * - whole ``make pnr`` run
-     - 24 min 30 s
-     - 1,012 s
-     - 18 min 57 s
-     - 688 s
-
-.. list-table:: ABC per module of ``akm_frame``
-   :header-rows: 1
-
-   * - Module
+   * - Unit
+     - Start
+     - End
      - Cells
-     - Run 2 CPU
-     - Run 1 wall
-     - Run 2 wall
-   * - ``u_bitmap`` own logic
-     - 16,870
-     - about 100 s
-     - 119 s
-     - 117 s
-   * - ``u_mem``
-     - 17,769
-     - 63.1 s
-     - 79 s
-     - 86 s
-   * - ``u_rebuild``
-     - 22,470
-     - 48.3 s
-     - 64 s
-     - 64 s
-   * - ``u_quota``
-     - 11,633
-     - 46.1 s
-     - 72 s
-     - 62 s
-   * - ``u_hand``
-     - 16,262
-     - 34.4 s
-     - 45 s
-     - 78 s
-   * - the eight line modules together
-     - 56,696
-     - 143.8 s
-     - 220 s
-     - 354 s
-   * - ``u_pool``
-     - 4,582
-     - 11.2 s
-     - 11 s
-     - 16 s
-   * - the wrapper and the four queue RAM wrappers
-     - 1,834
-     - 2.5 s
-     - 6 s
-     - 6 s
+     - Slack
+     - Path
+   * - ``akm_ingress_regulator``
+     - ``in_forward[583]``
+     - ``in_ready[2]``
+     - 18
+     - 63.64
+     - input to output
+   * - ``akm_ctrl``
+     - ``apb_paddr[9]``
+     - ``u_ctrl/refused_q``
+     - 23
+     - 383.38
+     - input to flop
+   * - ``akm_ingress``
+     - ``cfg[2896]``
+     - ``u_ingress/u_wtrack/used[9]``
+     - 18
+     - 639.19
+     - input to flop
+   * - ``akm_mig``
+     - ``frame_backward[95]``
+     - ``frame_forward[89]``
+     - 15
+     - 129.94
+     - input to output
+   * - ``akm_lane``
+     - ``u_lane/u_miss/lookup_state[0]``
+     - ``bank_backward[540]``
+     - 33
+     - 145.14
+     - flop to output
+   * - ``akm_hot``
+     - ``u_hot/g_sub[0].u_sub/alloc_tenant[0]``
+     - ``u_hot/g_sub[0].u_sub/decide_set[25]``
+     - 42
+     - 143.33
+     - flop to flop
+   * - ``akm_host_agent``
+     - ``u_host_agent/g_port[0].u_req_in/_13167_``
+     - ``u_host_agent/u_fault_queue/u_queue.count[2]``
+     - 40
+     - 185.13
+     - flop to flop
+   * - ``akm_remap``
+     - ``u_remap/u_walker/write_held_page[6]``
+     - ``u_remap/u_walker/req_addr[32]``
+     - 41
+     - 171.29
+     - flop to flop
+   * - ``akm_req_xbar``
+     - ``bank_tenant_hold[29]``
+     - ``u_req_xbar/slot_free[19]``
+     - 16
+     - 387.54
+     - input to flop
+   * - ``akm_bank``
+     - ``u_bank/u_pipe/u_stages/s3[81]``
+     - ``u_bank/u_pipe/u_fair/waiting[77]``
+     - 47
+     - -483.94
+     - flop to flop
+   * - ``akm_mem_ports``
+     - ``src_forward[626]``
+     - ``src_backward[2103]``
+     - 20
+     - 101.46
+     - input to output
+   * - ``akm_frame``
+     - ``u_frame.u_hand/hand_frame[20]``
+     - ``u_frame.u_rebuild/issue_line[17]``
+     - 45
+     - 134.80
+     - flop to flop
 
-The CPU time of ``u_bitmap`` was not sampled, because the sampling started
-after its ABC run, and the figure is the pass total less the other modules.
-ABC takes 76 to 79% of the CPU time of the Yosys step, but no module
-dominates it. The cache module's own logic is the largest single job and
-the most costly per cell (about 6 ms against 2 to 4 ms elsewhere). The eight line modules are
-mapped one by one, as separate copies, and take 16.5 to 20.4 s of CPU time
-each. Their wall times in run 1 spread from 13 to 46 s for the same 7,087
-cells, which shows how far the wall times follow the load. The run at
-commit 67cf37a needed 42 minutes to reach our timing reports, against 14.5
-minutes for run 1 with the same frame allocator RTL and the same netlist
-figures, and we take the difference to be the load of that machine. We found no structure in the
-RTL whose change would shorten the run by much, so the RTL was not changed
-for the run time.
+The bank misses by 483.94 ps in the core clock group, and all of its 20
+worst core clock endpoints are wait counts of the fairness unit (``waiting``
+of ``u_fair``, -445.95 to -483.94 ps). The worst path starts at the S3 op
+code (``s3[81]`` of ``u_stages``) and runs through the S3 forwarding compare
+in ``akm_bank_fwd``, the decision in ``akm_bank_decide_op`` and a gate in
+``akm_bank_pipe`` that drives 17 loads without a buffer (348 ps), and ends
+in the count update of ``akm_bank_fair``. Its arrival is 2,692.23 ps.
+Registering the fairness unit's inputs looks like the next step, but the RTL
+has not been changed for it. The I/O group misses by 334.68 ps on
+``req_ready``. That path starts at the S1 stage (``s1[86]`` of ``u_stages``,
+whose flop drives 25 loads) and runs through the S0 pick, the retry offer
+check in ``akm_mshr_file`` and the replay queue, 38 cells that arrive at
+1,942.78 ps against 1,608.10 ps required. It is the only failing path of the
+I/O group.
 
-The flow's metrics and power report took 40% of run 1, and none of our
-figures come from it. In an OpenSTA session of our own on the same netlist,
-with the slow corner libraries only, its timing reports took about 35 s
-together and ``report_power`` took 157.6 s, and the flow reports power at
-both corners. ``scripts/pnr.sh`` therefore stops ``make pnr
-PNR_TARGET=synth`` and ``make synth`` at the flow's ``synth`` target,
-which still runs our timing hooks (``syn/post_synth.tcl``), and run 2 is
-the first run without that report.
+The lane's worst path is its ``req_ready`` to the bank (bit 540 of
+``bank_backward``). It runs from the miss unit's lookup state
+(``lookup_state[0]`` of ``u_miss``) through the park, and the install of a
+remap answer into the translation buffer follows it with 229.53 ps. In
+``akm_mem_ports`` the worst path runs from port to port, from a source's
+request (``src_forward[626]``) through the ready of port 1 and the select by
+port to ``src_backward[2103]``. Its worst core clock path, with 386.45 ps,
+runs from a ready-list length of port 5 (``count[6][5]`` of
+``u_read_lists``) through the read offer and the head select into the
+release register ``read_free_id[5]``, and one gate on it drives 21 loads
+without a buffer (666 ps).
+
+The frame allocator's worst path starts at the CLOCK hand's frame register
+and runs through 17 cells of the bitmap cache, the hand's memory request and
+the arbitration of the allocator's memory source into the rebuild's issue
+(``issue_line[17]``). The worst path of ``akm_mig`` runs from a tenant's
+frame availability (``avail`` in ``frame_backward``) through 15 cells of the
+start decision in ``akm_mig_start`` to the tenant of the frame take
+(``frame_forward[89]``), and its worst core clock path (240.05 ps) runs from
+the commit slot of ``u_retire`` into the state of copy slot 7. In the host
+agent the path starts at a flop in the request input of host port 0 and runs
+through 21 gates of that unit, one of them driving 18 loads (193 ps), an OR
+gate in ``akm_host_agent`` and 17 cells of the fault queue's count update
+(``count[2]`` of ``u_fault_queue``). In ``akm_hot`` it is the quota grant,
+28 of its cells in ``akm_hot_quota``. The paths of ``akm_ctrl`` (through the
+limit check of ``u_limits``), ``akm_ingress`` (into the write tracker) and
+``akm_req_xbar`` (from a bank's tenant hold into the free-slot vector, with
+one gate of 11 loads taking 308 ps) start at inputs. The read from
+``apb_paddr`` into the ``apb_prdata`` register of ``akm_ctrl`` has 770.98 ps
+to spare, which we read with ``report_checks`` in OpenSTA from the run's
+netlist and ``syn/constraint.sdc`` with the slow corner libraries.
 
 .. list-table:: After layout, measured by ``make pnr``
    :header-rows: 1
@@ -697,14 +436,14 @@ Area after synthesis
 ====================
 
 The figures come from the Yosys statistics and the netlist of the runs in
-the results table above (``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``).
+the results table above (``make pnr PNR_TARGET=synth PNR_UNITS=<wrapper>``,
+on the commit named there).
 ``scripts/pnr_report.py`` lists the submodules. It steps down from the
 wrapper while one instance holds more than half of the cells, and lists the
 other instances of every level it passes and the cells that synthesis
 flattened into each level (``own``). A submodule's cells include those of
 its own submodules, and macros are not counted as cells. Submodules below
 the flow's size limit are flattened into their parent and do not show up.
-The remap unit has a row from before its way RAMs moved into macros as well.
 
 .. list-table:: Area after synthesis at the reduced size
    :header-rows: 1
@@ -720,11 +459,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - 0
      - none kept, all 14,134 cells of ``u_regulator`` are flattened
    * - ``akm_ctrl``
-     - 72,430
+     - 74,394
      - 7,332
      - 0
-     - ``u_faults`` 23,303, ``u_counters`` 10,478, ``u_tier_counters``
-       9,766
+     - ``u_faults`` 25,346, ``u_counters`` 10,502, ``u_tier_counters``
+       9,836
    * - ``akm_ingress`` (port 0)
      - 45,544
      - 7,001
@@ -749,11 +488,11 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - 16
      - ``u_cand`` 21,179, ``u_quota`` 14,785, ``g_sub[2]`` 14,156
    * - ``akm_host_agent``
-     - 111,263
+     - 110,915
      - 19,724
      - 106
-     - ``g_port[1].u_req_in`` 29,859, ``g_port[0].u_req_in`` 29,731,
-       ``g_port[1].u_grant_out`` 8,485
+     - ``g_port[0].u_req_in`` 29,828, ``g_port[1].u_req_in`` 29,747,
+       ``g_port[0].u_grant_out`` 8,479
    * - ``akm_req_xbar``
      - 76,501
      - 11,632
@@ -767,20 +506,15 @@ The remap unit has a row from before its way RAMs moved into macros as well.
      - ``u_bitmap`` 74,818 (eight lines of 7,087), ``u_rebuild`` 22,470,
        ``u_mem`` 17,769
    * - ``akm_bank`` (bank 0)
-     - 343,208
+     - 343,812
      - 37,006
      - 85
-     - ``u_mshr`` 100,948, ``u_decide`` 43,211, ``u_stages`` 28,857
+     - ``u_mshr`` 100,948, ``u_decide`` 43,815, ``u_stages`` 28,857
    * - ``akm_mem_ports``
      - 135,005
      - 17,867
      - 300
      - ``g_port[1]`` 19,916, ``g_port[2]`` 19,857, ``g_port[3]`` 19,301
-   * - ``akm_remap``, way RAMs in flops
-     - 176,133
-     - 21,080
-     - 0
-     - ``u_walker`` 22,675, ``g_sub[0]`` 21,183, ``g_sub[1]`` 21,055
    * - ``akm_remap``
      - 102,348
      - 6,380
@@ -824,7 +558,7 @@ The accessed-bitmap cache of ``akm_frame`` holds 4,096 bits as well, but in
 eight line modules of 512 bits, because every line takes the sets of four
 lanes and the hand's clear in the same cycle.
 
-Nearly all of the bank sits in ``akm_bank_pipe`` (300,126 cells), which also
+Nearly all of the bank sits in ``akm_bank_pipe`` (300,730 cells), which also
 keeps 32,822 cells of its own outside its submodules. The MSHR file is large
 because its 132 trackers are flops, each compared with the S2 line and
 searched for retries, fill reads and snoops.
@@ -874,16 +608,12 @@ register keeps one table entry and its index instead of a whole line of data
 and strobes. The second saved only 12 flip-flops, because Yosys had already
 merged the sixteen copies of the entry.
 
-Measured on the same tree with the same target, the unit went from 176,133
+Measured on one tree with the same target, the unit went from 176,133
 standard cells (21,782 µm²) to 102,348 cells and 32 macros (18,752 µm², of
-which 7,341 µm² are the macros). The worst setup slack at WC went from
-145.63 ps to 171.29 ps. The worst path did not change. It runs from the
-held table write's page (``write_held_page``) through the line compare that
-holds back walks of that line, the walk issue arbiter and the table address
-add into the request register (``req_addr``). The core clock's hold slack at
-BC before CTS went from -10.74 ps to -29.58 ps, on a path from the install
-buffer's line into a way macro. Hold is repaired after CTS and is not judged
-at this stage.
+which 7,341 µm² are the macros). Its worst path runs from the held table
+write's page (``write_held_page``) through the line compare that holds back
+walks of that line, the walk issue arbiter and the table address add into
+the request register (``req_addr``).
 
 ``make test`` never defines ``AKM_ASAP7_MACROS``, so its remap tests run on
 the behavioural RAM body. We also built the remap unit's testbench once by
@@ -993,6 +723,185 @@ Every bank array over 4,096 bits that is read or written one or two entries
 a cycle is in macros (85 of them). This was read from the RTL and the flop
 counts of the netlist, not from a tool.
 
+Synthesis run time
+==================
+
+The runs of the results table took these wall times, two at a time with two
+threads each, on 8 cores shared with a layout and other builds at a load
+average of about 15 to 23. The Yosys step of the bank took 15 minutes 22
+seconds, 48% of it in ABC, and 1.5 GB at its peak.
+
+.. list-table:: Wall time of ``make pnr PNR_TARGET=synth``, one wrapper each
+   :header-rows: 1
+
+   * - Wrapper
+     - Wall time
+   * - ``akm_ingress_regulator_pnr``
+     - 1 min 26 s
+   * - ``akm_lane_pnr``
+     - 2 min 15 s
+   * - ``akm_ctrl_pnr``
+     - 2 min 29 s
+   * - ``akm_req_xbar_pnr``
+     - 3 min 1 s
+   * - ``akm_host_agent_pnr``
+     - 3 min 22 s
+   * - ``akm_hot_pnr``
+     - 3 min 27 s
+   * - ``akm_ingress_pnr``
+     - 3 min 41 s
+   * - ``akm_remap_pnr``
+     - 3 min 47 s
+   * - ``akm_mig_pnr``
+     - 4 min 28 s
+   * - ``akm_mem_ports_pnr``
+     - 4 min 34 s
+   * - ``akm_frame_pnr``
+     - 4 min 42 s
+   * - ``akm_bank_pnr``
+     - 16 min 32 s
+
+Synthesis used to spend most of its time in ABC on ``akm_frame_bitmap``,
+which held the eight 512-bit lines and all their per-bit logic (sets from
+four lanes, the hand's clear, the fill merge and the change detection) as
+one module of about 98,000 generic gates after techmap. The flow maps every
+kept module alone, and ABC's run time grows faster than the size of the
+module. Each line is now a module of its own (``akm_frame_bitmap_line``,
+about 11,000 gates), and the cache module keeps about 19,000. In a run of
+the flow's ABC script on one line module alone, outside the flow, ABC took
+21 s of CPU time. The whole Yosys step of the first run after the split took
+711 s of CPU time (58 minutes on a machine loaded far beyond its cores). The
+old module was not mapped to the end again for comparison. A run of the same
+script on it outside the flow, at low priority on the loaded machine, was
+stopped by its one-hour time-out before it finished, so no figure for it is
+given.
+
+We timed two runs of ``make pnr PNR_TARGET=synth
+PNR_UNITS=akm_frame_pnr`` on the same RTL, run 1 at commit 1f70adf and run
+2 at commit e38920e, both beside a full-size synthesis and other builds at
+a load average of 25 to 42 on 8 cores. The times of the flow's steps come
+from its logs, and the times inside Yosys from a timestamp put on each
+heading of its log as it was written. In run 2 the CPU time of every ABC
+process was also sampled once a second. Both runs gave the netlist of the
+results table (148,116 cells, 15,537 flip-flops, 32 macros).
+
+.. list-table:: Step times of the ``akm_frame`` synthesis
+   :header-rows: 1
+
+   * - Step
+     - Run 1 wall
+     - Run 1 CPU
+     - Run 2 wall
+     - Run 2 CPU
+   * - reading the RTL through slang
+     - 4.7 s
+     - 4.5 s
+     - 5.7 s
+     - 3.6 s
+   * - Yosys up to ABC
+     - 1 min 47 s
+     - \-
+     - 2 min 59 s
+     - \-
+   * - ABC, 19 modules one after another
+     - 10 min 28 s
+     - 438 s
+     - 13 min 20 s
+     - 448 s
+   * - whole Yosys step
+     - 12 min 39 s
+     - 555 s
+     - 16 min 42 s
+     - 586 s
+   * - netlist into OpenROAD, with our timing reports
+     - 1 min 36 s
+     - 61 s
+     - 1 min 50 s
+     - 87 s
+   * - the flow's metrics and power report
+     - 9 min 47 s
+     - 377 s
+     - not run
+     - \-
+   * - whole ``make pnr`` run
+     - 24 min 30 s
+     - 1,012 s
+     - 18 min 57 s
+     - 688 s
+
+.. list-table:: ABC per module of ``akm_frame``
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Run 2 CPU
+     - Run 1 wall
+     - Run 2 wall
+   * - ``u_bitmap`` own logic
+     - 16,870
+     - about 100 s
+     - 119 s
+     - 117 s
+   * - ``u_mem``
+     - 17,769
+     - 63.1 s
+     - 79 s
+     - 86 s
+   * - ``u_rebuild``
+     - 22,470
+     - 48.3 s
+     - 64 s
+     - 64 s
+   * - ``u_quota``
+     - 11,633
+     - 46.1 s
+     - 72 s
+     - 62 s
+   * - ``u_hand``
+     - 16,262
+     - 34.4 s
+     - 45 s
+     - 78 s
+   * - the eight line modules together
+     - 56,696
+     - 143.8 s
+     - 220 s
+     - 354 s
+   * - ``u_pool``
+     - 4,582
+     - 11.2 s
+     - 11 s
+     - 16 s
+   * - the wrapper and the four queue RAM wrappers
+     - 1,834
+     - 2.5 s
+     - 6 s
+     - 6 s
+
+The CPU time of ``u_bitmap`` was not sampled, because the sampling started
+after its ABC run, and the figure is the pass total less the other modules.
+ABC takes 76 to 79% of the CPU time of the Yosys step, but no module
+dominates it. The cache module's own logic is the largest single job and the
+most costly per cell (about 6 ms against 2 to 4 ms elsewhere). The eight
+line modules are mapped one by one, as separate copies, and take 16.5 to
+20.4 s of CPU time each. Their wall times in run 1 spread from 13 to 46 s
+for the same 7,087 cells, which shows how far the wall times follow the
+load. The run at commit 67cf37a needed 42 minutes to reach our timing
+reports, against 14.5 minutes for run 1 with the same frame allocator RTL
+and the same netlist figures, and we take the difference to be the load of
+that machine. The run of the results table took 4 minutes 42 seconds. We
+found no structure in the RTL whose change would shorten the run by much, so
+the RTL was not changed for the run time.
+
+The flow's metrics and power report took 40% of run 1, and none of our
+figures come from it. In an OpenSTA session of our own on the same netlist,
+with the slow corner libraries only, its timing reports took about 35 s
+together and ``report_power`` took 157.6 s, and the flow reports power at
+both corners. ``scripts/pnr.sh`` therefore stops ``make pnr
+PNR_TARGET=synth`` and ``make synth`` at the flow's ``synth`` target,
+which still runs our timing hooks (``syn/post_synth.tcl``), and run 2 is
+the first run without that report.
+
 What was not run
 ================
 
@@ -1005,20 +914,6 @@ run one at a time with two threads, because the detailed router needed
 and ``akm_host_agent``, and none of them has been started. They,
 ``akm_lane``, ``akm_remap``, ``akm_mem_ports`` and ``akm_bank`` have
 synthesis figures only, so ``make gates`` has no new wrapper to check.
-
-The lane has no area row, because it was synthesized on neither tree. The
-synthesis runs at commit 67cf37a took from 7 minutes (the regulator) to 42
-minutes (``akm_frame``) to reach their timing reports, two at a time beside a
-full-size synthesis and other builds. The flow's closing metrics and power report, which comes after our
-figures and is not used by ``scripts/pnr_report.py``, took another 18
-minutes on ``akm_mig``, so it was stopped on the runs after it. ``make pnr
-PNR_TARGET=synth`` no longer runs that report (see the ``akm_frame`` text
-above).
-
-On the tree at commit 2068d6f, our flow was stopped when less than 4 GB of
-memory was available. The first two bank synthesis runs were stopped that
-way. The third was paused once for about a minute until memory came back
-and finished after 62 minutes, most of it in ABC.
 
 The full-size synthesis (``make synth``) has run once to its timing
 estimate, on the tree before bias flips, the tenant hold and the table-line
@@ -1044,7 +939,10 @@ minutes) and 7.5 GB.
      - -52.28 ps
 
 The slacks are from before placement, with no buffering of high-fanout nets,
-and the reset is excluded as at the reduced size. The failing paths of the
+and the reset is excluded as at the reduced size. They were taken before the
+core clock got its ideal latency, so the paths between ports and flops were
+timed about 200 ps off, and the run has not been repeated with the present
+constraints. The failing paths of the
 full-size run have not been read yet, so it is not known how much of the
 setup miss is unbuffered fanout of the full-size arrays and how much is logic
 that the reduced runs already showed.
