@@ -225,12 +225,13 @@ its reason.
    walks evict the victim's remap entries, the victim's hits slow above the
    lanes, and the memory ports still arbitrate over sources, not tenants.
    The new busy bit depends on the allocation of its own cycle. The lane
-   wrapper at reduced size, synthesized after the fix of C1 below, meets
-   setup at the slow corner with 29.53 ps to spare (98,993 cells, 18,378
-   flip-flops, `make pnr PNR_TARGET=synth PNR_UNITS=akm_lane_pnr`). Its
-   worst path runs from the remap answer port through the miss unit's
-   install into the translation buffer, and no path through the busy bits
-   or the park is among the 20 worst of the core clock (34.41 ps or more).
+   wrapper at reduced size meets setup at the slow corner with 145.14 ps to
+   spare (98,993 cells, 18,378 flip-flops, `make pnr PNR_TARGET=synth
+   PNR_UNITS=akm_lane_pnr` at commit 6a5dead). Its worst path is its
+   `req_ready` to the bank, from the miss unit's lookup state through the
+   park. The busy outputs are not among the 20 worst endpoints of either
+   clock group, and the 20 worst of the core clock (229.53 ps or more) all
+   end in the translation buffer.
    The lane keeps the limits listed in `doc/units/lane.rst` (Known
    limits): a parked write can take its tenant's last slot ahead of
    up to five of the tenant's requests already in the bank's lane queue,
@@ -309,7 +310,8 @@ its reason.
    passed (worst hits of 185 and 243 cycles) and `tier_all_random` seeds 1,
    2, 3 and 5 passed, but seed 4 never reached its cover point
    `all_dirty_evict_in_copy`, and the bank missed setup by 549.19 ps after
-   synthesis. A wrong value that one build of it returned on seed 5 was the
+   synthesis with the earlier constraints (not measured with the core
+   clock's ideal latency). A wrong value that one build of it returned on seed 5 was the
    testbench gap of item 7 (a `WB_ERR` dropped by a full fault queue), not
    the bank. The refused-offer change alone keeps every `iso_victim_full`
    seed under the limit (1.1115, 1.1093, 1.1302 and 1.1115) and passes
@@ -351,34 +353,28 @@ its reason.
    RAM has no byte mask and the write is a read followed by a write.
 7. Timing and layout (`doc/layout.rst`). After synthesis at the reduced size
    (`make pnr PNR_TARGET=synth`, before placement) one unit misses setup at
-   the slow corner. `akm_bank` misses by 514.85 ps (`PNR_UNITS=akm_bank_pnr`,
-   on the tree at commit 2068d6f, with the quota per tenant from flops, the
-   kept buffer entry and the lane busy bits), against 473.68 ps before those
-   changes and 250.63 ps on an older tree before its forwarded tracker index
-   was registered a stage earlier. Two changes of structure have been made
-   for it, so the miss stays listed with its best figure, 473.68 ps. Its
-   worst path runs from the S3 op code through the forwarding compare and
-   the decision, and an unbuffered net of 17 loads, into the fairness unit's
-   wait counts. `req_ready` misses by 134.68 ps (was 109.99 ps) through the
-   S0 pick, the retry offer check and the replay queue. Registering the
-   fairness unit's inputs is the next step. The later write-back buffer
-   change (device reads held while the buffer is starved) has not been
-   synthesized.
-   `akm_mem_ports` now meets setup, with 101.46 ps to spare at the slow
-   corner (`PNR_UNITS=akm_mem_ports_pnr`, was -40.79 ps on a write's
-   `req_ready`), and holds 135,005 cells against its budget of 150,000 (was
-   156,515). A write's ready no longer comes from the port's acceptance
+   the slow corner. `akm_bank` misses by 483.94 ps (`PNR_UNITS=akm_bank_pnr`
+   at commit 1756db0, 343,812 cells). Its worst path runs from the S3 op
+   code through the forwarding compare and the decision, and an unbuffered
+   net of 17 loads, into the fairness unit's wait counts. `req_ready` misses
+   by 334.68 ps through the S0 pick, the retry offer check and the replay
+   queue. Registering the fairness unit's inputs is the next step. Every
+   synthesis figure in this item was taken with the core clock's ideal
+   latency before CTS. Earlier figures timed the paths between ports and
+   flops about 200 ps off and are not kept.
+   `akm_mem_ports` meets setup with 101.46 ps to spare at the slow corner
+   (`PNR_UNITS=akm_mem_ports_pnr` at commit 6a5dead) and holds 135,005 cells
+   against its budget of 150,000. A write's ready no longer comes from the port's acceptance
    grant, and the accepted write is selected by the one-hot grant again.
-   `akm_mig` now meets setup, with 46.49 ps to spare at the slow corner
-   (`PNR_UNITS=akm_mig_pnr`, 113,548 cells), where it missed by 33.37 ps at
-   commit 67cf37a. The demotion offer of the frame allocator is registered
-   before its compares with the pages of pending and running flips, a new
-   FLIP_CMD to host bias holds the bank flip intake for its cycle so that
-   `flip_cmd_ready` no longer waits for the intake (-37.24 ps with the
-   registered offer alone), and the bank requests are compared with the
-   pending flips before the intake pick (-31.24 ps on `flip_req_refused`
-   before that). Its worst path now runs from the candidate port through
-   the start decision into the token buckets. An earlier tree with the
+   `akm_mig` meets setup with 129.94 ps to spare at the slow corner
+   (`PNR_UNITS=akm_mig_pnr` at commit de1560b, 113,548 cells), on a path
+   from the frame allocator's availability bits through the start decision
+   to the frame take. The demotion offer of the frame allocator is
+   registered before its compares with the pages of pending and running
+   flips, a new FLIP_CMD to host bias holds the bank flip intake for its
+   cycle so that `flip_cmd_ready` no longer waits for the intake, and the
+   bank requests are compared with the pending flips before the intake
+   pick. An earlier tree with the
    registered offer and the bank changes of item 4 returned wrong data in
    `top/tier_all_random` seed 3 (line 8f448015). The data was lost by
    design, not by the offer. A dirty write-back of that line failed its
@@ -397,31 +393,27 @@ its reason.
    19 demotions and 36 promotions with the minimums unchanged
    (`make test SUITE=dv/top TESTS=tier_all_random`). Why the count fell
    below 12 in the shorter run has not been found.
-   `akm_ctrl` now meets setup with 181.96 ps to spare at WC and 686.26 ps
-   at BC (`PNR_UNITS=akm_ctrl_pnr`, at commit 385e3e7, 72,430 cells). At
-   commit 67cf37a it missed by 18.67 ps on the APB read from
-   `apb_paddr[6]` through the tier counters' read select. The counters now
+   `akm_ctrl` meets setup with 383.38 ps to spare at WC and 686.26 ps at BC
+   (`PNR_UNITS=akm_ctrl_pnr` at commit de1560b, 74,394 cells). The counters
    add a pending carry ahead of the read select, and each tiering counter
    kind has its own select by the tenant bits of the address. The worst
-   read into `apb_prdata` now has 528.87 ps of slack, and the worst path
-   runs from `apb_paddr[9]` through the limit check into `refused_q`.
-   `akm_frame` meets setup with 3.41 ps at commit 1f70adf, the same figure
-   and worst path as at commit 67cf37a, which leaves almost no margin. Its
-   synthesis run took 24.5 minutes on the loaded machine, 10.5 of them in
+   read into `apb_prdata` has 770.98 ps of slack, and the worst path runs
+   from `apb_paddr[9]` through the limit check into `refused_q`.
+   `akm_frame` meets setup with 134.80 ps at commit 6a5dead, on a path from
+   the CLOCK hand's frame register through the bitmap cache and the hand's
+   memory request into the rebuild's issue. A synthesis run at commit
+   1f70adf took 24.5 minutes on the loaded machine, 10.5 of them in
    ABC and 9.8 in the flow's own metrics and power report, which our
    figures do not use. `make pnr PNR_TARGET=synth` now stops before that
-   report, and the next run took 19 minutes with the same figures. No
+   report, and the next run took 19 minutes with the same netlist. No
    module dominates ABC (the bitmap cache's own logic is the largest job,
    about 100 s of 448 s of CPU time), so the RTL was not changed for the
-   run time. At commit
-   67cf37a `akm_host_agent` meets setup with 64.38 ps (was 178.20 ps on an
-   older tree), `akm_req_xbar` with 187.54 ps and `akm_hot` with
-   143.33 ps, and
-   at commit 2068d6f or later `akm_ingress_regulator` (63.64 ps),
-   `akm_ingress` (439.19 ps) and the remap unit (171.29 ps,
-   `PNR_UNITS=akm_remap_pnr`, with its way RAMs in 32 macros). `akm_lane`
-   meets setup with 29.53 ps after its busy bit and park changes (item 1). No unit re-measured at
-   commit 67cf37a holds a flop array over 4,096 bits. Of the unit layouts
+   run time. At commit de1560b `akm_host_agent` meets setup with 185.13 ps,
+   and at commit 6a5dead `akm_req_xbar` meets it with 387.54 ps, `akm_hot`
+   with 143.33 ps, `akm_ingress_regulator` with 63.64 ps, `akm_ingress` with
+   639.19 ps, the remap unit with 171.29 ps (`PNR_UNITS=akm_remap_pnr`, with
+   its way RAMs in 32 macros) and `akm_lane` with 145.14 ps (item 1). No
+   unit measured at commit 67cf37a holds a flop array over 4,096 bits. Of the unit layouts
    only `akm_ingress_regulator` has finished (`make pnr
    PNR_UNITS=akm_ingress_regulator_pnr`: every net routed, no DRC error,
    worst setup and hold slack 0.08 ps). The control layout passed CTS with
@@ -440,7 +432,9 @@ its reason.
    24 GB build machines have.
 8. The full-size `make synth` has run to its timing estimate once, on the
    tree before bias flips and the tenant hold: 3,487,555 cells and setup
-   missed by 7,349.85 ps at the slow corner before placement and buffering.
+   missed by 7,349.85 ps at the slow corner before placement and buffering,
+   with the earlier constraints that timed the paths between ports and
+   flops about 200 ps off.
    Its failing paths have not been read. A run on commit 2068d6f was started
    with the hook that tables the 20 worst endpoints. Yosys ran for 3 hours
    55 minutes (8.3 GB at its peak) and had mapped 219 modules in ABC when
