@@ -969,15 +969,10 @@ Known limits
   waited for a tracker, then for an MSHR) are not charged while they wait
   behind it. No test covers this.
 * Setup is not met yet. After synthesis at the reduced size the worst slack
-  at the slow corner is -67.62 ps (``make pnr PNR_TARGET=synth
-  PNR_UNITS=akm_bank_pnr``, before placement, data paths only), down from
-  -1,176.49 ps before the searches moved a cycle ahead. The failing path runs
-  from the S3 op's tenant through the MSHR quota check, the decision, a
-  buffer release and the resource event into the wake-up of the replay
-  entries. ``req.ready`` misses its output budget by 18.63 ps. The quota check
-  is the next to move into S2, with S3 only correcting it for the previous
-  decision's take and release. These figures predate the tenant hold, whose
-  sleep bits add a 16-to-1 select per entry in front of the replay pick, and
-  the page bias and flip logic, which adds the fence match to S2, the bias
-  checks to the S3 decision, the bias bits to the tag RAM and the host park
-  array in front of S0. The bank has not been synthesized since.
+  at the slow corner is -483.94 ps (``make pnr PNR_TARGET=synth
+  PNR_UNITS=akm_bank_pnr`` at commit 1756db0, before placement, data paths
+  only). The failing paths run from the S3 op code through the forwarding
+  compare, the decision and a net of 17 loads without a buffer into the
+  fairness unit's wait counts. ``req.ready`` misses its output budget by
+  334.68 ps, from the S1 stage through the S0 pick, the retry offer check
+  and the replay queue. The layout document lists both paths.

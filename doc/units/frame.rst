@@ -473,11 +473,11 @@ Known limits
   rebuild. The same holds for a failed orphan clear.
 * The adds of the unused-minimum tree grow to 27 bits, a little over the
   24-bit guide. At the reduced size (``make pnr PNR_TARGET=synth
-  PNR_UNITS=akm_frame_pnr``) the unit gives 148,116 cells, 15,537 flops and
-  32 RAM macros and meets setup at the slow corner before placement with
-  only 3.41 ps to spare. That path runs from the engine's input through the
-  hand's memory request and the memory source's arbitration into the
-  rebuild's issue.
+  PNR_UNITS=akm_frame_pnr`` at commit 6a5dead) the unit gives 148,116 cells,
+  15,537 flops and 32 RAM macros and meets setup at the slow corner before
+  placement with 134.80 ps to spare. That path runs from the CLOCK hand's
+  frame register through the bitmap cache, the hand's memory request and
+  the memory source's arbitration into the rebuild's issue.
 * A take costs the round trip of its entry write, about 100 cycles with
   100-cycle memory, which the promotion budget of the microarchitecture does
   not list separately.

@@ -322,8 +322,8 @@ Known limits
   leaves at most about ten in the queue. The checker flags every lost drop,
   and ``drop_burst`` drives the worst burst we know of.
 * Timing has been measured only after synthesis at the reduced size
-  (``make pnr PNR_TARGET=synth PNR_UNITS=akm_hot_pnr``), where setup is met
-  with 143.33 ps to spare at the slow corner. The worst path is the quota
-  grant in the update stage, from the tenant of the operation through the
-  ranking of the four sub-tables' requests to the new set. The tracker has
-  not been laid out.
+  (``make pnr PNR_TARGET=synth PNR_UNITS=akm_hot_pnr`` at commit 6a5dead),
+  where setup is met with 143.33 ps to spare at the slow corner. The worst
+  path is the quota grant in the update stage, from the tenant of the
+  operation through the ranking of the four sub-tables' requests to the new
+  set. The tracker has not been laid out.

@@ -210,13 +210,13 @@ write_fill         every source writes to every port with W ready 4 to 8% and
 =================  ============================================================
 
 Synthesis at the reduced size (``make pnr PNR_TARGET=synth
-PNR_UNITS=akm_mem_ports_pnr``) gives 135,005 standard cells, of which 17,867
-are flip-flops, and 300 macros, against a budget of 150,000 cells. The worst
-setup slack before placement is 101.46 ps at the slow corner and 454.74 ps
-at the fast corner. The paths and the changes that led here are described in
-the layout document. Before the write data moved into the RAM the unit held
-787,738 cells, 115,743 of them flip-flops, mostly in write queue entries of
-623 bits each.
+PNR_UNITS=akm_mem_ports_pnr`` at commit 6a5dead) gives 135,005 standard
+cells, of which 17,867 are flip-flops, and 300 macros, against a budget of
+150,000 cells. The worst setup slack before placement is 101.46 ps at the
+slow corner and 454.74 ps at the fast corner, and the worst paths are
+described in the layout document. Before the write data moved into the RAM
+the unit held 787,738 cells, 115,743 of them flip-flops, mostly in write
+queue entries of 623 bits each.
 
 Results from ``make test SUITE=dv/unit/mem`` (60-cycle memory, 4,000 cycles
 each, after a 500-cycle warm-up). The specification allows one AR, one AW

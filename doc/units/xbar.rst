@@ -99,25 +99,24 @@ The figure comes from the ``xbar_throughput`` test in ``dv/unit/ingress``
 Synthesis at the reduced size (``make pnr PNR_TARGET=synth
 PNR_UNITS=akm_req_xbar_pnr``) gives these figures. The earlier design held
 every request, with its 576 data bits, in flops in every queue and output
-register. Flip-flops are counted from the cell list of the synthesis report,
-and the slack is the estimate before placement.
+register. Flip-flops are counted from the cell list of the synthesis report.
 
 =============================  ==============  ==============
 Figure                         Earlier design  This design
 =============================  ==============  ==============
-Standard cells                 275,128         73,737
+Standard cells                 275,128         76,501
 Flip-flops                     52,700          11,632
 Macros (fakeregfile_64x64)     0               36
-Worst setup slack, WC (ps)     532.74          270.20
-Worst setup slack, BC (ps)     665.97          668.63
 =============================  ==============  ==============
 
-The worst setup path after synthesis starts at a bank's ``ready``, runs
-through that bank's load decision, a port's buffer read arbiter and the
-bank's own arbiter, and ends at the port's free-slot vector. The crossbar is
-still above the 40,000 cells to which full layout runs are kept. Most of the
-remaining flops are the host queues, which keep 576 data bits for every
-host request (4,608 flops), and the output registers.
+At commit 6a5dead this design meets setup before placement with 387.54 ps to
+spare at the slow corner and 659.20 ps at the fast corner. The worst path
+starts at a bank's tenant hold input (``bank_tenant_hold[29]``) and runs
+through 16 cells of the crossbar into its free-slot vector
+(``slot_free[19]``), and one gate on it drives 11 loads (308 ps). The
+crossbar is still above the 40,000 cells to which full layout runs are kept.
+Most of the remaining flops are the host queues, which keep 576 data bits
+for every host request (4,608 flops), and the output registers.
 
 Checks
 ------
