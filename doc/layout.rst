@@ -102,7 +102,7 @@ Before CTS our own flops get the same 200 ps as an ideal latency on the core
 clock, so both ends of a port path are late by the same amount and a path
 between two flops is not moved. For example, a path from a flop to an output
 is launched at 200 ps and must arrive by 1,608.10 ps (2,083 + 200 - 50 -
-625), which leaves it the 1,408 ps that it has after CTS, when the launch
+624.9), which leaves it the 1,408 ps that it has after CTS, when the launch
 flop is late by its tree. Clock tree synthesis propagates both clocks, which
 removes the ideal latency and keeps the source latency. We checked this with
 ``clock_tree_synthesis`` in OpenROAD on a small chain of flops under
