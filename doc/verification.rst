@@ -178,6 +178,17 @@ up to two cycles before or after the answer, and the random tests take
 ``+CYCLES=<n>`` for the length of their traffic phase. ``+TRACE_HOST``
 prints every host-link message.
 
+``make test`` passes a run of any testbench only when it exits with status
+0, prints ``TEST PASSED`` and prints no error line. An error line starts
+with ``%Error``, ``%Fatal`` or ``ERROR``, after the time stamp in brackets
+that Verilator puts in front of a failed assertion, or it is the notice of a
+``$stop`` ignored under the raised error limit of coverage runs. Each line
+of ``dv/known_issues.txt`` names a test, its failing seeds and a regular
+expression for the error message of its failing check. A listed run is
+counted as known only when it ended by itself and every error line it
+printed matches that expression, so a time-out, the watchdog, an assertion
+or a failure of any other check still fails it.
+
 .. list-table:: Top-level tests
    :header-rows: 1
 
@@ -2201,7 +2212,7 @@ queued before the hand pinned its line).
      - lookup slot numbers reset to all ones
      - survived all 19 ``mig`` tests, proved equivalent by eqy
    * - M043
-     - ``akm_mig_retire.sv:215``
+     - ``akm_mig_retire.sv:225``
      - promotion count pulse high in reset
      - killed, a promotion pulse with no commit in every test
 
