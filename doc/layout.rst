@@ -158,13 +158,13 @@ produce the figure.
      - pass
      - 6a5dead
    * - ``akm_mig``
-     - 113,548
+     - 113,417
      - 9,422
      - 16
-     - 129.94
-     - 473.15
+     - 196.14
+     - 503.15
      - pass
-     - de1560b
+     - b2ed0fa
    * - ``akm_lane`` (lane 0)
      - 98,993
      - 18,378
@@ -234,13 +234,13 @@ Every row was measured with ``make pnr PNR_TARGET=synth
 PNR_UNITS=<wrapper>``, one wrapper per command and two commands at a time,
 on the commit named in the row. Commits 6a5dead and 1756db0 have the same
 RTL and constraints. Commit de1560b adds changes to ``akm_ctrl`` and
-``akm_host_agent``, which their rows include. Slack figures from runs before
-the core clock got its ideal latency are not given here, because those runs
-timed every path between a port and a flop about 200 ps off. A path from a
-flop to an output came out 200 ps better than it is, and a path from an
-input to a flop 200 ps worse. Paths between two flops and paths from port to
-port were not moved, and neither was the netlist, because Yosys maps against
-the clock period alone.
+``akm_host_agent``, and commit b2ed0fa a change to ``akm_mig``, which their
+rows include. Slack figures from runs before the core clock got its ideal
+latency are not given here, because those runs timed every path between a
+port and a flop about 200 ps off. A path from a flop to an output came out
+200 ps better than it is, and a path from an input to a flop 200 ps worse.
+Paths between two flops and paths from port to port were not moved, and
+neither was the netlist, because Yosys maps against the clock period alone.
 
 ``akm_bank`` misses setup at the slow corner, and every other unit meets it
 at both corners. The table below gives the worst setup path of each unit at
@@ -276,10 +276,10 @@ clock latency is part of the arrival time.
      - 639.19
      - input to flop
    * - ``akm_mig``
-     - ``frame_backward[95]``
-     - ``frame_forward[89]``
-     - 15
-     - 129.94
+     - ``flip_cmd_page[7]``
+     - ``flip_req_refused[0]``
+     - 13
+     - 196.14
      - input to output
    * - ``akm_lane``
      - ``u_lane/u_miss/lookup_state[0]``
@@ -360,22 +360,24 @@ without a buffer (666 ps).
 The frame allocator's worst path starts at the CLOCK hand's frame register
 and runs through 17 cells of the bitmap cache, the hand's memory request and
 the arbitration of the allocator's memory source into the rebuild's issue
-(``issue_line[17]``). The worst path of ``akm_mig`` runs from a tenant's
-frame availability (``avail`` in ``frame_backward``) through 15 cells of the
-start decision in ``akm_mig_start`` to the tenant of the frame take
-(``frame_forward[89]``), and its worst core clock path (240.05 ps) runs from
-the commit slot of ``u_retire`` into the state of copy slot 7. In the host
-agent the path starts at a flop in the request input of host port 0 and runs
-through 21 gates of that unit, one of them driving 18 loads (193 ps), an OR
-gate in ``akm_host_agent`` and 17 cells of the fault queue's count update
-(``count[2]`` of ``u_fault_queue``). In ``akm_hot`` it is the quota grant,
-28 of its cells in ``akm_hot_quota``. The paths of ``akm_ctrl`` (through the
-limit check of ``u_limits``), ``akm_ingress`` (into the write tracker) and
-``akm_req_xbar`` (from a bank's tenant hold into the free-slot vector, with
-one gate of 11 loads taking 308 ps) start at inputs. The read from
-``apb_paddr`` into the ``apb_prdata`` register of ``akm_ctrl`` has 770.98 ps
-to spare, which we read with ``report_checks`` in OpenSTA from the run's
-netlist and ``syn/constraint.sdc`` with the slow corner libraries.
+(``issue_line[17]``). The worst path of ``akm_mig`` runs from the page of a
+control flip command (``flip_cmd_page[7]``) through 12 cells of the flip
+unit (``akm_mig_flip``) to a bank's flip refusal (``flip_req_refused[0]``).
+The paths from the frame allocator's availability bits through the start
+decision to the frame take follow with 198.99 ps, and the worst core clock
+path (263.60 ps) runs from the commit slot of ``u_retire`` into the state of
+copy slot 7. In the host agent the path starts at a flop in the request
+input of host port 0 and runs through 21 gates of that unit, one of them
+driving 18 loads (193 ps), an OR gate in ``akm_host_agent`` and 17 cells of
+the fault queue's count update (``count[2]`` of ``u_fault_queue``). In
+``akm_hot`` it is the quota grant, 28 of its cells in ``akm_hot_quota``. The
+paths of ``akm_ctrl`` (through the limit check of ``u_limits``),
+``akm_ingress`` (into the write tracker) and ``akm_req_xbar`` (from a bank's
+tenant hold into the free-slot vector, with one gate of 11 loads taking 308
+ps) start at inputs. The read from ``apb_paddr`` into the ``apb_prdata``
+register of ``akm_ctrl`` has 770.98 ps to spare, which we read with
+``report_checks`` in OpenSTA from the run's netlist and
+``syn/constraint.sdc`` with the slow corner libraries.
 
 .. list-table:: After layout, measured by ``make pnr``
    :header-rows: 1
@@ -471,11 +473,12 @@ the flow's size limit are flattened into their parent and do not show up.
      - ``u_rob`` 30,307 (``u_out`` 7,922 of them), ``u_wtrack`` 8,791,
        ``u_wr_burst`` 689
    * - ``akm_mig``
-     - 113,548
+     - 113,417
      - 9,422
      - 16
-     - ``u_copy`` 20,173, ``u_start`` 15,673, ``u_flip`` 14,225,
-       ``u_lookup`` 10,626, ``u_bucket`` 9,947, each copy slot about 4,450
+     - ``u_copy`` 20,123, ``u_start`` 15,759, ``u_flip`` 14,225,
+       ``u_lookup`` 10,626, ``u_bucket`` 9,947, each copy slot 4,357 to
+       4,463
    * - ``akm_lane`` (lane 0)
      - 98,993
      - 18,378
@@ -753,7 +756,7 @@ seconds, 48% of it in ABC, and 1.5 GB at its peak.
    * - ``akm_remap_pnr``
      - 3 min 47 s
    * - ``akm_mig_pnr``
-     - 4 min 28 s
+     - 4 min 3 s
    * - ``akm_mem_ports_pnr``
      - 4 min 34 s
    * - ``akm_frame_pnr``

@@ -375,10 +375,10 @@ with its seeds and the error message of its failing check.
    (`PNR_UNITS=akm_mem_ports_pnr` at commit 6a5dead) and holds 135,005 cells
    against its budget of 150,000. A write's ready no longer comes from the port's acceptance
    grant, and the accepted write is selected by the one-hot grant again.
-   `akm_mig` meets setup with 129.94 ps to spare at the slow corner
-   (`PNR_UNITS=akm_mig_pnr` at commit de1560b, 113,548 cells), on a path
-   from the frame allocator's availability bits through the start decision
-   to the frame take. The demotion offer of the frame allocator is
+   `akm_mig` meets setup with 196.14 ps to spare at the slow corner
+   (`PNR_UNITS=akm_mig_pnr` at commit b2ed0fa, 113,417 cells), on a path
+   from the page of a control flip command through the flip unit to a
+   bank's flip refusal. The demotion offer of the frame allocator is
    registered before its compares with the pages of pending and running
    flips, a new FLIP_CMD to host bias holds the bank flip intake for its
    cycle so that `flip_cmd_ready` no longer waits for the intake, and the
