@@ -1033,7 +1033,7 @@ netlist of the control layout's synthesis step, and it passed with no
 unknown control output. The control unit tests were not run on this
 netlist, because their Verilator build took almost 2 hours before.
 After the change to the counter reads (commit 385e3e7) the reset check was
-run the same way on the 72,430-cell netlist of the control row above, and it
+run the same way on the 72,430-cell netlist of that commit, and it
 passed again with no unknown control output. The unit tests were not run on
 that netlist either.
 No other unit has a passing layout, so ``GATE_UNITS`` still names only the
@@ -1042,7 +1042,7 @@ regulator.
 A top-level test on the whole synthesized netlist has not been run, and it
 cannot be run on this machine (24 GB of memory and 8 cores). There is no
 netlist of the whole block at the reduced size, and the synthesis rows above
-add up to about 2.66 million cells for one (four banks, lanes and ingress
+add up to about 2.82 million cells for one (four banks, lanes and ingress
 ports, and one of every other unit). The full-size ``make synth`` netlist
 holds 3,487,555 cells. For the 73,498 cells of control, Icarus needed 63 s
 and 0.74 GB to compile the netlist and 0.26 GB to run it. The Verilator
