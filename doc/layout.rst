@@ -406,6 +406,14 @@ register of ``akm_ctrl`` has 770.98 ps to spare, which we read with
      - \-
      - \-
      - not finished: stopped in global routing, see below
+   * - ``akm_ingress`` (port 0)
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - fail: CTS stops in hold repair, see below
 
 The control layout (``make pnr PNR_UNITS=akm_ctrl_pnr NUM_CORES=2``) ran
 with the shared configuration, at 40% utilization. It passed pin placement,
@@ -424,6 +432,21 @@ same figures as the run before (73,498 cells, 7,332 flip-flops). That run was st
 46 minutes, to free the machine for the synthesis rows of the area table,
 because the run before it had needed about 2 hours to reach global routing.
 The control layout therefore still has no routing, DRC or per-corner figures.
+
+The layout of the ingress port (``make pnr PNR_UNITS=akm_ingress_pnr
+NUM_CORES=2`` at commit 6a5dead) stops in CTS. Placement and the clock tree
+finish, but the hold repair after CTS finds 3,444 endpoints short of hold by
+up to 343.82 ps, all of them on the write data pins of the reorder buffer's
+fakeregfile macros. The flow stops with RSZ-0060 (maximum buffer count) after
+inserting 10,620 hold buffers, with the worst endpoint still 238.58 ps short.
+The reorder buffer writes a bank's read data into its macros straight from the
+bank response port, so these are paths from an input with its minimum delay
+of 104 ps after the port clock. The macros sit at the end of the longest
+branches of the tree (three buffers and an average sink wire of 313 um), so
+the capture clock comes far later than the 200 ps that the port clock
+assumes for the neighbours. Registering the read data in the port before the
+macros, or placing the macros closer to the clock root, are the ways out,
+and neither has been tried. The run took about 56 minutes to that point.
 
 The regulator sits on the request buses of all four ports, so its wrapper
 has 7,883 pins. At the flow's usual 40% utilization the die edge holds only
@@ -910,11 +933,12 @@ What was not run
 
 ``akm_ingress_regulator`` is the only unit whose layout has finished. The
 control layout passed CTS once and stopped in global routing, and its third
-run was stopped in placement (see the layout results above). The layouts
+run was stopped in placement. The ingress port's layout stops in the hold
+repair after CTS (see the layout results above). The layouts
 run one at a time with two threads, because the detailed router needed
 11.9 GB even for the regulator. After control, the next in line are
-``akm_mig``, ``akm_hot``, ``akm_frame``, ``akm_ingress``, ``akm_req_xbar``
-and ``akm_host_agent``, and none of them has been started. They,
+``akm_mig``, ``akm_hot``, ``akm_frame``, ``akm_req_xbar`` and
+``akm_host_agent``, and none of them has been started. They,
 ``akm_lane``, ``akm_remap``, ``akm_mem_ports`` and ``akm_bank`` have
 synthesis figures only, so ``make gates`` has no new wrapper to check.
 

@@ -200,7 +200,7 @@ finished, and the full-size synthesis of this tree has not been read (items
 requirement's case. Two unregulated aggressor tenants at once miss it by
 far, and parked writes of a busy aggressor returning at promotion commits
 meet it with little margin since the lane fix of review finding C1 (items 1
-and 14). Review finding D1 is reproduced in a bank test that fails, and its
+and 13). Review finding D1 is reproduced in a bank test that fails, and its
 fix is not in (item 4). The CPU time of the last `.ci/run` (item 10) would
 take a machine with two cores past CI's 120 minutes.
 
@@ -261,7 +261,7 @@ with its seeds and the error message of its failing check.
    or loads the queue in the cycle of a take, because both need two tenants
    near their shares. Top-level tests with two aggressors, parked writes of
    a busy aggressor, a victim with MSHR_MIN 0 and a starved bank are in
-   item 14. The bank model of the lane tests now has the bank's four
+   item 13. The bank model of the lane tests now has the bank's four
    places and write-back path (C3), and the queue reaches four entries only
    in `tenant_park_busy`.
 2. A host miss reserves its snoop-filter way before it learns its page's
@@ -429,9 +429,14 @@ with its seeds and the error message of its failing check.
    no setup or hold violation and was stopped in global routing, and a
    later run was stopped in placement. A run at commit 73a16d0, after the
    counter read change, was stopped in global placement after about 1 hour
-   55 minutes beside other builds. `akm_mig`, `akm_hot`, `akm_frame`,
-   `akm_ingress`, `akm_lane`, `akm_req_xbar`, `akm_host_agent`, the remap
-   unit, `akm_mem_ports` and `akm_bank` have not been laid out. `make gates
+   55 minutes beside other builds. The layout of `akm_ingress` (`make pnr
+   PNR_UNITS=akm_ingress_pnr` at commit 6a5dead) stops in the hold repair
+   after CTS, with 3,444 endpoints short of hold by up to 343.82 ps on the
+   reorder buffer's macro write data, which comes straight from the bank
+   response port (238.58 ps short after 10,620 hold buffers, when the flow
+   reaches its buffer limit). `akm_mig`, `akm_hot`, `akm_frame`, `akm_lane`,
+   `akm_req_xbar`, `akm_host_agent`, the remap unit, `akm_mem_ports` and
+   `akm_bank` have not been laid out. `make gates
    GATE_UNITS=akm_ingress_regulator_pnr` passes at commit 67cf37a, and for
    control the reset from X passes on that tree and on the netlist of
    commit 385e3e7, and its unit tests passed on the synthesized netlist of
@@ -534,7 +539,7 @@ with its seeds and the error message of its failing check.
     per-assertion enable test and 14 to 18% in the testbench classes, so the
     testbench was not changed, and no top-level build option was tried (the
     verification plan, Grouped unit builds and Top-level run profile). Seed
-    2 of each of the four isolation variants of item 14 moved to
+    2 of each of the four isolation variants of item 13 moved to
     `dv/top/soak.txt` to keep the two-core time down. Seven mutant rows (M017,
     M022, M032, M035, M049, M052 and M093) cannot be guarded and are still built
     one by one, and that guarded verdicts match the plain copies was shown
@@ -548,30 +553,12 @@ with its seeds and the error message of its failing check.
     long way by other work on a shared CI machine (3,485 s in the last
     run, 5,134 s in the earlier two-core run), and it has no time limit
     of its own.
-11. The top-level suite has not yet been run whole both ways on one tree. On
-    commit 1f70adf the plain build ran the whole suite (`make test
-    SUITE=dv/top JOBS=2 TEST_TIMEOUT=7200`, 80 of 81 runs passed and
-    `iso_two_aggressors` failed as listed), and the threaded build (the same
-    with `THREADS=2`) ended 13 runs, each with the plain verdict, before it
-    was stopped beside other work. Seven of them had not ended both ways on
-    any tree before. Earlier comparisons on commits 67cf37a and 2068d6f
-    ended 20 and 44 runs both ways with the same verdicts. No run has been
-    seen to change its verdict under `--threads 2`, but eight runs
-    (`tier_all_random` seeds 1, 2 and 4, `tier_reset_mid` seeds 1 to 3 and
-    `wbb_starve_top` seeds 1 and 2) have still not ended both ways on any
-    tree (`doc/verification.rst`, Threaded builds). The two builds draw
-    other stimulus for the same seed (item 13), so a matching verdict is not
-    a replay of the same cycles. The race that made `apb_smoke` change its
-    result under `--threads 2` was in the top-level testbench, which drove
-    and read the block's ports at the rising edge. `tb_top` now moves the
-    block's inputs at the falling edge and reads its outputs one time step
-    later. No RTL race was found, so no lint rule was added.
-12. The bank unit test `tenant_hold` checks the victim against a floor
+11. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
     requirement's ratio, which only the top-level `iso_victim` measures. Seed
     37 passes with little margin (0.727 against a floor of 0.711).
-13. A test's stimulus for one seed depends on the Verilator build. Every
+12. A test's stimulus for one seed depends on the Verilator build. Every
     random draw of a testbench comes from one stream shared by its
     processes, so options that change the order in which Verilator runs
     them (the mutant builds' `-fno-inline -fno-dfg`) give other stimulus.
@@ -584,7 +571,7 @@ with its seeds and the error message of its failing check.
     listed seeds pass in both builds, and of 24 extra runs (seeds 1 to 10,
     13 and 606 in both builds) 23 pass and seed 9 in the mutant build fails,
     with one port at 11 writes after 30,000 cycles.
-14. Isolation under further aggressor patterns (`doc/verification.rst`,
+13. Isolation under further aggressor patterns (`doc/verification.rst`,
     Isolation under further aggressor patterns), measured as in
     `iso_victim_full` with 20,000-cycle phases, on seeds 1 and 2 (`make test
     SUITE=dv/top TESTS=iso_parked_busy,iso_starved_bank,iso_two_aggressors,iso_victim_min0`,
