@@ -129,8 +129,12 @@ Checks outside the data
   a copy read, or a walk and the migration engine's entry read). A ``W`` beat may
   come before, with or after its ``AW``, and the memory models match beats
   to ``AW`` in order.
-* Valid signals hold with stable payload until taken, nothing is valid or
-  ready in reset, and no handshake signal is X out of reset.
+* Valid signals hold with stable payload until taken, and no handshake
+  signal is X out of reset. No AXI ``VALID`` or ``READY``, host-link message
+  or credit pulse is high at any edge at which the block's own ``rst_n`` is
+  low, including the first, which ends the cycle in which it fell. The tests
+  drive ``rst_n`` low at a rising edge and the block sees it from the next
+  falling edge, so that cycle is half in reset.
 * Every memory write has a full strobe except writes into the remap table.
 
 Tiering checks

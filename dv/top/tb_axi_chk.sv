@@ -7,6 +7,7 @@ module tb_axi_chk
     parameter string NAME = "axi"
 ) (
     input logic rst_n,
+    input logic block_rst_n,
     tb_axi_if bus
 );
 
@@ -14,6 +15,11 @@ module tb_axi_chk
   logic out_of_reset = 1'b1;
 
   always_ff @(posedge bus.clk) out_of_reset <= rst_n;
+
+  // The block's outputs reach the interface at the first falling edge
+  logic outputs_seen = 1'b0;
+
+  always @(negedge bus.clk) outputs_seen <= 1'b1;
 
   // Valid held with stable payload until taken
   aw_held :
@@ -58,6 +64,22 @@ module tb_axi_chk
                      !bus.awready && !bus.wready && !bus.arready && !bus.rvalid && !bus.bvalid)
     else tb_log::error($sformatf("%s: READY or VALID high in reset", NAME));
 
+    // The block's own rst_n falls half a cycle after rst_n, and from that cycle on the
+    // handshakes must be low, so the edge that ends it is judged too
+    quiet_from_fall :
+    assert property (@(posedge bus.clk) outputs_seen && !block_rst_n |->
+                     !bus.awready && !bus.wready && !bus.arready && !bus.rvalid && !bus.bvalid)
+    else
+      tb_log::error($sformatf(
+                    "%s: with rst_n low AWREADY %b WREADY %b ARREADY %b RVALID %b BVALID %b",
+                    NAME,
+                    bus.awready,
+                    bus.wready,
+                    bus.arready,
+                    bus.rvalid,
+                    bus.bvalid
+                    ));
+
     known :
     assert property (@(posedge bus.clk) disable iff (!rst_n) !$isunknown(
         {bus.awready, bus.wready, bus.arready, bus.rvalid, bus.bvalid}
@@ -68,6 +90,20 @@ module tb_axi_chk
     assert property (@(posedge bus.clk) !rst_n && !out_of_reset |->
                      !bus.awvalid && !bus.wvalid && !bus.arvalid)
     else tb_log::error($sformatf("%s: VALID high in reset", NAME));
+
+    quiet_from_fall :
+    assert property (@(posedge bus.clk) outputs_seen && !block_rst_n |->
+                     !bus.awvalid && !bus.wvalid && !bus.arvalid && !bus.rready && !bus.bready)
+    else
+      tb_log::error($sformatf(
+                    "%s: with rst_n low AWVALID %b WVALID %b ARVALID %b RREADY %b BREADY %b",
+                    NAME,
+                    bus.awvalid,
+                    bus.wvalid,
+                    bus.arvalid,
+                    bus.rready,
+                    bus.bready
+                    ));
 
     known :
     assert property (@(posedge bus.clk) disable iff (!rst_n) !$isunknown(

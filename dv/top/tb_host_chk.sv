@@ -6,6 +6,7 @@ module tb_host_chk
     parameter string NAME = "host"
 ) (
     input logic rst_n,
+    input logic block_rst_n,
     tb_host_if link
 );
 
@@ -13,6 +14,11 @@ module tb_host_chk
   logic out_of_reset = 1'b1;
 
   always_ff @(posedge link.clk) out_of_reset <= rst_n;
+
+  // The block's outputs reach the interface at the first falling edge
+  logic outputs_seen = 1'b0;
+
+  always @(negedge link.clk) outputs_seen <= 1'b1;
 
   // A GO_S or GO_E and its data beat leave together
   go_with_data :
@@ -32,6 +38,23 @@ module tb_host_chk
                    !link.tx_rsp_valid && !link.tx_dat_valid && !link.tx_snp_valid
                    && !link.rx_req_credit && !link.rx_dat_credit && !link.link_up)
   else tb_log::error($sformatf("%s: message, credit or link_up in reset", NAME));
+
+  // From the cycle in which the block's own rst_n falls, half a cycle after rst_n
+  quiet_from_fall :
+  assert property (@(posedge link.clk) outputs_seen && !block_rst_n |->
+                   !link.tx_rsp_valid && !link.tx_dat_valid && !link.tx_snp_valid
+                   && !link.rx_req_credit && !link.rx_dat_credit)
+  else
+    tb_log::error($sformatf(
+                  "%s: with rst_n low rsp valid %b (opcode %0d) dat valid %b snp valid %b req credit %b data credit %b",
+                  NAME,
+                  link.tx_rsp_valid,
+                  link.tx_rsp_opcode,
+                  link.tx_dat_valid,
+                  link.tx_snp_valid,
+                  link.rx_req_credit,
+                  link.rx_dat_credit
+                  ));
 
   known :
   assert property (@(posedge link.clk) disable iff (!rst_n) !$isunknown(

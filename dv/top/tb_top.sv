@@ -503,7 +503,8 @@ module tb_top;
         .NAME("device port")
     ) u_chk (
         .rst_n(u_apb_if.rst_n),
-        .bus  (u_dev_if[p])
+        .block_rst_n(dut_rst_n),
+        .bus(u_dev_if[p])
     );
   end
   for (genvar p = 0; p < NUM_HBM_PORTS; p++) begin : gen_hbm_chk
@@ -512,7 +513,8 @@ module tb_top;
         .NAME("hbm port")
     ) u_chk (
         .rst_n(u_apb_if.rst_n),
-        .bus  (u_hbm_if[p])
+        .block_rst_n(dut_rst_n),
+        .bus(u_hbm_if[p])
     );
   end
   for (genvar p = 0; p < NUM_DDR_PORTS; p++) begin : gen_ddr_chk
@@ -521,7 +523,8 @@ module tb_top;
         .NAME("ddr port")
     ) u_chk (
         .rst_n(u_apb_if.rst_n),
-        .bus  (u_ddr_if[p])
+        .block_rst_n(dut_rst_n),
+        .bus(u_ddr_if[p])
     );
   end
   for (genvar p = 0; p < NUM_HOST_PORTS; p++) begin : gen_host_chk
@@ -529,7 +532,8 @@ module tb_top;
         .NAME("host port")
     ) u_chk (
         .rst_n(u_apb_if.rst_n),
-        .link (u_host_if[p])
+        .block_rst_n(dut_rst_n),
+        .link(u_host_if[p])
     );
   end
 
