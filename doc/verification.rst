@@ -193,6 +193,14 @@ prints every host-link message.
        field masks, ``PSLVERR`` on unmapped addresses, STATUS after start-up,
        exact HITS and MISSES of one tenant, FLUSH_DONE and ``irq``
      - register map
+   * - ``apb_map_sweep``
+     - every word of the global space and of each tenant's block, and a
+       sample beyond (its edges, each register with one high address bit
+       added, and random words), read and then written back to back: mapped words
+       answer without ``PSLVERR`` and unmapped words with it; writes to
+       unmapped words leave every register as it was, and nothing is
+       logged
+     - register map
    * - ``apb_tiering``
      - reset values of the tiering registers and of the per-tenant tiering
        registers and counters, read right after reset, their read-write field
@@ -317,6 +325,18 @@ prints every host-link message.
      - host ports ready 300 and 2,500 cycles after ``hl_link_up`` while
        device and host requests wait; STATUS bits are read in between
      - start-up rules
+   * - ``reset_link_traffic``
+     - four resets, each driven in the cycle after one that showed a
+       host-link message or credit: after the fourth GO_S, and after the
+       fourth GO_E, of a burst of host reads of lines the banks hold, after
+       the second of two request credits in a row in random host and device
+       traffic, and in the run
+       of initial request credits after traffic enable; after
+       each reset a device read on every port must be taken within three
+       cycles of traffic enable and, unless the next reset falls in the
+       credit run, a RdShared on each host port must be answered; then
+       every line is read back
+     - reset under host traffic, first access after reset
    * - ``mem_errors``
      - SLVERR on a device fill, GO_ERR on a host fill, SLVERR on a partial
        write fill, a failed write-back and a failed table walk; the fault

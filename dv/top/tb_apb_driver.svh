@@ -1,5 +1,13 @@
 // APB3 master for register tests
 
+typedef struct {
+  bit write;
+  logic [APB_ADDR_W-1:0] addr;
+  logic [APB_DATA_W-1:0] wdata;
+  logic [APB_DATA_W-1:0] rdata;
+  bit slverr;
+} tb_apb_op_t;
+
 class tb_apb_driver;
   virtual tb_apb_if vif;
 
@@ -31,6 +39,31 @@ class tb_apb_driver;
     if (!vif.pready) tb_log::error($sformatf("APB access to %h never completed", addr));
     rdata  = vif.prdata;
     slverr = vif.pslverr;
+    vif.psel <= 1'b0;
+    vif.penable <= 1'b0;
+  endtask
+
+  // Transfers back to back, each setup phase right after the previous access phase
+  task automatic burst(ref tb_apb_op_t ops[$]);
+    @(posedge vif.clk);
+    foreach (ops[i]) begin
+      int unsigned waits;
+      waits = 0;
+      vif.psel <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite <= ops[i].write;
+      vif.paddr <= ops[i].addr;
+      vif.pwdata <= ops[i].wdata;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      do begin
+        @(posedge vif.clk);
+        waits++;
+      end while (!vif.pready && waits < 64);
+      if (!vif.pready) tb_log::error($sformatf("APB access to %h never completed", ops[i].addr));
+      ops[i].rdata  = vif.prdata;
+      ops[i].slverr = vif.pslverr;
+    end
     vif.psel <= 1'b0;
     vif.penable <= 1'b0;
   endtask

@@ -8,7 +8,7 @@ module tb_top;
   int unsigned cycle_limit;
   int unsigned cycle_count;
   tb_env env;
-  tb_migerr_tests tests;
+  tb_port_tests tests;
 
   tb_apb_if u_apb_if (.clk(clk));
   tb_axi_if u_dev_if[NUM_DEV_PORTS] (.clk(clk));

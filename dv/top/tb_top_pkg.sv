@@ -21,4 +21,5 @@ package tb_top_pkg;
   `include "tb_starve_tests.svh"
   `include "tb_iso2_tests.svh"
   `include "tb_migerr_tests.svh"
+  `include "tb_port_tests.svh"
 endpackage
