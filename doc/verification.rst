@@ -129,8 +129,12 @@ Checks outside the data
   a copy read, or a walk and the migration engine's entry read). A ``W`` beat may
   come before, with or after its ``AW``, and the memory models match beats
   to ``AW`` in order.
-* Valid signals hold with stable payload until taken, nothing is valid or
-  ready in reset, and no handshake signal is X out of reset.
+* Valid signals hold with stable payload until taken, and no handshake
+  signal is X out of reset. No AXI ``VALID`` or ``READY``, host-link message
+  or credit pulse is high at any edge at which the block's own ``rst_n`` is
+  low, including the first, which ends the cycle in which it fell. The tests
+  drive ``rst_n`` low at a rising edge and the block sees it from the next
+  falling edge, so that cycle is half in reset.
 * Every memory write has a full strobe except writes into the remap table.
 
 Tiering checks
@@ -199,6 +203,14 @@ or a failure of any other check still fails it.
      - ID, reset values of the global and per-tenant registers, read-write
        field masks, ``PSLVERR`` on unmapped addresses, STATUS after start-up,
        exact HITS and MISSES of one tenant, FLUSH_DONE and ``irq``
+     - register map
+   * - ``apb_map_sweep``
+     - every word of the global space and of each tenant's block, and a
+       sample beyond (its edges, each register with one high address bit
+       added, and random words), read and then written back to back: mapped words
+       answer without ``PSLVERR`` and unmapped words with it; writes to
+       unmapped words leave every register as it was, and nothing is
+       logged
      - register map
    * - ``apb_tiering``
      - reset values of the tiering registers and of the per-tenant tiering
@@ -324,6 +336,18 @@ or a failure of any other check still fails it.
      - host ports ready 300 and 2,500 cycles after ``hl_link_up`` while
        device and host requests wait; STATUS bits are read in between
      - start-up rules
+   * - ``reset_link_traffic``
+     - four resets, each driven in the cycle after one that showed a
+       host-link message or credit: after the fourth GO_S, and after the
+       fourth GO_E, of a burst of host reads of lines the banks hold, after
+       the second of two request credits in a row in random host and device
+       traffic, and in the run
+       of initial request credits after traffic enable; after
+       each reset a device read on every port must be taken within three
+       cycles of traffic enable and, unless the next reset falls in the
+       credit run, a RdShared on each host port must be answered; then
+       every line is read back
+     - reset under host traffic, first access after reset
    * - ``mem_errors``
      - SLVERR on a device fill, GO_ERR on a host fill, SLVERR on a partial
        write fill, a failed write-back and a failed table walk; the fault
