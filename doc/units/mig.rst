@@ -469,9 +469,10 @@ Structures and sizes
 Every wide compare sits in its own stage: the page compares of the lookups
 feed only the registered answers, the slots' bitmap updates and the raced
 mark of a copy read, the line pick of each slot is registered before the
-grant, the table-line compares between slots are registered before they hold
-table reads back, and the copy addresses are formed in the stage after the
-grant. The pending flips' pages are compared with the copy slots and with the
+grant, the commit requests that hold table reads back are registered (the
+table-line compares between slots use the pages of the cycle, which come
+straight from flops), and the copy addresses are formed in the stage after
+the grant. The pending flips' pages are compared with the copy slots and with the
 head candidates into registers. The bank intake compares the request of every
 bank with the 17 pending pages and the running one before the round robin
 picks one, and the registered demotion offer is compared with them in its
