@@ -777,6 +777,16 @@ module tb_host;
     repeat (count) @(posedge clk);
   endtask
 
+  // Link up, with every host buffer free
+  function automatic void raise_link();
+    link_up = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      rsp_owed[p] = host_buffer;
+      dat_owed[p] = host_buffer;
+      snp_owed[p] = host_buffer;
+    end
+  endfunction
+
   // Reset, link up with host credits, then traffic_enable
   task automatic start_up(input int unsigned reset_cycles);
     rst_n <= 1'b0;
@@ -786,12 +796,7 @@ module tb_host;
     clear_models();
     rst_n <= 1'b1;
     wait_cycles(3);
-    link_up = 1'b1;
-    for (int p = 0; p < PORTS; p++) begin
-      rsp_owed[p] = host_buffer;
-      dat_owed[p] = host_buffer;
-      snp_owed[p] = host_buffer;
-    end
+    raise_link();
     wait_cycles(4 + $urandom_range(20));
     traffic_enable <= 1'b1;
   endtask
@@ -958,12 +963,7 @@ module tb_host;
     send_raw_dat(1, HDAT_WRITE, line, 1'b0);
     expect_fault(line, 4'd0);
     wait_cycles(10);
-    link_up = 1'b1;
-    for (int p = 0; p < PORTS; p++) begin
-      rsp_owed[p] = host_buffer;
-      dat_owed[p] = host_buffer;
-      snp_owed[p] = host_buffer;
-    end
+    raise_link();
     traffic_enable <= 1'b1;
     wait_cycles(40);
 
@@ -1153,12 +1153,7 @@ module tb_host;
     clear_models();
     rst_n <= 1'b1;
     wait_cycles(2);
-    link_up = 1'b1;
-    for (int p = 0; p < PORTS; p++) begin
-      rsp_owed[p] = host_buffer;
-      dat_owed[p] = host_buffer;
-      snp_owed[p] = host_buffer;
-    end
+    raise_link();
     credit_return_percent = 100;
     wait_cycles(host_buffer + 4);
 
@@ -1210,12 +1205,7 @@ module tb_host;
       rst_n <= 1'b1;
       wait_cycles(3);
       if (hl_rx_req_credit != '0 || hl_rx_dat_credit != '0) fail("credit before traffic_enable");
-      link_up = 1'b1;
-      for (int p = 0; p < PORTS; p++) begin
-        rsp_owed[p] = host_buffer;
-        dat_owed[p] = host_buffer;
-        snp_owed[p] = host_buffer;
-      end
+      raise_link();
       wait_cycles(3 + $urandom_range(10));
       traffic_enable <= 1'b1;
     end
@@ -1287,12 +1277,7 @@ module tb_host;
       clear_models();
       rst_n <= 1'b1;
       wait_cycles(3);
-      link_up = 1'b1;
-      for (int q = 0; q < PORTS; q++) begin
-        rsp_owed[q] = host_buffer;
-        dat_owed[q] = host_buffer;
-        snp_owed[q] = host_buffer;
-      end
+      raise_link();
       wait_cycles(3 + $urandom_range(10));
       traffic_enable <= 1'b1;
     end

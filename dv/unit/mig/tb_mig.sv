@@ -1739,6 +1739,20 @@ module tb_mig;
     return page;
   endfunction
 
+  // First page of a remap table line none of whose pages is in use
+  function automatic bit [25:0] fresh_table_line();
+    bit [25:0] base;
+    bit clash;
+    do begin
+      base  = fresh_page() & ~26'hf;
+      clash = 1'b0;
+      for (int index = 0; index < 16; index++) begin
+        clash |= home.exists(base + 26'(index));
+      end
+    end while (clash);
+    return base;
+  endfunction
+
   function automatic bit [25:0] ddr_page();
     bit [25:0] page;
     page = fresh_page();
@@ -2761,17 +2775,10 @@ module tb_mig;
   task automatic test_table_line();
     bit [25:0] base;
     bit [25:0] page[16];
-    bit clash;
     int promoted;
     int reads_before;
 
-    do begin
-      base  = fresh_page() & ~26'hf;
-      clash = 1'b0;
-      for (int index = 0; index < 16; index++) begin
-        clash |= home.exists(base + 26'(index));
-      end
-    end while (clash);
+    base = fresh_table_line();
     for (int index = 0; index < 16; index++) begin
       page[index] = base + 26'(index);
       init_page(page[index], 1'b0, '0, 4'(index % 4), 1'b0);
@@ -2828,7 +2835,6 @@ module tb_mig;
     int unsigned commit_bound;
     bit [25:0] base;
     bit [25:0] page[16];
-    bit clash;
     bit stream_on;
     bit asked;
     longint ask_cycle;
@@ -2842,13 +2848,7 @@ module tb_mig;
     stall_percent = 0;
     table_write_latency_min = 104;
     table_write_latency_max = 104;
-    do begin
-      base  = fresh_page() & ~26'hf;
-      clash = 1'b0;
-      for (int index = 0; index < 16; index++) begin
-        clash |= home.exists(base + 26'(index));
-      end
-    end while (clash);
+    base = fresh_table_line();
     page[0] = base;
     init_page(page[0], 1'b0, '0, 4'(0), 1'b0);
     for (int index = 1; index < 16; index++) begin
@@ -2933,7 +2933,6 @@ module tb_mig;
     bit [25:0] base;
     bit [25:0] page[3];
     bit [25:0] other;
-    bit clash;
     int slot;
     int waited;
     longint asked;
@@ -2941,13 +2940,7 @@ module tb_mig;
     bit flip_asked;
     int reads;
 
-    do begin
-      base  = fresh_page() & ~26'hf;
-      clash = 1'b0;
-      for (int index = 0; index < 16; index++) begin
-        clash |= home.exists(base + 26'(index));
-      end
-    end while (clash);
+    base = fresh_table_line();
     for (int index = 0; index < 3; index++) begin
       page[index] = base + 26'(index);
       init_page(page[index], 1'b0, '0, 4'(index), 1'b0);
