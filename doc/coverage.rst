@@ -92,11 +92,11 @@ Results
 
 The figures below come from the test and coverage steps of one ``.ci/run``
 (``make test COVERAGE=1`` with four jobs, then ``make coverage
-REPORT_ONLY=1``), with an empty HOME on a fresh clone of commit ``ca70c02``.
-All 437 runs wrote their data. 435 passed, ``iso_two_aggressors`` seed 1
-failed as a listed known issue and its coverage is included, and
-``iso_parked_busy`` seed 1, then listed, passed. The step passed, with
-99.9% of lines and 99.3% of branches against the target of 90%.
+REPORT_ONLY=1``), with an empty HOME on a fresh clone of commit ``0ecd962``.
+All 466 runs wrote their data. 461 passed, and the five runs listed in
+``dv/known_issues.txt`` failed as listed, with their coverage included. The
+step passed, with 99.9% of lines and 99.3% of branches against the target of
+90%.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -108,14 +108,14 @@ failed as a listed known issue and its coverage is included, and
      - 99.9% (1730/1731)
      - 98.0% (459/468)
    * - ctrl
-     - 100% (476/476)
+     - 100% (473/473)
      - 100% (108/108)
    * - frame
      - 100% (845/845)
      - 100% (276/276)
    * - host
-     - 100% (367/367)
-     - 100% (126/126)
+     - 100% (379/379)
+     - 100% (132/132)
    * - hot
      - 99.5% (429/431)
      - 99.0% (105/106)
@@ -123,7 +123,7 @@ failed as a listed known issue and its coverage is included, and
      - 100% (365/365)
      - 99.3% (145/146)
    * - lane
-     - 100% (738/738)
+     - 100% (743/743)
      - 100% (278/278)
    * - lib
      - 100% (86/86)
@@ -132,8 +132,11 @@ failed as a listed known issue and its coverage is included, and
      - 100% (188/188)
      - 100% (56/56)
    * - mig
-     - 99.8% (857/858)
-     - 99.6% (285/286)
+     - 99.8% (873/874)
+     - 99.6% (291/292)
+   * - top
+     - 100% (12/12)
+     - 100% (4/4)
    * - xbar
      - 100% (60/60)
      - 100% (18/18)
@@ -147,7 +150,7 @@ the same run. The rarest were ``mig_quota_hand_demotion``,
 ``mig_reset_in_demotion`` (once each). The hotness tracker's cover
 properties ``cover_queue_full``, ``cover_drop_backlog`` and
 ``cover_alloc_refused``, which the top-level runs alone do not reach, were
-reached 100, 69 and 91,730 times.
+reached 100, 69 and 113,036 times.
 
 An earlier run, on commit ``f85bfdf`` before the tiering units ran at the
 top level, merged 142 of 156 runs (14 top-level tests hung and wrote no data)

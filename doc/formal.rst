@@ -48,7 +48,13 @@ listed in the unit checker file lists (``rtl/mem/mem_chk.f``,
 Results
 -------
 
-Run times are wall clock, from one whole ``make formal`` run on the formal
+In the background of the last ``.ci/run`` (fresh clone of commit
+``0ecd962``, a lightly loaded eight-core machine) all 14 tasks passed in
+248 s of wall clock and 236 s of processor time. The slowest were
+``host_credit/entries`` (90 s), ``mem_ids/entries8`` (36 s) and
+``host_credit/slots`` (23 s).
+
+The run times below are wall clock, from one whole ``make formal`` run on the formal
 and RTL files of commit ``f8ee09e``, with the Verilator build of a unit
 testbench and its tests running beside it. The machine was shared, with a
 load average of 20 to 25 on eight cores. Every task is a complete proof by

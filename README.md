@@ -162,10 +162,10 @@ repository, by the make target named beside it.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests, the tiering, bias flip, tenant and copy error tests included | all pass | 452 passed, 0 failed, 5 listed runs failed as listed (`top/iso_two_aggressors` seed 1, `unit/bank/wbb_offer_refused` seeds 73 and 74, `wbb_starve_owner` seed 74 and `wbb_starve_victim` seed 73), none of the listed runs now passes | `make test` (with `COVERAGE=1`, in `.ci/run`) |
+| unit and top-level tests, the tiering, bias flip, tenant and copy error tests included | all pass | 461 passed, 0 failed, 5 listed runs failed as listed (`top/iso_two_aggressors` seed 1, `unit/bank/wbb_offer_refused` seeds 73 and 74, `wbb_starve_owner` seed 74 and `wbb_starve_victim` seed 73), none of the listed runs now passes | `make test` (with `COVERAGE=1`, in `.ci/run`) |
 | mutants of the enabled units (all ten), rows M001 to M043 | every row killed, proved equivalent or waived | 37 killed, 1 proved equivalent with eqy, 2 waived as equivalent, in the last `.ci/run` with guarded builds | `make mutants` |
 | mutants M044 to M076 (deliberate test bugs, two in each of seventeen modules, M077 gone with its line) | every row killed, proved equivalent or waived | 32 killed and M058 proved equivalent with eqy, in the last `.ci/run` | `make mutants` |
-| mutants M078 to M103 (deliberate test bugs, two more in each of thirteen modules) | every row killed, proved equivalent or waived | 20 killed, M083, M091 and M093 proved equivalent with eqy, M080, M095 and M101 open (listed in `dv/mutants/pending.txt`, not run), in the last `.ci/run` (its whole mutant step: 89 killed, 5 proved equivalent, 2 waived, 3 pending, 934 s) | `make mutants` |
+| mutants M078 to M103 (deliberate test bugs, two more in each of thirteen modules) | every row killed, proved equivalent or waived | 20 killed, M083, M091, M093 and M101 proved equivalent with eqy, M080 and M095 open (listed in `dv/mutants/pending.txt`, not run), in the last `.ci/run` (its whole mutant step: 89 killed, 6 proved equivalent, 2 waived, 2 pending, 624 s) | `make mutants` |
 | all-hit uniform random reads, four ports, 20,000 cycles | at least 3.6 lines per cycle | 3.663 lines per cycle | `make test SUITE=dv/top TESTS=throughput` |
 | crossbar and reorder buffers alone, bank models answering in 4 cycles | (supports the line above) | 3.863 lines per cycle | `make test SUITE=dv/unit/ingress TESTS=xbar_throughput` |
 | promotion of a 4 KiB page, 100-cycle memory, idle ports, threshold crossing to remap commit (from the DDR5 `AR` of the fill that takes the page's counter to the threshold until the HBM model takes the remap-table write, whose `B` comes about 100 cycles later) | within 1,500 cycles | 875 cycles | `make test SUITE=dv/top TESTS=mig_promote_latency` |
@@ -175,8 +175,8 @@ repository, by the make target named beside it.
 | bank pipeline model, rumur | under five minutes | 11,237,216 states, 115 s, no error (353 s in an earlier run on an overloaded machine) | `make model` |
 | migration model, rumur | under five minutes | 2,511,504 states, 57 s, no error, liveness proved | `make model` |
 | bias flip model with failed table writes, rumur | under five minutes, no error | 3,977,502 states, 227 s, no error, liveness proved | `MODELS=akm_flip scripts/run_model.sh` (the flip model of `make model` alone) |
-| SymbiYosys proofs | every proof passes | 14 of 14 tasks, all complete proofs by k-induction (the fence driven by the flip slot and the 128-ID memory ID pool among them), 1,817 s in the background of the last `.ci/run` (`host_credit/entries` 1,107 s of its 1,800 s limit), 806 s in a run alone | `make formal` |
-| line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 457 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
+| SymbiYosys proofs | every proof passes | 14 of 14 tasks, all complete proofs by k-induction (the fence driven by the flip slot and the 128-ID memory ID pool among them), 248 s in the background of the last `.ci/run` (`host_credit/entries` 90 s of its 1,800 s limit) | `make formal` |
+| line and branch coverage of `rtl/` | 90% each, every test plan cover point | 99.9% of lines and 99.3% of branches over all 466 runs, every cover point and cover property reached | `make test COVERAGE=1`, then `make coverage REPORT_ONLY=1` |
 | isolation of a victim tenant (seed 1) | 95% of solo hit rate, miss latency within 15% | hit rate 1.0016 of solo, mean miss latency 1.0758 times solo (149.6 cycles over 139.1) | `make test SUITE=dv/top TESTS=iso_victim` |
 | isolation with the aggressor unregulated, seeds 1 to 4 | 95% of solo hit rate, miss latency within 15% | hit rate 0.9977, 1.0007, 1.0012 and 1.0005 of solo, mean miss latency 1.1140, 1.1093, 1.1216 and 1.1059 times solo | `make test SUITE=dv/top TESTS=iso_victim_full` |
 | migration bandwidth per tenant, four tenants at different budgets, 200,000 cycles (seed 1), promotions only, with frames to spare (FRAME_QUOTA 1,024 each of 4,096 frames) and demotion off | within 5% of its budget | started operations 0.9933 to 1.0035 of budget, committed 0.9933 to 1.0010 | `make test SUITE=dv/top TESTS=mig_bandwidth` |
@@ -202,7 +202,8 @@ far, and parked writes of a busy aggressor returning at promotion commits
 meet it with little margin since the lane fix of review finding C1 (items 1
 and 13). Review finding D1 is reproduced in a bank test that fails, and its
 fix is not in (item 4). The CPU time of the last `.ci/run` (item 10) would
-take a machine with two cores past CI's 120 minutes.
+take a machine with two cores about an hour, inside CI's 120 minutes, but no
+run on two cores has been made on this tree.
 
 ## Known issues
 
@@ -508,51 +509,31 @@ with its seeds and the error message of its failing check.
    random payload on the answer channel between answers, were written for
    M098 and do not kill it. The size cast of M093 broke the guarded bank
    build of that run, and the script now builds such a row on its own.
-10. CI time. The last `.ci/run` (empty HOME, fresh clone of 3dc2f25, four
-    jobs on eight cores, beside two unit debugging builds, a threaded
-    top-level comparison at raised priority, a unit layout and the
-    full-size synthesis for most of its time) passed in 4,770 s: lint 433 s
-    (121 s of CPU), test 3,384 s (built and run with coverage, 12,695 s of
-    CPU, the 90 top-level runs 6,910 s of it), elab 3,485 s in the
-    background (516 s of CPU), formal 1,817 s in the background (553 s of
-    CPU), coverage report 19 s and mutants 934 s (4,011 s of CPU, with the
-    26 new rows and their three eqy proofs). Its CPU adds up to about
-    16,850 s, which would be about 140 minutes on two cores, over CI's 120
-    minutes. The machine was loaded far beyond its cores for most of the
-    run, and the top-level runs used about 1.6 times the wall time they
-    took in the run before (the 75 runs that both ran), so the CPU figure
-    is likely inflated, but no run on two cores was made on this tree. The
-    run before it (fresh clone of ca70c02, four jobs on six cores) passed
-    in about 2,770 s with about 11,360 s of CPU, and since then the tree
-    gained nine top-level runs, 26 mutant rows and three proof tasks, which
-    took about 500, 1,460 and 190 s of CPU in this run. Build time must be
-    cut and a two-core run measured before the next landing. The earlier two-core run (`taskset -c
-    6,7 .ci/run`, fresh clone of 0a1b2c9) took 112 s for lint and 4,975 s
-    for the test step (9,201 s of CPU). Since then `make mutants` builds
-    each suite once with every row behind a run-time selector (5,612 s of
-    CPU before, 2,549 s now), unit suites without their own build options
-    build with `--output-groups 6` (bank coverage build 294 s to 205 s of
-    CPU, with the same logs and coverage data), and the proofs run in the
-    background. The test step is most of what is left, and the 81 top-level
-    runs take 3,971 s of CPU of it. A profile of two top-level runs puts 67
-    to 73% of their time in the generated model, 9% in Verilator's
-    per-assertion enable test and 14 to 18% in the testbench classes, so the
-    testbench was not changed, and no top-level build option was tried (the
-    verification plan, Grouped unit builds and Top-level run profile). Seed
-    2 of each of the four isolation variants of item 13 moved to
-    `dv/top/soak.txt` to keep the two-core time down. Seven mutant rows (M017,
-    M022, M032, M035, M049, M052 and M093) cannot be guarded and are still built
-    one by one, and that guarded verdicts match the plain copies was shown
-    for 14 rows and their baselines (`scripts/mutants.py compare`), not for
-    every row, and for none of M078 to M103. The rows M078 to M103 joined
-    the guarded builds of suites that are built anyway, and what they add
-    is their runs, one more bank build for M093 and the eqy proofs of M083,
-    M091 and M093. The proofs have wall-clock limits of 1,800 s, and in
-    the last `.ci/run` the slowest, `host_credit/entries`, took 1,107 s on
-    the loaded machine. A niced background elaboration can be slowed a
-    long way by other work on a shared CI machine (3,485 s in the last
-    run, 5,134 s in the earlier two-core run), and it has no time limit
-    of its own.
+10. CI time. The last `.ci/run` (empty HOME, fresh clone of 0ecd962, four
+    jobs on eight cores, beside a unit layout with three threads and two
+    unit test runs) passed in 1,785 s: lint 73 s, test 1,078 s (built and
+    run with coverage, 5,316 s of CPU, the 93 top-level runs 2,718 s and
+    their build 576 s of it), elab 525 s in the background (303 s of CPU),
+    formal 248 s in the background (236 s of CPU), coverage report 7 s and
+    mutants 624 s (2,089 s of CPU). Its CPU adds up to about 7,490 s, which
+    would be about 62 minutes on two cores if they were never idle. That is
+    inside CI's 120 minutes but twice the half hour that CI aims at, and no
+    run on a two-core machine has been made on this tree. An earlier run on
+    a machine loaded far beyond its cores used about 16,850 s of CPU for
+    less work, so the CPU figure of a run depends strongly on the load
+    beside it. The test step is most of the time, and the top-level runs
+    are half of it. A profile of two top-level runs puts 67 to 73% of their
+    time in the generated model, 9% in Verilator's per-assertion enable
+    test and 14 to 18% in the testbench classes (the verification plan,
+    Grouped unit builds and Top-level run profile). Seed 2 of each of the
+    four isolation variants of item 13 is in `dv/top/soak.txt` to keep the
+    time down. Seven mutant rows (M017, M022, M032, M035, M049, M052 and
+    M093) cannot be guarded and are built one by one, and that guarded
+    verdicts match the plain copies was shown for 14 rows and their
+    baselines (`scripts/mutants.py compare`), not for every row, and for
+    none of M078 to M103. The proofs have wall-clock limits of 1,800 s. A
+    niced background elaboration can be slowed a long way by other work on
+    a shared CI machine, and it has no time limit of its own.
 11. The bank unit test `tenant_hold` checks the victim against a floor
     worked out from the bank's pipeline slots (95% of the victim's solo rate
     in the slots the aggressor's served misses leave), not against the
