@@ -414,6 +414,14 @@ register of ``akm_ctrl`` has 770.98 ps to spare, which we read with
      - \-
      - \-
      - fail: CTS stops in hold repair, see below
+   * - ``akm_hot``
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - not finished: detailed router ran out of memory, see below
 
 The control layout (``make pnr PNR_UNITS=akm_ctrl_pnr NUM_CORES=2``) ran
 with the shared configuration, at 40% utilization. It passed pin placement,
@@ -447,6 +455,18 @@ the capture clock comes far later than the 200 ps that the port clock
 assumes for the neighbours. Registering the read data in the port before the
 macros, or placing the macros closer to the clock root, are the ways out,
 and neither has been tried. The run took about 56 minutes to that point.
+
+The hotness tracker's layout (``make pnr PNR_UNITS=akm_hot_pnr NUM_CORES=3``
+at commit 490b6a9) passed placement, CTS and global routing. After CTS the
+hold repair fixed all 3,904 short endpoints with 10,760 buffers, and the
+setup repair left a worst setup slack of -66.66 ps at WC. After global
+routing the worst setup slack at WC was -175.09 ps, on a path from the
+update request of one sub-table (``g_sub[1]``) into the set decision of
+another (``g_sub[2]``), which the synthesis estimate times without the wire
+between them. The detailed router reached 40% of its first pass with 5,916
+violations open and was then killed by the kernel at 24.3 GB, the whole
+memory of the machine, so the run has no routing, DRC or per-corner figures.
+It took about 67 minutes to that point.
 
 The regulator sits on the request buses of all four ports, so its wrapper
 has 7,883 pins. At the flow's usual 40% utilization the die edge holds only
@@ -934,11 +954,12 @@ What was not run
 ``akm_ingress_regulator`` is the only unit whose layout has finished. The
 control layout passed CTS once and stopped in global routing, and its third
 run was stopped in placement. The ingress port's layout stops in the hold
-repair after CTS (see the layout results above). The layouts
+repair after CTS, and the hotness tracker's detailed routing ran out of
+memory (see the layout results above). The layouts
 run one at a time with two threads, because the detailed router needed
 11.9 GB even for the regulator. After control, the next in line are
-``akm_mig``, ``akm_hot``, ``akm_frame``, ``akm_req_xbar`` and
-``akm_host_agent``, and none of them has been started. They,
+``akm_mig``, ``akm_frame``, ``akm_req_xbar`` and ``akm_host_agent``, and
+none of them has been started. They,
 ``akm_lane``, ``akm_remap``, ``akm_mem_ports`` and ``akm_bank`` have
 synthesis figures only, so ``make gates`` has no new wrapper to check.
 

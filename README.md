@@ -435,7 +435,11 @@ with its seeds and the error message of its failing check.
    after CTS, with 3,444 endpoints short of hold by up to 343.82 ps on the
    reorder buffer's macro write data, which comes straight from the bank
    response port (238.58 ps short after 10,620 hold buffers, when the flow
-   reaches its buffer limit). `akm_mig`, `akm_hot`, `akm_frame`, `akm_lane`,
+   reaches its buffer limit). The layout of `akm_hot` (`make pnr
+   PNR_UNITS=akm_hot_pnr` at commit 490b6a9) passed CTS with hold repaired,
+   missed setup at WC by 175.09 ps after global routing on a path between
+   two sub-tables, and its detailed router was killed when it used the
+   machine's whole 24 GB. `akm_mig`, `akm_frame`, `akm_lane`,
    `akm_req_xbar`, `akm_host_agent`, the remap unit, `akm_mem_ports` and
    `akm_bank` have not been laid out. `make gates
    GATE_UNITS=akm_ingress_regulator_pnr` passes at commit 67cf37a, and for
